@@ -1,0 +1,443 @@
+// =============================================================================
+// brg_pkg.sv : widths, formats and types of Baringo-CP
+// =============================================================================
+
+package brg_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  localparam int NUM_BLOCKS     = 8;
+  localparam int NUM_CHANNELS   = 4;
+  localparam int NUM_LANES      = NUM_BLOCKS * NUM_CHANNELS;
+  localparam int BLOCK_W        = 3;
+  localparam int CHANNEL_W      = 2;
+  localparam int XTAL_W         = 8;
+  localparam int SECTOR_W       = 4;
+  localparam int CRYSTAL_W      = SECTOR_W + BLOCK_W + XTAL_W;
+  localparam int LOCAL_XTAL_W   = BLOCK_W + XTAL_W;
+  localparam int NUM_SECTORS    = 16;
+  localparam int NUM_UNITS      = 11;
+
+  // ---------------------------------------------------------------------------
+  // ADC lanes, baselines and the sample store
+  // ---------------------------------------------------------------------------
+  localparam int ADC_W          = 12;
+  localparam int SAMPLE_W       = 12;
+  localparam int STORE_WORD_W   = NUM_CHANNELS * SAMPLE_W;
+  localparam int BASE_FRAC_W    = 4;
+  localparam int BASELINE_W     = ADC_W + BASE_FRAC_W;
+  localparam int BLOCK_SUM_W    = 16;
+  localparam int SAMPLE_IDX_W   = 16;
+  localparam int STORE_DEPTH    = 512;
+  localparam int BANK_DEPTH     = 256;
+  localparam int BANK_ADDR_W    = 8;
+  localparam int STROBE_PERIOD  = 4;
+
+  // ---------------------------------------------------------------------------
+  // Pulse engine
+  // ---------------------------------------------------------------------------
+  localparam int TRIG_QUEUE_DEPTH = 16;
+  localparam int KERNEL_SLOTS   = 16;
+  localparam int SLOT_W         = 4;
+  localparam int MAX_TAPS       = 32;
+  localparam int TAP_W          = 5;
+  localparam int COEF_W         = 16;
+  localparam int PRE_W          = 13;
+  localparam int ACC_W          = 36;
+  localparam int SUMH_W         = 22;
+  localparam int OFFSET_W       = 6;
+  localparam int SHIFT_W        = 5;
+  localparam int LANE_E_W       = 16;
+  localparam int PILEUP_LEN_W   = 8;
+
+  typedef enum logic [1:0] {
+    KERNEL_GENERAL       = 2'd0,
+    KERNEL_SYMMETRIC     = 2'd1,
+    KERNEL_ANTISYMMETRIC = 2'd2
+  } kernel_type_e;
+
+  // output count code: 0 -> 1, 1 -> 2, 2 -> 4
+  typedef enum logic [1:0] {
+    NOUT_1 = 2'd0,
+    NOUT_2 = 2'd1,
+    NOUT_4 = 2'd2
+  } nout_e;
+
+  typedef struct packed {
+    logic signed [SUMH_W-1:0] sumh;
+    logic [SHIFT_W-1:0]       shift;
+    nout_e                    nout;
+    logic [OFFSET_W-1:0]      offset;
+    logic [TAP_W-1:0]         len_m1;
+    kernel_type_e             ktype;
+  } kernel_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Time
+  // ---------------------------------------------------------------------------
+  localparam int COARSE_W       = 44;
+  localparam int FRAC_W         = 12;
+  localparam int TIME_W         = COARSE_W + FRAC_W;
+  localparam int HIT_COARSE_W   = 22;
+  localparam int FINE_CODE_W    = 7;
+  localparam int FINE_W         = 12;
+  localparam int SKEW_W         = 16;
+  localparam int TOF_W          = 16;
+
+  typedef logic [COARSE_W-1:0] coarse_t;
+  typedef logic [TIME_W-1:0]   time_t;
+
+  // ---------------------------------------------------------------------------
+  // Anger arithmetic and energy
+  // ---------------------------------------------------------------------------
+  localparam int ANGER_SUM_W    = 18;
+  localparam int MAP_BIN_W      = 6;
+  localparam int MAP_BINS       = 64;
+  localparam int GAIN_W         = 16;
+  localparam int GAIN_FRAC_W    = 14;
+  localparam int ENERGY_W       = 16;
+  localparam int RECIP_SEED_W   = 8;
+  localparam int HIST_BIN_W     = 16;
+  localparam int SPEC_SELECTS   = 32;
+  localparam int SPEC_BINS      = 128;
+  localparam int CD_BINS        = 128;
+  localparam int CD_COUNT_W     = 24;
+
+  // ---------------------------------------------------------------------------
+  // Links and list mode
+  // ---------------------------------------------------------------------------
+  localparam int NUM_IMPORTS    = 8;
+  localparam int MERGE_INPUTS   = NUM_IMPORTS + 1;
+  localparam int ORIGIN_W       = 4;
+  localparam int LINK_W         = 128;
+  localparam int LM_W           = 64;
+  localparam int LM_ENERGY_W    = 8;
+  localparam int WINDOW_W       = 5;
+  localparam int DELAY_W        = 10;
+  localparam int GROUP_SIZE     = 16;
+
+  // link beat type [127:126]
+  localparam logic [1:0] LINK_SINGLE    = 2'b01;
+  localparam logic [1:0] LINK_WATERMARK = 2'b10;
+
+  // link beat fields
+  localparam int LINK_TYPE_LSB    = 126;
+  localparam int LINK_SECTOR_LSB  = 120;
+  localparam int LINK_ENERGY_LSB  = 71;
+  localparam int LINK_CRYSTAL_LSB = 56;
+  localparam int LINK_TIME_LSB    = 0;
+
+  // list-mode kind [63:62]
+  localparam logic [1:0] LM_PROMPT   = 2'b00;
+  localparam logic [1:0] LM_DELAYED  = 2'b01;
+  localparam logic [1:0] LM_TAG      = 2'b10;
+  localparam logic [1:0] LM_SNAPSHOT = 2'b11;
+
+  // tag subtype [61:58]
+  localparam logic [3:0] TAG_TIME    = 4'd0;
+  localparam logic [3:0] TAG_GATE    = 4'd1;
+  localparam logic [3:0] TAG_DROP    = 4'd2;
+
+  // ---------------------------------------------------------------------------
+  // Records between units
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    EV_OK      = 2'd0,
+    EV_PILEUP  = 2'd1,
+    EV_STALE   = 2'd2,
+    EV_ENERGY  = 2'd3
+  } ev_status_e;
+
+  typedef logic [NUM_CHANNELS-1:0][BASELINE_W-1:0] baselines_t;
+  typedef logic [NUM_CHANNELS-1:0][LANE_E_W-1:0]   lane_energy_t;
+
+  // trigger record, ingest to trigger queue
+  typedef struct packed {
+    logic [BLOCK_W-1:0]      block;
+    logic [SAMPLE_IDX_W-1:0] index;
+    coarse_t                 coarse;
+    baselines_t              baseline;
+    logic                    tail;
+    logic                    close;
+  } trig_t;
+
+  // pulse engine result
+  typedef struct packed {
+    ev_status_e              status;
+    logic [BLOCK_W-1:0]      block;
+    coarse_t                 coarse;
+    lane_energy_t            lane;
+  } pe_event_t;
+
+  // position result
+  typedef struct packed {
+    ev_status_e              status;
+    logic [BLOCK_W-1:0]      block;
+    coarse_t                 coarse;
+    logic [ANGER_SUM_W-1:0]  sum;
+    logic [MAP_BIN_W-1:0]    ix;
+    logic [MAP_BIN_W-1:0]    iy;
+    logic [XTAL_W-1:0]       crystal;
+    logic                    sum_zero;
+  } anger_event_t;
+
+  // calibrated energy
+  typedef struct packed {
+    ev_status_e              status;
+    logic [BLOCK_W-1:0]      block;
+    coarse_t                 coarse;
+    logic [XTAL_W-1:0]       crystal;
+    logic [ENERGY_W-1:0]     energy;
+  } energy_event_t;
+
+  // extended TDC hit
+  typedef struct packed {
+    logic [BLOCK_W-1:0]      block;
+    coarse_t                 coarse;
+    logic [FRAC_W-1:0]       frac;
+  } hit_t;
+
+  typedef struct packed {
+    time_t                   ts;
+    logic [CRYSTAL_W-1:0]    crystal;
+    logic [ENERGY_W-1:0]     energy;
+  } single_t;
+
+  // single or watermark; a watermark uses ts only
+  typedef struct packed {
+    logic                    wm;
+    single_t                 single;
+  } beat_t;
+
+  // merged beat; origin 0 is local, i + 1 is import i
+  typedef struct packed {
+    logic                    wm;
+    single_t                 single;
+    logic [ORIGIN_W-1:0]     origin;
+    logic                    owned;
+  } mbeat_t;
+
+  typedef struct packed {
+    logic [CRYSTAL_W-1:0]    crystal_a;
+    logic [CRYSTAL_W-1:0]    crystal_b;
+    logic signed [TOF_W-1:0] tof;
+    logic [ENERGY_W-1:0]     energy_a;
+    logic [ENERGY_W-1:0]     energy_b;
+    time_t                   ts;
+  } pair_t;
+
+  // ---------------------------------------------------------------------------
+  // Units, in clock-gate and idle bit order
+  // ---------------------------------------------------------------------------
+  localparam int U_INGEST = 0;
+  localparam int U_PULSE  = 1;
+  localparam int U_ANGER  = 2;
+  localparam int U_ENERGY = 3;
+  localparam int U_TDC    = 4;
+  localparam int U_MATCH  = 5;
+  localparam int U_SORT   = 6;
+  localparam int U_XCHG   = 7;
+  localparam int U_COINC  = 8;
+  localparam int U_LM     = 9;
+  localparam int U_CSR    = 10;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  localparam int CNT_W      = 32;
+  localparam int CNT_INC_W  = 5;
+  localparam int NUM_CNT    = 64;
+  localparam int CNT_IDX_W  = 6;
+
+  typedef logic [CNT_INC_W-1:0] cnt_inc_t;
+
+  localparam int CNT_TRIGGERS           = 0;
+  localparam int CNT_TAIL_TRIGGERS      = 1;
+  localparam int CNT_STROBE_ERR         = 2;
+  localparam int CNT_QUEUE_OVF          = 3;
+  localparam int CNT_STALE              = 4;
+  localparam int CNT_PILEUP             = 5;
+  localparam int CNT_PE_EVENTS          = 6;
+  localparam int CNT_PE_BUSY            = 7;
+  localparam int CNT_SUM_ZERO           = 8;
+  localparam int CNT_ENERGY_REJECT      = 9;
+  localparam int CNT_HIST_DROP          = 10;
+  localparam int CNT_TDC_HITS           = 11;
+  localparam int CNT_TDC_DISCARD        = 12;
+  localparam int CNT_TDC_ORPHAN         = 13;
+  localparam int CNT_ADC_ORPHAN         = 14;
+  localparam int CNT_SINGLES            = 15;
+  localparam int CNT_SORT_LATE          = 16;
+  localparam int CNT_SORT_EARLY         = 17;
+  localparam int CNT_EXPORT_SINGLES     = 18;
+  localparam int CNT_EXPORT_DROP        = 19;
+  localparam int CNT_LOCAL_OVF          = 20;
+  localparam int CNT_IMPORT_SINGLES     = 21;
+  localparam int CNT_IMPORT_DISCARD     = 22;
+  localparam int CNT_IMPORT_ORDER       = 23;
+  localparam int CNT_IMPORT_STALE       = 24;
+  localparam int CNT_P_PAIRS            = 25;
+  localparam int CNT_P_ELSEWHERE        = 26;
+  localparam int CNT_P_MULT_LOCAL       = 27;
+  localparam int CNT_P_MULT_IMPORT      = 28;
+  localparam int CNT_P_UNPAIRED_LOCAL   = 29;
+  localparam int CNT_P_UNPAIRED_IMPORT  = 30;
+  localparam int CNT_P_OVF_LOCAL        = 31;
+  localparam int CNT_P_OVF_IMPORT       = 32;
+  localparam int CNT_D_PAIRS            = 33;
+  localparam int CNT_D_ELSEWHERE        = 34;
+  localparam int CNT_D_MULT_LOCAL       = 35;
+  localparam int CNT_D_MULT_IMPORT      = 36;
+  localparam int CNT_D_UNPAIRED_LOCAL   = 37;
+  localparam int CNT_D_UNPAIRED_IMPORT  = 38;
+  localparam int CNT_D_OVF_LOCAL        = 39;
+  localparam int CNT_D_OVF_IMPORT       = 40;
+  localparam int CNT_DELAY_DROP         = 41;
+  localparam int CNT_LM_WORDS           = 42;
+  localparam int CNT_LM_DROP_PROMPT     = 43;
+  localparam int CNT_LM_DROP_DELAYED    = 44;
+  localparam int CNT_LM_DROP_TAG        = 45;
+  localparam int CNT_LM_DROP_SNAPSHOT   = 46;
+  localparam int CNT_TIME_TAGS          = 47;
+  localparam int CNT_GATE_TAGS          = 48;
+  localparam int CNT_SNAPSHOTS          = 49;
+
+  // comparator counter block, prompt at CNT_P_PAIRS, delayed at CNT_D_PAIRS
+  localparam int COINC_CNT_PAIRS        = 0;
+  localparam int COINC_CNT_ELSEWHERE    = 1;
+  localparam int COINC_CNT_MULT_LOCAL   = 2;
+  localparam int COINC_CNT_MULT_IMPORT  = 3;
+  localparam int COINC_CNT_UNP_LOCAL    = 4;
+  localparam int COINC_CNT_UNP_IMPORT   = 5;
+  localparam int COINC_CNT_OVF_LOCAL    = 6;
+  localparam int COINC_CNT_OVF_IMPORT   = 7;
+  localparam int COINC_NUM_CNT          = 8;
+
+  // ---------------------------------------------------------------------------
+  // Tables behind the indirect window
+  // ---------------------------------------------------------------------------
+  localparam int TBL_SEL_W  = 4;
+  localparam int TBL_ADDR_W = 16;
+  localparam int TBL_DATA_W = 32;
+  localparam int TBL_MAX_LATENCY = 8;
+
+  localparam logic [TBL_SEL_W-1:0] TBL_COEF     = 4'd0;
+  localparam logic [TBL_SEL_W-1:0] TBL_DESC     = 4'd1;
+  localparam logic [TBL_SEL_W-1:0] TBL_POSMAP   = 4'd2;
+  localparam logic [TBL_SEL_W-1:0] TBL_GAIN     = 4'd3;
+  localparam logic [TBL_SEL_W-1:0] TBL_SKEW     = 4'd4;
+  localparam logic [TBL_SEL_W-1:0] TBL_FINE     = 4'd5;
+  localparam logic [TBL_SEL_W-1:0] TBL_FLOOD    = 4'd6;
+  localparam logic [TBL_SEL_W-1:0] TBL_SPECTRA  = 4'd7;
+  localparam logic [TBL_SEL_W-1:0] TBL_CDHIST   = 4'd8;
+  localparam logic [TBL_SEL_W-1:0] TBL_BASELINE = 4'd9;
+
+  localparam int TBL_COEF_SIZE     = KERNEL_SLOTS * MAX_TAPS;
+  localparam int TBL_DESC_SIZE     = KERNEL_SLOTS * 2;
+  localparam int TBL_POSMAP_SIZE   = NUM_BLOCKS * MAP_BINS * MAP_BINS;
+  localparam int TBL_GAIN_SIZE     = NUM_BLOCKS * 256;
+  localparam int TBL_SKEW_SIZE     = NUM_BLOCKS * 256;
+  localparam int TBL_FINE_SIZE     = NUM_BLOCKS * 128;
+  localparam int TBL_FLOOD_SIZE    = MAP_BINS * MAP_BINS;
+  localparam int TBL_SPECTRA_SIZE  = SPEC_SELECTS * SPEC_BINS;
+  localparam int TBL_CDHIST_SIZE   = CD_BINS;
+  localparam int TBL_BASELINE_SIZE = NUM_LANES;
+
+  // ---------------------------------------------------------------------------
+  // Configuration, as held by brg_csr
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                    enable;
+    logic                    owned;
+    logic [SECTOR_W-1:0]     sector;
+  } import_cfg_t;
+
+  typedef struct packed {
+    logic                    enable;
+    logic [LOCAL_XTAL_W-1:0] crystal;
+  } spec_sel_t;
+
+  typedef struct packed {
+    // control
+    logic                                 run;
+    logic                                 reject_both;
+    logic                                 flood_window_only;
+    logic                                 cd_mode;
+    logic                                 delayed_enable;
+    logic                                 tag_enable;
+    logic                                 snap_periodic;
+    logic                                 gate_rise;
+    logic                                 gate_fall;
+    logic [SECTOR_W-1:0]                  sector_id;
+    // ingest
+    logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;
+    logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] rearm_thresh;
+    logic [7:0]                           baseline_hold;
+    logic [BLOCK_SUM_W-1:0]               pileup_step;
+    logic [15:0]                          freeze_max;
+    // pulse engine
+    logic [PILEUP_LEN_W-1:0]              pileup_len;
+    logic [NUM_BLOCKS-1:0][SLOT_W-1:0]    block_kernel;
+    // energy
+    logic [ENERGY_W-1:0]                  e_low;
+    logic [ENERGY_W-1:0]                  e_high;
+    logic [BLOCK_W-1:0]                   flood_block;
+    logic [3:0]                           spec_shift;
+    spec_sel_t [SPEC_SELECTS-1:0]         spec_sel;
+    // tdc
+    logic [BLOCK_W-1:0]                   cd_block;
+    logic [4:0]                           cd_log2;
+    // match
+    logic signed [15:0]                   match_offset;
+    logic [7:0]                           match_tol;
+    logic [15:0]                          hit_timeout;
+    // sort and exchange
+    logic [15:0]                          sort_latency;
+    logic [15:0]                          wm_interval;
+    logic [15:0]                          stale_limit;
+    import_cfg_t [NUM_IMPORTS-1:0]        imports;
+    // coincidence
+    logic [WINDOW_W-1:0]                  window;
+    logic [NUM_SECTORS-1:0]               fan;
+    logic [DELAY_W-1:0]                   delay_offset;
+    // list mode
+    logic [3:0]                           lm_eshift;
+    logic [31:0]                          tag_interval;
+    logic [31:0]                          snap_interval;
+  } cfg_t;
+
+  // one-clock command pulses from brg_csr
+  typedef struct packed {
+    logic                    time_load;
+    logic                    snapshot;
+    logic                    flood_clear;
+    logic                    spec_clear;
+    logic                    cd_build;
+    logic                    cd_clear;
+  } cmd_t;
+
+  // ---------------------------------------------------------------------------
+  // Modular time comparison
+  // ---------------------------------------------------------------------------
+  function automatic logic time_lt(input time_t a, input time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TIME_W-1];
+  endfunction
+
+  function automatic logic time_le(input time_t a, input time_t b);
+    return !time_lt(b, a);
+  endfunction
+
+  function automatic logic coarse_lt(input coarse_t a, input coarse_t b);
+    coarse_t diff;
+    diff = a - b;
+    return diff[COARSE_W-1];
+  endfunction
+
+  function automatic time_t coarse_to_time(input coarse_t c);
+    return {c, {FRAC_W{1'b0}}};
+  endfunction
+
+endpackage
