@@ -1,0 +1,40 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and model runs of Baringo-CP
+# =============================================================================
+
+include tools/tools.mk
+
+TOP        := brg_top
+TOP_LIST   := rtl/brg_top.f
+SIM_LIST   := rtl/brg_sim.f
+TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
+LONG_LISTS := $(sort $(wildcard dv/*/long.list))
+
+.PHONY: all lint test test-long elab model check-tools clean
+
+all: lint test elab
+
+check-tools:
+	@for t in $(TOOLS_NEEDED) verilator slang python3; do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	done
+
+lint: check-tools
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(TOP_LIST)
+	slang --top $(TOP) -f $(TOP_LIST)
+	slang --top $(TOP) -f $(SIM_LIST)
+
+test: check-tools
+	$(SIM_RUN) $(TEST_LISTS)
+
+test-long: check-tools
+	$(SIM_RUN) $(LONG_LISTS)
+
+elab: check-tools
+	$(ELAB_CMD)
+
+model:
+	bash model/run.sh
+
+clean:
+	rm -rf build
