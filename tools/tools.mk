@@ -1,0 +1,8 @@
+# =============================================================================
+# tools.mk : commands of the team's simulation and synthesis tools
+# =============================================================================
+
+SIM_RUN      := tools/run_tests.sh
+ELAB_CMD     := gatesyn lint --top brg_top --rules chip --no-latches \
+                --blackbox ICGx1_ASAP7_75t_R -f rtl/brg_top.f
+TOOLS_NEEDED := poppy gatesyn
