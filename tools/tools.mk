@@ -5,4 +5,5 @@
 SIM_RUN      := tools/run_tests.sh
 ELAB_CMD     := gatesyn lint --top brg_top --rules chip --no-latches \
                 --blackbox ICGx1_ASAP7_75t_R -f rtl/brg_top.f
+SYNTH_CMD    := tools/synth.sh brg_top
 TOOLS_NEEDED := poppy gatesyn
