@@ -10,7 +10,7 @@ SIM_LIST   := rtl/brg_sim.f
 TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
 LONG_LISTS := $(sort $(wildcard dv/*/long.list))
 
-.PHONY: all lint test test-long elab model check-tools clean
+.PHONY: all lint test test-long elab model synth mutants check-tools clean
 
 all: lint test elab
 
@@ -35,6 +35,12 @@ elab: check-tools
 
 model:
 	bash model/run.sh
+
+synth: check-tools
+	$(SYNTH_CMD)
+
+mutants: check-tools
+	dv/mutants/run.sh
 
 clean:
 	rm -rf build

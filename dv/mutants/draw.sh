@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# =============================================================================
+# draw.sh : draws one-line RTL faults into the mutant table
+# =============================================================================
+# usage: dv/mutants/draw.sh COUNT SEED UNIT...   (appends rows to mutants.tsv)
+# Half of each draw comes from control lines and half from data lines. Each
+# line takes the first operator of the fixed list, counted from a place set by
+# its line number, that changes it.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+count=$1
+seed=$2
+shift 2
+
+operators=(
+  ' == | != '
+  ' != | == '
+  ' < | <= '
+  ' > | >= '
+  ' >= | > '
+  ' <= 1'"'"'b1| <= 1'"'"'b0'
+  ' && | || '
+  ' || | \&\& '
+  ' + | - '
+  ' - | + '
+  ' & | | '
+  ' | | \& '
+  "1'b1|1'b0"
+  "1'b0|1'b1"
+  '(!|('
+)
+
+# candidate lines: statements of unit RTL, not checkers, comments or declarations
+candidates() {
+  for unit in "$@"; do
+    for file in rtl/"$unit"/*.sv; do
+      case "$file" in *_checker.sv|*_gen.*|*recip_seed.sv) continue ;; esac
+      grep -nE '(<=|=|if \(|\?)' "$file" \
+        | grep -vE '^[0-9]+:\s*(//|logic|input|output|localparam|parameter|typedef|module|\.|assert|a_|cover)' \
+        | sed "s|^|$file:|"
+    done
+  done
+}
+
+control_re='(if \(|else|case|valid|ready|full|empty|state|enable|_en\b|busy|stall|count|ptr|armed|pending|stale|idle)'
+rand_src() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null; }
+
+all=$(candidates "$@")
+control=$(printf '%s\n' "$all" | grep -E "$control_re" || true)
+data=$(printf '%s\n' "$all" | grep -vE "$control_re" || true)
+
+[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
+next=$(( $(wc -l < "$table") ))
+
+emit() {
+  local class=$1 want=$2 pool=$3 made=0 entry file line text k op from to new
+  while read -r entry; do
+    [ "$made" -lt "$want" ] || break
+    file=${entry%%:*}; entry=${entry#*:}
+    line=${entry%%:*}; text=${entry#*:}
+    grep -qP "^[^\t]*\t$file\t$line\t" "$table" && continue
+    for ((k = 0; k < ${#operators[@]}; k++)); do
+      op=${operators[$(( (line + k) % ${#operators[@]} ))]}
+      from=${op%%|*}; to=${op#*|}
+      [[ "$text" == *"$from"* ]] || continue
+      new=$(printf '%s' "$text" | sed "s/$(printf '%s' "$from" | sed 's/[][\.*^$/]/\\&/g')/$to/")
+      [ "$new" != "$text" ] || continue
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$class" \
+        "$(echo "$text" | sed 's/^\s*//')" "$(echo "$new" | sed 's/^\s*//')" "-" >> "$table"
+      next=$((next + 1)); made=$((made + 1))
+      break
+    done
+  done < <(printf '%s\n' "$pool" | shuf --random-source=<(rand_src))
+}
+
+emit control $(( (count + 1) / 2 )) "$control"
+emit data $(( count / 2 )) "$data"
+echo "table now has $(( $(wc -l < "$table") - 1 )) rows"
