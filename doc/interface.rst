@@ -1,0 +1,1152 @@
+======================================
+Baringo-CP Interface Specification
+======================================
+
+1 Overview
+==========
+
+Baringo-CP is the coincidence processor of one ring sector of a time-of-flight
+PET scanner. It takes 32 ADC lanes from eight detector blocks (four Anger
+channels A, B, C and D per block) and one stream of TDC hit words. It forms
+singles with a crystal address, a calibrated energy and a 56-bit timestamp,
+exchanges them with up to eight opposing sectors over 128-bit AXI4-Stream
+links, forms prompt and delayed coincidences and writes 64-bit list-mode words.
+Software configures it over APB4.
+
+The block runs on one clock, ``clk``, at 360 MHz. Every port is synchronous to
+``clk`` except ``gate_in``. Reset is the synchronous active-low input
+``rst_n``, and there is one reset domain.
+
+Rated load is 500 k singles/s per block, or 4 M/s for the instance, which is
+one local single per 90 clocks. Eight imports add up to 32 M/s of remote
+singles to the merge and the comparators.
+
+The units are listed below in datapath order.
+
+==================  ==========================================================
+Unit                Function
+==================  ==========================================================
+brg_adc_ingest      baselines, block triggers, sample store writes
+brg_pulse_eng       sample store, trigger queue, pile-up policy, FIR
+brg_anger           sum, X and Y ratios, position map lookup
+brg_energy          per-crystal gain, energy window, histograms
+brg_tdc             coarse extension, fine tables, code-density builder
+brg_match           join of events and hits, orphans, skew
+brg_sort            32-entry ordered buffer, watermark release
+brg_xchg            export, eight imports, ownership, tournament merge
+brg_coinc           prompt and delayed window comparators, TOF
+brg_lm              list-mode words, tags, snapshots, drop accounting
+brg_csr             APB4 registers, counters, tables, time base, clock gates
+==================  ==========================================================
+
+2 Conventions
+=============
+
+2.1 Time
+--------
+
+A timestamp is 56 bits: a 44-bit coarse count of ``clk`` periods in bits
+[55:12] and a 12-bit fraction (1/4096 of a period, 0.678 ps) in bits [11:0].
+The time base ``now`` is a 44-bit counter that advances by one every clock.
+
+Every comparison of two times is modular. ``a < b`` holds when the most
+significant bit of ``a - b``, taken on the full width of the operands, is set.
+No unit relies on time being below 2^44, because the time base can be preset
+near the wrap. Where a coarse time is compared with a timestamp, it is first
+shifted left by 12 (``T << 12``).
+
+Every held time (the sorter's last beat, each merge input's frontier, the
+merge output time, an open window, a tag deadline) has a valid flag that reset
+and every time-base load clear.
+
+2.2 Crystal address
+-------------------
+
+A crystal address is 15 bits: sector [14:11], block [10:8] and crystal [7:0],
+the crystal being row-major in the 16 x 16 array of the block. The local sector
+is SECTOR_ID. A local crystal index (11 bits) is ``block * 256 + crystal``.
+
+2.3 Streams
+-----------
+
+A stream beat is a single or a watermark. A watermark with time ``w`` promises
+that no later beat of the same stream has a timestamp below ``w``. Every
+stream (sorter output, export, each import, merge output, comparator output)
+is in non-decreasing time order, so a single also acts as a watermark at its
+own time. A watermark is sent only when it is later than the last beat of its
+stream, and never repeats one.
+
+Links between units are valid-only, carry at most one record per clock and
+always accept. Storage that can fill drops and counts.
+
+3 Ports
+=======
+
+3.1 Port list
+-------------
+
+The ports of ``brg_top`` are listed below.
+
+================  =====  =====  ===================================================
+Port              Dir    Width  Description
+================  =====  =====  ===================================================
+clk               in     1      clock, 360 MHz
+rst_n             in     1      synchronous reset, active low
+adc_strobe        in     1      ADC lanes valid, nominally every fourth clock
+adc_data          in     384    32 lanes of 12 bits, lane ``4 * block + channel``
+tdc_valid         in     1      TDC word valid
+tdc_word          in     32     TDC hit word (section 5.1)
+gate_in           in     1      gating input, asynchronous
+time_sync         in     1      time-base load request, rising edge
+test_cg_en        in     1      forces every clock gate open (scan)
+psel              in     1      APB4 select
+penable           in     1      APB4 enable
+pwrite            in     1      APB4 write
+paddr             in     16     APB4 byte address
+pwdata            in     32     APB4 write data
+pstrb             in     4      APB4 write strobes
+pprot             in     3      APB4 protection, ignored
+prdata            out    32     APB4 read data
+pready            out    1      APB4 ready
+pslverr           out    1      APB4 error
+m_exp_tvalid      out    1      export valid
+m_exp_tready      in     1      export ready
+m_exp_tdata       out    128    export beat (section 4)
+s_imp_tvalid      in     8      import valid, one per import
+s_imp_tready      out    8      import ready, one per import
+s_imp_tdata       in     1024   import beats, import ``i`` in ``[128 * i +: 128]``
+m_lm_tvalid       out    1      list-mode valid
+m_lm_tready       in     1      list-mode ready
+m_lm_tdata        out    64     list-mode word (section 5.2)
+irq               out    1      interrupt, active high, level
+================  =====  =====  ===================================================
+
+3.2 ADC lanes
+-------------
+
+Lane ``4 * block + channel`` (channels A = 0, B = 1, C = 2, D = 3) sits in
+``adc_data[lane * 12 +: 12]`` as an unsigned 12-bit sample. All 32 lanes are
+sampled in the clock in which ``adc_strobe`` is high. A strobe is accepted when
+``rst_n`` is high and at least four clocks have passed since the previous
+accepted strobe. The first strobe after reset is always accepted. A strobe
+closer than four clocks to the previous one is ignored and counted
+(CNT_STROBE_ERR). Each accepted strobe has a 16-bit sample index, which is 0
+for the first accepted strobe after reset and wraps at 2^16.
+
+3.3 TDC words
+-------------
+
+A word is taken in every clock in which ``tdc_valid`` is high. There is no
+backpressure. The word is accepted while CTRL.RUN is set and otherwise
+discarded and counted (CNT_TDC_DISCARD). RUN is sampled in the same clock as
+the word.
+
+3.4 Gating, time sync and test
+------------------------------
+
+``gate_in`` passes through a two-flop synchronizer. An edge of the
+synchronized signal is timestamped with ``now`` of the clock in which the
+synchronized value changes, and gives a gating tag when CTRL.GATE_RISE
+(rising) or CTRL.GATE_FALL (falling) is set.
+
+``time_sync`` is synchronous. A rising edge (high in a clock after a low clock)
+loads the time base from TIME_PRESET while STATUS.IDLE is set, so ``now``
+equals TIME_PRESET in the next clock. Otherwise the edge is ignored and
+IRQ_TIME_IGNORED is set.
+
+``test_cg_en`` holds every clock gate open. Clock gating is functionally
+transparent: every port and register behaves identically for every setting of
+``test_cg_en``, CG_CTRL.CG_ENABLE and CG_CTRL.CG_FORCE.
+
+3.5 APB4
+--------
+
+The slave has 32-bit data and a 16-bit byte address. A transfer has a setup
+clock and an access phase. A register access completes in the first access
+clock (``pready`` high, no wait state), so the slave takes one transfer per
+two clocks. A TBL_DATA access that goes ahead holds ``pready`` low until the
+owning unit answers, at most eight clocks. ``pslverr`` is high with ``pready``
+on an error (section 6.4). ``pstrb`` masks the bytes of every register write
+except TBL_DATA, where only ``4'hF`` is allowed. Reads return the full
+word.
+
+3.6 Export and imports
+----------------------
+
+The export and the eight imports follow AXI4-Stream with ``tvalid``,
+``tready`` and ``tdata`` only. A beat moves in a clock in which both
+``tvalid`` and ``tready`` are high. ``m_exp_tvalid``, once high, stays high
+with stable data until the beat moves.
+
+``s_imp_tready[i]`` is high when the block is out of reset, IMPORT_CFG[i].EN
+is set and the import FIFO has room. While CTRL.RUN is clear an enabled import
+is always ready, and its beats are discarded. A disabled import holds
+``s_imp_tready[i]`` low.
+
+3.7 List-mode output
+--------------------
+
+``m_lm_tvalid`` is high while the 64-entry output FIFO holds a word. A word
+stays stable until it moves. The output follows the same AXI4-Stream subset.
+
+3.8 Interrupt
+-------------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is non-zero.
+
+3.9 Ports during reset
+----------------------
+
+While ``rst_n`` is low, ``s_imp_tready``, ``pready``, ``m_exp_tvalid`` and
+``m_lm_tvalid`` are low, and ``adc_strobe``, ``tdc_valid``, ``gate_in`` and
+``time_sync`` are ignored. The first clock after ``rst_n`` rises accepts an
+APB transfer, an import beat, a strobe and a TDC word.
+
+4 Link Beats
+============
+
+A link beat on the export or an import is 128 bits. Its fields are listed
+below. Bits not listed are zero when sent and ignored when received.
+
+==========  =========  ===================================================
+Bits        Field      Meaning
+==========  =========  ===================================================
+[127:126]   type       01 single, 10 watermark, 00 and 11 invalid
+[123:120]   sector     SECTOR_ID of the sender
+[86:71]     energy     single only, 16-bit energy E
+[70:56]     crystal    single only, crystal address
+[55:0]      time       timestamp of a single, or time of a watermark
+==========  =========  ===================================================
+
+A received beat of an invalid type is dropped and counted as an import order
+error. The sector field is informational and not checked on receipt. The
+sector used by the comparators is ``crystal[14:11]``.
+
+5 Word Formats
+==============
+
+5.1 TDC hit word
+----------------
+
+The TDC word is split as follows.
+
+=========  ===========  ====================================
+Bits       Field        Meaning
+=========  ===========  ====================================
+[31:29]    block        detector block
+[28:22]    code         fine code, index into FINE
+[21:0]     coarse       low 22 bits of the coarse hit time
+=========  ===========  ====================================
+
+5.2 List-mode words
+-------------------
+
+The kind in bits [63:62] selects the format. A coincidence word (kind 00
+prompt, 01 delayed) is laid out as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[63:62]    kind         00 prompt, 01 delayed
+[61:47]    crystal A    lower crystal address of the pair
+[46:32]    crystal B    higher crystal address of the pair
+[31:16]    TOF          signed, LSB 1/2048 period (1.356 ps), section 8.9
+[15:8]     energy A     ``min(E_A >> LM_ESHIFT, 255)``
+[7:0]      energy B     ``min(E_B >> LM_ESHIFT, 255)``
+=========  ===========  ==================================================
+
+A tag word has kind 10 and a subtype in [61:58]. Its formats are listed below.
+Bits not listed are zero.
+
+=======  ===========  ===================================================
+Subtype  Name         Payload
+=======  ===========  ===================================================
+0        time tag     [43:0] tag time T (coarse)
+1        gating tag   [57] edge (1 rising, 0 falling), [43:0] coarse time
+2        drop tag     [31:0] words dropped since the previous drop tag
+=======  ===========  ===================================================
+
+The drop count saturates at 2^32 - 1.
+
+A counter snapshot is 64 words of kind 11, one per counter index 0 to 63,
+in index order. Its fields are listed below. Bits [47:32] are zero.
+
+=========  ===========  ===================================================
+Bits       Field        Meaning
+=========  ===========  ===================================================
+[63:62]    kind         11
+[61:56]    index        counter index (section 7)
+[55:48]    sequence     snapshot number mod 256, 0 for the first after reset
+[31:0]     value        counter value latched at the snapshot
+=========  ===========  ===================================================
+
+6 Registers
+===========
+
+6.1 Register map
+----------------
+
+Every register is 32 bits. Access types are RW (read-write), RO (read only),
+WO (write only, reads as zero) and W1C (write one to clear). Reset values
+apply to the whole register. Addresses that are not listed are unmapped.
+
+=============  ===============  ======  ============  ===================================
+Address        Name             Access  Reset         Content
+=============  ===============  ======  ============  ===================================
+0x0000         ID               RO      0x42524701    block identifier
+0x0004         CTRL             RW      0x00000000    control bits
+0x0008         STATUS           RO      see 6.2       state
+0x000C         CMD              WO      0x00000000    commands, write one to act
+0x0010         IRQ_STATUS       W1C     0x00000000    interrupt causes
+0x0014         IRQ_MASK         RW      0x00000000    interrupt enables
+0x0018         SECTOR_ID        RW      0x00000000    [3:0] local sector
+0x001C         CG_CTRL          RW      0x00000001    clock-gate control
+0x0020         TIME_PRESET_L    RW      0x00000000    [31:0] preset, coarse bits 31:0
+0x0024         TIME_PRESET_H    RW      0x00000000    [11:0] preset, coarse bits 43:32
+0x0028         TIME_NOW_L       RO      0x00000000    [31:0] ``now`` bits 31:0
+0x002C         TIME_NOW_H       RO      0x00000000    [11:0] latched ``now`` bits 43:32
+0x0030         BASELINE_HOLD    RW      0x00000008    [7:0] strobes
+0x0034         PILEUP_STEP      RW      0x00000190    [15:0] signed, block-sum units
+0x0038         PILEUP_LEN       RW      0x00000020    [7:0] samples
+0x003C         FREEZE_MAX       RW      0x00000400    [15:0] strobes
+0x0040         BLOCK_KERNEL     RW      0x00000000    [4b+3:4b] kernel slot of block b
+0x0044         E_LOW            RW      0x00000000    [15:0] lower energy limit
+0x0048         E_HIGH           RW      0x0000FFFF    [15:0] upper energy limit
+0x004C         FLOOD_BLOCK      RW      0x00000000    [2:0] block of the flood histogram
+0x0050         SPEC_SHIFT       RW      0x00000000    [3:0] spectrum bin shift
+0x0054         CD_BLOCK         RW      0x00000000    [2:0] code-density block
+0x0058         CD_LOG2          RW      0x00000010    [4:0] log2 of the hit total, 12 to 24
+0x005C         MATCH_OFFSET     RW      0x00000000    [15:0] signed, periods
+0x0060         MATCH_TOL        RW      0x00000008    [7:0] periods
+0x0064         HIT_TIMEOUT      RW      0x00000800    [15:0] clocks
+0x0068         SORT_LATENCY     RW      0x00000400    [15:0] L, periods
+0x006C         WM_INTERVAL      RW      0x00000100    [15:0] clocks
+0x0070         STALE_LIMIT      RW      0x00000400    [15:0] periods
+0x0074         WINDOW           RW      0x00000004    [4:0] periods, 1 to 16
+0x0078         FAN              RW      0x0000FFFE    [15:0] accepted sector offsets
+0x007C         DELAY_OFFSET     RW      0x00000200    [9:0] periods, 32 to 1023
+0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
+0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
+0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
+0x00A0 + 4b    TRIG_THRESH[b]   RW      0x000000C8    [15:0] signed, b = 0 to 7
+0x00C0 + 4b    REARM_THRESH[b]  RW      0x00000064    [15:0] signed, b = 0 to 7
+0x00E0 + 4i    IMPORT_CFG[i]    RW      0x00000000    import ``i``, i = 0 to 7
+0x0100         TBL_SEL          RW      0x00000000    [3:0] table id (section 9)
+0x0104         TBL_ADDR         RW      0x00000000    [15:0] table address, auto-increment
+0x0108         TBL_DATA         RW      n/a           table data port
+0x0180 + 4i    SPEC_SEL[i]      RW      0x00000000    spectrum select ``i``, i = 0 to 31
+0x0200 + 4i    COUNTER[i]       RO      0x00000000    counter ``i``, i = 0 to 63
+=============  ===============  ======  ============  ===================================
+
+Bits above the listed field of a register read as zero and are ignored on
+write. A write of a value outside the stated range of CD_LOG2, WINDOW or
+DELAY_OFFSET is stored, and the behaviour that follows is not specified.
+
+6.2 Register fields
+-------------------
+
+The fields of CTRL are listed below.
+
+=====  =================  ==========================================================
+Bit    Field              Function when set
+=====  =================  ==========================================================
+0      RUN                triggers, TDC input and imports run
+1      REJECT_BOTH        pile-up policy reject-both (clear: keep-first)
+2      FLOOD_WINDOW_ONLY  flood histogram counts only events inside the energy window
+3      CD_MODE            code-density counting
+4      DELAYED_EN         delayed comparator runs
+5      TAG_EN             periodic time tags
+6      SNAP_PERIODIC      periodic counter snapshots
+7      GATE_RISE          gating tags on rising edges of ``gate_in``
+8      GATE_FALL          gating tags on falling edges of ``gate_in``
+=====  =================  ==========================================================
+
+The fields of STATUS are listed below. After reset STATUS reads 0x07FF0001.
+
+=======  ===============  ===========================================================
+Bits     Field            Meaning
+=======  ===============  ===========================================================
+0        IDLE             RUN clear and every unit idle
+1        CD_DONE          code-density total reached
+2        SNAP_BUSY        reserved, reads 0
+[15:8]   IMPORT_STALE     import ``i`` is stale (bit 8 + i)
+[26:16]  UNIT_IDLE        unit ``u`` holds no work (bit 16 + u, order of section 6.3)
+=======  ===============  ===========================================================
+
+The command bits of CMD are listed below. Several bits can be written at
+once, and each acts. Commands marked IDLE act only while STATUS.IDLE is set,
+and otherwise are ignored and set the interrupt bit named.
+
+=====  ============  =====  ==============================================================
+Bit    Command       When   Action
+=====  ============  =====  ==============================================================
+0      TIME_LOAD     IDLE   load ``now`` from TIME_PRESET, else IRQ_TIME_IGNORED
+1      SNAPSHOT      any    counter snapshot (section 8.10)
+2      FLOOD_CLEAR   IDLE   zero the flood histogram, else IRQ_CMD_IGNORED
+3      SPEC_CLEAR    IDLE   zero the spectra, else IRQ_CMD_IGNORED
+4      CD_BUILD      IDLE   build FINE[CD_BLOCK] (section 8.5), else IRQ_CMD_IGNORED
+5      CD_CLEAR      IDLE   zero the code-density bins and CD_DONE, else IRQ_CMD_IGNORED
+6      CNT_CLEAR     any    zero every counter
+=====  ============  =====  ==============================================================
+
+A command takes effect in the clock after the APB access phase. A TIME_LOAD
+therefore shows TIME_PRESET in ``now`` two clocks after the access phase.
+
+The interrupt causes in IRQ_STATUS (and the enables at the same positions of
+IRQ_MASK) are listed below. A bit is set by its event and cleared by writing
+one. An event and a clear in one clock leave the bit set.
+
+=====  ================  ==========================================================
+Bit    Name              Set by
+=====  ================  ==========================================================
+0      TIME_IGNORED      time load (``time_sync`` or CMD) while STATUS.IDLE is clear
+1      CMD_IGNORED       IDLE-only command while STATUS.IDLE is clear
+2      CD_DONE           rising edge of STATUS.CD_DONE
+3      IMPORT_STALE      rising edge of any IMPORT_STALE bit
+4      LM_DROP           any list-mode word dropped
+5      QUEUE_OVF         a trigger dropped for a full queue or pending register
+6      SORT_LATE         a late single
+7      IMPORT_ORDER      an import order error
+8      STROBE_ERR        a strobe closer than four clocks
+=====  ================  ==========================================================
+
+The fields of CG_CTRL are listed below.
+
+=========  =========  =====================================================
+Bits       Field      Function
+=========  =========  =====================================================
+0          CG_ENABLE  clock gating enabled (clear: every gate open)
+[26:16]    CG_FORCE   gate of unit ``u`` held open (bit 16 + u)
+=========  =========  =====================================================
+
+The fields of IMPORT_CFG[i] are listed below.
+
+=======  =========  ===================================================
+Bits     Field      Function
+=======  =========  ===================================================
+0        EN         import takes part in the merge
+1        OWNED      pairs with this import are formed in this instance
+[7:4]    SECTOR     sector behind the import, for software
+=======  =========  ===================================================
+
+The fields of SPEC_SEL[i] are listed below.
+
+=======  =========  ===================================================
+Bits     Field      Function
+=======  =========  ===================================================
+[10:0]   CRYSTAL    local crystal index ``block * 256 + crystal``
+16       EN         spectrum ``i`` counts
+=======  =========  ===================================================
+
+Reading TIME_NOW_L latches ``now[43:32]``, which the next TIME_NOW_H read
+returns.
+
+6.3 Unit numbers
+----------------
+
+The unit numbers used by CG_FORCE and UNIT_IDLE are listed below.
+
+=====  ===============    =====  ===============
+Unit   Name               Unit   Name
+=====  ===============    =====  ===============
+0      brg_adc_ingest     6      brg_sort
+1      brg_pulse_eng      7      brg_xchg
+2      brg_anger          8      brg_coinc
+3      brg_energy         9      brg_lm
+4      brg_tdc            10     brg_csr (always idle)
+5      brg_match
+=====  ===============    =====  ===============
+
+A unit is idle when it holds no work: its storage is empty, nothing is in
+flight and no command pass runs. A due timer does not count as work. Note
+that brg_lm is not idle while its output FIFO holds words, so a stalled
+list-mode output keeps STATUS.IDLE clear.
+
+6.4 Errors
+----------
+
+An access ends with PSLVERR in these cases, and has no other effect:
+
+* an unmapped address,
+* a write to an RO register,
+* a TBL_DATA access while STATUS.IDLE is clear,
+* a TBL_DATA write with ``pstrb`` other than ``4'hF``,
+* a TBL_DATA access with an unknown TBL_SEL or with TBL_ADDR at or beyond the
+  size of the selected table.
+
+An access that ends with PSLVERR completes in the first access clock and does
+not advance TBL_ADDR. ``pprot`` is ignored.
+
+7 Counters
+==========
+
+Each counter is 32 bits, wraps at 2^32 and is read at COUNTER[i]. A unit adds
+an amount of 0 to 31 in one clock. CMD.CNT_CLEAR zeroes every counter, and a
+clear and an increment in one clock leave the counter at the increment. The
+counters are listed below. Indices 50 to 63 read as zero.
+
+=====  =====================  ==================================================================
+Index  Name                   Counts
+=====  =====================  ==================================================================
+0      TRIGGERS               threshold triggers fired (RUN set)
+1      TAIL_TRIGGERS          tail (pile-up) triggers fired
+2      STROBE_ERR             strobes ignored for being closer than four clocks
+3      QUEUE_OVF              triggers dropped for a full pending register or trigger queue
+4      STALE                  stale records
+5      PILEUP                 pile-up records
+6      PE_EVENTS              ok records leaving the pulse engine
+7      PE_BUSY                clocks with the pulse engine's core gate enable high
+8      SUM_ZERO               ok events with S = 0
+9      ENERGY_REJECT          events outside the energy window
+10     HIST_DROP              histogram updates dropped for a full update FIFO
+11     TDC_HITS               TDC words accepted
+12     TDC_DISCARD            TDC words discarded while RUN is clear
+13     TDC_ORPHAN             hits removed without a match
+14     ADC_ORPHAN             ok events without a matching hit
+15     SINGLES                singles leaving the matcher
+16     SORT_LATE              singles dropped by the sorter as late
+17     SORT_EARLY             releases forced by a full sorter
+18     EXPORT_SINGLES         singles written to the export FIFO
+19     EXPORT_DROP            singles dropped for a full export FIFO
+20     LOCAL_OVF              singles dropped for a full local merge FIFO
+21     IMPORT_SINGLES         single beats accepted on imports while RUN is set
+22     IMPORT_DISCARD         beats accepted and discarded while RUN is clear
+23     IMPORT_ORDER           import beats dropped as invalid or out of order
+24     IMPORT_STALE           stale episodes, one per import per episode
+25     P_PAIRS                prompt pairs emitted
+26     P_ELSEWHERE            prompt pairs not owned, formed by another instance
+27     P_MULT_LOCAL           local members of prompt groups counted as multiples
+28     P_MULT_IMPORT          import members of prompt groups counted as multiples
+29     P_UNPAIRED_LOCAL       local members of prompt groups without a valid pair
+30     P_UNPAIRED_IMPORT      import members of prompt groups without a valid pair
+31     P_OVF_LOCAL            local 17th and later members of prompt groups
+32     P_OVF_IMPORT           import 17th and later members of prompt groups
+33-40  D_*                    the same eight counts for the delayed comparator
+41     DELAY_DROP             local singles dropped for a full delay FIFO
+42     LM_WORDS               words written to the list-mode FIFO
+43     LM_DROP_PROMPT         prompt words dropped
+44     LM_DROP_DELAYED        delayed words dropped
+45     LM_DROP_TAG            time and gating tags dropped
+46     LM_DROP_SNAPSHOT       snapshot words dropped
+47     TIME_TAGS              time tags generated
+48     GATE_TAGS              gating tags generated
+49     SNAPSHOTS              snapshots latched
+=====  =====================  ==================================================================
+
+8 Processing
+============
+
+8.1 Ingest
+----------
+
+Per lane, the baseline ``bl`` is 16 bits unsigned with four fraction bits
+(12.4) and resets to 0x8000 (2048.0). On each accepted strobe, with ``s`` the
+sample and ``bl`` the baseline before this strobe:
+
+* ``sub = (s << 4) - bl`` (signed),
+* block sum ``sum = (sub_A + sub_B + sub_C + sub_D) >>> 4``, arithmetic
+  (floor), saturated to 16 bits signed,
+* rise ``rise = sum - prev_sum``, where ``prev_sum`` is the block sum of the
+  previous accepted strobe (0 after reset),
+* if the block is not frozen, ``bl = bl + ((s << 4) - bl) >>> 4``.
+
+TRIG_THRESH, REARM_THRESH and PILEUP_STEP are signed and compared with the
+signed sum and rise. Each block has the state listed below, all cleared by
+reset to the value shown.
+
+===============  =====  ========================================================
+State            Reset  Meaning
+===============  =====  ========================================================
+armed            1      threshold trigger possible
+step_ready       0      tail trigger possible
+gap              255    accepted strobes since the last trigger, saturating at 255
+hold_left        0      strobes of freeze left after the sum fell below re-arm
+freeze_len       0      consecutive frozen strobes
+lifted           0      freeze lifted by FREEZE_MAX
+===============  =====  ========================================================
+
+The trigger rules are applied on every accepted strobe in this order:
+
+1. If ``armed`` and ``sum >= TRIG_THRESH``, a threshold trigger fires and
+   ``armed`` is cleared.
+2. Otherwise, if not ``armed``, ``step_ready`` and ``rise > PILEUP_STEP``, a
+   tail trigger fires.
+3. ``step_ready`` is cleared if a trigger fired in this strobe, else set if
+   ``rise <= PILEUP_STEP``, else held.
+4. If not ``armed`` before this strobe and ``sum < REARM_THRESH``, ``armed``
+   is set.
+5. ``gap`` is first incremented (saturating). A trigger is ``close`` when
+   ``gap < PILEUP_LEN``, and ``gap`` is then zeroed. A trigger one strobe
+   after the previous one thus has a gap of 1.
+
+Every state advances the same way while RUN is clear, but no trigger record is
+made and nothing is counted. The first trigger of a block after reset is never
+close.
+
+The freeze rules decide whether the baselines of a block update:
+
+* While RUN is set, a block is frozen when ``sum >= REARM_THRESH``, or when
+  ``hold_left > 0`` (which then decrements). A strobe with
+  ``sum >= REARM_THRESH`` loads ``hold_left`` with BASELINE_HOLD, so the first
+  BASELINE_HOLD strobes below re-arm are frozen.
+* ``freeze_len`` counts consecutive frozen strobes. A strobe that would make
+  it exceed FREEZE_MAX sets ``lifted`` instead and updates the baselines.
+* While ``lifted``, the baselines update on every strobe. The first strobe
+  with ``sum < REARM_THRESH`` clears ``lifted``, ``hold_left`` and
+  ``freeze_len``, and updates the baselines.
+* While RUN is clear, nothing is frozen, and ``hold_left``, ``freeze_len``
+  and ``lifted`` are zero.
+
+Each accepted strobe writes every block's store word ``{D, C, B, A}``, each
+sample as ``s - 2048`` in 12-bit two's complement, A in bits [11:0], at the
+strobe's index.
+
+A trigger record holds the block, the sample index ``n`` of its strobe, the
+coarse time ``now`` of the clock in which the strobe was accepted, the four
+baselines used for that strobe's sum, and the ``tail`` and ``close`` flags.
+Records go through a pending register per block and a picker that passes one
+record per clock to the trigger queue, lowest block first. A trigger that finds
+its block's pending register full is dropped and counted in QUEUE_OVF. The
+ingest reports for every block the index through which all its trigger
+decisions have reached the queue.
+
+8.2 Pulse engine
+----------------
+
+The sample store holds the last 512 words of each block in an even and an odd
+bank of 256 x 48 (index bit 0 selects the bank, bits [8:1] the address). The
+engine never reads and writes one bank in one clock, and stalls for one clock
+on each store write to a bank that it would read.
+
+The trigger queue holds 16 records in order. A record that finds it full is
+dropped and counted (QUEUE_OVF). A record enters with status pile-up when
+``tail`` or ``close`` is set. Under REJECT_BOTH, a ``close`` record also marks
+as pile-up the most recent earlier record of the same block still in the
+queue. Every pile-up record is counted once (PILEUP) when it leaves.
+
+Records leave in order. A pile-up record leaves as soon as it reaches the head.
+An ok record at the head with index ``n`` starts when both hold (16-bit
+modular compares):
+
+* the store has written index ``n + offset + N - 1``,
+* the block's decided index has reached ``n + PILEUP_LEN - 1``.
+
+At start, the record leaves as stale (STALE), with no MAC work, unless
+
+``last_written - (n + offset - m + 1) + ceil(service(type, m, N) / 4) + 1 < 512``
+
+where ``last_written`` is the newest stored index and ``service`` is the
+formula of section 10.1. Non-ok records carry zero lane values.
+
+The kernel of block ``b`` is slot BLOCK_KERNEL[b]. Its descriptor gives type,
+``m = LEN_M1 + 1``, offset, ``N`` (1, 2 or 4), shift and SUMH, and its
+coefficients ``c[k] = COEF[slot * 32 + k]``. The expanded taps ``h[k]``,
+``k = 0 .. m - 1``, are:
+
+* general: ``h[k] = c[k]``,
+* symmetric: ``h[k] = c[min(k, m - 1 - k)]``,
+* antisymmetric: ``h[k] = c[k]`` for ``k < m - 1 - k``,
+  ``h[k] = -c[m - 1 - k]`` for ``k > m - 1 - k``, and for odd ``m`` the centre
+  tap ``h[(m - 1) / 2] = c[(m - 1) / 2]`` as stored.
+
+Software writes zero at the centre address of an odd antisymmetric kernel.
+Coefficients at ``k >= m`` (general) or ``k >= ceil(m / 2)`` are not used.
+
+For each lane and ``j = 0 .. N - 1``, with ``x`` the signed stored sample:
+
+``acc_j = sum over k of h[k] * x[n + offset + j - k]``
+
+The chosen output is the ``j`` with the largest ``acc_j(A) + acc_j(B) +
+acc_j(C) + acc_j(D)``, the lowest ``j`` on a tie. Each lane of it is then
+corrected with the 12.4 baseline ``bl`` of the trigger record:
+
+``v = ((acc << 4) - (bl - 32768) * SUMH) >>> (4 + shift)``
+
+and the lane value is ``v`` clamped to [0, 65535]. The result record holds the
+status, the block, the trigger's coarse time and the four lane values.
+Records leave in queue order, at most one per clock.
+
+8.3 Anger arithmetic
+--------------------
+
+With the four lane values A, B, C and D:
+
+* ``S = A + B + C + D`` (18 bits),
+  ``NX = (B + D) - (A + C)``, ``NY = (A + B) - (C + D)`` (19 bits signed).
+* If ``S = 0``: ``ix = iy = 32``, the sum-zero flag is set and SUM_ZERO
+  counts.
+* Otherwise ``lz`` is the number of leading zeros of S in 18 bits,
+  ``mn = S << lz`` (bit 17 set), ``i = mn[16:9]`` and ``r0 = SEED[i]`` with
+  ``SEED[i] = round(2^24 / (256 + i + 0.5))`` (16 bits, a generated
+  constant table).
+* ``p = (mn * r0) >> 17``, ``e = 2^17 - p``,
+  ``r1 = min((r0 * e) >> 16, 65535)``.
+* ``qx = (NX * r1) >>> (28 - lz)`` (floor), ``ix = clamp(qx + 32, 0, 63)``,
+  and likewise ``iy`` from ``NY``.
+* ``crystal = POSMAP[block * 4096 + iy * 64 + ix]``.
+
+Non-ok records pass with no arithmetic.
+
+8.4 Energy
+----------
+
+``E = min((S * GAIN[block * 256 + crystal]) >> 14, 65535)``. An ok event
+passes when ``E_LOW <= E <= E_HIGH``, and otherwise becomes an
+energy-reject record (ENERGY_REJECT).
+
+The flood histogram adds one to bin ``iy * 64 + ix`` for every event of
+FLOOD_BLOCK that was ok before the window and, when FLOOD_WINDOW_ONLY is set,
+passed it. Spectrum ``i`` adds one to bin ``min(E >> SPEC_SHIFT, 127)`` for
+every event (ok or energy reject) whose local crystal index equals
+SPEC_SEL[i].CRYSTAL with SPEC_SEL[i].EN set, the lowest such ``i`` only. Bins
+saturate at 65535. Each histogram has an 8-entry update FIFO, and an update
+that finds it full is dropped and counted (HIST_DROP). This affects the
+histogram only.
+
+FLOOD_CLEAR and SPEC_CLEAR zero their histogram in one pass, during which the
+unit is not idle.
+
+8.5 TDC
+-------
+
+An accepted word with block ``b``, code ``c`` and coarse ``hc`` gives the hit
+coarse time ``t = {now[43:22], hc}``, less 2^22 when ``hc > now[21:0]``, with
+``now`` of the accept clock, and the fraction ``FINE[b * 128 + c]``.
+TDC_HITS counts accepted words.
+
+While CD_MODE and RUN are set, accepted words of CD_BLOCK add one to bin
+``code`` of a 128-bin, 24-bit code-density histogram until the total reaches
+2^CD_LOG2. CD_DONE is then set and counting stops. The hits are also processed
+normally. Reset and CD_CLEAR zero the bins, the total and CD_DONE. CD_BUILD
+writes, in one pass of 128 clocks, for ``c = 0 .. 127``:
+
+``FINE[CD_BLOCK * 128 + c] = min(4095, (sum over k < c of bin[k] + floor(bin[c] / 2)) >> (CD_LOG2 - 12))``
+
+8.6 Match
+---------
+
+Each block has a FIFO of 8 hits in arrival order. For an event of block ``b``
+with trigger coarse time ``ta`` and a hit with coarse time ``th``, let
+``r = (ta - th) - MATCH_OFFSET`` (44-bit modular, signed). The hit is in the
+window when ``|r| <= MATCH_TOL`` and too old when ``r > MATCH_TOL``.
+
+For each record, the too-old hits at the front of the block's FIFO are removed
+as TDC orphans. Then the first hit in the window among the first four entries
+is consumed. An ok event with no hit in the window is an ADC orphan
+(ADC_ORPHAN). A non-ok record consumes a hit the same way and is then dropped
+with no further count. A hit is also a TDC orphan when ``now - th >
+HIT_TIMEOUT`` while it waits, or when it is pushed out of a full FIFO (the
+oldest leaves). HIT_TIMEOUT must exceed the trigger-to-match latency (section
+10.3).
+
+A matched ok event gives a single:
+
+* timestamp ``{th, frac} - sign_extend(SKEW[block * 256 + crystal])`` (56-bit
+  modular),
+* crystal address ``{SECTOR_ID, block, crystal}``,
+* energy E.
+
+8.7 Sorter
+----------
+
+The sorter holds up to 32 singles in timestamp order, equal times in arrival
+order, and takes one insert and one release per clock. With ``L`` =
+SORT_LATENCY, the oldest entry is released when its time is at or below
+``(now - L) << 12``. When the buffer holds 32 entries and a single arrives,
+the oldest of the held entries and the new one is released in that clock and
+counted (SORT_EARLY) unless it was due anyway.
+
+A single older than the last beat the sorter has emitted, including a beat
+emitted in the same clock, is late, dropped and counted (SORT_LATE). A single
+equal to the last beat is not late.
+
+When no beat has left for WM_INTERVAL clocks, the sorter emits the watermark
+``max(last, min((now - L) << 12, oldest held))``, or without a valid last beat
+``min((now - L) << 12, oldest held)``, but only when it is later than the last
+beat. The oldest held term is omitted when the buffer is empty. Watermarks go
+on while RUN is clear. Reset and a time load clear the last beat.
+
+8.8 Exchange and merge
+----------------------
+
+Every beat that the sorter emits goes in the same clock to the export FIFO (8
+entries) and to the local merge FIFO (32 entries), and neither can stall it.
+Both FIFOs handle a full state in the same way:
+
+* a single is dropped and counted (EXPORT_DROP or LOCAL_OVF),
+* a watermark is held in a one-entry pending register, which a newer watermark
+  overwrites. The pending watermark enters the FIFO when there is room, and is
+  discarded when a single enters first, since that single implies it.
+
+Each import has a 16-entry FIFO (section 3.6). The merge has nine inputs,
+local (index 0) and imports 0 to 7 (index 1 to 8). Each input has a two-entry
+leaf that prefetches from its FIFO. A watermark at the head of a leaf is
+consumed at once. Every input keeps the time of the last beat taken from it
+(``last``, with a valid flag). Its frontier is the time of its head single if
+it has one, otherwise ``last``.
+
+The merge state is listed below.
+
+==============  ============================================================
+State           Meaning
+==============  ============================================================
+last[i]         time of the last beat taken from input ``i``, with valid flag
+stale[i]        import ``i`` is out of the merge
+since_start[i]  periods since RUN rose, EN was set or a time load, for import ``i``
+out             merge output time ``M``, the time of the last emitted beat, with valid flag
+==============  ============================================================
+
+The members of the merge are the local input and every enabled import that is
+not stale. The merge repeats a two-clock cycle:
+
+1. Select. Each member presents its frontier, its frontier valid flag and
+   whether its head is a single. The first tree level picks the least of
+   each group of three inputs (0 to 2, 3 to 5, 6 to 8) and registers it.
+2. Emit. The second level picks the least of the three. A member with an
+   invalid frontier counts as least, and then nothing moves. If the winner had
+   a single at select, that single is emitted and popped. Otherwise its
+   frontier is emitted as a watermark if it is later than ``M`` (or ``M`` is
+   invalid). ``M`` takes the emitted time. Then membership is updated
+   (below) against the new ``M``.
+
+Ties go to the lower input index. The emit clock acts on what was registered
+at select, even if the winner's head changed in between, because a newly
+arrived single may be later than another member's frontier.
+
+At the end of every emit clock, for each enabled import:
+
+* A member is marked stale when its frontier is valid and below
+  ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid and
+  ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
+  and counts IMPORT_STALE once.
+* A stale import rejoins when its frontier is valid and not below ``M``.
+
+A stale import's leaf keeps consuming: a head beat older than ``M`` is
+dropped and counted (IMPORT_ORDER). In every input, a beat older than that
+input's ``last`` is dropped and counted the same way. An import single carries
+IMPORT_CFG[i].OWNED to the comparators.
+
+While RUN is clear, enabled imports are drained and discarded
+(IMPORT_DISCARD), are not members, and their ``last`` is invalid. RUN rising,
+EN being set and a time load restart ``since_start``. The merge emits at most
+one beat per two clocks.
+
+8.9 Coincidence
+---------------
+
+Both comparators work the same way on their own stream. The prompt comparator
+takes the merged stream. The delayed comparator (DELAYED_EN) takes the
+import singles as they are and the local singles with DELAY_OFFSET << 12
+added, through a 32-entry delay FIFO and a two-input ordered merge, equal
+times local first. A local single that finds the delay FIFO full is dropped
+and counted (DELAY_DROP) on the delayed path only.
+
+A single that arrives with no group open opens one at ``t_open``, its own
+time. A later single joins when ``t - t_open < WINDOW * 4096``. A single at or
+beyond that bound, or a watermark with ``w >= t_open + WINDOW * 4096``, closes
+the group, and the single then opens the next one. The window never extends.
+A group holds 16 members. The 17th and later members are counted as group
+overflow by origin (P_OVF_LOCAL or P_OVF_IMPORT), which is their only
+outcome.
+
+A pair of members is valid when exactly one is local and
+``FAN[(sector_other - SECTOR_ID) mod 16]`` is set, ``sector_other`` being
+bits [14:11] of the import member's crystal. The group is resolved as it
+arrives. When member ``j`` arrives, let ``i`` be the earliest held member with
+a valid pair ``(i, j)``. If no pair is held, or ``i`` is earlier than the held
+winner, ``(i, j)`` becomes the held pair. The winner is thus the earliest
+member that has a valid partner, and the partner is its earliest valid
+partner.
+
+At close:
+
+* if a pair is held and its import member came through an owned import, the
+  pair is emitted (P_PAIRS), otherwise it is counted as formed elsewhere
+  (P_ELSEWHERE),
+* every other member is a multiple (P_MULT_LOCAL or P_MULT_IMPORT),
+* a group without a valid pair counts every member as unpaired
+  (P_UNPAIRED_LOCAL or P_UNPAIRED_IMPORT).
+
+For an emitted pair, A is the member with the lower crystal address (the local
+member when the two are equal), ``TOF = (t_A - t_B) >>> 1`` as 16 bits signed,
+and the pair time is ``t_open``. Each comparator writes a pair before the
+watermark that closed its group, and passes list mode its stream watermark,
+held down to ``t_open`` while a group is open. The delayed comparator uses the
+shifted local time for its window and TOF.
+
+8.10 List mode
+--------------
+
+A coincidence word is made for every emitted pair. The output FIFO holds 64
+words. A word that finds it full is dropped and counted by kind, and one drop
+tag follows as soon as there is room. Drop tags are never dropped.
+
+With TAG_EN set and TAG_INTERVAL non-zero, time tags fall due at
+``T0 + k * TAG_INTERVAL``, ``k = 1, 2, ...``, where ``T0`` is ``now`` when
+TAG_EN was set or at the last time load. No tag time is skipped, and the next
+deadline is armed when a tag is written. A gating tag has the time of its
+edge. A time or gating tag with time T is written once the prompt watermark,
+or the time of a prompt pair that arrives, is at or beyond ``T << 12``, and
+before that pair. Every prompt word before the tag is thus earlier than T and
+every prompt word after it is not. One tag of each kind is held. A gating
+edge that finds one held is dropped and counted (LM_DROP_TAG). When both are
+due at the same T, the time tag goes first.
+
+A snapshot (CMD.SNAPSHOT, or every SNAP_INTERVAL periods from the time
+SNAP_PERIODIC was set while SNAP_PERIODIC and a non-zero SNAP_INTERVAL) latches
+every counter in one clock, with the values held before that clock's
+increments and clear, and writes the 64 words at most one per clock. A request
+while a snapshot is being written is held, and further requests merge into
+it.
+
+Delayed words, snapshot words and drop tags are not ordered against prompt
+words or tags.
+
+8.11 Time base
+--------------
+
+``now`` resets to 0 and counts every clock. A load (section 3.4 and CMD) is
+accepted only while STATUS.IDLE is set. A load and a ``time_sync`` edge in one
+clock make one load.
+
+9 Tables
+========
+
+9.1 Table list
+--------------
+
+Tables are reached through the indirect window of TBL_SEL, TBL_ADDR and
+TBL_DATA. The tables are listed below. Writes take the low bits of the data.
+Reads return the entry zero-extended, or sign-extended where the format is
+signed.
+
+====  ========  ===============  ======  =================================  ====================================
+Id    Name      Owner            Size    Address                            Entry
+====  ========  ===============  ======  =================================  ====================================
+0     COEF      brg_pulse_eng    512     ``slot * 32 + tap``                16-bit signed coefficient
+1     DESC      brg_pulse_eng    32      ``slot * 2 + word``                descriptor word (below)
+2     POSMAP    brg_anger        32768   ``block * 4096 + iy * 64 + ix``    8-bit crystal
+3     GAIN      brg_energy       2048    ``block * 256 + crystal``          16-bit unsigned gain, 2.14
+4     SKEW      brg_match        2048    ``block * 256 + crystal``          16-bit signed skew, fraction units
+5     FINE      brg_tdc          1024    ``block * 128 + code``             12-bit fraction
+6     FLOOD     brg_energy       4096    ``iy * 64 + ix``                   16-bit bin
+7     SPECTRA   brg_energy       4096    ``select * 128 + bin``             16-bit bin
+8     CDHIST    brg_tdc          128     ``bin``                            24-bit bin
+9     BASELINE  brg_adc_ingest   32      ``lane``                           16-bit baseline, 12.4, read only
+====  ========  ===============  ======  =================================  ====================================
+
+A write to BASELINE completes without error and is ignored. Ids 10 to 15 are
+unknown.
+
+The fields of descriptor word 0 are listed below. Word 1 holds SUMH in bits
+[21:0], signed, which software sets to the sum of the ``m`` expanded taps.
+
+=======  ========  ===========================================================
+Bits     Field     Meaning
+=======  ========  ===========================================================
+[1:0]    TYPE      0 general, 1 symmetric, 2 antisymmetric, 3 reserved
+[6:2]    LEN_M1    ``m - 1``
+[12:7]   OFFSET    alignment offset, 0 to 63 samples
+[14:13]  NOUT      0 gives N = 1, 1 gives N = 2, 2 gives N = 4, 3 reserved
+[20:16]  SHIFT     output shift
+=======  ========  ===========================================================
+
+9.2 Access
+----------
+
+A TBL_DATA access goes ahead only while STATUS.IDLE is set (section 6.4). It
+holds ``pready`` low until the owning unit answers, within eight clocks, and
+then advances TBL_ADDR by one (modulo 2^16). TBL_SEL and TBL_ADDR can be
+written at any time. Because tables are reached only while every unit is idle,
+a table access never meets a datapath access. No RAM is cleared by reset, so
+the tables hold unknown values after power-up and keep their contents through
+a reset.
+
+10 Budgets
+==========
+
+10.1 Pulse engine service time
+------------------------------
+
+The service time of a trigger is the number of clocks between its start and
+the start of the next queued trigger. Symmetric and antisymmetric kernels read
+one sample pair per clock, and the centre of an odd kernel is one read, so a
+kernel needs ``ceil(m / 2)`` reads per output. A general kernel reads one
+sample per clock, ``m`` reads per output. The reads of one trigger are
+
+``R = N * ceil(m / 2)`` (symmetric, antisymmetric), ``R = N * m`` (general).
+
+The store is written once per accepted strobe, at most once in four clocks,
+and each write stalls the engine for one clock. The worst-case service time is
+therefore
+
+``service(type, m, N) = R + ceil(R / 3)`` clocks.
+
+This is the value used by the stale rule of section 8.2. The result pipeline
+adds a fixed latency, which overlaps the next trigger and is not part of the
+service time. Sample values are listed below.
+
+==============  ====  ====  =====  ========
+Type            m     N     R      service
+==============  ====  ====  =====  ========
+symmetric       32    2     32     43
+symmetric       31    2     32     43
+symmetric       32    4     64     86
+symmetric       3     1     2      3
+general         32    1     32     43
+general         32    2     64     86
+general         32    4     128    171
+==============  ====  ====  =====  ========
+
+The reference kernel (symmetric, m = 32, N = 2) takes 43 clocks against a
+budget of 48 and a rated-load spacing of 90 clocks, so the engine is about 48%
+busy at rated load. The sustainable trigger rate of the instance is 360 MHz
+divided by the service time. The designers' measured figure is given in the
+README.
+
+10.2 Trigger queue
+------------------
+
+A trigger waits in the queue for its window and its pile-up decision, at
+least ``max(offset + N - 1, PILEUP_LEN - 1)`` samples, plus the service of the
+records ahead of it. With the reference kernel, PILEUP_LEN = 32 and rated
+Poisson load, the queue is estimated to be full with a probability near 5e-8
+per trigger, about 0.2 dropped triggers per second per instance, which no
+simulation of a few milliseconds can show. At offset 63 the wait doubles and
+the estimate rises to a few drops per second. Such drops are counted in
+QUEUE_OVF, and their hits end as TDC orphans.
+
+10.3 Latency
+------------
+
+The latency from a trigger to the sorter must stay within L (1024 periods by
+default). It is the window (up to ``offset + N - 1`` samples, 128 clocks for
+32 samples), the queue wait (up to 15 services, 645 clocks for the reference
+kernel) and the service and unit pipelines (under 100 clocks), about 870
+clocks. At offset 63 the total approaches 1,010 clocks, so L must be raised
+for long offsets with long queues.
+
+The mean sorter occupancy is 4 M/s x 2.84 us, about 11 of 32 entries, and it
+does not grow while the merge waits, because release never waits for the
+merge. The local merge FIFO holds about 6 singles on average while the merge
+waits for the slowest import (link plus watermark gap, up to 1.5 us).
+
+A coincidence is emitted after the remote L (2.84 us), the link (assumed
+under 0.5 us), the wait for the slowest import watermark (at most 1 us) and
+the window and pipelines (under 0.2 us), about 4.6 us against the 8 us
+target.
+
+11 Loss Accounting
+==================
+
+Every local trigger ends in exactly one outcome: a member of a prompt pair, a
+member of a pair formed elsewhere, a multiple, unpaired, or one loss counter.
+Once STATUS.IDLE is set after traffic, and with no counter clear in between,
+the counters therefore satisfy:
+
+``TRIGGERS + TAIL_TRIGGERS = QUEUE_OVF + STALE + PILEUP + ENERGY_REJECT +
+ADC_ORPHAN + SORT_LATE + LOCAL_OVF + P_PAIRS + P_ELSEWHERE + P_MULT_LOCAL +
+P_UNPAIRED_LOCAL + P_OVF_LOCAL``
+
+Every prompt pair and every pair formed elsewhere holds exactly one local
+member. Two partial identities hold at every idle point:
+
+* ``TRIGGERS + TAIL_TRIGGERS = QUEUE_OVF + STALE + PILEUP + PE_EVENTS``
+* ``PE_EVENTS = ENERGY_REJECT + ADC_ORPHAN + SINGLES``
+
+Every accepted hit ends matched or as a TDC orphan. Every single accepted on an
+enabled import ends as a prompt outcome by import origin or in IMPORT_ORDER,
+which also counts dropped watermarks and invalid beats. Export drops, import
+discards, delay FIFO drops, histogram drops and list-mode drops do not end a
+local single and are counted on their own. Early sorter releases are not
+losses.
+
+12 Meeting Requests
+===================
+
+Where two requests meet on one address or resource, the outcome is listed
+below. "Free" means that the order is not specified and tests must accept
+either.
+
+=============================================  ================================================================
+Case                                           Outcome
+=============================================  ================================================================
+counter clear and increment, one clock         counter equals the increment
+snapshot latch and increment or clear          snapshot holds the values before that clock
+IRQ_STATUS event and write-one clear           bit stays set
+table access while STATUS.IDLE is clear        PSLVERR in the first access clock, no table access
+CTRL.RUN set while a command pass runs         pass completes, updates that meet it are dropped (HIST_DROP)
+RUN set during CD_BUILD, hit meets the pass     pass completes, that hit's fraction is not specified
+time load (``time_sync`` or CMD) while busy    ignored, IRQ_TIME_IGNORED
+``time_sync`` edge and CMD.TIME_LOAD together  one load
+CD_BUILD and CD_CLEAR in one write             not specified, software must not do it
+trigger in several blocks on one strobe        queued lowest block first, one per clock
+trigger while its pending register is full     dropped, QUEUE_OVF
+store write and engine read of one bank        engine stalls one clock
+store write over a queued trigger's window     stale record if the window cannot survive service
+histogram bin updated back to back             both updates count (bin + 2), by forwarding
+event matching several SPEC_SEL entries        lowest select only
+equal timestamps in the sorter                 arrival order
+single older than a beat released that clock   late, dropped
+equal timestamps on two merge inputs           lower input index first, local first
+stale import rejoining during a select         rejoin takes effect only after the next emit
+single at exactly ``t_open + WINDOW * 4096``   outside the window, closes the group
+time tag due inside an open window             held until the prompt watermark or a prompt pair reaches T
+time tag and gating tag with equal T           time tag first
+prompt, delayed and snapshot words together    free between kinds, prompt order kept
+snapshot request while one is written          held, further requests merge
+energy exactly E_LOW or E_HIGH                 inside the window
+match with ``abs(r)`` exactly MATCH_TOL        matched
+=============================================  ================================================================
+
+13 Reset, Clocking and Power
+============================
+
+Reset clears all control state: registers to their reset values, counters,
+the time base, every valid flag, queues, FIFOs, the sorter, the merge and the
+comparators, pending tags and snapshots, the code-density bins and the
+baselines (to 2048.0). It clears no RAM and no data register. The port
+behaviour during reset is given in section 3.9. The block has one reset domain,
+so a reset always applies to the whole block.
+
+Every unit has one clock gate. Its enable is the unit's own activity (a valid
+input, non-empty storage, a table access or command pass, a due timer
+deadline), or the unit's CG_FORCE bit, or CG_ENABLE clear, or reset, or
+``test_cg_en``. Timers compare a stored deadline with the ungated ``now``, so
+an armed timer does not hold a gate open, and a due deadline opens it. The
+ingest and the sample store run on the ungated sample branch. The pulse
+engine's core gate is open only from a trigger's start to its result and for
+table access, and PE_BUSY counts its clocks.
+
+At 10% of rated load the core gate enable must be high in under 20% of clocks.
+It is open about 55 clocks per trigger for the reference kernel, so about 6%
+is expected. In the idle test (RUN set, baseline noise only, imports carrying
+watermarks only), the reported power must be under 25% of the rated-load
+figure.
+
+14 Departures from the Plan
+===========================
+
+The specification differs from the architecture plan in the points listed
+below. Each change has its reason.
+
+====  ==========================================================  ================================================================
+No.   Change                                                      Reason
+====  ==========================================================  ================================================================
+1     step detector disabled after a trigger until one strobe     the leading edge of every pulse raised false tail triggers
+      rises by no more than PILEUP_STEP
+2     freeze limited to FREEZE_MAX strobes, ignored while RUN     a pedestal step above re-arm froze a block for good
+      is clear, baselines reset to 2048.0
+3     an import without a beat blocks the merge for at most       an enabled but silent import blocked the merge forever
+      STALE_LIMIT periods, then is stale
+4     pile-up decided from a saturating gap counter when the      the 16-bit index wrap rejected good singles at low rates
+      trigger fires
+5     built fine-table values clamped at 4095                     a code beyond the last calibrated bin wrapped to fraction 0
+6     stale check covers the worst-case service time              samples could be overwritten during a long service
+7     TDC words are discarded at once while RUN is clear          simpler than draining, and the fine tables see no lookups
+8     watermarks coalesced in a pending register at full FIFOs    a full FIFO must not stall the sorter or lose progress
+9     a prompt pair also releases a held tag                      a pair opened after T could otherwise precede the tag
+10    merge membership changes only after an emit, and the emit   a rejoining or newly filled input could otherwise break order
+      acts on the values registered at select
+====  ==========================================================  ================================================================
+
