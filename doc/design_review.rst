@@ -1,0 +1,194 @@
+========================
+Baringo-CP Design Review
+========================
+
+1 Findings
+==========
+
+The plan was reviewed against the requirements before design work started.
+Each finding below was shown with a concrete failing case and is fixed in the
+specification. Findings R1 to R15 come from the first review of the plan, and
+S1 to S6 from a second review of the refined plan. A test that has not been
+written yet is marked "not yet covered".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The time base is preset near 2^44 after reset while the sorter's last
+       beat and the merge output still hold zero, so the modular compare
+       calls every new single late until the counter wraps.
+     - high
+     - Every held time has a valid flag that reset and every time load clear.
+       A time load is accepted only while STATUS.IDLE is set, and is
+       otherwise ignored and flagged.
+     - not yet covered
+   * - R2
+     - With clock gating on and a quiet sector, the sorter's watermark timer
+       stops in gated flops, so peers mark the export stale and the last
+       group never closes. Tag and snapshot timers stop the same way.
+     - high
+     - Timers compare a stored deadline with the ungated time base, and a due
+       deadline opens the unit's gate.
+     - not yet covered
+   * - R3
+     - RUN is cleared while hits still arrive. The TDC keeps reading the fine
+       tables, IDLE never sets, and a table access either hangs APB or meets
+       a lookup on the single-port RAM.
+     - high
+     - TDC words are discarded while RUN is clear. A table access while not
+       idle ends at once with PSLVERR.
+     - not yet covered
+   * - R4
+     - At rated load with eight imports, the sorter releases only into a
+       two-entry merge leaf and stalls while the merge waits for the slowest
+       import. The lag compounds around the ring until idle watermarks pass
+       singles that are still held.
+     - high
+     - Release never waits for the merge. Released singles go into a
+       32-entry local merge FIFO and the export FIFO, and the sorter
+       watermark is bounded by the oldest held single.
+     - not yet covered
+   * - R5
+     - The merge takes an import's only single at 5010 after emitting 5000.
+       With the FIFO empty the frontier falls back to the last watermark
+       (1000), a watermark 1000 follows 5010, and the stale check drops a
+       healthy import.
+     - high
+     - The frontier is the head single's time or else the time of the last
+       beat taken, single or watermark.
+     - merge model (order invariant), test not yet covered
+   * - R6
+     - A second photon lands on a pulse tail while the sum is still above
+       re-arm. No trigger and no pile-up record result, the first event
+       integrates both pulses and the second hit becomes a TDC orphan.
+     - high
+     - While disarmed, a rise of the sum above PILEUP_STEP raises a tail
+       trigger that enters the pile-up policy without MAC work.
+     - not yet covered
+   * - R7
+     - Under reject-both, a partner trigger at PILEUP_LEN - 1 samples while
+       other blocks trigger on the same strobe reaches the queue after the
+       first trigger has started, so only the partner is rejected.
+     - high
+     - A trigger starts only when its block's decisions have reached the
+       queue through ``n + PILEUP_LEN - 1``. Triggers dropped for a full
+       queue still count for pile-up.
+     - not yet covered
+   * - R8
+     - A symmetric kernel of odd length doubles its centre sample (600
+       instead of 400 for [1 2 1] on a constant 100), and m = 1 with N > 1
+       carries over a sample that does not exist.
+     - high
+     - The centre sample is read alone with zero on the other pre-adder
+       input. Carry-over is off for m = 1.
+     - not yet covered
+   * - R9
+     - In the idle test the merge repeats the same minimum frontier as a
+       watermark every two clocks, keeping three units' gates open.
+     - high
+     - A watermark is sent only when it is later than its stream's last
+       beat.
+     - merge model (no repeated watermark), power run not yet done
+   * - R10
+     - At 10% load with a long shaping length, queued triggers hold the core
+       gate open while they wait for their windows, about 21% duty against
+       the 20% limit.
+     - medium
+     - The queue and the start check run on the sample branch, and the core
+       gate opens only from start to result.
+     - not yet covered
+   * - R11
+     - Rounding stored samples against a fractional baseline gives a
+       correlated error of up to 0.44% of a corner photopeak, and signed
+       storage clips pulses above +2047.
+     - medium
+     - Samples are stored in offset binary, and ``(baseline - 2048) x SUMH``
+       is subtracted per lane after the MACs.
+     - not yet covered
+   * - R12
+     - With WINDOW = 16, a group open at T0 and a tag due at T0 + 5, a merge
+       watermark at T0 + 12 releases the tag before the pair stamped T0.
+     - high
+     - Each comparator writes its pair before the closing watermark and
+       passes a watermark held down to the open time of an open group.
+     - not yet covered
+   * - R13
+     - Events of two blocks on consecutive clocks, both on selected
+       crystals, make the second spectrum read meet the first write on the
+       single-port RAM.
+     - medium
+     - Each update takes two clocks through an 8-entry FIFO with forwarding.
+       An update that finds the FIFO full is dropped and counted.
+     - not yet covered
+   * - R14
+     - For singles in sectors 0, 8 and 9 with pair 0-8 owned elsewhere, one
+       instance discards the sector 8 single and pairs the other two, so one
+       single sits in two pairs.
+     - high
+     - Every enabled import joins the group and only owned pairs are emitted.
+       The remaining overlap between instances is a documented property of
+       partitioning by sector pair.
+     - not yet covered
+   * - R15
+     - The queue budget counted service time only, while every trigger also
+       waits 128 clocks for its window.
+     - medium
+     - The budget is restated as about 5e-8 full-queue probability per
+       trigger at rated load, rising at offset 63.
+     - not yet covered
+   * - S1
+     - One photon with sums 0, 250, 700, 1000 (trigger 200, step 150) fires
+       at 250, and the rises of 450 and 300 then raise two tail triggers. No
+       step setting separates this from a real second photon.
+     - high
+     - After any trigger the step detector stays off until one strobe rises
+       by no more than PILEUP_STEP.
+     - not yet covered
+   * - S2
+     - A pedestal step of 15 counts per lane puts the block sum at 60, above
+       a re-arm of 40. The baselines freeze, the sum stays at 60, and the
+       block never re-arms, also with RUN clear.
+     - high
+     - A freeze lasts at most FREEZE_MAX strobes, then the baselines track
+       until the sum falls below re-arm. The freeze is ignored while RUN is
+       clear, and baselines reset to 2048.0.
+     - not yet covered
+   * - S3
+     - An enabled import whose far end is off never sends a beat. Its
+       frontier is invalid and can never fall behind the stale bound, so it
+       blocks the merge forever.
+     - high
+     - An invalid frontier blocks the merge for at most STALE_LIMIT periods
+       after RUN rises, the import is enabled or the time is loaded, and the
+       import is then stale.
+     - merge and message models (progress), test not yet covered
+   * - S4
+     - With PILEUP_LEN = 32, triggers at samples 100 and 40,100 compare as
+       close through the 16-bit index wrap, losing about 40% of singles at
+       1,000 singles/s per block.
+     - high
+     - Pile-up is decided when the trigger fires, from a saturating count of
+       strobes since the previous trigger.
+     - not yet covered
+   * - S5
+     - A code above the last populated bin builds to 65,536 >> 4 = 4096,
+       stored as 0, so a later hit with that code is a full period early with
+       no flag.
+     - high
+     - The built value is clamped at 4095.
+     - not yet covered
+   * - S6
+     - A general kernel with m = 32 and N = 4 passes the stale check with its
+       oldest sample 500 strobes old, and its last output reads samples
+       overwritten during service.
+     - high
+     - At start the oldest needed sample must survive the worst-case service
+       time of the kernel, otherwise the record is stale.
+     - not yet covered
