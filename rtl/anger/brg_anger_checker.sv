@@ -1,0 +1,101 @@
+// =============================================================================
+// brg_anger_checker.sv : latency and record checks for brg_anger
+// =============================================================================
+
+module brg_anger_checker
+  import brg_pkg::*;
+#(
+  parameter int LATENCY = 11
+) (
+  input logic         clk,
+  input logic         rst_n,
+  input logic         in_valid,
+  input pe_event_t    in_data,
+  input logic         out_valid,
+  input anger_event_t out_data,
+  input logic         tbl_req,
+  input logic         tbl_ack
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Delay line
+  // ---------------------------------------------------------------------------
+  logic      [LATENCY-1:0] sent;
+  pe_event_t               sent_data[LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent <= '0;
+    end else begin
+      sent <= {sent[LATENCY-2:0], in_valid};
+    end
+    sent_data[0] <= in_data;
+    for (int s = 1; s < LATENCY; s++) begin
+      sent_data[s] <= sent_data[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fixed latency
+  // ---------------------------------------------------------------------------
+  a_latency :
+  assert property (out_valid == sent[LATENCY-1])
+  else $error("position record not %0d clocks after its event", LATENCY);
+
+  a_header_kept :
+  assert property (
+    out_valid |-> (out_data.status == sent_data[LATENCY-1].status)
+        && (out_data.block == sent_data[LATENCY-1].block)
+        && (out_data.coarse == sent_data[LATENCY-1].coarse)
+  )
+  else $error("status, block or coarse changed in the pipeline");
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  a_not_ok_zero :
+  assert property (
+    out_valid && (out_data.status != EV_OK) |->
+        (out_data.sum == '0) && (out_data.ix == '0) && (out_data.iy == '0)
+        && (out_data.crystal == '0) && !out_data.sum_zero
+  )
+  else $error("non-ok record carries arithmetic");
+
+  a_zero_centre :
+  assert property (
+    out_valid && out_data.sum_zero |->
+        (out_data.status == EV_OK) && (out_data.sum == '0)
+        && (out_data.ix == MAP_BIN_W'(MAP_BINS / 2)) && (out_data.iy == MAP_BIN_W'(MAP_BINS / 2))
+  )
+  else $error("zero sum not placed at the map centre");
+
+  // ---------------------------------------------------------------------------
+  // Table port
+  // ---------------------------------------------------------------------------
+  a_table_ack :
+  assert property (tbl_req |=> tbl_ack)
+  else $error("table request not acknowledged");
+
+  a_table_quiet :
+  assert property (tbl_req |-> !in_valid && !out_valid)
+  else $error("table access while events flow");
+
+endmodule
+
+bind brg_anger brg_anger_checker #(
+    .LATENCY(LATENCY)
+) u_anger_checker (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .in_valid (events.valid),
+  .in_data  (events.data),
+  .out_valid(positions.valid),
+  .out_data (positions.data),
+  .tbl_req  (tbl.req),
+  .tbl_ack  (tbl.ack)
+);
