@@ -5,21 +5,269 @@
 module brg_adc_ingest
   import brg_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 cg_open,
-  input  logic                 test_cg_en,
-  input  cfg_t                 cfg,
-  input  coarse_t              now,
-  input  logic                 adc_strobe,
-  input  logic [NUM_LANES*ADC_W-1:0] adc_data,
-  brg_ingest_if.src            ingest,
-  brg_tbl_if.unit              tbl,
-  output cnt_inc_t             inc_triggers,
-  output cnt_inc_t             inc_tail_triggers,
-  output cnt_inc_t             inc_strobe_err,
-  output cnt_inc_t             inc_pending_ovf,
-  output logic                 idle
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+  input  logic                                   cg_open,
+  input  logic                                   test_cg_en,
+  input  cfg_t                                   cfg,
+  input  coarse_t                                now,
+  input  logic                                   adc_strobe,
+  input  logic             [NUM_LANES*ADC_W-1:0] adc_data,
+         brg_ingest_if.src                       ingest,
+         brg_tbl_if.unit                         tbl,
+  output cnt_inc_t                               inc_triggers,
+  output cnt_inc_t                               inc_tail_triggers,
+  output cnt_inc_t                               inc_strobe_err,
+  output cnt_inc_t                               inc_pending_ovf,
+  output logic                                   idle
 );
+
+  // ---------------------------------------------------------------------------
+  // Pipeline stages
+  // ---------------------------------------------------------------------------
+  localparam int STAGE_SAMPLE = 0;
+  localparam int STAGE_DIFF = 1;
+  localparam int STAGE_PAIR = 2;
+  localparam int STAGE_SUM = 3;
+  localparam int NUM_STAGES = 5;
+
+  localparam int AGE_W = $clog2(STROBE_PERIOD + 1);
+  localparam int LANE_W = $clog2(NUM_LANES);
+  localparam logic [ADC_W-1:0] OFFSET_BINARY = 12'h800;
+
+  logic                                  gclk;
+  logic                                  enable;
+  logic                                  accept;
+  logic                                  strobe_ready;
+  logic    [       AGE_W-1:0]            strobe_age;
+  logic    [  NUM_STAGES-1:0]            stage_valid;
+  logic    [SAMPLE_IDX_W-1:0]            next_index;
+  logic    [SAMPLE_IDX_W-1:0]            index_q;
+  coarse_t                               coarse_q;
+  logic    [   NUM_LANES-1:0][ADC_W-1:0] sample_q;
+  logic    [  NUM_BLOCKS-1:0]            pending_valid;
+  logic                                  trig_valid_q;
+  logic                                  tbl_ack_q;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  assign enable = adc_strobe || (|stage_valid) || (|pending_valid) || trig_valid_q ||
+                  tbl.req || tbl_ack_q || cg_open;
+
+  brg_clock_gate u_clock_gate (
+    .clk        (clk),
+    .enable     (enable),
+    .test_enable(test_cg_en),
+    .gclk       (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Strobe acceptance
+  // ---------------------------------------------------------------------------
+  assign strobe_ready   = strobe_age == AGE_W'(STROBE_PERIOD);
+  assign accept         = rst_n && adc_strobe && strobe_ready;
+  assign inc_strobe_err = cnt_inc_t'(rst_n && adc_strobe && !strobe_ready);
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      strobe_age  <= AGE_W'(STROBE_PERIOD);
+      next_index  <= '0;
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[NUM_STAGES-2:0], accept};
+      if (accept) begin
+        strobe_age <= AGE_W'(1);
+        next_index <= next_index + 1'b1;
+      end else if (!strobe_ready) begin
+        strobe_age <= strobe_age + 1'b1;
+      end
+    end
+  end
+
+  // Index, time and samples hold until the next accepted strobe, which is
+  // never earlier than the decision stage of this one.
+  always_ff @(posedge gclk) begin
+    if (accept) begin
+      index_q  <= next_index;
+      coarse_q <= now;
+      sample_q <= adc_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sample store write
+  // ---------------------------------------------------------------------------
+  assign ingest.store_we    = stage_valid[STAGE_SAMPLE];
+  assign ingest.store_index = index_q;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ingest.store_word[lane/NUM_CHANNELS][(lane%NUM_CHANNELS)*SAMPLE_W+:SAMPLE_W] =
+          sample_q[lane] ^ OFFSET_BINARY;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block trigger units
+  // ---------------------------------------------------------------------------
+  baselines_t [NUM_BLOCKS-1:0] baseline;
+  logic       [NUM_BLOCKS-1:0] fire;
+  logic       [NUM_BLOCKS-1:0] tail;
+  logic       [NUM_BLOCKS-1:0] close;
+
+  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
+    brg_ingest_block u_block (
+      .clk          (gclk),
+      .rst_n        (rst_n),
+      .run          (cfg.run),
+      .trig_thresh  (cfg.trig_thresh[block]),
+      .rearm_thresh (cfg.rearm_thresh[block]),
+      .pileup_step  (cfg.pileup_step),
+      .baseline_hold(cfg.baseline_hold),
+      .freeze_max   (cfg.freeze_max),
+      .pileup_len   (cfg.pileup_len),
+      .sample_valid (stage_valid[STAGE_SAMPLE]),
+      .diff_valid   (stage_valid[STAGE_DIFF]),
+      .pair_valid   (stage_valid[STAGE_PAIR]),
+      .sum_valid    (stage_valid[STAGE_SUM]),
+      .sample       (sample_q[block*NUM_CHANNELS+:NUM_CHANNELS]),
+      .baseline     (baseline[block]),
+      .fire         (fire[block]),
+      .tail         (tail[block]),
+      .close        (close[block])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending registers and picker
+  // ---------------------------------------------------------------------------
+  trig_t [NUM_BLOCKS-1:0] pending;
+  logic  [NUM_BLOCKS-1:0] pick;
+  logic  [NUM_BLOCKS-1:0] overflow;
+  logic  [   BLOCK_W-1:0] pick_block;
+  trig_t                  trig_q;
+
+  // lowest pending block first
+  always_comb begin
+    pick       = '0;
+    pick_block = '0;
+    for (int block = NUM_BLOCKS - 1; block >= 0; block--) begin
+      if (pending_valid[block]) begin
+        pick        = '0;
+        pick[block] = 1'b1;
+        pick_block  = BLOCK_W'(block);
+      end
+    end
+  end
+
+  assign overflow = fire & pending_valid & ~pick;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+      trig_valid_q  <= 1'b0;
+    end else begin
+      pending_valid <= (pending_valid & ~pick) | (fire & ~overflow);
+      trig_valid_q  <= |pending_valid;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      if (fire[block] && !overflow[block]) begin
+        pending[block] <= '{
+            block: BLOCK_W'(block),
+            index: index_q,
+            coarse: coarse_q,
+            baseline: baseline[block],
+            tail: tail[block],
+            close: close[block]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (|pending_valid) begin
+      trig_q <= pending[pick_block];
+    end
+  end
+
+  assign ingest.trig_valid = trig_valid_q;
+  assign ingest.trig       = trig_q;
+
+  // ---------------------------------------------------------------------------
+  // Decided index
+  // ---------------------------------------------------------------------------
+  logic [SAMPLE_IDX_W-1:0]                   completed_index;
+  logic [  NUM_BLOCKS-1:0][SAMPLE_IDX_W-1:0] decided_q;
+
+  // The register delay keeps a record that sits in the picker output out of
+  // the decided range until the queue has taken it.
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      completed_index <= '1;
+      decided_q       <= '{default: '1};
+    end else begin
+      if (stage_valid[STAGE_SUM]) begin
+        completed_index <= index_q;
+      end
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        decided_q[block] <= pending_valid[block] ? pending[block].index - 1'b1 : completed_index;
+      end
+    end
+  end
+
+  assign ingest.decided_index = decided_q;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      inc_triggers      <= '0;
+      inc_tail_triggers <= '0;
+      inc_pending_ovf   <= '0;
+    end else begin
+      inc_triggers      <= cnt_inc_t'($countones(fire));
+      inc_tail_triggers <= cnt_inc_t'($countones(fire & tail));
+      inc_pending_ovf   <= cnt_inc_t'($countones(overflow));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Baseline table, read only
+  // ---------------------------------------------------------------------------
+  logic [TBL_DATA_W-1:0] tbl_rdata_q;
+  logic [    LANE_W-1:0] tbl_lane;
+
+  assign tbl_lane = tbl.addr[LANE_W-1:0];
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      tbl_ack_q <= 1'b0;
+    end else begin
+      tbl_ack_q <= tbl.req;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (tbl.req) begin
+      tbl_rdata_q <= TBL_DATA_W'(baseline[tbl_lane[LANE_W-1:CHANNEL_W]][tbl_lane[CHANNEL_W-1:0]]);
+    end
+  end
+
+  assign tbl.ack = tbl_ack_q;
+  assign tbl.rdata = tbl_rdata_q;
+
+  assign idle = !(|pending_valid) && !trig_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+  // ---------------------------------------------------------------------------
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg, tbl.we, tbl.sel, tbl.addr, tbl.wdata};
 
 endmodule

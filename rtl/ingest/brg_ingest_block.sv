@@ -1,0 +1,169 @@
+// =============================================================================
+// brg_ingest_block.sv : one block's baselines, sum and trigger state
+// =============================================================================
+
+module brg_ingest_block
+  import brg_pkg::*;
+(
+  input  logic                                     clk,
+  input  logic                                     rst_n,
+  input  logic                                     run,
+  input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
+  input  logic       [ BLOCK_SUM_W-1:0]            rearm_thresh,
+  input  logic       [ BLOCK_SUM_W-1:0]            pileup_step,
+  input  logic       [             7:0]            baseline_hold,
+  input  logic       [            15:0]            freeze_max,
+  input  logic       [PILEUP_LEN_W-1:0]            pileup_len,
+  input  logic                                     sample_valid,
+  input  logic                                     diff_valid,
+  input  logic                                     pair_valid,
+  input  logic                                     sum_valid,
+  input  logic       [NUM_CHANNELS-1:0][ADC_W-1:0] sample,
+  output baselines_t                               baseline,
+  output logic                                     fire,
+  output logic                                     tail,
+  output logic                                     close
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int DIFF_W = BASELINE_W + 1;
+  localparam int PAIR_W = DIFF_W + 1;
+  localparam int TOTAL_W = PAIR_W + 1;
+  localparam int LIMIT_W = BLOCK_SUM_W + 1;
+  localparam int GAP_MAX = (1 << PILEUP_LEN_W) - 1;
+  localparam logic [BASELINE_W-1:0] BASELINE_RESET = 16'h8000;
+
+  logic signed [     DIFF_W-1:0] diff       [NUM_CHANNELS];
+  logic        [ BASELINE_W-1:0] candidate  [NUM_CHANNELS];
+  logic signed [     PAIR_W-1:0] pair       [           2];
+  logic signed [    TOTAL_W-1:0] total;
+  logic signed [BLOCK_SUM_W-1:0] sum;
+  logic signed [    LIMIT_W-1:0] rise_limit;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic pipeline
+  // ---------------------------------------------------------------------------
+
+  // sample minus baseline, per lane
+  always_ff @(posedge clk) begin
+    if (sample_valid) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        diff[ch] <= $signed({1'b0, sample[ch], {BASE_FRAC_W{1'b0}}}) -
+            $signed({1'b0, baseline[ch]});
+      end
+    end
+  end
+
+  // pair sums and tracked baselines
+  always_ff @(posedge clk) begin
+    if (diff_valid) begin
+      pair[0] <= PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
+      pair[1] <= PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        candidate[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
+      end
+    end
+  end
+
+  // The four differences are 17 bits each, so the shifted total always fits
+  // 16 bits signed and the saturation can never act.
+  assign total = TOTAL_W'(pair[0]) + TOTAL_W'(pair[1]);
+
+  always_ff @(posedge clk) begin
+    if (pair_valid) begin
+      sum <= BLOCK_SUM_W'(total >>> BASE_FRAC_W);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Threshold and step decisions
+  // ---------------------------------------------------------------------------
+  logic armed;
+  logic step_armed;
+  logic prev_valid;
+  logic above_trig;
+  logic above_rearm;
+  logic rise_high;
+  logic threshold_hit;
+  logic tail_hit;
+  logic [PILEUP_LEN_W-1:0] gap;
+
+  assign above_trig    = sum >= $signed(trig_thresh);
+  assign above_rearm   = sum >= $signed(rearm_thresh);
+  assign rise_high     = prev_valid && (LIMIT_W'(sum) > rise_limit);
+  assign threshold_hit = armed && above_trig;
+  assign tail_hit      = !armed && step_armed && rise_high;
+
+  assign fire          = sum_valid && run && (threshold_hit || tail_hit);
+  assign tail          = tail_hit;
+  assign close         = gap < pileup_len;
+
+  // The arm and step state tracks the sum even while RUN is low, so that
+  // nothing fires on the first strobe after a start in the middle of a pulse.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed      <= 1'b1;
+      step_armed <= 1'b0;
+      prev_valid <= 1'b0;
+      gap        <= PILEUP_LEN_W'(GAP_MAX);
+    end else if (sum_valid) begin
+      armed      <= armed ? !above_trig : !above_rearm;
+      step_armed <= prev_valid && !rise_high && !threshold_hit && !tail_hit;
+      prev_valid <= 1'b1;
+      if (fire) begin
+        gap <= PILEUP_LEN_W'(1);
+      end else if (gap != PILEUP_LEN_W'(GAP_MAX)) begin
+        gap <= gap + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      rise_limit <= LIMIT_W'(sum) + LIMIT_W'($signed(pileup_step));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Baseline freeze
+  // ---------------------------------------------------------------------------
+  logic        want_freeze;
+  logic        keep_lifted;
+  logic        limit_hit;
+  logic        hold;
+  logic        lifted;
+  logic [ 7:0] hold_count;
+  logic [15:0] freeze_count;
+
+  assign want_freeze = run && (above_rearm || hold_count != '0);
+  assign keep_lifted = lifted && above_rearm;
+  assign limit_hit   = want_freeze && !keep_lifted && (freeze_count == freeze_max);
+  assign hold        = want_freeze && !keep_lifted && !limit_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lifted       <= 1'b0;
+      hold_count   <= '0;
+      freeze_count <= '0;
+      baseline     <= {NUM_CHANNELS{BASELINE_RESET}};
+    end else if (sum_valid) begin
+      lifted       <= run && above_rearm && (lifted || limit_hit);
+      freeze_count <= hold ? freeze_count + 1'b1 : '0;
+      if (above_rearm) begin
+        hold_count <= baseline_hold;
+      end else if (hold) begin
+        hold_count <= hold_count - 1'b1;
+      end else begin
+        hold_count <= '0;
+      end
+      if (!hold) begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          baseline[ch] <= candidate[ch];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+// =============================================================================
+// brg_ingest_checker.sv : strobe spacing and picker checks
+// =============================================================================
+
+module brg_ingest_checker
+  import brg_pkg::*;
+(
+  input logic                                          clk,
+  input logic                                          rst_n,
+  input logic                                          adc_strobe,
+  input logic                                          accept,
+  input cnt_inc_t                                      inc_strobe_err,
+  input logic     [  NUM_BLOCKS-1:0]                   fire,
+  input logic     [  NUM_BLOCKS-1:0]                   pending_valid,
+  input logic     [  NUM_BLOCKS-1:0]                   pick,
+  input cnt_inc_t                                      inc_pending_ovf,
+  input logic                                          trig_valid,
+  input logic     [     BLOCK_W-1:0]                   trig_block,
+  input logic     [SAMPLE_IDX_W-1:0]                   trig_index,
+  input logic     [  NUM_BLOCKS-1:0][SAMPLE_IDX_W-1:0] decided_index
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Strobes
+  // ---------------------------------------------------------------------------
+  a_strobe_spacing :
+  assert property (accept |=> !accept [* STROBE_PERIOD - 1])
+  else $error("accepted strobes closer than %0d clocks", STROBE_PERIOD);
+
+  a_strobe_counted :
+  assert property (adc_strobe && !accept |-> inc_strobe_err == cnt_inc_t'(1))
+  else $error("ignored strobe not counted");
+
+  a_strobe_not_counted :
+  assert property (accept |-> inc_strobe_err == '0);
+
+  // ---------------------------------------------------------------------------
+  // Picker
+  // ---------------------------------------------------------------------------
+  a_pick_one :
+  assert property ($onehot0(pick));
+
+  a_pick_pending :
+  assert property ((pick & ~pending_valid) == '0);
+
+  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
+    a_pending_kept :
+    assert property (pending_valid[block] && !pick[block] |=> pending_valid[block])
+    else $error("pending trigger of block %0d lost", block);
+
+    a_overflow_counted :
+    assert property (fire[block] && pending_valid[block] && !pick[block] |=> inc_pending_ovf != '0)
+    else $error("pending overflow of block %0d not counted", block);
+
+    a_pick_out :
+    assert property (pick[block] |=> trig_valid && trig_block == BLOCK_W'(block));
+
+    a_served :
+    assert property (pending_valid[block] |-> ##[0:NUM_BLOCKS-1] pick[block])
+    else $error("pending trigger of block %0d waited too long", block);
+  end
+
+  // A record on its way to the queue must still lie beyond the decided index.
+  a_decided_behind :
+  assert property (trig_valid |-> $signed(trig_index - decided_index[trig_block]) > 0)
+  else $error("decided index of block %0d covers a trigger not yet queued", trig_block);
+
+endmodule
+
+bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
+  .clk            (gclk),
+  .rst_n          (rst_n),
+  .adc_strobe     (adc_strobe),
+  .accept         (accept),
+  .inc_strobe_err (inc_strobe_err),
+  .fire           (fire),
+  .pending_valid  (pending_valid),
+  .pick           (pick),
+  .inc_pending_ovf(inc_pending_ovf),
+  .trig_valid     (trig_valid_q),
+  .trig_block     (trig_q.block),
+  .trig_index     (trig_q.index),
+  .decided_index  (decided_q)
+);
