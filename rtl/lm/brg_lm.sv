@@ -5,30 +5,564 @@
 module brg_lm
   import brg_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 cg_open,
-  input  logic                 test_cg_en,
-  input  cfg_t                 cfg,
-  input  cmd_t                 cmd,
-  input  coarse_t              now,
-  input  logic                 gate_in,
-  brg_coinc_if.dst             pairs,
-  output logic                 m_lm_tvalid,
-  input  logic                 m_lm_tready,
-  output logic [LM_W-1:0]      m_lm_tdata,
-  output logic                 snap_latch,
-  output logic [CNT_IDX_W-1:0] snap_index,
-  input  logic [CNT_W-1:0]     snap_value,
-  output cnt_inc_t             inc_words,
-  output cnt_inc_t             inc_drop_prompt,
-  output cnt_inc_t             inc_drop_delayed,
-  output cnt_inc_t             inc_drop_tag,
-  output cnt_inc_t             inc_drop_snapshot,
-  output cnt_inc_t             inc_time_tags,
-  output cnt_inc_t             inc_gate_tags,
-  output cnt_inc_t             inc_snapshots,
-  output logic                 idle
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            cg_open,
+    input  logic                            test_cg_en,
+    // The unit reads a few fields of the shared configuration and commands.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                            cfg,
+    input  cmd_t                            cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  coarse_t                         now,
+    input  logic                            gate_in,
+           brg_coinc_if.dst                 pairs,
+    output logic                            m_lm_tvalid,
+    input  logic                            m_lm_tready,
+    output logic            [     LM_W-1:0] m_lm_tdata,
+    output logic                            snap_latch,
+    output logic            [CNT_IDX_W-1:0] snap_index,
+    input  logic            [    CNT_W-1:0] snap_value,
+    output cnt_inc_t                        inc_words,
+    output cnt_inc_t                        inc_drop_prompt,
+    output cnt_inc_t                        inc_drop_delayed,
+    output cnt_inc_t                        inc_drop_tag,
+    output cnt_inc_t                        inc_drop_snapshot,
+    output cnt_inc_t                        inc_time_tags,
+    output cnt_inc_t                        inc_gate_tags,
+    output cnt_inc_t                        inc_snapshots,
+    output logic                            idle
 );
+
+  // ---------------------------------------------------------------------------
+  // Sizes and states
+  // ---------------------------------------------------------------------------
+  localparam int OUT_DEPTH = 64;
+  localparam int STAGE_DEPTH = 4;
+  localparam int PROMPT_W = LM_W + COARSE_W;
+  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int SEQ_W = 8;
+  localparam int SETTLE_CLOCKS = 3;
+
+  typedef enum logic [1:0] {
+    SNAP_IDLE  = 2'd0,
+    SNAP_LATCH = 2'd1,
+    SNAP_READ  = 2'd2,
+    SNAP_WORD  = 2'd3
+  } snap_state_e;
+
+  typedef enum logic [2:0] {
+    SRC_NONE     = 3'd0,
+    SRC_DROP     = 3'd1,
+    SRC_PROMPT   = 3'd2,
+    SRC_TIME     = 3'd3,
+    SRC_GATE     = 3'd4,
+    SRC_DELAYED  = 3'd5,
+    SRC_SNAPSHOT = 3'd6
+  } source_e;
+
+  typedef struct packed {
+    logic [LM_W-1:0] word;
+    coarse_t         coarse;
+  } prompt_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Gating input, on the free-running clock
+  // ---------------------------------------------------------------------------
+  logic       gate_sync;
+  logic       gate_prev;
+  logic [1:0] gate_settle;
+  logic       gate_edge;
+  logic       gate_event;
+
+  brg_sync #(
+      .WIDTH(1)
+  ) u_gate_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(gate_in),
+      .sync_out(gate_sync)
+  );
+
+  // The first edges after reset come from the synchronizer filling, not from
+  // the input, so they are ignored.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_prev   <= 1'b0;
+      gate_settle <= '0;
+    end else begin
+      gate_prev <= gate_sync;
+      if (gate_settle != 2'(SETTLE_CLOCKS)) begin
+        gate_settle <= gate_settle + 1'b1;
+      end
+    end
+  end
+
+  assign gate_edge  = (gate_sync != gate_prev) && (gate_settle == 2'(SETTLE_CLOCKS));
+  assign gate_event = gate_edge && (gate_sync ? cfg.gate_rise : cfg.gate_fall);
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  logic gclk;
+  logic activity;
+
+  brg_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (activity || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pair input and staging
+  // ---------------------------------------------------------------------------
+  logic prompt_in_valid;
+  pair_t prompt_in;
+  logic delayed_in_valid;
+  logic [LM_W-1:0] delayed_word;
+  logic wm_valid;
+  coarse_t wm;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      prompt_in_valid  <= 1'b0;
+      delayed_in_valid <= 1'b0;
+      wm_valid         <= 1'b0;
+    end else begin
+      prompt_in_valid  <= pairs.prompt_valid;
+      delayed_in_valid <= pairs.delayed_valid;
+      wm_valid         <= pairs.wm_valid;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (pairs.prompt_valid) begin
+      prompt_in <= pairs.prompt;
+    end
+    if (pairs.delayed_valid) begin
+      delayed_word <= pair_word(
+          LM_DELAYED,
+          pairs.delayed.crystal_a,
+          pairs.delayed.crystal_b,
+          pairs.delayed.tof,
+          pairs.delayed.energy_a,
+          pairs.delayed.energy_b,
+          cfg.lm_eshift
+      );
+    end
+    if (pairs.wm_valid) begin
+      wm <= pairs.wm[TIME_W-1:FRAC_W];
+    end
+  end
+
+  function automatic logic [LM_ENERGY_W-1:0] lm_energy(input logic [ENERGY_W-1:0] energy,
+                                                       input logic [3:0] shift);
+    logic [ENERGY_W-1:0] shifted;
+    shifted = energy >> shift;
+    return (shifted > ENERGY_W'({LM_ENERGY_W{1'b1}})) ? '1 : shifted[LM_ENERGY_W-1:0];
+  endfunction
+
+  function automatic logic [LM_W-1:0] pair_word(
+      input logic [1:0] kind, input logic [CRYSTAL_W-1:0] crystal_a,
+      input logic [CRYSTAL_W-1:0] crystal_b, input logic [TOF_W-1:0] tof,
+      input logic [ENERGY_W-1:0] energy_a, input logic [ENERGY_W-1:0] energy_b,
+      input logic [3:0] shift);
+    return {
+      kind, crystal_a, crystal_b, tof, lm_energy(energy_a, shift), lm_energy(energy_b, shift)
+    };
+  endfunction
+
+  logic                              prompt_full;
+  logic                              prompt_empty;
+  logic                              prompt_pop;
+  prompt_entry_t                     prompt_push_entry;
+  prompt_entry_t                     prompt_head;
+  logic          [STAGE_COUNT_W-1:0] prompt_count;
+  logic                              delayed_full;
+  logic                              delayed_empty;
+  logic                              delayed_pop;
+  logic          [         LM_W-1:0] delayed_head;
+  logic          [STAGE_COUNT_W-1:0] delayed_count;
+  logic                              prompt_stage_drop;
+  logic                              delayed_stage_drop;
+
+  assign prompt_push_entry.word = pair_word(
+      LM_PROMPT,
+      prompt_in.crystal_a,
+      prompt_in.crystal_b,
+      prompt_in.tof,
+      prompt_in.energy_a,
+      prompt_in.energy_b,
+      cfg.lm_eshift
+  );
+  assign prompt_push_entry.coarse = prompt_in.ts[TIME_W-1:FRAC_W];
+  assign prompt_stage_drop = prompt_in_valid && prompt_full;
+  assign delayed_stage_drop = delayed_in_valid && delayed_full;
+
+  brg_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(PROMPT_W)
+  ) u_prompt_stage (
+      .clk      (gclk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (prompt_in_valid && !prompt_full),
+      .push_data(prompt_push_entry),
+      .full     (prompt_full),
+      .pop      (prompt_pop),
+      .pop_data (prompt_head),
+      .empty    (prompt_empty),
+      .count    (prompt_count)
+  );
+
+  brg_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(LM_W)
+  ) u_delayed_stage (
+      .clk(gclk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push(delayed_in_valid && !delayed_full),
+      .push_data(delayed_word),
+      .full(delayed_full),
+      .pop(delayed_pop),
+      .pop_data(delayed_head),
+      .empty(delayed_empty),
+      .count(delayed_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Time tags
+  // ---------------------------------------------------------------------------
+  logic    tag_armed;
+  logic    tag_arm;
+  logic    tag_due;
+  logic    time_held;
+  coarse_t tag_deadline;
+  logic    time_written;
+
+  assign tag_arm = cfg.tag_enable && (cfg.tag_interval != '0) && !tag_armed && !time_held;
+  assign tag_due = tag_armed && !time_held && !coarse_lt(now, tag_deadline);
+
+  // The deadline register holds the tag time until the tag is written.
+  always_ff @(posedge gclk) begin
+    if (!rst_n || cmd.time_load) begin
+      tag_armed <= 1'b0;
+      time_held <= 1'b0;
+    end else begin
+      if (!cfg.tag_enable || (cfg.tag_interval == '0)) begin
+        tag_armed <= 1'b0;
+      end else if (tag_arm) begin
+        tag_armed <= 1'b1;
+      end
+      if (tag_due) begin
+        time_held <= 1'b1;
+      end else if (time_written) begin
+        time_held <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (tag_arm) begin
+      tag_deadline <= now + COARSE_W'(cfg.tag_interval);
+    end else if (time_written) begin
+      tag_deadline <= tag_deadline + COARSE_W'(cfg.tag_interval);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gating tags
+  // ---------------------------------------------------------------------------
+  logic    gate_held;
+  logic    gate_rising;
+  coarse_t gate_time;
+  logic    gate_written;
+  logic    gate_tag_drop;
+
+  assign gate_tag_drop = gate_event && gate_held && !gate_written;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n || cmd.time_load) begin
+      gate_held <= 1'b0;
+    end else if (gate_event && (!gate_held || gate_written)) begin
+      gate_held <= 1'b1;
+    end else if (gate_written) begin
+      gate_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (gate_event && (!gate_held || gate_written)) begin
+      gate_time   <= now;
+      gate_rising <= gate_sync;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prompt order: pairs and tags by time
+  // ---------------------------------------------------------------------------
+  // The compares are registered, so a decision acts on the heads of the
+  // previous clock and none is made in the clock after a prompt-class word.
+  logic order_fresh;
+  logic order_prompt;
+  logic order_time;
+  logic order_gate;
+  logic prompt_before_time;
+  logic prompt_before_gate;
+  logic time_before_gate;
+  logic time_reached;
+  logic gate_reached;
+  logic take_prompt;
+  logic take_time;
+  logic take_gate;
+  logic order_taken;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n || cmd.time_load) begin
+      order_fresh  <= 1'b0;
+      order_prompt <= 1'b0;
+      order_time   <= 1'b0;
+      order_gate   <= 1'b0;
+    end else begin
+      order_fresh  <= !order_taken;
+      order_prompt <= !prompt_empty;
+      order_time   <= time_held;
+      order_gate   <= gate_held;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    prompt_before_time <= coarse_lt(prompt_head.coarse, tag_deadline);
+    prompt_before_gate <= coarse_lt(prompt_head.coarse, gate_time);
+    time_before_gate   <= !coarse_lt(gate_time, tag_deadline);
+    time_reached       <= wm_valid && !coarse_lt(wm, tag_deadline);
+    gate_reached       <= wm_valid && !coarse_lt(wm, gate_time);
+  end
+
+  assign take_prompt = order_fresh && order_prompt
+                     && (!order_time || prompt_before_time)
+                     && (!order_gate || prompt_before_gate);
+  assign take_time   = order_fresh && order_time
+                     && (!order_prompt || !prompt_before_time)
+                     && (!order_gate || time_before_gate)
+                     && (time_reached || order_prompt);
+  assign take_gate   = order_fresh && order_gate
+                     && (!order_prompt || !prompt_before_gate)
+                     && (!order_time || !time_before_gate)
+                     && (gate_reached || order_prompt);
+
+  // ---------------------------------------------------------------------------
+  // Snapshots
+  // ---------------------------------------------------------------------------
+  snap_state_e             snap_state;
+  logic                    snap_request;
+  logic                    snap_armed;
+  logic                    snap_arm;
+  logic                    snap_due;
+  coarse_t                 snap_deadline;
+  logic        [SEQ_W-1:0] snap_sequence;
+  logic                    snap_taken;
+
+  assign snap_arm = cfg.snap_periodic && (cfg.snap_interval != '0) && !snap_armed;
+  assign snap_due = snap_armed && !coarse_lt(now, snap_deadline);
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n || cmd.time_load) begin
+      snap_armed <= 1'b0;
+    end else if (!cfg.snap_periodic || (cfg.snap_interval == '0)) begin
+      snap_armed <= 1'b0;
+    end else if (snap_arm) begin
+      snap_armed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (snap_arm) begin
+      snap_deadline <= now + COARSE_W'(cfg.snap_interval);
+    end else if (snap_due) begin
+      snap_deadline <= snap_deadline + COARSE_W'(cfg.snap_interval);
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      snap_state    <= SNAP_IDLE;
+      snap_request  <= 1'b0;
+      snap_index    <= '0;
+      snap_sequence <= '0;
+    end else begin
+      if (cmd.snapshot || snap_due) begin
+        snap_request <= 1'b1;
+      end else if (snap_state == SNAP_LATCH) begin
+        snap_request <= 1'b0;
+      end
+
+      unique case (snap_state)
+        SNAP_IDLE: begin
+          if (snap_request) begin
+            snap_state <= SNAP_LATCH;
+            snap_index <= '0;
+          end
+        end
+        SNAP_LATCH: snap_state <= SNAP_READ;
+        SNAP_READ:  snap_state <= SNAP_WORD;
+        SNAP_WORD: begin
+          if (snap_taken) begin
+            snap_index <= snap_index + 1'b1;
+            if (snap_index == CNT_IDX_W'(NUM_CNT - 1)) begin
+              snap_state    <= SNAP_IDLE;
+              snap_sequence <= snap_sequence + 1'b1;
+            end else begin
+              snap_state <= SNAP_READ;
+            end
+          end
+        end
+        default: snap_state <= SNAP_IDLE;
+      endcase
+    end
+  end
+
+  assign snap_latch = (snap_state == SNAP_LATCH);
+
+  // ---------------------------------------------------------------------------
+  // Output arbiter and drop accounting
+  // ---------------------------------------------------------------------------
+  logic                      out_full;
+  logic                      out_empty;
+  logic                      out_push;
+  logic    [       LM_W-1:0] out_word;
+  logic    [OUT_COUNT_W-1:0] out_count;
+  logic    [      CNT_W-1:0] drop_count;
+  logic                      drop_written;
+  source_e                   source;
+  logic                      word_drop;
+  logic    [            2:0] drops_now;
+  logic    [        CNT_W:0] drop_sum;
+
+  always_comb begin
+    if ((drop_count != '0) && !out_full) begin
+      source = SRC_DROP;
+    end else if (take_prompt) begin
+      source = SRC_PROMPT;
+    end else if (take_time) begin
+      source = SRC_TIME;
+    end else if (take_gate) begin
+      source = SRC_GATE;
+    end else if (!delayed_empty) begin
+      source = SRC_DELAYED;
+    end else if (snap_state == SNAP_WORD) begin
+      source = SRC_SNAPSHOT;
+    end else begin
+      source = SRC_NONE;
+    end
+  end
+
+  always_comb begin
+    unique case (source)
+      SRC_DROP:     out_word = {LM_TAG, TAG_DROP, 26'd0, drop_count};
+      SRC_PROMPT:   out_word = prompt_head.word;
+      SRC_TIME:     out_word = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
+      SRC_GATE:     out_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
+      SRC_DELAYED:  out_word = delayed_head;
+      SRC_SNAPSHOT: out_word = {LM_SNAPSHOT, snap_index, snap_sequence, 16'd0, snap_value};
+      default:      out_word = '0;
+    endcase
+  end
+
+  assign out_push = (source != SRC_NONE) && !out_full;
+  assign word_drop = (source != SRC_NONE) && (source != SRC_DROP) && out_full;
+  assign drop_written = (source == SRC_DROP);
+  assign prompt_pop = (source == SRC_PROMPT);
+  assign time_written = (source == SRC_TIME);
+  assign gate_written = (source == SRC_GATE);
+  assign delayed_pop = (source == SRC_DELAYED);
+  assign snap_taken = (source == SRC_SNAPSHOT);
+  assign order_taken = prompt_pop || time_written || gate_written;
+
+  assign drops_now = 3'(prompt_stage_drop) + 3'(delayed_stage_drop) + 3'(gate_tag_drop)
+                   + 3'(word_drop);
+  assign drop_sum = {1'b0, drop_count} + (CNT_W + 1)'(drops_now);
+
+  // The drop count saturates.
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      drop_count <= '0;
+    end else if (drop_written) begin
+      drop_count <= CNT_W'(drops_now);
+    end else if (drop_sum[CNT_W]) begin
+      drop_count <= '1;
+    end else begin
+      drop_count <= drop_sum[CNT_W-1:0];
+    end
+  end
+
+  brg_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(LM_W)
+  ) u_out_fifo (
+      .clk      (gclk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (out_push),
+      .push_data(out_word),
+      .full     (out_full),
+      .pop      (m_lm_tvalid && m_lm_tready),
+      .pop_data (m_lm_tdata),
+      .empty    (out_empty),
+      .count    (out_count)
+  );
+
+  assign m_lm_tvalid = !out_empty;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      inc_words         <= '0;
+      inc_drop_prompt   <= '0;
+      inc_drop_delayed  <= '0;
+      inc_drop_tag      <= '0;
+      inc_drop_snapshot <= '0;
+      inc_time_tags     <= '0;
+      inc_gate_tags     <= '0;
+      inc_snapshots     <= '0;
+    end else begin
+      inc_words <= cnt_inc_t'(out_push);
+      inc_drop_prompt <= cnt_inc_t'(prompt_stage_drop) + cnt_inc_t'(word_drop && prompt_pop);
+      inc_drop_delayed <= cnt_inc_t'(delayed_stage_drop) + cnt_inc_t'(word_drop && delayed_pop);
+      inc_drop_tag      <= cnt_inc_t'(gate_tag_drop)
+                         + cnt_inc_t'(word_drop && (time_written || gate_written));
+      inc_drop_snapshot <= cnt_inc_t'(word_drop && snap_taken);
+      inc_time_tags <= cnt_inc_t'(tag_due);
+      inc_gate_tags <= cnt_inc_t'(gate_event);
+      inc_snapshots <= cnt_inc_t'(snap_latch);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activity and idle
+  // ---------------------------------------------------------------------------
+  logic counting;
+  logic words_held;
+
+  assign counting = (inc_words != '0) || (inc_drop_prompt != '0) || (inc_drop_delayed != '0)
+                  || (inc_drop_tag != '0) || (inc_drop_snapshot != '0)
+                  || (inc_time_tags != '0) || (inc_gate_tags != '0) || (inc_snapshots != '0);
+
+  assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
+                    || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
+                    || (snap_state != SNAP_IDLE) || snap_request;
+
+  assign activity = pairs.prompt_valid || pairs.delayed_valid || words_held || counting
+                  || time_held || gate_held || gate_event || tag_due || tag_arm
+                  || snap_due || snap_arm || cmd.snapshot || cmd.time_load
+                  || (tag_armed && !cfg.tag_enable) || (snap_armed && !cfg.snap_periodic)
+                  || (pairs.wm_valid && !wm_valid);
+
+  assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid;
 
 endmodule

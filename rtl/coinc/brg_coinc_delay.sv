@@ -1,0 +1,237 @@
+// =============================================================================
+// brg_coinc_delay.sv : delayed stream for the randoms comparator
+// =============================================================================
+
+module brg_coinc_delay
+  import brg_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   clear,
+    input  logic                   enable,
+    input  logic     [DELAY_W-1:0] delay_offset,
+    input  logic                   beat_valid,
+    input  mbeat_t                 beat,
+    output logic                   out_valid,
+    output mbeat_t                 out_beat,
+    output cnt_inc_t               inc_drop,
+    output logic                   busy
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int LOCAL_DEPTH = 32;
+  localparam int IMPORT_DEPTH = 8;
+  localparam int LOCAL_W = $bits(single_t);
+  localparam int IMPORT_W = $bits(mbeat_t);
+
+  typedef enum logic {
+    PHASE_SELECT = 1'b0,
+    PHASE_EMIT   = 1'b1
+  } phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+  logic   in_valid;
+  mbeat_t in_beat;
+  time_t  shifted_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !enable) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= beat_valid && enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && enable) begin
+      in_beat <= beat;
+    end
+  end
+
+  assign shifted_time = {
+    in_beat.single.ts[TIME_W-1:FRAC_W] + COARSE_W'(delay_offset), in_beat.single.ts[FRAC_W-1:0]
+  };
+
+  // ---------------------------------------------------------------------------
+  // Delay FIFO for local singles, queue for import singles
+  // ---------------------------------------------------------------------------
+  logic                                 local_push;
+  logic                                 local_pop;
+  logic                                 local_full;
+  logic                                 local_empty;
+  single_t                              local_in;
+  single_t                              local_head;
+  logic    [ $clog2(LOCAL_DEPTH+1)-1:0] local_count;
+  logic                                 import_push;
+  logic                                 import_pop;
+  logic                                 import_full;
+  logic                                 import_empty;
+  mbeat_t                               import_head;
+  logic    [$clog2(IMPORT_DEPTH+1)-1:0] import_count;
+
+  assign local_push       = in_valid && !in_beat.wm && (in_beat.origin == '0);
+  assign import_push      = in_valid && !in_beat.wm && (in_beat.origin != '0);
+  assign local_in.ts      = shifted_time;
+  assign local_in.crystal = in_beat.single.crystal;
+  assign local_in.energy  = in_beat.single.energy;
+
+  brg_fifo #(
+      .DEPTH(LOCAL_DEPTH),
+      .WIDTH(LOCAL_W)
+  ) u_local_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (clear || !enable),
+      .push     (local_push && !local_full),
+      .push_data(local_in),
+      .full     (local_full),
+      .pop      (local_pop),
+      .pop_data (local_head),
+      .empty    (local_empty),
+      .count    (local_count)
+  );
+
+  brg_fifo #(
+      .DEPTH(IMPORT_DEPTH),
+      .WIDTH(IMPORT_W)
+  ) u_import_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (clear || !enable),
+      .push     (import_push && !import_full),
+      .push_data(in_beat),
+      .full     (import_full),
+      .pop      (import_pop),
+      .pop_data (import_head),
+      .empty    (import_empty),
+      .count    (import_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      inc_drop <= '0;
+    end else begin
+      inc_drop <= cnt_inc_t'((local_push && local_full) || (import_push && import_full));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frontiers of the two inputs
+  // ---------------------------------------------------------------------------
+  logic  front_valid;
+  time_t local_front;
+  time_t import_front;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !enable) begin
+      front_valid <= 1'b0;
+    end else if (in_valid) begin
+      front_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      local_front  <= shifted_time;
+      import_front <= in_beat.single.ts;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Two-clock ordered merge
+  // ---------------------------------------------------------------------------
+  phase_e phase;
+  logic   pending;
+  time_t  local_time;
+  time_t  import_time;
+  logic   select_valid;
+  logic   select_local;
+  logic   select_single;
+  time_t  select_time;
+  logic   last_valid;
+  time_t  last_time;
+  logic   emit_single;
+  logic   emit_mark;
+
+  assign local_time  = local_empty ? local_front : local_head.ts;
+  assign import_time = import_empty ? import_front : import_head.single.ts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      phase <= PHASE_SELECT;
+    end else begin
+      phase <= (phase == PHASE_SELECT) ? PHASE_EMIT : PHASE_SELECT;
+    end
+  end
+
+  // Equal times go local first.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      select_valid <= 1'b0;
+    end else if (phase == PHASE_SELECT) begin
+      select_valid <= front_valid && (pending || !local_empty || !import_empty);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase == PHASE_SELECT) begin
+      select_local  <= time_le(local_time, import_time);
+      select_single <= time_le(local_time, import_time) ? !local_empty : !import_empty;
+      select_time   <= time_le(local_time, import_time) ? local_time : import_time;
+    end
+  end
+
+  // A new frontier or a popped single leaves work for the next select.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pending <= 1'b0;
+    end else if (in_valid || emit_single) begin
+      pending <= 1'b1;
+    end else if (phase == PHASE_SELECT) begin
+      pending <= 1'b0;
+    end
+  end
+
+  assign emit_single = (phase == PHASE_EMIT) && select_valid && select_single;
+  assign emit_mark   = (phase == PHASE_EMIT) && select_valid && !select_single
+                     && (!last_valid || time_lt(
+      last_time, select_time
+  ));
+  assign local_pop = emit_single && select_local;
+  assign import_pop = emit_single && !select_local;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      last_valid <= 1'b0;
+      out_valid  <= 1'b0;
+    end else begin
+      out_valid <= emit_single || emit_mark;
+      if (emit_single || emit_mark) begin
+        last_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_single || emit_mark) begin
+      last_time <= select_time;
+      out_beat  <= '0;
+      if (emit_mark) begin
+        out_beat.wm        <= 1'b1;
+        out_beat.single.ts <= select_time;
+      end else if (select_local) begin
+        out_beat.single <= local_head;
+      end else begin
+        out_beat <= import_head;
+      end
+    end
+  end
+
+  assign busy = in_valid || pending || select_valid || out_valid || (inc_drop != '0)
+              || (local_count != '0) || (import_count != '0);
+
+endmodule
