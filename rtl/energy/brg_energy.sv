@@ -5,18 +5,323 @@
 module brg_energy
   import brg_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 cg_open,
-  input  logic                 test_cg_en,
-  input  cfg_t                 cfg,
-  input  cmd_t                 cmd,
-  brg_anger_if.dst             positions,
-  brg_energy_if.src            energies,
-  brg_tbl_if.unit              tbl,
-  output cnt_inc_t             inc_energy_reject,
-  output cnt_inc_t             inc_hist_drop,
-  output logic                 idle
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             cg_open,
+  input  logic             test_cg_en,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the energy fields of the configuration are read here.
+  input  cfg_t             cfg,
+  input  cmd_t             cmd,
+  // verilator lint_on UNUSEDSIGNAL
+         brg_anger_if.dst  positions,
+         brg_energy_if.src energies,
+         brg_tbl_if.unit   tbl,
+  output cnt_inc_t         inc_energy_reject,
+  output cnt_inc_t         inc_hist_drop,
+  output logic             idle
 );
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int GAIN_ADDR_W = $clog2(TBL_GAIN_SIZE);
+  localparam int HIST_ADDR_W = $clog2(TBL_FLOOD_SIZE);
+  localparam int PRODUCT_W = ANGER_SUM_W + GAIN_W;
+  localparam int SCALED_W = PRODUCT_W - GAIN_FRAC_W;
+  localparam int SELECT_W = $clog2(SPEC_SELECTS);
+  localparam int SPEC_BIN_W = $clog2(SPEC_BINS);
+
+  // pipeline depth from positions to energies
+  localparam int LATENCY = 5;
+
+  typedef struct packed {
+    ev_status_e           status;
+    logic [BLOCK_W-1:0]   block;
+    coarse_t              coarse;
+    logic [XTAL_W-1:0]    crystal;
+    logic [MAP_BIN_W-1:0] ix;
+    logic [MAP_BIN_W-1:0] iy;
+  } head_t;
+
+  function automatic logic [SPEC_BIN_W-1:0] spectrum_bin(input logic [ENERGY_W-1:0] energy,
+                                                         input logic [3:0] shift);
+    logic [ENERGY_W-1:0] scaled;
+    scaled = energy >> shift;
+    return (scaled >= ENERGY_W'(SPEC_BINS)) ? '1 : scaled[SPEC_BIN_W-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  logic             gclk;
+  logic [LATENCY:1] valid;
+  logic             flood_idle;
+  logic             spec_idle;
+  logic             tbl_ack_q;
+  logic             activity;
+
+  assign activity = positions.valid || (|valid) || !flood_idle || !spec_idle || tbl.req
+      || tbl_ack_q || cmd.flood_clear || cmd.spec_clear;
+
+  brg_clock_gate u_clock_gate (
+    .clk        (clk),
+    .enable     (activity || cg_open),
+    .test_enable(test_cg_en),
+    .gclk       (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage control
+  // ---------------------------------------------------------------------------
+  // Only ok records load the gain read and the multiplier operands.
+  head_t               head     [1:LATENCY-1];
+  logic  [LATENCY-1:1] work;
+  logic                event_ok;
+
+  assign event_ok = (positions.data.status == EV_OK);
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      work  <= '0;
+    end else begin
+      valid <= {valid[LATENCY-1:1], positions.valid};
+      work  <= {work[LATENCY-2:1], positions.valid && event_ok};
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (positions.valid) begin
+      head[1] <= '{
+          status: positions.data.status,
+          block: positions.data.block,
+          coarse: positions.data.coarse,
+          crystal: positions.data.crystal,
+          ix: positions.data.ix,
+          iy: positions.data.iy
+      };
+    end
+    for (int s = 2; s <= LATENCY - 1; s++) begin
+      if (valid[s-1]) begin
+        head[s] <= head[s-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain lookup
+  // ---------------------------------------------------------------------------
+  logic                   gain_lookup;
+  logic                   gain_access;
+  logic [GAIN_ADDR_W-1:0] gain_addr;
+  logic [     GAIN_W-1:0] gain_rdata;
+
+  assign gain_lookup = positions.valid && event_ok;
+  assign gain_access = tbl.req && (tbl.sel == TBL_GAIN) && (tbl.addr < TBL_ADDR_W'(TBL_GAIN_SIZE));
+  assign gain_addr   = gain_access ? GAIN_ADDR_W'(tbl.addr)
+      : {positions.data.block, positions.data.crystal};
+
+  brg_ram_sp #(
+      .DEPTH(TBL_GAIN_SIZE),
+      .WIDTH(GAIN_W)
+  ) u_gain (
+    .clk  (gclk),
+    .en   (gain_lookup || gain_access),
+    .we   (gain_access && tbl.we),
+    .addr (gain_addr),
+    .wdata(tbl.wdata[GAIN_W-1:0]),
+    .rdata(gain_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Energy
+  // ---------------------------------------------------------------------------
+  logic [ANGER_SUM_W-1:0] sum_s1;
+  logic [ANGER_SUM_W-1:0] sum_s2;
+  logic [     GAIN_W-1:0] gain_s2;
+  logic [   SCALED_W-1:0] scaled_s3;
+  logic [   ENERGY_W-1:0] energy_s4;
+
+  always_ff @(posedge gclk) begin
+    if (gain_lookup) begin
+      sum_s1 <= positions.data.sum;
+    end
+    if (valid[1] && work[1]) begin
+      sum_s2  <= sum_s1;
+      gain_s2 <= gain_rdata;
+    end
+    if (valid[2] && work[2]) begin
+      scaled_s3 <= SCALED_W'((PRODUCT_W'(sum_s2) * PRODUCT_W'(gain_s2)) >> GAIN_FRAC_W);
+    end
+    if (valid[3] && work[3]) begin
+      energy_s4 <= (scaled_s3[SCALED_W-1:ENERGY_W] != '0) ? '1 : scaled_s3[ENERGY_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spectrum select match
+  // ---------------------------------------------------------------------------
+  logic [SPEC_SELECTS-1:0] match_s1;
+  logic                    spec_hit_s2;
+  logic [    SELECT_W-1:0] spec_index_s2;
+  logic                    spec_hit_q    [3:4];
+  logic [    SELECT_W-1:0] spec_index_q  [3:4];
+
+  always_ff @(posedge gclk) begin
+    if (gain_lookup) begin
+      for (int i = 0; i < SPEC_SELECTS; i++) begin
+        match_s1[i] <= cfg.spec_sel[i].enable
+            && (cfg.spec_sel[i].crystal == {positions.data.block, positions.data.crystal});
+      end
+    end
+  end
+
+  // lowest matching select
+  always_ff @(posedge gclk) begin
+    if (valid[1] && work[1]) begin
+      spec_hit_s2   <= |match_s1;
+      spec_index_s2 <= '0;
+      for (int i = SPEC_SELECTS - 1; i >= 0; i--) begin
+        if (match_s1[i]) begin
+          spec_index_s2 <= SELECT_W'(i);
+        end
+      end
+    end
+    if (valid[2] && work[2]) begin
+      spec_hit_q[3]   <= spec_hit_s2;
+      spec_index_q[3] <= spec_index_s2;
+    end
+    if (valid[3] && work[3]) begin
+      spec_hit_q[4]   <= spec_hit_q[3];
+      spec_index_q[4] <= spec_index_q[3];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window and output
+  // ---------------------------------------------------------------------------
+  energy_event_t                   result;
+  logic                            in_window;
+  logic                            reject_q;
+  logic                            flood_update_q;
+  logic                            spec_update_q;
+  logic          [HIST_ADDR_W-1:0] flood_addr_q;
+  logic          [HIST_ADDR_W-1:0] spec_addr_q;
+
+  assign in_window = (energy_s4 >= cfg.e_low) && (energy_s4 <= cfg.e_high);
+
+  always_ff @(posedge gclk) begin
+    if (valid[LATENCY-1]) begin
+      result <= '{
+          status: (work[LATENCY-1] && !in_window) ? EV_ENERGY : head[LATENCY-1].status,
+          block: head[LATENCY-1].block,
+          coarse: head[LATENCY-1].coarse,
+          crystal: head[LATENCY-1].crystal,
+          energy: work[LATENCY-1] ? energy_s4 : '0
+      };
+      flood_addr_q <= {head[LATENCY-1].iy, head[LATENCY-1].ix};
+      spec_addr_q <= {spec_index_q[LATENCY-1], spectrum_bin(energy_s4, cfg.spec_shift)};
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      reject_q       <= 1'b0;
+      flood_update_q <= 1'b0;
+      spec_update_q  <= 1'b0;
+    end else begin
+      reject_q <= valid[LATENCY-1] && work[LATENCY-1] && !in_window;
+      flood_update_q <= valid[LATENCY-1] && work[LATENCY-1]
+          && (head[LATENCY-1].block == cfg.flood_block) && (in_window || !cfg.flood_window_only);
+      spec_update_q <= valid[LATENCY-1] && work[LATENCY-1] && spec_hit_q[LATENCY-1];
+    end
+  end
+
+  assign energies.valid    = valid[LATENCY];
+  assign energies.data     = result;
+  assign inc_energy_reject = cnt_inc_t'(reject_q);
+
+  // ---------------------------------------------------------------------------
+  // Histograms
+  // ---------------------------------------------------------------------------
+  logic                  flood_access;
+  logic                  spec_access;
+  logic                  flood_drop;
+  logic                  spec_drop;
+  logic [HIST_BIN_W-1:0] flood_rdata;
+  logic [HIST_BIN_W-1:0] spec_rdata;
+
+  assign flood_access = tbl.req && (tbl.sel == TBL_FLOOD) && (tbl.addr < TBL_ADDR_W'(TBL_FLOOD_SIZE));
+  assign spec_access  = tbl.req && (tbl.sel == TBL_SPECTRA)
+      && (tbl.addr < TBL_ADDR_W'(TBL_SPECTRA_SIZE));
+
+  brg_energy_hist #(
+      .DEPTH(TBL_FLOOD_SIZE)
+  ) u_flood (
+    .clk        (gclk),
+    .rst_n      (rst_n),
+    .update     (flood_update_q),
+    .update_addr(flood_addr_q),
+    .drop       (flood_drop),
+    .clear      (cmd.flood_clear),
+    .tbl_access (flood_access),
+    .tbl_we     (tbl.we),
+    .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
+    .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
+    .rdata      (flood_rdata),
+    .idle       (flood_idle)
+  );
+
+  brg_energy_hist #(
+      .DEPTH(TBL_SPECTRA_SIZE)
+  ) u_spectra (
+    .clk        (gclk),
+    .rst_n      (rst_n),
+    .update     (spec_update_q),
+    .update_addr(spec_addr_q),
+    .drop       (spec_drop),
+    .clear      (cmd.spec_clear),
+    .tbl_access (spec_access),
+    .tbl_we     (tbl.we),
+    .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
+    .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
+    .rdata      (spec_rdata),
+    .idle       (spec_idle)
+  );
+
+  assign inc_hist_drop = cnt_inc_t'(flood_drop) + cnt_inc_t'(spec_drop);
+
+  // ---------------------------------------------------------------------------
+  // Table port
+  // ---------------------------------------------------------------------------
+  logic [TBL_SEL_W-1:0] tbl_sel_q;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      tbl_ack_q <= 1'b0;
+    end else begin
+      tbl_ack_q <= tbl.req;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (tbl.req) begin
+      tbl_sel_q <= tbl.sel;
+    end
+  end
+
+  always_comb begin
+    case (tbl_sel_q)
+      TBL_GAIN:    tbl.rdata = TBL_DATA_W'(gain_rdata);
+      TBL_FLOOD:   tbl.rdata = TBL_DATA_W'(flood_rdata);
+      TBL_SPECTRA: tbl.rdata = TBL_DATA_W'(spec_rdata);
+      default:     tbl.rdata = '0;
+    endcase
+  end
+
+  assign tbl.ack = tbl_ack_q;
+
+  assign idle    = !activity;
 
 endmodule
