@@ -4,31 +4,282 @@
 
 module brg_xchg
   import brg_pkg::*;
+  import brg_xchg_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 cg_open,
-  input  logic                 test_cg_en,
-  input  cfg_t                 cfg,
-  input  cmd_t                 cmd,
-  input  coarse_t              now,
-  brg_beat_if.dst              sorted,
-  output logic                 m_exp_tvalid,
-  input  logic                 m_exp_tready,
-  output logic [LINK_W-1:0]    m_exp_tdata,
-  input  logic [NUM_IMPORTS-1:0]        s_imp_tvalid,
-  output logic [NUM_IMPORTS-1:0]        s_imp_tready,
-  input  logic [NUM_IMPORTS*LINK_W-1:0] s_imp_tdata,
-  brg_merge_if.src             merged,
-  output logic [NUM_IMPORTS-1:0] import_stale,
-  output cnt_inc_t             inc_export_singles,
-  output cnt_inc_t             inc_export_drop,
-  output cnt_inc_t             inc_local_ovf,
-  output cnt_inc_t             inc_import_singles,
-  output cnt_inc_t             inc_import_discard,
-  output cnt_inc_t             inc_import_order,
-  output cnt_inc_t             inc_import_stale,
-  output logic                 idle
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     cg_open,
+    input  logic                                     test_cg_en,
+    // The unit reads a few fields of the shared configuration and commands.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                     cfg,
+    input  cmd_t                                     cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  coarse_t                                  now,
+           brg_beat_if.dst                           sorted,
+    output logic                                     m_exp_tvalid,
+    input  logic                                     m_exp_tready,
+    output logic            [            LINK_W-1:0] m_exp_tdata,
+    input  logic            [       NUM_IMPORTS-1:0] s_imp_tvalid,
+    output logic            [       NUM_IMPORTS-1:0] s_imp_tready,
+    input  logic            [NUM_IMPORTS*LINK_W-1:0] s_imp_tdata,
+           brg_merge_if.src                          merged,
+    output logic            [       NUM_IMPORTS-1:0] import_stale,
+    output cnt_inc_t                                 inc_export_singles,
+    output cnt_inc_t                                 inc_export_drop,
+    output cnt_inc_t                                 inc_local_ovf,
+    output cnt_inc_t                                 inc_import_singles,
+    output cnt_inc_t                                 inc_import_discard,
+    output cnt_inc_t                                 inc_import_order,
+    output cnt_inc_t                                 inc_import_stale,
+    output logic                                     idle
 );
+
+  localparam int LOCAL_DEPTH = 32;
+  localparam int SETTLE_CLOCKS = 3;
+  localparam int SETTLE_W = 2;
+
+  logic gclk;
+  logic activity;
+  logic [SETTLE_W-1:0] settle;
+
+  // ---------------------------------------------------------------------------
+  // Export
+  // ---------------------------------------------------------------------------
+  logic export_single_queued;
+  logic export_single_dropped;
+  logic export_busy;
+
+  brg_xchg_export u_export (
+      .clk           (gclk),
+      .rst_n         (rst_n),
+      .time_load     (cmd.time_load),
+      .sector_id     (cfg.sector_id),
+      .beat_valid    (sorted.valid),
+      .beat          (sorted.data),
+      .m_tvalid      (m_exp_tvalid),
+      .m_tready      (m_exp_tready),
+      .m_tdata       (m_exp_tdata),
+      .single_queued (export_single_queued),
+      .single_dropped(export_single_dropped),
+      .busy          (export_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Local merge input
+  // ---------------------------------------------------------------------------
+  logic                         local_pop;
+  beat_t                        local_beat;
+  logic                         local_empty;
+  logic                         local_overflow;
+  logic                         local_queue_busy;
+  logic                         local_head_valid;
+  single_t                      local_head;
+  logic                         local_frontier_valid;
+  time_t                        local_frontier_time;
+  logic                         local_leaf_busy;
+  logic      [             1:0] unused_local_discarded;
+  logic      [             1:0] unused_local_order_drops;
+  logic                         unused_local_queued;
+  frontier_t [MERGE_INPUTS-1:0] entry;
+  logic      [MERGE_INPUTS-1:0] take;
+  time_t                        merge_time;
+  logic                         merge_time_valid;
+
+  brg_xchg_queue #(
+      .DEPTH(LOCAL_DEPTH)
+  ) u_local_queue (
+      .clk           (gclk),
+      .rst_n         (rst_n),
+      .time_load     (cmd.time_load),
+      .beat_valid    (sorted.valid),
+      .beat          (sorted.data),
+      .pop           (local_pop),
+      .head          (local_beat),
+      .empty         (local_empty),
+      .single_queued (unused_local_queued),
+      .single_dropped(local_overflow),
+      .busy          (local_queue_busy)
+  );
+
+  brg_xchg_leaf u_local_leaf (
+      .clk             (gclk),
+      .rst_n           (rst_n),
+      .clear           (cmd.time_load),
+      .discard         (1'b0),
+      .stale           (1'b0),
+      .merge_time      (merge_time),
+      .merge_time_valid(merge_time_valid),
+      .fifo_empty      (local_empty),
+      .fifo_beat       (local_beat),
+      .fifo_pop        (local_pop),
+      .take            (take[0]),
+      .head_valid      (local_head_valid),
+      .head            (local_head),
+      .frontier_valid  (local_frontier_valid),
+      .frontier_time   (local_frontier_time),
+      .discarded       (unused_local_discarded),
+      .order_drops     (unused_local_order_drops),
+      .busy            (local_leaf_busy)
+  );
+
+  always_comb begin
+    entry[0].rank    = local_frontier_valid ? RANK_TIME : RANK_BLOCK;
+    entry[0].single  = local_head_valid;
+    entry[0].owned   = 1'b0;
+    entry[0].origin  = '0;
+    entry[0].head    = local_head;
+    entry[0].head.ts = local_frontier_time;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Imports
+  // ---------------------------------------------------------------------------
+  time_t                        stale_time;
+  logic                         stale_time_valid;
+  logic  [NUM_IMPORTS-1:0]      import_change;
+  logic  [NUM_IMPORTS-1:0]      import_stale_rise;
+  logic  [NUM_IMPORTS-1:0]      import_single;
+  logic  [NUM_IMPORTS-1:0]      import_wait_due;
+  logic  [NUM_IMPORTS-1:0]      import_busy;
+  logic  [NUM_IMPORTS-1:0][1:0] import_discarded;
+  logic  [NUM_IMPORTS-1:0][1:0] import_order_errors;
+
+  for (genvar i = 0; i < NUM_IMPORTS; i++) begin : g_import
+    brg_xchg_import #(
+        .INDEX(i)
+    ) u_import (
+        .clk              (gclk),
+        .rst_n            (rst_n),
+        .time_load        (cmd.time_load),
+        .run              (cfg.run),
+        .link_enable      (cfg.imports[i].enable),
+        .link_owned       (cfg.imports[i].owned),
+        .now              (now),
+        .stale_limit      (cfg.stale_limit),
+        .stale_time       (stale_time),
+        .stale_time_valid (stale_time_valid),
+        .merge_time       (merge_time),
+        .merge_time_valid (merge_time_valid),
+        .s_tvalid         (s_imp_tvalid[i]),
+        .s_tready         (s_imp_tready[i]),
+        .s_tdata          (s_imp_tdata[i*LINK_W+:LINK_W]),
+        .take             (take[i+1]),
+        .entry            (entry[i+1]),
+        .membership_change(import_change[i]),
+        .stale            (import_stale[i]),
+        .stale_rise       (import_stale_rise[i]),
+        .single_accepted  (import_single[i]),
+        .discarded        (import_discarded[i]),
+        .order_errors     (import_order_errors[i]),
+        .wait_due         (import_wait_due[i]),
+        .busy             (import_busy[i])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge tree
+  // ---------------------------------------------------------------------------
+  logic   merged_valid;
+  mbeat_t merged_beat;
+
+  brg_xchg_merge u_merge (
+      .clk              (gclk),
+      .rst_n            (rst_n),
+      .time_load        (cmd.time_load),
+      .now              (now),
+      .sort_latency     (cfg.sort_latency),
+      .stale_limit      (cfg.stale_limit),
+      .entry            (entry),
+      .membership_change(|import_change),
+      .take             (take),
+      .merged_valid     (merged_valid),
+      .merged_beat      (merged_beat),
+      .merge_time       (merge_time),
+      .merge_time_valid (merge_time_valid),
+      .stale_time       (stale_time),
+      .stale_time_valid (stale_time_valid)
+  );
+
+  assign merged.valid = merged_valid;
+  assign merged.data  = merged_beat;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  cnt_inc_t import_discard_sum;
+  cnt_inc_t import_order_sum;
+  cnt_inc_t import_single_sum;
+  cnt_inc_t import_stale_sum;
+
+  always_comb begin
+    import_discard_sum = '0;
+    import_order_sum   = '0;
+    import_single_sum  = '0;
+    import_stale_sum   = '0;
+    for (int i = 0; i < NUM_IMPORTS; i++) begin
+      import_discard_sum += cnt_inc_t'(import_discarded[i]);
+      import_order_sum += cnt_inc_t'(import_order_errors[i]);
+      import_single_sum += cnt_inc_t'(import_single[i]);
+      import_stale_sum += cnt_inc_t'(import_stale_rise[i]);
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      inc_export_singles <= '0;
+      inc_export_drop    <= '0;
+      inc_local_ovf      <= '0;
+      inc_import_singles <= '0;
+      inc_import_discard <= '0;
+      inc_import_order   <= '0;
+      inc_import_stale   <= '0;
+    end else begin
+      inc_export_singles <= cnt_inc_t'(export_single_queued);
+      inc_export_drop    <= cnt_inc_t'(export_single_dropped);
+      inc_local_ovf      <= cnt_inc_t'(local_overflow);
+      inc_import_singles <= import_single_sum;
+      inc_import_discard <= import_discard_sum;
+      inc_import_order   <= import_order_sum;
+      inc_import_stale   <= import_stale_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clock gate and status
+  // ---------------------------------------------------------------------------
+  logic counting;
+  logic holding;
+
+  assign counting = |{inc_export_singles, inc_export_drop, inc_local_ovf, inc_import_singles,
+                      inc_import_discard, inc_import_order, inc_import_stale};
+  assign holding = export_busy || local_queue_busy || local_leaf_busy || |import_busy || merged_valid;
+
+  // The gate stays open a few clocks after the last activity, so that a new
+  // frontier passes both tree levels and its watermark leaves.
+  logic raw_activity;
+
+  assign raw_activity = sorted.valid || |(s_imp_tvalid & s_imp_tready) || holding || counting
+      || |import_wait_due || |import_change || cmd.time_load;
+  assign activity = raw_activity || settle != '0;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      settle <= '0;
+    end else if (raw_activity) begin
+      settle <= SETTLE_W'(SETTLE_CLOCKS);
+    end else if (settle != '0) begin
+      settle <= settle - 1'b1;
+    end
+  end
+
+  brg_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (activity || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
+  );
+
+  assign idle = !holding;
 
 endmodule

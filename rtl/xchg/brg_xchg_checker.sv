@@ -1,0 +1,137 @@
+// =============================================================================
+// brg_xchg_checker.sv : link, order and rate checks for brg_xchg
+// =============================================================================
+
+module brg_xchg_checker
+  import brg_pkg::*;
+(
+    input logic                            clk,
+    input logic                            gclk,
+    input logic                            rst_n,
+    input logic                            time_load,
+    input logic                            m_exp_tvalid,
+    input logic                            m_exp_tready,
+    input logic   [            LINK_W-1:0] m_exp_tdata,
+    input logic   [       NUM_IMPORTS-1:0] s_imp_tvalid,
+    input logic   [       NUM_IMPORTS-1:0] s_imp_tready,
+    input logic   [NUM_IMPORTS*LINK_W-1:0] s_imp_tdata,
+    input logic                            merged_valid,
+    input mbeat_t                          merged_beat
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Reset behaviour
+  // ---------------------------------------------------------------------------
+  a_import_ready_in_reset :
+  assert property (!rst_n |-> s_imp_tready == '0)
+  else $error("import ready while in reset");
+
+  a_export_idle_after_reset :
+  assert property ($past(!rst_n) |-> !m_exp_tvalid)
+  else $error("export valid in the clock after a reset edge");
+
+  // ---------------------------------------------------------------------------
+  // Export link
+  // ---------------------------------------------------------------------------
+  a_export_hold :
+  assert property (disable iff (!rst_n) m_exp_tvalid && !m_exp_tready |=> m_exp_tvalid && $stable(
+      m_exp_tdata
+  ))
+  else $error("export beat changed or vanished before its handshake");
+
+  a_export_type :
+  assert property (
+    disable iff (!rst_n)
+    m_exp_tvalid |-> m_exp_tdata[LINK_TYPE_LSB+:2] inside {LINK_SINGLE, LINK_WATERMARK})
+  else $error("export beat of an invalid type");
+
+  time_t export_last;
+  logic  export_last_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      export_last_valid <= 1'b0;
+    end else if (m_exp_tvalid && m_exp_tready) begin
+      export_last_valid <= 1'b1;
+      export_last       <= m_exp_tdata[LINK_TIME_LSB+:TIME_W];
+    end
+  end
+
+  a_export_monotonic :
+  assert property (
+    disable iff (!rst_n)
+    m_exp_tvalid && m_exp_tready && export_last_valid
+      |-> time_le(
+      export_last, m_exp_tdata[LINK_TIME_LSB+:TIME_W]
+  ))
+  else $error("export went back in time");
+
+  // ---------------------------------------------------------------------------
+  // Import links
+  // ---------------------------------------------------------------------------
+  for (genvar i = 0; i < NUM_IMPORTS; i++) begin : g_import
+    a_import_hold :
+    assert property (
+      disable iff (!rst_n)
+      s_imp_tvalid[i] && !s_imp_tready[i]
+        |=> s_imp_tvalid[i] && $stable(
+        s_imp_tdata[i*LINK_W+:LINK_W]
+    ))
+    else $error("import %0d beat changed or vanished before its handshake", i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge output
+  // ---------------------------------------------------------------------------
+  time_t merge_last;
+  logic  merge_last_valid;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n || time_load) begin
+      merge_last_valid <= 1'b0;
+    end else if (merged_valid) begin
+      merge_last_valid <= 1'b1;
+      merge_last       <= merged_beat.single.ts;
+    end
+  end
+
+  a_merge_monotonic :
+  assert property (
+    @(posedge gclk) disable iff (!rst_n)
+    merged_valid && merge_last_valid |-> time_le(
+      merge_last, merged_beat.single.ts
+  ))
+  else $error("merge output went back in time");
+
+  a_merge_watermark_advances :
+  assert property (
+    @(posedge gclk) disable iff (!rst_n)
+    merged_valid && merged_beat.wm && merge_last_valid
+      |-> time_lt(
+      merge_last, merged_beat.single.ts
+  ))
+  else $error("merge repeated a watermark");
+
+  a_merge_rate :
+  assert property (@(posedge gclk) disable iff (!rst_n) merged_valid |=> !merged_valid)
+  else $error("merge emitted beats on consecutive clocks");
+
+endmodule
+
+bind brg_xchg brg_xchg_checker u_xchg_checker (
+    .clk         (clk),
+    .gclk        (gclk),
+    .rst_n       (rst_n),
+    .time_load   (cmd.time_load),
+    .m_exp_tvalid(m_exp_tvalid),
+    .m_exp_tready(m_exp_tready),
+    .m_exp_tdata (m_exp_tdata),
+    .s_imp_tvalid(s_imp_tvalid),
+    .s_imp_tready(s_imp_tready),
+    .s_imp_tdata (s_imp_tdata),
+    .merged_valid(merged_valid),
+    .merged_beat (merged_beat)
+);

@@ -1,0 +1,80 @@
+// =============================================================================
+// brg_xchg_export.sv : export queue and link output
+// =============================================================================
+
+module brg_xchg_export
+  import brg_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                time_load,
+    input logic [SECTOR_W-1:0] sector_id,
+
+    input logic  beat_valid,
+    input beat_t beat,
+
+    output logic              m_tvalid,
+    input  logic              m_tready,
+    output logic [LINK_W-1:0] m_tdata,
+
+    output logic single_queued,
+    output logic single_dropped,
+    output logic busy
+);
+
+  localparam int DEPTH = 8;
+
+  logic  load;
+  logic  queue_pop;
+  beat_t queue_head;
+  logic  queue_empty;
+  logic  queue_busy;
+
+  brg_xchg_queue #(
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_load     (time_load),
+      .beat_valid    (beat_valid),
+      .beat          (beat),
+      .pop           (queue_pop),
+      .head          (queue_head),
+      .empty         (queue_empty),
+      .single_queued (single_queued),
+      .single_dropped(single_dropped),
+      .busy          (queue_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Link register
+  // ---------------------------------------------------------------------------
+  assign load      = !m_tvalid || m_tready;
+  assign queue_pop = load && !queue_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_tvalid <= 1'b0;
+    end else if (load) begin
+      m_tvalid <= !queue_empty;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      m_tdata                            <= '0;
+      m_tdata[LINK_SECTOR_LSB+:SECTOR_W] <= sector_id;
+      m_tdata[LINK_TIME_LSB+:TIME_W]     <= queue_head.single.ts;
+      if (queue_head.wm) begin
+        m_tdata[LINK_TYPE_LSB+:2] <= LINK_WATERMARK;
+      end else begin
+        m_tdata[LINK_TYPE_LSB+:2]            <= LINK_SINGLE;
+        m_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] <= queue_head.single.crystal;
+        m_tdata[LINK_ENERGY_LSB+:ENERGY_W]   <= queue_head.single.energy;
+      end
+    end
+  end
+
+  assign busy = queue_busy || m_tvalid;
+
+endmodule

@@ -1,0 +1,232 @@
+// =============================================================================
+// brg_xchg_import.sv : one import link, its FIFO and stale state
+// =============================================================================
+
+module brg_xchg_import
+  import brg_pkg::*;
+  import brg_xchg_pkg::*;
+#(
+    parameter int INDEX = 0
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic           time_load,
+    input logic           run,
+    input logic           link_enable,
+    input logic           link_owned,
+    input coarse_t        now,
+    input logic    [15:0] stale_limit,
+    input time_t          stale_time,
+    input logic           stale_time_valid,
+    input time_t          merge_time,
+    input logic           merge_time_valid,
+
+    input  logic              s_tvalid,
+    output logic              s_tready,
+    input  logic [LINK_W-1:0] s_tdata,
+
+    input  logic      take,
+    output frontier_t entry,
+    output logic      membership_change,
+
+    output logic       stale,
+    output logic       stale_rise,
+    output logic       single_accepted,
+    output logic [1:0] discarded,
+    output logic [1:0] order_errors,
+    output logic       wait_due,
+    output logic       busy
+);
+
+  localparam int DEPTH = 16;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  logic                  active;
+
+  logic                  in_valid;
+  logic    [        1:0] in_type;
+  beat_t                 in_beat;
+
+  logic                  fifo_push;
+  logic                  fifo_pop;
+  beat_t                 fifo_beat;
+  logic                  fifo_empty;
+  logic    [COUNT_W-1:0] fifo_count;
+  logic                  unused_fifo_full;
+
+  logic                  head_valid;
+  single_t               head;
+  logic                  frontier_valid;
+  time_t                 frontier_time;
+  logic    [        1:0] leaf_discarded;
+  logic    [        1:0] leaf_order_drops;
+  logic                  leaf_busy;
+
+  coarse_t               wait_deadline;
+  logic                  wait_valid;
+  logic                  in_tree;
+  logic                  in_tree_q;
+
+  assign active = run && link_enable;
+
+  // ---------------------------------------------------------------------------
+  // Link input
+  // ---------------------------------------------------------------------------
+  // Ready counts the input register as a FIFO place, so at most DEPTH beats
+  // are held and the push never meets a full FIFO. While RUN is clear, beats
+  // are discarded from the input register and need no room.
+  logic room;
+
+  assign room = (COUNT_W + 1)'(fifo_count) + (COUNT_W + 1)'(in_valid) < (COUNT_W + 1)'(DEPTH);
+  assign s_tready = rst_n && link_enable && (!run || room);
+
+  // The sender's sector and the reserved bits are ignored on receipt.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINK_W-1:0] link_word;
+  assign link_word = s_tdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= s_tvalid && s_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_tvalid && s_tready) begin
+      in_type                <= link_word[LINK_TYPE_LSB+:2];
+      in_beat.wm             <= link_word[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
+      in_beat.single.ts      <= link_word[LINK_TIME_LSB+:TIME_W];
+      in_beat.single.crystal <= link_word[LINK_CRYSTAL_LSB+:CRYSTAL_W];
+      in_beat.single.energy  <= link_word[LINK_ENERGY_LSB+:ENERGY_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Type check
+  // ---------------------------------------------------------------------------
+  logic type_ok;
+  logic in_discard;
+  logic in_invalid;
+
+  assign type_ok         = in_type == LINK_SINGLE || in_type == LINK_WATERMARK;
+  assign in_discard      = in_valid && !active;
+  assign in_invalid      = in_valid && active && !type_ok;
+  assign fifo_push       = in_valid && active && type_ok;
+  assign single_accepted = fifo_push && !in_beat.wm;
+
+  // ---------------------------------------------------------------------------
+  // FIFO and leaf
+  // ---------------------------------------------------------------------------
+  brg_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (fifo_push),
+      .push_data(in_beat),
+      .full     (unused_fifo_full),
+      .pop      (fifo_pop),
+      .pop_data (fifo_beat),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
+
+  brg_xchg_leaf u_leaf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (time_load),
+      .discard         (!active),
+      .stale           (stale),
+      .merge_time      (merge_time),
+      .merge_time_valid(merge_time_valid),
+      .fifo_empty      (fifo_empty),
+      .fifo_beat       (fifo_beat),
+      .fifo_pop        (fifo_pop),
+      .take            (take),
+      .head_valid      (head_valid),
+      .head            (head),
+      .frontier_valid  (frontier_valid),
+      .frontier_time   (frontier_time),
+      .discarded       (leaf_discarded),
+      .order_drops     (leaf_order_drops),
+      .busy            (leaf_busy)
+  );
+
+  assign discarded    = leaf_discarded + 2'(in_discard);
+  assign order_errors = leaf_order_drops + 2'(in_invalid);
+  assign busy         = in_valid || !fifo_empty || leaf_busy;
+
+  // ---------------------------------------------------------------------------
+  // Stale detection
+  // ---------------------------------------------------------------------------
+  // The wait for a first beat is armed on the first active clock after reset,
+  // RUN, the enable or a time load, with now already showing the new time.
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load || !active) begin
+      wait_valid <= 1'b0;
+    end else begin
+      wait_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!wait_valid) begin
+      wait_deadline <= now + COARSE_W'(stale_limit);
+    end
+  end
+
+  logic behind;
+  logic caught_up;
+
+  assign wait_due  = wait_valid && !frontier_valid && coarse_lt(wait_deadline, now);
+  assign behind    = frontier_valid && stale_time_valid && time_lt(frontier_time, stale_time);
+  assign caught_up = frontier_valid && (!merge_time_valid || time_le(merge_time, frontier_time));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !active) begin
+      stale <= 1'b0;
+    end else if (!stale) begin
+      stale <= wait_due || behind;
+    end else if (caught_up) begin
+      stale <= 1'b0;
+    end
+  end
+
+  assign stale_rise = active && !stale && (wait_due || behind);
+
+  // ---------------------------------------------------------------------------
+  // Merge entry
+  // ---------------------------------------------------------------------------
+  assign in_tree = active && !stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_tree_q <= 1'b0;
+    end else begin
+      in_tree_q <= in_tree;
+    end
+  end
+
+  assign membership_change = in_tree != in_tree_q;
+
+  always_comb begin
+    entry.single  = head_valid;
+    entry.owned   = link_owned;
+    entry.origin  = ORIGIN_W'(INDEX + 1);
+    entry.head    = head;
+    entry.head.ts = frontier_time;
+    if (!in_tree) begin
+      entry.rank = RANK_ABSENT;
+    end else if (!frontier_valid) begin
+      entry.rank = RANK_BLOCK;
+    end else begin
+      entry.rank = RANK_TIME;
+    end
+  end
+
+endmodule

@@ -1,0 +1,58 @@
+// =============================================================================
+// brg_xchg_leaf_checker.sv : prefetch and frontier checks
+// =============================================================================
+
+module brg_xchg_leaf_checker
+  import brg_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clear,
+    input logic        discard,
+    input logic        take,
+    input logic        drop,
+    input logic  [1:0] count,
+    input logic        frontier_valid,
+    input time_t       frontier_time
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_count_range :
+  assert property (count <= 2'd2)
+  else $error("leaf prefetch holds more than two singles");
+
+  a_take_needs_head :
+  assert property (take |-> count != '0)
+  else $error("merge took from an empty leaf");
+
+  a_take_or_drop :
+  assert property (!(take && drop))
+  else $error("leaf head taken and dropped in one clock");
+
+  // Frontiers only rise while the input stays in service. The merge relies on
+  // this when it acts on a snapshot one clock old.
+  a_frontier_rises :
+  assert property (frontier_valid && !clear && !discard |=> !frontier_valid || $past(
+      clear
+  ) || $past(
+      discard
+  ) || time_le(
+      $past(frontier_time), frontier_time
+  ))
+  else $error("leaf frontier went back in time");
+
+endmodule
+
+bind brg_xchg_leaf brg_xchg_leaf_checker u_leaf_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (clear),
+    .discard       (discard),
+    .take          (take),
+    .drop          (head_drop),
+    .count         (count),
+    .frontier_valid(frontier_valid),
+    .frontier_time (frontier_time)
+);

@@ -1,0 +1,106 @@
+// =============================================================================
+// brg_xchg_queue.sv : beat FIFO with pending watermark
+// =============================================================================
+
+module brg_xchg_queue
+  import brg_pkg::*;
+#(
+    parameter int DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic time_load,
+
+    input logic  beat_valid,
+    input beat_t beat,
+
+    input  logic  pop,
+    output beat_t head,
+    output logic  empty,
+
+    output logic single_queued,
+    output logic single_dropped,
+    output logic busy
+);
+
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  logic                fifo_push;
+  beat_t               fifo_data;
+  logic                fifo_full;
+  logic  [COUNT_W-1:0] unused_count;
+
+  logic                wm_pending;
+  time_t               wm_time;
+  logic                room;
+  logic                new_single;
+  logic                new_watermark;
+
+  // ---------------------------------------------------------------------------
+  // Push choice
+  // ---------------------------------------------------------------------------
+  // A pop in this clock does not make room, to keep the full flag off the
+  // pop path.
+  assign room           = !fifo_full;
+  assign new_single     = beat_valid && !beat.wm;
+  assign new_watermark  = beat_valid && beat.wm;
+  assign single_queued  = new_single && room;
+  assign single_dropped = new_single && !room;
+
+  always_comb begin
+    fifo_push = 1'b0;
+    fifo_data = beat;
+    if (beat_valid) begin
+      fifo_push = room;
+    end else if (wm_pending && room) begin
+      fifo_push                = 1'b1;
+      fifo_data.wm             = 1'b1;
+      fifo_data.single.ts      = wm_time;
+      fifo_data.single.crystal = '0;
+      fifo_data.single.energy  = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending watermark
+  // ---------------------------------------------------------------------------
+  // A queued single or a queued newer watermark implies the pending one, so
+  // both discard it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      wm_pending <= 1'b0;
+    end else if (new_watermark && !room) begin
+      wm_pending <= 1'b1;
+    end else if (fifo_push) begin
+      wm_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_watermark && !room) begin
+      wm_time <= beat.single.ts;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIFO
+  // ---------------------------------------------------------------------------
+  brg_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (fifo_push),
+      .push_data(fifo_data),
+      .full     (fifo_full),
+      .pop      (pop),
+      .pop_data (head),
+      .empty    (empty),
+      .count    (unused_count)
+  );
+
+  assign busy = !empty || wm_pending;
+
+endmodule
