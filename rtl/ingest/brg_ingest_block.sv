@@ -139,7 +139,7 @@ module brg_ingest_block
 
   assign want_freeze = run && (above_rearm || hold_count != '0);
   assign keep_lifted = lifted && above_rearm;
-  assign limit_hit   = want_freeze && !keep_lifted && (freeze_count == freeze_max);
+  assign limit_hit   = want_freeze && !keep_lifted && (freeze_count >= freeze_max);
   assign hold        = want_freeze && !keep_lifted && !limit_hit;
 
   always_ff @(posedge clk) begin
