@@ -60,6 +60,8 @@ module brg_ingest_checker
     a_pick_out :
     assert property (pick[block] |=> trig_valid && trig_block == BLOCK_W'(block));
 
+    // With PILEUP_STEP at zero or above a block never triggers on two
+    // consecutive strobes, so every record is served within eight clocks.
     a_served :
     assert property (pending_valid[block] |-> ##[0:NUM_BLOCKS-1] pick[block])
     else $error("pending trigger of block %0d waited too long", block);
