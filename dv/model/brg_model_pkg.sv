@@ -1,0 +1,1059 @@
+// =============================================================================
+// brg_model_pkg.sv : transaction-level reference model of Baringo-CP
+// =============================================================================
+
+package brg_model_pkg;
+
+  import brg_pkg::*;
+  import brg_reg_pkg::*;
+
+  localparam longint unsigned TIME_MASK = (64'd1 << TIME_W) - 1;
+  localparam longint unsigned COARSE_MASK = (64'd1 << COARSE_W) - 1;
+  localparam int HISTORY = 4096;
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int              block;
+    longint          index;
+    longint unsigned coarse;
+    int              baseline[NUM_CHANNELS];
+    bit              tail;
+    bit              close;
+    int              id;
+  } m_trig_t;
+
+  typedef struct {
+    ev_status_e      status;
+    int              block;
+    longint unsigned coarse;
+    int              lane[NUM_CHANNELS];
+    int              peak;
+    longint unsigned ready;
+    m_trig_t         trig;
+  } m_event_t;
+
+  typedef struct {
+    ev_status_e      status;
+    int              block;
+    longint unsigned coarse;
+    int              sum;
+    int              ix;
+    int              iy;
+    int              crystal;
+    bit              sum_zero;
+    int              energy;
+    m_event_t        event_rec;
+  } m_anger_t;
+
+  typedef struct {
+    int              block;
+    int              code;
+    longint unsigned coarse;
+    int              frac;
+    longint unsigned accept_now;
+  } m_hit_t;
+
+  typedef struct {
+    longint unsigned ts;
+    int              crystal;
+    int              energy;
+    int              origin;
+    bit              owned;
+    int              trig_id;
+    longint unsigned trig_coarse;
+  } m_single_t;
+
+  typedef struct {
+    bit [1:0]        kind;
+    int              crystal_a;
+    int              crystal_b;
+    int              tof;
+    int              energy_a;
+    int              energy_b;
+    longint unsigned t_open;
+    longint unsigned ts_a;
+    longint unsigned ts_b;
+    int              id_a;
+    int              id_b;
+    longint unsigned later;
+    bit [63:0]       word;
+  } m_pair_t;
+
+  // modular time helpers on 56-bit values
+  function automatic longint time_diff(longint unsigned a, longint unsigned b);
+    longint unsigned d;
+    d = (a - b) & TIME_MASK;
+    if (d[TIME_W-1]) return longint'(d | ~TIME_MASK);
+    return longint'(d);
+  endfunction
+
+  function automatic longint coarse_diff(longint unsigned a, longint unsigned b);
+    longint unsigned d;
+    d = (a - b) & COARSE_MASK;
+    if (d[COARSE_W-1]) return longint'(d | ~COARSE_MASK);
+    return longint'(d);
+  endfunction
+
+  function automatic int sext(int value, int width);
+    int shift;
+    shift = 32 - width;
+    return (value <<< shift) >>> shift;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration and table mirror
+  // ---------------------------------------------------------------------------
+  class brg_model_cfg;
+    bit     run;
+    bit     reject_both;
+    bit     delayed_enable;
+    int     sector_id;
+    int     trig_thresh[NUM_BLOCKS];
+    int     rearm_thresh[NUM_BLOCKS];
+    int     baseline_hold;
+    int     pileup_step;
+    int     freeze_max;
+    int     pileup_len;
+    int     block_kernel[NUM_BLOCKS];
+    int     e_low;
+    int     e_high;
+    int     match_offset;
+    int     match_tol;
+    int     hit_timeout;
+    int     sort_latency;
+    int     wm_interval;
+    int     stale_limit;
+    bit     import_enable[NUM_IMPORTS];
+    bit     import_owned[NUM_IMPORTS];
+    int     import_sector[NUM_IMPORTS];
+    int     window;
+    int     fan;
+    int     delay_offset;
+    int     lm_eshift;
+
+    int     coef[KERNEL_SLOTS][MAX_TAPS];
+    int     desc0[KERNEL_SLOTS];
+    int     sumh[KERNEL_SLOTS];
+    byte unsigned posmap[TBL_POSMAP_SIZE];
+    int     gain[TBL_GAIN_SIZE];
+    int     skew[TBL_SKEW_SIZE];
+    int     fine[TBL_FINE_SIZE];
+
+    function new();
+      reset_registers();
+    endfunction
+
+    // register reset values; tables keep their contents
+    function void reset_registers();
+      run            = 0;
+      reject_both    = 0;
+      delayed_enable = 0;
+      sector_id      = 0;
+      foreach (trig_thresh[b]) begin
+        trig_thresh[b]  = int'(RST_TRIG_THRESH);
+        rearm_thresh[b] = int'(RST_REARM_THRESH);
+        block_kernel[b] = 0;
+      end
+      baseline_hold = int'(RST_BASELINE_HOLD);
+      pileup_step   = int'(RST_PILEUP_STEP);
+      freeze_max    = int'(RST_FREEZE_MAX);
+      pileup_len    = int'(RST_PILEUP_LEN);
+      e_low         = 0;
+      e_high        = int'(RST_E_HIGH);
+      match_offset  = 0;
+      match_tol     = int'(RST_MATCH_TOL);
+      hit_timeout   = int'(RST_HIT_TIMEOUT);
+      sort_latency  = int'(RST_SORT_LATENCY);
+      wm_interval   = int'(RST_WM_INTERVAL);
+      stale_limit   = int'(RST_STALE_LIMIT);
+      window        = int'(RST_WINDOW);
+      fan           = int'(RST_FAN);
+      delay_offset  = int'(RST_DELAY_OFFSET);
+      lm_eshift     = int'(RST_LM_ESHIFT);
+      foreach (import_enable[i]) begin
+        import_enable[i] = 0;
+        import_owned[i]  = 0;
+        import_sector[i] = 0;
+      end
+    endfunction
+
+    // descriptor fields
+    function int kernel_type(int slot);
+      return (desc0[slot] >> DESC_TYPE_LSB) & 3;
+    endfunction
+
+    function int kernel_len(int slot);
+      return ((desc0[slot] >> DESC_LEN_LSB) & 31) + 1;
+    endfunction
+
+    function int kernel_offset(int slot);
+      return (desc0[slot] >> DESC_OFFSET_LSB) & 63;
+    endfunction
+
+    function int kernel_nout(int slot);
+      return 1 << ((desc0[slot] >> DESC_NOUT_LSB) & 3);
+    endfunction
+
+    function int kernel_shift(int slot);
+      return (desc0[slot] >> DESC_SHIFT_LSB) & 31;
+    endfunction
+
+    // expanded tap k of a slot
+    function int tap(int slot, int k);
+      int m;
+      int half;
+      m    = kernel_len(slot);
+      half = (m + 1) / 2;
+      case (kernel_type(slot))
+        int'(KERNEL_SYMMETRIC): return (k < half) ? coef[slot][k] : coef[slot][m-1-k];
+        int'(KERNEL_ANTISYMMETRIC): begin
+          if (k < m - 1 - k) return coef[slot][k];
+          if (k > m - 1 - k) return -coef[slot][m-1-k];
+          return coef[slot][k];
+        end
+        default: return coef[slot][k];
+      endcase
+    endfunction
+
+    // number of stored coefficients of a slot
+    function int stored_taps(int slot);
+      if (kernel_type(slot) == int'(KERNEL_GENERAL)) return kernel_len(slot);
+      return (kernel_len(slot) + 1) / 2;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Ingest: baselines, block sums, triggers
+  // ---------------------------------------------------------------------------
+  class brg_ingest_model;
+    brg_model_cfg cfg;
+    int           baseline[NUM_LANES];
+    bit           armed[NUM_BLOCKS];
+    bit           step_enable[NUM_BLOCKS];
+    int           prev_sum[NUM_BLOCKS];
+    int           hold_count[NUM_BLOCKS];
+    int           freeze_run[NUM_BLOCKS];
+    bit           freeze_lifted[NUM_BLOCKS];
+    int           gap[NUM_BLOCKS];
+    longint       index;
+    int           history[HISTORY][NUM_LANES];
+    int           next_id;
+    int           triggers;
+    int           tail_triggers;
+    m_trig_t      out_q[$];
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (baseline[l]) baseline[l] = 16'h8000;
+      foreach (armed[b]) begin
+        armed[b]         = 1;
+        step_enable[b]   = 0;
+        prev_sum[b]      = 0;
+        hold_count[b]    = 0;
+        freeze_run[b]    = 0;
+        freeze_lifted[b] = 0;
+        gap[b]           = 255;
+      end
+      index         = -1;
+      triggers      = 0;
+      tail_triggers = 0;
+      out_q.delete();
+    endfunction
+
+    // stored sample of a lane, offset binary
+    function int stored(longint sample_index, int lane);
+      return history[int'(sample_index % HISTORY)][lane];
+    endfunction
+
+    function void strobe(int raw[NUM_LANES], longint unsigned coarse, bit run);
+      int sub;
+      int sum;
+      int rise;
+      bit frozen;
+      bit fire;
+      bit tail;
+      bit was_armed;
+      bit close;
+      int rearm;
+      m_trig_t trig;
+
+      index++;
+      foreach (raw[l]) history[int'(index % HISTORY)][l] = raw[l] - 2048;
+
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        // block sum
+        sum = 0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          sub = (raw[4*b+c] << 4) - baseline[4*b+c];
+          sum += sub;
+        end
+        sum = sum >>> 4;
+        if (sum > 32767) sum = 32767;
+        if (sum < -32768) sum = -32768;
+        rise  = sum - prev_sum[b];
+        rearm = sext(cfg.rearm_thresh[b], 16);
+
+        // trigger rules in their order
+        fire      = 0;
+        tail      = 0;
+        was_armed = armed[b];
+        if (armed[b] && sum >= sext(cfg.trig_thresh[b], 16)) begin
+          fire     = 1;
+          armed[b] = 0;
+        end else if (!armed[b] && step_enable[b] && rise > sext(cfg.pileup_step, 16)) begin
+          fire = 1;
+          tail = 1;
+        end
+        if (fire) step_enable[b] = 0;
+        else if (rise <= sext(cfg.pileup_step, 16)) step_enable[b] = 1;
+        if (!was_armed && sum < rearm) armed[b] = 1;
+        if (gap[b] < 255) gap[b]++;
+        close = 0;
+        if (fire) begin
+          close  = gap[b] < cfg.pileup_len;
+          gap[b] = 0;
+        end
+
+        if (fire && run) begin
+          trig.block  = b;
+          trig.index  = index;
+          trig.coarse = coarse;
+          for (int c = 0; c < NUM_CHANNELS; c++) trig.baseline[c] = baseline[4*b+c];
+          trig.tail  = tail;
+          trig.close = close;
+          trig.id    = next_id++;
+          if (tail) tail_triggers++;
+          else triggers++;
+          out_q.push_back(trig);
+        end
+
+        // baseline freeze
+        frozen = 0;
+        if (!run) begin
+          hold_count[b]    = 0;
+          freeze_run[b]    = 0;
+          freeze_lifted[b] = 0;
+        end else if (freeze_lifted[b]) begin
+          if (sum < rearm) begin
+            freeze_lifted[b] = 0;
+            hold_count[b]    = 0;
+            freeze_run[b]    = 0;
+          end
+        end else begin
+          frozen = (sum >= rearm) || (hold_count[b] > 0);
+          if (sum >= rearm) hold_count[b] = cfg.baseline_hold;
+          else if (hold_count[b] > 0) hold_count[b]--;
+          if (!frozen) begin
+            freeze_run[b] = 0;
+          end else if (freeze_run[b] + 1 > cfg.freeze_max) begin
+            freeze_lifted[b] = 1;
+            frozen           = 0;
+          end else begin
+            freeze_run[b]++;
+          end
+        end
+
+        // baseline update
+        if (!frozen) begin
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            int diff;
+            diff = (raw[4*b+c] << 4) - baseline[4*b+c];
+            baseline[4*b+c] = (baseline[4*b+c] + (diff >>> 4)) & 16'hffff;
+          end
+        end
+        prev_sum[b] = sum;
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Pulse engine: pile-up policy, kernel, peak, baseline correction
+  // ---------------------------------------------------------------------------
+  class brg_pulse_model;
+    brg_model_cfg    cfg;
+    brg_ingest_model ingest;
+    m_trig_t         queue[$];
+    ev_status_e      status_q[$];
+    m_event_t        out_q[$];
+    int              pileups;
+    int              events;
+
+    function new(brg_model_cfg cfg, brg_ingest_model ingest);
+      this.cfg    = cfg;
+      this.ingest = ingest;
+    endfunction
+
+    function void reset();
+      queue.delete();
+      status_q.delete();
+      out_q.delete();
+      pileups = 0;
+      events  = 0;
+    endfunction
+
+    function void push(m_trig_t trig);
+      ev_status_e status;
+      status = (trig.tail || trig.close) ? EV_PILEUP : EV_OK;
+      if (status == EV_PILEUP) pileups++;
+      if (cfg.reject_both && trig.close) begin
+        for (int i = queue.size() - 1; i >= 0; i--) begin
+          if (queue[i].block == trig.block) begin
+            if (status_q[i] != EV_PILEUP) begin
+              status_q[i] = EV_PILEUP;
+              pileups++;
+            end
+            break;
+          end
+        end
+      end
+      queue.push_back(trig);
+      status_q.push_back(status);
+    endfunction
+
+    // last sample index a trigger waits for
+    function longint ready_index(m_trig_t trig);
+      int     slot;
+      longint need;
+      slot = cfg.block_kernel[trig.block];
+      need = trig.index + cfg.kernel_offset(slot) + cfg.kernel_nout(slot) - 1;
+      if (trig.index + cfg.pileup_len - 1 > need) need = trig.index + cfg.pileup_len - 1;
+      return need;
+    endfunction
+
+    function void step(longint unsigned coarse);
+      m_event_t ev;
+      while (queue.size() > 0 && ingest.index >= ready_index(queue[0])) begin
+        ev       = compute(queue[0], status_q[0]);
+        ev.ready = coarse;
+        out_q.push_back(ev);
+        void'(queue.pop_front());
+        void'(status_q.pop_front());
+      end
+    endfunction
+
+    // drain whatever is left at the end of a run
+    function void flush(longint unsigned coarse);
+      m_event_t ev;
+      while (queue.size() > 0) begin
+        ev       = compute(queue[0], status_q[0]);
+        ev.ready = coarse;
+        out_q.push_back(ev);
+        void'(queue.pop_front());
+        void'(status_q.pop_front());
+      end
+    endfunction
+
+    function m_event_t compute(m_trig_t trig, ev_status_e status);
+      m_event_t ev;
+      int slot;
+      int m;
+      int nout;
+      int offset;
+      int shift;
+      longint acc[4][NUM_CHANNELS];
+      longint best;
+      longint total;
+      longint value;
+
+      ev.status = status;
+      ev.block  = trig.block;
+      ev.coarse = trig.coarse;
+      ev.trig   = trig;
+      ev.peak   = 0;
+      foreach (ev.lane[c]) ev.lane[c] = 0;
+      if (status != EV_OK) return ev;
+
+      slot   = cfg.block_kernel[trig.block];
+      m      = cfg.kernel_len(slot);
+      nout   = cfg.kernel_nout(slot);
+      offset = cfg.kernel_offset(slot);
+      shift  = cfg.kernel_shift(slot);
+
+      // outputs and peak
+      for (int j = 0; j < nout; j++) begin
+        total = 0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          acc[j][c] = 0;
+          for (int k = 0; k < m; k++) begin
+            acc[j][c] += longint'(cfg.tap(slot, k)) *
+                         longint'(ingest.stored(trig.index + offset + j - k, 4 * trig.block + c));
+          end
+          total += acc[j][c];
+        end
+        if (j == 0 || total > best) begin
+          best    = total;
+          ev.peak = j;
+        end
+      end
+
+      // baseline correction
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        value = ((acc[ev.peak][c] <<< 4) -
+                 longint'(trig.baseline[c] - 32768) * longint'(cfg.sumh[slot])) >>> (4 + shift);
+        if (value < 0) value = 0;
+        if (value > 65535) value = 65535;
+        ev.lane[c] = int'(value);
+      end
+      events++;
+      return ev;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Anger arithmetic, crystal lookup, gain and window
+  // ---------------------------------------------------------------------------
+  class brg_anger_model;
+    brg_model_cfg cfg;
+    int           seed[256];
+    int           sum_zero;
+    int           energy_reject;
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+      foreach (seed[i]) seed[i] = int'($floor(16777216.0 / (256.0 + i + 0.5) + 0.5));
+    endfunction
+
+    function void reset();
+      sum_zero      = 0;
+      energy_reject = 0;
+    endfunction
+
+    // one map bin from a signed numerator
+    function int map_bin(longint numerator, longint r1, int lz);
+      longint q;
+      q = (numerator * r1) >>> (28 - lz);
+      q += 32;
+      if (q < 0) q = 0;
+      if (q > 63) q = 63;
+      return int'(q);
+    endfunction
+
+    function m_anger_t compute(m_event_t ev);
+      m_anger_t an;
+      longint s;
+      longint nx;
+      longint ny;
+      int lz;
+      longint mant;
+      longint r0;
+      longint p;
+      longint e;
+      longint r1;
+      longint energy;
+
+      an.status    = ev.status;
+      an.block     = ev.block;
+      an.coarse    = ev.coarse;
+      an.event_rec = ev;
+      an.sum       = 0;
+      an.ix        = 0;
+      an.iy        = 0;
+      an.crystal   = 0;
+      an.sum_zero  = 0;
+      an.energy    = 0;
+      if (ev.status != EV_OK) return an;
+
+      // ratios
+      s  = ev.lane[0] + ev.lane[1] + ev.lane[2] + ev.lane[3];
+      nx = longint'(ev.lane[1] + ev.lane[3]) - longint'(ev.lane[0] + ev.lane[2]);
+      ny = longint'(ev.lane[0] + ev.lane[1]) - longint'(ev.lane[2] + ev.lane[3]);
+      an.sum = int'(s);
+      if (s == 0) begin
+        an.ix       = 32;
+        an.iy       = 32;
+        an.sum_zero = 1;
+        sum_zero++;
+      end else begin
+        lz = 0;
+        while (((s << lz) & (1 << (ANGER_SUM_W - 1))) == 0) lz++;
+        mant = (s << lz) & ((1 << ANGER_SUM_W) - 1);
+        r0   = seed[int'((mant >> 9) & 255)];
+        p    = ((mant * r0) >> 17) & ((1 << 17) - 1);
+        e    = (1 << 17) - p;
+        r1   = (r0 * e) >> 16;
+        if (r1 > 65535) r1 = 65535;
+        an.ix = map_bin(nx, r1, lz);
+        an.iy = map_bin(ny, r1, lz);
+      end
+      an.crystal = cfg.posmap[ev.block * 4096 + an.iy * 64 + an.ix];
+
+      // gain and window
+      energy = (s * longint'(cfg.gain[ev.block * 256 + an.crystal])) >> GAIN_FRAC_W;
+      if (energy > 65535) energy = 65535;
+      an.energy = int'(energy);
+      if (energy < cfg.e_low || energy > cfg.e_high) begin
+        an.status = EV_ENERGY;
+        energy_reject++;
+      end
+      return an;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TDC: coarse extension and fine table
+  // ---------------------------------------------------------------------------
+  class brg_tdc_model;
+    brg_model_cfg cfg;
+    int           hits;
+    int           discards;
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+    endfunction
+
+    function void reset();
+      hits     = 0;
+      discards = 0;
+    endfunction
+
+    function m_hit_t extend(bit [31:0] word, longint unsigned now);
+      m_hit_t h;
+      longint unsigned hc;
+      h.block      = int'(word[31:29]);
+      h.code       = int'(word[28:22]);
+      hc           = longint'(word[21:0]);
+      h.coarse     = ((now >> 22) << 22) | hc;
+      if (hc > (now & 64'h3f_ffff)) h.coarse = h.coarse - (64'd1 << 22);
+      h.coarse     = h.coarse & COARSE_MASK;
+      h.frac       = cfg.fine[h.block * 128 + h.code];
+      h.accept_now = now;
+      return h;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Match: per-block hit FIFOs, orphans, skew
+  // ---------------------------------------------------------------------------
+  class brg_match_model;
+    brg_model_cfg cfg;
+    m_hit_t       fifo[NUM_BLOCKS][$];
+    m_hit_t       last_hit;
+    int           tdc_orphan;
+    int           adc_orphan;
+    int           singles;
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+    endfunction
+
+    function void reset();
+      foreach (fifo[b]) fifo[b].delete();
+      tdc_orphan = 0;
+      adc_orphan = 0;
+      singles    = 0;
+    endfunction
+
+    // hits are pushed in arrival order; a full FIFO loses its oldest
+    function void push_hit(m_hit_t h);
+      if (fifo[h.block].size() == 8) begin
+        void'(fifo[h.block].pop_front());
+        tdc_orphan++;
+      end
+      fifo[h.block].push_back(h);
+    endfunction
+
+    function longint residual(m_anger_t an, m_hit_t h);
+      return coarse_diff(an.coarse, h.coarse) - cfg.match_offset;
+    endfunction
+
+    // returns 1 with a single when an ok event finds its hit
+    function bit join_event(m_anger_t an, output m_single_t single);
+      int b;
+      int found;
+      longint r;
+      b = an.block;
+
+      // hits past their timeout
+      while (fifo[b].size() > 0 &&
+             coarse_diff(an.event_rec.ready, fifo[b][0].coarse) > cfg.hit_timeout) begin
+        void'(fifo[b].pop_front());
+        tdc_orphan++;
+      end
+
+      // retire hits that are too old
+      while (fifo[b].size() > 0 && residual(an, fifo[b][0]) > cfg.match_tol) begin
+        void'(fifo[b].pop_front());
+        tdc_orphan++;
+      end
+
+      found = -1;
+      for (int i = 0; i < 4 && i < fifo[b].size(); i++) begin
+        r = residual(an, fifo[b][i]);
+        if (r <= cfg.match_tol && r >= -cfg.match_tol) begin
+          found = i;
+          break;
+        end
+      end
+
+      if (found < 0) begin
+        if (an.status == EV_OK) adc_orphan++;
+        return 0;
+      end
+
+      single.ts = ((fifo[b][found].coarse << FRAC_W) + longint'(fifo[b][found].frac) -
+                   longint'(sext(cfg.skew[b * 256 + an.crystal], 16))) & TIME_MASK;
+      single.crystal = (cfg.sector_id << 11) | (b << 8) | an.crystal;
+      single.energy  = an.energy;
+      single.origin  = 0;
+      single.owned   = 0;
+      single.trig_id = an.event_rec.trig.id;
+      single.trig_coarse = an.coarse;
+      last_hit = fifo[b][found];
+      fifo[b].delete(found);
+      if (an.status != EV_OK) return 0;
+      singles++;
+      return 1;
+    endfunction
+
+    // hits still waiting at the end time out
+    function void flush();
+      foreach (fifo[b]) begin
+        tdc_orphan += fifo[b].size();
+        fifo[b].delete();
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Coincidence comparator: window, earliest-winner, ownership, counters
+  // ---------------------------------------------------------------------------
+  class brg_coinc_model;
+    brg_model_cfg cfg;
+    bit           delayed;
+    int           count[COINC_NUM_CNT];
+    m_pair_t      pairs[$];
+    m_single_t    group[$];
+    int           winner;
+    int           partner;
+    longint unsigned t_open;
+
+    function new(brg_model_cfg cfg, bit delayed);
+      this.cfg     = cfg;
+      this.delayed = delayed;
+    endfunction
+
+    function void reset();
+      foreach (count[i]) count[i] = 0;
+      pairs.delete();
+      group.delete();
+    endfunction
+
+    function bit valid_pair(m_single_t a, m_single_t b);
+      m_single_t remote;
+      int other;
+      if ((a.origin == 0) == (b.origin == 0)) return 0;
+      remote = (a.origin == 0) ? b : a;
+      other  = (remote.crystal >> 11) & 15;
+      return cfg.fan[(other - cfg.sector_id) & 15];
+    endfunction
+
+    function void count_member(m_single_t s, int local_index, int import_index);
+      if (s.origin == 0) count[local_index]++;
+      else count[import_index]++;
+    endfunction
+
+    function void close_group();
+      m_single_t a;
+      m_single_t b;
+      m_single_t remote;
+      m_pair_t pair;
+      longint diff;
+      if (group.size() == 0) return;
+      if (winner >= 0) begin
+        remote = (group[winner].origin == 0) ? group[partner] : group[winner];
+        if (remote.owned) begin
+          if (group[winner].crystal < group[partner].crystal ||
+              (group[winner].crystal == group[partner].crystal && group[winner].origin == 0)) begin
+            a = group[winner];
+            b = group[partner];
+          end else begin
+            a = group[partner];
+            b = group[winner];
+          end
+          diff           = time_diff(a.ts, b.ts);
+          pair.kind      = delayed ? LM_DELAYED : LM_PROMPT;
+          pair.crystal_a = a.crystal;
+          pair.crystal_b = b.crystal;
+          pair.tof       = int'(diff >>> 1);
+          pair.energy_a  = ((a.energy >> cfg.lm_eshift) > 255) ? 255 : (a.energy >> cfg.lm_eshift);
+          pair.energy_b  = ((b.energy >> cfg.lm_eshift) > 255) ? 255 : (b.energy >> cfg.lm_eshift);
+          pair.t_open    = t_open;
+          pair.ts_a      = a.ts;
+          pair.ts_b      = b.ts;
+          pair.id_a      = a.trig_id;
+          pair.id_b      = b.trig_id;
+          pair.later     = (a.origin == 0) ? a.trig_coarse : (a.ts >> FRAC_W);
+          if (b.origin == 0 && coarse_diff(b.trig_coarse, pair.later) > 0) pair.later = b.trig_coarse;
+          if (b.origin != 0 && coarse_diff(b.ts >> FRAC_W, pair.later) > 0) pair.later = b.ts >> FRAC_W;
+          pair.word      = {pair.kind, 15'(pair.crystal_a), 15'(pair.crystal_b), 16'(pair.tof),
+                            8'(pair.energy_a), 8'(pair.energy_b)};
+          pairs.push_back(pair);
+          count[COINC_CNT_PAIRS]++;
+        end else begin
+          count[COINC_CNT_ELSEWHERE]++;
+        end
+        foreach (group[i]) begin
+          if (i != winner && i != partner) begin
+            count_member(group[i], COINC_CNT_MULT_LOCAL, COINC_CNT_MULT_IMPORT);
+          end
+        end
+      end else begin
+        foreach (group[i]) count_member(group[i], COINC_CNT_UNP_LOCAL, COINC_CNT_UNP_IMPORT);
+      end
+      group.delete();
+    endfunction
+
+    // singles in merged order
+    function void accept(m_single_t s);
+      if (group.size() > 0 && time_diff(s.ts, t_open) >= longint'(cfg.window) * 4096) begin
+        close_group();
+      end
+      if (group.size() == 0) begin
+        t_open  = s.ts;
+        winner  = -1;
+        partner = -1;
+      end else if (group.size() == GROUP_SIZE) begin
+        count_member(s, COINC_CNT_OVF_LOCAL, COINC_CNT_OVF_IMPORT);
+        return;
+      end
+      foreach (group[i]) begin
+        if (valid_pair(group[i], s)) begin
+          if (winner < 0 || i < winner) begin
+            winner  = i;
+            partner = group.size();
+          end
+          break;
+        end
+      end
+      group.push_back(s);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Whole chain
+  // ---------------------------------------------------------------------------
+  class brg_chain_model;
+    brg_model_cfg    cfg;
+    brg_ingest_model ingest;
+    brg_pulse_model  pulse;
+    brg_anger_model  anger;
+    brg_tdc_model    tdc;
+    brg_match_model  match;
+    brg_coinc_model  prompt;
+    brg_coinc_model  delayed;
+
+    m_anger_t        anger_q[$];
+    m_hit_t          hit_q[$];
+    m_single_t       local_q[$];
+    string           records[$];
+    m_single_t       import_q[NUM_IMPORTS][$];
+    longint unsigned import_last[NUM_IMPORTS];
+    bit              import_seen[NUM_IMPORTS];
+    int              import_singles;
+    int              import_order;
+    int              import_discard;
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+      ingest   = new(cfg);
+      pulse    = new(cfg, ingest);
+      anger    = new(cfg);
+      tdc      = new(cfg);
+      match    = new(cfg);
+      prompt   = new(cfg, 0);
+      delayed  = new(cfg, 1);
+      reset();
+    endfunction
+
+    function void reset();
+      ingest.reset();
+      pulse.reset();
+      anger.reset();
+      tdc.reset();
+      match.reset();
+      prompt.reset();
+      delayed.reset();
+      anger_q.delete();
+      hit_q.delete();
+      local_q.delete();
+      records.delete();
+      foreach (import_q[i]) begin
+        import_q[i].delete();
+        import_seen[i] = 0;
+      end
+      import_singles = 0;
+      import_order   = 0;
+      import_discard = 0;
+    endfunction
+
+    // stimulus as the block accepts it
+    function void strobe(int raw[NUM_LANES], longint unsigned coarse, bit run);
+      ingest.strobe(raw, coarse, run);
+      while (ingest.out_q.size() > 0) pulse.push(ingest.out_q.pop_front());
+      pulse.step(coarse);
+      while (pulse.out_q.size() > 0) anger_q.push_back(anger.compute(pulse.out_q.pop_front()));
+    endfunction
+
+    function void hit(bit [31:0] word, longint unsigned now, bit run);
+      if (!run) begin
+        tdc.discards++;
+        return;
+      end
+      tdc.hits++;
+      hit_q.push_back(tdc.extend(word, now));
+    endfunction
+
+    function void import_beat(int i, bit [LINK_W-1:0] data, bit run);
+      m_single_t s;
+      bit [1:0] kind;
+      longint unsigned t;
+      if (!run) begin
+        import_discard++;
+        import_seen[i] = 0;
+        return;
+      end
+      kind = data[LINK_TYPE_LSB+:2];
+      t    = longint'(data[TIME_W-1:0]);
+      if (kind == LINK_SINGLE) import_singles++;
+      if (kind != LINK_SINGLE && kind != LINK_WATERMARK) begin
+        import_order++;
+        return;
+      end
+      if (import_seen[i] && time_diff(t, import_last[i]) < 0) begin
+        import_order++;
+        return;
+      end
+      import_seen[i] = 1;
+      import_last[i] = t;
+      if (kind != LINK_SINGLE) return;
+      s.ts      = t;
+      s.crystal = int'(data[LINK_CRYSTAL_LSB+:CRYSTAL_W]);
+      s.energy  = int'(data[LINK_ENERGY_LSB+:ENERGY_W]);
+      s.origin  = i + 1;
+      s.owned   = cfg.import_owned[i];
+      s.trig_id = -1;
+      s.trig_coarse = t >> FRAC_W;
+      import_q[i].push_back(s);
+    endfunction
+
+    // events meet the hits that arrived before they were ready
+    function void join_all(longint unsigned end_now);
+      m_single_t single;
+      pulse.flush(end_now);
+      while (pulse.out_q.size() > 0) anger_q.push_back(anger.compute(pulse.out_q.pop_front()));
+      foreach (anger_q[i]) begin
+        while (hit_q.size() > 0 &&
+               coarse_diff(anger_q[i].event_rec.ready, hit_q[0].accept_now) >= 0) begin
+          match.push_hit(hit_q.pop_front());
+        end
+        if (match.join_event(anger_q[i], single)) begin
+          local_q.push_back(single);
+          records.push_back(vector_line(anger_q[i], single, match.last_hit));
+        end
+      end
+      anger_q.delete();
+      while (hit_q.size() > 0) match.push_hit(hit_q.pop_front());
+      match.flush();
+    endfunction
+
+    // one local single with what the double-precision model needs
+    function string vector_line(m_anger_t an, m_single_t s, m_hit_t h);
+      string line;
+      int slot;
+      int m;
+      longint first;
+      m_trig_t trig;
+      trig  = an.event_rec.trig;
+      slot  = cfg.block_kernel[an.block];
+      m     = cfg.kernel_len(slot);
+      first = trig.index + cfg.kernel_offset(slot) + an.event_rec.peak - m + 1;
+      line = $sformatf("single %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                       s.trig_id, an.block, an.ix, an.iy, an.crystal, an.sum, an.energy,
+                       cfg.gain[an.block * 256 + an.crystal], s.ts, h.coarse, h.code,
+                       sext(cfg.skew[an.block * 256 + an.crystal], 16), m,
+                       cfg.kernel_shift(slot), cfg.sumh[slot], int'(an.status == EV_OK));
+      for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", trig.baseline[c])};
+      for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", an.event_rec.lane[c])};
+      for (int k = 0; k < m; k++) line = {line, $sformatf(" %0d", cfg.tap(slot, k))};
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int k = 0; k < m; k++) begin
+          line = {line, $sformatf(" %0d", ingest.stored(first + k, 4 * an.block + c))};
+        end
+      end
+      return line;
+    endfunction
+
+    // sorter order: time, then arrival
+    static function void sort_stable(ref m_single_t q[$]);
+      m_single_t key;
+      int j;
+      for (int i = 1; i < q.size(); i++) begin
+        key = q[i];
+        j   = i - 1;
+        while (j >= 0 && time_diff(q[j].ts, key.ts) > 0) begin
+          q[j+1] = q[j];
+          j--;
+        end
+        q[j+1] = key;
+      end
+    endfunction
+
+    // merge order: time, then input index
+    function void merged(output m_single_t q[$], input bit shift_local);
+      m_single_t all[$];
+      m_single_t s;
+      all = local_q;
+      if (shift_local) begin
+        foreach (all[i]) all[i].ts = (all[i].ts + (longint'(cfg.delay_offset) << FRAC_W)) & TIME_MASK;
+      end
+      foreach (import_q[i]) begin
+        if (cfg.import_enable[i]) begin
+          foreach (import_q[i][k]) all.push_back(import_q[i][k]);
+        end
+      end
+      // origin ties: stable sort over an origin-ordered list
+      q.delete();
+      for (int o = 0; o <= NUM_IMPORTS; o++) begin
+        foreach (all[i]) if (all[i].origin == o) q.push_back(all[i]);
+      end
+      sort_by_time_origin(q);
+    endfunction
+
+    static function void sort_by_time_origin(ref m_single_t q[$]);
+      m_single_t key;
+      int j;
+      for (int i = 1; i < q.size(); i++) begin
+        key = q[i];
+        j   = i - 1;
+        while (j >= 0 && (time_diff(q[j].ts, key.ts) > 0 ||
+                          (q[j].ts == key.ts && q[j].origin > key.origin))) begin
+          q[j+1] = q[j];
+          j--;
+        end
+        q[j+1] = key;
+      end
+    endfunction
+
+    // full prediction once the stimulus has ended
+    function void finish(longint unsigned end_now);
+      m_single_t stream[$];
+      join_all(end_now);
+      sort_stable(local_q);
+      merged(stream, 0);
+      foreach (stream[i]) prompt.accept(stream[i]);
+      prompt.close_group();
+      if (cfg.delayed_enable) begin
+        merged(stream, 1);
+        foreach (stream[i]) delayed.accept(stream[i]);
+        delayed.close_group();
+      end
+    endfunction
+  endclass
+
+endpackage

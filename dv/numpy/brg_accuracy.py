@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+# =============================================================================
+# brg_accuracy.py : double-precision model and accuracy targets
+# =============================================================================
+"""Checks singles written by the top testbench against double-precision arithmetic.
+
+usage: brg_accuracy.py VECTOR_FILE...
+"""
+
+import sys
+
+import numpy as np
+
+TIME_BITS = 56
+ENERGY_TOLERANCE = 0.0025
+TIME_TOLERANCE = 1.0
+PHOTOPEAK_FRACTION = 0.8
+
+
+def wrap_signed(value, bits=TIME_BITS):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def read_vectors(paths):
+    singles = {}
+    pairs = []
+    fine = {}
+    posmap = None
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if not fields or fields[0].startswith("#"):
+                    continue
+                kind, values = fields[0], [int(v) if kind_is_int(v) else float(v)
+                                           for v in fields[1:]]
+                if kind == "single":
+                    singles[(path, values[0])] = parse_single(values)
+                elif kind == "tof":
+                    pairs.append((path, values))
+                elif kind == "fine":
+                    fine[(path, values[0], values[1])] = float(values[2])
+                elif kind == "posmap":
+                    posmap = np.array(values, dtype=np.int64).reshape(64, 64)
+    return singles, pairs, fine, posmap
+
+
+def kind_is_int(text):
+    return text.lstrip("-").isdigit()
+
+
+def parse_single(values):
+    names = ["id", "block", "ix", "iy", "crystal", "sum", "energy", "gain", "ts",
+             "hit_coarse", "code", "skew", "taps", "shift", "sumh", "ok"]
+    single = dict(zip(names, values[:16]))
+    rest = values[16:]
+    m = single["taps"]
+    single["baseline"] = np.array(rest[0:4], dtype=np.float64)
+    single["lane"] = np.array(rest[4:8], dtype=np.int64)
+    single["h"] = np.array(rest[8:8 + m], dtype=np.float64)
+    single["x"] = np.array(rest[8 + m:8 + 5 * m], dtype=np.float64).reshape(4, m)
+    return single
+
+
+# -----------------------------------------------------------------------------
+# Double-precision algorithm
+# -----------------------------------------------------------------------------
+def double_single(single):
+    # samples run oldest first, so the newest meets tap 0
+    acc = single["x"] @ single["h"][::-1]
+    lane = (acc * 16.0 - (single["baseline"] - 32768.0) * single["sumh"]) / 2.0 ** (4 + single["shift"])
+    total = lane.sum()
+    a, b, c, d = lane
+    x = (b + d - a - c) / total
+    y = (a + b - c - d) / total
+    energy = total * single["gain"] / 16384.0
+    return energy, x, y
+
+
+def map_bin(ratio):
+    return int(min(max(np.floor(32.0 * (ratio + 1.0)), 0), 63))
+
+
+def near_boundary(posmap, ix, iy, crystal):
+    low_x, high_x = max(ix - 1, 0), min(ix + 1, 63)
+    low_y, high_y = max(iy - 1, 0), min(iy + 1, 63)
+    return crystal in posmap[low_y:high_y + 1, low_x:high_x + 1]
+
+
+def main(paths):
+    singles, pairs, fine, posmap = read_vectors(paths)
+    if not singles:
+        print("no singles in the vectors")
+        return 1
+    if posmap is None:
+        print("no position map in the vectors")
+        return 1
+
+    # energy, position and time of every single
+    energy_double = {}
+    time_double = {}
+    identity_miss = 0
+    boundary = 0
+    time_error = 0.0
+    for key, single in singles.items():
+        energy, x, y = double_single(single)
+        energy_double[key] = energy
+        ix, iy = map_bin(x), map_bin(y)
+        if posmap[iy, ix] != single["crystal"]:
+            if near_boundary(posmap, ix, iy, single["crystal"]):
+                boundary += 1
+            else:
+                identity_miss += 1
+                print(f"crystal {single['crystal']} against {posmap[iy, ix]} "
+                      f"at bins ({ix}, {iy}), single {key[1]}")
+        fraction = fine.get((key[0], single["block"], single["code"]))
+        if fraction is None:
+            print(f"no fine value for block {single['block']} code {single['code']}")
+            return 1
+        # exact time less the block's timestamp, kept small to hold double precision
+        offset = wrap_signed(single["hit_coarse"] * 4096 - single["skew"] - single["ts"]) + fraction
+        time_double[key] = offset
+        time_error = max(time_error, abs(offset))
+
+    # photopeak energies
+    values = np.array(list(energy_double.values()))
+    peak_floor = PHOTOPEAK_FRACTION * np.percentile(values, 95)
+    energy_error = 0.0
+    photopeak = 0
+    for key, single in singles.items():
+        if energy_double[key] >= peak_floor:
+            photopeak += 1
+            energy_error = max(energy_error,
+                               abs(single["energy"] - energy_double[key]) / energy_double[key])
+
+    # TOF of pairs with a local member
+    tof_error = 0.0
+    tof_count = 0
+    for path, values in pairs:
+        tof, ts_a, ts_b, id_a, id_b = values[:5]
+        diff = float(wrap_signed(ts_a - ts_b))
+        if id_a >= 0:
+            diff += time_double.get((path, id_a), 0.0)
+        if id_b >= 0:
+            diff -= time_double.get((path, id_b), 0.0)
+        tof_error = max(tof_error, abs(tof - diff / 2.0))
+        tof_count += 1
+
+    print(f"singles {len(singles)}, photopeak {photopeak}, pairs {tof_count}")
+    print(f"photopeak energy error max {100.0 * energy_error:.4f}% (target 0.25%)")
+    print(f"crystal identity: {identity_miss} misses, {boundary} within one bin of a boundary")
+    print(f"timestamp error max {time_error:.3f} LSB, TOF error max {tof_error:.3f} LSB (target 1)")
+
+    failed = (energy_error > ENERGY_TOLERANCE or identity_miss > 0 or
+              time_error > TIME_TOLERANCE or tof_error > TIME_TOLERANCE or photopeak == 0)
+    print("accuracy targets " + ("missed" if failed else "met"))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) < 2:
+        print(__doc__)
+        sys.exit(2)
+    sys.exit(main(sys.argv[1:]))

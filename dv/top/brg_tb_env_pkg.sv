@@ -1,0 +1,536 @@
+// =============================================================================
+// brg_tb_env_pkg.sv : environment, scoreboard and tests of the top testbench
+// =============================================================================
+
+package brg_tb_env_pkg;
+
+  import brg_pkg::*;
+  import brg_reg_pkg::*;
+  import brg_model_pkg::*;
+  import brg_tb_pkg::*;
+
+  localparam int KERNEL_SLOT   = 3;
+  localparam int KERNEL_TAPS   = 32;
+  localparam int KERNEL_OFFSET = 28;
+  localparam int KERNEL_SHIFT  = 8;
+  localparam int DRAIN_CLOCKS  = 8000;
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  class brg_env;
+    vif_t              vif;
+    brg_knobs          knobs;
+    brg_model_cfg      mcfg;
+    brg_chain_model    model;
+    brg_scanner        scanner;
+    brg_apb_agent      apb;
+    brg_adc_agent      adc;
+    brg_tdc_agent      tdc;
+    brg_import_agent   imp[NUM_IMPORTS];
+    brg_lm_monitor     lm;
+    brg_export_monitor exp;
+    int                errors;
+    bit                traffic_on;
+    bit                check_export;
+    bit                allow_losses;
+    longint unsigned   run_start;
+    longint unsigned   run_cycles;
+    bit [31:0]         counters[NUM_CNT];
+    string             vector_file;
+
+    function new(vif_t vif, brg_knobs knobs);
+      this.vif     = vif;
+      this.knobs   = knobs;
+      mcfg         = new();
+      model        = new(mcfg);
+      scanner      = new(knobs);
+      apb          = new(vif);
+      adc          = new(vif, scanner, model);
+      tdc          = new(vif, scanner, model);
+      lm           = new(vif);
+      exp          = new(vif);
+      check_export = 1;
+      foreach (imp[i]) imp[i] = new(vif, scanner, model, i);
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $error("%s", msg);
+    endfunction
+
+    // ---- start-up -------------------------------------------------------------
+    task start();
+      vif.adc_strobe   <= 1'b0;
+      vif.adc_data     <= '0;
+      vif.tdc_valid    <= 1'b0;
+      vif.tdc_word     <= '0;
+      vif.gate_in      <= 1'b0;
+      vif.time_sync    <= 1'b0;
+      vif.test_cg_en   <= 1'b0;
+      vif.s_imp_tvalid <= '0;
+      vif.s_imp_tdata  <= '0;
+      apb.idle_bus();
+      lm.ready_percent  = int'(knobs.lm_ready_percent);
+      exp.ready_percent = int'(knobs.exp_ready_percent);
+      fork
+        adc.run();
+        tdc.run();
+        lm.run();
+        exp.run();
+        traffic();
+      join_none
+      foreach (imp[i]) begin
+        automatic int k = i;
+        fork
+          imp[k].run();
+        join_none
+      end
+    endtask
+
+    // reset with random input activity when the knob asks for it
+    task reset(int cycles = 8);
+      vif.rst_n <= 1'b0;
+      repeat (cycles) begin
+        @(posedge vif.clk);
+        if (knobs.random_init) begin
+          vif.psel         <= 1'($urandom);
+          vif.penable      <= 1'($urandom);
+          vif.paddr        <= 16'($urandom);
+          vif.tdc_valid    <= 1'($urandom);
+          vif.tdc_word     <= $urandom;
+          vif.gate_in      <= 1'($urandom);
+        end
+      end
+      apb.idle_bus();
+      vif.tdc_valid <= 1'b0;
+      vif.gate_in   <= 1'b0;
+      model.reset();
+      mcfg.reset_registers();
+      @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      vif.now_offset = -longint'(vif.cycle) - 1;
+    endtask
+
+    // the time base mirror follows TIME_NOW as read in the access phase
+    task align_time();
+      bit [31:0] low;
+      bit [31:0] high;
+      longint unsigned seen;
+      longint unsigned at;
+      apb.read(REG_TIME_NOW_L, low);
+      at = apb.last_now;
+      apb.read(REG_TIME_NOW_H, high);
+      seen = {high[11:0], low};
+      if (seen != at) begin
+        $display("time base mirror moved by %0d clocks", coarse_diff(seen, at));
+        vif.now_offset += coarse_diff(seen, at);
+      end
+    endtask
+
+    // ---- register writes mirrored into the model ------------------------------
+    task reg_write(reg_addr_t addr, bit [31:0] data, bit expect_err = 0);
+      apb.write(addr, data, expect_err);
+      if (expect_err) return;
+      case (addr)
+        REG_CTRL: begin
+          mcfg.run            = data[CTRL_RUN];
+          mcfg.reject_both    = data[CTRL_REJECT_BOTH];
+          mcfg.delayed_enable = data[CTRL_DELAYED_EN];
+        end
+        REG_SECTOR_ID:     mcfg.sector_id     = int'(data[3:0]);
+        REG_BASELINE_HOLD: mcfg.baseline_hold = int'(data[7:0]);
+        REG_PILEUP_STEP:   mcfg.pileup_step   = int'(data[15:0]);
+        REG_PILEUP_LEN:    mcfg.pileup_len    = int'(data[7:0]);
+        REG_FREEZE_MAX:    mcfg.freeze_max    = int'(data[15:0]);
+        REG_BLOCK_KERNEL: begin
+          foreach (mcfg.block_kernel[b]) mcfg.block_kernel[b] = int'(data[4*b+:4]);
+        end
+        REG_E_LOW:         mcfg.e_low         = int'(data[15:0]);
+        REG_E_HIGH:        mcfg.e_high        = int'(data[15:0]);
+        REG_MATCH_OFFSET:  mcfg.match_offset  = sext(int'(data[15:0]), 16);
+        REG_MATCH_TOL:     mcfg.match_tol     = int'(data[7:0]);
+        REG_HIT_TIMEOUT:   mcfg.hit_timeout   = int'(data[15:0]);
+        REG_SORT_LATENCY:  mcfg.sort_latency  = int'(data[15:0]);
+        REG_WM_INTERVAL:   mcfg.wm_interval   = int'(data[15:0]);
+        REG_STALE_LIMIT:   mcfg.stale_limit   = int'(data[15:0]);
+        REG_WINDOW:        mcfg.window        = int'(data[4:0]);
+        REG_FAN:           mcfg.fan           = int'(data[15:0]);
+        REG_DELAY_OFFSET:  mcfg.delay_offset  = int'(data[9:0]);
+        REG_LM_ESHIFT:     mcfg.lm_eshift     = int'(data[3:0]);
+        default: begin
+          if (addr >= REG_TRIG_THRESH && addr < REG_TRIG_THRESH + 32) begin
+            mcfg.trig_thresh[(addr - REG_TRIG_THRESH) / 4] = int'(data[15:0]);
+          end
+          if (addr >= REG_REARM_THRESH && addr < REG_REARM_THRESH + 32) begin
+            mcfg.rearm_thresh[(addr - REG_REARM_THRESH) / 4] = int'(data[15:0]);
+          end
+          if (addr >= REG_IMPORT_CFG && addr < REG_IMPORT_CFG + 32) begin
+            mcfg.import_enable[(addr - REG_IMPORT_CFG) / 4] = data[IMPORT_EN];
+            mcfg.import_owned[(addr - REG_IMPORT_CFG) / 4]  = data[IMPORT_OWNED];
+            mcfg.import_sector[(addr - REG_IMPORT_CFG) / 4] = int'(data[IMPORT_SECTOR_LSB+:4]);
+          end
+        end
+      endcase
+    endtask
+
+    task table_write(bit [3:0] sel, int addr, int data[$]);
+      apb.table_write(sel, addr, data);
+      foreach (data[i]) begin
+        case (sel)
+          TBL_COEF:   mcfg.coef[(addr + i) / 32][(addr + i) % 32] = sext(data[i], 16);
+          TBL_DESC: begin
+            if ((addr + i) % 2 == 0) mcfg.desc0[(addr + i) / 2] = data[i];
+            else mcfg.sumh[(addr + i) / 2] = sext(data[i], SUMH_W);
+          end
+          TBL_POSMAP: mcfg.posmap[addr+i] = byte'(data[i]);
+          TBL_GAIN:   mcfg.gain[addr+i] = data[i] & 16'hffff;
+          TBL_SKEW:   mcfg.skew[addr+i] = data[i] & 16'hffff;
+          TBL_FINE:   mcfg.fine[addr+i] = data[i] & 12'hfff;
+          default: ;
+        endcase
+      end
+    endtask
+
+    // ---- configuration --------------------------------------------------------
+    function int kernel_coef(int k);
+      return int'($floor(200.0 + 100.0 * $sin(3.141592653589793 * (k + 0.5) / 32.0) + 0.5));
+    endfunction
+
+    task load_kernel(int slot, int taps, int offset, int shift);
+      int coef[$];
+      int desc[$];
+      int sumh;
+      sumh = 0;
+      for (int k = 0; k < (taps + 1) / 2; k++) coef.push_back(kernel_coef(k));
+      for (int k = 0; k < taps; k++) sumh += coef[(k < (taps + 1) / 2) ? k : taps - 1 - k];
+      desc.push_back((int'(KERNEL_SYMMETRIC) << DESC_TYPE_LSB) | ((taps - 1) << DESC_LEN_LSB) |
+                     (offset << DESC_OFFSET_LSB) | (int'(NOUT_2) << DESC_NOUT_LSB) |
+                     (shift << DESC_SHIFT_LSB));
+      desc.push_back(sumh & 32'h3f_ffff);
+      table_write(TBL_COEF, slot * 32, coef);
+      table_write(TBL_DESC, slot * 2, desc);
+    endtask
+
+    task load_tables();
+      int data[$];
+      load_kernel(KERNEL_SLOT, KERNEL_TAPS, KERNEL_OFFSET, KERNEL_SHIFT);
+      data.delete();
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        for (int iy = 0; iy < 64; iy++) begin
+          for (int ix = 0; ix < 64; ix++) data.push_back(scanner.posmap_entry(ix, iy));
+        end
+      end
+      table_write(TBL_POSMAP, 0, data);
+      data.delete();
+      foreach (scanner.light_yield[b, c]) data.push_back(scanner.gain_entry(b, c));
+      table_write(TBL_GAIN, 0, data);
+      data.delete();
+      foreach (scanner.light_yield[b, c]) data.push_back(scanner.skew_entry(b, c) & 16'hffff);
+      table_write(TBL_SKEW, 0, data);
+      data.delete();
+      foreach (scanner.fine_real[b, c]) data.push_back(scanner.fine_entry(b, c));
+      table_write(TBL_FINE, 0, data);
+    endtask
+
+    task configure();
+      reg_write(REG_SECTOR_ID, 32'(knobs.sector_id));
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        reg_write(reg_addr_t'(REG_TRIG_THRESH + 4 * b), 32'd120);
+        reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * b), 32'd60);
+      end
+      reg_write(REG_BLOCK_KERNEL, {8{4'(KERNEL_SLOT)}});
+      reg_write(REG_PILEUP_LEN, 32'd32);
+      reg_write(REG_MATCH_OFFSET, 32'd4);
+      reg_write(REG_MATCH_TOL, 32'd8);
+      reg_write(REG_E_LOW, 32'd1000);
+      reg_write(REG_E_HIGH, 32'd40000);
+      reg_write(REG_WINDOW, 32'(knobs.window));
+      reg_write(REG_FAN, 32'h0000_ff00 | 32'h0000_00fe);
+      reg_write(REG_LM_ESHIFT, 32'd8);
+      foreach (imp[i]) begin
+        scanner.sector_table[i] = (knobs.sector_id + 8 + i - 4) & 15;
+        imp[i].sector           = scanner.sector_table[i];
+        imp[i].link_delay       = int'(knobs.link_delay);
+        imp[i].wm_cadence       = int'(knobs.wm_cadence);
+        reg_write(reg_addr_t'(REG_IMPORT_CFG + 4 * i),
+                  (32'(knobs.import_enable[i]) << IMPORT_EN) |
+                  (32'(knobs.import_owned[i]) << IMPORT_OWNED) |
+                  (32'(scanner.sector_table[i]) << IMPORT_SECTOR_LSB));
+      end
+    endtask
+
+    task set_run(bit run);
+      bit [31:0] ctrl;
+      ctrl = '0;
+      ctrl[CTRL_RUN]         = run;
+      ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+      ctrl[CTRL_DELAYED_EN]  = knobs.delayed_enable;
+      reg_write(REG_CTRL, ctrl);
+      foreach (imp[i]) imp[i].enable = run && knobs.import_enable[i];
+      if (run) begin
+        run_start = vif.cycle;
+      end else begin
+        run_cycles = vif.cycle - run_start;
+      end
+    endtask
+
+    task wait_idle(int bound = 20000);
+      bit [31:0] status;
+      for (int i = 0; i < bound; i += 16) begin
+        apb.read(REG_STATUS, status);
+        if (status[STATUS_IDLE]) return;
+        repeat (16) @(posedge vif.clk);
+      end
+      fail($sformatf("STATUS.IDLE not set within %0d clocks, STATUS 0x%08h", bound, status));
+    endtask
+
+    // ---- traffic --------------------------------------------------------------
+    task traffic();
+      forever begin
+        repeat (32) @(posedge vif.clk);
+        if (traffic_on) scanner.generate_until(vif.now, 400);
+      end
+    endtask
+
+    task run_traffic(int clocks);
+      scanner.start_at(vif.now + 64);
+      traffic_on = 1;
+      repeat (clocks) @(posedge vif.clk);
+      traffic_on = 0;
+    endtask
+
+    // ---- end of test ----------------------------------------------------------
+    task read_counters();
+      foreach (counters[i]) apb.read_counter(i, counters[i]);
+    endtask
+
+    task check_counter(int index, int expected, string name);
+      if (counters[index] !== 32'(expected)) begin
+        fail($sformatf("counter %s (%0d): read %0d, model %0d", name, index, counters[index],
+                       expected));
+      end
+    endtask
+
+    function int prompt_count(int i);
+      return model.prompt.count[i];
+    endfunction
+
+    task check_all();
+      int local_outcomes;
+      int triggers;
+      int losses;
+      model.finish(vif.now);
+      read_counters();
+      compare_prompt();
+      if (knobs.delayed_enable) compare_delayed();
+      if (check_export) compare_export();
+      check_tags();
+
+      // counters the model predicts
+      check_counter(CNT_TRIGGERS, model.ingest.triggers, "TRIGGERS");
+      check_counter(CNT_TAIL_TRIGGERS, model.ingest.tail_triggers, "TAIL_TRIGGERS");
+      check_counter(CNT_PILEUP, model.pulse.pileups, "PILEUP");
+      check_counter(CNT_PE_EVENTS, model.pulse.events, "PE_EVENTS");
+      check_counter(CNT_SUM_ZERO, model.anger.sum_zero, "SUM_ZERO");
+      check_counter(CNT_ENERGY_REJECT, model.anger.energy_reject, "ENERGY_REJECT");
+      check_counter(CNT_TDC_HITS, model.tdc.hits, "TDC_HITS");
+      check_counter(CNT_TDC_DISCARD, model.tdc.discards, "TDC_DISCARD");
+      check_counter(CNT_TDC_ORPHAN, model.match.tdc_orphan, "TDC_ORPHAN");
+      check_counter(CNT_ADC_ORPHAN, model.match.adc_orphan, "ADC_ORPHAN");
+      check_counter(CNT_SINGLES, model.match.singles, "SINGLES");
+      check_counter(CNT_IMPORT_SINGLES, model.import_singles, "IMPORT_SINGLES");
+      check_counter(CNT_IMPORT_ORDER, model.import_order, "IMPORT_ORDER");
+      for (int i = 0; i < COINC_NUM_CNT; i++) begin
+        check_counter(CNT_P_PAIRS + i, model.prompt.count[i], $sformatf("P_%0d", i));
+        if (knobs.delayed_enable) begin
+          check_counter(CNT_D_PAIRS + i, model.delayed.count[i], $sformatf("D_%0d", i));
+        end
+      end
+      if (!allow_losses) begin
+        check_counter(CNT_QUEUE_OVF, 0, "QUEUE_OVF");
+        check_counter(CNT_STALE, 0, "STALE");
+        check_counter(CNT_SORT_LATE, 0, "SORT_LATE");
+        check_counter(CNT_LOCAL_OVF, 0, "LOCAL_OVF");
+        check_counter(CNT_IMPORT_STALE, 0, "IMPORT_STALE");
+      end
+
+      // every local trigger reaches exactly one outcome
+      triggers = int'(counters[CNT_TRIGGERS] + counters[CNT_TAIL_TRIGGERS]);
+      local_outcomes = int'(counters[CNT_P_PAIRS] + counters[CNT_P_ELSEWHERE] +
+                            counters[CNT_P_MULT_LOCAL] + counters[CNT_P_UNPAIRED_LOCAL] +
+                            counters[CNT_P_OVF_LOCAL]);
+      losses = int'(counters[CNT_QUEUE_OVF] + counters[CNT_STALE] + counters[CNT_PILEUP] +
+                    counters[CNT_ENERGY_REJECT] + counters[CNT_ADC_ORPHAN] +
+                    counters[CNT_SORT_LATE] + counters[CNT_LOCAL_OVF]);
+      $display("loss accounting: triggers %0d, coincidence outcomes %0d, losses %0d",
+               triggers, local_outcomes, losses);
+      if (triggers != local_outcomes + losses) begin
+        fail($sformatf("loss accounting open: %0d triggers, %0d outcomes, %0d losses", triggers,
+                       local_outcomes, losses));
+      end
+      $display("model: %0d local singles, %0d prompt pairs, %0d delayed pairs, %0d photons",
+               model.local_q.size(), model.prompt.pairs.size(), model.delayed.pairs.size(),
+               scanner.photons);
+      write_vectors();
+    endtask
+
+    task compare_prompt();
+      bit [63:0] seen[$];
+      int shown;
+      foreach (lm.words[i]) if (lm.words[i][63:62] == LM_PROMPT) seen.push_back(lm.words[i]);
+      if (seen.size() != model.prompt.pairs.size()) begin
+        fail($sformatf("prompt words: %0d seen, %0d expected", seen.size(),
+                       model.prompt.pairs.size()));
+      end
+      shown = 0;
+      for (int i = 0; i < seen.size() && i < model.prompt.pairs.size(); i++) begin
+        if (seen[i] != model.prompt.pairs[i].word && shown < 8) begin
+          fail($sformatf("prompt word %0d: seen %016h, expected %016h (t_open 0x%014h)", i,
+                         seen[i], model.prompt.pairs[i].word, model.prompt.pairs[i].t_open));
+          shown++;
+        end
+      end
+    endtask
+
+    task compare_delayed();
+      int expected[bit [63:0]];
+      int extra;
+      foreach (model.delayed.pairs[i]) expected[model.delayed.pairs[i].word]++;
+      extra = 0;
+      foreach (lm.words[i]) begin
+        if (lm.words[i][63:62] == LM_DELAYED) begin
+          if (expected.exists(lm.words[i]) && expected[lm.words[i]] > 0) begin
+            expected[lm.words[i]]--;
+          end else begin
+            extra++;
+          end
+        end
+      end
+      if (extra > 0) fail($sformatf("%0d delayed words not predicted", extra));
+      foreach (expected[w]) begin
+        if (expected[w] > 0) fail($sformatf("delayed word %016h missing", w));
+      end
+    endtask
+
+    task compare_export();
+      m_single_t seen[$];
+      m_single_t s;
+      int k;
+      int missing;
+      foreach (exp.beats[i]) begin
+        if (exp.beats[i][LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
+          s.ts      = longint'(exp.beats[i][TIME_W-1:0]);
+          s.crystal = int'(exp.beats[i][LINK_CRYSTAL_LSB+:CRYSTAL_W]);
+          s.energy  = int'(exp.beats[i][LINK_ENERGY_LSB+:ENERGY_W]);
+          seen.push_back(s);
+        end else if (exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          fail($sformatf("export beat %0d has type %0b", i, exp.beats[i][LINK_TYPE_LSB+:2]));
+        end
+      end
+
+      // seen singles are the model's in order, less counted drops
+      k = 0;
+      missing = 0;
+      foreach (model.local_q[i]) begin
+        if (k < seen.size() && seen[k].ts == model.local_q[i].ts &&
+            seen[k].crystal == model.local_q[i].crystal &&
+            seen[k].energy == model.local_q[i].energy) begin
+          k++;
+        end else begin
+          missing++;
+        end
+      end
+      if (k != seen.size()) begin
+        fail($sformatf("export: single %0d (ts 0x%014h crystal 0x%04h) not predicted", k,
+                       seen[k].ts, seen[k].crystal));
+      end
+      if (missing != int'(counters[CNT_EXPORT_DROP])) begin
+        fail($sformatf("export: %0d singles missing, EXPORT_DROP reads %0d", missing,
+                       counters[CNT_EXPORT_DROP]));
+      end
+    endtask
+
+    // a time or gating tag splits the prompt words by their open time
+    task check_tags();
+      longint unsigned last_tag;
+      bit have_tag;
+      int p;
+      longint unsigned t_tag;
+      p = 0;
+      have_tag = 0;
+      foreach (lm.words[i]) begin
+        if (lm.words[i][63:62] == LM_PROMPT) begin
+          if (have_tag && p < model.prompt.pairs.size() &&
+              time_diff(model.prompt.pairs[p].t_open, last_tag << FRAC_W) < 0) begin
+            fail($sformatf("prompt word %0d (t_open 0x%014h) after tag 0x%011h", p,
+                           model.prompt.pairs[p].t_open, last_tag));
+          end
+          p++;
+        end else if (lm.words[i][63:62] == LM_TAG &&
+                     lm.words[i][61:58] inside {TAG_TIME, TAG_GATE}) begin
+          t_tag = longint'(lm.words[i][COARSE_W-1:0]);
+          if (p < model.prompt.pairs.size() &&
+              time_diff(model.prompt.pairs[p].t_open, t_tag << FRAC_W) < 0) begin
+            fail($sformatf("tag 0x%011h written before prompt word %0d (t_open 0x%014h)", t_tag,
+                           p, model.prompt.pairs[p].t_open));
+          end
+          last_tag = t_tag;
+          have_tag = 1;
+        end
+      end
+    endtask
+
+    // ---- vectors for the double-precision model --------------------------------
+    function void write_vectors();
+      int fd;
+      m_single_t s;
+      if (vector_file == "") return;
+      fd = $fopen(vector_file, "w");
+      if (fd == 0) begin
+        fail($sformatf("cannot write %s", vector_file));
+        return;
+      end
+      $fdisplay(fd, "# kind fields");
+      foreach (scanner.fine_real[b, c]) $fdisplay(fd, "fine %0d %0d %.6f", b, c, scanner.fine_real[b][c]);
+      $fwrite(fd, "posmap");
+      for (int iy = 0; iy < 64; iy++) begin
+        for (int ix = 0; ix < 64; ix++) $fwrite(fd, " %0d", mcfg.posmap[iy*64+ix]);
+      end
+      $fwrite(fd, "\n");
+      foreach (model.records[i]) $fdisplay(fd, "%s", model.records[i]);
+      foreach (model.prompt.pairs[i]) begin
+        $fdisplay(fd, "tof %0d %0d %0d %0d %0d", model.prompt.pairs[i].tof,
+                  model.prompt.pairs[i].ts_a, model.prompt.pairs[i].ts_b,
+                  model.prompt.pairs[i].id_a, model.prompt.pairs[i].id_b);
+      end
+      $fclose(fd);
+    endfunction
+
+    // ---- one whole run ----------------------------------------------------------
+    task bring_up();
+      start();
+      reset();
+      repeat (4) @(posedge vif.clk);
+      adc.enable = 1;
+      tdc.enable = 1;
+      align_time();
+      configure();
+      load_tables();
+      repeat (400) @(posedge vif.clk);
+    endtask
+
+    task drain_and_check();
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      check_all();
+      set_run(0);
+      wait_idle();
+    endtask
+
+    function void report();
+      if (errors == 0 && apb.errors_seen == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors + apb.errors_seen);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,74 @@
+// =============================================================================
+// brg_tb_if.sv : testbench view of the brg_top ports
+// =============================================================================
+
+interface brg_tb_if
+  import brg_pkg::*;
+(
+    input logic clk
+);
+
+  logic                          rst_n;
+
+  // ADC and TDC
+  logic                          adc_strobe;
+  logic [   NUM_LANES*ADC_W-1:0] adc_data;
+  logic                          tdc_valid;
+  logic [                  31:0] tdc_word;
+
+  // gating, time sync and test
+  logic                          gate_in;
+  logic                          time_sync;
+  logic                          test_cg_en;
+
+  // APB4
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic [                  15:0] paddr;
+  logic [                  31:0] pwdata;
+  logic [                   3:0] pstrb;
+  logic [                   2:0] pprot;
+  logic [                  31:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
+
+  // export
+  logic                          m_exp_tvalid;
+  logic                          m_exp_tready;
+  logic [            LINK_W-1:0] m_exp_tdata;
+
+  // imports
+  logic [       NUM_IMPORTS-1:0] s_imp_tvalid;
+  logic [       NUM_IMPORTS-1:0] s_imp_tready;
+  logic [NUM_IMPORTS*LINK_W-1:0] s_imp_tdata;
+
+  // list mode
+  logic                          m_lm_tvalid;
+  logic                          m_lm_tready;
+  logic [              LM_W-1:0] m_lm_tdata;
+
+  logic                          irq;
+
+  // CTRL.RUN as the block holds it, from the writes seen on APB
+  logic                          run;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run <= 1'b0;
+    end else if (psel && penable && pready && pwrite && !pslverr &&
+                 paddr == brg_reg_pkg::REG_CTRL && pstrb[0]) begin
+      run <= pwdata[brg_reg_pkg::CTRL_RUN];
+    end
+  end
+
+  // clock count and time base mirror
+  logic    [63:0] cycle = '0;
+  longint         now_offset = 0;
+  coarse_t        now;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  assign now = coarse_t'(longint'(cycle) + now_offset);
+
+endinterface

@@ -1,0 +1,645 @@
+// =============================================================================
+// brg_tb_pkg.sv : port agents and scanner model of the top testbench
+// =============================================================================
+
+package brg_tb_pkg;
+
+  import brg_pkg::*;
+  import brg_reg_pkg::*;
+  import brg_model_pkg::*;
+
+  typedef virtual brg_tb_if vif_t;
+
+  localparam real TWO_PI = 6.283185307179586;
+
+  function automatic real uniform();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = uniform();
+    u2 = uniform();
+    if (u1 < 1.0e-12) u1 = 1.0e-12;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  // exponential gap with a given mean
+  function automatic real exp_gap(real mean);
+    real u;
+    u = uniform();
+    if (u < 1.0e-12) u = 1.0e-12;
+    return -mean * $ln(u);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test knobs
+  // ---------------------------------------------------------------------------
+  class brg_knobs;
+    rand int unsigned local_rate_khz;
+    rand int unsigned true_percent;
+    rand int unsigned pileup_percent;
+    rand int unsigned import_rate_khz;
+    rand int unsigned link_delay;
+    rand int unsigned wm_cadence;
+    rand int unsigned lm_ready_percent;
+    rand int unsigned exp_ready_percent;
+    rand int unsigned tdc_latency_max;
+    rand bit          reject_both;
+
+    int               num_imports;
+    bit [7:0]         import_enable;
+    bit [7:0]         import_owned;
+    int               sector_id;
+    int               window;
+    bit               delayed_enable;
+    real              noise_sigma;
+    real              drift_codes;
+    bit               random_init;
+
+    constraint c_rates {
+      local_rate_khz inside {[200 : 1200]};
+      true_percent inside {[30 : 70]};
+      pileup_percent inside {[0 : 3]};
+      import_rate_khz inside {[100 : 600]};
+      link_delay inside {[1200 : 1500]};
+      wm_cadence inside {[64 : 300]};
+      lm_ready_percent == 100;
+      exp_ready_percent == 100;
+      tdc_latency_max inside {[2 : 12]};
+    }
+
+    function new();
+      num_imports    = 1;
+      import_enable  = 8'h01;
+      import_owned   = 8'h01;
+      sector_id      = 2;
+      window         = 4;
+      delayed_enable = 1;
+      noise_sigma    = 1.5;
+      drift_codes    = 3.0;
+      random_init    = 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // APB4 master
+  // ---------------------------------------------------------------------------
+  class brg_apb_agent;
+    vif_t            vif;
+    int              errors_seen;
+    longint unsigned last_now;
+
+    function new(vif_t vif);
+      this.vif = vif;
+    endfunction
+
+    task idle_bus();
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b0;
+      vif.paddr   <= '0;
+      vif.pwdata  <= '0;
+      vif.pstrb   <= '0;
+      vif.pprot   <= '0;
+    endtask
+
+    task transfer(bit write, reg_addr_t addr, bit [31:0] wdata, bit [3:0] strb,
+                  output bit [31:0] rdata, output bit err);
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= addr;
+      vif.pwdata  <= write ? wdata : '0;
+      vif.pstrb   <= write ? strb : '0;
+      vif.pprot   <= '0;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      rdata    = vif.prdata;
+      err      = vif.pslverr;
+      last_now = vif.now;
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+
+    task write(reg_addr_t addr, bit [31:0] data, bit expect_err = 0);
+      bit [31:0] rdata;
+      bit err;
+      transfer(1, addr, data, 4'hf, rdata, err);
+      if (err !== expect_err) begin
+        $error("APB write 0x%04h: PSLVERR %0b, expected %0b", addr, err, expect_err);
+        errors_seen++;
+      end
+    endtask
+
+    task read(reg_addr_t addr, output bit [31:0] data, input bit expect_err = 0);
+      bit err;
+      transfer(0, addr, '0, 4'h0, data, err);
+      if (err !== expect_err) begin
+        $error("APB read 0x%04h: PSLVERR %0b, expected %0b", addr, err, expect_err);
+        errors_seen++;
+      end
+    endtask
+
+    task table_write(bit [3:0] sel, int addr, int data[$]);
+      write(REG_TBL_SEL, 32'(sel));
+      write(REG_TBL_ADDR, 32'(addr));
+      foreach (data[i]) write(REG_TBL_DATA, 32'(data[i]));
+    endtask
+
+    task table_read(bit [3:0] sel, int addr, int count, output int data[$]);
+      bit [31:0] value;
+      data.delete();
+      write(REG_TBL_SEL, 32'(sel));
+      write(REG_TBL_ADDR, 32'(addr));
+      repeat (count) begin
+        read(REG_TBL_DATA, value);
+        data.push_back(int'(value));
+      end
+    endtask
+
+    task read_counter(int index, output bit [31:0] value);
+      read(reg_addr_t'(REG_COUNTER + 4 * index), value);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Scanner: photons, light sharing, pulse waveforms and TDC words
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned t_fx;
+    real             amp[NUM_CHANNELS];
+  } pulse_t;
+
+  typedef struct {
+    longint unsigned due;
+    bit [31:0]       word;
+  } tdc_word_t;
+
+  typedef struct {
+    longint unsigned ts;
+    int              crystal;
+    int              energy;
+  } remote_t;
+
+  class brg_scanner;
+    brg_knobs    knobs;
+    real         pedestal[NUM_LANES];
+    real         phase[NUM_LANES];
+    real         light_yield[NUM_BLOCKS][256];
+    real         fine_real[NUM_BLOCKS][128];
+    real         drift_period;
+    real         tau_rise;
+    real         tau_decay;
+    real         shape_norm;
+    real         amp_511;
+    pulse_t      pulses[NUM_BLOCKS][$];
+    tdc_word_t   tdc_q[$];
+    remote_t     remote_q[NUM_IMPORTS][$];
+    real         next_local;
+    real         next_import[NUM_IMPORTS];
+    int          photons;
+    int          pairs_made;
+    int          pileups_made;
+    bit          noise_on;
+
+    function new(brg_knobs knobs);
+      real peak;
+      this.knobs   = knobs;
+      drift_period = 36000.0;
+      tau_rise     = 0.7;
+      tau_decay    = 3.6;
+      amp_511      = 1600.0;
+      noise_on     = 1;
+      foreach (pedestal[l]) begin
+        pedestal[l] = 380.0 + 9.0 * l + 20.0 * uniform();
+        phase[l]    = TWO_PI * uniform();
+      end
+      foreach (light_yield[b, c]) light_yield[b][c] = 0.88 + 0.24 * uniform();
+      foreach (fine_real[b, c]) begin
+        fine_real[b][c] = 4096.0 * (c + 0.5) / 128.0 + 9.0 * $sin(TWO_PI * c / 128.0 + b);
+      end
+      peak = 0.0;
+      for (int i = 0; i < 400; i++) begin
+        if (shape(i * 0.02) > peak) peak = shape(i * 0.02);
+      end
+      shape_norm = peak;
+    endfunction
+
+    // unnormalised pulse at t samples after the photon
+    function real shape(real t);
+      if (t <= 0.0) return 0.0;
+      return $exp(-t / tau_decay) - $exp(-t / tau_rise);
+    endfunction
+
+    // ---- tables the testbench loads -----------------------------------------
+    function int fine_entry(int b, int c);
+      return int'($floor(fine_real[b][c] + 0.5));
+    endfunction
+
+    function int gain_entry(int b, int c);
+      return int'($floor(16384.0 * 1.15 / light_yield[b][c] + 0.5));
+    endfunction
+
+    function int skew_entry(int b, int c);
+      return ((b * 37 + c * 11) % 401) - 200;
+    endfunction
+
+    static function real crystal_position(int index);
+      return 0.85 * ((index + 0.5) / 8.0 - 1.0);
+    endfunction
+
+    function int posmap_entry(int ix, int iy);
+      int col;
+      int row;
+      col = int'($floor((((ix + 0.5) / 32.0 - 1.0) / 0.85 + 1.0) * 8.0));
+      row = int'($floor((((iy + 0.5) / 32.0 - 1.0) / 0.85 + 1.0) * 8.0));
+      if (col < 0) col = 0;
+      if (col > 15) col = 15;
+      if (row < 0) row = 0;
+      if (row > 15) row = 15;
+      return row * 16 + col;
+    endfunction
+
+    // ---- photons ------------------------------------------------------------
+    function real draw_energy_kev();
+      if (uniform() < 0.6) return 511.0 * (1.0 + 0.05 * gaussian());
+      return 150.0 + 190.0 * uniform();
+    endfunction
+
+    function void add_local(int b, int crystal, real kev, longint unsigned t_fx,
+                            int tdc_latency);
+      pulse_t p;
+      tdc_word_t w;
+      real x;
+      real y;
+      real total;
+      int code;
+      x = crystal_position(crystal % 16);
+      y = crystal_position(crystal / 16);
+      total = amp_511 * kev / 511.0 * light_yield[b][crystal] / shape_norm;
+      p.t_fx   = t_fx;
+      p.amp[0] = total * (1.0 - x) * (1.0 + y) / 4.0;
+      p.amp[1] = total * (1.0 + x) * (1.0 + y) / 4.0;
+      p.amp[2] = total * (1.0 - x) * (1.0 - y) / 4.0;
+      p.amp[3] = total * (1.0 + x) * (1.0 - y) / 4.0;
+      pulses[b].push_back(p);
+      code = int'((t_fx & 4095) >> 5);
+      w.word = {3'(b), 7'(code), 22'(t_fx >> FRAC_W)};
+      w.due  = (t_fx >> FRAC_W) + longint'(tdc_latency);
+      tdc_q.push_back(w);
+      photons++;
+    endfunction
+
+    function void add_remote(int i, int sector, longint unsigned t_fx, real kev);
+      remote_t r;
+      r.ts      = t_fx & TIME_MASK;
+      r.crystal = (sector << 11) | int'($urandom_range(0, 2047));
+      r.energy  = int'(kev * 32.0);
+      remote_q[i].push_back(r);
+    endfunction
+
+    // events from the last call up to coarse time now + lead, in fraction units
+    function void generate_until(longint unsigned now, int lead);
+      real mean_local;
+      real t;
+      longint unsigned t_fx;
+      int b;
+      int crystal;
+      int imp;
+      int enabled[$];
+      foreach (knobs.import_enable[i]) if (knobs.import_enable[i]) enabled.push_back(i);
+      if (knobs.local_rate_khz > 0) begin
+        mean_local = 360000.0 / real'(knobs.local_rate_khz);
+        while (next_local < real'(now + lead)) begin
+          t     = next_local;
+          t_fx  = longint'(t * 4096.0);
+          b     = $urandom_range(0, NUM_BLOCKS - 1);
+          crystal = $urandom_range(0, 255);
+          add_local(b, crystal, draw_energy_kev(), t_fx,
+                    $urandom_range(2, knobs.tdc_latency_max));
+          if ($urandom_range(0, 99) < knobs.pileup_percent) begin
+            add_local(b, $urandom_range(0, 255), draw_energy_kev(),
+                      t_fx + longint'(4.0 * 4096.0 * (2.0 + 30.0 * uniform())),
+                      $urandom_range(2, knobs.tdc_latency_max));
+            pileups_made++;
+          end
+          if (enabled.size() > 0 && $urandom_range(0, 99) < knobs.true_percent) begin
+            imp = enabled[$urandom_range(0, enabled.size() - 1)];
+            add_remote(imp, sector_of(imp),
+                       t_fx + longint'(4096.0 * 3.0 * (uniform() - 0.5)),
+                       draw_energy_kev());
+            pairs_made++;
+          end
+          next_local += exp_gap(mean_local);
+        end
+      end
+      if (knobs.import_rate_khz > 0) begin
+        foreach (enabled[k]) begin
+          imp = enabled[k];
+          while (next_import[imp] < real'(now + lead)) begin
+            add_remote(imp, sector_of(imp), longint'(next_import[imp] * 4096.0),
+                       draw_energy_kev());
+            next_import[imp] += exp_gap(360000.0 / real'(knobs.import_rate_khz));
+          end
+        end
+      end
+    endfunction
+
+    int sector_table[NUM_IMPORTS];
+
+    function int sector_of(int imp);
+      return sector_table[imp];
+    endfunction
+
+    function void start_at(longint unsigned now);
+      next_local = real'(now) + exp_gap(100.0);
+      foreach (next_import[i]) next_import[i] = real'(now) + exp_gap(200.0);
+    endfunction
+
+    // ---- ADC samples at one strobe --------------------------------------------
+    function void render(longint unsigned now, ref int raw[NUM_LANES]);
+      real value;
+      real dt;
+      real ped;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        while (pulses[b].size() > 0 &&
+               time_diff((now << FRAC_W) & TIME_MASK, pulses[b][0].t_fx) > 4096 * 400) begin
+          void'(pulses[b].pop_front());
+        end
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          ped = pedestal[4*b+c];
+          if (noise_on) begin
+            ped += knobs.drift_codes * $sin(TWO_PI * real'(now % 64'd36000) / drift_period +
+                                            phase[4*b+c]);
+          end
+          value = ped;
+          foreach (pulses[b][k]) begin
+            dt = real'(time_diff((now << FRAC_W) & TIME_MASK, pulses[b][k].t_fx)) / 16384.0;
+            value += pulses[b][k].amp[c] * shape(dt);
+          end
+          if (noise_on) value += knobs.noise_sigma * gaussian();
+          raw[4*b+c] = int'($floor(value + 0.5));
+          if (raw[4*b+c] < 0) raw[4*b+c] = 0;
+          if (raw[4*b+c] > 4095) raw[4*b+c] = 4095;
+        end
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ADC lanes, one strobe every fourth clock
+  // ---------------------------------------------------------------------------
+  class brg_adc_agent;
+    vif_t            vif;
+    brg_scanner      scanner;
+    brg_chain_model  model;
+    bit              enable;
+    int              strobes;
+    bit              inject_close;
+
+    function new(vif_t vif, brg_scanner scanner, brg_chain_model model);
+      this.vif     = vif;
+      this.scanner = scanner;
+      this.model   = model;
+    endfunction
+
+    task run();
+      int raw[NUM_LANES];
+      bit [NUM_LANES*ADC_W-1:0] data;
+      longint unsigned coarse;
+      bit pending;
+      forever begin
+        @(posedge vif.clk);
+
+        // the strobe driven at the last edge is taken at this one
+        if (pending && vif.rst_n === 1'b1) model.strobe(raw, coarse, vif.run);
+        pending = 0;
+        vif.adc_strobe <= 1'b0;
+        if (enable && vif.rst_n === 1'b1 && (vif.cycle % 4) == 3) begin
+          coarse = (vif.now + 1) & COARSE_MASK;
+          scanner.render(coarse, raw);
+          foreach (raw[l]) data[l*ADC_W+:ADC_W] = ADC_W'(raw[l]);
+          vif.adc_strobe <= 1'b1;
+          vif.adc_data   <= data;
+          pending = 1;
+          strobes++;
+        end
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TDC words, at most one per clock
+  // ---------------------------------------------------------------------------
+  class brg_tdc_agent;
+    vif_t           vif;
+    brg_scanner     scanner;
+    brg_chain_model model;
+    bit             enable;
+    int             words;
+
+    function new(vif_t vif, brg_scanner scanner, brg_chain_model model);
+      this.vif     = vif;
+      this.scanner = scanner;
+      this.model   = model;
+    endfunction
+
+    task run();
+      longint unsigned next_now;
+      bit [31:0] word;
+      bit pending;
+      int pick;
+      forever begin
+        @(posedge vif.clk);
+        if (pending && vif.rst_n === 1'b1) model.hit(word, next_now, vif.run);
+        pending = 0;
+        vif.tdc_valid <= 1'b0;
+        next_now = (vif.now + 1) & COARSE_MASK;
+        if (!enable || vif.rst_n !== 1'b1) continue;
+        pick = -1;
+        foreach (scanner.tdc_q[i]) begin
+          if (coarse_diff(next_now, scanner.tdc_q[i].due) >= 0) begin
+            if (pick < 0 || coarse_diff(scanner.tdc_q[i].due, scanner.tdc_q[pick].due) < 0) begin
+              pick = i;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          word = scanner.tdc_q[pick].word;
+          vif.tdc_valid <= 1'b1;
+          vif.tdc_word  <= word;
+          scanner.tdc_q.delete(pick);
+          pending = 1;
+          words++;
+        end
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Import link: a remote sector's sorted singles and watermarks
+  // ---------------------------------------------------------------------------
+  class brg_import_agent;
+    vif_t            vif;
+    brg_scanner      scanner;
+    brg_chain_model  model;
+    int              index;
+    int              sector;
+    bit              enable;
+    int              link_delay;
+    int              wm_cadence;
+    longint          silent_from;
+    longint          silent_until;
+    int              error_percent;
+    longint unsigned last_beat;
+    bit              sent_any;
+    int              beats;
+    int              singles;
+    int              watermarks;
+    int              errors_sent;
+    int              since_wm;
+
+    function new(vif_t vif, brg_scanner scanner, brg_chain_model model, int index);
+      this.vif     = vif;
+      this.scanner = scanner;
+      this.model   = model;
+      this.index   = index;
+      link_delay   = 1300;
+      wm_cadence   = 256;
+      silent_from  = -1;
+      silent_until = -1;
+    endfunction
+
+    function bit [LINK_W-1:0] beat(bit [1:0] kind, longint unsigned ts, int crystal, int energy);
+      bit [LINK_W-1:0] data;
+      data = '0;
+      data[LINK_TYPE_LSB+:2] = kind;
+      data[LINK_SECTOR_LSB+:SECTOR_W] = SECTOR_W'(sector);
+      if (kind == LINK_SINGLE) begin
+        data[LINK_ENERGY_LSB+:ENERGY_W]   = ENERGY_W'(energy);
+        data[LINK_CRYSTAL_LSB+:CRYSTAL_W] = CRYSTAL_W'(crystal);
+      end
+      data[TIME_W-1:0] = TIME_W'(ts);
+      return data;
+    endfunction
+
+    // the next beat the link offers, if any
+    function bit next_beat(longint unsigned now, output bit [LINK_W-1:0] data);
+      longint unsigned horizon;
+      int pick;
+      horizon = ((now - longint'(link_delay)) << FRAC_W) & TIME_MASK;
+      if (silent_from >= 0 && longint'(vif.cycle) >= silent_from &&
+          longint'(vif.cycle) < silent_until) begin
+        return 0;
+      end
+      pick = -1;
+      foreach (scanner.remote_q[index][i]) begin
+        if (time_diff(horizon, scanner.remote_q[index][i].ts) >= 0) begin
+          if (pick < 0 || time_diff(scanner.remote_q[index][i].ts,
+                                    scanner.remote_q[index][pick].ts) < 0) begin
+            pick = i;
+          end
+        end
+      end
+      if (pick >= 0) begin
+        if (error_percent > 0 && $urandom_range(0, 99) < error_percent) begin
+          // an invalid beat type, counted by the block as an order error
+          data = beat(2'b11, scanner.remote_q[index][pick].ts, 0, 0);
+          errors_sent++;
+          return 1;
+        end
+        data = beat(LINK_SINGLE, scanner.remote_q[index][pick].ts,
+                    scanner.remote_q[index][pick].crystal, scanner.remote_q[index][pick].energy);
+        scanner.remote_q[index].delete(pick);
+        return 1;
+      end
+      if (since_wm >= wm_cadence && (!sent_any || time_diff(horizon, last_beat) > 0)) begin
+        data = beat(LINK_WATERMARK, horizon, 0, 0);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    task run();
+      bit [LINK_W-1:0] data;
+      bit              holding;
+      forever begin
+        @(posedge vif.clk);
+        since_wm++;
+        if (vif.rst_n !== 1'b1) begin
+          holding = 0;
+          vif.s_imp_tvalid[index] <= 1'b0;
+          continue;
+        end
+        if (holding && vif.s_imp_tready[index] === 1'b1) begin
+          model.import_beat(index, data, vif.run);
+          beats++;
+          if (data[LINK_TYPE_LSB+:2] == LINK_SINGLE) singles++;
+          if (data[LINK_TYPE_LSB+:2] == LINK_WATERMARK) begin
+            watermarks++;
+            since_wm = 0;
+          end
+          if (data[LINK_TYPE_LSB+:2] inside {LINK_SINGLE, LINK_WATERMARK}) begin
+            last_beat = longint'(data[TIME_W-1:0]);
+            sent_any  = 1;
+          end
+          holding = 0;
+        end
+        if (!holding && enable) holding = next_beat((vif.now + 1) & COARSE_MASK, data);
+        vif.s_imp_tvalid[index] <= holding;
+        if (holding) vif.s_imp_tdata[index*LINK_W+:LINK_W] <= data;
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Stream sink with random backpressure
+  // ---------------------------------------------------------------------------
+  class brg_lm_monitor;
+    vif_t            vif;
+    int              ready_percent;
+    bit [LM_W-1:0]   words[$];
+    longint unsigned nows[$];
+
+    function new(vif_t vif);
+      this.vif      = vif;
+      ready_percent = 100;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n === 1'b1 && vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
+          words.push_back(vif.m_lm_tdata);
+          nows.push_back(vif.now);
+        end
+        vif.m_lm_tready <= ($urandom_range(0, 99) < ready_percent);
+      end
+    endtask
+  endclass
+
+  class brg_export_monitor;
+    vif_t             vif;
+    int               ready_percent;
+    bit [LINK_W-1:0]  beats[$];
+
+    function new(vif_t vif);
+      this.vif      = vif;
+      ready_percent = 100;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n === 1'b1 && vif.m_exp_tvalid === 1'b1 && vif.m_exp_tready === 1'b1) begin
+          beats.push_back(vif.m_exp_tdata);
+        end
+        vif.m_exp_tready <= ($urandom_range(0, 99) < ready_percent);
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,479 @@
+// =============================================================================
+// brg_tb_tests_pkg.sv : top-level test sequences
+// =============================================================================
+
+package brg_tb_tests_pkg;
+
+  import brg_pkg::*;
+  import brg_reg_pkg::*;
+  import brg_model_pkg::*;
+  import brg_tb_pkg::*;
+  import brg_tb_env_pkg::*;
+
+  localparam longint unsigned CLOCKS_PER_US = 360;
+
+  class brg_tests;
+    brg_env   env;
+    brg_knobs knobs;
+    vif_t     vif;
+
+    function new(vif_t vif);
+      this.vif = vif;
+      knobs    = new();
+    endfunction
+
+    // ---- helpers ---------------------------------------------------------------
+    function void imports(int count, bit [7:0] owned);
+      knobs.num_imports   = count;
+      knobs.import_enable = 8'((1 << count) - 1);
+      knobs.import_owned  = owned & knobs.import_enable;
+    endfunction
+
+    task preset_time(longint unsigned value);
+      bit [31:0] low;
+      bit [31:0] high;
+      longint unsigned seen;
+      env.reg_write(REG_TIME_PRESET_L, value[31:0]);
+      env.reg_write(REG_TIME_PRESET_H, 32'(value[43:32]));
+      env.reg_write(REG_CMD, 32'(1) << CMD_TIME_LOAD);
+      env.apb.read(REG_TIME_NOW_L, low);
+      env.apb.read(REG_TIME_NOW_H, high);
+      seen = {high[11:0], low};
+      if (coarse_diff(seen, value) < 0 || coarse_diff(seen, value) > 16) begin
+        env.fail($sformatf("TIME_NOW 0x%011h after preset 0x%011h", seen, value));
+      end
+      env.align_time();
+    endtask
+
+    // a directed local photon at a coarse time and sub-period phase
+    function void photon(int block, int crystal, real kev, longint unsigned coarse, int phase);
+      env.scanner.add_local(block, crystal, kev, (coarse << FRAC_W) + phase, 4);
+    endfunction
+
+    function void remote(int imp, longint unsigned coarse, int phase, real kev);
+      env.scanner.add_remote(imp, env.scanner.sector_of(imp), (coarse << FRAC_W) + phase, kev);
+    endfunction
+
+    task measure_latency();
+      longint max_latency;
+      longint latency;
+      int p;
+      max_latency = 0;
+      p = 0;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] == LM_PROMPT && p < env.model.prompt.pairs.size()) begin
+          latency = coarse_diff(env.lm.nows[i], env.model.prompt.pairs[p].later);
+          if (latency > max_latency) max_latency = latency;
+          p++;
+        end
+      end
+      $display("coincidence latency from the later trigger: max %0d clocks (%.2f us), limit 8 us",
+               max_latency, real'(max_latency) / 360.0);
+      if (max_latency > 8 * CLOCKS_PER_US) env.fail("coincidence latency above 8 us");
+    endtask
+
+    // ---- tests -------------------------------------------------------------------
+    task run(string name);
+      env = new(vif, knobs);
+      if (!knobs.randomize()) $fatal(1, "knob randomization failed");
+      void'($value$plusargs("VECTORS=%s", env.vector_file));
+      knobs.random_init = $test$plusargs("RANDOM_INIT");
+      case (name)
+        "smoke":             test_smoke();
+        "main_one_import":   test_main(1, 8'h01, 150);
+        "main_eight_imports": test_main(8, 8'hff, 150);
+        "import_ownership":  test_ownership();
+        "backpressure":      test_backpressure();
+        "window_edges":      test_window_edges();
+        "orphans":           test_orphans();
+        "tdc_coarse_wrap":   test_time_preset(64'h00_0000_3ff_f000 - 64'd1000, 120);
+        "time_wrap_44":      test_time_preset(64'hfff_ffff_ffff - 64'd30000, 150);
+        "pileup_store_wrap": test_pileup_wrap();
+        "stop_drain":        test_stop_drain();
+        "time_sync_run":     test_time_sync_run();
+        "import_silent":     test_import_silent(300);
+        "import_silent_long": test_import_silent(3000);
+        "triple_no_partner": test_triple();
+        "reset_mid_traffic": test_reset_mid_traffic();
+        "power_10pct":       test_power();
+        "rated_load":        test_rated(200);
+        "rated_load_long":   test_rated(2000);
+        default:             $fatal(1, "unknown test %s", name);
+      endcase
+      env.report();
+    endtask
+
+    // kernel, tables, a few pulses with hits and one import
+    task test_smoke();
+      longint unsigned t;
+      imports(1, 8'h01);
+      knobs.pileup_percent = 0;
+      env.bring_up();
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < 6; k++) begin
+        photon(k % 8, 17 * k + 3, 511.0, t + 300 * k, 1000 * k);
+        remote(0, t + 300 * k + 1, 500, 505.0);
+      end
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+    endtask
+
+    task test_main(int count, bit [7:0] owned, int microseconds);
+      imports(count, owned);
+      env.bring_up();
+      env.set_run(1);
+      env.run_traffic(int'(microseconds * CLOCKS_PER_US));
+      env.drain_and_check();
+      measure_latency();
+    endtask
+
+    // import 0 disabled, 1 enabled not owned, 2 owned
+    task test_ownership();
+      knobs.num_imports   = 3;
+      knobs.import_enable = 8'b0000_0110;
+      knobs.import_owned  = 8'b0000_0100;
+      env.bring_up();
+      env.set_run(1);
+      env.imp[0].enable = 1;
+      fork
+        env.run_traffic(int'(120 * CLOCKS_PER_US));
+        begin
+          repeat (int'(120 * CLOCKS_PER_US)) begin
+            @(posedge vif.clk);
+            if (vif.s_imp_tready[0] !== 1'b0) begin
+              env.fail("disabled import 0 raised tready");
+              break;
+            end
+          end
+        end
+      join
+      env.imp[0].enable = 0;
+      env.drain_and_check();
+      if (env.model.prompt.count[COINC_CNT_ELSEWHERE] == 0) env.fail("no pair formed elsewhere");
+    endtask
+
+    task test_backpressure();
+      imports(2, 8'h03);
+      knobs.lm_ready_percent  = 30;
+      knobs.exp_ready_percent = 30;
+      env.bring_up();
+      env.set_run(1);
+      env.run_traffic(int'(120 * CLOCKS_PER_US));
+      env.drain_and_check();
+    endtask
+
+    // noise-free pulses repeat their energy exactly, so edges can be set from a first pass
+    task test_window_edges();
+      longint unsigned t;
+      int low_energy;
+      int high_energy;
+      int found;
+      imports(1, 8'h01);
+      knobs.noise_sigma = 0.0;
+      knobs.drift_codes = 0.0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.set_run(1);
+      t = vif.now + 200;
+      photon(2, 100, 400.0, t, 0);
+      photon(5, 140, 600.0, t + 400, 0);
+      repeat (2500) @(posedge vif.clk);
+      env.model.join_all(vif.now);
+      found = 0;
+      foreach (env.model.local_q[i]) begin
+        if (((env.model.local_q[i].crystal >> 8) & 7) == 2) begin
+          low_energy = env.model.local_q[i].energy;
+          found++;
+        end
+        if (((env.model.local_q[i].crystal >> 8) & 7) == 5) begin
+          high_energy = env.model.local_q[i].energy;
+          found++;
+        end
+      end
+      if (found != 2) begin
+        env.fail("window edges: first pass did not give two singles");
+        return;
+      end
+      $display("window edges: E_LOW %0d, E_HIGH %0d", low_energy, high_energy);
+      env.reg_write(REG_E_LOW, 32'(low_energy));
+      env.reg_write(REG_E_HIGH, 32'(high_energy));
+
+      // the same pulses sit on the edges, brighter and dimmer ones fall outside
+      t = vif.now + 200;
+      photon(2, 100, 400.0, t, 0);
+      photon(5, 140, 600.0, t + 400, 0);
+      photon(3, 100, 399.0, t + 800, 0);
+      photon(6, 140, 601.0, t + 1200, 0);
+      remote(0, t + 1, 0, 511.0);
+      remote(0, t + 401, 0, 511.0);
+      remote(0, t + 801, 0, 511.0);
+      remote(0, t + 1201, 0, 511.0);
+      repeat (4000) @(posedge vif.clk);
+      env.drain_and_check();
+    endtask
+
+    // hits without pulses and pulses without hits
+    task test_orphans();
+      longint unsigned t;
+      tdc_word_t w;
+      imports(1, 8'h01);
+      env.bring_up();
+      env.set_run(1);
+      t = vif.now + 300;
+      for (int k = 0; k < 8; k++) begin
+        w.word = {3'(k), 7'(k * 9), 22'(t + 500 * k)};
+        w.due  = t + 500 * k + 3;
+        env.scanner.tdc_q.push_back(w);
+        photon(k, 60 + k, 511.0, t + 500 * k + 250, 0);
+        env.scanner.tdc_q.delete(env.scanner.tdc_q.size() - 1);
+        remote(0, t + 500 * k + 250, 100, 511.0);
+      end
+      env.run_traffic(int'(60 * CLOCKS_PER_US));
+      env.drain_and_check();
+      if (env.model.match.adc_orphan < 8) env.fail("fewer ADC orphans than directed");
+      if (env.model.match.tdc_orphan < 8) env.fail("fewer TDC orphans than directed");
+    endtask
+
+    task test_time_preset(longint unsigned value, int microseconds);
+      imports(2, 8'h03);
+      env.bring_up();
+      preset_time(value);
+      env.set_run(1);
+      env.run_traffic(int'(microseconds * CLOCKS_PER_US));
+      env.drain_and_check();
+    endtask
+
+    // a close pair whose samples straddle the 512-sample store wrap, under both policies
+    task test_pileup_wrap();
+      longint target;
+      longint unsigned t;
+      imports(1, 8'h01);
+      env.bring_up();
+      for (int policy = 0; policy < 2; policy++) begin
+        knobs.reject_both = policy[0];
+        env.set_run(1);
+        target = ((env.model.ingest.index / 512) + 2) * 512 - 3;
+        t = vif.now + 4 * (target - env.model.ingest.index);
+        photon(4, 77, 511.0, t, 0);
+        photon(4, 180, 480.0, t + 4 * 6, 2048);
+        photon(1, 30, 511.0, t + 4 * 300, 0);
+        remote(0, t, 0, 511.0);
+        remote(0, t + 4 * 300, 0, 511.0);
+        repeat (int'(8 * CLOCKS_PER_US)) @(posedge vif.clk);
+        env.set_run(0);
+        repeat (200) @(posedge vif.clk);
+      end
+      env.set_run(1);
+      env.drain_and_check();
+      if (env.model.pulse.pileups < 3) env.fail("pile-up pairs were not rejected as directed");
+    endtask
+
+    // stop under hit traffic, reach IDLE, read tables back
+    task test_stop_drain();
+      int data[$];
+      tdc_word_t w;
+      imports(1, 8'h01);
+      env.bring_up();
+      env.set_run(1);
+      env.run_traffic(int'(40 * CLOCKS_PER_US));
+      for (int k = 0; k < 400; k++) begin
+        w.word = {3'(k % 8), 7'(k % 128), 22'(vif.now + k)};
+        w.due  = vif.now + k + 2;
+        env.scanner.tdc_q.push_back(w);
+      end
+      repeat (100) @(posedge vif.clk);
+      env.set_run(0);
+      env.wait_idle();
+      env.apb.write(REG_TBL_SEL, 32'(TBL_FINE));
+      env.apb.write(REG_TBL_ADDR, 32'd0);
+      env.apb.table_read(TBL_FINE, 0, 256, data);
+      foreach (data[i]) begin
+        if (data[i] != env.mcfg.fine[i]) begin
+          env.fail($sformatf("FINE[%0d] reads %0d, written %0d", i, data[i], env.mcfg.fine[i]));
+          break;
+        end
+      end
+      env.apb.table_read(TBL_GAIN, 512, 256, data);
+      foreach (data[i]) begin
+        if (data[i] != env.mcfg.gain[512+i]) begin
+          env.fail($sformatf("GAIN[%0d] reads %0d, written %0d", 512 + i, data[i],
+                             env.mcfg.gain[512+i]));
+          break;
+        end
+      end
+      env.set_run(1);
+      env.drain_and_check();
+    endtask
+
+    // time_sync while running is ignored and flagged
+    task test_time_sync_run();
+      bit [31:0] irq_status;
+      bit [31:0] low;
+      longint unsigned time_before;
+      imports(1, 8'h01);
+      env.bring_up();
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(60 * CLOCKS_PER_US));
+        begin
+          repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+          time_before = vif.now;
+          vif.time_sync <= 1'b1;
+          repeat (4) @(posedge vif.clk);
+          vif.time_sync <= 1'b0;
+          env.apb.read(REG_TIME_NOW_L, low);
+          if (coarse_diff(longint'(low), time_before & 32'hffff_ffff) < 0) begin
+            env.fail("time base moved back on time_sync during RUN");
+          end
+          env.apb.read(REG_IRQ_STATUS, irq_status);
+          if (!irq_status[IRQ_TIME_IGNORED]) env.fail("IRQ_TIME_IGNORED not set");
+        end
+      join
+      env.drain_and_check();
+    endtask
+
+    // one import carries no singles for a long stretch, only watermarks
+    task test_import_silent(int microseconds);
+      imports(2, 8'h03);
+      knobs.wm_cadence = 300;
+      env.bring_up();
+      env.set_run(1);
+      env.scanner.knobs.import_rate_khz = 0;
+      fork
+        env.run_traffic(int'(microseconds * CLOCKS_PER_US));
+        begin
+          // singles for import 1 go away for the whole run
+          repeat (int'(microseconds * CLOCKS_PER_US) / 64) begin
+            repeat (64) @(posedge vif.clk);
+            env.scanner.remote_q[1].delete();
+          end
+        end
+      join
+      env.drain_and_check();
+      if (env.imp[1].singles != 0) env.fail("silent import sent singles");
+      measure_latency();
+    endtask
+
+    // opener from a sector outside the fan, then a local single, then a valid import
+    task test_triple();
+      longint unsigned t;
+      imports(2, 8'h03);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      env.bring_up();
+      env.reg_write(REG_FAN, 32'hffff & ~(32'd1 << ((env.scanner.sector_of(0) -
+                                                       knobs.sector_id) & 15)));
+      env.set_run(1);
+      t = vif.now + 300;
+      for (int k = 0; k < 4; k++) begin
+        remote(0, t + 600 * k, 0, 511.0);
+        photon(k, 90, 511.0, t + 600 * k, 1500);
+        remote(1, t + 600 * k + 1, 0, 511.0);
+      end
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+      if (env.model.prompt.count[COINC_CNT_MULT_IMPORT] < 4) begin
+        env.fail("openers without partners were not counted as multiples");
+      end
+    endtask
+
+    // reset under traffic, then an APB transfer and an import beat in the first clock
+    task test_reset_mid_traffic();
+      bit [LINK_W-1:0] beat;
+      bit taken;
+      imports(1, 8'h01);
+      env.bring_up();
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(30 * CLOCKS_PER_US));
+      join_none
+      repeat (int'(15 * CLOCKS_PER_US)) @(posedge vif.clk);
+      env.imp[0].enable = 0;
+      vif.rst_n <= 1'b0;
+      repeat (6) @(posedge vif.clk);
+      env.model.reset();
+      env.mcfg.reset_registers();
+      env.lm.words.delete();
+      env.lm.nows.delete();
+      env.exp.beats.delete();
+      env.imp[0].sent_any = 0;
+
+      // reset ends between edges so that the first clock carries both accesses
+      beat = env.imp[0].beat(LINK_WATERMARK, (vif.now - 64'd4000) << FRAC_W, 0, 0);
+      @(negedge vif.clk);
+      vif.rst_n   = 1'b1;
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b0;
+      vif.paddr   = REG_ID;
+      vif.s_imp_tvalid[0] = 1'b1;
+      vif.s_imp_tdata[LINK_W-1:0] = beat;
+      @(posedge vif.clk);
+      taken = vif.s_imp_tready[0];
+      vif.penable <= 1'b1;
+      vif.s_imp_tvalid[0] <= 1'b0;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      if (vif.prdata !== BRG_ID_VALUE) begin
+        env.fail($sformatf("ID reads 0x%08h in the first transfer after reset", vif.prdata));
+      end
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+
+      // imports come out of reset disabled, so the beat must be refused
+      if (taken !== 1'b0) begin
+        env.fail($sformatf("import beat in the first clock after reset: tready %b", taken));
+      end
+      env.align_time();
+      repeat (int'(16 * CLOCKS_PER_US)) @(posedge vif.clk);
+      env.configure();
+      env.set_run(1);
+      env.run_traffic(int'(60 * CLOCKS_PER_US));
+      env.drain_and_check();
+    endtask
+
+    // pulse engine enable duty at 10% of rated load
+    task test_power();
+      real duty;
+      imports(1, 8'h01);
+      knobs.local_rate_khz = 400;
+      env.bring_up();
+      env.set_run(1);
+      env.reg_write(REG_CMD, 32'(1) << CMD_CNT_CLEAR);
+      env.mcfg.run = 1;
+      env.model.reset();
+      env.run_traffic(int'(200 * CLOCKS_PER_US));
+      env.allow_losses = 0;
+      env.check_export = 0;
+      env.drain_and_check();
+      duty = real'(env.counters[CNT_PE_BUSY]) / real'(env.run_cycles);
+      $display("pulse engine enable duty at 10%% load: %.2f%% of %0d clocks, limit 20%%",
+               100.0 * duty, env.run_cycles);
+      if (duty >= 0.20) env.fail("pulse engine enable duty at 10% load is 20% or more");
+    endtask
+
+    // rated load with eight imports
+    task test_rated(int microseconds);
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 4000;
+      knobs.import_rate_khz = 2000;
+      knobs.pileup_percent  = 2;
+      knobs.wm_cadence      = 300;
+      env.bring_up();
+      env.set_run(1);
+      env.run_traffic(int'(microseconds * CLOCKS_PER_US));
+      env.allow_losses = 1;
+      env.drain_and_check();
+      $display("rated load: late %0d, queue overflow %0d, stale %0d, local overflow %0d",
+               env.counters[CNT_SORT_LATE], env.counters[CNT_QUEUE_OVF],
+               env.counters[CNT_STALE], env.counters[CNT_LOCAL_OVF]);
+      if (env.counters[CNT_SORT_LATE] != 0) env.fail("late singles at rated load");
+      if (env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
+          env.counters[CNT_LOCAL_OVF] != 0) begin
+        env.fail("losses beyond counted pile-up rejects at rated load");
+      end
+      measure_latency();
+    endtask
+  endclass
+
+endpackage
