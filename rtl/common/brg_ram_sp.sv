@@ -56,22 +56,26 @@ module brg_ram_sp #(
     logic [ROWS-1:0][PAD_WIDTH-1:0]   row_rdata;
     logic [TILE_ADDR_W-1:0]           tile_addr;
     logic [ROW_W-1:0]                 row_sel;
-    logic [ROW_W-1:0]                 row_sel_q;
 
     assign wdata_pad = PAD_WIDTH'(wdata);
     assign tile_addr = TILE_ADDR_W'(addr);
 
     if (ROWS > 1) begin : g_row_sel
-      assign row_sel = addr[ADDR_W-1:TILE_ADDR_W];
-    end else begin : g_one_row
-      assign row_sel = '0;
-    end
+      logic [ROW_W-1:0] row_sel_q;
 
-    // row of the last read, for the output mux
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        row_sel_q <= row_sel;
+      assign row_sel = addr[ADDR_W-1:TILE_ADDR_W];
+
+      // row of the last read, for the output mux
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          row_sel_q <= row_sel;
+        end
       end
+
+      assign rdata = WIDTH'(row_rdata[row_sel_q]);
+    end else begin : g_one_row
+      assign row_sel   = '0;
+      assign rdata     = WIDTH'(row_rdata[0]);
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -101,8 +105,6 @@ module brg_ram_sp #(
         end
       end
     end
-
-    assign rdata = WIDTH'(row_rdata[row_sel_q]);
 
   end
 
