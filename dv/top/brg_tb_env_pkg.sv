@@ -112,8 +112,8 @@ package brg_tb_env_pkg;
       vif.now_offset = -longint'(vif.cycle) - 1;
     endtask
 
-    // the time base mirror follows TIME_NOW as read in the access phase
-    task align_time();
+    // TIME_NOW_L returns now of the setup or the access clock of its read
+    task check_time();
       bit [31:0] low;
       bit [31:0] high;
       longint unsigned seen;
@@ -122,11 +122,16 @@ package brg_tb_env_pkg;
       at = apb.last_now;
       apb.read(REG_TIME_NOW_H, high);
       seen = {high[11:0], low};
-      if (seen != at) begin
-        $display("time base mirror moved by %0d clocks", coarse_diff(seen, at));
-        vif.now_offset += coarse_diff(seen, at);
+      if (coarse_diff(at, seen) < 0 || coarse_diff(at, seen) > 1) begin
+        fail($sformatf("TIME_NOW reads 0x%011h in a transfer ending at 0x%011h", seen, at));
       end
     endtask
+
+    // a load shows the preset two clocks after the access phase just ended
+    function void time_loaded(longint unsigned preset);
+      vif.now_offset = longint'(preset) - longint'(vif.cycle) - 2;
+      foreach (model.import_seen[i]) model.import_seen[i] = 0;
+    endfunction
 
     // ---- register writes mirrored into the model ------------------------------
     task reg_write(reg_addr_t addr, bit [31:0] data, bit expect_err = 0);
@@ -273,6 +278,12 @@ package brg_tb_env_pkg;
       end else begin
         run_cycles = vif.cycle - run_start;
       end
+    endtask
+
+    task report_status(string when);
+      bit [31:0] status;
+      apb.read(REG_STATUS, status);
+      $display("STATUS 0x%08h %s", status, when);
     endtask
 
     task wait_idle(int bound = 20000);
@@ -514,8 +525,9 @@ package brg_tb_env_pkg;
       repeat (4) @(posedge vif.clk);
       adc.enable = 1;
       tdc.enable = 1;
-      align_time();
+      check_time();
       configure();
+      report_status("before table loading");
       load_tables();
       repeat (400) @(posedge vif.clk);
     endtask
@@ -528,6 +540,10 @@ package brg_tb_env_pkg;
     endtask
 
     function void report();
+      if (apb.table_refusals > 0) begin
+        $display("table accesses refused with PSLVERR while STATUS.IDLE was set before: %0d",
+                 apb.table_refusals);
+      end
       if (errors == 0 && apb.errors_seen == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors + apb.errors_seen);
     endfunction

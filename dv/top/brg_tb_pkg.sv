@@ -90,6 +90,7 @@ package brg_tb_pkg;
     vif_t            vif;
     int              errors_seen;
     longint unsigned last_now;
+    int              table_refusals;
 
     function new(vif_t vif);
       this.vif = vif;
@@ -144,9 +145,22 @@ package brg_tb_pkg;
     endtask
 
     task table_write(bit [3:0] sel, int addr, int data[$]);
+      bit [31:0] rdata;
+      bit err;
       write(REG_TBL_SEL, 32'(sel));
       write(REG_TBL_ADDR, 32'(addr));
-      foreach (data[i]) write(REG_TBL_DATA, 32'(data[i]));
+      foreach (data[i]) begin
+        // an access refused while a unit is busy leaves TBL_ADDR alone, so it is repeated
+        for (int attempt = 0; attempt < 16; attempt++) begin
+          transfer(1, REG_TBL_DATA, 32'(data[i]), 4'hf, rdata, err);
+          if (err === 1'b0) break;
+          table_refusals++;
+        end
+        if (err !== 1'b0) begin
+          $error("table %0d entry %0d: write refused 16 times", sel, addr + i);
+          errors_seen++;
+        end
+      end
     endtask
 
     task table_read(bit [3:0] sel, int addr, int count, output int data[$]);
@@ -155,7 +169,12 @@ package brg_tb_pkg;
       write(REG_TBL_SEL, 32'(sel));
       write(REG_TBL_ADDR, 32'(addr));
       repeat (count) begin
-        read(REG_TBL_DATA, value);
+        bit err;
+        for (int attempt = 0; attempt < 16; attempt++) begin
+          transfer(0, REG_TBL_DATA, '0, 4'h0, value, err);
+          if (err === 1'b0) break;
+          table_refusals++;
+        end
         data.push_back(int'(value));
       end
     endtask

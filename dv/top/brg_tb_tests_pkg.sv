@@ -30,19 +30,11 @@ package brg_tb_tests_pkg;
     endfunction
 
     task preset_time(longint unsigned value);
-      bit [31:0] low;
-      bit [31:0] high;
-      longint unsigned seen;
       env.reg_write(REG_TIME_PRESET_L, value[31:0]);
       env.reg_write(REG_TIME_PRESET_H, 32'(value[43:32]));
       env.reg_write(REG_CMD, 32'(1) << CMD_TIME_LOAD);
-      env.apb.read(REG_TIME_NOW_L, low);
-      env.apb.read(REG_TIME_NOW_H, high);
-      seen = {high[11:0], low};
-      if (coarse_diff(seen, value) < 0 || coarse_diff(seen, value) > 16) begin
-        env.fail($sformatf("TIME_NOW 0x%011h after preset 0x%011h", seen, value));
-      end
-      env.align_time();
+      env.time_loaded(value);
+      env.check_time();
     endtask
 
     // a directed local photon at a coarse time and sub-period phase
@@ -302,6 +294,10 @@ package brg_tb_tests_pkg;
           break;
         end
       end
+      if (env.apb.table_refusals > 0) begin
+        env.fail($sformatf("%0d table accesses refused although RUN was clear and the block drained",
+                           env.apb.table_refusals));
+      end
       env.set_run(1);
       env.drain_and_check();
     endtask
@@ -424,7 +420,7 @@ package brg_tb_tests_pkg;
       if (taken !== 1'b0) begin
         env.fail($sformatf("import beat in the first clock after reset: tready %b", taken));
       end
-      env.align_time();
+      env.check_time();
       repeat (int'(16 * CLOCKS_PER_US)) @(posedge vif.clk);
       env.configure();
       env.set_run(1);

@@ -4,6 +4,8 @@
 
 module brg_tb_top;
 
+  timeunit 1ns; timeprecision 1ps;
+
   import brg_pkg::*;
   import brg_tb_tests_pkg::*;
 

@@ -30,11 +30,16 @@ module brg_top_port_checker
   // ---------------------------------------------------------------------------
   // Reset behaviour
   // ---------------------------------------------------------------------------
+  logic reset_clocked;
+
+  // synchronous reset settles the outputs one edge after rst_n falls
+  always_ff @(posedge clk) reset_clocked <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
   a_quiet_in_reset :
-  assert property (!rst_n |-> !pready && s_imp_tready == '0 && !m_exp_tvalid && !m_lm_tvalid)
+  assert property (!rst_n && reset_clocked === 1'b1 |-> !pready && s_imp_tready == '0 && !m_exp_tvalid && !m_lm_tvalid)
   else $error("a port is active while rst_n is low");
 
   // ---------------------------------------------------------------------------
