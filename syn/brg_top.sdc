@@ -7,7 +7,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # port budgets
-set in_ports  [remove_from_collection [all_inputs] [get_ports {clk gate_in}]]
+set in_ports  [get_ports {rst_n adc_strobe adc_data[*] tdc_valid tdc_word[*] time_sync
+                          test_cg_en psel penable pwrite paddr[*] pwdata[*] pstrb[*]
+                          pprot[*] m_exp_tready s_imp_tvalid[*] s_imp_tdata[*]
+                          m_lm_tready}]
 set_input_delay  -clock clk -max [expr {0.40 * $clk_period}] $in_ports
 set_input_delay  -clock clk -min 20 $in_ports
 set_output_delay -clock clk -max [expr {0.40 * $clk_period}] [all_outputs]
