@@ -376,6 +376,18 @@ package brg_tb_env_pkg;
                     counters[CNT_SORT_LATE] + counters[CNT_LOCAL_OVF]);
       $display("loss accounting: triggers %0d, coincidence outcomes %0d, losses %0d",
                triggers, local_outcomes, losses);
+      if (triggers != int'(counters[CNT_QUEUE_OVF] + counters[CNT_STALE] + counters[CNT_PILEUP] +
+                           counters[CNT_PE_EVENTS])) begin
+        fail($sformatf("TRIGGERS + TAIL_TRIGGERS %0d, QUEUE_OVF + STALE + PILEUP + PE_EVENTS %0d",
+                       triggers, counters[CNT_QUEUE_OVF] + counters[CNT_STALE] +
+                       counters[CNT_PILEUP] + counters[CNT_PE_EVENTS]));
+      end
+      if (counters[CNT_PE_EVENTS] != counters[CNT_ENERGY_REJECT] + counters[CNT_ADC_ORPHAN] +
+                                     counters[CNT_SINGLES]) begin
+        fail($sformatf("PE_EVENTS %0d, ENERGY_REJECT + ADC_ORPHAN + SINGLES %0d",
+                       counters[CNT_PE_EVENTS], counters[CNT_ENERGY_REJECT] +
+                       counters[CNT_ADC_ORPHAN] + counters[CNT_SINGLES]));
+      end
       if (triggers != local_outcomes + losses) begin
         fail($sformatf("loss accounting open: %0d triggers, %0d outcomes, %0d losses", triggers,
                        local_outcomes, losses));
@@ -390,6 +402,7 @@ package brg_tb_env_pkg;
       bit [63:0] seen[$];
       int shown;
       foreach (lm.words[i]) if (lm.words[i][63:62] == LM_PROMPT) seen.push_back(lm.words[i]);
+      if (seen.size() > 0 && model.prompt.pairs.size() == 0) fail("prompt words with none predicted");
       if (seen.size() != model.prompt.pairs.size()) begin
         fail($sformatf("prompt words: %0d seen, %0d expected", seen.size(),
                        model.prompt.pairs.size()));

@@ -520,6 +520,7 @@ package brg_tb_pkg;
     int              watermarks;
     int              errors_sent;
     int              since_wm;
+    bit              hold_external;
 
     function new(vif_t vif, brg_scanner scanner, brg_chain_model model, int index);
       this.vif     = vif;
@@ -588,6 +589,10 @@ package brg_tb_pkg;
       forever begin
         @(posedge vif.clk);
         since_wm++;
+        if (hold_external) begin
+          holding = 0;
+          continue;
+        end
         if (vif.rst_n !== 1'b1) begin
           holding = 0;
           vif.s_imp_tvalid[index] <= 1'b0;

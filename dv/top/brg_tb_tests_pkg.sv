@@ -396,19 +396,21 @@ package brg_tb_tests_pkg;
       env.imp[0].sent_any = 0;
 
       // reset ends between edges so that the first clock carries both accesses
-      beat = env.imp[0].beat(LINK_WATERMARK, (vif.now - 64'd4000) << FRAC_W, 0, 0);
+      beat = env.imp[0].beat(LINK_WATERMARK, (64'd1 << FRAC_W), 0, 0);
       @(negedge vif.clk);
       vif.rst_n   = 1'b1;
       vif.psel    = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite  = 1'b0;
+      vif.pstrb   = 4'h0;
       vif.paddr   = REG_ID;
       vif.s_imp_tvalid[0] = 1'b1;
       vif.s_imp_tdata[LINK_W-1:0] = beat;
+      env.imp[0].hold_external = 1;
+      vif.now_offset = -longint'(vif.cycle) - 1;
       @(posedge vif.clk);
       taken = vif.s_imp_tready[0];
       vif.penable <= 1'b1;
-      vif.s_imp_tvalid[0] <= 1'b0;
       do @(posedge vif.clk); while (vif.pready !== 1'b1);
       if (vif.prdata !== BRG_ID_VALUE) begin
         env.fail($sformatf("ID reads 0x%08h in the first transfer after reset", vif.prdata));
@@ -416,10 +418,18 @@ package brg_tb_tests_pkg;
       vif.psel    <= 1'b0;
       vif.penable <= 1'b0;
 
-      // imports come out of reset disabled, so the beat must be refused
+      // imports leave reset disabled, so the beat waits for IMPORT_CFG.EN
       if (taken !== 1'b0) begin
         env.fail($sformatf("import beat in the first clock after reset: tready %b", taken));
       end
+      fork
+        begin
+          do @(posedge vif.clk); while (vif.s_imp_tready[0] !== 1'b1);
+          env.model.import_beat(0, beat, vif.run);
+          vif.s_imp_tvalid[0] <= 1'b0;
+          env.imp[0].hold_external = 0;
+        end
+      join_none
       env.check_time();
       repeat (int'(16 * CLOCKS_PER_US)) @(posedge vif.clk);
       env.configure();
