@@ -1,0 +1,2 @@
+dv/pulse/pe_tb_pkg.sv
+dv/pulse/tb_pulse.sv

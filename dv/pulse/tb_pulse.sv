@@ -1,0 +1,679 @@
+// =============================================================================
+// tb_pulse.sv : pulse engine testbench
+// =============================================================================
+
+module tb_pulse;
+  import brg_pkg::*;
+  import pe_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+  localparam longint WATCHDOG_DEFAULT = 400_000;
+
+  logic     clk = 1'b0;
+  logic     rst_n;
+  logic     cg_open;
+  cfg_t     cfg;
+  cnt_inc_t inc_queue_ovf;
+  cnt_inc_t inc_stale;
+  cnt_inc_t inc_pileup;
+  cnt_inc_t inc_events;
+  cnt_inc_t inc_busy;
+  logic     idle;
+
+  brg_ingest_if ingest ();
+  brg_event_if  events ();
+  brg_tbl_if    tbl ();
+
+  always #5 clk = ~clk;
+
+  brg_pulse_eng dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cg_open       (cg_open),
+    .test_cg_en    (1'b0),
+    .cfg           (cfg),
+    .ingest        (ingest.dst),
+    .events        (events.src),
+    .tbl           (tbl.unit),
+    .inc_queue_ovf (inc_queue_ovf),
+    .inc_stale     (inc_stale),
+    .inc_pileup    (inc_pileup),
+    .inc_events    (inc_events),
+    .inc_busy      (inc_busy),
+    .idle          (idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+  pe_model      model;
+  pe_scoreboard board;
+  pe_kernel     slot_kernel[KERNEL_SLOTS];
+  pe_trigger    previous[NUM_BLOCKS];
+  pe_trigger    pending[NUM_BLOCKS][$];
+  pe_trigger    driven;
+
+  typedef struct {
+    int block;
+    bit tail;
+  } request_t;
+
+  request_t     requests[longint][$];
+  longint       cycle;
+  longint       next_sample;
+  longint       written;
+  bit           written_any;
+  longint       decided[NUM_BLOCKS];
+  longint       decided_cap[NUM_BLOCKS];
+  longint       last_trigger[NUM_BLOCKS];
+  bit           last_trigger_valid[NUM_BLOCKS];
+  bit           strobes_on;
+  int           gap_min;
+  int           gap_max;
+  int           gap_count;
+  longint       watchdog_limit;
+  longint       busy_clocks;
+  longint       start_count;
+  longint       first_start_cycle;
+  longint       last_start_cycle;
+  longint       stall_by_state[8];
+  int           queue_ovf_total;
+  int           stale_total;
+  int           pileup_total;
+  int           events_total;
+  string        test_name;
+
+  function automatic logic [15:0] index_of(longint sample);
+    return 16'(sample);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ingest model: strobe writes, picker and decided index
+  // ---------------------------------------------------------------------------
+  function automatic void request(longint sample, int block, bit tail = 0);
+    request_t item;
+    item.block = block;
+    item.tail  = tail;
+    requests[sample].push_back(item);
+  endfunction
+
+  function automatic void write_strobe();
+    int values[NUM_BLOCKS][LANES];
+    logic [NUM_BLOCKS-1:0][STORE_WORD_W-1:0] words;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        values[block][lane] = int'($urandom_range(4095)) - 2048;
+        words[block][lane*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(values[block][lane]);
+      end
+    end
+    ingest.store_we    = 1'b1;
+    ingest.store_index = index_of(next_sample);
+    ingest.store_word  = words;
+    model.write(next_sample, values);
+
+    if (requests.exists(next_sample)) begin
+      request_t due[$];
+      due = requests[next_sample];
+      foreach (due[i]) begin
+        pe_trigger trig = new();
+        int        block = due[i].block;
+        trig.block  = block;
+        trig.sample = next_sample;
+        trig.index  = index_of(next_sample);
+        trig.coarse = coarse_t'(next_sample * NUM_BLOCKS + block);
+        foreach (trig.baseline[lane]) trig.baseline[lane] = int'($urandom_range(65535));
+        trig.tail   = due[i].tail;
+        trig.close  = last_trigger_valid[block]
+                      && (next_sample - last_trigger[block] < longint'(cfg.pileup_len));
+        trig.kernel = slot_kernel[cfg.block_kernel[block]];
+        last_trigger[block]       = next_sample;
+        last_trigger_valid[block] = 1;
+        pending[block].push_back(trig);
+      end
+      requests.delete(next_sample);
+    end
+    next_sample++;
+  endfunction
+
+  function automatic void drive_clock();
+    ingest.store_we   = 1'b0;
+    ingest.trig_valid = 1'b0;
+    driven            = null;
+
+    // decisions of the previous strobe are complete unless a trigger waits
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      longint natural = (pending[block].size() != 0) ? pending[block][0].sample - 1
+                                                      : next_sample - 1;
+      if (natural > decided_cap[block]) natural = decided_cap[block];
+      if (natural > decided[block]) decided[block] = natural;
+      ingest.decided_index[block] = index_of(decided[block]);
+    end
+
+    if (strobes_on) begin
+      gap_count++;
+      if (gap_count >= gap_min && (gap_count >= gap_max || $urandom_range(1) == 1)) begin
+        gap_count = 0;
+        write_strobe();
+      end
+    end
+
+    // picker, lowest block first
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      if (pending[block].size() != 0 && pending[block][0].sample < next_sample - 1) begin
+        driven                 = pending[block].pop_front();
+        ingest.trig_valid      = 1'b1;
+        ingest.trig.block      = BLOCK_W'(driven.block);
+        ingest.trig.index      = driven.index;
+        ingest.trig.coarse     = driven.coarse;
+        ingest.trig.tail       = driven.tail;
+        ingest.trig.close      = driven.close;
+        for (int lane = 0; lane < LANES; lane++) begin
+          ingest.trig.baseline[lane] = BASELINE_W'(driven.baseline[lane]);
+        end
+        break;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) drive_clock();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "watchdog: %s still running after %0d clocks, %0d records due, %0d checked",
+             test_name, cycle, board.expected.size(), board.checked);
+    end
+    if (rst_n) begin
+      if (ingest.trig_valid && driven != null) begin
+        driven.dropped = (inc_queue_ovf != 0);
+        board.queued(driven, previous[driven.block], cfg.reject_both);
+        previous[driven.block] = driven;
+      end else if (inc_queue_ovf != 0) begin
+        board.fail("queue overflow counted without a trigger");
+      end
+      board.track(written, ingest.decided_index, int'(cfg.pileup_len));
+      if (events.valid) begin
+        board.observe(events.data, written);
+      end
+      if (ingest.store_we) begin
+        written     = longint'(next_sample - 1);
+        written_any = 1;
+      end
+      busy_clocks += longint'(inc_busy);
+      queue_ovf_total += int'(inc_queue_ovf);
+      stale_total += int'(inc_stale);
+      pileup_total += int'(inc_pileup);
+      events_total += int'(inc_events);
+      if (dut.start) begin
+        if (start_count == 0) first_start_cycle = cycle;
+        last_start_cycle = cycle;
+        start_count++;
+      end
+      if (dut.u_agen.active && dut.u_agen.stall) begin
+        stall_by_state[int'(dut.u_agen.state)]++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table access
+  // ---------------------------------------------------------------------------
+  task automatic table_access(input bit write, input logic [TBL_SEL_W-1:0] sel,
+                              input int addr, input logic [31:0] data,
+                              output logic [31:0] rdata);
+    int waited = 0;
+    @(negedge clk);
+    tbl.req   = 1'b1;
+    tbl.we    = write;
+    tbl.sel   = sel;
+    tbl.addr  = TBL_ADDR_W'(addr);
+    tbl.wdata = data;
+    @(negedge clk);
+    tbl.req = 1'b0;
+    while (!tbl.ack) begin
+      waited++;
+      if (waited > TBL_MAX_LATENCY) begin
+        board.fail($sformatf("no table ack for sel %0d addr %0d", sel, addr));
+        return;
+      end
+      @(negedge clk);
+    end
+    rdata = tbl.rdata;
+  endtask
+
+  task automatic table_write(input logic [TBL_SEL_W-1:0] sel, input int addr, input logic [31:0] data);
+    logic [31:0] unused;
+    table_access(1, sel, addr, data, unused);
+  endtask
+
+  task automatic table_check(input logic [TBL_SEL_W-1:0] sel, input int addr,
+                             input logic [31:0] expected);
+    logic [31:0] rdata;
+    table_access(0, sel, addr, 32'd0, rdata);
+    if (rdata !== expected) begin
+      board.fail($sformatf("table sel %0d addr %0d read %h expected %h", sel, addr, rdata, expected));
+    end
+  endtask
+
+  task automatic load_kernel(input int slot, input pe_kernel kern, input bit check = 0);
+    table_write(TBL_DESC, slot * 2, kern.word0());
+    table_write(TBL_DESC, slot * 2 + 1, 32'(kern.sumh));
+    for (int tap = 0; tap < MAX_TAPS; tap++) begin
+      table_write(TBL_COEF, slot * MAX_TAPS + tap, 32'(kern.coef[tap]));
+    end
+    if (check) begin
+      table_check(TBL_DESC, slot * 2, kern.word0());
+      table_check(TBL_DESC, slot * 2 + 1, 32'(kern.sumh));
+      table_check(TBL_COEF, slot * MAX_TAPS + 1, 32'(kern.coef[1]));
+    end
+    slot_kernel[slot] = kern;
+  endtask
+
+  function automatic pe_kernel make_kernel(int ktype, int taps, int outputs, int offset,
+                                           int shift = 2, int span = 2000);
+    pe_kernel kern = new();
+    kern.ktype   = ktype;
+    kern.taps    = taps;
+    kern.outputs = outputs;
+    kern.offset  = offset;
+    kern.shift   = shift;
+    kern.randomize_coefs(span);
+    return kern;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequencing helpers
+  // ---------------------------------------------------------------------------
+  task automatic clocks(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_samples(input longint count);
+    longint target = next_sample + count;
+    while (next_sample < target) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    int quiet = 0;
+    while (quiet < 8) begin
+      @(negedge clk);
+      if (idle && board.expected.size() == 0 && requests.size() == 0) quiet++;
+      else quiet = 0;
+      foreach (pending[block]) if (pending[block].size() != 0) quiet = 0;
+    end
+  endtask
+
+  task automatic apply_reset(input longint first_sample);
+    rst_n   = 1'b0;
+    cg_open = 1'b1;
+    ingest.store_we   = 1'b0;
+    ingest.trig_valid = 1'b0;
+    tbl.req = 1'b0;
+    clocks(4);
+    model.reset();
+    board.reset();
+    requests.delete();
+    foreach (pending[block]) pending[block].delete();
+    foreach (previous[block]) previous[block] = null;
+    next_sample = first_sample;
+    written     = first_sample - 1;
+    written_any = 0;
+    foreach (decided[block]) begin
+      decided[block]            = first_sample - 1;
+      decided_cap[block]        = 64'h7fff_ffff_ffff;
+      last_trigger_valid[block] = 0;
+      ingest.decided_index[block] = index_of(first_sample - 1);
+    end
+    gap_count = 0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    cg_open = 1'b0;
+  endtask
+
+  task automatic default_config();
+    cfg              = '0;
+    cfg.run          = 1'b1;
+    cfg.pileup_len   = 8'd8;
+    for (int block = 0; block < NUM_BLOCKS; block++) cfg.block_kernel[block] = SLOT_W'(block);
+  endtask
+
+  task automatic finish();
+    drain();
+    if (board.expected.size() != 0) begin
+      board.fail($sformatf("%0d records never left", board.expected.size()));
+    end
+    if (queue_ovf_total != board.drop_count) begin
+      board.fail($sformatf("queue overflow counter %0d, drops %0d", queue_ovf_total,
+                           board.drop_count));
+    end
+    if (stale_total != board.stale_count || pileup_total != board.pileup_count
+        || events_total != board.ok_count) begin
+      board.fail($sformatf("counters stale %0d pile-up %0d events %0d, records %0d %0d %0d",
+                           stale_total, pileup_total, events_total, board.stale_count,
+                           board.pileup_count, board.ok_count));
+    end
+    $display("%s: %0d records, %0d ok, %0d stale, %0d pile-up, %0d dropped", test_name,
+             board.checked, board.ok_count, board.stale_count, board.pileup_count,
+             board.drop_count);
+    if (board.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", board.errors);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // every type at lengths 1, 2, 3, 31, 32, outputs 1, 2, 4, offsets 0 and 63
+  task automatic test_kernels();
+    int lengths[5] = '{1, 2, 3, 31, 32};
+    int counts[3] = '{1, 2, 4};
+    pe_kernel configs[$];
+    gap_min = 4;
+    gap_max = 6;
+    for (int ktype = 0; ktype < 3; ktype++) begin
+      foreach (lengths[l]) begin
+        foreach (counts[c]) begin
+          configs.push_back(make_kernel(ktype, lengths[l], counts[c], 0, c));
+          configs.push_back(make_kernel(ktype, lengths[l], counts[c], 63, 3));
+        end
+      end
+    end
+    strobes_on = 1;
+    while (configs.size() != 0) begin
+      drain();
+      for (int block = 0; block < NUM_BLOCKS && configs.size() != 0; block++) begin
+        load_kernel(block, configs.pop_front(), block == 0);
+      end
+      wait_samples(40);
+      for (int round = 0; round < 2; round++) begin
+        for (int block = 0; block < NUM_BLOCKS; block++) begin
+          request(next_sample + 2 + round * 150 + block % 3, block);
+        end
+      end
+      wait_samples(300);
+    end
+    for (int state = 0; state < 7; state++) begin
+      $display("stalls in address generator state %0d: %0d", state, stall_by_state[state]);
+      if (stall_by_state[state] == 0) board.fail($sformatf("no stall seen in state %0d", state));
+    end
+  endtask
+
+  // store wrap and 16-bit index wrap under steady traffic
+  task automatic test_wrap();
+    gap_min = 4;
+    gap_max = 5;
+    load_kernel(0, make_kernel(KERNEL_SYMMETRIC, 32, 2, 5), 1);
+    load_kernel(1, make_kernel(KERNEL_GENERAL, 17, 4, 20));
+    load_kernel(2, make_kernel(KERNEL_ANTISYMMETRIC, 9, 1, 63));
+    load_kernel(3, make_kernel(KERNEL_SYMMETRIC, 7, 4, 1));
+    for (int block = 4; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(block % 3, 1 + block * 3, 2, block * 7));
+    end
+    strobes_on = 1;
+    for (longint sample = next_sample + 40; sample < next_sample + 1400; sample += 7) begin
+      request(sample, int'(sample % NUM_BLOCKS));
+    end
+    wait_samples(1450);
+  endtask
+
+  // queue backlog of the reference kernel, released at once
+  task automatic test_back_to_back();
+    real per_trigger;
+    gap_min = 4;
+    gap_max = 4;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_SYMMETRIC, 32, 2, 4), block == 0);
+    end
+    strobes_on = 1;
+    wait_samples(40);
+    foreach (decided_cap[block]) decided_cap[block] = next_sample;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      request(next_sample + 1, block);
+      request(next_sample + 1 + 2 * cfg.pileup_len, block);
+    end
+    wait_samples(4 + 2 * cfg.pileup_len + 8);
+    foreach (decided_cap[block]) decided_cap[block] = 64'h7fff_ffff_ffff;
+    wait_samples(300);
+    per_trigger = real'(last_start_cycle - first_start_cycle) / real'(start_count - 1);
+    $display("reference kernel back to back: %0d starts, %0.1f clocks per trigger", start_count,
+             per_trigger);
+    if (start_count != 16) board.fail($sformatf("%0d starts, expected 16", start_count));
+    if (per_trigger > 48.0) board.fail("reference kernel over 48 clocks per trigger");
+  endtask
+
+  // twenty triggers against a queue that cannot start anything
+  task automatic test_queue_full();
+    gap_min = 4;
+    gap_max = 4;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_GENERAL, 4, 1, 0));
+    end
+    cfg.pileup_len = 8'd2;
+    strobes_on = 1;
+    wait_samples(20);
+    foreach (decided_cap[block]) decided_cap[block] = next_sample;
+    for (int round = 0; round < 5; round++) begin
+      for (int block = 0; block < 4; block++) begin
+        request(next_sample + 1 + round * 4, block * 2);
+      end
+    end
+    wait_samples(40);
+    if (board.drop_count != 4) board.fail($sformatf("%0d drops, expected 4", board.drop_count));
+    if (queue_ovf_total != 4) board.fail($sformatf("queue overflow count %0d", queue_ovf_total));
+    foreach (decided_cap[block]) decided_cap[block] = 64'h7fff_ffff_ffff;
+    wait_samples(100);
+  endtask
+
+  // windows lost before start, including the worst-case service limit
+  task automatic test_stale();
+    pe_kernel general;
+    longint   trigger_sample;
+    int       limit_age;
+    gap_min = 4;
+    gap_max = 4;
+    general = make_kernel(KERNEL_GENERAL, 32, 4, 0);
+    load_kernel(0, general, 1);
+    load_kernel(1, make_kernel(KERNEL_SYMMETRIC, 32, 2, 0));
+    load_kernel(2, make_kernel(KERNEL_GENERAL, 8, 1, 0));
+    load_kernel(3, general);
+    strobes_on = 1;
+
+    // window before the first write since reset
+    request(next_sample + 3, 1);
+    wait_samples(60);
+    if (board.stale_count != 1) board.fail("window older than reset did not leave stale");
+
+    // held past the store depth
+    decided_cap[2] = next_sample;
+    request(next_sample + 1, 2);
+    wait_samples(530);
+    decided_cap[2] = 64'h7fff_ffff_ffff;
+    wait_samples(20);
+    if (board.stale_count != 2) board.fail("window overwritten while held did not leave stale");
+
+    // worst-case service of m = 32, N = 4: stale once age + quarters + 1 reaches 512
+    limit_age = 512 - 1 - (general.service_clocks() + 3) / 4;
+    $display("general m = 32, N = 4: service %0d clocks, oldest age limit %0d",
+             general.service_clocks(), limit_age);
+    for (int margin = 0; margin < 2; margin++) begin
+      int block = margin == 0 ? 0 : 3;
+      int stale_before = board.stale_count;
+      trigger_sample = next_sample + 1;
+      decided_cap[block] = next_sample;
+      request(trigger_sample, block);
+      // release so that the start sees age limit_age + margin - 1 or limit_age + margin
+      while (next_sample - 1 - (trigger_sample - 31) < longint'(limit_age + margin - 1)) begin
+        @(negedge clk);
+      end
+      decided_cap[block] = 64'h7fff_ffff_ffff;
+      wait_samples(80);
+      if (margin == 0 && board.stale_count != stale_before) begin
+        board.fail("general m = 32, N = 4 within the service limit left stale");
+      end
+      if (margin == 1 && board.stale_count != stale_before + 1) begin
+        board.fail("general m = 32, N = 4 beyond the service limit did not leave stale");
+      end
+    end
+  endtask
+
+  // partner at PILEUP_LEN - 1 with all blocks triggering on one strobe, and tails
+  task automatic test_pileup(input bit reject_both);
+    gap_min = 4;
+    gap_max = 4;
+    cfg.reject_both = reject_both;
+    cfg.pileup_len  = 8'd24;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(block % 3, 16, 2, 3));
+    end
+    strobes_on = 1;
+    wait_samples(40);
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      request(next_sample + 2, block);
+      request(next_sample + 2 + cfg.pileup_len - 1, block);
+      request(next_sample + 2 + 3 * cfg.pileup_len, block);
+      request(next_sample + 2 + 4 * cfg.pileup_len, block);
+    end
+    wait_samples(6 * cfg.pileup_len);
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      request(next_sample + 2, block);
+      request(next_sample + 5, block, 1);
+      request(next_sample + 2 + 2 * cfg.pileup_len, block, 1);
+      request(next_sample + 2 + 4 * cfg.pileup_len, block);
+    end
+    wait_samples(6 * cfg.pileup_len);
+  endtask
+
+  // reset in mid traffic, table access in the first clock after it
+  task automatic test_reset();
+    logic [31:0] rdata;
+    gap_min = 4;
+    gap_max = 5;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(block % 3, 12 + block, 4, 2));
+    end
+    strobes_on = 1;
+    for (int sample = 10; sample < 200; sample += 3) request(next_sample + sample, sample % 8);
+    wait_samples(120);
+    rst_n = 1'b0;
+    cg_open = 1'b1;
+    ingest.store_we   = 1'b0;
+    ingest.trig_valid = 1'b0;
+    clocks(3);
+    stale_total  = board.stale_count;
+    pileup_total = board.pileup_count;
+    events_total = board.ok_count;
+    apply_reset(0);
+    tbl.req   = 1'b1;
+    tbl.we    = 1'b0;
+    tbl.sel   = TBL_DESC;
+    tbl.addr  = 16'd6;
+    @(negedge clk);
+    tbl.req = 1'b0;
+    while (!tbl.ack) @(negedge clk);
+    rdata = tbl.rdata;
+    if (rdata != 32'd0) board.fail($sformatf("descriptor after reset %h, expected 0", rdata));
+    table_check(TBL_COEF, 3 * MAX_TAPS + 2, 32'(slot_kernel[3].coef[2]));
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel((block + 1) % 3, 20 - block, 2, 9));
+    end
+    for (int sample = 40; sample < 300; sample += 5) request(next_sample + sample, sample % 8);
+    wait_samples(320);
+  endtask
+
+  // enable duty at a tenth of rated load, mean 900 clocks between triggers
+  task automatic test_duty();
+    longint start_cycle;
+    longint busy_start;
+    int     triggers = 0;
+    real    duty;
+    gap_min = 4;
+    gap_max = 4;
+    cfg.pileup_len = 8'd40;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_SYMMETRIC, 32, 2, 8));
+    end
+    strobes_on = 1;
+    wait_samples(20);
+    start_cycle = cycle;
+    busy_start  = busy_clocks;
+    for (longint sample = next_sample + 10; sample < next_sample + 60_000;) begin
+      request(sample, $urandom_range(NUM_BLOCKS - 1));
+      triggers++;
+      sample += 1 + longint'(-225.0 * $ln(1.0 - real'($urandom_range(1_000_000)) / 1_000_001.0));
+    end
+    wait_samples(60_010);
+    duty = 100.0 * real'(busy_clocks - busy_start) / real'(cycle - start_cycle);
+    $display("core gate enable duty at 10%% load: %0.2f%% over %0d clocks, %0d triggers", duty,
+             cycle - start_cycle, triggers);
+    if (duty >= 20.0) board.fail("core gate enable duty at 10% load is 20% or more");
+  endtask
+
+  // random kernels, rates and pile-up
+  task automatic test_random();
+    gap_min = 4;
+    gap_max = 7;
+    cfg.reject_both = $urandom_range(1);
+    cfg.pileup_len  = 8'($urandom_range(2, 30));
+    for (int round = 0; round < 6; round++) begin
+      drain();
+      for (int slot = 0; slot < KERNEL_SLOTS; slot++) begin
+        load_kernel(slot, make_kernel($urandom_range(2), $urandom_range(1, 32),
+                                      1 << $urandom_range(2), $urandom_range(63),
+                                      $urandom_range(8), $urandom_range(1, 32767)));
+      end
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        cfg.block_kernel[block] = SLOT_W'($urandom_range(KERNEL_SLOTS - 1));
+      end
+      strobes_on = 1;
+      for (int count = 0; count < 40; count++) begin
+        request(next_sample + $urandom_range(5, 480), $urandom_range(NUM_BLOCKS - 1),
+                $urandom_range(9) == 0);
+      end
+      wait_samples(520);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint first_sample;
+    first_sample = 0;
+    model = new();
+    board = new(model);
+    for (int slot = 0; slot < KERNEL_SLOTS; slot++) begin
+      slot_kernel[slot] = new();
+      slot_kernel[slot].taps = 1;
+      slot_kernel[slot].outputs = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "kernels";
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = WATCHDOG_DEFAULT;
+    if (test_name == "wrap") first_sample = 65536 - 300;
+    cycle = 0;
+    tbl.req = 1'b0;
+    default_config();
+    apply_reset(first_sample);
+    case (test_name)
+      "kernels":      test_kernels();
+      "wrap":         test_wrap();
+      "back_to_back": test_back_to_back();
+      "queue_full":   test_queue_full();
+      "stale":        test_stale();
+      "pileup_keep":  test_pileup(0);
+      "pileup_both":  test_pileup(1);
+      "reset":        test_reset();
+      "duty":         test_duty();
+      "random":       test_random();
+      default:        $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish();
+  end
+
+endmodule
