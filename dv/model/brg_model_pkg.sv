@@ -31,6 +31,7 @@ package brg_model_pkg;
     int              lane[NUM_CHANNELS];
     int              peak;
     longint unsigned ready;
+    string           window;
     m_trig_t         trig;
   } m_event_t;
 
@@ -489,6 +490,15 @@ package brg_model_pkg;
         if (j == 0 || total > best) begin
           best    = total;
           ev.peak = j;
+        end
+      end
+
+      // chosen window, kept for the double-precision check
+      ev.window = "";
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int k = 0; k < m; k++) begin
+          ev.window = {ev.window, $sformatf(" %0d", ingest.stored(
+                       trig.index + offset + ev.peak - m + 1 + k, 4 * trig.block + c))};
         end
       end
 
@@ -967,12 +977,10 @@ package brg_model_pkg;
       string line;
       int slot;
       int m;
-      longint first;
       m_trig_t trig;
       trig  = an.event_rec.trig;
       slot  = cfg.block_kernel[an.block];
       m     = cfg.kernel_len(slot);
-      first = trig.index + cfg.kernel_offset(slot) + an.event_rec.peak - m + 1;
       line = $sformatf("single %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                        s.trig_id, an.block, an.ix, an.iy, an.crystal, an.sum, an.energy,
                        cfg.gain[an.block * 256 + an.crystal], s.ts, h.coarse, h.code,
@@ -981,11 +989,7 @@ package brg_model_pkg;
       for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", trig.baseline[c])};
       for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", an.event_rec.lane[c])};
       for (int k = 0; k < m; k++) line = {line, $sformatf(" %0d", cfg.tap(slot, k))};
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int k = 0; k < m; k++) begin
-          line = {line, $sformatf(" %0d", ingest.stored(first + k, 4 * an.block + c))};
-        end
-      end
+      line = {line, an.event_rec.window};
       return line;
     endfunction
 
