@@ -1,0 +1,1817 @@
+// =============================================================================
+// brg_csr_tb_pkg.sv : register block model, drivers and checks
+// =============================================================================
+
+package brg_csr_tb_pkg;
+  import brg_pkg::*;
+  import brg_reg_pkg::*;
+
+  import "DPI-C" function int brg_regs_lookup(
+    input string name,
+    output longint value
+  );
+  import "DPI-C" function int brg_regs_count();
+
+  // ---------------------------------------------------------------------------
+  // Table owners, in the order of the testbench table ports
+  // ---------------------------------------------------------------------------
+  localparam int OWNER_INGEST = 0;
+  localparam int OWNER_PULSE  = 1;
+  localparam int OWNER_ANGER  = 2;
+  localparam int OWNER_ENERGY = 3;
+  localparam int OWNER_TDC    = 4;
+  localparam int OWNER_MATCH  = 5;
+  localparam int NUM_OWNERS   = 6;
+  localparam int NO_OWNER     = -1;
+  localparam int NUM_TABLES   = 10;
+
+  localparam int APB_WAIT_LIMIT = 32;
+  localparam int NUM_CMD_BITS   = CMD_CNT_CLEAR + 1;
+  localparam int SETTLE_CLOCKS  = 3;
+
+  typedef enum {
+    KIND_UNMAPPED,
+    KIND_RW,
+    KIND_RO,
+    KIND_CMD,
+    KIND_W1C,
+    KIND_TBL_DATA
+  } reg_kind_e;
+
+  typedef enum {
+    MODEL_IDLE,
+    MODEL_RESPOND,
+    MODEL_WAIT
+  } model_apb_e;
+
+  // pins in one clock, as sampled at its closing edge
+  typedef struct {
+    logic                                  rst_n;
+    logic                                  psel;
+    logic                                  penable;
+    logic                                  pwrite;
+    logic [15:0]                           paddr;
+    logic [31:0]                           pwdata;
+    logic [3:0]                            pstrb;
+    logic [31:0]                           prdata;
+    logic                                  pready;
+    logic                                  pslverr;
+    logic                                  time_sync;
+    cfg_t                                  cfg;
+    cmd_t                                  cmd;
+    coarse_t                               now;
+    logic [NUM_UNITS-1:0]                  cg_open;
+    logic [NUM_UNITS-1:0]                  unit_idle;
+    logic [NUM_IMPORTS-1:0]                import_stale;
+    logic                                  cd_done;
+    cnt_inc_t [NUM_CNT-1:0]                cnt_inc;
+    logic                                  snap_latch;
+    logic [CNT_IDX_W-1:0]                  snap_index;
+    logic [CNT_W-1:0]                      snap_value;
+    logic                                  irq;
+    logic [NUM_OWNERS-1:0]                 req;
+    logic [NUM_OWNERS-1:0]                 we;
+    logic [NUM_OWNERS-1:0][TBL_SEL_W-1:0]  sel;
+    logic [NUM_OWNERS-1:0][TBL_ADDR_W-1:0] addr;
+    logic [NUM_OWNERS-1:0][TBL_DATA_W-1:0] wdata;
+    logic [NUM_OWNERS-1:0]                 ack;
+    logic [NUM_OWNERS-1:0][TBL_DATA_W-1:0] rdata;
+  } csr_sample_t;
+
+  // one table request seen by a responder
+  typedef struct {
+    logic                  we;
+    logic [TBL_SEL_W-1:0]  sel;
+    logic [TBL_ADDR_W-1:0] addr;
+    logic [TBL_DATA_W-1:0] wdata;
+  } tbl_request_t;
+
+  // ---------------------------------------------------------------------------
+  // Specification tables
+  // ---------------------------------------------------------------------------
+  function automatic int table_owner(input int sel);
+    case (sel)
+      int'(TBL_BASELINE):                                  return OWNER_INGEST;
+      int'(TBL_COEF), int'(TBL_DESC):                      return OWNER_PULSE;
+      int'(TBL_POSMAP):                                    return OWNER_ANGER;
+      int'(TBL_GAIN), int'(TBL_FLOOD), int'(TBL_SPECTRA):  return OWNER_ENERGY;
+      int'(TBL_FINE), int'(TBL_CDHIST):                    return OWNER_TDC;
+      int'(TBL_SKEW):                                      return OWNER_MATCH;
+      default:                                             return NO_OWNER;
+    endcase
+  endfunction
+
+  function automatic int table_size(input int sel);
+    case (sel)
+      int'(TBL_COEF):     return TBL_COEF_SIZE;
+      int'(TBL_DESC):     return TBL_DESC_SIZE;
+      int'(TBL_POSMAP):   return TBL_POSMAP_SIZE;
+      int'(TBL_GAIN):     return TBL_GAIN_SIZE;
+      int'(TBL_SKEW):     return TBL_SKEW_SIZE;
+      int'(TBL_FINE):     return TBL_FINE_SIZE;
+      int'(TBL_FLOOD):    return TBL_FLOOD_SIZE;
+      int'(TBL_SPECTRA):  return TBL_SPECTRA_SIZE;
+      int'(TBL_CDHIST):   return TBL_CDHIST_SIZE;
+      int'(TBL_BASELINE): return TBL_BASELINE_SIZE;
+      default:            return 0;
+    endcase
+  endfunction
+
+  function automatic reg_addr_t entry(input reg_addr_t base, input int index);
+    return reg_addr_t'(int'(base) + 4 * index);
+  endfunction
+
+  function automatic logic [31:0] field_mask(input int width, input int lsb);
+    return 32'(((64'd1 << width) - 1) << lsb);
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int lane = 0; lane < 4; lane++) begin
+      mask[lane*8+:8] = {8{strb[lane]}};
+    end
+    return mask;
+  endfunction
+
+  // access kind, implemented bits and reset value of every address
+  function automatic void reg_info(input logic [15:0] address, output reg_kind_e kind,
+                                   output logic [31:0] mask, output logic [31:0] reset);
+    int addr;
+    addr  = int'(address);
+    kind  = KIND_UNMAPPED;
+    mask  = '0;
+    reset = '0;
+    if (address[1:0] != 2'b00) return;
+    if (addr >= int'(REG_TRIG_THRESH) && addr < int'(REG_TRIG_THRESH) + 4 * NUM_BLOCKS) begin
+      kind  = KIND_RW;
+      mask  = 32'h0000_FFFF;
+      reset = RST_TRIG_THRESH;
+      return;
+    end
+    if (addr >= int'(REG_REARM_THRESH) && addr < int'(REG_REARM_THRESH) + 4 * NUM_BLOCKS) begin
+      kind  = KIND_RW;
+      mask  = 32'h0000_FFFF;
+      reset = RST_REARM_THRESH;
+      return;
+    end
+    if (addr >= int'(REG_IMPORT_CFG) && addr < int'(REG_IMPORT_CFG) + 4 * NUM_IMPORTS) begin
+      kind = KIND_RW;
+      mask = 32'h0000_00F3;
+      return;
+    end
+    if (addr >= int'(REG_SPEC_SEL) && addr < int'(REG_SPEC_SEL) + 4 * SPEC_SELECTS) begin
+      kind = KIND_RW;
+      mask = 32'h0001_07FF;
+      return;
+    end
+    if (addr >= int'(REG_COUNTER) && addr < int'(REG_COUNTER) + 4 * NUM_CNT) begin
+      kind = KIND_RO;
+      return;
+    end
+    kind = KIND_RW;
+    case (address)
+      REG_ID, REG_STATUS, REG_TIME_NOW_L, REG_TIME_NOW_H: kind = KIND_RO;
+      REG_CMD:           kind = KIND_CMD;
+      REG_IRQ_STATUS:    kind = KIND_W1C;
+      REG_TBL_DATA:      kind = KIND_TBL_DATA;
+      REG_CTRL:          mask = 32'h0000_01FF;
+      REG_IRQ_MASK:      mask = 32'h0000_01FF;
+      REG_SECTOR_ID:     mask = 32'h0000_000F;
+      REG_CG_CTRL: begin
+        mask  = 32'h07FF_0001;
+        reset = RST_CG_CTRL;
+      end
+      REG_TIME_PRESET_L: mask = 32'hFFFF_FFFF;
+      REG_TIME_PRESET_H: mask = 32'h0000_0FFF;
+      REG_BASELINE_HOLD: begin
+        mask  = 32'h0000_00FF;
+        reset = RST_BASELINE_HOLD;
+      end
+      REG_PILEUP_STEP: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_PILEUP_STEP;
+      end
+      REG_PILEUP_LEN: begin
+        mask  = 32'h0000_00FF;
+        reset = RST_PILEUP_LEN;
+      end
+      REG_FREEZE_MAX: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_FREEZE_MAX;
+      end
+      REG_BLOCK_KERNEL:  mask = 32'hFFFF_FFFF;
+      REG_E_LOW:         mask = 32'h0000_FFFF;
+      REG_E_HIGH: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_E_HIGH;
+      end
+      REG_FLOOD_BLOCK:   mask = 32'h0000_0007;
+      REG_SPEC_SHIFT:    mask = 32'h0000_000F;
+      REG_CD_BLOCK:      mask = 32'h0000_0007;
+      REG_CD_LOG2: begin
+        mask  = 32'h0000_001F;
+        reset = RST_CD_LOG2;
+      end
+      REG_MATCH_OFFSET:  mask = 32'h0000_FFFF;
+      REG_MATCH_TOL: begin
+        mask  = 32'h0000_00FF;
+        reset = RST_MATCH_TOL;
+      end
+      REG_HIT_TIMEOUT: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_HIT_TIMEOUT;
+      end
+      REG_SORT_LATENCY: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_SORT_LATENCY;
+      end
+      REG_WM_INTERVAL: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_WM_INTERVAL;
+      end
+      REG_STALE_LIMIT: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_STALE_LIMIT;
+      end
+      REG_WINDOW: begin
+        mask  = 32'h0000_001F;
+        reset = RST_WINDOW;
+      end
+      REG_FAN: begin
+        mask  = 32'h0000_FFFF;
+        reset = RST_FAN;
+      end
+      REG_DELAY_OFFSET: begin
+        mask  = 32'h0000_03FF;
+        reset = RST_DELAY_OFFSET;
+      end
+      REG_LM_ESHIFT: begin
+        mask  = 32'h0000_000F;
+        reset = RST_LM_ESHIFT;
+      end
+      REG_TAG_INTERVAL:  mask = 32'hFFFF_FFFF;
+      REG_SNAP_INTERVAL: mask = 32'hFFFF_FFFF;
+      REG_TBL_SEL:       mask = 32'h0000_000F;
+      REG_TBL_ADDR:      mask = 32'h0000_FFFF;
+      default:           kind = KIND_UNMAPPED;
+    endcase
+  endfunction
+
+  // every read-write address
+  function automatic void rw_addresses(ref logic [15:0] list[$]);
+    reg_kind_e   kind;
+    logic [31:0] mask;
+    logic [31:0] reset;
+    list.delete();
+    for (int addr = 0; addr < 'h400; addr += 4) begin
+      reg_info(16'(addr), kind, mask, reset);
+      if (kind == KIND_RW) list.push_back(16'(addr));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reference model, one step per clock
+  // ===========================================================================
+  class csr_model;
+    int                    errors;
+    bit                    started;
+    logic [31:0]           rw              [reg_addr_t];
+    logic [NUM_IRQ-1:0]    irq_status;
+    logic                  irq_q;
+    coarse_t               now;
+    logic                  time_load_q;
+    logic                  sync_prev;
+    cmd_t                  cmd_q;
+    logic                  cnt_clear_q;
+    int                    settle;
+    logic [CNT_W-1:0]      counters        [NUM_CNT];
+    logic [CNT_W-1:0]      shadow          [NUM_CNT];
+    bit                    shadow_known;
+    logic [CNT_W-1:0]      snap_q;
+    bit                    snap_known;
+    logic                  cd_prev;
+    logic [NUM_IMPORTS-1:0] stale_prev;
+    logic [COARSE_W-33:0]  now_high;
+    model_apb_e            apb_state;
+    logic                  error_q;
+    logic                  table_q;
+    logic [31:0]           rdata_q;
+    int                    owner_q;
+    bit                    req_pending;
+    tbl_request_t          req_expected;
+    int                    req_owner;
+
+    function new();
+      errors       = 0;
+      started      = 0;
+      shadow_known = 0;
+      snap_known   = 0;
+    endfunction
+
+    function void mismatch(input string what, input logic [63:0] observed,
+                           input logic [63:0] expected);
+      errors++;
+      $error("model: %s observed 0x%0h expected 0x%0h", what, observed, expected);
+    endfunction
+
+    function void do_reset();
+      logic [15:0] list[$];
+      reg_kind_e   kind;
+      logic [31:0] mask;
+      logic [31:0] reset;
+      rw_addresses(list);
+      rw.delete();
+      foreach (list[i]) begin
+        reg_info(list[i], kind, mask, reset);
+        rw[list[i]] = reset & mask;
+      end
+      irq_status  = '0;
+      irq_q       = 1'b0;
+      now         = '0;
+      time_load_q = 1'b0;
+      cmd_q       = '0;
+      cnt_clear_q = 1'b0;
+      settle      = 0;
+      foreach (counters[i]) counters[i] = '0;
+      cd_prev     = 1'b0;
+      stale_prev  = '0;
+      now_high    = '0;
+      apb_state   = MODEL_IDLE;
+      error_q     = 1'b0;
+      table_q     = 1'b0;
+      owner_q     = NO_OWNER;
+      req_pending = 0;
+      started     = 1;
+    endfunction
+
+    function logic run();
+      return rw[REG_CTRL][CTRL_RUN];
+    endfunction
+
+    function coarse_t preset();
+      return {rw[REG_TIME_PRESET_H][COARSE_W-33:0], rw[REG_TIME_PRESET_L]};
+    endfunction
+
+    function logic [NUM_UNITS-1:0] expected_cg_open();
+      logic [31:0] cg;
+      cg = rw[REG_CG_CTRL];
+      return {NUM_UNITS{!cg[CG_ENABLE]}} | cg[CG_FORCE_LSB+:NUM_UNITS];
+    endfunction
+
+    function cfg_t expected_cfg();
+      cfg_t c;
+      logic [31:0] ctrl;
+      ctrl                = rw[REG_CTRL];
+      c.run               = ctrl[CTRL_RUN];
+      c.reject_both       = ctrl[CTRL_REJECT_BOTH];
+      c.flood_window_only = ctrl[CTRL_FLOOD_WINDOW_ONLY];
+      c.cd_mode           = ctrl[CTRL_CD_MODE];
+      c.delayed_enable    = ctrl[CTRL_DELAYED_EN];
+      c.tag_enable        = ctrl[CTRL_TAG_EN];
+      c.snap_periodic     = ctrl[CTRL_SNAP_PERIODIC];
+      c.gate_rise         = ctrl[CTRL_GATE_RISE];
+      c.gate_fall         = ctrl[CTRL_GATE_FALL];
+      c.sector_id         = rw[REG_SECTOR_ID][SECTOR_W-1:0];
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        c.trig_thresh[b]  = rw[entry(REG_TRIG_THRESH, b)][15:0];
+        c.rearm_thresh[b] = rw[entry(REG_REARM_THRESH, b)][15:0];
+        c.block_kernel[b] = rw[REG_BLOCK_KERNEL][4*b+:4];
+      end
+      c.baseline_hold = rw[REG_BASELINE_HOLD][7:0];
+      c.pileup_step   = rw[REG_PILEUP_STEP][15:0];
+      c.freeze_max    = rw[REG_FREEZE_MAX][15:0];
+      c.pileup_len    = rw[REG_PILEUP_LEN][7:0];
+      c.e_low         = rw[REG_E_LOW][15:0];
+      c.e_high        = rw[REG_E_HIGH][15:0];
+      c.flood_block   = rw[REG_FLOOD_BLOCK][2:0];
+      c.spec_shift    = rw[REG_SPEC_SHIFT][3:0];
+      for (int i = 0; i < SPEC_SELECTS; i++) begin
+        c.spec_sel[i].enable  = rw[entry(REG_SPEC_SEL, i)][SPEC_SEL_EN];
+        c.spec_sel[i].crystal = rw[entry(REG_SPEC_SEL, i)][LOCAL_XTAL_W-1:0];
+      end
+      c.cd_block     = rw[REG_CD_BLOCK][2:0];
+      c.cd_log2      = rw[REG_CD_LOG2][4:0];
+      c.match_offset = rw[REG_MATCH_OFFSET][15:0];
+      c.match_tol    = rw[REG_MATCH_TOL][7:0];
+      c.hit_timeout  = rw[REG_HIT_TIMEOUT][15:0];
+      c.sort_latency = rw[REG_SORT_LATENCY][15:0];
+      c.wm_interval  = rw[REG_WM_INTERVAL][15:0];
+      c.stale_limit  = rw[REG_STALE_LIMIT][15:0];
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        c.imports[i].enable = rw[entry(REG_IMPORT_CFG, i)][IMPORT_EN];
+        c.imports[i].owned  = rw[entry(REG_IMPORT_CFG, i)][IMPORT_OWNED];
+        c.imports[i].sector = rw[entry(REG_IMPORT_CFG, i)][IMPORT_SECTOR_LSB+:SECTOR_W];
+      end
+      c.window        = rw[REG_WINDOW][4:0];
+      c.fan           = rw[REG_FAN][15:0];
+      c.delay_offset  = rw[REG_DELAY_OFFSET][9:0];
+      c.lm_eshift     = rw[REG_LM_ESHIFT][3:0];
+      c.tag_interval  = rw[REG_TAG_INTERVAL];
+      c.snap_interval = rw[REG_SNAP_INTERVAL];
+      return c;
+    endfunction
+
+    // read value and error of an access decoded in this clock
+    function void decode(input csr_sample_t s, input logic idle, output logic error,
+                         output logic go, output logic [31:0] value);
+      reg_kind_e   kind;
+      logic [31:0] mask;
+      logic [31:0] reset;
+      int          sel;
+      int          addr;
+      reg_info(s.paddr, kind, mask, reset);
+      addr  = int'(s.paddr);
+      error = 1'b0;
+      go    = 1'b0;
+      value = '0;
+      case (kind)
+        KIND_UNMAPPED: error = 1'b1;
+        KIND_RW:       value = rw[s.paddr];
+        KIND_W1C:      value = 32'(irq_status);
+        KIND_CMD:      value = '0;
+        KIND_RO: begin
+          error = s.pwrite;
+          if (addr >= int'(REG_COUNTER)) value = counters[(addr-int'(REG_COUNTER))/4];
+          else if (s.paddr == REG_ID) value = BRG_ID_VALUE;
+          else if (s.paddr == REG_TIME_NOW_L) value = now[31:0];
+          else if (s.paddr == REG_TIME_NOW_H) value = 32'(now_high);
+          else begin
+            value[STATUS_IDLE]                      = idle;
+            value[STATUS_CD_DONE]                   = s.cd_done;
+            value[STATUS_IMPORT_STALE+:NUM_IMPORTS] = s.import_stale;
+            value[STATUS_UNIT_IDLE+:NUM_UNITS]      = s.unit_idle;
+          end
+        end
+        KIND_TBL_DATA: begin
+          sel = int'(rw[REG_TBL_SEL]);
+          if (!idle || table_owner(sel) == NO_OWNER || int'(rw[REG_TBL_ADDR]) >= table_size(sel)
+              || (s.pwrite && s.pstrb != 4'hF)) begin
+            error = 1'b1;
+          end else begin
+            go = 1'b1;
+          end
+        end
+        default: error = 1'b1;
+      endcase
+      if (error) value = '0;
+    endfunction
+
+    function void step(input csr_sample_t s);
+      logic                   idle;
+      logic                   pready_expected;
+      logic                   complete;
+      logic                   sync_rise;
+      logic [NUM_CMD_BITS-1:0] request;
+      logic                   pass_request;
+      logic [NUM_IRQ-1:0]     irq_set;
+      logic [NUM_IRQ-1:0]     irq_clear;
+      logic                   lm_drop;
+      logic [NUM_OWNERS-1:0]  req_vector;
+      logic                   error;
+      logic                   go;
+      logic [31:0]            value;
+      reg_kind_e              kind;
+      logic [31:0]            mask;
+      logic [31:0]            reset;
+      coarse_t                now_next;
+
+      if (!s.rst_n) begin
+        if (s.pready !== 1'b0 || s.pslverr !== 1'b0) mismatch("PREADY/PSLVERR in reset", 64'({s.pready, s.pslverr}), 0);
+        if (s.cg_open !== '1) mismatch("cg_open in reset", 64'(s.cg_open), 64'('1));
+        do_reset();
+        sync_prev = s.time_sync;
+        if (shadow_known) snap_q = shadow[s.snap_index];
+        snap_known = shadow_known;
+        return;
+      end
+      if (!started) return;
+
+      idle = !run() && (&s.unit_idle) && (settle == 0);
+
+      // outputs in this clock
+      pready_expected = (apb_state == MODEL_RESPOND);
+      if (s.pready !== pready_expected) mismatch("pready", 64'(s.pready), 64'(pready_expected));
+      if (s.pslverr !== (pready_expected && error_q)) begin
+        mismatch("pslverr", 64'(s.pslverr), 64'(pready_expected && error_q));
+      end
+      complete = pready_expected && s.psel && s.penable;
+      if (complete && !s.pwrite && s.prdata !== rdata_q) begin
+        mismatch($sformatf("prdata at 0x%0h", s.paddr), 64'(s.prdata), 64'(rdata_q));
+      end
+      if (s.cmd !== cmd_q) mismatch("cmd", 64'(s.cmd), 64'(cmd_q));
+      if (s.now !== now) mismatch("now", 64'(s.now), 64'(now));
+      if (s.irq !== irq_q) mismatch("irq", 64'(s.irq), 64'(irq_q));
+      if (s.cg_open !== expected_cg_open()) begin
+        mismatch("cg_open", 64'(s.cg_open), 64'(expected_cg_open()));
+      end
+      if (s.cfg !== expected_cfg()) begin
+        errors++;
+        $error("model: cfg differs, observed %p expected %p", s.cfg, expected_cfg());
+      end
+      if (snap_known && s.snap_value !== snap_q) begin
+        mismatch("snap_value", 64'(s.snap_value), 64'(snap_q));
+      end
+      req_vector = req_pending ? NUM_OWNERS'(1 << req_owner) : '0;
+      if (s.req !== req_vector) mismatch("table req", 64'(s.req), 64'(req_vector));
+      if (req_pending) begin
+        if (s.we[req_owner] !== req_expected.we || s.sel[req_owner] !== req_expected.sel
+            || s.addr[req_owner] !== req_expected.addr
+            || (req_expected.we && s.wdata[req_owner] !== req_expected.wdata)) begin
+          errors++;
+          $error("model: table request to unit %0d differs", req_owner);
+        end
+      end
+
+      // commands of a write completed in this clock
+      request   = '0;
+      irq_clear = '0;
+      if (complete && s.pwrite && !error_q && s.paddr == REG_CMD) begin
+        request = NUM_CMD_BITS'(s.pwdata & strobe_mask(s.pstrb));
+      end
+      if (complete && s.pwrite && !error_q && s.paddr == REG_IRQ_STATUS) begin
+        irq_clear = NUM_IRQ'(s.pwdata & strobe_mask(s.pstrb));
+      end
+      sync_rise    = s.time_sync && !sync_prev;
+      pass_request = request[CMD_FLOOD_CLEAR] || request[CMD_SPEC_CLEAR]
+                  || request[CMD_CD_BUILD] || request[CMD_CD_CLEAR];
+
+      // interrupt events
+      lm_drop = (s.cnt_inc[CNT_LM_DROP_PROMPT] != 0) || (s.cnt_inc[CNT_LM_DROP_DELAYED] != 0)
+             || (s.cnt_inc[CNT_LM_DROP_TAG] != 0) || (s.cnt_inc[CNT_LM_DROP_SNAPSHOT] != 0);
+      irq_set                   = '0;
+      irq_set[IRQ_TIME_IGNORED] = (sync_rise || request[CMD_TIME_LOAD]) && !idle;
+      irq_set[IRQ_CMD_IGNORED]  = pass_request && !idle;
+      irq_set[IRQ_CD_DONE]      = s.cd_done && !cd_prev;
+      irq_set[IRQ_IMPORT_STALE] = |(s.import_stale & ~stale_prev);
+      irq_set[IRQ_LM_DROP]      = lm_drop;
+      irq_set[IRQ_QUEUE_OVF]    = s.cnt_inc[CNT_QUEUE_OVF] != 0;
+      irq_set[IRQ_SORT_LATE]    = s.cnt_inc[CNT_SORT_LATE] != 0;
+      irq_set[IRQ_IMPORT_ORDER] = s.cnt_inc[CNT_IMPORT_ORDER] != 0;
+      irq_set[IRQ_STROBE_ERR]   = s.cnt_inc[CNT_STROBE_ERR] != 0;
+
+      // APB phases
+      req_pending = 0;
+      case (apb_state)
+        MODEL_IDLE: begin
+          if (s.psel) begin
+            decode(s, idle, error, go, value);
+            error_q = error;
+            table_q = go;
+            if (!s.pwrite) rdata_q = value;
+            if (!s.pwrite && s.paddr == REG_TIME_NOW_L) now_high = now[COARSE_W-1:32];
+            if (go) begin
+              req_pending        = 1;
+              req_owner          = table_owner(int'(rw[REG_TBL_SEL]));
+              owner_q            = req_owner;
+              req_expected.we    = s.pwrite;
+              req_expected.sel   = TBL_SEL_W'(rw[REG_TBL_SEL]);
+              req_expected.addr  = TBL_ADDR_W'(rw[REG_TBL_ADDR]);
+              req_expected.wdata = s.pwdata;
+              apb_state          = MODEL_WAIT;
+            end else begin
+              apb_state = MODEL_RESPOND;
+            end
+          end
+        end
+        MODEL_WAIT: begin
+          if (s.ack[owner_q]) begin
+            if (!s.pwrite) rdata_q = s.rdata[owner_q];
+            apb_state = MODEL_RESPOND;
+          end
+        end
+        default: begin
+          apb_state = MODEL_IDLE;
+        end
+      endcase
+
+      // always-on state
+      now_next    = time_load_q ? preset() : now + 1'b1;
+      now         = now_next;
+      time_load_q = (sync_rise || request[CMD_TIME_LOAD]) && idle;
+      sync_prev   = s.time_sync;
+
+      cmd_q.time_load   = time_load_q;
+      cmd_q.snapshot    = request[CMD_SNAPSHOT];
+      cmd_q.flood_clear = request[CMD_FLOOD_CLEAR] && idle;
+      cmd_q.spec_clear  = request[CMD_SPEC_CLEAR] && idle;
+      cmd_q.cd_build    = request[CMD_CD_BUILD] && idle;
+      cmd_q.cd_clear    = request[CMD_CD_CLEAR] && idle;
+      if (pass_request && idle) settle = SETTLE_CLOCKS;
+      else if (settle > 0) settle--;
+
+      if (shadow_known) snap_q = shadow[s.snap_index];
+      snap_known = shadow_known;
+      if (s.snap_latch) begin
+        shadow       = counters;
+        shadow_known = 1;
+      end
+      for (int i = 0; i < NUM_CNT; i++) begin
+        counters[i] = cnt_clear_q ? CNT_W'(s.cnt_inc[i]) : counters[i] + CNT_W'(s.cnt_inc[i]);
+      end
+      cnt_clear_q = request[CMD_CNT_CLEAR];
+
+      irq_q      = |(irq_status & rw[REG_IRQ_MASK][NUM_IRQ-1:0]);
+      irq_status = (irq_status & ~irq_clear) | irq_set;
+      cd_prev    = s.cd_done;
+      stale_prev = s.import_stale;
+
+
+      // register file, at the end of the access clock
+      if (complete && table_q) begin
+        rw[REG_TBL_ADDR] = (rw[REG_TBL_ADDR] + 1) & 32'h0000_FFFF;
+      end else if (complete && s.pwrite && !error_q) begin
+        reg_info(s.paddr, kind, mask, reset);
+        if (kind == KIND_RW) begin
+          rw[s.paddr] = ((rw[s.paddr] & ~strobe_mask(s.pstrb))
+                               | (s.pwdata & strobe_mask(s.pstrb))) & mask;
+        end
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // APB requester
+  // ===========================================================================
+  class csr_apb_master;
+    virtual brg_csr_tb_if vif;
+    int                   waits;
+    bit                   aborted;
+
+    function new(virtual brg_csr_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    // Called just after a rising edge. Returns just after the edge that ends
+    // the transfer, so calls can follow each other without an idle clock.
+    task transfer(input logic write, input logic [15:0] addr, input logic [31:0] data,
+                  input logic [3:0] strb, output logic [31:0] rdata, output logic error);
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= addr;
+      vif.pwdata  <= data;
+      vif.pstrb   <= write ? strb : 4'h0;
+      vif.pprot   <= 3'($urandom_range(0, 7));
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      waits   = 0;
+      aborted = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          aborted = 1;
+          break;
+        end
+        if (vif.pready) break;
+        waits++;
+        if (waits > APB_WAIT_LIMIT) $fatal(1, "APB transfer at 0x%0h never ended", addr);
+      end
+      rdata       = vif.prdata;
+      error       = vif.pslverr;
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+
+    task write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
+               output logic error);
+      logic [31:0] unused;
+      transfer(1'b1, addr, data, strb, unused, error);
+    endtask
+
+    task read(input logic [15:0] addr, output logic [31:0] data, output logic error);
+      transfer(1'b0, addr, '0, 4'h0, data, error);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Stand-in table owner
+  // ===========================================================================
+  class csr_table_responder;
+    virtual brg_tbl_if  vif;
+    virtual brg_csr_tb_if bus;
+    int                 unit;
+    logic [31:0]        memory [int];
+    tbl_request_t       log    [$];
+    int                 min_latency;
+    int                 max_latency;
+
+    function new(int unit, virtual brg_tbl_if vif, virtual brg_csr_tb_if bus);
+      this.unit   = unit;
+      this.vif    = vif;
+      this.bus    = bus;
+      min_latency = 1;
+      max_latency = TBL_MAX_LATENCY;
+    endfunction
+
+    // unwritten entries read as a pattern of their location
+    function logic [31:0] content(input int sel, input int addr);
+      int key;
+      key = (sel << 16) | addr;
+      if (memory.exists(key)) return memory[key];
+      return {4'(sel), 12'h5A5, 16'(addr)};
+    endfunction
+
+    task run();
+      tbl_request_t request;
+      int           latency;
+      vif.ack   <= 1'b0;
+      vif.rdata <= '0;
+      forever begin
+        @(posedge bus.clk);
+        if (bus.rst_n && vif.req) begin
+          request.we    = vif.we;
+          request.sel   = vif.sel;
+          request.addr  = vif.addr;
+          request.wdata = vif.wdata;
+          log.push_back(request);
+          latency = $urandom_range(min_latency, max_latency);
+          repeat (latency - 1) begin
+            @(posedge bus.clk);
+            if (!bus.rst_n) break;
+          end
+          if (bus.rst_n) begin
+            if (request.we && request.sel != TBL_BASELINE) begin
+              memory[(int'(request.sel) << 16) | int'(request.addr)] = request.wdata;
+            end
+            vif.ack   <= 1'b1;
+            vif.rdata <= request.we ? 32'($urandom()) : content(int'(request.sel), int'(request.addr));
+            @(posedge bus.clk);
+            vif.ack   <= 1'b0;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  class csr_env;
+    virtual brg_csr_tb_if bus;
+    virtual brg_tbl_if    tbl_vif   [NUM_OWNERS];
+    csr_model             model;
+    csr_apb_master        master;
+    csr_table_responder   responder [NUM_OWNERS];
+    int                   errors;
+    int                   inc_mode;
+    int                   inc_density;
+
+    function new(virtual brg_csr_tb_if bus);
+      this.bus    = bus;
+      model       = new();
+      master      = new(bus);
+      errors      = 0;
+      inc_mode    = 0;
+      inc_density = 4;
+    endfunction
+
+    function void check(input bit condition, input string what);
+      if (!condition) begin
+        errors++;
+        $error("test: %s", what);
+      end
+    endfunction
+
+    function void sample(output csr_sample_t s);
+      s.rst_n        = bus.rst_n;
+      s.psel         = bus.psel;
+      s.penable      = bus.penable;
+      s.pwrite       = bus.pwrite;
+      s.paddr        = bus.paddr;
+      s.pwdata       = bus.pwdata;
+      s.pstrb        = bus.pstrb;
+      s.prdata       = bus.prdata;
+      s.pready       = bus.pready;
+      s.pslverr      = bus.pslverr;
+      s.time_sync    = bus.time_sync;
+      s.cfg          = bus.cfg;
+      s.cmd          = bus.cmd;
+      s.now          = bus.now;
+      s.cg_open      = bus.cg_open;
+      s.unit_idle    = bus.unit_idle;
+      s.import_stale = bus.import_stale;
+      s.cd_done      = bus.cd_done;
+      s.cnt_inc      = bus.cnt_inc;
+      s.snap_latch   = bus.snap_latch;
+      s.snap_index   = bus.snap_index;
+      s.snap_value   = bus.snap_value;
+      s.irq          = bus.irq;
+      for (int u = 0; u < NUM_OWNERS; u++) begin
+        s.req[u]   = tbl_vif[u].req;
+        s.we[u]    = tbl_vif[u].we;
+        s.sel[u]   = tbl_vif[u].sel;
+        s.addr[u]  = tbl_vif[u].addr;
+        s.wdata[u] = tbl_vif[u].wdata;
+        s.ack[u]   = tbl_vif[u].ack;
+        s.rdata[u] = tbl_vif[u].rdata;
+      end
+    endfunction
+
+    task monitor();
+      csr_sample_t s;
+      forever begin
+        @(posedge bus.clk);
+        sample(s);
+        model.step(s);
+      end
+    endtask
+
+    // counter increments: 0 none, 1 sparse random, 2 every counter every clock
+    task drive_increments();
+      cnt_inc_t [NUM_CNT-1:0] amounts;
+      forever begin
+        @(posedge bus.clk);
+        amounts = '0;
+        for (int i = 0; i < NUM_CNT; i++) begin
+          if (inc_mode == 2) amounts[i] = cnt_inc_t'($urandom_range(1, 31));
+          else if (inc_mode == 1 && $urandom_range(0, 99) < inc_density) begin
+            amounts[i] = cnt_inc_t'($urandom_range(1, 31));
+          end
+        end
+        if (inc_mode != 3) bus.cnt_inc <= amounts;
+      end
+    endtask
+
+    task start();
+      bus.rst_n        <= 1'b0;
+      bus.test_cg_en   <= 1'b0;
+      bus.psel         <= 1'b0;
+      bus.penable      <= 1'b0;
+      bus.pwrite       <= 1'b0;
+      bus.paddr        <= '0;
+      bus.pwdata       <= '0;
+      bus.pstrb        <= '0;
+      bus.pprot        <= '0;
+      bus.time_sync    <= 1'b0;
+      bus.unit_idle    <= '1;
+      bus.import_stale <= '0;
+      bus.cd_done      <= 1'b0;
+      bus.cnt_inc      <= '0;
+      bus.snap_latch   <= 1'b0;
+      bus.snap_index   <= '0;
+      for (int u = 0; u < NUM_OWNERS; u++) begin
+        responder[u] = new(u, tbl_vif[u], bus);
+      end
+      fork
+        monitor();
+        drive_increments();
+        responder[OWNER_INGEST].run();
+        responder[OWNER_PULSE].run();
+        responder[OWNER_ANGER].run();
+        responder[OWNER_ENERGY].run();
+        responder[OWNER_TDC].run();
+        responder[OWNER_MATCH].run();
+      join_none
+    endtask
+
+    task clocks(input int count);
+      repeat (count) @(posedge bus.clk);
+    endtask
+
+    task reset(input int length = 4);
+      bus.rst_n <= 1'b0;
+      clocks(length);
+      bus.rst_n <= 1'b1;
+    endtask
+
+    // control outputs are known once reset has been seen
+    function void check_known();
+      check(!$isunknown({bus.pready, bus.pslverr, bus.cmd, bus.now, bus.irq, bus.cg_open}),
+            "control output unknown after reset");
+      check(!$isunknown(bus.cfg), "cfg unknown after reset");
+      for (int u = 0; u < NUM_OWNERS; u++) begin
+        check(!$isunknown(tbl_vif[u].req), $sformatf("table req %0d unknown after reset", u));
+      end
+    endfunction
+
+    task write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+      logic error;
+      master.write(addr, data, strb, error);
+      check(!error, $sformatf("write to 0x%0h ended with PSLVERR", addr));
+    endtask
+
+    task read(input logic [15:0] addr, output logic [31:0] data);
+      logic error;
+      master.read(addr, data, error);
+      check(!error, $sformatf("read of 0x%0h ended with PSLVERR", addr));
+    endtask
+
+    // access that must end at once with PSLVERR
+    task expect_error(input logic write, input logic [15:0] addr, input logic [3:0] strb = 4'hF);
+      logic [31:0] data;
+      logic        error;
+      master.transfer(write, addr, 32'($urandom()), strb, data, error);
+      check(error, $sformatf("%s 0x%0h without PSLVERR", write ? "write" : "read", addr));
+      check(master.waits == 0, $sformatf("PSLVERR at 0x%0h after %0d wait states", addr,
+                                         master.waits));
+      if (!write) check(data == 0, $sformatf("read data 0x%0h with PSLVERR", data));
+    endtask
+
+    function int requests_logged();
+      int total = 0;
+      for (int u = 0; u < NUM_OWNERS; u++) total += responder[u].log.size();
+      return total;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  class csr_test;
+    csr_env env;
+    string  name;
+    int     header_checks;
+
+    function new(csr_env env);
+      this.env = env;
+    endfunction
+
+    task run();
+      if (!$value$plusargs("TEST=%s", name)) name = "regs";
+      env.start();
+      env.reset(5);
+      @(posedge env.bus.clk);
+      env.check_known();
+      case (name)
+        "regs":      test_regs();
+        "tables":    test_tables();
+        "counters":  test_counters();
+        "timebase":  test_timebase();
+        "commands":  test_commands();
+        "snapshot":  test_snapshot();
+        "irq":       test_irq();
+        "reset":     test_reset();
+        "random":    test_random();
+        "header":    test_header();
+        default:     $fatal(1, "unknown test %s", name);
+      endcase
+      env.clocks(4);
+      if (env.errors == 0 && env.model.errors == 0) begin
+        $display("TEST PASSED %s", name);
+      end else begin
+        $error("TEST FAILED %s: %0d test errors, %0d model errors", name, env.errors,
+               env.model.errors);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Register access, strobes and every PSLVERR case
+    // -------------------------------------------------------------------------
+    task test_regs();
+      logic [15:0] list[$];
+      logic [31:0] data;
+      logic [15:0] addr;
+      reg_kind_e   kind;
+      logic [31:0] mask;
+      logic [31:0] reset;
+      logic [15:0] unmapped[$] = '{16'h008C, 16'h0090, 16'h009C, 16'h010C, 16'h017C, 16'h0300,
+                                   16'h03FC, 16'h0400, 16'h8000, 16'hFFFC, 16'h0002, 16'h0105};
+
+      rw_addresses(list);
+
+      // reset values
+      foreach (list[i]) begin
+        env.read(list[i], data);
+        reg_info(list[i], kind, mask, reset);
+        env.check(data == (reset & mask), $sformatf("reset value of 0x%0h is 0x%0h", list[i],
+                                                    data));
+      end
+      env.read(REG_ID, data);
+      env.check(data == BRG_ID_VALUE, "ID value");
+      env.read(REG_STATUS, data);
+      env.check(data[STATUS_IDLE] && data[STATUS_UNIT_IDLE+:NUM_UNITS] == '1, "STATUS after reset");
+      env.read(REG_CMD, data);
+      env.check(data == 0, "CMD reads zero");
+
+      // strobed writes and read-back
+      repeat (600) begin
+        addr = list[$urandom_range(0, list.size() - 1)];
+        env.write(addr, $urandom(), 4'($urandom_range(0, 15)));
+        if ($urandom_range(0, 1) == 1) env.read(list[$urandom_range(0, list.size() - 1)], data);
+        env.read(addr, data);
+      end
+      foreach (list[i]) env.read(list[i], data);
+      env.write(REG_CTRL, 0);
+
+      // writes to read-only registers
+      env.expect_error(1'b1, REG_ID);
+      env.expect_error(1'b1, REG_STATUS);
+      env.expect_error(1'b1, REG_TIME_NOW_L);
+      env.expect_error(1'b1, REG_TIME_NOW_H);
+      env.expect_error(1'b1, REG_COUNTER);
+      env.expect_error(1'b1, REG_COUNTER + 16'(4 * $urandom_range(1, NUM_CNT - 1)), 4'h1);
+
+      // unmapped addresses
+      repeat (40) begin
+        addr = 16'($urandom());
+        reg_info(addr, kind, mask, reset);
+        if (kind == KIND_UNMAPPED) unmapped.push_back(addr);
+      end
+      foreach (unmapped[i]) begin
+        env.expect_error(1'b0, unmapped[i]);
+        env.expect_error(1'b1, unmapped[i]);
+      end
+
+      // table window errors while idle
+      env.write(REG_TBL_SEL, 32'(TBL_GAIN));
+      env.write(REG_TBL_ADDR, 5);
+      env.expect_error(1'b1, REG_TBL_DATA, 4'h7);
+      env.expect_error(1'b1, REG_TBL_DATA, 4'h0);
+      for (int sel = NUM_TABLES; sel < 16; sel++) begin
+        env.write(REG_TBL_SEL, sel);
+        env.write(REG_TBL_ADDR, 0);
+        env.expect_error(1'b0, REG_TBL_DATA);
+        env.expect_error(1'b1, REG_TBL_DATA);
+      end
+      for (int sel = 0; sel < NUM_TABLES; sel++) begin
+        env.write(REG_TBL_SEL, sel);
+        env.write(REG_TBL_ADDR, table_size(sel));
+        env.expect_error(1'b0, REG_TBL_DATA);
+        env.write(REG_TBL_ADDR, 32'hFFFF);
+        env.expect_error(1'b1, REG_TBL_DATA);
+      end
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == 32'hFFFF, "TBL_ADDR moved on a refused access");
+      env.check(env.requests_logged() == 0, "a refused table access reached a unit");
+
+      // table window while running or while a unit is busy
+      env.write(REG_TBL_SEL, 32'(TBL_COEF));
+      env.write(REG_TBL_ADDR, 3);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b0, REG_TBL_DATA);
+      env.expect_error(1'b1, REG_TBL_DATA);
+      env.write(REG_CTRL, 0);
+      env.bus.unit_idle[$urandom_range(0, NUM_UNITS - 1)] <= 1'b0;
+      @(posedge env.bus.clk);
+      env.expect_error(1'b0, REG_TBL_DATA);
+      env.expect_error(1'b1, REG_TBL_DATA);
+      env.bus.unit_idle <= '1;
+      @(posedge env.bus.clk);
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == 3, "TBL_ADDR moved on a refused access");
+      env.check(env.requests_logged() == 0, "a refused table access reached a unit");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Table window while idle
+    // -------------------------------------------------------------------------
+    task test_tables();
+      logic [31:0] data;
+      logic [31:0] written[int];
+      int          owner;
+      int          first;
+      int          logged[NUM_OWNERS];
+      tbl_request_t request;
+
+      for (int round = 0; round < 2; round++) begin
+        for (int sel = 0; sel < NUM_TABLES; sel++) begin
+          owner = table_owner(sel);
+          first = (round == 0) ? table_size(sel) - 3 : $urandom_range(0, table_size(sel) - 3);
+          foreach (logged[u]) logged[u] = env.responder[u].log.size();
+
+          // writes with auto-increment
+          env.write(REG_TBL_SEL, sel);
+          env.write(REG_TBL_ADDR, first);
+          for (int k = 0; k < 3; k++) begin
+            data = $urandom();
+            env.write(REG_TBL_DATA, data);
+            env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1,
+                      $sformatf("table write with %0d wait states", env.master.waits));
+            if (sel != int'(TBL_BASELINE)) written[(sel<<16)|(first+k)] = data;
+            request = env.responder[owner].log[$];
+            env.check(request.we && int'(request.sel) == sel && int'(request.addr) == first + k
+                      && request.wdata == data, $sformatf("table %0d write request differs", sel));
+          end
+          env.read(REG_TBL_ADDR, data);
+          env.check(data == first + 3, "TBL_ADDR after three accesses");
+          if (first + 3 == table_size(sel)) begin
+            env.expect_error(1'b1, REG_TBL_DATA);
+            env.read(REG_TBL_ADDR, data);
+            env.check(data == first + 3, "TBL_ADDR moved past the table end");
+          end
+
+          // reads back
+          env.write(REG_TBL_ADDR, first);
+          for (int k = 0; k < 3; k++) begin
+            env.read(REG_TBL_DATA, data);
+            env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1,
+                      $sformatf("table read with %0d wait states", env.master.waits));
+            if (written.exists((sel << 16) | (first + k))) begin
+              env.check(data == written[(sel<<16)|(first+k)],
+                        $sformatf("table %0d entry %0d read 0x%0h", sel, first + k, data));
+            end
+            request = env.responder[owner].log[$];
+            env.check(!request.we && int'(request.sel) == sel && int'(request.addr) == first + k,
+                      $sformatf("table %0d read request differs", sel));
+          end
+
+          // routing
+          for (int u = 0; u < NUM_OWNERS; u++) begin
+            env.check(env.responder[u].log.size() == logged[u] + ((u == owner) ? 6 : 0),
+                      $sformatf("table %0d requests reached unit %0d", sel, u));
+          end
+        end
+      end
+
+      // running: refused at once, nothing reaches a unit
+      first = env.requests_logged();
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b0, REG_TBL_DATA);
+      env.expect_error(1'b1, REG_TBL_DATA);
+      env.check(env.requests_logged() == first, "table access while running reached a unit");
+      env.write(REG_CTRL, 0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Counters
+    // -------------------------------------------------------------------------
+    task test_counters();
+      logic [31:0]            data;
+      cnt_inc_t [NUM_CNT-1:0] pattern;
+
+      env.inc_mode = 1;
+      env.inc_density = 30;
+      env.clocks(400);
+      env.inc_mode = 0;
+      env.clocks(2);
+      for (int i = 0; i < NUM_CNT; i++) env.read(REG_COUNTER + 16'(4 * i), data);
+
+      // reads while counting
+      env.inc_mode = 2;
+      for (int i = 0; i < NUM_CNT; i++) env.read(REG_COUNTER + 16'(4 * i), data);
+
+      // clear and increment in one clock
+      for (int i = 0; i < NUM_CNT; i++) pattern[i] = cnt_inc_t'(1 + (i % 31));
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.inc_mode = 3;
+      env.bus.cnt_inc <= pattern;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.inc_mode = 0;
+      env.clocks(2);
+      for (int i = 0; i < NUM_CNT; i++) begin
+        env.read(REG_COUNTER + 16'(4 * i), data);
+        env.check(data == 32'(pattern[i]), $sformatf("counter %0d is %0d after the clear", i,
+                                                     data));
+      end
+
+      // clear under dense traffic, then while running
+      env.inc_mode = 2;
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.clocks(3);
+      env.inc_mode = 0;
+      env.clocks(2);
+      for (int i = 0; i < NUM_CNT; i++) env.read(REG_COUNTER + 16'(4 * i), data);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Time base
+    // -------------------------------------------------------------------------
+    task test_timebase();
+      logic [31:0] low;
+      logic [31:0] high;
+      coarse_t     time_start;
+      coarse_t     time_end;
+      coarse_t     wrap_preset;
+
+      wrap_preset = '1 - coarse_t'(40);
+      env.write(REG_TIME_PRESET_L, wrap_preset[31:0]);
+      env.write(REG_TIME_PRESET_H, 32'(wrap_preset[COARSE_W-1:32]));
+      env.write(REG_CMD, 32'h1 << CMD_TIME_LOAD);
+      env.clocks(2);
+      env.check(env.bus.now - wrap_preset < 8, "time base not loaded near the wrap");
+
+      // pairs across the wrap
+      repeat (12) begin
+        time_start = env.bus.now;
+        env.read(REG_TIME_NOW_L, low);
+        env.read(REG_TIME_NOW_H, high);
+        time_end = env.bus.now;
+        env.check(({high[COARSE_W-33:0], low} - time_start) < 4,
+                  $sformatf("TIME_NOW pair 0x%0h_%08h far from 0x%0h", high, low, time_start));
+        env.check(time_end - time_start < 8, "time base step");
+      end
+      env.check(env.bus.now < 200, "time base did not wrap");
+
+      // time_sync while running is ignored and flagged
+      env.write(REG_TIME_PRESET_L, 32'h1000_0000);
+      env.write(REG_TIME_PRESET_H, 32'h0);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      pulse_time_sync(3);
+      env.clocks(3);
+      env.check(env.bus.now < 44'h1000_0000, "time_sync during RUN loaded the time base");
+      env.read(REG_IRQ_STATUS, low);
+      env.check(low[IRQ_TIME_IGNORED], "ignored time_sync not flagged");
+      env.write(REG_IRQ_STATUS, 32'h1 << IRQ_TIME_IGNORED);
+      env.write(REG_CMD, 32'h1 << CMD_TIME_LOAD);
+      env.read(REG_IRQ_STATUS, low);
+      env.check(low[IRQ_TIME_IGNORED], "ignored TIME_LOAD not flagged");
+      env.write(REG_IRQ_STATUS, 32'h1 << IRQ_TIME_IGNORED);
+
+      // a busy unit also blocks the load
+      env.write(REG_CTRL, 0);
+      env.bus.unit_idle[U_SORT] <= 1'b0;
+      pulse_time_sync(1);
+      env.clocks(3);
+      env.check(env.bus.now < 44'h1000_0000, "time_sync with a busy unit loaded the time base");
+      env.bus.unit_idle <= '1;
+      env.write(REG_IRQ_STATUS, 32'h1 << IRQ_TIME_IGNORED);
+
+      // time_sync while idle loads
+      env.clocks(2);
+      pulse_time_sync(2);
+      env.clocks(2);
+      env.check(env.bus.now - 44'h1000_0000 < 4, "time_sync while idle did not load");
+      env.read(REG_IRQ_STATUS, low);
+      env.check(!low[IRQ_TIME_IGNORED], "accepted time_sync flagged");
+
+      // a level held across reset is no edge
+      env.bus.time_sync <= 1'b1;
+      env.reset(3);
+      env.clocks(6);
+      env.check(env.bus.now < 16, "time_sync held across reset loaded the time base");
+      env.bus.time_sync <= 1'b0;
+      env.clocks(2);
+    endtask
+
+    task pulse_time_sync(input int length);
+      env.bus.time_sync <= 1'b1;
+      env.clocks(length);
+      env.bus.time_sync <= 1'b0;
+      @(posedge env.bus.clk);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Commands
+    // -------------------------------------------------------------------------
+    task test_commands();
+      logic [31:0] data;
+      int          pass_bits[4] = '{CMD_FLOOD_CLEAR, CMD_SPEC_CLEAR, CMD_CD_BUILD, CMD_CD_CLEAR};
+
+      foreach (pass_bits[k]) begin
+        // running
+        env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+        env.write(REG_CMD, 32'h1 << pass_bits[k]);
+        @(posedge env.bus.clk);
+        env.check(env.bus.cmd == '0, "command acted while running");
+        env.read(REG_IRQ_STATUS, data);
+        env.check(data[IRQ_CMD_IGNORED], "ignored command not flagged");
+        env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CMD_IGNORED);
+
+        // stopped with a unit still busy
+        env.write(REG_CTRL, 0);
+        env.bus.unit_idle[$urandom_range(0, NUM_UNITS - 2)] <= 1'b0;
+        @(posedge env.bus.clk);
+        env.write(REG_CMD, 32'h1 << pass_bits[k]);
+        @(posedge env.bus.clk);
+        env.check(env.bus.cmd == '0, "command acted with a unit busy");
+        env.read(REG_IRQ_STATUS, data);
+        env.check(data[IRQ_CMD_IGNORED], "ignored command not flagged");
+        env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CMD_IGNORED);
+        env.bus.unit_idle <= '1;
+        @(posedge env.bus.clk);
+
+        // idle
+        env.write(REG_CMD, 32'h1 << pass_bits[k]);
+        @(posedge env.bus.clk);
+        env.check(env.bus.cmd != '0, "command did not act while idle");
+        env.read(REG_STATUS, data);
+        env.check(!data[STATUS_IDLE], "IDLE set right after a clear or build command");
+        env.clocks(4);
+        env.read(REG_STATUS, data);
+        env.check(data[STATUS_IDLE], "IDLE not back after a clear or build command");
+        env.read(REG_IRQ_STATUS, data);
+        env.check(!data[IRQ_CMD_IGNORED], "accepted command flagged");
+      end
+
+      // always accepted
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+      @(posedge env.bus.clk);
+      env.check(env.bus.cmd.snapshot, "snapshot did not act while running");
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.write(REG_CMD, 32'h7F);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data[IRQ_CMD_IGNORED] && data[IRQ_TIME_IGNORED], "mixed command flags");
+      env.write(REG_IRQ_STATUS, '1);
+      env.write(REG_CTRL, 0);
+
+      // strobes gate the command byte
+      env.write(REG_CMD, 32'h7F, 4'hE);
+      @(posedge env.bus.clk);
+      env.check(env.bus.cmd == '0, "command acted without its byte strobe");
+      env.write(REG_CMD, 32'h7E, 4'h1);
+      env.clocks(6);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Snapshot shadow
+    // -------------------------------------------------------------------------
+    task test_snapshot();
+      env.inc_mode = 1;
+      env.inc_density = 50;
+      repeat (3) begin
+        env.clocks($urandom_range(20, 80));
+        env.bus.snap_latch <= 1'b1;
+        @(posedge env.bus.clk);
+        env.bus.snap_latch <= 1'b0;
+        for (int i = 0; i < NUM_CNT; i++) begin
+          env.bus.snap_index <= CNT_IDX_W'(i);
+          @(posedge env.bus.clk);
+        end
+        repeat (40) begin
+          env.bus.snap_index <= CNT_IDX_W'($urandom());
+          @(posedge env.bus.clk);
+        end
+      end
+
+      // latch in the clock of a clear
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.bus.snap_latch <= 1'b1;
+      @(posedge env.bus.clk);
+      env.bus.snap_latch <= 1'b0;
+      env.inc_mode = 0;
+      for (int i = 0; i < NUM_CNT; i++) begin
+        env.bus.snap_index <= CNT_IDX_W'(i);
+        @(posedge env.bus.clk);
+      end
+      env.check(env.model.snap_known, "snapshot never compared");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Interrupts
+    // -------------------------------------------------------------------------
+    task test_irq();
+      logic [31:0] data;
+      int          sources[7] = '{CNT_QUEUE_OVF, CNT_SORT_LATE, CNT_IMPORT_ORDER, CNT_STROBE_ERR,
+                                  CNT_LM_DROP_PROMPT, CNT_LM_DROP_TAG, CNT_LM_DROP_SNAPSHOT};
+
+      // masked sources do not raise the line
+      env.write(REG_IRQ_MASK, 0);
+      foreach (sources[k]) begin
+        env.inc_mode = 3;
+        env.bus.cnt_inc[sources[k]] <= 5'd1;
+        @(posedge env.bus.clk);
+        env.bus.cnt_inc <= '0;
+        env.clocks(3);
+        env.check(!env.bus.irq, "masked interrupt raised the line");
+      end
+      env.bus.cd_done <= 1'b1;
+      env.bus.import_stale[5] <= 1'b1;
+      env.clocks(3);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 32'h1FC, $sformatf("IRQ_STATUS 0x%0h after every unit event", data));
+      env.bus.cd_done <= 1'b0;
+
+      // mask one at a time
+      for (int bit_index = 0; bit_index < NUM_IRQ; bit_index++) begin
+        env.write(REG_IRQ_MASK, 32'h1 << bit_index);
+        env.clocks(2);
+      end
+      env.write(REG_IRQ_MASK, 32'h1FF);
+
+      // write one to clear, byte by byte
+      env.write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'h2);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 32'h0FC, "byte 1 clear");
+      env.write(REG_IRQ_STATUS, 32'h0000_00F0, 4'h1);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 32'h00C, "byte 0 clear");
+
+      // a level still high sets nothing new, a new rising edge does
+      env.write(REG_IRQ_STATUS, '1);
+      env.bus.import_stale[2] <= 1'b1;
+      env.clocks(2);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == (32'h1 << IRQ_IMPORT_STALE), "second stale edge");
+      env.write(REG_IRQ_STATUS, '1);
+
+      // a set in the clock of its clear wins
+      env.bus.cnt_inc[CNT_SORT_LATE] <= 5'd3;
+      env.write(REG_IRQ_STATUS, 32'h1 << IRQ_SORT_LATE);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data[IRQ_SORT_LATE], "set lost to a clear in the same clock");
+      env.write(REG_IRQ_STATUS, '1);
+      env.clocks(3);
+      env.check(!env.bus.irq, "line high with a clear status");
+      env.bus.import_stale <= '0;
+      env.inc_mode = 0;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset in mid-traffic and the first clock after reset
+    // -------------------------------------------------------------------------
+    task test_reset();
+      logic [31:0] data;
+      logic        error;
+
+      for (int round = 0; round < 6; round++) begin
+        env.inc_mode = 1;
+        env.write(REG_IRQ_MASK, 32'h1FF);
+        env.write(REG_FAN, $urandom());
+        env.write(REG_TBL_SEL, 32'(TBL_POSMAP));
+        env.write(REG_TBL_ADDR, $urandom_range(0, 100));
+        env.responder[OWNER_ANGER].min_latency = TBL_MAX_LATENCY;
+        fork
+          begin
+            if (round % 2 == 0) env.master.read(REG_TBL_DATA, data, error);
+            else env.master.write(REG_FAN, 32'h1234, 4'hF, error);
+          end
+          begin
+            env.clocks((round % 2 == 0) ? 1 + round : 1);
+            env.bus.rst_n <= 1'b0;
+            env.inc_mode = 0;
+          end
+        join
+        env.check(env.master.aborted, "transfer not cut by reset");
+        env.clocks(2 + round);
+        env.responder[OWNER_ANGER].min_latency = 1;
+
+        // setup phase in the first clock after reset
+        env.bus.rst_n <= 1'b1;
+        if (round < 3) begin
+          env.master.read(REG_FAN, data, error);
+          env.check(!error && data == RST_FAN, "read in the first clock after reset");
+        end else begin
+          env.master.write(REG_FAN, 32'h0000_0F0F, 4'hF, error);
+          env.check(!error, "write in the first clock after reset");
+        end
+        env.check(env.master.waits == 0, "wait state in the first transfer after reset");
+        @(posedge env.bus.clk);
+        env.check_known();
+        env.read(REG_TBL_ADDR, data);
+        env.check(data == 0, "TBL_ADDR not reset");
+        env.read(REG_IRQ_STATUS, data);
+        env.check(data == 0, "IRQ_STATUS not reset");
+      end
+      env.inc_mode = 0;
+
+      // table access after reset
+      env.write(REG_TBL_SEL, 32'(TBL_FINE));
+      env.write(REG_TBL_DATA, 32'hABC);
+      env.write(REG_TBL_ADDR, 0);
+      env.read(REG_TBL_DATA, data);
+      env.check(data == 32'hABC, "table read after reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Random traffic against the model
+    // -------------------------------------------------------------------------
+    task test_random();
+      logic [15:0] list[$];
+      logic [31:0] data;
+      logic        error;
+      logic [15:0] addr;
+      int          choice;
+
+      rw_addresses(list);
+      env.inc_mode = 1;
+      env.inc_density = 10;
+      repeat (1500) begin
+        choice = $urandom_range(0, 99);
+        if (choice < 30) begin
+          addr = list[$urandom_range(0, list.size() - 1)];
+          if (addr == REG_CG_CTRL || addr == REG_CTRL) addr = REG_FAN;
+          env.master.write(addr, $urandom(), 4'($urandom()), error);
+        end else if (choice < 50) begin
+          env.master.read(16'($urandom_range(0, 'h320)) & 16'hFFFC, data, error);
+        end else if (choice < 55) begin
+          env.master.write(REG_CTRL, 32'($urandom_range(0, 1)), 4'hF, error);
+        end else if (choice < 60) begin
+          env.master.write(REG_CG_CTRL, $urandom(), 4'($urandom()), error);
+        end else if (choice < 66) begin
+          env.master.write(REG_TBL_SEL, $urandom_range(0, 11), 4'hF, error);
+          env.master.write(REG_TBL_ADDR, $urandom_range(0, 40), 4'hF, error);
+        end else if (choice < 78) begin
+          env.master.transfer(1'($urandom()), REG_TBL_DATA, $urandom(),
+                              ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF, data, error);
+        end else if (choice < 82) begin
+          env.master.write(REG_CMD, $urandom() & 32'h7F, 4'hF, error);
+        end else if (choice < 86) begin
+          env.master.write(REG_IRQ_STATUS, $urandom(), 4'($urandom()), error);
+        end else if (choice < 90) begin
+          env.bus.unit_idle <= ($urandom_range(0, 2) == 0) ? NUM_UNITS'($urandom()) : '1;
+          env.bus.time_sync <= 1'($urandom());
+          env.bus.cd_done <= 1'($urandom());
+          env.bus.import_stale <= NUM_IMPORTS'($urandom());
+          @(posedge env.bus.clk);
+        end else if (choice < 94) begin
+          env.bus.snap_latch <= 1'b1;
+          env.bus.snap_index <= CNT_IDX_W'($urandom());
+          @(posedge env.bus.clk);
+          env.bus.snap_latch <= 1'b0;
+        end else if (choice < 99) begin
+          env.clocks($urandom_range(1, 5));
+        end else begin
+          env.reset($urandom_range(1, 4));
+        end
+      end
+      env.inc_mode = 0;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Software header against the packages
+    // -------------------------------------------------------------------------
+    task header_value(input string symbol, input int expected);
+      longint value;
+      header_checks++;
+      if (brg_regs_lookup(symbol, value) == 0) begin
+        env.check(0, $sformatf("%s missing from the header check", symbol));
+      end else begin
+        env.check(value == {32'h0, 32'(expected)}, $sformatf("%s is 0x%0h in the header, 0x%0h in the RTL",
+                                               symbol, value, expected));
+      end
+    endtask
+
+    task test_header();
+      cfg_t probe;
+      probe = '0;
+      header_checks = 0;
+      header_value("BRG_ID_VALUE", int'(BRG_ID_VALUE));
+      header_value("BRG_REG_ID", int'(REG_ID));
+      header_value("BRG_REG_CTRL", int'(REG_CTRL));
+      header_value("BRG_REG_STATUS", int'(REG_STATUS));
+      header_value("BRG_REG_CMD", int'(REG_CMD));
+      header_value("BRG_REG_IRQ_STATUS", int'(REG_IRQ_STATUS));
+      header_value("BRG_REG_IRQ_MASK", int'(REG_IRQ_MASK));
+      header_value("BRG_REG_SECTOR_ID", int'(REG_SECTOR_ID));
+      header_value("BRG_REG_CG_CTRL", int'(REG_CG_CTRL));
+      header_value("BRG_REG_TIME_PRESET_L", int'(REG_TIME_PRESET_L));
+      header_value("BRG_REG_TIME_PRESET_H", int'(REG_TIME_PRESET_H));
+      header_value("BRG_REG_TIME_NOW_L", int'(REG_TIME_NOW_L));
+      header_value("BRG_REG_TIME_NOW_H", int'(REG_TIME_NOW_H));
+      header_value("BRG_REG_BASELINE_HOLD", int'(REG_BASELINE_HOLD));
+      header_value("BRG_REG_PILEUP_STEP", int'(REG_PILEUP_STEP));
+      header_value("BRG_REG_PILEUP_LEN", int'(REG_PILEUP_LEN));
+      header_value("BRG_REG_FREEZE_MAX", int'(REG_FREEZE_MAX));
+      header_value("BRG_REG_BLOCK_KERNEL", int'(REG_BLOCK_KERNEL));
+      header_value("BRG_REG_E_LOW", int'(REG_E_LOW));
+      header_value("BRG_REG_E_HIGH", int'(REG_E_HIGH));
+      header_value("BRG_REG_FLOOD_BLOCK", int'(REG_FLOOD_BLOCK));
+      header_value("BRG_REG_SPEC_SHIFT", int'(REG_SPEC_SHIFT));
+      header_value("BRG_REG_CD_BLOCK", int'(REG_CD_BLOCK));
+      header_value("BRG_REG_CD_LOG2", int'(REG_CD_LOG2));
+      header_value("BRG_REG_MATCH_OFFSET", int'(REG_MATCH_OFFSET));
+      header_value("BRG_REG_MATCH_TOL", int'(REG_MATCH_TOL));
+      header_value("BRG_REG_HIT_TIMEOUT", int'(REG_HIT_TIMEOUT));
+      header_value("BRG_REG_SORT_LATENCY", int'(REG_SORT_LATENCY));
+      header_value("BRG_REG_WM_INTERVAL", int'(REG_WM_INTERVAL));
+      header_value("BRG_REG_STALE_LIMIT", int'(REG_STALE_LIMIT));
+      header_value("BRG_REG_WINDOW", int'(REG_WINDOW));
+      header_value("BRG_REG_FAN", int'(REG_FAN));
+      header_value("BRG_REG_DELAY_OFFSET", int'(REG_DELAY_OFFSET));
+      header_value("BRG_REG_LM_ESHIFT", int'(REG_LM_ESHIFT));
+      header_value("BRG_REG_TAG_INTERVAL", int'(REG_TAG_INTERVAL));
+      header_value("BRG_REG_SNAP_INTERVAL", int'(REG_SNAP_INTERVAL));
+      header_value("BRG_REG_TRIG_THRESH", int'(REG_TRIG_THRESH));
+      header_value("BRG_REG_REARM_THRESH", int'(REG_REARM_THRESH));
+      header_value("BRG_REG_IMPORT_CFG", int'(REG_IMPORT_CFG));
+      header_value("BRG_REG_TBL_SEL", int'(REG_TBL_SEL));
+      header_value("BRG_REG_TBL_ADDR", int'(REG_TBL_ADDR));
+      header_value("BRG_REG_TBL_DATA", int'(REG_TBL_DATA));
+      header_value("BRG_REG_SPEC_SEL", int'(REG_SPEC_SEL));
+      header_value("BRG_REG_COUNTER", int'(REG_COUNTER));
+      header_value("BRG_NUM_BLOCKS", int'(NUM_BLOCKS));
+      header_value("BRG_NUM_IMPORTS", int'(NUM_IMPORTS));
+      header_value("BRG_NUM_SPEC_SEL", int'(SPEC_SELECTS));
+      header_value("BRG_NUM_COUNTERS", int'(NUM_CNT));
+      header_value("BRG_NUM_UNITS", int'(NUM_UNITS));
+      header_value("BRG_CTRL_RUN", int'(CTRL_RUN));
+      header_value("BRG_CTRL_REJECT_BOTH", int'(CTRL_REJECT_BOTH));
+      header_value("BRG_CTRL_FLOOD_WINDOW_ONLY", int'(CTRL_FLOOD_WINDOW_ONLY));
+      header_value("BRG_CTRL_CD_MODE", int'(CTRL_CD_MODE));
+      header_value("BRG_CTRL_DELAYED_EN", int'(CTRL_DELAYED_EN));
+      header_value("BRG_CTRL_TAG_EN", int'(CTRL_TAG_EN));
+      header_value("BRG_CTRL_SNAP_PERIODIC", int'(CTRL_SNAP_PERIODIC));
+      header_value("BRG_CTRL_GATE_RISE", int'(CTRL_GATE_RISE));
+      header_value("BRG_CTRL_GATE_FALL", int'(CTRL_GATE_FALL));
+      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_GATE_FALL + 1, 0)));
+      header_value("BRG_STATUS_IDLE", int'(STATUS_IDLE));
+      header_value("BRG_STATUS_CD_DONE", int'(STATUS_CD_DONE));
+      header_value("BRG_STATUS_SNAP_BUSY", int'(STATUS_SNAP_BUSY));
+      header_value("BRG_STATUS_IMPORT_STALE", int'(STATUS_IMPORT_STALE));
+      header_value("BRG_STATUS_IMPORT_STALE_MASK", int'(field_mask(NUM_IMPORTS, STATUS_IMPORT_STALE)));
+      header_value("BRG_STATUS_UNIT_IDLE", int'(STATUS_UNIT_IDLE));
+      header_value("BRG_STATUS_UNIT_IDLE_MASK", int'(field_mask(NUM_UNITS, STATUS_UNIT_IDLE)));
+      header_value("BRG_CMD_TIME_LOAD", int'(CMD_TIME_LOAD));
+      header_value("BRG_CMD_SNAPSHOT", int'(CMD_SNAPSHOT));
+      header_value("BRG_CMD_FLOOD_CLEAR", int'(CMD_FLOOD_CLEAR));
+      header_value("BRG_CMD_SPEC_CLEAR", int'(CMD_SPEC_CLEAR));
+      header_value("BRG_CMD_CD_BUILD", int'(CMD_CD_BUILD));
+      header_value("BRG_CMD_CD_CLEAR", int'(CMD_CD_CLEAR));
+      header_value("BRG_CMD_CNT_CLEAR", int'(CMD_CNT_CLEAR));
+      header_value("BRG_IRQ_TIME_IGNORED", int'(IRQ_TIME_IGNORED));
+      header_value("BRG_IRQ_CMD_IGNORED", int'(IRQ_CMD_IGNORED));
+      header_value("BRG_IRQ_CD_DONE", int'(IRQ_CD_DONE));
+      header_value("BRG_IRQ_IMPORT_STALE", int'(IRQ_IMPORT_STALE));
+      header_value("BRG_IRQ_LM_DROP", int'(IRQ_LM_DROP));
+      header_value("BRG_IRQ_QUEUE_OVF", int'(IRQ_QUEUE_OVF));
+      header_value("BRG_IRQ_SORT_LATE", int'(IRQ_SORT_LATE));
+      header_value("BRG_IRQ_IMPORT_ORDER", int'(IRQ_IMPORT_ORDER));
+      header_value("BRG_IRQ_STROBE_ERR", int'(IRQ_STROBE_ERR));
+      header_value("BRG_IRQ_MASK_ALL", int'(field_mask(NUM_IRQ, 0)));
+      header_value("BRG_CG_ENABLE", int'(CG_ENABLE));
+      header_value("BRG_CG_FORCE_LSB", int'(CG_FORCE_LSB));
+      header_value("BRG_CG_FORCE_MASK", int'(field_mask(NUM_UNITS, CG_FORCE_LSB)));
+      header_value("BRG_UNIT_INGEST", int'(U_INGEST));
+      header_value("BRG_UNIT_PULSE", int'(U_PULSE));
+      header_value("BRG_UNIT_ANGER", int'(U_ANGER));
+      header_value("BRG_UNIT_ENERGY", int'(U_ENERGY));
+      header_value("BRG_UNIT_TDC", int'(U_TDC));
+      header_value("BRG_UNIT_MATCH", int'(U_MATCH));
+      header_value("BRG_UNIT_SORT", int'(U_SORT));
+      header_value("BRG_UNIT_XCHG", int'(U_XCHG));
+      header_value("BRG_UNIT_COINC", int'(U_COINC));
+      header_value("BRG_UNIT_LM", int'(U_LM));
+      header_value("BRG_UNIT_CSR", int'(U_CSR));
+      header_value("BRG_IMPORT_EN", int'(IMPORT_EN));
+      header_value("BRG_IMPORT_OWNED", int'(IMPORT_OWNED));
+      header_value("BRG_IMPORT_SECTOR_LSB", int'(IMPORT_SECTOR_LSB));
+      header_value("BRG_IMPORT_SECTOR_MASK", int'(field_mask(SECTOR_W, IMPORT_SECTOR_LSB)));
+      header_value("BRG_SPEC_SEL_CRYSTAL_LSB", int'(0));
+      header_value("BRG_SPEC_SEL_CRYSTAL_MASK", int'(field_mask(LOCAL_XTAL_W, 0)));
+      header_value("BRG_SPEC_SEL_EN", int'(SPEC_SEL_EN));
+      header_value("BRG_SECTOR_ID_MASK", int'(field_mask($bits(probe.sector_id), 0)));
+      header_value("BRG_TIME_PRESET_H_MASK", int'(field_mask(COARSE_W - 32, 0)));
+      header_value("BRG_BASELINE_HOLD_MASK", int'(field_mask($bits(probe.baseline_hold), 0)));
+      header_value("BRG_PILEUP_STEP_MASK", int'(field_mask($bits(probe.pileup_step), 0)));
+      header_value("BRG_PILEUP_LEN_MASK", int'(field_mask($bits(probe.pileup_len), 0)));
+      header_value("BRG_FREEZE_MAX_MASK", int'(field_mask($bits(probe.freeze_max), 0)));
+      header_value("BRG_E_LOW_MASK", int'(field_mask($bits(probe.e_low), 0)));
+      header_value("BRG_E_HIGH_MASK", int'(field_mask($bits(probe.e_high), 0)));
+      header_value("BRG_FLOOD_BLOCK_MASK", int'(field_mask($bits(probe.flood_block), 0)));
+      header_value("BRG_SPEC_SHIFT_MASK", int'(field_mask($bits(probe.spec_shift), 0)));
+      header_value("BRG_CD_BLOCK_MASK", int'(field_mask($bits(probe.cd_block), 0)));
+      header_value("BRG_CD_LOG2_MASK", int'(field_mask($bits(probe.cd_log2), 0)));
+      header_value("BRG_MATCH_OFFSET_MASK", int'(field_mask($bits(probe.match_offset), 0)));
+      header_value("BRG_MATCH_TOL_MASK", int'(field_mask($bits(probe.match_tol), 0)));
+      header_value("BRG_HIT_TIMEOUT_MASK", int'(field_mask($bits(probe.hit_timeout), 0)));
+      header_value("BRG_SORT_LATENCY_MASK", int'(field_mask($bits(probe.sort_latency), 0)));
+      header_value("BRG_WM_INTERVAL_MASK", int'(field_mask($bits(probe.wm_interval), 0)));
+      header_value("BRG_STALE_LIMIT_MASK", int'(field_mask($bits(probe.stale_limit), 0)));
+      header_value("BRG_WINDOW_MASK", int'(field_mask($bits(probe.window), 0)));
+      header_value("BRG_FAN_MASK", int'(field_mask($bits(probe.fan), 0)));
+      header_value("BRG_DELAY_OFFSET_MASK", int'(field_mask($bits(probe.delay_offset), 0)));
+      header_value("BRG_LM_ESHIFT_MASK", int'(field_mask($bits(probe.lm_eshift), 0)));
+      header_value("BRG_THRESH_MASK", int'(field_mask($bits(probe.trig_thresh[0]), 0)));
+      header_value("BRG_TBL_SEL_MASK", int'(field_mask(TBL_SEL_W, 0)));
+      header_value("BRG_TBL_ADDR_MASK", int'(field_mask(TBL_ADDR_W, 0)));
+      header_value("BRG_RST_CG_CTRL", int'(RST_CG_CTRL));
+      header_value("BRG_RST_BASELINE_HOLD", int'(RST_BASELINE_HOLD));
+      header_value("BRG_RST_PILEUP_STEP", int'(RST_PILEUP_STEP));
+      header_value("BRG_RST_PILEUP_LEN", int'(RST_PILEUP_LEN));
+      header_value("BRG_RST_FREEZE_MAX", int'(RST_FREEZE_MAX));
+      header_value("BRG_RST_E_HIGH", int'(RST_E_HIGH));
+      header_value("BRG_RST_CD_LOG2", int'(RST_CD_LOG2));
+      header_value("BRG_RST_MATCH_TOL", int'(RST_MATCH_TOL));
+      header_value("BRG_RST_HIT_TIMEOUT", int'(RST_HIT_TIMEOUT));
+      header_value("BRG_RST_SORT_LATENCY", int'(RST_SORT_LATENCY));
+      header_value("BRG_RST_WM_INTERVAL", int'(RST_WM_INTERVAL));
+      header_value("BRG_RST_STALE_LIMIT", int'(RST_STALE_LIMIT));
+      header_value("BRG_RST_WINDOW", int'(RST_WINDOW));
+      header_value("BRG_RST_FAN", int'(RST_FAN));
+      header_value("BRG_RST_DELAY_OFFSET", int'(RST_DELAY_OFFSET));
+      header_value("BRG_RST_LM_ESHIFT", int'(RST_LM_ESHIFT));
+      header_value("BRG_RST_TRIG_THRESH", int'(RST_TRIG_THRESH));
+      header_value("BRG_RST_REARM_THRESH", int'(RST_REARM_THRESH));
+      header_value("BRG_TBL_COEF", int'(TBL_COEF));
+      header_value("BRG_TBL_DESC", int'(TBL_DESC));
+      header_value("BRG_TBL_POSMAP", int'(TBL_POSMAP));
+      header_value("BRG_TBL_GAIN", int'(TBL_GAIN));
+      header_value("BRG_TBL_SKEW", int'(TBL_SKEW));
+      header_value("BRG_TBL_FINE", int'(TBL_FINE));
+      header_value("BRG_TBL_FLOOD", int'(TBL_FLOOD));
+      header_value("BRG_TBL_SPECTRA", int'(TBL_SPECTRA));
+      header_value("BRG_TBL_CDHIST", int'(TBL_CDHIST));
+      header_value("BRG_TBL_BASELINE", int'(TBL_BASELINE));
+      header_value("BRG_TBL_COEF_SIZE", int'(TBL_COEF_SIZE));
+      header_value("BRG_TBL_DESC_SIZE", int'(TBL_DESC_SIZE));
+      header_value("BRG_TBL_POSMAP_SIZE", int'(TBL_POSMAP_SIZE));
+      header_value("BRG_TBL_GAIN_SIZE", int'(TBL_GAIN_SIZE));
+      header_value("BRG_TBL_SKEW_SIZE", int'(TBL_SKEW_SIZE));
+      header_value("BRG_TBL_FINE_SIZE", int'(TBL_FINE_SIZE));
+      header_value("BRG_TBL_FLOOD_SIZE", int'(TBL_FLOOD_SIZE));
+      header_value("BRG_TBL_SPECTRA_SIZE", int'(TBL_SPECTRA_SIZE));
+      header_value("BRG_TBL_CDHIST_SIZE", int'(TBL_CDHIST_SIZE));
+      header_value("BRG_TBL_BASELINE_SIZE", int'(TBL_BASELINE_SIZE));
+      header_value("BRG_DESC_TYPE_LSB", int'(DESC_TYPE_LSB));
+      header_value("BRG_DESC_LEN_LSB", int'(DESC_LEN_LSB));
+      header_value("BRG_DESC_OFFSET_LSB", int'(DESC_OFFSET_LSB));
+      header_value("BRG_DESC_NOUT_LSB", int'(DESC_NOUT_LSB));
+      header_value("BRG_DESC_SHIFT_LSB", int'(DESC_SHIFT_LSB));
+      header_value("BRG_KERNEL_GENERAL", int'(KERNEL_GENERAL));
+      header_value("BRG_KERNEL_SYMMETRIC", int'(KERNEL_SYMMETRIC));
+      header_value("BRG_KERNEL_ANTISYMMETRIC", int'(KERNEL_ANTISYMMETRIC));
+      header_value("BRG_NOUT_1", int'(NOUT_1));
+      header_value("BRG_NOUT_2", int'(NOUT_2));
+      header_value("BRG_NOUT_4", int'(NOUT_4));
+      header_value("BRG_CNT_TRIGGERS", int'(CNT_TRIGGERS));
+      header_value("BRG_CNT_TAIL_TRIGGERS", int'(CNT_TAIL_TRIGGERS));
+      header_value("BRG_CNT_STROBE_ERR", int'(CNT_STROBE_ERR));
+      header_value("BRG_CNT_QUEUE_OVF", int'(CNT_QUEUE_OVF));
+      header_value("BRG_CNT_STALE", int'(CNT_STALE));
+      header_value("BRG_CNT_PILEUP", int'(CNT_PILEUP));
+      header_value("BRG_CNT_PE_EVENTS", int'(CNT_PE_EVENTS));
+      header_value("BRG_CNT_PE_BUSY", int'(CNT_PE_BUSY));
+      header_value("BRG_CNT_SUM_ZERO", int'(CNT_SUM_ZERO));
+      header_value("BRG_CNT_ENERGY_REJECT", int'(CNT_ENERGY_REJECT));
+      header_value("BRG_CNT_HIST_DROP", int'(CNT_HIST_DROP));
+      header_value("BRG_CNT_TDC_HITS", int'(CNT_TDC_HITS));
+      header_value("BRG_CNT_TDC_DISCARD", int'(CNT_TDC_DISCARD));
+      header_value("BRG_CNT_TDC_ORPHAN", int'(CNT_TDC_ORPHAN));
+      header_value("BRG_CNT_ADC_ORPHAN", int'(CNT_ADC_ORPHAN));
+      header_value("BRG_CNT_SINGLES", int'(CNT_SINGLES));
+      header_value("BRG_CNT_SORT_LATE", int'(CNT_SORT_LATE));
+      header_value("BRG_CNT_SORT_EARLY", int'(CNT_SORT_EARLY));
+      header_value("BRG_CNT_EXPORT_SINGLES", int'(CNT_EXPORT_SINGLES));
+      header_value("BRG_CNT_EXPORT_DROP", int'(CNT_EXPORT_DROP));
+      header_value("BRG_CNT_LOCAL_OVF", int'(CNT_LOCAL_OVF));
+      header_value("BRG_CNT_IMPORT_SINGLES", int'(CNT_IMPORT_SINGLES));
+      header_value("BRG_CNT_IMPORT_DISCARD", int'(CNT_IMPORT_DISCARD));
+      header_value("BRG_CNT_IMPORT_ORDER", int'(CNT_IMPORT_ORDER));
+      header_value("BRG_CNT_IMPORT_STALE", int'(CNT_IMPORT_STALE));
+      header_value("BRG_CNT_P_PAIRS", int'(CNT_P_PAIRS));
+      header_value("BRG_CNT_P_ELSEWHERE", int'(CNT_P_ELSEWHERE));
+      header_value("BRG_CNT_P_MULT_LOCAL", int'(CNT_P_MULT_LOCAL));
+      header_value("BRG_CNT_P_MULT_IMPORT", int'(CNT_P_MULT_IMPORT));
+      header_value("BRG_CNT_P_UNPAIRED_LOCAL", int'(CNT_P_UNPAIRED_LOCAL));
+      header_value("BRG_CNT_P_UNPAIRED_IMPORT", int'(CNT_P_UNPAIRED_IMPORT));
+      header_value("BRG_CNT_P_OVF_LOCAL", int'(CNT_P_OVF_LOCAL));
+      header_value("BRG_CNT_P_OVF_IMPORT", int'(CNT_P_OVF_IMPORT));
+      header_value("BRG_CNT_D_PAIRS", int'(CNT_D_PAIRS));
+      header_value("BRG_CNT_D_ELSEWHERE", int'(CNT_D_ELSEWHERE));
+      header_value("BRG_CNT_D_MULT_LOCAL", int'(CNT_D_MULT_LOCAL));
+      header_value("BRG_CNT_D_MULT_IMPORT", int'(CNT_D_MULT_IMPORT));
+      header_value("BRG_CNT_D_UNPAIRED_LOCAL", int'(CNT_D_UNPAIRED_LOCAL));
+      header_value("BRG_CNT_D_UNPAIRED_IMPORT", int'(CNT_D_UNPAIRED_IMPORT));
+      header_value("BRG_CNT_D_OVF_LOCAL", int'(CNT_D_OVF_LOCAL));
+      header_value("BRG_CNT_D_OVF_IMPORT", int'(CNT_D_OVF_IMPORT));
+      header_value("BRG_CNT_DELAY_DROP", int'(CNT_DELAY_DROP));
+      header_value("BRG_CNT_LM_WORDS", int'(CNT_LM_WORDS));
+      header_value("BRG_CNT_LM_DROP_PROMPT", int'(CNT_LM_DROP_PROMPT));
+      header_value("BRG_CNT_LM_DROP_DELAYED", int'(CNT_LM_DROP_DELAYED));
+      header_value("BRG_CNT_LM_DROP_TAG", int'(CNT_LM_DROP_TAG));
+      header_value("BRG_CNT_LM_DROP_SNAPSHOT", int'(CNT_LM_DROP_SNAPSHOT));
+      header_value("BRG_CNT_TIME_TAGS", int'(CNT_TIME_TAGS));
+      header_value("BRG_CNT_GATE_TAGS", int'(CNT_GATE_TAGS));
+      header_value("BRG_CNT_SNAPSHOTS", int'(CNT_SNAPSHOTS));
+      header_value("BRG_LINK_TYPE_LSB", int'(LINK_TYPE_LSB));
+      header_value("BRG_LINK_TYPE_SINGLE", int'(LINK_SINGLE));
+      header_value("BRG_LINK_TYPE_WATERMARK", int'(LINK_WATERMARK));
+      header_value("BRG_LINK_SECTOR_LSB", int'(LINK_SECTOR_LSB));
+      header_value("BRG_LINK_SECTOR_WIDTH", int'(SECTOR_W));
+      header_value("BRG_LINK_ENERGY_LSB", int'(LINK_ENERGY_LSB));
+      header_value("BRG_LINK_ENERGY_WIDTH", int'(ENERGY_W));
+      header_value("BRG_LINK_CRYSTAL_LSB", int'(LINK_CRYSTAL_LSB));
+      header_value("BRG_LINK_CRYSTAL_WIDTH", int'(CRYSTAL_W));
+      header_value("BRG_LINK_TIME_LSB", int'(LINK_TIME_LSB));
+      header_value("BRG_LINK_TIME_WIDTH", int'(TIME_W));
+      header_value("BRG_COARSE_WIDTH", int'(COARSE_W));
+      header_value("BRG_FRAC_WIDTH", int'(FRAC_W));
+      header_value("BRG_LM_KIND_LSB", int'(LM_W - 2));
+      header_value("BRG_LM_KIND_PROMPT", int'(LM_PROMPT));
+      header_value("BRG_LM_KIND_DELAYED", int'(LM_DELAYED));
+      header_value("BRG_LM_KIND_TAG", int'(LM_TAG));
+      header_value("BRG_LM_KIND_SNAPSHOT", int'(LM_SNAPSHOT));
+      header_value("BRG_LM_CRYSTAL_A_LSB", int'(LM_W - 2 - CRYSTAL_W));
+      header_value("BRG_LM_CRYSTAL_B_LSB", int'(LM_W - 2 - 2 * CRYSTAL_W));
+      header_value("BRG_LM_CRYSTAL_WIDTH", int'(CRYSTAL_W));
+      header_value("BRG_LM_TOF_LSB", int'(2 * LM_ENERGY_W));
+      header_value("BRG_LM_TOF_WIDTH", int'(TOF_W));
+      header_value("BRG_LM_ENERGY_A_LSB", int'(LM_ENERGY_W));
+      header_value("BRG_LM_ENERGY_B_LSB", int'(0));
+      header_value("BRG_LM_ENERGY_WIDTH", int'(LM_ENERGY_W));
+      header_value("BRG_LM_TAG_SUBTYPE_LSB", int'(LM_W - 2 - 4));
+      header_value("BRG_LM_TAG_TIME", int'(TAG_TIME));
+      header_value("BRG_LM_TAG_GATE", int'(TAG_GATE));
+      header_value("BRG_LM_TAG_DROP", int'(TAG_DROP));
+      header_value("BRG_LM_TAG_EDGE", int'(LM_W - 2 - 4 - 1));
+      header_value("BRG_LM_TAG_TIME_WIDTH", int'(COARSE_W));
+      header_value("BRG_LM_TAG_DROP_WIDTH", int'(CNT_W));
+      header_value("BRG_LM_SNAP_INDEX_LSB", int'(LM_W - 2 - CNT_IDX_W));
+      header_value("BRG_LM_SNAP_SEQUENCE_LSB", int'(LM_W - 2 - CNT_IDX_W - 8));
+      header_value("BRG_LM_SNAP_VALUE_WIDTH", int'(CNT_W));
+      header_value("BRG_REG_TRIG_THRESH_N(7)", int'(entry(REG_TRIG_THRESH, 7)));
+      header_value("BRG_REG_REARM_THRESH_N(7)", int'(entry(REG_REARM_THRESH, 7)));
+      header_value("BRG_REG_IMPORT_CFG_N(7)", int'(entry(REG_IMPORT_CFG, 7)));
+      header_value("BRG_REG_SPEC_SEL_N(31)", int'(entry(REG_SPEC_SEL, 31)));
+      header_value("BRG_REG_COUNTER_N(63)", int'(entry(REG_COUNTER, 63)));
+      header_value("BRG_BLOCK_KERNEL_MASK(7)", int'(field_mask(SLOT_W, 7 * SLOT_W)));
+      header_value("BRG_TBL_COEF_ADDR(15, 31)", int'(TBL_COEF_SIZE - 1));
+      header_value("BRG_TBL_DESC_ADDR(15, 1)", int'(TBL_DESC_SIZE - 1));
+      header_value("BRG_TBL_POSMAP_ADDR(7, 63, 63)", int'(TBL_POSMAP_SIZE - 1));
+      header_value("BRG_TBL_GAIN_ADDR(7, 255)", int'(TBL_GAIN_SIZE - 1));
+      header_value("BRG_TBL_SKEW_ADDR(7, 255)", int'(TBL_SKEW_SIZE - 1));
+      header_value("BRG_TBL_FINE_ADDR(7, 127)", int'(TBL_FINE_SIZE - 1));
+      header_value("BRG_TBL_FLOOD_ADDR(63, 63)", int'(TBL_FLOOD_SIZE - 1));
+      header_value("BRG_TBL_SPECTRA_ADDR(31, 127)", int'(TBL_SPECTRA_SIZE - 1));
+      header_value("BRG_TBL_BASELINE_ADDR(7, 3)", int'(TBL_BASELINE_SIZE - 1));
+      env.check(header_checks == brg_regs_count(),
+                $sformatf("%0d header values compared of %0d", header_checks, brg_regs_count()));
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,193 @@
+// =============================================================================
+// brg_csr_checker.sv : APB4, table handshake and command checks
+// =============================================================================
+
+module brg_csr_checker
+  import brg_pkg::*;
+#(
+    localparam int NUM_OWNERS = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic        pslverr,
+
+    // table window
+    input logic                  idle,
+    input logic                  tbl_launch,
+    input logic                  tbl_advance,
+    input logic                  tbl_ack,
+    input logic [NUM_OWNERS-1:0] tbl_req,
+    input logic [NUM_OWNERS-1:0] tbl_unit_ack,
+
+    // commands and time
+    input cmd_t                    cmd,
+    input coarse_t                 now,
+    input coarse_t                 time_preset,
+    input logic    [NUM_UNITS-1:0] cg_open
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_reset_not_ready :
+  assert property (disable iff (1'b0) !rst_n |-> !pready && !pslverr)
+  else $error("PREADY or PSLVERR while in reset");
+
+  a_reset_gates_open :
+  assert property (disable iff (1'b0) !rst_n |-> &cg_open)
+  else $error("a clock gate is closed in reset");
+
+  // ---------------------------------------------------------------------------
+  // APB4 requester rules
+  // ---------------------------------------------------------------------------
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable)
+  else $error("APB setup phase not followed by an access phase");
+
+  a_request_stable :
+  assert property (psel && (!penable || !pready) |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("APB request changed before PREADY");
+
+  // ---------------------------------------------------------------------------
+  // APB4 completer rules
+  // ---------------------------------------------------------------------------
+  a_error_with_ready :
+  assert property (pslverr |-> pready)
+  else $error("PSLVERR without PREADY");
+
+  a_ready_in_access :
+  assert property (pready |-> psel && penable)
+  else $error("PREADY outside an access phase");
+
+  a_register_no_wait :
+  assert property (psel && !penable && !tbl_launch |=> pready)
+  else $error("register access with a wait state");
+
+  a_table_wait_min :
+  assert property (tbl_launch |=> !pready ##1 !pready)
+  else $error("table access answered before the unit could ack");
+
+  a_table_wait_max :
+  assert property (tbl_launch |-> ##[3:TBL_MAX_LATENCY+2] pready)
+  else $error("table access not completed within the ack latency");
+
+  a_table_only_idle :
+  assert property (tbl_launch |-> idle)
+  else $error("table access launched while not idle");
+
+  a_table_advance_ok :
+  assert property (tbl_advance |-> !pslverr)
+  else $error("table access that went ahead ended with PSLVERR");
+
+  // ---------------------------------------------------------------------------
+  // Table handshake
+  // ---------------------------------------------------------------------------
+  a_req_one_unit :
+  assert property ($onehot0(tbl_req))
+  else $error("table request to more than one unit");
+
+  a_req_from_launch :
+  assert property (|tbl_req |-> $past(tbl_launch))
+  else $error("table request without an APB access");
+
+  a_req_pulse :
+  assert property (|tbl_req |=> !(|tbl_req) until tbl_ack)
+  else $error("second table request before the ack");
+
+  a_ack_latency :
+  assert property (|tbl_req |-> ##[1:TBL_MAX_LATENCY] tbl_ack)
+  else $error("unit did not ack within TBL_MAX_LATENCY");
+
+  a_ack_one_clock :
+  assert property (|tbl_unit_ack |=> !(|tbl_unit_ack))
+  else $error("table ack longer than one clock");
+
+  a_ack_owner :
+  assert property (|tbl_unit_ack |-> tbl_ack)
+  else $error("table ack from a unit that was not asked");
+
+  // ---------------------------------------------------------------------------
+  // Commands and time base
+  // ---------------------------------------------------------------------------
+  a_flood_clear_idle :
+  assert property (cmd.flood_clear |-> $past(idle) && !$past(cmd.flood_clear))
+  else $error("flood clear while not idle or longer than one clock");
+
+  a_spec_clear_idle :
+  assert property (cmd.spec_clear |-> $past(idle) && !$past(cmd.spec_clear))
+  else $error("spectra clear while not idle or longer than one clock");
+
+  a_cd_build_idle :
+  assert property (cmd.cd_build |-> $past(idle) && !$past(cmd.cd_build))
+  else $error("code-density build while not idle or longer than one clock");
+
+  a_cd_clear_idle :
+  assert property (cmd.cd_clear |-> $past(idle) && !$past(cmd.cd_clear))
+  else $error("code-density clear while not idle or longer than one clock");
+
+  a_snapshot_pulse :
+  assert property (cmd.snapshot |=> !cmd.snapshot)
+  else $error("snapshot command longer than one clock");
+
+  a_time_load_idle :
+  assert property (cmd.time_load |-> $past(idle))
+  else $error("time load while not idle");
+
+  a_time_count :
+  assert property (rst_n && !cmd.time_load |=> now == $past(now) + 1'b1)
+  else $error("time base did not advance by one");
+
+  a_time_load :
+  assert property (cmd.time_load |=> now == $past(time_preset))
+  else $error("time base not loaded from the preset");
+
+endmodule
+
+bind brg_csr brg_csr_checker u_csr_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .idle(idle),
+    .tbl_launch(tbl_launch),
+    .tbl_advance(tbl_advance),
+    .tbl_ack(tbl_ack),
+    .tbl_req({
+      tbl_match.req, tbl_tdc.req, tbl_energy.req, tbl_anger.req, tbl_pulse.req, tbl_ingest.req
+    }),
+    .tbl_unit_ack({
+      tbl_match.ack, tbl_tdc.ack, tbl_energy.ack, tbl_anger.ack, tbl_pulse.ack, tbl_ingest.ack
+    }),
+    .cmd(cmd),
+    .now(now),
+    .time_preset(time_preset),
+    .cg_open(cg_open)
+);
