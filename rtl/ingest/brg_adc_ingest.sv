@@ -230,7 +230,7 @@ module brg_adc_ingest
       inc_tail_triggers <= '0;
       inc_pending_ovf   <= '0;
     end else begin
-      inc_triggers      <= cnt_inc_t'($countones(fire));
+      inc_triggers      <= cnt_inc_t'($countones(fire & ~tail));
       inc_tail_triggers <= cnt_inc_t'($countones(fire & tail));
       inc_pending_ovf   <= cnt_inc_t'($countones(overflow));
     end
