@@ -6,6 +6,7 @@
 #   name | file lists | top | seed | extra arguments
 # A test passes when Poppy exits 0 and its log holds "TEST PASSED".
 # Tests named in dv/known_failures.list may fail without failing the run.
+# The plusarg +RANDOM_STATE=M gives module M a random start state.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -23,6 +24,10 @@ run_one() {
   name=$(echo $name); top=$(echo $top); seed=$(echo $seed)
   args=()
   for f in $lists; do args+=(-f "$f"); done
+  # +RANDOM_STATE=M starts every flop of module M from a value drawn from the seed
+  if [[ "$extra" =~ \+RANDOM_STATE=([A-Za-z0-9_]+) ]]; then
+    args+=("--two-state=random:$seed" --two-state-module "${BASH_REMATCH[1]}")
+  fi
   log=build/tests/$name.log
   if timeout 900 poppy sim "${args[@]}" $extra --top "$top" --seed "$seed" > "$log" 2>&1 \
      && grep -q '^TEST PASSED' "$log"; then
