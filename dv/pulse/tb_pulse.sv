@@ -61,6 +61,7 @@ module tb_pulse;
   } request_t;
 
   request_t     requests[longint][$];
+  lanes_t       forced[longint];
   longint       cycle;
   longint       next_sample;
   longint       written;
@@ -105,6 +106,9 @@ module tb_pulse;
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         values[block][lane] = int'($urandom_range(4095)) - 2048;
+        if (forced.exists(next_sample * NUM_BLOCKS + block)) begin
+          values[block][lane] = forced[next_sample*NUM_BLOCKS+block][lane];
+        end
         words[block][lane*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(values[block][lane]);
       end
     end
@@ -615,6 +619,34 @@ module tb_pulse;
     if (duty >= 20.0) board.fail("core gate enable duty at 10% load is 20% or more");
   endtask
 
+  // equal four-lane sums on different outputs, the earliest must win
+  task automatic test_tie();
+    pe_kernel unit;
+    gap_min = 4;
+    gap_max = 4;
+    unit = make_kernel(KERNEL_GENERAL, 1, 4, 0, 0);
+    unit.coef[0] = 1;
+    unit.sumh    = 1;
+    for (int block = 0; block < NUM_BLOCKS; block++) load_kernel(block, unit);
+    strobes_on = 1;
+    wait_samples(20);
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      longint first = next_sample + 4 + block * 3;
+      int     winner = block % 4;
+      for (int j = 0; j < 4; j++) begin
+        lanes_t values;
+        int     level = (j < winner) ? 100 : 400;
+        values[0] = (j == winner) ? level - 90 : level / 4 + j * 7;
+        values[1] = (j == winner) ? 90 : level / 4 - j * 7;
+        values[2] = (j == winner) ? level / 2 : level / 4;
+        values[3] = level - values[0] - values[1] - values[2];
+        forced[first*NUM_BLOCKS+j*NUM_BLOCKS+block] = values;
+      end
+      request(first, block);
+    end
+    wait_samples(80);
+  endtask
+
   // random kernels, rates and pile-up
   task automatic test_random();
     gap_min = 4;
@@ -671,6 +703,7 @@ module tb_pulse;
       "reset":        test_reset();
       "duty":         test_duty();
       "random":       test_random();
+      "tie":          test_tie();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
     finish();

@@ -289,7 +289,7 @@ module brg_pe_agen
           ST_ODD_A: state <= ST_ODD_B;
           ST_ODD_B: begin
             tap <= tap + TAP_W'(2);
-            if (TAP_W'(tap + TAP_W'(4)) <= half) begin
+            if ((tap + TAP_W'(4)) <= half) begin
               state <= ST_ODD_A;
             end else if (!half[0]) begin
               state <= ST_TAIL_C;

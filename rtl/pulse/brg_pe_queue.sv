@@ -276,6 +276,9 @@ module brg_pe_queue
   assign oldest_age = written_index - e2_oldest;
   assign window_ready  = eval_done && (fill != '0) && !written_ahead[SAMPLE_IDX_W-1]
                          && !decided_ahead[SAMPLE_IDX_W-1];
+
+  // A window reaching back before the first write since reset is stale as
+  // well, because those words hold no samples.
   assign stale = (oldest_age >= e4_age_limit) || (oldest_age >= SAMPLE_IDX_W'(fill));
 
   assign pop_pileup = !empty && head_pileup && retire_room;
