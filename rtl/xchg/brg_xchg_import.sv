@@ -180,12 +180,21 @@ module brg_xchg_import
     end
   end
 
+  // Only a starved input, with no single and nothing queued, can be behind.
+  // An input that holds data is waiting for the merge, not for its link, and
+  // marking it would turn a stall elsewhere into losses here.
+  logic starved;
   logic behind;
   logic caught_up;
 
-  assign wait_due  = wait_valid && !frontier_valid && coarse_lt(wait_deadline, now);
-  assign behind    = frontier_valid && stale_time_valid && time_lt(frontier_time, stale_time);
-  assign caught_up = frontier_valid && (!merge_time_valid || time_le(merge_time, frontier_time));
+  assign starved = !head_valid && fifo_empty && !in_valid;
+  assign wait_due = wait_valid && !frontier_valid && coarse_lt(wait_deadline, now);
+  assign behind = starved && frontier_valid && stale_time_valid && time_lt(
+      frontier_time, stale_time
+  );
+  assign caught_up = frontier_valid && !behind && (!merge_time_valid || time_le(
+      merge_time, frontier_time
+  ));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !active) begin

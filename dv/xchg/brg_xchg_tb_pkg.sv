@@ -1,0 +1,775 @@
+// =============================================================================
+// brg_xchg_tb_pkg.sv : stimulus, reference model and checks for the merge
+// =============================================================================
+
+package brg_xchg_tb_pkg;
+  import brg_pkg::*;
+
+  // Unwrapped time in fraction units. Its low 56 bits are the link time.
+  typedef longint unsigned key_t;
+
+  localparam int   SORT_DEPTH = 32;
+  localparam int   START_CYCLE = 10;
+  localparam int   LOAD_CYCLE = 6;
+  localparam key_t FRAC_ONE = 64'd4096;
+  localparam int   EQUAL_INPUTS[4] = '{0, 3, 3, 7};
+
+  typedef struct {
+    key_t            key;
+    int              origin;
+    int              seq;
+    logic [14:0]     crystal;
+    logic [15:0]     energy;
+    bit              owned;
+    longint unsigned cycle;
+    key_t            now;
+  } record_t;
+
+  function automatic logic [LINK_W-1:0] link_beat(input logic [1:0] kind, input key_t key,
+                                                   input logic [14:0] crystal,
+                                                   input logic [15:0] energy,
+                                                   input logic [3:0] sector);
+    logic [LINK_W-1:0] data;
+    data                                 = '0;
+    data[LINK_TYPE_LSB+:2]               = kind;
+    data[LINK_SECTOR_LSB+:SECTOR_W]      = sector;
+    data[LINK_TIME_LSB+:TIME_W]          = key[TIME_W-1:0];
+    if (kind == LINK_SINGLE) begin
+      data[LINK_CRYSTAL_LSB+:CRYSTAL_W] = crystal;
+      data[LINK_ENERGY_LSB+:ENERGY_W]   = energy;
+    end
+    return data;
+  endfunction
+
+  // ===========================================================================
+  // Link item
+  // ===========================================================================
+  class link_item;
+    logic [LINK_W-1:0] data;
+    bit                single;
+    bit                expect_drop;
+    key_t              key;
+    logic [14:0]       crystal;
+    logic [15:0]       energy;
+
+    function new(logic [1:0] kind, key_t key, int sector, bit expect_drop);
+      this.key         = key;
+      this.single      = kind == LINK_SINGLE;
+      this.expect_drop = expect_drop;
+      this.crystal     = {4'(sector), 11'($urandom)};
+      this.energy      = 16'($urandom);
+      this.data        = link_beat(kind, key, crystal, energy, 4'(sector));
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Remote sector behind one import
+  // ===========================================================================
+  class remote_sector;
+    int              index;
+    int              sector;
+    bit              enabled;
+    bit              owned;
+    int              rate_per_mille;
+    longint unsigned lag;
+    int              wm_period;
+    bit              never_send;
+    bit              wm_only;
+    bit              stopped;
+    bit              has_silence;
+    longint unsigned silent_from;
+    longint unsigned silent_to;
+    longint unsigned resume_lag;
+    key_t            prev;
+    bit              prev_valid;
+    longint unsigned last_wm_cycle;
+    link_item        inject[$];
+
+    function new(int index);
+      this.index          = index;
+      this.sector         = 8 + index;
+      this.enabled        = 1'b0;
+      this.owned          = 1'b0;
+      this.rate_per_mille = 0;
+      this.lag            = 300;
+      this.wm_period      = 300;
+      this.last_wm_cycle  = START_CYCLE;
+    endfunction
+
+    function link_item next(key_t now_coarse, longint unsigned cycle);
+      link_item        item;
+      longint unsigned lag_now;
+      key_t            base;
+      key_t            key;
+
+      if (inject.size() > 0) begin
+        item = inject.pop_front();
+        if (!item.expect_drop) begin
+          prev       = item.key;
+          prev_valid = 1'b1;
+        end
+        return item;
+      end
+      if (never_send) return null;
+      if (has_silence && cycle >= silent_from && cycle < silent_to) return null;
+
+      lag_now = (has_silence && cycle >= silent_to) ? resume_lag : lag;
+      if (now_coarse <= lag_now) return null;
+      base = (now_coarse - lag_now) * FRAC_ONE;
+
+      if (cycle - last_wm_cycle >= longint'(wm_period)) begin
+        last_wm_cycle = cycle;
+        if (!prev_valid || base > prev) begin
+          prev       = base;
+          prev_valid = 1'b1;
+          item       = new(LINK_WATERMARK, base, sector, 1'b0);
+          return item;
+        end
+      end
+      if (stopped || wm_only) return null;
+
+      if ($urandom_range(999) < rate_per_mille) begin
+        key = base + key_t'($urandom_range(4095));
+        if (prev_valid && key < prev) key = prev;
+        prev       = key;
+        prev_valid = 1'b1;
+        item       = new(LINK_SINGLE, key, sector, 1'b0);
+        return item;
+      end
+      return null;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Import driver
+  // ===========================================================================
+  class import_driver;
+    remote_sector remote;
+    link_item     current;
+    int           idle_per_mille;
+    bit           paused;
+
+    function new(remote_sector remote);
+      this.remote = remote;
+    endfunction
+
+    function void drive(key_t now_coarse, longint unsigned cycle, output logic valid,
+                        output logic [LINK_W-1:0] data);
+      if (current == null && remote.enabled && !paused
+          && $urandom_range(999) >= idle_per_mille) begin
+        current = remote.next(now_coarse, cycle);
+      end
+      valid = current != null;
+      data  = valid ? current.data : '0;
+    endfunction
+
+    function link_item accept();
+      link_item item;
+      item    = current;
+      current = null;
+      return item;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Local singles into the sorter
+  // ===========================================================================
+  class local_source;
+    int              rate_per_mille;
+    longint unsigned jitter;
+    bit              stopped;
+    key_t            inject[$];
+
+    function bit next(key_t now_coarse, output key_t key);
+      if (inject.size() > 0) begin
+        key = inject.pop_front();
+        return 1'b1;
+      end
+      if (stopped || $urandom_range(999) >= rate_per_mille) return 1'b0;
+      key = (now_coarse - key_t'($urandom_range(int'(jitter)))) * FRAC_ONE
+          + key_t'($urandom_range(4095));
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  class xchg_test;
+    virtual brg_xchg_tb_if vif;
+
+    string                 name;
+    remote_sector          remote         [NUM_IMPORTS];
+    import_driver          driver         [NUM_IMPORTS];
+    local_source           source;
+
+    // settings
+    int                    sort_latency;
+    int                    wm_interval;
+    int                    stale_limit;
+    key_t                  preset;
+    longint unsigned       traffic_end;
+    longint unsigned       drain;
+    longint unsigned       run_rise;
+    int                    export_ready_per_mille;
+    bit                    gate;
+    int                    expect_stale_episodes;
+    logic [NUM_IMPORTS-1:0] expect_stale_mask;
+    longint unsigned       latency_bound;
+    longint unsigned       rate_from;
+    longint unsigned       rate_to;
+
+    // state
+    longint unsigned       cycle;
+    bit                    run_now;
+    int                    errors;
+
+    // observed
+    record_t               local_in       [$];
+    record_t               import_in      [$];
+    record_t               sorted_out     [$];
+    record_t               export_out     [$];
+    record_t               merged_out     [$];
+    int                    merged_watermarks;
+    int                    import_singles_expected;
+    int                    import_order_expected;
+    int                    import_discard_expected;
+    longint unsigned       counter        [string];
+
+    function new(virtual brg_xchg_tb_if vif);
+      this.vif = vif;
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        remote[i] = new(i);
+        driver[i] = new(remote[i]);
+      end
+      source = new();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Settings per test
+    // -------------------------------------------------------------------------
+    function void configure();
+      longint unsigned cycles;
+
+      if (!$value$plusargs("TEST=%s", name)) name = "merge_random";
+      if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+      gate = $test$plusargs("GATE");
+
+      sort_latency           = 256;
+      wm_interval            = 128;
+      stale_limit            = 1024;
+      preset                 = key_t'({$urandom_range(32'h7FF), $urandom}) + 64'd100000;
+      run_rise               = START_CYCLE;
+      traffic_end            = START_CYCLE + cycles;
+      export_ready_per_mille = 700;
+      expect_stale_episodes  = 0;
+      expect_stale_mask      = '0;
+      latency_bound          = 0;
+      rate_from              = 0;
+      rate_to                = 0;
+
+      source.rate_per_mille  = 20;
+      source.jitter          = longint'(sort_latency - 20);
+
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        remote[i].enabled        = 1'b1;
+        remote[i].owned          = 1'($urandom);
+        remote[i].rate_per_mille = 10 + $urandom_range(20);
+        remote[i].lag            = longint'(sort_latency + $urandom_range(300));
+        remote[i].wm_period      = 200 + $urandom_range(200);
+        driver[i].idle_per_mille = $urandom_range(300);
+      end
+
+      case (name)
+        "sort_order": begin
+          source.rate_per_mille = 40;
+          foreach (remote[i]) remote[i].enabled = 1'b0;
+        end
+        "sort_full_late": begin
+          source.rate_per_mille = 0;
+          for (int i = 2; i < NUM_IMPORTS; i++) remote[i].enabled = 1'b0;
+        end
+        "merge_wm_only": begin
+          remote[7].wm_only      = 1'b1;
+          remote[7].wm_period    = 360;
+          latency_bound          = longint'(sort_latency) + 556 + 400 + 100;
+        end
+        "merge_stale": begin
+          remote[2].has_silence  = 1'b1;
+          remote[2].silent_from  = START_CYCLE + 4000;
+          remote[2].silent_to    = START_CYCLE + 4000 + longint'(sort_latency + stale_limit) + 3000;
+          remote[2].resume_lag   = 40;
+          remote[5].never_send   = 1'b1;
+          expect_stale_episodes  = 2;
+          expect_stale_mask      = 8'b0010_0000;
+        end
+        "merge_order": begin
+          remote[4].has_silence  = 1'b1;
+          remote[4].silent_from  = 0;
+          remote[4].silent_to    = START_CYCLE + 6000;
+          remote[4].resume_lag   = 40;
+          expect_stale_episodes  = 1;
+        end
+        "merge_equal": begin
+          for (int i = 0; i < NUM_IMPORTS; i++) remote[i].lag = longint'(sort_latency + 10);
+        end
+        "merge_wrap": begin
+          preset = (64'd1 << COARSE_W) - 64'd4000;
+        end
+        "merge_rate": begin
+          source.rate_per_mille  = 0;
+          stale_limit            = 60000;
+          export_ready_per_mille = 1000;
+          rate_from              = START_CYCLE + 4000;
+          rate_to                = START_CYCLE + 8000;
+          for (int i = 0; i < NUM_IMPORTS; i++) begin
+            remote[i].rate_per_mille = 1000;
+            remote[i].lag            = 3000;
+            remote[i].wm_period      = 500;
+            driver[i].idle_per_mille = 0;
+          end
+        end
+        "run_discard": begin
+          run_rise = START_CYCLE + 3000;
+          for (int i = 0; i < NUM_IMPORTS; i++) begin
+            remote[i].enabled = i < 4;
+            remote[i].lag     = 40;
+          end
+        end
+        "merge_random": begin
+        end
+        default: begin
+          $fatal(1, "unknown test %s", name);
+        end
+      endcase
+
+      drain = longint'(sort_latency) + 3000 + 4 * longint'(wm_interval);
+      if (name == "merge_rate") drain = 9000;
+      $display("test %s: preset %0h, %0d traffic clocks, gate %0d", name, preset, cycles, gate);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Directed stimulus
+    // -------------------------------------------------------------------------
+    function void directed(key_t now_coarse);
+      link_item item;
+      key_t     key;
+      key_t     burst[$];
+
+      case (name)
+        "sort_full_late": begin
+          if (cycle == START_CYCLE + 1000) begin
+            // 40 singles well in the future, with repeats, in random order
+            for (int n = 0; n < 40; n++) begin
+              if (n > 0 && $urandom_range(3) == 0) key = burst[$urandom_range(burst.size() - 1)];
+              else key = (now_coarse + 2000) * FRAC_ONE + key_t'($urandom_range(3000 * 4096));
+              burst.push_back(key);
+            end
+            foreach (burst[n]) source.inject.push_back(burst[n]);
+          end
+          if (cycle == START_CYCLE + 6000) begin
+            source.inject.push_back((now_coarse + 2000 - 5000) * FRAC_ONE);
+          end
+          if (cycle == START_CYCLE + 8000) begin
+            source.rate_per_mille = 30;
+          end
+        end
+        "merge_order": begin
+          if (cycle == START_CYCLE + 3000 && remote[1].prev_valid) begin
+            item = new(LINK_SINGLE, remote[1].prev - 50 * FRAC_ONE, remote[1].sector, 1'b1);
+            remote[1].inject.push_back(item);
+            item = new(2'b00, remote[1].prev, remote[1].sector, 1'b1);
+            remote[1].inject.push_back(item);
+            item = new(2'b11, remote[1].prev, remote[1].sector, 1'b1);
+            remote[1].inject.push_back(item);
+          end
+          if (cycle == START_CYCLE + 6000) begin
+            item = new(LINK_SINGLE, (now_coarse - longint'(sort_latency) - 3000) * FRAC_ONE,
+                       remote[4].sector, 1'b1);
+            remote[4].inject.push_back(item);
+          end
+        end
+        "merge_equal": begin
+          if (cycle % 3000 == 0 && cycle < traffic_end) begin
+            key = (now_coarse - 100) * FRAC_ONE;
+            source.inject.push_back(key);
+            foreach (EQUAL_INPUTS[n]) begin
+              int i;
+              i = EQUAL_INPUTS[n];
+              if (!remote[i].prev_valid || remote[i].prev <= key) begin
+                item = new(LINK_SINGLE, key, remote[i].sector, 1'b0);
+                remote[i].inject.push_back(item);
+              end
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Clock loop
+    // -------------------------------------------------------------------------
+    function key_t now_at(longint unsigned at_cycle);
+      return (at_cycle > LOAD_CYCLE) ? preset + key_t'(at_cycle - LOAD_CYCLE - 1) : 64'd5000;
+    endfunction
+
+    task run();
+      longint unsigned last_cycle;
+
+      configure();
+      last_cycle  = traffic_end + drain;
+      cycle       = 0;
+      run_now     = 1'b0;
+      vif.rst_n   = 1'b0;
+      vif.cg_open = 1'b1;
+      drive_config();
+      drive();
+
+      while (cycle < last_cycle) begin
+        @(vif.mon);
+        monitor();
+        cycle++;
+        if (cycle > last_cycle + 1000) $fatal(1, "watchdog: clock %0d", cycle);
+        @(negedge vif.clk);
+        drive();
+      end
+      check();
+    endtask
+
+    function void drive_config();
+      cfg_t config_word;
+      config_word              = '0;
+      config_word.sector_id    = 4'd1;
+      config_word.sort_latency = 16'(sort_latency);
+      config_word.wm_interval  = 16'(wm_interval);
+      config_word.stale_limit  = 16'(stale_limit);
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        config_word.imports[i].enable = remote[i].enabled;
+        config_word.imports[i].owned  = remote[i].owned;
+        config_word.imports[i].sector = 4'(remote[i].sector);
+      end
+      config_word.run = run_now;
+      vif.cfg         = config_word;
+    endfunction
+
+    // Inputs for the clock that follows this falling edge.
+    function void drive();
+      key_t              now_coarse;
+      key_t              key;
+      logic              valid;
+      logic [LINK_W-1:0] data;
+      record_t           arrival;
+
+      now_coarse    = now_at(cycle);
+      vif.rst_n     = cycle >= 4;
+      vif.cg_open   = !vif.rst_n || !gate;
+      vif.now       = COARSE_W'(now_coarse);
+      vif.cmd       = '0;
+      vif.cmd.time_load = cycle == LOAD_CYCLE;
+      run_now       = cycle >= run_rise;
+      drive_config();
+
+      if (cycle == traffic_end) begin
+        source.stopped = 1'b1;
+        foreach (remote[i]) remote[i].stopped = 1'b1;
+      end
+      if (cycle >= START_CYCLE) directed(now_coarse);
+
+      // local singles
+      vif.single_valid = 1'b0;
+      vif.single_data  = 'x;
+      if (cycle >= START_CYCLE && source.next(now_coarse, key)) begin
+        arrival.key     = key;
+        arrival.origin  = 0;
+        arrival.seq     = local_in.size();
+        arrival.crystal = {4'd1, 11'($urandom)};
+        arrival.energy  = 16'($urandom);
+        arrival.owned   = 1'b0;
+        arrival.cycle   = cycle;
+        arrival.now     = now_coarse;
+        local_in.push_back(arrival);
+        vif.single_valid         = 1'b1;
+        vif.single_data.ts       = key[TIME_W-1:0];
+        vif.single_data.crystal  = arrival.crystal;
+        vif.single_data.energy   = arrival.energy;
+      end
+
+      // imports, held quiet just before RUN rises so no beat straddles it
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        driver[i].paused = cycle < START_CYCLE || (cycle + 20 >= run_rise && cycle < run_rise);
+        driver[i].drive(now_coarse, cycle, valid, data);
+        vif.s_imp_tvalid[i]                 = valid;
+        vif.s_imp_tdata[i*LINK_W+:LINK_W]   = data;
+      end
+
+      vif.m_exp_tready = cycle >= traffic_end || $urandom_range(999) < export_ready_per_mille;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Monitor
+    // -------------------------------------------------------------------------
+    function record_t from_single(single_t single, int origin, bit owned);
+      record_t record;
+      record.key     = key_t'(single.ts);
+      record.origin  = origin;
+      record.crystal = single.crystal;
+      record.energy  = single.energy;
+      record.owned   = owned;
+      record.cycle   = cycle;
+      return record;
+    endfunction
+
+    function void count(string counter_name, cnt_inc_t amount);
+      if (!counter.exists(counter_name)) counter[counter_name] = 0;
+      counter[counter_name] += longint'(amount);
+    endfunction
+
+    function longint unsigned counted(string counter_name);
+      return counter.exists(counter_name) ? counter[counter_name] : 0;
+    endfunction
+
+    function void monitor();
+      link_item item;
+      single_t  single;
+      record_t  record;
+
+      if (!vif.mon.rst_n) return;
+
+      if (vif.mon.sorted_valid && !vif.mon.sorted_data.wm) begin
+        sorted_out.push_back(from_single(vif.mon.sorted_data.single, 0, 1'b0));
+      end
+
+      if (vif.mon.m_exp_tvalid && vif.mon.m_exp_tready
+          && vif.mon.m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
+        single.ts      = vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W];
+        single.crystal = vif.mon.m_exp_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W];
+        single.energy  = vif.mon.m_exp_tdata[LINK_ENERGY_LSB+:ENERGY_W];
+        export_out.push_back(from_single(single, 0, 1'b0));
+      end
+
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        if (vif.mon.s_imp_tvalid[i] && vif.mon.s_imp_tready[i]) begin
+          item = driver[i].accept();
+          if (!run_now) begin
+            import_discard_expected++;
+          end else begin
+            if (item.single) import_singles_expected++;
+            if (item.expect_drop) begin
+              import_order_expected++;
+            end else if (item.single) begin
+              record.key     = item.key;
+              record.origin  = i + 1;
+              record.seq     = import_in.size();
+              record.crystal = item.crystal;
+              record.energy  = item.energy;
+              record.owned   = remote[i].owned;
+              record.cycle   = cycle;
+              import_in.push_back(record);
+            end
+          end
+        end
+      end
+
+      if (vif.mon.merged_valid) begin
+        if (vif.mon.merged_data.wm) begin
+          merged_watermarks++;
+        end else begin
+          record = from_single(vif.mon.merged_data.single, int'(vif.mon.merged_data.origin),
+                               vif.mon.merged_data.owned);
+          merged_out.push_back(record);
+        end
+      end
+
+      count("late", vif.mon.inc_sort_late);
+      count("early", vif.mon.inc_sort_early);
+      count("export_singles", vif.mon.inc_export_singles);
+      count("export_drop", vif.mon.inc_export_drop);
+      count("local_ovf", vif.mon.inc_local_ovf);
+      count("import_singles", vif.mon.inc_import_singles);
+      count("import_discard", vif.mon.inc_import_discard);
+      count("import_order", vif.mon.inc_import_order);
+      count("import_stale", vif.mon.inc_import_stale);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reference model of the sorter
+    // -------------------------------------------------------------------------
+    // Tests keep local singles clear of the release boundary, so releasing
+    // every due entry before each arrival gives the same order and counts.
+    function void sort_model(output record_t released[$], output int late, output int early);
+      record_t held[$];
+      key_t    last;
+      bit      last_valid;
+      key_t    release_at;
+      int      place;
+      record_t oldest;
+
+      late       = 0;
+      early      = 0;
+      last_valid = 1'b0;
+      foreach (local_in[n]) begin
+        release_at = (local_in[n].now - key_t'(sort_latency)) * FRAC_ONE;
+        while (held.size() > 0 && held[0].key <= release_at) begin
+          oldest = held.pop_front();
+          released.push_back(oldest);
+          last       = oldest.key;
+          last_valid = 1'b1;
+        end
+        if (last_valid && local_in[n].key < last) begin
+          late++;
+          continue;
+        end
+        place = held.size();
+        for (int j = 0; j < held.size(); j++) begin
+          if (held[j].key > local_in[n].key) begin
+            place = j;
+            break;
+          end
+        end
+        held.insert(place, local_in[n]);
+        if (held.size() > SORT_DEPTH) begin
+          oldest = held.pop_front();
+          released.push_back(oldest);
+          last       = oldest.key;
+          last_valid = 1'b1;
+          if (oldest.key > release_at) early++;
+        end
+      end
+      while (held.size() > 0) released.push_back(held.pop_front());
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Checks
+    // -------------------------------------------------------------------------
+    function void fail(string message);
+      errors++;
+      $error("%s", message);
+    endfunction
+
+    function bit same(record_t expected, record_t observed, bit with_origin);
+      return expected.key[TIME_W-1:0] == observed.key[TIME_W-1:0]
+          && expected.crystal == observed.crystal && expected.energy == observed.energy
+          && (!with_origin || (expected.origin == observed.origin
+                               && expected.owned == observed.owned));
+    endfunction
+
+    function void compare_streams(string stream, record_t expected[$], record_t observed[$],
+                                  bit with_origin);
+      int shown;
+      shown = 0;
+      if (expected.size() != observed.size()) begin
+        fail($sformatf("%s: %0d singles expected, %0d observed", stream, expected.size(),
+                       observed.size()));
+      end
+      for (int n = 0; n < expected.size() && n < observed.size(); n++) begin
+        if (!same(expected[n], observed[n], with_origin) && shown < 5) begin
+          shown++;
+          fail($sformatf("%s single %0d: expected time %0h origin %0d, observed %0h origin %0d",
+                         stream, n, expected[n].key[TIME_W-1:0], expected[n].origin,
+                         observed[n].key[TIME_W-1:0], observed[n].origin));
+        end
+      end
+    endfunction
+
+    function void check_counter(string counter_name, longint unsigned expected);
+      if (counted(counter_name) != expected) begin
+        fail($sformatf("counter %s: expected %0d, observed %0d", counter_name, expected,
+                       counted(counter_name)));
+      end
+    endfunction
+
+    function void check();
+      record_t         released[$];
+      record_t         merge_expected[$];
+      int              late;
+      int              early;
+      int              next_sorted;
+      int              missing;
+      longint unsigned worst;
+      longint unsigned in_window;
+
+      // sorter against the model
+      sort_model(released, late, early);
+      compare_streams("sorter", released, sorted_out, 1'b0);
+      check_counter("late", late);
+      check_counter("early", early);
+
+      // export carries the sorter singles less the counted drops
+      next_sorted = 0;
+      missing     = 0;
+      foreach (export_out[n]) begin
+        while (next_sorted < sorted_out.size() && !same(sorted_out[next_sorted], export_out[n], 0)) begin
+          next_sorted++;
+          missing++;
+        end
+        if (next_sorted == sorted_out.size()) begin
+          fail($sformatf("export single %0d is not in the sorter stream", n));
+          break;
+        end
+        next_sorted++;
+      end
+      missing += sorted_out.size() - next_sorted;
+      check_counter("export_drop", missing);
+      check_counter("export_singles", export_out.size());
+
+      // merge against the model
+      foreach (released[n]) begin
+        released[n].seq = n;
+        merge_expected.push_back(released[n]);
+      end
+      foreach (import_in[n]) merge_expected.push_back(import_in[n]);
+      merge_expected.sort(x) with ({x.key, 8'(x.origin), 32'(x.seq)});
+      compare_streams("merge", merge_expected, merged_out, 1'b1);
+
+      check_counter("local_ovf", 0);
+      check_counter("import_singles", import_singles_expected);
+      check_counter("import_order", import_order_expected);
+      check_counter("import_discard", import_discard_expected);
+      check_counter("import_stale", expect_stale_episodes);
+      if (vif.import_stale !== expect_stale_mask) begin
+        fail($sformatf("import_stale %b, expected %b", vif.import_stale, expect_stale_mask));
+      end
+      if (merged_watermarks == 0) fail("merge emitted no watermark");
+
+      // latency of local singles through the merge
+      if (latency_bound != 0) begin
+        worst = 0;
+        foreach (merged_out[n]) begin
+          if (merged_out[n].origin == 0) begin
+            foreach (local_in[k]) begin
+              if (local_in[k].key[TIME_W-1:0] == merged_out[n].key[TIME_W-1:0]) begin
+                if (merged_out[n].cycle - local_in[k].cycle > worst) begin
+                  worst = merged_out[n].cycle - local_in[k].cycle;
+                end
+                break;
+              end
+            end
+          end
+        end
+        $display("worst local single latency to the merge output: %0d clocks (bound %0d)",
+                 worst, latency_bound);
+        if (worst > latency_bound) fail("local single latency above bound");
+      end
+
+      // merge rate while every input is backlogged
+      if (rate_to != 0) begin
+        in_window = 0;
+        foreach (merged_out[n]) begin
+          if (merged_out[n].cycle >= rate_from && merged_out[n].cycle < rate_to) in_window++;
+        end
+        $display("merge rate: %0d singles in %0d clocks", in_window, rate_to - rate_from);
+        if (in_window * 2 < (rate_to - rate_from) * 98 / 100) fail("merge below one single per two clocks");
+      end
+
+      $display("%s: %0d local, %0d import, %0d merged singles, %0d merge watermarks, late %0d, early %0d, order %0d, stale %0d",
+               name, local_in.size(), import_in.size(), merged_out.size(), merged_watermarks,
+               counted("late"), counted("early"), counted("import_order"), counted("import_stale"));
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+    endfunction
+
+  endclass
+
+endpackage
