@@ -556,7 +556,6 @@ module tb_pulse;
 
   // reset in mid traffic, table access in the first clock after it
   task automatic test_reset();
-    logic [31:0] rdata;
     gap_min = 4;
     gap_max = 5;
     for (int block = 0; block < NUM_BLOCKS; block++) begin
@@ -574,15 +573,9 @@ module tb_pulse;
     pileup_total = board.pileup_count;
     events_total = board.ok_count;
     apply_reset(0);
-    tbl.req   = 1'b1;
-    tbl.we    = 1'b0;
-    tbl.sel   = TBL_DESC;
-    tbl.addr  = 16'd6;
-    @(negedge clk);
-    tbl.req = 1'b0;
-    while (!tbl.ack) @(negedge clk);
-    rdata = tbl.rdata;
-    if (rdata != 32'd0) board.fail($sformatf("descriptor after reset %h, expected 0", rdata));
+    // descriptors and coefficients are table contents and survive reset
+    table_check(TBL_DESC, 6, slot_kernel[3].word0());
+    table_check(TBL_DESC, 7, 32'(slot_kernel[3].sumh));
     table_check(TBL_COEF, 3 * MAX_TAPS + 2, 32'(slot_kernel[3].coef[2]));
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       load_kernel(block, make_kernel((block + 1) % 3, 20 - block, 2, 9));

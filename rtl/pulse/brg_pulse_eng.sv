@@ -64,12 +64,9 @@ module brg_pulse_eng
   assign desc_slot  = tbl.addr[DESC_WORD_W+:SLOT_W];
   assign desc_word  = tbl.addr[DESC_WORD_W-1:0];
 
-  // Descriptors reset to a one-tap general kernel, so a block that triggers
-  // before its slot is loaded still runs a bounded service.
+  // Descriptors are table contents, so reset leaves them as loaded
   always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      desc <= '0;
-    end else if (desc_write) begin
+    if (desc_write) begin
       if (desc_word == '0) begin
         desc[desc_slot].ktype  <= kernel_type_e'(tbl.wdata[1:0]);
         desc[desc_slot].len_m1 <= tbl.wdata[6:2];
