@@ -689,6 +689,7 @@ package brg_xchg_tb_pkg;
       int              missing;
       longint unsigned worst;
       longint unsigned in_window;
+      int              ties;
 
       // sorter against the model
       sort_model(released, late, early);
@@ -732,6 +733,17 @@ package brg_xchg_tb_pkg;
         fail($sformatf("import_stale %b, expected %b", vif.import_stale, expect_stale_mask));
       end
       if (merged_watermarks == 0) fail("merge emitted no watermark");
+
+      // equal times from different inputs
+      ties = 0;
+      for (int n = 1; n < merged_out.size(); n++) begin
+        if (merged_out[n].key == merged_out[n-1].key
+            && merged_out[n].origin != merged_out[n-1].origin) begin
+          ties++;
+        end
+      end
+      $display("equal times from different inputs: %0d", ties);
+      if (name == "merge_equal" && ties == 0) fail("no equal times met in the merge");
 
       // latency of local singles through the merge
       if (latency_bound != 0) begin
