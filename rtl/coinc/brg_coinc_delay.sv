@@ -152,6 +152,8 @@ module brg_coinc_delay
   logic   select_local;
   logic   select_single;
   time_t  select_time;
+  time_t  select_other;
+  logic   late_single;
   logic   last_valid;
   time_t  last_time;
   logic   emit_single;
@@ -182,6 +184,7 @@ module brg_coinc_delay
       select_local  <= time_le(local_time, import_time);
       select_single <= time_le(local_time, import_time) ? !local_empty : !import_empty;
       select_time   <= time_le(local_time, import_time) ? local_time : import_time;
+      select_other  <= time_le(local_time, import_time) ? import_time : local_time;
     end
   end
 
@@ -196,9 +199,17 @@ module brg_coinc_delay
     end
   end
 
-  assign emit_single = (phase == PHASE_EMIT) && select_valid && select_single;
-  assign emit_mark   = (phase == PHASE_EMIT) && select_valid && !select_single
-                     && (!last_valid || time_lt(
+  // A single that reached the selected input after the select still goes
+  // now when it is not later than the other input. Without this the slot
+  // carries a watermark and the queues fall behind a dense burst.
+  assign late_single = !select_single && (select_local ? !local_empty && time_le(
+      local_head.ts, select_other
+  ) : !import_empty && time_lt(
+      import_head.single.ts, select_other
+  ));
+  assign emit_single = (phase == PHASE_EMIT) && select_valid && (select_single || late_single);
+  assign emit_mark = (phase == PHASE_EMIT) && select_valid && !select_single && !late_single
+                   && (!last_valid || time_lt(
       last_time, select_time
   ));
   assign local_pop = emit_single && select_local;
@@ -218,7 +229,7 @@ module brg_coinc_delay
 
   always_ff @(posedge clk) begin
     if (emit_single || emit_mark) begin
-      last_time <= select_time;
+      last_time <= emit_mark ? select_time : select_local ? local_head.ts : import_head.single.ts;
       out_beat  <= '0;
       if (emit_mark) begin
         out_beat.wm        <= 1'b1;

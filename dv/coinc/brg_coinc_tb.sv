@@ -1,0 +1,672 @@
+// =============================================================================
+// brg_coinc_tb.sv : coincidence and list-mode testbench
+// =============================================================================
+
+module brg_coinc_tb;
+  import brg_pkg::*;
+  import brg_coinc_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam int LAG = 64;
+  localparam longint WATCHDOG = 400_000;
+  localparam int DRAIN_CLOCKS = 64;
+
+  logic clk = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                         rst_n;
+  logic                         cg_open;
+  cfg_t                         cfg;
+  cmd_t                         cmd;
+  coarse_t                      now;
+  logic                         gate_in;
+  logic                         m_lm_tvalid;
+  logic                         m_lm_tready;
+  logic     [         LM_W-1:0] m_lm_tdata;
+  logic                         snap_latch;
+  logic     [    CNT_IDX_W-1:0] snap_index;
+  logic     [        CNT_W-1:0] snap_value;
+  cnt_inc_t [COINC_NUM_CNT-1:0] inc_prompt;
+  cnt_inc_t [COINC_NUM_CNT-1:0] inc_delayed;
+  cnt_inc_t                     inc_delay_drop;
+  cnt_inc_t                     inc_words;
+  cnt_inc_t                     inc_drop_prompt;
+  cnt_inc_t                     inc_drop_delayed;
+  cnt_inc_t                     inc_drop_tag;
+  cnt_inc_t                     inc_drop_snapshot;
+  cnt_inc_t                     inc_time_tags;
+  cnt_inc_t                     inc_gate_tags;
+  cnt_inc_t                     inc_snapshots;
+  logic                         coinc_idle;
+  logic                         lm_idle;
+
+  brg_merge_if merged ();
+  brg_coinc_if pairs ();
+
+  brg_coinc u_coinc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cg_open       (cg_open),
+      .test_cg_en    (1'b0),
+      .cfg           (cfg),
+      .cmd           (cmd),
+      .merged        (merged.dst),
+      .pairs         (pairs.src),
+      .inc_prompt    (inc_prompt),
+      .inc_delayed   (inc_delayed),
+      .inc_delay_drop(inc_delay_drop),
+      .idle          (coinc_idle)
+  );
+
+  brg_lm u_lm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cg_open          (cg_open),
+      .test_cg_en       (1'b0),
+      .cfg              (cfg),
+      .cmd              (cmd),
+      .now              (now),
+      .gate_in          (gate_in),
+      .pairs            (pairs.dst),
+      .m_lm_tvalid      (m_lm_tvalid),
+      .m_lm_tready      (m_lm_tready),
+      .m_lm_tdata       (m_lm_tdata),
+      .snap_latch       (snap_latch),
+      .snap_index       (snap_index),
+      .snap_value       (snap_value),
+      .inc_words        (inc_words),
+      .inc_drop_prompt  (inc_drop_prompt),
+      .inc_drop_delayed (inc_drop_delayed),
+      .inc_drop_tag     (inc_drop_tag),
+      .inc_drop_snapshot(inc_drop_snapshot),
+      .inc_time_tags    (inc_time_tags),
+      .inc_gate_tags    (inc_gate_tags),
+      .inc_snapshots    (inc_snapshots),
+      .idle             (lm_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  logic    load_request;
+  coarse_t load_value;
+
+  always @(posedge clk) begin
+    if (load_request) now <= load_value;
+    else now <= now + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters and the snapshot shadow stand-in
+  // ---------------------------------------------------------------------------
+  longint                   counter      [NUM_CNT];
+  longint                   counter_start[NUM_CNT];
+  logic         [CNT_W-1:0] shadow       [NUM_CNT];
+  int                       latches;
+  lm_scoreboard             scoreboard;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < COINC_NUM_CNT; i++) begin
+        counter[CNT_P_PAIRS+i] += inc_prompt[i];
+        counter[CNT_D_PAIRS+i] += inc_delayed[i];
+      end
+      counter[CNT_DELAY_DROP] += inc_delay_drop;
+      counter[CNT_LM_WORDS] += inc_words;
+      counter[CNT_LM_DROP_PROMPT] += inc_drop_prompt;
+      counter[CNT_LM_DROP_DELAYED] += inc_drop_delayed;
+      counter[CNT_LM_DROP_TAG] += inc_drop_tag;
+      counter[CNT_LM_DROP_SNAPSHOT] += inc_drop_snapshot;
+      counter[CNT_TIME_TAGS] += inc_time_tags;
+      counter[CNT_GATE_TAGS] += inc_gate_tags;
+      counter[CNT_SNAPSHOTS] += inc_snapshots;
+    end
+  end
+
+  // Values before this clock's increments are latched, as in the register block.
+  always @(posedge clk) begin
+    if (rst_n && snap_latch) begin
+      foreach (shadow[i]) begin
+        shadow[i] <= CNT_W'(counter[i]);
+        scoreboard.snapshot_values[latches%256][i] = longint'(CNT_W'(counter[i]));
+      end
+      latches <= latches + 1;
+    end
+    snap_value <= shadow[snap_index];
+  end
+
+  // ---------------------------------------------------------------------------
+  // List-mode sink with backpressure
+  // ---------------------------------------------------------------------------
+  int ready_percent;
+  bit stall;
+
+  always @(posedge clk) begin
+    if (rst_n && m_lm_tvalid && m_lm_tready) scoreboard.words.push_back(m_lm_tdata);
+    m_lm_tready <= !stall && ($urandom_range(99) < ready_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  longint clocks;
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    if (clocks > WATCHDOG) $fatal(1, "watchdog: test still running after %0d clocks", clocks);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  bit    beat_seen;
+  time_t beat_last;
+
+  task automatic send_beat(bit is_mark, time_t ts, tb_single_t single);
+    mbeat_t beat;
+    beat                = '0;
+    beat.wm             = is_mark;
+    beat.single.ts      = ts;
+    beat.single.crystal = is_mark ? '0 : single.crystal;
+    beat.single.energy  = is_mark ? '0 : single.energy;
+    beat.origin         = is_mark ? '0 : ORIGIN_W'(single.origin);
+    beat.owned          = is_mark ? 1'b0 : single.owned;
+    merged.valid <= 1'b1;
+    merged.data  <= beat;
+    beat_seen = 1;
+    beat_last = ts;
+    @(posedge clk);
+    merged.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic send_mark(time_t ts);
+    tb_single_t none;
+    none = '{default: 0};
+    send_beat(1, ts, none);
+  endtask
+
+  // Singles leave LAG periods after their time, with watermarks in the gaps.
+  task automatic drive(tb_single_t singles[$]);
+    int idle_clocks;
+    int mark_gap;
+    idle_clocks = 0;
+    mark_gap    = $urandom_range(40, 6);
+    foreach (singles[i]) begin
+      forever begin
+        if (coarse_distance(now, singles[i].ts[TIME_W-1:FRAC_W]) >= LAG) begin
+          send_beat(0, singles[i].ts, singles[i]);
+          idle_clocks = 0;
+          break;
+        end
+        if (idle_clocks >= mark_gap) begin
+          time_t mark;
+          mark = time_t'(now - COARSE_W'(LAG)) << FRAC_W;
+          if (time_distance(mark, singles[i].ts) > 0) mark = singles[i].ts;
+          if (!beat_seen || time_distance(mark, beat_last) > 0) send_mark(mark);
+          idle_clocks = 0;
+          mark_gap    = $urandom_range(40, 6);
+          continue;
+        end
+        @(posedge clk);
+        idle_clocks++;
+      end
+    end
+  endtask
+
+  function automatic tb_single_t make_single(time_t ts, int origin);
+    tb_single_t single;
+    single.ts     = ts;
+    single.origin = origin;
+    if (origin == 0) begin
+      single.crystal = {cfg.sector_id, 11'($urandom)};
+      single.owned   = 0;
+    end else begin
+      single.crystal = {cfg.imports[origin-1].sector, 11'($urandom)};
+      single.owned   = cfg.imports[origin-1].owned;
+    end
+    case ($urandom_range(
+        9
+    ))
+      0:       single.energy = 16'hFFFF;
+      1:       single.energy = 16'($urandom);
+      default: single.energy = 16'($urandom_range(4000, 100));
+    endcase
+    return single;
+  endfunction
+
+  function automatic int random_origin();
+    if ($urandom_range(99) < 40) return 0;
+    return $urandom_range(NUM_IMPORTS, 1);
+  endfunction
+
+  // Clusters of two to six singles inside one window, between lone singles.
+  function automatic void random_stream(int count, time_t start, int mean_gap,
+                                        ref tb_single_t singles[$]);
+    time_t t;
+    int    span;
+    t    = start;
+    span = int'(cfg.window) * 4096;
+    while (singles.size() < count) begin
+      if ($urandom_range(99) < 45) begin
+        int members;
+        members = $urandom_range(6, 2);
+        for (int m = 0; m < members; m++) begin
+          t += time_t'($urandom_range(span / 2, 1));
+          singles.push_back(make_single(t, random_origin()));
+        end
+      end else begin
+        t += time_t'($urandom_range(2 * mean_gap * 4096, 1));
+        singles.push_back(make_single(t, random_origin()));
+      end
+      t += time_t'($urandom_range(mean_gap * 4096, 1));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  task automatic default_config();
+    cfg                = '0;
+    cfg.run            = 1'b1;
+    cfg.sector_id      = 4'd3;
+    cfg.window         = 5'd4;
+    cfg.fan            = 16'hFF00;
+    cfg.delayed_enable = 1'b1;
+    cfg.delay_offset   = 10'd40;
+    cfg.lm_eshift      = 4'd4;
+    for (int i = 0; i < NUM_IMPORTS; i++) begin
+      cfg.imports[i].enable = 1'b1;
+      cfg.imports[i].owned  = 1'($urandom);
+      cfg.imports[i].sector = 4'($urandom_range(15));
+    end
+    cfg.imports[0].owned  = 1'b1;
+    cfg.imports[0].sector = cfg.sector_id + 4'd8;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Gating input
+  // ---------------------------------------------------------------------------
+  bit gate_running;
+
+  task automatic gate_toggles();
+    while (gate_running) begin
+      repeat ($urandom_range(900, 200)) @(posedge clk);
+      if (!gate_running) break;
+      gate_in <= !gate_in;
+      if (gate_in ? cfg.gate_fall : cfg.gate_rise) begin
+        scoreboard.gate_times.push_back(now);
+        scoreboard.gate_rising.push_back(!gate_in);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test and checks
+  // ---------------------------------------------------------------------------
+  task automatic finish_and_check(tb_single_t singles[$], bit delayed_checked);
+    coinc_model prompt_model;
+    coinc_model delayed_model;
+    tb_single_t delayed       [      $];
+    longint     delta         [NUM_CNT];
+    longint     drops;
+    time_t      last;
+    int         quiet;
+
+    cfg.tag_enable    = 1'b0;
+    cfg.snap_periodic = 1'b0;
+    gate_running      = 0;
+    last              = singles.size() > 0 ? singles[$].ts : beat_last;
+    while (coarse_distance(
+        now, last[TIME_W-1:FRAC_W]
+    ) < LAG + int'(cfg.delay_offset) + 40) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    send_mark(time_t'(now + 8) << FRAC_W);
+
+    stall         = 0;
+    ready_percent = 100;
+    quiet         = 0;
+    while (quiet < DRAIN_CLOCKS) begin
+      @(posedge clk);
+      quiet = (coinc_idle && lm_idle && !m_lm_tvalid) ? quiet + 1 : 0;
+    end
+
+    // reference
+    prompt_model = new(cfg, LM_PROMPT);
+    foreach (singles[i]) prompt_model.add(singles[i]);
+    prompt_model.finish();
+    delayed_model = new(cfg, LM_DELAYED);
+    if (delayed_checked) begin
+      delayed_stream(singles, int'(cfg.delay_offset), singles[0].ts - (time_t'(1) << 40), delayed);
+      foreach (delayed[i]) delayed_model.add(delayed[i]);
+      delayed_model.finish();
+    end
+    scoreboard.prompt_expected  = prompt_model.pairs;
+    scoreboard.delayed_expected = delayed_model.pairs;
+    scoreboard.check();
+
+    foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
+    for (int i = 0; i < COINC_NUM_CNT; i++) begin
+      if (delta[CNT_P_PAIRS+i] != prompt_model.counters[i]) begin
+        scoreboard.fail(
+            $sformatf(
+            "prompt counter %0d: %0d, model %0d", i, delta[CNT_P_PAIRS+i], prompt_model.counters[i]
+            ));
+      end
+      if (delayed_checked && delta[CNT_D_PAIRS+i] != delayed_model.counters[i]) begin
+        scoreboard.fail($sformatf(
+                        "delayed counter %0d: %0d, model %0d",
+                        i,
+                        delta[CNT_D_PAIRS+i],
+                        delayed_model.counters[i]
+                        ));
+      end
+    end
+    if (delta[CNT_DELAY_DROP] != 0) begin
+      scoreboard.fail($sformatf("%0d delay FIFO drops", delta[CNT_DELAY_DROP]));
+    end
+
+    drops = delta[CNT_LM_DROP_PROMPT] + delta[CNT_LM_DROP_DELAYED] + delta[CNT_LM_DROP_TAG]
+          + delta[CNT_LM_DROP_SNAPSHOT];
+    if (scoreboard.prompt_missing != delta[CNT_LM_DROP_PROMPT]) begin
+      scoreboard.fail($sformatf(
+                      "%0d prompt words missing, %0d counted",
+                      scoreboard.prompt_missing,
+                      delta[CNT_LM_DROP_PROMPT]
+                      ));
+    end
+    if (scoreboard.delayed_missing != delta[CNT_LM_DROP_DELAYED]) begin
+      scoreboard.fail($sformatf(
+                      "%0d delayed words missing, %0d counted",
+                      scoreboard.delayed_missing,
+                      delta[CNT_LM_DROP_DELAYED]
+                      ));
+    end
+    if (scoreboard.time_missing + scoreboard.gate_missing > delta[CNT_LM_DROP_TAG]) begin
+      scoreboard.fail($sformatf(
+                      "%0d tags missing, %0d counted",
+                      scoreboard.time_missing + scoreboard.gate_missing,
+                      delta[CNT_LM_DROP_TAG]
+                      ));
+    end
+    if (scoreboard.time_tags + scoreboard.gate_tags + delta[CNT_LM_DROP_TAG]
+        != delta[CNT_TIME_TAGS] + delta[CNT_GATE_TAGS]) begin
+      scoreboard.fail($sformatf(
+                      "%0d time and %0d gating tags written, %0d dropped, %0d generated",
+                      scoreboard.time_tags,
+                      scoreboard.gate_tags,
+                      delta[CNT_LM_DROP_TAG],
+                      delta[CNT_TIME_TAGS] + delta[CNT_GATE_TAGS]
+                      ));
+    end
+    if (scoreboard.snapshot_missing > delta[CNT_LM_DROP_SNAPSHOT]
+        || scoreboard.snapshot_words + delta[CNT_LM_DROP_SNAPSHOT] != NUM_CNT * delta[CNT_SNAPSHOTS]) begin
+      scoreboard.fail($sformatf(
+                      "%0d snapshot words, %0d missing, %0d dropped, %0d snapshots",
+                      scoreboard.snapshot_words,
+                      scoreboard.snapshot_missing,
+                      delta[CNT_LM_DROP_SNAPSHOT],
+                      delta[CNT_SNAPSHOTS]
+                      ));
+    end
+    if (scoreboard.drop_tag_sum != drops) begin
+      scoreboard.fail($sformatf("drop tags carry %0d, %0d dropped", scoreboard.drop_tag_sum, drops
+                      ));
+    end
+    if (scoreboard.words.size() != delta[CNT_LM_WORDS]) begin
+      scoreboard.fail(
+          $sformatf("%0d words received, %0d counted", scoreboard.words.size(), delta[CNT_LM_WORDS]
+          ));
+    end
+
+    $display("singles %0d, prompt pairs %0d, delayed pairs %0d, words %0d, drops %0d",
+             singles.size(), prompt_model.pairs.size(), delayed_model.pairs.size(),
+             scoreboard.words.size(), drops);
+    $display("prompt counters %p, delayed counters %p", prompt_model.counters,
+             delayed_model.counters);
+    $display("time tags %0d, gating tags %0d, snapshots %0d", scoreboard.time_tags,
+             scoreboard.gate_tags, delta[CNT_SNAPSHOTS]);
+    if (scoreboard.errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", scoreboard.errors);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and time load
+  // ---------------------------------------------------------------------------
+  task automatic reset_and_load(coarse_t preset);
+    rst_n        = 1'b0;
+    cmd          = '0;
+    merged.valid = 1'b0;
+    merged.data  = '0;
+    gate_in      = 1'b0;
+    load_request = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    cmd.time_load <= 1'b1;
+    load_request  <= 1'b1;
+    load_value    <= preset;
+    @(posedge clk);
+    cmd.time_load <= 1'b0;
+    load_request  <= 1'b0;
+    repeat (4) @(posedge clk);
+    foreach (counter[i]) counter_start[i] = counter[i];
+  endtask
+
+  task automatic enable_tags(int interval);
+    cfg.tag_interval = 32'(interval);
+    cfg.tag_enable = 1'b1;
+    scoreboard.tag_interval = interval;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  initial begin
+    string      name;
+    tb_single_t singles         [$];
+    coarse_t    start;
+    time_t      t;
+    bit         delayed_checked;
+
+    if (!$value$plusargs("TEST=%s", name)) name = "random";
+    scoreboard    = new();
+    latches       = 0;
+    clocks        = 0;
+    now           = '0;
+    beat_seen     = 0;
+    stall         = 0;
+    ready_percent = 80;
+    cg_open       = 1'b0;
+    gate_running  = 0;
+    foreach (counter[i]) counter[i] = longint'($urandom);
+    foreach (shadow[i]) shadow[i] = '0;
+    default_config();
+    start           = 44'h100_0000;
+    delayed_checked = 1;
+    $display("test %s", name);
+
+    case (name)
+      "random": begin
+        reset_and_load(start);
+        enable_tags(97);
+        cfg.gate_rise = 1'b1;
+        cfg.gate_fall = 1'b1;
+        random_stream(600, coarse_to_time(start + 10), 6, singles);
+        gate_running = 1;
+        fork
+          gate_toggles();
+        join_none
+        drive(singles);
+      end
+
+      "wrap": begin
+        // Times cross the 2^56 wrap inside open windows.
+        cfg.window = 5'd8;
+        start      = 44'hFFF_FFFF_FE00;
+        reset_and_load(start);
+        enable_tags(61);
+        random_stream(300, coarse_to_time(start + 10), 5, singles);
+        drive(singles);
+      end
+
+      "opener": begin
+        // The opener comes from a sector outside the fan and has no partner.
+        cfg.fan = 16'h0100;
+        cfg.imports[0].sector = 4'd0;
+        cfg.imports[0].owned = 1'b1;
+        cfg.imports[1].sector = 4'd11;
+        cfg.imports[1].owned = 1'b1;
+        reset_and_load(start);
+        t = coarse_to_time(start + 100);
+        for (int g = 0; g < 20; g++) begin
+          singles.push_back(make_single(t, 1));
+          singles.push_back(make_single(t + 1000, 0));
+          singles.push_back(make_single(t + 2000, 2));
+          if (g % 2 == 1) singles.push_back(make_single(t + 3000, 0));
+          t += 40 * 4096;
+        end
+        drive(singles);
+      end
+
+      "triple": begin
+        // Local, then imports of sectors 8 (owned elsewhere) and 9 (owned here),
+        // in both orders.
+        cfg.sector_id         = 4'd0;
+        cfg.fan               = 16'h0300;
+        cfg.imports[0].sector = 4'd8;
+        cfg.imports[0].owned  = 1'b0;
+        cfg.imports[1].sector = 4'd9;
+        cfg.imports[1].owned  = 1'b1;
+        reset_and_load(start);
+        t = coarse_to_time(start + 100);
+        for (int g = 0; g < 30; g++) begin
+          singles.push_back(make_single(t, 0));
+          singles.push_back(make_single(t + 700, (g % 2) ? 2 : 1));
+          singles.push_back(make_single(t + 1500, (g % 2) ? 1 : 2));
+          t += 30 * 4096;
+        end
+        drive(singles);
+      end
+
+      "overflow": begin
+        cfg.window = 5'd16;
+        reset_and_load(start);
+        t = coarse_to_time(start + 100);
+        for (int g = 0; g < 6; g++) begin
+          int members;
+          members = 15 + 2 * g;
+          for (int m = 0; m < members; m++) begin
+            singles.push_back(make_single(t, random_origin()));
+            t += 2000;
+          end
+          t += 200 * 4096;
+        end
+        drive(singles);
+      end
+
+      "window1": begin
+        cfg.window = 5'd1;
+        reset_and_load(start);
+        random_stream(500, coarse_to_time(start + 10), 8, singles);
+        drive(singles);
+      end
+
+      "window16": begin
+        cfg.window = 5'd16;
+        cfg.delay_offset = 10'd33;
+        reset_and_load(start);
+        enable_tags(53);
+        random_stream(400, coarse_to_time(start + 10), 12, singles);
+        drive(singles);
+      end
+
+      "energy": begin
+        cfg.lm_eshift = 4'd0;
+        reset_and_load(start);
+        random_stream(300, coarse_to_time(start + 10), 6, singles);
+        foreach (singles[i]) begin
+          singles[i].energy = (i % 3 == 0) ? 16'hFFFF : (i % 3 == 1) ? 16'd255 : 16'd256;
+        end
+        drive(singles);
+      end
+
+      "tag_window": begin
+        // A tag falls due inside a window of 16 periods that the merge
+        // watermark does not close.
+        cfg.window = 5'd16;
+        reset_and_load(start);
+        enable_tags(400);
+        @(posedge clk);
+        t = coarse_to_time(now + 400 - 5);
+        singles.push_back(make_single(t, 0));
+        singles.push_back(make_single(t + 3 * 4096, 3));
+        singles[$].crystal[14:11] = 4'd11;
+        singles.push_back(make_single(t + 20 * 4096, 0));
+        cfg.imports[2].owned = 1'b1;
+        singles[1].owned     = 1'b1;
+        while (coarse_distance(now, t[TIME_W-1:FRAC_W]) < LAG) @(posedge clk);
+        send_beat(0, singles[0].ts, singles[0]);
+        send_beat(0, singles[1].ts, singles[1]);
+        while (coarse_distance(now, t[TIME_W-1:FRAC_W] + 12) < LAG) @(posedge clk);
+        send_mark(t + 12 * 4096);
+        repeat (40) @(posedge clk);
+        send_beat(0, singles[2].ts, singles[2]);
+        delayed_checked = 1;
+      end
+
+      "backpressure": begin
+        reset_and_load(start);
+        enable_tags(41);
+        cfg.snap_periodic = 1'b1;
+        cfg.snap_interval = 32'd1500;
+        ready_percent     = 60;
+        random_stream(700, coarse_to_time(start + 10), 8, singles);
+        fork
+          begin
+            repeat (6) begin
+              repeat ($urandom_range(1500, 600)) @(posedge clk);
+              stall = 1;
+              repeat ($urandom_range(1200, 400)) @(posedge clk);
+              stall = 0;
+            end
+          end
+        join_none
+        drive(singles);
+      end
+
+      "snapshots": begin
+        reset_and_load(start);
+        cfg.snap_periodic = 1'b1;
+        cfg.snap_interval = 32'd700;
+        ready_percent     = 90;
+        random_stream(300, coarse_to_time(start + 10), 6, singles);
+        fork
+          begin
+            repeat (5) begin
+              repeat ($urandom_range(900, 100)) @(posedge clk);
+              cmd.snapshot <= 1'b1;
+              @(posedge clk);
+              cmd.snapshot <= 1'b0;
+            end
+          end
+        join_none
+        drive(singles);
+      end
+
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+
+    finish_and_check(singles, delayed_checked);
+  end
+
+endmodule

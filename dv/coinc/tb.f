@@ -1,0 +1,16 @@
+rtl/common/brg_pkg.sv
+rtl/if/brg_merge_if.sv
+rtl/if/brg_coinc_if.sv
+rtl/common/brg_sync.sv
+rtl/common/brg_clock_gate.sv
+rtl/common/brg_fifo.sv
+rtl/sim/ICGx1_ASAP7_75t_R.sv
+rtl/common/brg_fifo_checker.sv
+rtl/coinc/brg_coinc_window.sv
+rtl/coinc/brg_coinc_delay.sv
+rtl/coinc/brg_coinc.sv
+rtl/lm/brg_lm.sv
+rtl/coinc/brg_coinc_checker.sv
+rtl/lm/brg_lm_checker.sv
+dv/coinc/brg_coinc_tb_pkg.sv
+dv/coinc/brg_coinc_tb.sv

@@ -1,0 +1,116 @@
+// =============================================================================
+// brg_lm_checker.sv : list-mode output and tag order checks
+// =============================================================================
+
+module brg_lm_checker
+  import brg_pkg::*;
+(
+    input logic               clk,
+    input logic               gclk,
+    input logic               rst_n,
+    input logic               time_load,
+    input logic               m_lm_tvalid,
+    input logic               m_lm_tready,
+    input logic    [LM_W-1:0] m_lm_tdata,
+    input logic               snap_latch,
+    input logic               prompt_pop,
+    input coarse_t            prompt_coarse,
+    input logic               time_written,
+    input coarse_t            time_tag,
+    input logic               gate_written,
+    input coarse_t            gate_tag
+);
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Stream output
+  // ---------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) $past(!rst_n) |-> !m_lm_tvalid)
+  else $error("m_lm_tvalid high in reset");
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_lm_tvalid && !m_lm_tready |=> m_lm_tvalid && $stable(
+      m_lm_tdata
+  ))
+  else $error("list-mode word changed before it moved");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_lm_tvalid |-> !$isunknown(m_lm_tdata));
+
+  a_latch_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_latch |=> !snap_latch);
+
+  // ---------------------------------------------------------------------------
+  // Prompt words and tags in time order
+  // ---------------------------------------------------------------------------
+  logic    prompt_seen;
+  coarse_t prompt_last;
+  logic    tag_seen;
+  coarse_t tag_last;
+  logic    tag_now;
+  coarse_t tag_time;
+
+  assign tag_now  = time_written || gate_written;
+  assign tag_time = time_written ? time_tag : gate_tag;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n || time_load) begin
+      prompt_seen <= 1'b0;
+      tag_seen    <= 1'b0;
+    end else begin
+      if (prompt_pop) begin
+        prompt_seen <= 1'b1;
+        prompt_last <= prompt_coarse;
+      end
+      if (tag_now) begin
+        tag_seen <= 1'b1;
+        tag_last <= tag_time;
+      end
+    end
+  end
+
+  a_tag_after_prompt :
+  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+    tag_now && prompt_seen |-> coarse_lt(
+      prompt_last, tag_time
+  ))
+  else $error("tag written after a prompt word that is not earlier");
+
+  a_prompt_after_tag :
+  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+    prompt_pop && tag_seen |-> !coarse_lt(
+      prompt_coarse, tag_last
+  ))
+  else $error("prompt word after a later tag");
+
+  a_tag_order :
+  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+    tag_now && tag_seen |-> !coarse_lt(
+      tag_time, tag_last
+  ))
+  else $error("tags out of time order");
+
+  a_one_order_word :
+  assert property (@(posedge gclk) disable iff (!rst_n) $onehot0(
+      {prompt_pop, time_written, gate_written}
+  ));
+
+endmodule
+
+bind brg_lm brg_lm_checker u_lm_checker (
+    .clk          (clk),
+    .gclk         (gclk),
+    .rst_n        (rst_n),
+    .time_load    (cmd.time_load),
+    .m_lm_tvalid  (m_lm_tvalid),
+    .m_lm_tready  (m_lm_tready),
+    .m_lm_tdata   (m_lm_tdata),
+    .snap_latch   (snap_latch),
+    .prompt_pop   (prompt_pop),
+    .prompt_coarse(prompt_head.coarse),
+    .time_written (time_written),
+    .time_tag     (tag_deadline),
+    .gate_written (gate_written),
+    .gate_tag     (gate_time)
+);
