@@ -4,10 +4,12 @@ rtl/sim/fakeram7_2048x39.sv
 rtl/sim/fakeram7_256x32.sv
 rtl/common/brg_fifo_checker.sv
 rtl/anger/brg_anger_checker.sv
+rtl/coinc/brg_coinc_checker.sv
 rtl/csr/brg_csr_checker.sv
 rtl/energy/brg_energy_checker.sv
 rtl/energy/brg_energy_hist_checker.sv
 rtl/ingest/brg_ingest_checker.sv
+rtl/lm/brg_lm_checker.sv
 rtl/match/brg_match_checker.sv
 rtl/pulse/brg_pe_bank_checker.sv
 rtl/pulse/brg_pe_fetch_checker.sv
@@ -15,3 +17,4 @@ rtl/pulse/brg_pe_queue_checker.sv
 rtl/sort/brg_sort_checker.sv
 rtl/xchg/brg_xchg_checker.sv
 rtl/xchg/brg_xchg_leaf_checker.sv
+rtl/top/brg_top_checker.sv
