@@ -7,7 +7,7 @@ package brg_csr_tb_pkg;
   import brg_reg_pkg::*;
 
   import "DPI-C" function int brg_regs_lookup(
-    input string name,
+    input  string  name,
     output longint value
   );
   import "DPI-C" function int brg_regs_count();
@@ -16,18 +16,18 @@ package brg_csr_tb_pkg;
   // Table owners, in the order of the testbench table ports
   // ---------------------------------------------------------------------------
   localparam int OWNER_INGEST = 0;
-  localparam int OWNER_PULSE  = 1;
-  localparam int OWNER_ANGER  = 2;
+  localparam int OWNER_PULSE = 1;
+  localparam int OWNER_ANGER = 2;
   localparam int OWNER_ENERGY = 3;
-  localparam int OWNER_TDC    = 4;
-  localparam int OWNER_MATCH  = 5;
-  localparam int NUM_OWNERS   = 6;
-  localparam int NO_OWNER     = -1;
-  localparam int NUM_TABLES   = 10;
+  localparam int OWNER_TDC = 4;
+  localparam int OWNER_MATCH = 5;
+  localparam int NUM_OWNERS = 6;
+  localparam int NO_OWNER = -1;
+  localparam int NUM_TABLES = 10;
 
   localparam int APB_WAIT_LIMIT = 32;
-  localparam int NUM_CMD_BITS   = CMD_CNT_CLEAR + 1;
-  localparam int SETTLE_CLOCKS  = 3;
+  localparam int NUM_CMD_BITS = CMD_CNT_CLEAR + 1;
+  localparam int SETTLE_CLOCKS = 3;
 
   typedef enum {
     KIND_UNMAPPED,
@@ -91,13 +91,13 @@ package brg_csr_tb_pkg;
   // ---------------------------------------------------------------------------
   function automatic int table_owner(input int sel);
     case (sel)
-      int'(TBL_BASELINE):                                  return OWNER_INGEST;
-      int'(TBL_COEF), int'(TBL_DESC):                      return OWNER_PULSE;
-      int'(TBL_POSMAP):                                    return OWNER_ANGER;
-      int'(TBL_GAIN), int'(TBL_FLOOD), int'(TBL_SPECTRA):  return OWNER_ENERGY;
-      int'(TBL_FINE), int'(TBL_CDHIST):                    return OWNER_TDC;
-      int'(TBL_SKEW):                                      return OWNER_MATCH;
-      default:                                             return NO_OWNER;
+      int'(TBL_BASELINE):                                 return OWNER_INGEST;
+      int'(TBL_COEF), int'(TBL_DESC):                     return OWNER_PULSE;
+      int'(TBL_POSMAP):                                   return OWNER_ANGER;
+      int'(TBL_GAIN), int'(TBL_FLOOD), int'(TBL_SPECTRA): return OWNER_ENERGY;
+      int'(TBL_FINE), int'(TBL_CDHIST):                   return OWNER_TDC;
+      int'(TBL_SKEW):                                     return OWNER_MATCH;
+      default:                                            return NO_OWNER;
     endcase
   endfunction
 
@@ -171,18 +171,18 @@ package brg_csr_tb_pkg;
     kind = KIND_RW;
     case (address)
       REG_ID, REG_STATUS, REG_TIME_NOW_L, REG_TIME_NOW_H: kind = KIND_RO;
-      REG_CMD:           kind = KIND_CMD;
-      REG_IRQ_STATUS:    kind = KIND_W1C;
-      REG_TBL_DATA:      kind = KIND_TBL_DATA;
-      REG_CTRL:          mask = 32'h0000_01FF;
-      REG_IRQ_MASK:      mask = 32'h0000_01FF;
-      REG_SECTOR_ID:     mask = 32'h0000_000F;
+      REG_CMD:                                            kind = KIND_CMD;
+      REG_IRQ_STATUS:                                     kind = KIND_W1C;
+      REG_TBL_DATA:                                       kind = KIND_TBL_DATA;
+      REG_CTRL:                                           mask = 32'h0000_01FF;
+      REG_IRQ_MASK:                                       mask = 32'h0000_01FF;
+      REG_SECTOR_ID:                                      mask = 32'h0000_000F;
       REG_CG_CTRL: begin
         mask  = 32'h07FF_0001;
         reset = RST_CG_CTRL;
       end
-      REG_TIME_PRESET_L: mask = 32'hFFFF_FFFF;
-      REG_TIME_PRESET_H: mask = 32'h0000_0FFF;
+      REG_TIME_PRESET_L:                                  mask = 32'hFFFF_FFFF;
+      REG_TIME_PRESET_H:                                  mask = 32'h0000_0FFF;
       REG_BASELINE_HOLD: begin
         mask  = 32'h0000_00FF;
         reset = RST_BASELINE_HOLD;
@@ -199,20 +199,20 @@ package brg_csr_tb_pkg;
         mask  = 32'h0000_FFFF;
         reset = RST_FREEZE_MAX;
       end
-      REG_BLOCK_KERNEL:  mask = 32'hFFFF_FFFF;
-      REG_E_LOW:         mask = 32'h0000_FFFF;
+      REG_BLOCK_KERNEL:                                   mask = 32'hFFFF_FFFF;
+      REG_E_LOW:                                          mask = 32'h0000_FFFF;
       REG_E_HIGH: begin
         mask  = 32'h0000_FFFF;
         reset = RST_E_HIGH;
       end
-      REG_FLOOD_BLOCK:   mask = 32'h0000_0007;
-      REG_SPEC_SHIFT:    mask = 32'h0000_000F;
-      REG_CD_BLOCK:      mask = 32'h0000_0007;
+      REG_FLOOD_BLOCK:                                    mask = 32'h0000_0007;
+      REG_SPEC_SHIFT:                                     mask = 32'h0000_000F;
+      REG_CD_BLOCK:                                       mask = 32'h0000_0007;
       REG_CD_LOG2: begin
         mask  = 32'h0000_001F;
         reset = RST_CD_LOG2;
       end
-      REG_MATCH_OFFSET:  mask = 32'h0000_FFFF;
+      REG_MATCH_OFFSET:                                   mask = 32'h0000_FFFF;
       REG_MATCH_TOL: begin
         mask  = 32'h0000_00FF;
         reset = RST_MATCH_TOL;
@@ -249,17 +249,17 @@ package brg_csr_tb_pkg;
         mask  = 32'h0000_000F;
         reset = RST_LM_ESHIFT;
       end
-      REG_TAG_INTERVAL:  mask = 32'hFFFF_FFFF;
-      REG_SNAP_INTERVAL: mask = 32'hFFFF_FFFF;
-      REG_TBL_SEL:       mask = 32'h0000_000F;
-      REG_TBL_ADDR:      mask = 32'h0000_FFFF;
-      default:           kind = KIND_UNMAPPED;
+      REG_TAG_INTERVAL:                                   mask = 32'hFFFF_FFFF;
+      REG_SNAP_INTERVAL:                                  mask = 32'hFFFF_FFFF;
+      REG_TBL_SEL:                                        mask = 32'h0000_000F;
+      REG_TBL_ADDR:                                       mask = 32'h0000_FFFF;
+      default:                                            kind = KIND_UNMAPPED;
     endcase
   endfunction
 
   // every read-write address
   function automatic void rw_addresses(ref logic [15:0] list[$]);
-    reg_kind_e   kind;
+    reg_kind_e kind;
     logic [31:0] mask;
     logic [31:0] reset;
     list.delete();
@@ -273,33 +273,33 @@ package brg_csr_tb_pkg;
   // Reference model, one step per clock
   // ===========================================================================
   class csr_model;
-    int                    errors;
-    bit                    started;
-    logic [31:0]           rw              [reg_addr_t];
-    logic [NUM_IRQ-1:0]    irq_status;
-    logic                  irq_q;
-    coarse_t               now;
-    logic                  time_load_q;
-    logic                  sync_prev;
-    cmd_t                  cmd_q;
-    logic                  cnt_clear_q;
-    int                    settle;
-    logic [CNT_W-1:0]      counters        [NUM_CNT];
-    logic [CNT_W-1:0]      shadow          [NUM_CNT];
-    bit                    shadow_known;
-    logic [CNT_W-1:0]      snap_q;
-    bit                    snap_known;
-    logic                  cd_prev;
-    logic [NUM_IMPORTS-1:0] stale_prev;
-    logic [COARSE_W-33:0]  now_high;
-    model_apb_e            apb_state;
-    logic                  error_q;
-    logic                  table_q;
-    logic [31:0]           rdata_q;
-    int                    owner_q;
-    bit                    req_pending;
-    tbl_request_t          req_expected;
-    int                    req_owner;
+    int                             errors;
+    bit                             started;
+    logic         [           31:0] rw           [reg_addr_t];
+    logic         [    NUM_IRQ-1:0] irq_status;
+    logic                           irq_q;
+    coarse_t                        now;
+    logic                           time_load_q;
+    logic                           sync_prev;
+    cmd_t                           cmd_q;
+    logic                           cnt_clear_q;
+    int                             settle;
+    logic         [      CNT_W-1:0] counters     [   NUM_CNT];
+    logic         [      CNT_W-1:0] shadow       [   NUM_CNT];
+    bit                             shadow_known;
+    logic         [      CNT_W-1:0] snap_q;
+    bit                             snap_known;
+    logic                           cd_prev;
+    logic         [NUM_IMPORTS-1:0] stale_prev;
+    logic         [  COARSE_W-33:0] now_high;
+    model_apb_e                     apb_state;
+    logic                           error_q;
+    logic                           table_q;
+    logic         [           31:0] rdata_q;
+    int                             owner_q;
+    bit                             req_pending;
+    tbl_request_t                   req_expected;
+    int                             req_owner;
 
     function new();
       errors       = 0;
@@ -316,7 +316,7 @@ package brg_csr_tb_pkg;
 
     function void do_reset();
       logic [15:0] list[$];
-      reg_kind_e   kind;
+      reg_kind_e kind;
       logic [31:0] mask;
       logic [31:0] reset;
       rw_addresses(list);
@@ -414,11 +414,12 @@ package brg_csr_tb_pkg;
     // read value and error of an access decoded in this clock
     function void decode(input csr_sample_t s, input logic idle, output logic error,
                          output logic go, output logic [31:0] value);
-      reg_kind_e   kind;
-      logic [31:0] mask;
-      logic [31:0] reset;
-      int          sel;
-      int          addr;
+      reg_kind_e        kind;
+      logic      [31:0] mask;
+      logic      [31:0] reset;
+      int               sel;
+      int               addr;
+      logic             refused;
       reg_info(s.paddr, kind, mask, reset);
       addr  = int'(s.paddr);
       error = 1'b0;
@@ -443,40 +444,40 @@ package brg_csr_tb_pkg;
           end
         end
         KIND_TBL_DATA: begin
-          sel = int'(rw[REG_TBL_SEL]);
-          if (!idle || table_owner(sel) == NO_OWNER || int'(rw[REG_TBL_ADDR]) >= table_size(sel)
-              || (s.pwrite && s.pstrb != 4'hF)) begin
-            error = 1'b1;
-          end else begin
-            go = 1'b1;
-          end
+          sel     = int'(rw[REG_TBL_SEL]);
+          refused = !idle || (table_owner(sel) == NO_OWNER);
+          refused = refused || (int'(rw[REG_TBL_ADDR]) >= table_size(sel));
+          refused = refused || (s.pwrite && s.pstrb != 4'hF);
+          error   = refused;
+          go      = !refused;
         end
-        default: error = 1'b1;
+        default:       error = 1'b1;
       endcase
       if (error) value = '0;
     endfunction
 
     function void step(input csr_sample_t s);
-      logic                   idle;
-      logic                   pready_expected;
-      logic                   complete;
-      logic                   sync_rise;
-      logic [NUM_CMD_BITS-1:0] request;
-      logic                   pass_request;
-      logic [NUM_IRQ-1:0]     irq_set;
-      logic [NUM_IRQ-1:0]     irq_clear;
-      logic                   lm_drop;
-      logic [NUM_OWNERS-1:0]  req_vector;
-      logic                   error;
-      logic                   go;
-      logic [31:0]            value;
-      reg_kind_e              kind;
-      logic [31:0]            mask;
-      logic [31:0]            reset;
-      coarse_t                now_next;
+      logic                         idle;
+      logic                         pready_expected;
+      logic                         complete;
+      logic                         sync_rise;
+      logic      [NUM_CMD_BITS-1:0] request;
+      logic                         pass_request;
+      logic      [     NUM_IRQ-1:0] irq_set;
+      logic      [     NUM_IRQ-1:0] irq_clear;
+      logic                         lm_drop;
+      logic      [  NUM_OWNERS-1:0] req_vector;
+      logic                         error;
+      logic                         go;
+      logic      [            31:0] value;
+      reg_kind_e                    kind;
+      logic      [            31:0] mask;
+      logic      [            31:0] reset;
+      coarse_t                      now_next;
 
       if (!s.rst_n) begin
-        if (s.pready !== 1'b0 || s.pslverr !== 1'b0) mismatch("PREADY/PSLVERR in reset", 64'({s.pready, s.pslverr}), 0);
+        if (s.pready !== 1'b0 || s.pslverr !== 1'b0)
+          mismatch("PREADY/PSLVERR in reset", 64'({s.pready, s.pslverr}), 0);
         if (s.cg_open !== '1) mismatch("cg_open in reset", 64'(s.cg_open), 64'('1));
         do_reset();
         sync_prev = s.time_sync;
@@ -531,23 +532,23 @@ package brg_csr_tb_pkg;
       if (complete && s.pwrite && !error_q && s.paddr == REG_IRQ_STATUS) begin
         irq_clear = NUM_IRQ'(s.pwdata & strobe_mask(s.pstrb));
       end
-      sync_rise    = s.time_sync && !sync_prev;
+      sync_rise = s.time_sync && !sync_prev;
       pass_request = request[CMD_FLOOD_CLEAR] || request[CMD_SPEC_CLEAR]
                   || request[CMD_CD_BUILD] || request[CMD_CD_CLEAR];
 
       // interrupt events
       lm_drop = (s.cnt_inc[CNT_LM_DROP_PROMPT] != 0) || (s.cnt_inc[CNT_LM_DROP_DELAYED] != 0)
              || (s.cnt_inc[CNT_LM_DROP_TAG] != 0) || (s.cnt_inc[CNT_LM_DROP_SNAPSHOT] != 0);
-      irq_set                   = '0;
+      irq_set = '0;
       irq_set[IRQ_TIME_IGNORED] = (sync_rise || request[CMD_TIME_LOAD]) && !idle;
-      irq_set[IRQ_CMD_IGNORED]  = pass_request && !idle;
-      irq_set[IRQ_CD_DONE]      = s.cd_done && !cd_prev;
+      irq_set[IRQ_CMD_IGNORED] = pass_request && !idle;
+      irq_set[IRQ_CD_DONE] = s.cd_done && !cd_prev;
       irq_set[IRQ_IMPORT_STALE] = |(s.import_stale & ~stale_prev);
-      irq_set[IRQ_LM_DROP]      = lm_drop;
-      irq_set[IRQ_QUEUE_OVF]    = s.cnt_inc[CNT_QUEUE_OVF] != 0;
-      irq_set[IRQ_SORT_LATE]    = s.cnt_inc[CNT_SORT_LATE] != 0;
+      irq_set[IRQ_LM_DROP] = lm_drop;
+      irq_set[IRQ_QUEUE_OVF] = s.cnt_inc[CNT_QUEUE_OVF] != 0;
+      irq_set[IRQ_SORT_LATE] = s.cnt_inc[CNT_SORT_LATE] != 0;
       irq_set[IRQ_IMPORT_ORDER] = s.cnt_inc[CNT_IMPORT_ORDER] != 0;
-      irq_set[IRQ_STROBE_ERR]   = s.cnt_inc[CNT_STROBE_ERR] != 0;
+      irq_set[IRQ_STROBE_ERR] = s.cnt_inc[CNT_STROBE_ERR] != 0;
 
       // APB phases
       req_pending = 0;
@@ -585,10 +586,10 @@ package brg_csr_tb_pkg;
       endcase
 
       // always-on state
-      now_next    = time_load_q ? preset() : now + 1'b1;
-      now         = now_next;
-      time_load_q = (sync_rise || request[CMD_TIME_LOAD]) && idle;
-      sync_prev   = s.time_sync;
+      now_next          = time_load_q ? preset() : now + 1'b1;
+      now               = now_next;
+      time_load_q       = (sync_rise || request[CMD_TIME_LOAD]) && idle;
+      sync_prev         = s.time_sync;
 
       cmd_q.time_load   = time_load_q;
       cmd_q.snapshot    = request[CMD_SNAPSHOT];
@@ -610,10 +611,10 @@ package brg_csr_tb_pkg;
       end
       cnt_clear_q = request[CMD_CNT_CLEAR];
 
-      irq_q      = |(irq_status & rw[REG_IRQ_MASK][NUM_IRQ-1:0]);
-      irq_status = (irq_status & ~irq_clear) | irq_set;
-      cd_prev    = s.cd_done;
-      stale_prev = s.import_stale;
+      irq_q       = |(irq_status & rw[REG_IRQ_MASK][NUM_IRQ-1:0]);
+      irq_status  = (irq_status & ~irq_clear) | irq_set;
+      cd_prev     = s.cd_done;
+      stale_prev  = s.import_stale;
 
 
       // register file, at the end of the access clock
@@ -622,8 +623,8 @@ package brg_csr_tb_pkg;
       end else if (complete && s.pwrite && !error_q) begin
         reg_info(s.paddr, kind, mask, reset);
         if (kind == KIND_RW) begin
-          rw[s.paddr] = ((rw[s.paddr] & ~strobe_mask(s.pstrb))
-                               | (s.pwdata & strobe_mask(s.pstrb))) & mask;
+          rw[s.paddr] = ((rw[s.paddr] & ~strobe_mask(s.pstrb)) |
+                         (s.pwdata & strobe_mask(s.pstrb))) & mask;
         end
       end
     endfunction
@@ -666,8 +667,8 @@ package brg_csr_tb_pkg;
         waits++;
         if (waits > APB_WAIT_LIMIT) $fatal(1, "APB transfer at 0x%0h never ended", addr);
       end
-      rdata       = vif.prdata;
-      error       = vif.pslverr;
+      rdata = vif.prdata;
+      error = vif.pslverr;
       vif.psel    <= 1'b0;
       vif.penable <= 1'b0;
     endtask
@@ -687,13 +688,13 @@ package brg_csr_tb_pkg;
   // Stand-in table owner
   // ===========================================================================
   class csr_table_responder;
-    virtual brg_tbl_if  vif;
-    virtual brg_csr_tb_if bus;
-    int                 unit;
-    logic [31:0]        memory [int];
-    tbl_request_t       log    [$];
-    int                 min_latency;
-    int                 max_latency;
+    virtual brg_tbl_if           vif;
+    virtual brg_csr_tb_if        bus;
+    int                          unit;
+    logic                 [31:0] memory[int];
+    tbl_request_t                log         [$];
+    int                          min_latency;
+    int                          max_latency;
 
     function new(int unit, virtual brg_tbl_if vif, virtual brg_csr_tb_if bus);
       this.unit   = unit;
@@ -731,12 +732,14 @@ package brg_csr_tb_pkg;
           end
           if (bus.rst_n) begin
             if (request.we && request.sel != TBL_BASELINE) begin
-              memory[(int'(request.sel) << 16) | int'(request.addr)] = request.wdata;
+              memory[(int'(request.sel)<<16)|int'(request.addr)] = request.wdata;
             end
-            vif.ack   <= 1'b1;
-            vif.rdata <= request.we ? 32'($urandom()) : content(int'(request.sel), int'(request.addr));
+            vif.ack <= 1'b1;
+            vif.rdata <= request.we ? 32'($urandom()) : content(
+                int'(request.sel), int'(request.addr)
+            );
             @(posedge bus.clk);
-            vif.ack   <= 1'b0;
+            vif.ack <= 1'b0;
           end
         end
       end
@@ -748,10 +751,10 @@ package brg_csr_tb_pkg;
   // ===========================================================================
   class csr_env;
     virtual brg_csr_tb_if bus;
-    virtual brg_tbl_if    tbl_vif   [NUM_OWNERS];
+    virtual brg_tbl_if    tbl_vif     [NUM_OWNERS];
     csr_model             model;
     csr_apb_master        master;
-    csr_table_responder   responder [NUM_OWNERS];
+    csr_table_responder   responder   [NUM_OWNERS];
     int                   errors;
     int                   inc_mode;
     int                   inc_density;
@@ -772,7 +775,7 @@ package brg_csr_tb_pkg;
       end
     endfunction
 
-    function void sample(output csr_sample_t s);
+    function void sample (output csr_sample_t s);
       s.rst_n        = bus.rst_n;
       s.psel         = bus.psel;
       s.penable      = bus.penable;
@@ -811,7 +814,7 @@ package brg_csr_tb_pkg;
       csr_sample_t s;
       forever begin
         @(posedge bus.clk);
-        sample(s);
+        sample (s);
         model.step(s);
       end
     endtask
@@ -902,8 +905,8 @@ package brg_csr_tb_pkg;
       logic        error;
       master.transfer(write, addr, 32'($urandom()), strb, data, error);
       check(error, $sformatf("%s 0x%0h without PSLVERR", write ? "write" : "read", addr));
-      check(master.waits == 0, $sformatf("PSLVERR at 0x%0h after %0d wait states", addr,
-                                         master.waits));
+      check(master.waits == 0, $sformatf(
+            "PSLVERR at 0x%0h after %0d wait states", addr, master.waits));
       if (!write) check(data == 0, $sformatf("read data 0x%0h with PSLVERR", data));
     endtask
 
@@ -933,17 +936,17 @@ package brg_csr_tb_pkg;
       @(posedge env.bus.clk);
       env.check_known();
       case (name)
-        "regs":      test_regs();
-        "tables":    test_tables();
-        "counters":  test_counters();
-        "timebase":  test_timebase();
-        "commands":  test_commands();
-        "snapshot":  test_snapshot();
-        "irq":       test_irq();
-        "reset":     test_reset();
-        "random":    test_random();
-        "header":    test_header();
-        default:     $fatal(1, "unknown test %s", name);
+        "regs":     test_regs();
+        "tables":   test_tables();
+        "counters": test_counters();
+        "timebase": test_timebase();
+        "commands": test_commands();
+        "snapshot": test_snapshot();
+        "irq":      test_irq();
+        "reset":    test_reset();
+        "random":   test_random();
+        "header":   test_header();
+        default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
       if (env.errors == 0 && env.model.errors == 0) begin
@@ -961,11 +964,23 @@ package brg_csr_tb_pkg;
       logic [15:0] list[$];
       logic [31:0] data;
       logic [15:0] addr;
-      reg_kind_e   kind;
+      reg_kind_e kind;
       logic [31:0] mask;
       logic [31:0] reset;
-      logic [15:0] unmapped[$] = '{16'h008C, 16'h0090, 16'h009C, 16'h010C, 16'h017C, 16'h0300,
-                                   16'h03FC, 16'h0400, 16'h8000, 16'hFFFC, 16'h0002, 16'h0105};
+      logic [15:0] unmapped[$] = '{
+          16'h008C,
+          16'h0090,
+          16'h009C,
+          16'h010C,
+          16'h017C,
+          16'h0300,
+          16'h03FC,
+          16'h0400,
+          16'h8000,
+          16'hFFFC,
+          16'h0002,
+          16'h0105
+      };
 
       rw_addresses(list);
 
@@ -973,8 +988,8 @@ package brg_csr_tb_pkg;
       foreach (list[i]) begin
         env.read(list[i], data);
         reg_info(list[i], kind, mask, reset);
-        env.check(data == (reset & mask), $sformatf("reset value of 0x%0h is 0x%0h", list[i],
-                                                    data));
+        env.check(data == (reset & mask), $sformatf("reset value of 0x%0h is 0x%0h", list[i], data
+                  ));
       end
       env.read(REG_ID, data);
       env.check(data == BRG_ID_VALUE, "ID value");
@@ -985,9 +1000,9 @@ package brg_csr_tb_pkg;
 
       // strobed writes and read-back
       repeat (600) begin
-        addr = list[$urandom_range(0, list.size() - 1)];
+        addr = list[$urandom_range(0, list.size()-1)];
         env.write(addr, $urandom(), 4'($urandom_range(0, 15)));
-        if ($urandom_range(0, 1) == 1) env.read(list[$urandom_range(0, list.size() - 1)], data);
+        if ($urandom_range(0, 1) == 1) env.read(list[$urandom_range(0, list.size()-1)], data);
         env.read(addr, data);
       end
       foreach (list[i]) env.read(list[i], data);
@@ -1041,7 +1056,7 @@ package brg_csr_tb_pkg;
       env.expect_error(1'b0, REG_TBL_DATA);
       env.expect_error(1'b1, REG_TBL_DATA);
       env.write(REG_CTRL, 0);
-      env.bus.unit_idle[$urandom_range(0, NUM_UNITS - 1)] <= 1'b0;
+      env.bus.unit_idle[$urandom_range(0, NUM_UNITS-1)] <= 1'b0;
       @(posedge env.bus.clk);
       env.expect_error(1'b0, REG_TBL_DATA);
       env.expect_error(1'b1, REG_TBL_DATA);
@@ -1056,12 +1071,12 @@ package brg_csr_tb_pkg;
     // Table window while idle
     // -------------------------------------------------------------------------
     task test_tables();
-      logic [31:0] data;
-      logic [31:0] written[int];
-      int          owner;
-      int          first;
-      int          logged[NUM_OWNERS];
-      tbl_request_t request;
+      logic         [31:0] data;
+      logic         [31:0] written [int];
+      int                  owner;
+      int                  first;
+      int                  logged  [NUM_OWNERS];
+      tbl_request_t        request;
 
       for (int round = 0; round < 2; round++) begin
         for (int sel = 0; sel < NUM_TABLES; sel++) begin
@@ -1075,12 +1090,14 @@ package brg_csr_tb_pkg;
           for (int k = 0; k < 3; k++) begin
             data = $urandom();
             env.write(REG_TBL_DATA, data);
-            env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1,
-                      $sformatf("table write with %0d wait states", env.master.waits));
+            env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1, $sformatf(
+                      "table write with %0d wait states", env.master.waits));
             if (sel != int'(TBL_BASELINE)) written[(sel<<16)|(first+k)] = data;
             request = env.responder[owner].log[$];
-            env.check(request.we && int'(request.sel) == sel && int'(request.addr) == first + k
-                      && request.wdata == data, $sformatf("table %0d write request differs", sel));
+            env.check(
+                request.we && int'(request.sel) == sel && int'(request.addr) == first + k
+                      && request.wdata == data,
+                $sformatf("table %0d write request differs", sel));
           end
           env.read(REG_TBL_ADDR, data);
           env.check(data == first + 3, "TBL_ADDR after three accesses");
@@ -1094,11 +1111,11 @@ package brg_csr_tb_pkg;
           env.write(REG_TBL_ADDR, first);
           for (int k = 0; k < 3; k++) begin
             env.read(REG_TBL_DATA, data);
-            env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1,
-                      $sformatf("table read with %0d wait states", env.master.waits));
+            env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1, $sformatf(
+                      "table read with %0d wait states", env.master.waits));
             if (written.exists((sel << 16) | (first + k))) begin
-              env.check(data == written[(sel<<16)|(first+k)],
-                        $sformatf("table %0d entry %0d read 0x%0h", sel, first + k, data));
+              env.check(data == written[(sel<<16)|(first+k)], $sformatf(
+                        "table %0d entry %0d read 0x%0h", sel, first + k, data));
             end
             request = env.responder[owner].log[$];
             env.check(!request.we && int'(request.sel) == sel && int'(request.addr) == first + k,
@@ -1107,8 +1124,8 @@ package brg_csr_tb_pkg;
 
           // routing
           for (int u = 0; u < NUM_OWNERS; u++) begin
-            env.check(env.responder[u].log.size() == logged[u] + ((u == owner) ? 6 : 0),
-                      $sformatf("table %0d requests reached unit %0d", sel, u));
+            env.check(env.responder[u].log.size() == logged[u] + ((u == owner) ? 6 : 0), $sformatf(
+                      "table %0d requests reached unit %0d", sel, u));
           end
         end
       end
@@ -1126,7 +1143,7 @@ package brg_csr_tb_pkg;
     // Counters
     // -------------------------------------------------------------------------
     task test_counters();
-      logic [31:0]            data;
+      logic     [       31:0] data;
       cnt_inc_t [NUM_CNT-1:0] pattern;
 
       env.inc_mode = 1;
@@ -1151,8 +1168,8 @@ package brg_csr_tb_pkg;
       env.clocks(2);
       for (int i = 0; i < NUM_CNT; i++) begin
         env.read(REG_COUNTER + 16'(4 * i), data);
-        env.check(data == 32'(pattern[i]), $sformatf("counter %0d is %0d after the clear", i,
-                                                     data));
+        env.check(data == 32'(pattern[i]), $sformatf("counter %0d is %0d after the clear", i, data
+                  ));
       end
 
       // clear under dense traffic, then while running
@@ -1169,11 +1186,11 @@ package brg_csr_tb_pkg;
     // Time base
     // -------------------------------------------------------------------------
     task test_timebase();
-      logic [31:0] low;
-      logic [31:0] high;
-      coarse_t     time_start;
-      coarse_t     time_end;
-      coarse_t     wrap_preset;
+      logic    [31:0] low;
+      logic    [31:0] high;
+      coarse_t        time_start;
+      coarse_t        time_end;
+      coarse_t        wrap_preset;
 
       wrap_preset = '1 - coarse_t'(40);
       env.write(REG_TIME_PRESET_L, wrap_preset[31:0]);
@@ -1188,11 +1205,23 @@ package brg_csr_tb_pkg;
         env.read(REG_TIME_NOW_L, low);
         env.read(REG_TIME_NOW_H, high);
         time_end = env.bus.now;
-        env.check(({high[COARSE_W-33:0], low} - time_start) < 4,
-                  $sformatf("TIME_NOW pair 0x%0h_%08h far from 0x%0h", high, low, time_start));
+        env.check(({high[COARSE_W-33:0], low} - time_start) < 4, $sformatf(
+                  "TIME_NOW pair 0x%0h_%08h far from 0x%0h", high, low, time_start));
         env.check(time_end - time_start < 8, "time base step");
       end
       env.check(env.bus.now < 200, "time base did not wrap");
+
+      // TIME_NOW_H keeps the high part of the last TIME_NOW_L read
+      env.write(REG_CMD, 32'h1 << CMD_TIME_LOAD);
+      env.clocks(2);
+      env.read(REG_TIME_NOW_L, low);
+      env.clocks(60);
+      env.read(REG_ID, high);
+      env.read(REG_TIME_NOW_H, high);
+      env.check(high == 32'(wrap_preset[COARSE_W-1:32]), "TIME_NOW_H not held from the low read");
+      env.read(REG_TIME_NOW_L, low);
+      env.read(REG_TIME_NOW_H, high);
+      env.check(high == 0, "TIME_NOW_H after the wrap");
 
       // time_sync while running is ignored and flagged
       env.write(REG_TIME_PRESET_L, 32'h1000_0000);
@@ -1261,7 +1290,7 @@ package brg_csr_tb_pkg;
 
         // stopped with a unit still busy
         env.write(REG_CTRL, 0);
-        env.bus.unit_idle[$urandom_range(0, NUM_UNITS - 2)] <= 1'b0;
+        env.bus.unit_idle[$urandom_range(0, NUM_UNITS-2)] <= 1'b0;
         @(posedge env.bus.clk);
         env.write(REG_CMD, 32'h1 << pass_bits[k]);
         @(posedge env.bus.clk);
@@ -1344,8 +1373,15 @@ package brg_csr_tb_pkg;
     // -------------------------------------------------------------------------
     task test_irq();
       logic [31:0] data;
-      int          sources[7] = '{CNT_QUEUE_OVF, CNT_SORT_LATE, CNT_IMPORT_ORDER, CNT_STROBE_ERR,
-                                  CNT_LM_DROP_PROMPT, CNT_LM_DROP_TAG, CNT_LM_DROP_SNAPSHOT};
+      int sources[7] = '{
+          CNT_QUEUE_OVF,
+          CNT_SORT_LATE,
+          CNT_IMPORT_ORDER,
+          CNT_STROBE_ERR,
+          CNT_LM_DROP_PROMPT,
+          CNT_LM_DROP_TAG,
+          CNT_LM_DROP_SNAPSHOT
+      };
 
       // masked sources do not raise the line
       env.write(REG_IRQ_MASK, 0);
@@ -1461,11 +1497,12 @@ package brg_csr_tb_pkg;
     // Random traffic against the model
     // -------------------------------------------------------------------------
     task test_random();
-      logic [15:0] list[$];
+      logic [15:0] list   [$];
       logic [31:0] data;
       logic        error;
       logic [15:0] addr;
       int          choice;
+      logic [ 3:0] strobe;
 
       rw_addresses(list);
       env.inc_mode = 1;
@@ -1473,7 +1510,7 @@ package brg_csr_tb_pkg;
       repeat (1500) begin
         choice = $urandom_range(0, 99);
         if (choice < 30) begin
-          addr = list[$urandom_range(0, list.size() - 1)];
+          addr = list[$urandom_range(0, list.size()-1)];
           if (addr == REG_CG_CTRL || addr == REG_CTRL) addr = REG_FAN;
           env.master.write(addr, $urandom(), 4'($urandom()), error);
         end else if (choice < 50) begin
@@ -1486,8 +1523,8 @@ package brg_csr_tb_pkg;
           env.master.write(REG_TBL_SEL, $urandom_range(0, 11), 4'hF, error);
           env.master.write(REG_TBL_ADDR, $urandom_range(0, 40), 4'hF, error);
         end else if (choice < 78) begin
-          env.master.transfer(1'($urandom()), REG_TBL_DATA, $urandom(),
-                              ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF, data, error);
+          strobe = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF;
+          env.master.transfer(1'($urandom()), REG_TBL_DATA, $urandom(), strobe, data, error);
         end else if (choice < 82) begin
           env.master.write(REG_CMD, $urandom() & 32'h7F, 4'hF, error);
         end else if (choice < 86) begin
@@ -1521,8 +1558,8 @@ package brg_csr_tb_pkg;
       if (brg_regs_lookup(symbol, value) == 0) begin
         env.check(0, $sformatf("%s missing from the header check", symbol));
       end else begin
-        env.check(value == {32'h0, 32'(expected)}, $sformatf("%s is 0x%0h in the header, 0x%0h in the RTL",
-                                               symbol, value, expected));
+        env.check(value == {32'h0, 32'(expected)}, $sformatf(
+                  "%s is 0x%0h in the header, 0x%0h in the RTL", symbol, value, expected));
       end
     endtask
 
@@ -1593,7 +1630,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_STATUS_CD_DONE", int'(STATUS_CD_DONE));
       header_value("BRG_STATUS_SNAP_BUSY", int'(STATUS_SNAP_BUSY));
       header_value("BRG_STATUS_IMPORT_STALE", int'(STATUS_IMPORT_STALE));
-      header_value("BRG_STATUS_IMPORT_STALE_MASK", int'(field_mask(NUM_IMPORTS, STATUS_IMPORT_STALE)));
+      header_value("BRG_STATUS_IMPORT_STALE_MASK", int'(field_mask(NUM_IMPORTS, STATUS_IMPORT_STALE
+                   )));
       header_value("BRG_STATUS_UNIT_IDLE", int'(STATUS_UNIT_IDLE));
       header_value("BRG_STATUS_UNIT_IDLE_MASK", int'(field_mask(NUM_UNITS, STATUS_UNIT_IDLE)));
       header_value("BRG_CMD_TIME_LOAD", int'(CMD_TIME_LOAD));
@@ -1809,8 +1847,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_TBL_FLOOD_ADDR(63, 63)", int'(TBL_FLOOD_SIZE - 1));
       header_value("BRG_TBL_SPECTRA_ADDR(31, 127)", int'(TBL_SPECTRA_SIZE - 1));
       header_value("BRG_TBL_BASELINE_ADDR(7, 3)", int'(TBL_BASELINE_SIZE - 1));
-      env.check(header_checks == brg_regs_count(),
-                $sformatf("%0d header values compared of %0d", header_checks, brg_regs_count()));
+      env.check(header_checks == brg_regs_count(), $sformatf(
+                "%0d header values compared of %0d", header_checks, brg_regs_count()));
     endtask
   endclass
 
