@@ -336,6 +336,10 @@ package brg_xchg_tb_pkg;
             remote[i].lag     = 40;
           end
         end
+        "export_stall": begin
+          source.rate_per_mille  = 40;
+          export_ready_per_mille = 15;
+        end
         "merge_random": begin
         end
         default: begin
@@ -714,6 +718,8 @@ package brg_xchg_tb_pkg;
       missing += sorted_out.size() - next_sorted;
       check_counter("export_drop", missing);
       check_counter("export_singles", export_out.size());
+      $display("export: %0d singles sent, %0d dropped", export_out.size(), missing);
+      if (name == "export_stall" && missing == 0) fail("export never filled");
 
       // merge against the model
       foreach (released[n]) begin
