@@ -102,14 +102,29 @@ module brg_sort
   logic shift_down;
   logic early;
   logic wm_emit;
+  logic single_since_wm;
 
   assign late_by_last = in_valid && last_valid && time_lt(in_single.ts, last_time);
   assign release_due = entry_valid[0] && entry_due[0];
   assign release_full = entry_valid[DEPTH-1] && in_valid && !late_by_last;
   assign release_now = release_due || release_full;
-  assign wm_emit = wm_candidate_valid && !release_now && (!last_valid || time_lt(
+  assign wm_emit = wm_candidate_valid && !release_now && (cfg.run || single_since_wm)
+      && (!last_valid || time_lt(
       last_time, wm_candidate
   ));
+
+  // While stopped, one watermark after the last single is enough to close every
+  // group downstream. Further ones would keep the units busy and STATUS.IDLE
+  // clear, which refuses table access.
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      single_since_wm <= 1'b0;
+    end else if (out_valid && !out_beat.wm) begin
+      single_since_wm <= 1'b1;
+    end else if (wm_emit) begin
+      single_since_wm <= 1'b0;
+    end
+  end
 
   // A single older than a beat leaving in this clock is late as well. With a
   // full buffer the older of the head and the new single leaves instead.
