@@ -19,7 +19,7 @@ INDEX_WIDTH = 8
 
 
 def seed(index):
-    # 2^24 / (256.5 + i) = 2^25 / (513 + 2i); the odd divisor rules out ties
+    # 2^24 / (256.5 + i) is 2^25 / (513 + 2i), and an odd divisor never gives a tie
     divisor = 513 + 2 * index
     return (2**26 + divisor) // (2 * divisor)
 
