@@ -1534,6 +1534,7 @@ package brg_csr_tb_pkg;
           env.bus.time_sync <= 1'($urandom());
           env.bus.cd_done <= 1'($urandom());
           env.bus.import_stale <= NUM_IMPORTS'($urandom());
+          env.bus.test_cg_en <= ($urandom_range(0, 3) == 0);
           @(posedge env.bus.clk);
         end else if (choice < 94) begin
           env.bus.snap_latch <= 1'b1;
