@@ -20,8 +20,8 @@ check-tools:
 	done
 
 lint: check-tools
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(TOP_LIST)
-	slang --top $(TOP) -f $(TOP_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt syn/brg_cells.sv -f $(TOP_LIST)
+	slang --top $(TOP) syn/brg_cells.sv -f $(TOP_LIST)
 	slang --top $(TOP) -f $(SIM_LIST)
 
 test: check-tools
