@@ -80,12 +80,12 @@ module brg_xchg_merge
   // ---------------------------------------------------------------------------
   // Second level and decision
   // ---------------------------------------------------------------------------
-  logic      [BRANCH_W-1:0] final_branch;
-  frontier_t                final_winner;
-  logic      [  GROUPS-1:0] advances;
-  logic                     act;
-  logic                     emit_single;
-  logic                     emit_watermark;
+  logic      [   BRANCH_W-1:0] final_branch;
+  frontier_t                   final_winner;
+  logic      [2**BRANCH_W-1:0] advances;
+  logic                        act;
+  logic                        emit_single;
+  logic                        emit_watermark;
 
   brg_xchg_node u_final (
       .contender(group_winner_q),
@@ -93,7 +93,9 @@ module brg_xchg_merge
       .winner   (final_winner)
   );
 
+  // unused branch codes never advance
   always_comb begin
+    advances = '0;
     for (int g = 0; g < GROUPS; g++) begin
       advances[g] = !merge_time_valid || time_lt(merge_time, group_winner_q[g].head.ts);
     end
