@@ -9,7 +9,7 @@ module brg_coinc_tb;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int LAG = 64;
+  localparam longint LAG = 64;
   localparam longint WATCHDOG = 400_000;
   localparam int DRAIN_CLOCKS = 64;
 
@@ -114,18 +114,18 @@ module brg_coinc_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < COINC_NUM_CNT; i++) begin
-        counter[CNT_P_PAIRS+i] += inc_prompt[i];
-        counter[CNT_D_PAIRS+i] += inc_delayed[i];
+        counter[CNT_P_PAIRS+i] += longint'(inc_prompt[i]);
+        counter[CNT_D_PAIRS+i] += longint'(inc_delayed[i]);
       end
-      counter[CNT_DELAY_DROP] += inc_delay_drop;
-      counter[CNT_LM_WORDS] += inc_words;
-      counter[CNT_LM_DROP_PROMPT] += inc_drop_prompt;
-      counter[CNT_LM_DROP_DELAYED] += inc_drop_delayed;
-      counter[CNT_LM_DROP_TAG] += inc_drop_tag;
-      counter[CNT_LM_DROP_SNAPSHOT] += inc_drop_snapshot;
-      counter[CNT_TIME_TAGS] += inc_time_tags;
-      counter[CNT_GATE_TAGS] += inc_gate_tags;
-      counter[CNT_SNAPSHOTS] += inc_snapshots;
+      counter[CNT_DELAY_DROP] += longint'(inc_delay_drop);
+      counter[CNT_LM_WORDS] += longint'(inc_words);
+      counter[CNT_LM_DROP_PROMPT] += longint'(inc_drop_prompt);
+      counter[CNT_LM_DROP_DELAYED] += longint'(inc_drop_delayed);
+      counter[CNT_LM_DROP_TAG] += longint'(inc_drop_tag);
+      counter[CNT_LM_DROP_SNAPSHOT] += longint'(inc_drop_snapshot);
+      counter[CNT_TIME_TAGS] += longint'(inc_time_tags);
+      counter[CNT_GATE_TAGS] += longint'(inc_gate_tags);
+      counter[CNT_SNAPSHOTS] += longint'(inc_snapshots);
     end
   end
 
@@ -207,7 +207,7 @@ module brg_coinc_tb;
         end
         if (idle_clocks >= mark_gap) begin
           time_t mark;
-          mark = time_t'(now - COARSE_W'(LAG)) << FRAC_W;
+          mark = coarse_to_time(now - COARSE_W'(LAG));
           if (time_distance(mark, singles[i].ts) > 0) mark = singles[i].ts;
           if (!beat_seen || time_distance(mark, beat_last) > 0) send_mark(mark);
           idle_clocks = 0;
@@ -325,11 +325,11 @@ module brg_coinc_tb;
     last              = singles.size() > 0 ? singles[$].ts : beat_last;
     while (coarse_distance(
         now, last[TIME_W-1:FRAC_W]
-    ) < LAG + int'(cfg.delay_offset) + 40) begin
+    ) < LAG + longint'(cfg.delay_offset) + 40) begin
       @(posedge clk);
     end
     repeat (8) @(posedge clk);
-    send_mark(time_t'(now + 8) << FRAC_W);
+    send_mark(coarse_to_time(now + COARSE_W'(8)));
 
     stall         = 0;
     ready_percent = 100;
@@ -421,7 +421,7 @@ module brg_coinc_tb;
       scoreboard.fail($sformatf("drop tags carry %0d, %0d dropped", scoreboard.drop_tag_sum, drops
                       ));
     end
-    if (scoreboard.words.size() != delta[CNT_LM_WORDS]) begin
+    if (longint'(scoreboard.words.size()) != delta[CNT_LM_WORDS]) begin
       scoreboard.fail(
           $sformatf("%0d words received, %0d counted", scoreboard.words.size(), delta[CNT_LM_WORDS]
           ));
@@ -465,7 +465,7 @@ module brg_coinc_tb;
   task automatic enable_tags(int interval);
     cfg.tag_interval = 32'(interval);
     cfg.tag_enable = 1'b1;
-    scoreboard.tag_interval = interval;
+    scoreboard.tag_interval = longint'(interval);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -486,7 +486,7 @@ module brg_coinc_tb;
     beat_seen     = 0;
     stall         = 0;
     ready_percent = 80;
-    cg_open       = 1'b0;
+    cg_open       = $test$plusargs("CG_OPEN");
     gate_running  = 0;
     foreach (counter[i]) counter[i] = longint'($urandom);
     foreach (shadow[i]) shadow[i] = '0;
@@ -551,8 +551,8 @@ module brg_coinc_tb;
         t = coarse_to_time(start + 100);
         for (int g = 0; g < 30; g++) begin
           singles.push_back(make_single(t, 0));
-          singles.push_back(make_single(t + 700, (g % 2) ? 2 : 1));
-          singles.push_back(make_single(t + 1500, (g % 2) ? 1 : 2));
+          singles.push_back(make_single(t + 700, (g % 2 == 1) ? 2 : 1));
+          singles.push_back(make_single(t + 1500, (g % 2 == 1) ? 1 : 2));
           t += 30 * 4096;
         end
         drive(singles);

@@ -37,7 +37,7 @@ package brg_coinc_tb_pkg;
   function automatic logic [LM_ENERGY_W-1:0] word_energy(logic [ENERGY_W-1:0] energy,
                                                          logic [3:0] shift);
     int unsigned shifted;
-    shifted = energy >> shift;
+    shifted = 32'(energy) >> shift;
     return (shifted > 255) ? 8'hFF : shifted[7:0];
   endfunction
 
@@ -80,8 +80,8 @@ package brg_coinc_tb_pkg;
     endfunction
 
     function void close_group();
-      int local_count;
-      int import_count;
+      longint local_count;
+      longint import_count;
       local_count  = 0;
       import_count = 0;
       foreach (members[i]) begin
@@ -208,16 +208,16 @@ package brg_coinc_tb_pkg;
     coarse_t             gate_times          [$];
     bit                  gate_rising         [$];
     int                  errors;
-    int                  prompt_missing;
-    int                  delayed_missing;
-    int                  time_missing;
-    int                  gate_missing;
-    int                  snapshot_missing;
+    longint              prompt_missing;
+    longint              delayed_missing;
+    longint              time_missing;
+    longint              gate_missing;
+    longint              snapshot_missing;
     longint              drop_tag_sum;
-    int                  time_tags;
-    int                  gate_tags;
-    int                  snapshot_words;
-    int                  tag_interval;
+    longint              time_tags;
+    longint              gate_tags;
+    longint              snapshot_words;
+    longint              tag_interval;
 
     function new();
       errors = 0;
@@ -229,25 +229,25 @@ package brg_coinc_tb_pkg;
     endfunction
 
     // received words of one kind must be the expected ones in order, some missing
-    function int match_pairs(logic [1:0] kind, tb_pair_t expected[$], ref time_t stamp[int]);
-      int next;
-      int missing;
+    function longint match_pairs(logic [1:0] kind, tb_pair_t expected[$], ref time_t stamp[int]);
+      longint next;
+      longint missing;
       next    = 0;
       missing = 0;
       foreach (words[i]) begin
         if (words[i][63:62] != kind) continue;
-        while (next < expected.size() && expected[next].word != words[i]) begin
+        while (next < longint'(expected.size()) && expected[next].word != words[i]) begin
           next++;
           missing++;
         end
-        if (next == expected.size()) begin
+        if (next == longint'(expected.size())) begin
           fail($sformatf("unexpected kind %0d word %016h at position %0d", kind, words[i], i));
           return missing;
         end
         stamp[i] = expected[next].ts;
         next++;
       end
-      return missing + (expected.size() - next);
+      return missing + (longint'(expected.size()) - next);
     endfunction
 
     function void check();
@@ -255,9 +255,9 @@ package brg_coinc_tb_pkg;
       time_t   delayed_stamp [int];
       coarse_t last_time_tag;
       bit      time_tag_seen;
-      int      gate_next;
-      int      snap_sequence;
-      int      snap_index;
+      longint  gate_next;
+      longint  snap_sequence;
+      longint  snap_index;
       bit      snap_open;
 
       prompt_missing   = match_pairs(LM_PROMPT, prompt_expected, prompt_stamp);
@@ -290,7 +290,7 @@ package brg_coinc_tb_pkg;
                 if (step <= 0 || (step % tag_interval) != 0) begin
                   fail($sformatf("time tag %0d after %0d", tag_time, last_time_tag));
                 end else begin
-                  time_missing += int'(step / tag_interval) - 1;
+                  time_missing += step / tag_interval - 1;
                 end
               end
               last_time_tag = tag_time;
@@ -298,7 +298,7 @@ package brg_coinc_tb_pkg;
             end
             TAG_GATE: begin
               gate_tags++;
-              while (gate_next < gate_times.size()
+              while (gate_next < longint'(gate_times.size())
                      && !(gate_rising[gate_next] == word[57]
                           && coarse_distance(
                   tag_time, gate_times[gate_next]
@@ -308,7 +308,7 @@ package brg_coinc_tb_pkg;
                 gate_next++;
                 gate_missing++;
               end
-              if (gate_next == gate_times.size()) begin
+              if (gate_next == longint'(gate_times.size())) begin
                 fail($sformatf("unexpected gating tag %016h", word));
               end else begin
                 gate_next++;
@@ -316,7 +316,7 @@ package brg_coinc_tb_pkg;
             end
             TAG_DROP: begin
               if (word[57:32] != 0) fail($sformatf("drop tag %016h has stray bits", word));
-              drop_tag_sum += word[31:0];
+              drop_tag_sum += longint'(word[31:0]);
             end
             default: fail($sformatf("unknown tag %016h", word));
           endcase
@@ -351,14 +351,14 @@ package brg_coinc_tb_pkg;
             end
           end
         end else if (word[63:62] == LM_SNAPSHOT) begin
-          int snap_number;
-          int index;
+          longint snap_number;
+          longint index;
           snapshot_words++;
-          snap_number = word[55:48];
-          index    = word[61:56];
+          snap_number = longint'(word[55:48]);
+          index    = longint'(word[61:56]);
           if (word[47:32] != 0) fail($sformatf("snapshot word %016h has stray bits", word));
           if (!snap_open || snap_number != snap_sequence || index <= snap_index) begin
-            if (snap_open) snapshot_missing += NUM_CNT - 1 - snap_index;
+            if (snap_open) snapshot_missing += longint'(NUM_CNT) - 1 - snap_index;
             snapshot_missing += index;
             snap_open     = 1;
             snap_sequence = snap_number;
@@ -366,21 +366,21 @@ package brg_coinc_tb_pkg;
             snapshot_missing += index - snap_index - 1;
           end
           snap_index = index;
-          if (!snapshot_values.exists(snap_number)) begin
+          if (!snapshot_values.exists(int'(snap_number))) begin
             fail($sformatf("snapshot %0d was never latched", snap_number));
-          end else if (word[31:0] != 32'(snapshot_values[snap_number][index])) begin
+          end else if (word[31:0] != 32'(snapshot_values[int'(snap_number)][int'(index)])) begin
             fail($sformatf(
                  "snapshot %0d counter %0d: %0d, latched %0d",
                  snap_number,
                  index,
                  word[31:0],
-                 32'(snapshot_values[snap_number][index])
+                 32'(snapshot_values[int'(snap_number)][int'(index)])
                  ));
           end
         end
       end
-      if (snap_open) snapshot_missing += NUM_CNT - 1 - snap_index;
-      gate_missing += gate_times.size() - gate_next;
+      if (snap_open) snapshot_missing += longint'(NUM_CNT) - 1 - snap_index;
+      gate_missing += longint'(gate_times.size()) - gate_next;
     endfunction
   endclass
 

@@ -5,18 +5,18 @@
 module brg_coinc_checker
   import brg_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              clear,
-    input logic                              beat_valid,
-    input mbeat_t                            beat,
-    input logic                              pair_valid,
-    input pair_t                             pair,
-    input logic                              wm_valid,
-    input time_t                             wm,
-    input logic   [$clog2(GROUP_SIZE+1)-1:0] count,
-    input logic                              held_valid,
-    input logic                              group_open
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             clear,
+    input logic                             beat_valid,
+    input time_t                            beat_time,
+    input logic                             pair_valid,
+    input time_t                            pair_time,
+    input logic                             wm_valid,
+    input time_t                            wm,
+    input logic  [$clog2(GROUP_SIZE+1)-1:0] count,
+    input logic                             held_valid,
+    input logic                             group_open
 );
 
   default clocking cb @(posedge clk);
@@ -35,7 +35,7 @@ module brg_coinc_checker
       last_valid <= 1'b0;
     end else if (beat_valid) begin
       last_valid <= 1'b1;
-      last_time  <= beat.single.ts;
+      last_time  <= beat_time;
     end
   end
 
@@ -44,14 +44,14 @@ module brg_coinc_checker
   else $error("comparator beats on consecutive clocks");
 
   a_beat_order :
-  assert property (beat_valid && last_valid |-> time_le(last_time, beat.single.ts))
+  assert property (beat_valid && last_valid |-> time_le(last_time, beat_time))
   else $error("comparator input out of time order");
 
   // ---------------------------------------------------------------------------
   // Group state
   // ---------------------------------------------------------------------------
   a_count_range :
-  assert property (count <= GROUP_SIZE);
+  assert property (count <= ($clog2(GROUP_SIZE + 1))'(GROUP_SIZE));
 
   a_open_count :
   assert property (group_open == (count != '0));
@@ -63,11 +63,11 @@ module brg_coinc_checker
   // Pairs ahead of the watermark that closed their group
   // ---------------------------------------------------------------------------
   a_pair_not_behind :
-  assert property (pair_valid && wm_valid |-> time_le(wm, pair.ts))
+  assert property (pair_valid && wm_valid |-> time_le(wm, pair_time))
   else $error("pair written after a watermark beyond its time");
 
   a_pair_then_mark :
-  assert property (pair_valid |=> clear || (wm_valid && time_lt($past(pair.ts), wm)))
+  assert property (pair_valid |=> clear || (wm_valid && time_lt($past(pair_time), wm)))
   else $error("closing watermark not after the pair");
 
   a_mark_monotonic :
@@ -81,9 +81,9 @@ bind brg_coinc_window brg_coinc_checker u_coinc_checker (
     .rst_n     (rst_n),
     .clear     (clear),
     .beat_valid(beat_valid),
-    .beat      (beat),
+    .beat_time (beat.single.ts),
     .pair_valid(pair_valid),
-    .pair      (pair),
+    .pair_time (pair.ts),
     .wm_valid  (wm_valid),
     .wm        (wm),
     .count     (count),

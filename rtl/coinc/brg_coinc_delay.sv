@@ -22,7 +22,7 @@ module brg_coinc_delay
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int LOCAL_DEPTH = 32;
-  localparam int IMPORT_DEPTH = 8;
+  localparam int IMPORT_DEPTH = 16;
   localparam int LOCAL_W = $bits(single_t);
   localparam int IMPORT_W = $bits(mbeat_t);
 

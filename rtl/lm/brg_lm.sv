@@ -123,7 +123,7 @@ module brg_lm
   logic delayed_in_valid;
   logic [LM_W-1:0] delayed_word;
   logic wm_valid;
-  coarse_t wm;
+  time_t wm;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -153,7 +153,7 @@ module brg_lm
       );
     end
     if (pairs.wm_valid) begin
-      wm <= pairs.wm[TIME_W-1:FRAC_W];
+      wm <= pairs.wm;
     end
   end
 
@@ -338,8 +338,8 @@ module brg_lm
     prompt_before_time <= coarse_lt(prompt_head.coarse, tag_deadline);
     prompt_before_gate <= coarse_lt(prompt_head.coarse, gate_time);
     time_before_gate   <= !coarse_lt(gate_time, tag_deadline);
-    time_reached       <= wm_valid && !coarse_lt(wm, tag_deadline);
-    gate_reached       <= wm_valid && !coarse_lt(wm, gate_time);
+    time_reached       <= wm_valid && time_le(coarse_to_time(tag_deadline), wm);
+    gate_reached       <= wm_valid && time_le(coarse_to_time(gate_time), wm);
   end
 
   assign take_prompt = order_fresh && order_prompt

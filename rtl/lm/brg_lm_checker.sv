@@ -13,6 +13,8 @@ module brg_lm_checker
     input logic               m_lm_tready,
     input logic    [LM_W-1:0] m_lm_tdata,
     input logic               snap_latch,
+    input logic               delayed_valid,
+    input time_t              delayed_time,
     input logic               prompt_pop,
     input coarse_t            prompt_coarse,
     input logic               time_written,
@@ -24,8 +26,13 @@ module brg_lm_checker
   // ---------------------------------------------------------------------------
   // AXI4-Stream output
   // ---------------------------------------------------------------------------
+  // The first clock has no earlier reset sample to look back at.
+  logic primed = 1'b0;
+
+  always_ff @(posedge clk) primed <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) $past(!rst_n) |-> !m_lm_tvalid)
+  assert property (@(posedge clk) primed && $past(!rst_n) |-> !m_lm_tvalid)
   else $error("m_lm_tvalid high in reset");
 
   a_hold :
@@ -40,6 +47,28 @@ module brg_lm_checker
 
   a_latch_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snap_latch |=> !snap_latch);
+
+  // ---------------------------------------------------------------------------
+  // Delayed pairs in time order
+  // ---------------------------------------------------------------------------
+  logic  delayed_seen;
+  time_t delayed_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      delayed_seen <= 1'b0;
+    end else if (delayed_valid) begin
+      delayed_seen <= 1'b1;
+      delayed_last <= delayed_time;
+    end
+  end
+
+  a_delayed_order :
+  assert property (@(posedge clk) disable iff (!rst_n || time_load)
+    delayed_valid && delayed_seen |-> time_le(
+      delayed_last, delayed_time
+  ))
+  else $error("delayed pairs out of time order");
 
   // ---------------------------------------------------------------------------
   // Prompt words and tags in time order
@@ -107,6 +136,8 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .m_lm_tready  (m_lm_tready),
     .m_lm_tdata   (m_lm_tdata),
     .snap_latch   (snap_latch),
+    .delayed_valid(pairs.delayed_valid),
+    .delayed_time (pairs.delayed.ts),
     .prompt_pop   (prompt_pop),
     .prompt_coarse(prompt_head.coarse),
     .time_written (time_written),
