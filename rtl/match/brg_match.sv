@@ -5,55 +5,62 @@
 module brg_match
   import brg_pkg::*;
 (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             cg_open,
-  input  logic             test_cg_en,
-  input  cfg_t             cfg,
-  input  coarse_t          now,
-         brg_energy_if.dst energies,
-         brg_hit_if.dst    hits,
-         brg_single_if.src singles,
-         brg_tbl_if.unit   tbl,
-  output cnt_inc_t         inc_tdc_orphan,
-  output cnt_inc_t         inc_adc_orphan,
-  output cnt_inc_t         inc_singles,
-  output logic             idle
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             cg_open,
+    input  logic             test_cg_en,
+    input  cfg_t             cfg,
+    input  coarse_t          now,
+           brg_energy_if.dst energies,
+           brg_hit_if.dst    hits,
+           brg_single_if.src singles,
+           brg_tbl_if.unit   tbl,
+    output cnt_inc_t         inc_tdc_orphan,
+    output cnt_inc_t         inc_adc_orphan,
+    output cnt_inc_t         inc_singles,
+    output logic             idle
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int FIFO_DEPTH = 8;
-  localparam int WINDOW = 4;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int POP_W = $clog2(WINDOW + 1);
-  localparam int SLOT_SEL_W = $clog2(WINDOW);
+  localparam int SLOT_SEL_W = $clog2(FIFO_DEPTH);
   localparam int HIT_W = COARSE_W + FRAC_W;
   localparam int SKEW_ADDR_W = BLOCK_W + XTAL_W;
   localparam int LOW_W = 32;
   localparam int HIGH_W = TIME_W - LOW_W;
 
-  // event pipeline stages
+  // record pipeline stages
   localparam int ST_EVENT = 0;
   localparam int ST_CENTRE = 1;
-  localparam int ST_BOUNDS = 2;
-  localparam int ST_HIT = 3;
-  localparam int ST_TS_LOW = 4;
-  localparam int NUM_ST = 6;
+  localparam int ST_COMPARE = 2;
+  localparam int ST_JOIN = ST_COMPARE + 1;
+  localparam int ST_TS_LOW = ST_JOIN + 1;
+  localparam int ST_TS_HIGH = ST_TS_LOW + 1;
+  localparam int NUM_ST = ST_TS_HIGH + 1;
 
-  // hit input delay, so that a hit arriving with an event is pushed first
-  localparam int HIT_DELAY = 2;
+  typedef struct packed {
+    ev_status_e          status;
+    logic [BLOCK_W-1:0]  block;
+    logic [XTAL_W-1:0]   crystal;
+    logic [ENERGY_W-1:0] energy;
+    logic [SKEW_W-1:0]   skew;
+  } record_t;
 
   logic                               gclk;
   logic                               enable;
   logic [    NUM_ST-1:0]              stage_valid;
-  logic [ HIT_DELAY-1:0]              hit_valid;
+  logic                               hit_valid;
   logic                               table_stage1;
   logic                               table_stage2;
   logic                               table_ack_q;
   logic [NUM_BLOCKS-1:0][COUNT_W-1:0] fifo_count;
   logic                               fifo_busy;
+  logic [NUM_BLOCKS-1:0]              purge_valid;
+  logic                               count_pending;
+  logic                               single_valid_q;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -65,15 +72,16 @@ module brg_match
     end
   end
 
-  assign enable = energies.valid || hits.valid || (|stage_valid) || (|hit_valid) || fifo_busy ||
-                  tbl.req || table_stage1 || table_stage2 || table_ack_q ||
-                  (inc_tdc_orphan != '0) || (inc_adc_orphan != '0) || cg_open;
+  assign enable = energies.valid || hits.valid || (|stage_valid) || single_valid_q || hit_valid ||
+                  fifo_busy ||
+                  (|purge_valid) || count_pending || tbl.req || table_stage1 || table_stage2 ||
+                  table_ack_q || cg_open;
 
   brg_clock_gate u_clock_gate (
-    .clk        (clk),
-    .enable     (enable),
-    .test_enable(test_cg_en),
-    .gclk       (gclk)
+      .clk        (clk),
+      .enable     (enable),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
   );
 
   // ---------------------------------------------------------------------------
@@ -82,38 +90,36 @@ module brg_match
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       stage_valid <= '0;
-      hit_valid   <= '0;
+      hit_valid   <= 1'b0;
     end else begin
       stage_valid <= {stage_valid[NUM_ST-2:0], energies.valid};
-      hit_valid   <= {hit_valid[HIT_DELAY-2:0], hits.valid};
+      hit_valid   <= hits.valid;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Hit input
   // ---------------------------------------------------------------------------
-  hit_t hit_stage[HIT_DELAY];
+  hit_t hit_in;
 
   always_ff @(posedge gclk) begin
     if (hits.valid) begin
-      hit_stage[0] <= hits.data;
-    end
-    for (int stage = 1; stage < HIT_DELAY; stage++) begin
-      if (hit_valid[stage-1]) begin
-        hit_stage[stage] <= hit_stage[stage-1];
-      end
+      hit_in <= hits.data;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Event input and window bounds
+  // Record input and window bounds
   // ---------------------------------------------------------------------------
-  energy_event_t event_in;
-  energy_event_t event_offset;
-  energy_event_t event_join;
-  coarse_t       centre;
-  coarse_t       bound_old;
-  coarse_t       bound_new;
+  energy_event_t              event_in;
+  energy_event_t              event_centre;
+  coarse_t                    centre;
+  coarse_t                    bound_old_next;
+  coarse_t                    bound_new_next;
+  record_t                    record_stage   [ST_COMPARE:ST_JOIN];
+  coarse_t                    bound_old;
+  coarse_t                    bound_new;
+  logic          [SKEW_W-1:0] ram_rdata;
 
   always_ff @(posedge gclk) begin
     if (energies.valid) begin
@@ -124,16 +130,28 @@ module brg_match
   // strobe time less the expected hit offset
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_EVENT]) begin
-      event_offset <= event_in;
+      event_centre <= event_in;
       centre       <= event_in.coarse - COARSE_W'($signed(cfg.match_offset));
     end
   end
 
+  assign bound_old_next = centre - COARSE_W'(cfg.match_tol);
+  assign bound_new_next = centre + COARSE_W'(cfg.match_tol);
+
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_CENTRE]) begin
-      event_join <= event_offset;
-      bound_old  <= centre - COARSE_W'(cfg.match_tol);
-      bound_new  <= centre + COARSE_W'(cfg.match_tol);
+      record_stage[ST_COMPARE] <= '{
+          status: event_centre.status,
+          block: event_centre.block,
+          crystal: event_centre.crystal,
+          energy: event_centre.energy,
+          skew: ram_rdata
+      };
+      bound_old <= bound_old_next;
+      bound_new <= bound_new_next;
+    end
+    if (stage_valid[ST_COMPARE]) begin
+      record_stage[ST_JOIN] <= record_stage[ST_COMPARE];
     end
   end
 
@@ -147,8 +165,6 @@ module brg_match
   logic                   ram_en;
   logic                   ram_we;
   logic [SKEW_ADDR_W-1:0] ram_addr;
-  logic [     SKEW_W-1:0] ram_rdata;
-  logic [     SKEW_W-1:0] skew_join;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -177,22 +193,16 @@ module brg_match
   assign ram_addr = table_stage1 ? table_addr_q : {event_in.block, event_in.crystal};
 
   brg_ram_sp #(
-    .DEPTH(TBL_SKEW_SIZE),
-    .WIDTH(SKEW_W)
+      .DEPTH(TBL_SKEW_SIZE),
+      .WIDTH(SKEW_W)
   ) u_skew_ram (
-    .clk  (gclk),
-    .en   (ram_en),
-    .we   (ram_we),
-    .addr (ram_addr),
-    .wdata(table_wdata_q),
-    .rdata(ram_rdata)
+      .clk  (gclk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(table_wdata_q),
+      .rdata(ram_rdata)
   );
-
-  always_ff @(posedge gclk) begin
-    if (stage_valid[ST_CENTRE]) begin
-      skew_join <= ram_rdata;
-    end
-  end
 
   always_ff @(posedge gclk) begin
     if (table_stage2) begin
@@ -204,13 +214,48 @@ module brg_match
   assign tbl.rdata = table_rdata_q;
 
   // ---------------------------------------------------------------------------
+  // Purge bounds
+  // ---------------------------------------------------------------------------
+  coarse_t [NUM_BLOCKS-1:0] purge_bound;
+  logic    [NUM_BLOCKS-1:0] purge_found;
+
+  // A block purges against the lower bound of its record at the compare.
+  // Bounds of one block only grow, so the last bound is then held, and it is
+  // dropped once the block's FIFO is empty, which also covers a time load.
+  always_comb begin
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      purge_found[block] = stage_valid[ST_CENTRE] && event_centre.block == BLOCK_W'(block);
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      purge_valid <= '0;
+    end else begin
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        purge_valid[block] <= purge_found[block] || (purge_valid[block] && fifo_count[block] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      if (purge_found[block]) begin
+        purge_bound[block] <= bound_old_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Hit FIFOs
   // ---------------------------------------------------------------------------
-  logic    [NUM_BLOCKS-1:0][WINDOW-1:0][HIT_W-1:0] fifo_head;
-  logic    [NUM_BLOCKS-1:0]                        expire;
-  logic    [NUM_BLOCKS-1:0]                        push_out;
-  logic    [     POP_W-1:0]                        event_pop;
-  coarse_t                                         expire_time;
+  logic    [NUM_BLOCKS-1:0][FIFO_DEPTH-1:0][HIT_W-1:0] fifo_entries;
+  logic    [NUM_BLOCKS-1:0][   COUNT_W-1:0]            fifo_shift;
+  logic    [NUM_BLOCKS-1:0][   COUNT_W-1:0]            fifo_kept;
+  logic    [NUM_BLOCKS-1:0]                            removed;
+  logic    [NUM_BLOCKS-1:0]                            push_out;
+  logic    [   COUNT_W-1:0]                            join_pop;
+  coarse_t                                             expire_time;
 
   // Registered from the previous clock's time, so a hit expires once
   // now - coarse exceeds HIT_TIMEOUT.
@@ -220,92 +265,159 @@ module brg_match
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_fifo
     brg_match_fifo #(
-      .DEPTH (FIFO_DEPTH),
-      .WINDOW(WINDOW)
+        .DEPTH(FIFO_DEPTH)
     ) u_fifo (
-      .clk        (gclk),
-      .rst_n      (rst_n),
-      .push       (hit_valid[HIT_DELAY-1] && hit_stage[HIT_DELAY-1].block == BLOCK_W'(block)),
-      .push_hit   ({hit_stage[HIT_DELAY-1].coarse, hit_stage[HIT_DELAY-1].frac}),
-      .event_here (stage_valid[ST_BOUNDS] && event_join.block == BLOCK_W'(block)),
-      .event_pop  (event_pop),
-      .expire_time(expire_time),
-      .head       (fifo_head[block]),
-      .count      (fifo_count[block]),
-      .expire     (expire[block]),
-      .push_out   (push_out[block])
+        .clk        (gclk),
+        .rst_n      (rst_n),
+        .push       (hit_valid && hit_in.block == BLOCK_W'(block)),
+        .push_hit   ({hit_in.coarse, hit_in.frac}),
+        .join_here  (stage_valid[ST_JOIN] && record_stage[ST_JOIN].block == BLOCK_W'(block)),
+        .join_pop   (join_pop),
+        .expire_time(expire_time),
+        .purge_valid(purge_valid[block]),
+        .purge_bound(purge_bound[block]),
+        .entries    (fifo_entries[block]),
+        .count      (fifo_count[block]),
+        .shift      (fifo_shift[block]),
+        .kept       (fifo_kept[block]),
+        .remove     (removed[block]),
+        .push_out   (push_out[block])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window compare
+  // ---------------------------------------------------------------------------
+  logic    [   BLOCK_W-1:0]            compare_block;
+  logic    [FIFO_DEPTH-1:0][HIT_W-1:0] compare_entries;
+  logic    [   COUNT_W-1:0]            compare_count;
+  logic                                compare_push;
+  coarse_t                             push_coarse;
+  logic                                push_old;
+  logic                                push_new;
+  logic    [  FIFO_DEPTH:0]            old_flag;
+  logic    [  FIFO_DEPTH:0]            new_flag;
+  logic    [  FIFO_DEPTH:0]            join_old_raw;
+  logic    [  FIFO_DEPTH:0]            join_new_raw;
+  logic    [   COUNT_W-1:0]            join_shift;
+  logic    [   COUNT_W-1:0]            join_seen;
+
+  assign compare_block   = record_stage[ST_COMPARE].block;
+  assign compare_entries = fifo_entries[compare_block];
+  assign compare_count   = fifo_count[compare_block];
+  assign compare_push    = hit_valid && hit_in.block == compare_block;
+  assign push_coarse     = hit_in.coarse;
+
+  // A hit pushed at this edge lands in the first free slot, so its flags
+  // stand in for every slot past the count, including one past a full FIFO.
+  assign push_old        = coarse_lt(push_coarse, bound_old);
+  assign push_new        = coarse_lt(bound_new, push_coarse);
+
+  // one 44-bit compare per bound and entry
+  always_comb begin
+    for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+      old_flag[slot] = coarse_lt(compare_entries[slot][HIT_W-1:FRAC_W], bound_old);
+      new_flag[slot] = coarse_lt(bound_new, compare_entries[slot][HIT_W-1:FRAC_W]);
+      if (COUNT_W'(slot) >= compare_count) begin
+        old_flag[slot] = push_old;
+        new_flag[slot] = push_new;
+      end
+    end
+    old_flag[FIFO_DEPTH] = push_old;
+    new_flag[FIFO_DEPTH] = push_new;
+  end
+
+  // The FIFO still moves at this edge, so the shift and the hits kept are
+  // registered with the flags and realign them at the join.
+  always_ff @(posedge gclk) begin
+    if (stage_valid[ST_COMPARE]) begin
+      join_old_raw <= old_flag;
+      join_new_raw <= new_flag;
+      join_shift   <= fifo_shift[compare_block];
+      join_seen    <= fifo_kept[compare_block] + COUNT_W'(compare_push);
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Join
   // ---------------------------------------------------------------------------
-  logic [    WINDOW-1:0][HIT_W-1:0] head;
-  logic [   COUNT_W-1:0]            head_count;
-  logic [    WINDOW-1:0]            too_old;
-  logic [    WINDOW-1:0]            not_new;
-  logic [     POP_W-1:0]            old_run;
-  logic [SLOT_SEL_W-1:0]            match_slot;
-  logic                             matched;
-  logic                             event_ok;
+  localparam int PAD_W = 2 * FIFO_DEPTH + 1;
 
-  assign head       = fifo_head[event_join.block];
-  assign head_count = fifo_count[event_join.block];
-  assign event_ok   = event_join.status == EV_OK;
+  record_t                             join_record;
+  logic    [     PAD_W-1:0]            old_padded;
+  logic    [     PAD_W-1:0]            new_padded;
+  logic    [FIFO_DEPTH-1:0]            too_old;
+  logic    [FIFO_DEPTH-1:0]            in_window;
+  logic    [   COUNT_W-1:0]            old_run;
+  logic    [SLOT_SEL_W-1:0]            match_slot;
+  logic                                matched;
+  logic                                event_ok;
+  logic    [FIFO_DEPTH-1:0][HIT_W-1:0] join_entries;
 
-  // one 44-bit compare per bound and entry
+  assign join_record  = record_stage[ST_JOIN];
+  assign join_entries = fifo_entries[join_record.block];
+  assign event_ok     = join_record.status == EV_OK;
+  assign old_padded   = PAD_W'(join_old_raw);
+  assign new_padded   = PAD_W'(join_new_raw);
+
+  // Flags move with the FIFO. Hits pushed after the compare clock are not
+  // seen by this record.
   always_comb begin
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      too_old[slot] = (head_count > COUNT_W'(slot)) &&
-          coarse_lt(head[slot][HIT_W-1:FRAC_W], bound_old);
-      not_new[slot] = !coarse_lt(bound_new, head[slot][HIT_W-1:FRAC_W]);
+    for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+      too_old[slot]   = 1'b0;
+      in_window[slot] = 1'b0;
+      for (int step = 0; step <= FIFO_DEPTH; step++) begin
+        if (join_shift == COUNT_W'(step)) begin
+          too_old[slot]   = old_padded[slot+step];
+          in_window[slot] = !old_padded[slot+step] && !new_padded[slot+step];
+        end
+      end
+      if (COUNT_W'(slot) >= join_seen) begin
+        too_old[slot]   = 1'b0;
+        in_window[slot] = 1'b0;
+      end
     end
   end
 
-  // Only the leading run of too-old hits is removed. With hits in time
-  // order this is every too-old hit among the first four.
+  // every leading too-old hit, then the next hit if it is in the window
   always_comb begin
-    old_run = POP_W'(WINDOW);
-    for (int slot = WINDOW - 1; slot >= 0; slot--) begin
+    old_run = COUNT_W'(FIFO_DEPTH);
+    for (int slot = FIFO_DEPTH - 1; slot >= 0; slot--) begin
       if (!too_old[slot]) begin
-        old_run = POP_W'(slot);
+        old_run = COUNT_W'(slot);
       end
     end
   end
 
   assign match_slot = SLOT_SEL_W'(old_run);
-  assign matched    = (old_run != POP_W'(WINDOW)) && (head_count > COUNT_W'(old_run)) &&
-                      not_new[match_slot];
-  assign event_pop = old_run + POP_W'(matched);
+  assign matched    = (old_run != COUNT_W'(FIFO_DEPTH)) && in_window[match_slot];
+  assign join_pop   = old_run + COUNT_W'(matched);
 
   // ---------------------------------------------------------------------------
   // Timestamp less skew
   // ---------------------------------------------------------------------------
-  logic                       single_join;
+  logic                       single_low;
   logic    [       HIT_W-1:0] hit_low_stage;
   logic    [      SKEW_W-1:0] skew_low_stage;
   logic    [LOCAL_XTAL_W-1:0] xtal_low_stage;
   logic    [    ENERGY_W-1:0] energy_low_stage;
-  logic                       single_low;
   logic    [         LOW_W:0] low_diff;
+  logic                       single_high;
   logic    [       LOW_W-1:0] ts_low;
   logic                       borrow;
   logic                       skew_negative;
   logic    [      HIGH_W-1:0] hit_high;
   logic    [LOCAL_XTAL_W-1:0] xtal_high_stage;
   logic    [    ENERGY_W-1:0] energy_high_stage;
-  logic                       single_high;
   single_t                    single_q;
 
-  assign single_join = event_ok && matched;
-
   always_ff @(posedge gclk) begin
-    if (stage_valid[ST_BOUNDS]) begin
-      single_low       <= single_join;
-      hit_low_stage    <= head[match_slot];
-      skew_low_stage   <= skew_join;
-      xtal_low_stage   <= {event_join.block, event_join.crystal};
-      energy_low_stage <= event_join.energy;
+    if (stage_valid[ST_JOIN]) begin
+      single_low       <= event_ok && matched;
+      hit_low_stage    <= join_entries[match_slot];
+      skew_low_stage   <= join_record.skew;
+      xtal_low_stage   <= {join_record.block, join_record.crystal};
+      energy_low_stage <= join_record.energy;
     end
   end
 
@@ -313,7 +425,7 @@ module brg_match
   assign low_diff = {1'b0, hit_low_stage[LOW_W-1:0]} - {1'b0, LOW_W'($signed(skew_low_stage))};
 
   always_ff @(posedge gclk) begin
-    if (stage_valid[ST_HIT]) begin
+    if (stage_valid[ST_TS_LOW]) begin
       single_high       <= single_low;
       ts_low            <= low_diff[LOW_W-1:0];
       borrow            <= low_diff[LOW_W];
@@ -325,20 +437,18 @@ module brg_match
   end
 
   always_ff @(posedge gclk) begin
-    if (stage_valid[ST_TS_LOW]) begin
+    if (stage_valid[ST_TS_HIGH]) begin
       single_q.ts      <= {hit_high + HIGH_W'(skew_negative) - HIGH_W'(borrow), ts_low};
       single_q.crystal <= {cfg.sector_id, xtal_high_stage};
       single_q.energy  <= energy_high_stage;
     end
   end
 
-  logic single_valid_q;
-
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       single_valid_q <= 1'b0;
     end else begin
-      single_valid_q <= stage_valid[ST_TS_LOW] && single_high;
+      single_valid_q <= stage_valid[ST_TS_HIGH] && single_high;
     end
   end
 
@@ -349,32 +459,46 @@ module brg_match
   // ---------------------------------------------------------------------------
   // Orphan counts
   // ---------------------------------------------------------------------------
-  logic [POP_W-1:0] event_orphans;
+  logic [   COUNT_W-1:0] join_orphans_q;
+  logic                  adc_orphan_q;
+  logic [NUM_BLOCKS-1:0] removed_q;
+  logic [NUM_BLOCKS-1:0] push_out_q;
 
-  assign event_orphans = stage_valid[ST_BOUNDS] ? old_run : '0;
-
+  // Removals are registered before they are summed, to keep the purge
+  // compare out of the adder path.
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
+      join_orphans_q <= '0;
+      adc_orphan_q   <= 1'b0;
+      removed_q      <= '0;
+      push_out_q     <= '0;
       inc_tdc_orphan <= '0;
       inc_adc_orphan <= '0;
     end else begin
-      inc_tdc_orphan <= cnt_inc_t'(event_orphans) + cnt_inc_t'($countones(
-          expire
+      join_orphans_q <= stage_valid[ST_JOIN] ? old_run : '0;
+      adc_orphan_q <= stage_valid[ST_JOIN] && event_ok && !matched;
+      removed_q <= removed;
+      push_out_q <= push_out;
+      inc_tdc_orphan <= cnt_inc_t'(join_orphans_q) + cnt_inc_t'($countones(
+          removed_q
       )) + cnt_inc_t'($countones(
-          push_out
+          push_out_q
       ));
-      inc_adc_orphan <= cnt_inc_t'(stage_valid[ST_BOUNDS] && event_ok && !matched);
+      inc_adc_orphan <= cnt_inc_t'(adc_orphan_q);
     end
   end
 
-  assign idle = !(|stage_valid || |hit_valid || fifo_busy || table_stage1 || table_stage2 ||
-                  table_ack_q);
+  assign count_pending = (join_orphans_q != '0) || adc_orphan_q || (|removed_q) ||
+                         (|push_out_q) || (inc_tdc_orphan != '0) || (inc_adc_orphan != '0);
+
+  assign idle = !(|stage_valid || single_valid_q || hit_valid || fifo_busy || (|purge_valid) || count_pending ||
+                  table_stage1 || table_stage2 || table_ack_q);
 
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, tbl.sel, tbl.addr, tbl.wdata, event_join.coarse};
+  assign unused_inputs = ^{cfg, tbl.sel, tbl.addr, tbl.wdata, event_centre.coarse};
 
 endmodule

@@ -2,20 +2,24 @@
 // brg_match_checker.sv : hit FIFO occupancy and removal checks
 // =============================================================================
 
-module brg_match_checker #(
-  parameter  int DEPTH   = 8,
-  parameter  int WINDOW  = 4,
-  localparam int COUNT_W = $clog2(DEPTH + 1),
-  localparam int POP_W   = $clog2(WINDOW + 1)
+module brg_match_checker
+  import brg_pkg::*;
+#(
+    parameter  int DEPTH   = 8,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input logic               clk,
-  input logic               rst_n,
-  input logic               push,
-  input logic               event_here,
-  input logic [  POP_W-1:0] event_pop,
-  input logic               expire,
-  input logic               push_out,
-  input logic [COUNT_W-1:0] count
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  push,
+    input logic                  join_here,
+    input logic    [COUNT_W-1:0] join_pop,
+    input logic                  remove,
+    input logic                  timed_out,
+    input logic                  purge_valid,
+    input coarse_t               purge_bound,
+    input logic                  push_out,
+    input logic    [COUNT_W-1:0] count,
+    input logic    [COUNT_W-1:0] shift
 );
 
   default clocking cb @(posedge clk);
@@ -24,29 +28,41 @@ module brg_match_checker #(
   default disable iff (!rst_n); a_count_range :
   assert property (count <= COUNT_W'(DEPTH));
 
-  a_pop_window :
-  assert property (event_here |-> event_pop <= POP_W'(WINDOW));
-
   a_no_pop_empty :
-  assert property (event_here |-> COUNT_W'(event_pop) <= count)
-  else $error("event removes more hits than the FIFO holds");
+  assert property (join_here |-> join_pop <= count)
+  else $error("record removes more hits than the FIFO holds");
 
-  a_expire_held :
-  assert property (expire |-> count != '0 && !event_here);
+  a_remove_held :
+  assert property (remove |-> count != '0 && !join_here);
 
   a_push_out_full :
   assert property (push_out |-> push && count == COUNT_W'(DEPTH) &&
-                   !(event_here && event_pop != '0) && !expire);
+                   !(join_here && join_pop != '0) && !remove);
+
+  a_shift_depth :
+  assert property (shift <= COUNT_W'(DEPTH));
+
+  // a purge bound only ever moves forward while it is held
+  a_bound_forward :
+  assert property (purge_valid && $past(
+      purge_valid
+  ) |-> !coarse_lt(
+      purge_bound, $past(purge_bound)
+  ))
+  else $error("purge bound moved back");
+
+  a_purge_cause :
+  assert property (remove |-> timed_out || purge_valid);
 
   a_count_step :
   assert property (1'b1 |=> count == $past(
       count
   ) - (($past(
-      event_here
-  )) ? COUNT_W'($past(
-      event_pop
-  )) : COUNT_W'($past(
-      expire
+      join_here
+  )) ? $past(
+      join_pop
+  ) : COUNT_W'($past(
+      remove
   ))) + COUNT_W'($past(
       push
   )) - COUNT_W'($past(
@@ -57,15 +73,18 @@ module brg_match_checker #(
 endmodule
 
 bind brg_match_fifo brg_match_checker #(
-  .DEPTH (DEPTH),
-  .WINDOW(WINDOW)
+    .DEPTH(DEPTH)
 ) u_match_checker (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .push      (push),
-  .event_here(event_here),
-  .event_pop (event_pop),
-  .expire    (expire),
-  .push_out  (push_out),
-  .count     (count)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (push),
+    .join_here  (join_here),
+    .join_pop   (join_pop),
+    .remove     (remove),
+    .timed_out  (timed_out),
+    .purge_valid(purge_valid),
+    .purge_bound(purge_bound),
+    .push_out   (push_out),
+    .count      (count),
+    .shift      (shift)
 );

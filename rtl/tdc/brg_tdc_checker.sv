@@ -1,0 +1,143 @@
+// =============================================================================
+// brg_tdc_checker.sv : TDC latency, lookup and code-density checks
+// =============================================================================
+
+module brg_tdc_checker
+  import brg_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   run,
+    input logic                   accept,
+    input logic                   hit_valid,
+    input logic                   word_valid,
+    input logic                   table_ram_access,
+    input logic                   build_we,
+    input logic                   build,
+    input logic                   clear,
+    input logic                   table_write,
+    input logic [            4:0] log2_eff,
+    input logic [FINE_CODE_W-1:0] build_code,
+    input logic [ CD_COUNT_W-1:0] histogram       [CD_BINS]
+);
+
+  // ---------------------------------------------------------------------------
+  // Limits
+  // ---------------------------------------------------------------------------
+  localparam int HIT_LATENCY = 3;
+  localparam int BUILD_START = 4;
+  localparam int SUM_W = CD_COUNT_W + FINE_CODE_W + 1;
+  localparam int PASS_W = $clog2(CD_BINS + 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Hit path
+  // ---------------------------------------------------------------------------
+  a_hit_latency :
+  assert property (accept |-> ##HIT_LATENCY hit_valid)
+  else $error("accepted TDC word did not leave after %0d clocks", HIT_LATENCY);
+
+  a_hit_source :
+  assert property (hit_valid |-> $past(accept, HIT_LATENCY))
+  else $error("hit without an accepted word");
+
+  // A lookup is a fine RAM read for a word. RUN clear for two clocks means
+  // the one word in flight has left.
+  a_no_lookup_stopped :
+  assert property (!run && $past(!run) |-> !word_valid)
+  else $error("fine table lookup while stopped");
+
+  a_one_ram_user :
+  assert property ($onehot0({word_valid, table_ram_access, build_we}))
+  else $error("fine RAM shared in one clock");
+
+  // ---------------------------------------------------------------------------
+  // Code-density total
+  // ---------------------------------------------------------------------------
+  logic [SUM_W-1:0] bin_total;
+  logic             bins_counted;
+  logic [      4:0] log2_prev;
+
+  always_comb begin
+    bin_total = '0;
+    for (int bin = 0; bin < CD_BINS; bin++) begin
+      bin_total = bin_total + SUM_W'(histogram[bin]);
+    end
+  end
+
+  // Bins written through the table port, or a limit changed under a count,
+  // make the total the software's own.
+  always_ff @(posedge clk) begin
+    log2_prev <= log2_eff;
+    if (!rst_n || clear) begin
+      bins_counted <= 1'b1;
+    end else if (table_write || (log2_eff != log2_prev && bin_total != '0)) begin
+      bins_counted <= 1'b0;
+    end
+  end
+
+  a_density_total :
+  assert property (bins_counted |-> bin_total <= (SUM_W'(1) << log2_eff))
+  else
+    $error(
+        "code-density bins hold %0d hits, limit %0d",
+        $sampled(
+            bin_total
+        ),
+        SUM_W'(1) << $sampled(
+            log2_eff
+        )
+    );
+
+  // ---------------------------------------------------------------------------
+  // Build pass
+  // ---------------------------------------------------------------------------
+  logic [PASS_W-1:0] pass_length;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_length <= '0;
+    end else if (build_we) begin
+      pass_length <= pass_length + 1'b1;
+    end else begin
+      pass_length <= '0;
+    end
+  end
+
+  a_build_start :
+  assert property (build |-> ##BUILD_START build_we && build_code == '0)
+  else $error("build pass did not start %0d clocks after the command", BUILD_START);
+
+  a_build_order :
+  assert property (build_we && $past(build_we) |-> build_code == $past(build_code) + 1'b1)
+  else $error("build pass skipped a code");
+
+  a_build_length :
+  assert property (!build_we && $past(build_we) |-> pass_length == PASS_W'(CD_BINS))
+  else $error("build pass wrote %0d codes", $sampled(pass_length));
+
+  a_build_first :
+  assert property (build_we && !$past(build_we) |-> build_code == '0);
+
+endmodule
+
+bind brg_tdc brg_tdc_checker u_tdc_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run             (cfg.run),
+    .accept          (accept),
+    .hit_valid       (hit_valid_q),
+    .word_valid      (word_valid),
+    .table_ram_access(table_ram_access),
+    .build_we        (build_we),
+    .build           (cmd.cd_build),
+    .clear           (cmd.cd_clear),
+    .table_write     (u_density.table_write),
+    .log2_eff        (u_density.log2_eff),
+    .build_code      (build_code),
+    .histogram       (u_density.histogram)
+);
