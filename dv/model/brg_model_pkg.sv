@@ -952,6 +952,16 @@ package brg_model_pkg;
       import_q[i].push_back(s);
     endfunction
 
+    // a beat the test has placed behind the merge output time of a stale import
+    function void import_late(int i, bit [LINK_W-1:0] data, bit run);
+      if (!run) begin
+        import_discard++;
+        return;
+      end
+      if (data[LINK_TYPE_LSB+:2] == LINK_SINGLE) import_singles++;
+      import_order++;
+    endfunction
+
     // events meet the hits that arrived before they were ready
     function void join_all(longint unsigned end_now);
       m_single_t single;

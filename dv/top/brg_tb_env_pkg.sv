@@ -34,6 +34,9 @@ package brg_tb_env_pkg;
     bit                traffic_on;
     bit                check_export;
     bit                allow_losses;
+    bit                lm_drops;
+    int                expect_import_stale;
+    bit [31:0]         ctrl_extra;
     longint unsigned   run_start;
     longint unsigned   run_cycles;
     bit [31:0]         counters[NUM_CNT];
@@ -267,7 +270,7 @@ package brg_tb_env_pkg;
 
     task set_run(bit run);
       bit [31:0] ctrl;
-      ctrl = '0;
+      ctrl = ctrl_extra;
       ctrl[CTRL_RUN]         = run;
       ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
       ctrl[CTRL_DELAYED_EN]  = knobs.delayed_enable;
@@ -363,7 +366,9 @@ package brg_tb_env_pkg;
         check_counter(CNT_STALE, 0, "STALE");
         check_counter(CNT_SORT_LATE, 0, "SORT_LATE");
         check_counter(CNT_LOCAL_OVF, 0, "LOCAL_OVF");
-        check_counter(CNT_IMPORT_STALE, 0, "IMPORT_STALE");
+      end
+      if (!allow_losses || expect_import_stale > 0) begin
+        check_counter(CNT_IMPORT_STALE, expect_import_stale, "IMPORT_STALE");
       end
 
       // every local trigger reaches exactly one outcome
@@ -402,6 +407,10 @@ package brg_tb_env_pkg;
       bit [63:0] seen[$];
       int shown;
       foreach (lm.words[i]) if (lm.words[i][63:62] == LM_PROMPT) seen.push_back(lm.words[i]);
+      if (lm_drops) begin
+        compare_with_drops(seen, model.prompt.pairs, int'(counters[CNT_LM_DROP_PROMPT]), "prompt");
+        return;
+      end
       if (seen.size() > 0 && model.prompt.pairs.size() == 0) fail("prompt words with none predicted");
       if (seen.size() != model.prompt.pairs.size()) begin
         fail($sformatf("prompt words: %0d seen, %0d expected", seen.size(),
@@ -417,9 +426,24 @@ package brg_tb_env_pkg;
       end
     endtask
 
+    // seen words are the predicted ones in order, less the counted drops
+    task compare_with_drops(bit [63:0] seen[$], m_pair_t pairs[$], int dropped, string kind);
+      int k;
+      k = 0;
+      foreach (pairs[i]) if (k < seen.size() && seen[k] == pairs[i].word) k++;
+      if (k != seen.size()) begin
+        fail($sformatf("%s word %0d (%016h) not predicted in order", kind, k, seen[k]));
+      end
+      if (pairs.size() - seen.size() != dropped) begin
+        fail($sformatf("%s words: %0d predicted, %0d seen, %0d counted as dropped", kind,
+                       pairs.size(), seen.size(), dropped));
+      end
+    endtask
+
     task compare_delayed();
       int expected[bit [63:0]];
       int extra;
+      int missing;
       foreach (model.delayed.pairs[i]) expected[model.delayed.pairs[i].word]++;
       extra = 0;
       foreach (lm.words[i]) begin
@@ -432,8 +456,14 @@ package brg_tb_env_pkg;
         end
       end
       if (extra > 0) fail($sformatf("%0d delayed words not predicted", extra));
+      missing = 0;
       foreach (expected[w]) begin
-        if (expected[w] > 0) fail($sformatf("delayed word %016h missing", w));
+        missing += expected[w];
+        if (expected[w] > 0 && !lm_drops) fail($sformatf("delayed word %016h missing", w));
+      end
+      if (lm_drops && missing != int'(counters[CNT_LM_DROP_DELAYED])) begin
+        fail($sformatf("delayed words: %0d missing, LM_DROP_DELAYED reads %0d", missing,
+                       counters[CNT_LM_DROP_DELAYED]));
       end
     endtask
 
@@ -483,6 +513,7 @@ package brg_tb_env_pkg;
       longint unsigned t_tag;
       p = 0;
       have_tag = 0;
+      if (lm_drops) return;
       foreach (lm.words[i]) begin
         if (lm.words[i][63:62] == LM_PROMPT) begin
           if (have_tag && p < model.prompt.pairs.size() &&
@@ -502,6 +533,112 @@ package brg_tb_env_pkg;
           last_tag = t_tag;
           have_tag = 1;
         end
+      end
+    endtask
+
+    // ---- tags, drop tags and snapshots ----------------------------------------------
+    longint unsigned time_tags[$];
+    longint unsigned gate_tags[$];
+    bit              gate_edges[$];
+    longint unsigned drop_tag_sum;
+    int              drop_tags;
+    int              snapshot_words;
+    int              snapshots_seen;
+    bit [31:0]       snapshot_values[$][NUM_CNT];
+    int              snapshot_sequence[$];
+
+    // splits the list-mode words by kind and checks their reserved fields
+    task scan_list_mode();
+      bit [63:0] w;
+      int expected_index;
+      bit [31:0] values[NUM_CNT];
+      time_tags.delete();
+      gate_tags.delete();
+      gate_edges.delete();
+      snapshot_values.delete();
+      snapshot_sequence.delete();
+      drop_tag_sum   = 0;
+      drop_tags      = 0;
+      snapshot_words = 0;
+      expected_index = 0;
+      foreach (lm.words[i]) begin
+        w = lm.words[i];
+        if (w[63:62] == LM_TAG) begin
+          case (w[61:58])
+            TAG_TIME: begin
+              if (w[57:44] != 0) fail($sformatf("time tag %016h: reserved bits set", w));
+              time_tags.push_back(longint'(w[43:0]));
+            end
+            TAG_GATE: begin
+              if (w[56:44] != 0) fail($sformatf("gating tag %016h: reserved bits set", w));
+              gate_tags.push_back(longint'(w[43:0]));
+              gate_edges.push_back(w[57]);
+            end
+            TAG_DROP: begin
+              if (w[57:32] != 0) fail($sformatf("drop tag %016h: reserved bits set", w));
+              drop_tag_sum += longint'(w[31:0]);
+              drop_tags++;
+            end
+            default: fail($sformatf("tag %016h of unknown subtype", w));
+          endcase
+        end else if (w[63:62] == LM_SNAPSHOT) begin
+          snapshot_words++;
+          if (w[47:32] != 0) fail($sformatf("snapshot word %016h: bits 47:32 set", w));
+          if (int'(w[61:56]) != expected_index && !lm_drops) begin
+            fail($sformatf("snapshot word %016h: index %0d, expected %0d", w, w[61:56],
+                           expected_index));
+          end
+          expected_index = int'(w[61:56]);
+          values[expected_index] = w[31:0];
+          if (expected_index == NUM_CNT - 1) begin
+            snapshot_values.push_back(values);
+            snapshot_sequence.push_back(int'(w[55:48]));
+          end
+          expected_index = (expected_index + 1) % NUM_CNT;
+        end
+      end
+      foreach (snapshot_sequence[k]) begin
+        if (k > 0 && !lm_drops && snapshot_sequence[k] != ((snapshot_sequence[k-1] + 1) & 255)) begin
+          fail($sformatf("snapshot %0d has sequence %0d after %0d", k, snapshot_sequence[k],
+                         snapshot_sequence[k-1]));
+        end
+      end
+      if (time_tags.size() > 0) $display("last time tag 0x%011h", time_tags[$]);
+      $display("list mode: %0d words, %0d time tags, %0d gating tags, %0d drop tags (sum %0d), %0d snapshot words",
+               lm.words.size(), time_tags.size(), gate_tags.size(), drop_tags, drop_tag_sum,
+               snapshot_words);
+    endtask
+
+    // every word written reached the port once the block is idle and the tags are off
+    task check_list_mode_totals();
+      bit [31:0] value;
+      longint drops;
+      read_counters();
+      scan_list_mode();
+      drops = longint'(counters[CNT_LM_DROP_PROMPT]) + longint'(counters[CNT_LM_DROP_DELAYED]) +
+              longint'(counters[CNT_LM_DROP_TAG]) + longint'(counters[CNT_LM_DROP_SNAPSHOT]);
+      if (counters[CNT_LM_WORDS] != 32'(lm.words.size())) begin
+        fail($sformatf("LM_WORDS reads %0d, %0d words left the port", counters[CNT_LM_WORDS],
+                       lm.words.size()));
+      end
+      // One tag can be held when TAG_EN clears, and the specification leaves its fate open,
+      // so it is reported and not failed.
+      value = 32'(time_tags.size()) + counters[CNT_LM_DROP_TAG];
+      if (counters[CNT_TIME_TAGS] == value + 1) begin
+        $display("note: TIME_TAGS reads %0d, one more than seen and dropped (held at TAG_EN clear)",
+                 counters[CNT_TIME_TAGS]);
+      end else if (counters[CNT_TIME_TAGS] != value &&
+                   counters[CNT_TIME_TAGS] != 32'(time_tags.size())) begin
+        fail($sformatf("TIME_TAGS reads %0d, %0d time tags seen, LM_DROP_TAG %0d",
+                       counters[CNT_TIME_TAGS], time_tags.size(), counters[CNT_LM_DROP_TAG]));
+      end
+      if (drop_tag_sum != drops) begin
+        fail($sformatf("drop tags carry %0d, list-mode drop counters sum to %0d", drop_tag_sum,
+                       drops));
+      end
+      if (drops > 0) begin
+        apb.read(REG_IRQ_STATUS, value);
+        if (!value[IRQ_LM_DROP]) fail("list-mode words dropped but IRQ_STATUS.LM_DROP clear");
       end
     endtask
 

@@ -513,6 +513,11 @@ package brg_tb_pkg;
     longint          silent_from;
     longint          silent_until;
     int              error_percent;
+    int              disorder_percent;
+    bit [LINK_W-1:0] late_q[$];
+    bit              sending_late;
+    bit              disordered;
+    int              disorder_sent;
     longint unsigned last_beat;
     bit              sent_any;
     int              beats;
@@ -555,6 +560,13 @@ package brg_tb_pkg;
           longint'(vif.cycle) < silent_until) begin
         return 0;
       end
+      if (late_q.size() > 0) begin
+        data = late_q.pop_front();
+        sending_late = 1;
+        return 1;
+      end
+      sending_late = 0;
+      disordered = 0;
       pick = -1;
       foreach (scanner.remote_q[index][i]) begin
         if (time_diff(horizon, scanner.remote_q[index][i].ts) >= 0) begin
@@ -569,6 +581,14 @@ package brg_tb_pkg;
           // an invalid beat type, counted by the block as an order error
           data = beat(2'b11, scanner.remote_q[index][pick].ts, 0, 0);
           errors_sent++;
+          return 1;
+        end
+        if (sent_any && disorder_percent > 0 && $urandom_range(0, 99) < disorder_percent) begin
+          // a single older than this link's previous beat, counted as an order error
+          data = beat(LINK_SINGLE, (last_beat - $urandom_range(1, 8000)) & TIME_MASK,
+                      (sector << 11) | int'($urandom_range(0, 2047)), 12000);
+          disorder_sent++;
+          disordered = 1;
           return 1;
         end
         data = beat(LINK_SINGLE, scanner.remote_q[index][pick].ts,
@@ -598,7 +618,11 @@ package brg_tb_pkg;
           vif.s_imp_tvalid[index] <= 1'b0;
           continue;
         end
-        if (holding && vif.s_imp_tready[index] === 1'b1) begin
+        if (holding && vif.s_imp_tready[index] === 1'b1 && sending_late) begin
+          model.import_late(index, data, vif.run);
+          beats++;
+          holding = 0;
+        end else if (holding && vif.s_imp_tready[index] === 1'b1) begin
           model.import_beat(index, data, vif.run);
           beats++;
           if (data[LINK_TYPE_LSB+:2] == LINK_SINGLE) singles++;
@@ -606,7 +630,7 @@ package brg_tb_pkg;
             watermarks++;
             since_wm = 0;
           end
-          if (data[LINK_TYPE_LSB+:2] inside {LINK_SINGLE, LINK_WATERMARK}) begin
+          if (data[LINK_TYPE_LSB+:2] inside {LINK_SINGLE, LINK_WATERMARK} && !disordered) begin
             last_beat = longint'(data[TIME_W-1:0]);
             sent_any  = 1;
           end

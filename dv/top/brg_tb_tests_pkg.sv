@@ -90,6 +90,12 @@ package brg_tb_tests_pkg;
         "power_10pct":       test_power();
         "rated_load":        test_rated(200);
         "rated_load_long":   test_rated(2000);
+        "time_tags":         test_time_tags();
+        "gate_tags":         test_gate_tags();
+        "snapshots":         test_snapshots();
+        "lm_drops":          test_lm_drops();
+        "import_errors":     test_import_errors();
+        "import_never":      test_import_never();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -444,10 +450,10 @@ package brg_tb_tests_pkg;
       imports(1, 8'h01);
       knobs.local_rate_khz = 400;
       env.bring_up();
-      env.set_run(1);
+
+      // table loading opens the engine gate, so its clocks are cleared before the run
       env.reg_write(REG_CMD, 32'(1) << CMD_CNT_CLEAR);
-      env.mcfg.run = 1;
-      env.model.reset();
+      env.set_run(1);
       env.run_traffic(int'(200 * CLOCKS_PER_US));
       env.allow_losses = 0;
       env.check_export = 0;
@@ -479,6 +485,341 @@ package brg_tb_tests_pkg;
         env.fail("losses beyond counted pile-up rejects at rated load");
       end
       measure_latency();
+    endtask
+
+    // ---- list mode: tags, snapshots and drops ------------------------------------
+
+    // the CTRL value of the run with extra bits
+    task set_ctrl_extra(bit [31:0] bits);
+      env.ctrl_extra = bits;
+      env.set_run(env.mcfg.run);
+    endtask
+
+    // clears tags and periodic snapshots, lets the output drain and checks the totals
+    task finish_list_mode();
+      set_ctrl_extra('0);
+      $display("tags and periodic snapshots off at 0x%011h", env.apb.last_now);
+      env.set_run(0);
+      env.wait_idle();
+      repeat (6000) @(posedge vif.clk);
+      env.check_list_mode_totals();
+    endtask
+
+    // directed pairs on both sides of each tag time, in a 16-period window
+    task test_time_tags();
+      localparam int INTERVAL = 3000;
+      longint unsigned t0;
+      longint unsigned tag;
+      imports(2, 8'h03);
+      knobs.window         = 16;
+      knobs.local_rate_khz = 300;
+      env.bring_up();
+      env.reg_write(REG_TAG_INTERVAL, INTERVAL);
+      env.set_run(1);
+      env.ctrl_extra = 32'(1) << CTRL_TAG_EN;
+      env.set_run(1);
+      t0 = env.apb.last_now;
+      for (int k = 2; k < 14; k++) begin
+        tag = t0 + k * INTERVAL;
+        photon(k % 8, 40 + k, 511.0, tag - 6, 700);
+        remote(k % 2, tag + 6, 300, 505.0);
+        photon((k + 3) % 8, 90 + k, 511.0, tag + 3, 100);
+        remote((k + 1) % 2, tag + 9, 900, 505.0);
+      end
+      env.run_traffic(int'(16 * INTERVAL));
+      env.drain_and_check();
+      finish_list_mode();
+
+      // every deadline T0 + k * TAG_INTERVAL, none skipped
+      if (env.time_tags.size() < 15) begin
+        env.fail($sformatf("%0d time tags in %0d periods of interval %0d", env.time_tags.size(),
+                           16 * INTERVAL, INTERVAL));
+      end
+      foreach (env.time_tags[k]) begin
+        if (k == 0) begin
+          if (coarse_diff(env.time_tags[0], t0) < INTERVAL ||
+              coarse_diff(env.time_tags[0], t0) > INTERVAL + 2) begin
+            env.fail($sformatf("first time tag 0x%011h, TAG_EN written at 0x%011h",
+                               env.time_tags[0], t0));
+          end
+        end else if (coarse_diff(env.time_tags[k], env.time_tags[k-1]) != INTERVAL) begin
+          env.fail($sformatf("time tag 0x%011h follows 0x%011h", env.time_tags[k],
+                             env.time_tags[k-1]));
+        end
+      end
+      if (env.counters[CNT_TIME_TAGS] != 32'(env.time_tags.size())) begin
+        env.fail($sformatf("TIME_TAGS reads %0d, %0d seen", env.counters[CNT_TIME_TAGS],
+                           env.time_tags.size()));
+      end
+    endtask
+
+    // gating edges far apart give one tag each, two close edges lose the second
+    task test_gate_tags();
+      longint unsigned edge_now[$];
+      bit edge_kind[$];
+      int enabled_edges;
+      int k;
+      imports(1, 8'h01);
+      knobs.local_rate_khz = 300;
+      env.bring_up();
+      env.ctrl_extra = (32'(1) << CTRL_GATE_RISE) | (32'(1) << CTRL_GATE_FALL);
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(90 * CLOCKS_PER_US));
+        begin
+          repeat (2000) @(posedge vif.clk);
+          for (int e = 0; e < 8; e++) begin
+            vif.gate_in <= !e[0];
+            edge_now.push_back(vif.now);
+            edge_kind.push_back(!e[0]);
+            repeat (3500 + $urandom_range(0, 500)) @(posedge vif.clk);
+          end
+
+          // a second edge while the first tag is held
+          vif.gate_in <= 1'b1;
+          edge_now.push_back(vif.now);
+          edge_kind.push_back(1'b1);
+          repeat (40) @(posedge vif.clk);
+          vif.gate_in <= 1'b0;
+          repeat (4000) @(posedge vif.clk);
+
+          // falling edges off
+          env.ctrl_extra = 32'(1) << CTRL_GATE_RISE;
+          env.set_run(1);
+          vif.gate_in <= 1'b1;
+          edge_now.push_back(vif.now);
+          edge_kind.push_back(1'b1);
+          repeat (4000) @(posedge vif.clk);
+          vif.gate_in <= 1'b0;
+        end
+      join
+      env.drain_and_check();
+      finish_list_mode();
+
+      // tags carry the clock in which the synchronized input changed
+      enabled_edges = edge_now.size() + 1;
+      k = 0;
+      foreach (env.gate_tags[i]) begin
+        while (k < edge_now.size() &&
+               !(coarse_diff(env.gate_tags[i], edge_now[k]) inside {[1 : 4]})) begin
+          k++;
+        end
+        if (k == edge_now.size()) begin
+          env.fail($sformatf("gating tag 0x%011h matches no edge", env.gate_tags[i]));
+          break;
+        end
+        if (env.gate_edges[i] != edge_kind[k]) begin
+          env.fail($sformatf("gating tag 0x%011h: edge bit %0b", env.gate_tags[i],
+                             env.gate_edges[i]));
+        end
+        k++;
+      end
+      $display("gating: %0d edges enabled, %0d tags seen, GATE_TAGS %0d, LM_DROP_TAG %0d",
+               enabled_edges, env.gate_tags.size(), env.counters[CNT_GATE_TAGS],
+               env.counters[CNT_LM_DROP_TAG]);
+      if (env.gate_tags.size() != enabled_edges - 1) begin
+        env.fail($sformatf("%0d gating tags seen, expected %0d", env.gate_tags.size(),
+                           enabled_edges - 1));
+      end
+      if (env.counters[CNT_LM_DROP_TAG] != 1) begin
+        env.fail($sformatf("LM_DROP_TAG reads %0d after an edge met a held tag",
+                           env.counters[CNT_LM_DROP_TAG]));
+      end
+      if (!(env.counters[CNT_GATE_TAGS] inside {env.gate_tags.size(), enabled_edges})) begin
+        env.fail($sformatf("GATE_TAGS reads %0d", env.counters[CNT_GATE_TAGS]));
+      end
+    endtask
+
+    // values of a snapshot taken while idle equal the counters read just before
+    task check_idle_snapshot(int number);
+      bit [31:0] earlier[NUM_CNT];
+      bit [31:0] value;
+      int count;
+      foreach (earlier[i]) env.apb.read_counter(i, earlier[i]);
+      count = env.lm.words.size();
+      env.reg_write(REG_CMD, 32'(1) << CMD_SNAPSHOT);
+      repeat (400) @(posedge vif.clk);
+      env.scan_list_mode();
+      if (env.snapshot_values.size() == 0) begin
+        env.fail("no snapshot after CMD.SNAPSHOT");
+        return;
+      end
+      if (env.snapshot_sequence[$] != number) begin
+        env.fail($sformatf("snapshot sequence %0d, expected %0d", env.snapshot_sequence[$],
+                           number));
+      end
+      for (int i = 0; i < NUM_CNT; i++) begin
+        value = (i >= 50) ? 32'd0 : earlier[i];
+        if (env.snapshot_values[$][i] != value) begin
+          env.fail($sformatf("snapshot %0d counter %0d: %0d, read %0d earlier", number, i,
+                             env.snapshot_values[$][i], value));
+        end
+      end
+      if (env.lm.words.size() - count != NUM_CNT) begin
+        env.fail($sformatf("%0d words after CMD.SNAPSHOT", env.lm.words.size() - count));
+      end
+    endtask
+
+    task test_snapshots();
+      localparam int INTERVAL = 6000;
+      int earlier;
+      int periodic;
+      imports(2, 8'h03);
+      knobs.local_rate_khz = 600;
+      env.bring_up();
+      env.set_run(1);
+      env.run_traffic(int'(30 * CLOCKS_PER_US));
+      env.drain_and_check();
+      env.set_run(0);
+      env.wait_idle();
+      repeat (2000) @(posedge vif.clk);
+
+      // on command while idle
+      check_idle_snapshot(0);
+      check_idle_snapshot(1);
+
+      // three requests while the first is written make two snapshots
+      earlier = env.snapshot_values.size();
+      repeat (3) env.reg_write(REG_CMD, 32'(1) << CMD_SNAPSHOT);
+      repeat (600) @(posedge vif.clk);
+      env.scan_list_mode();
+      if (env.snapshot_values.size() - earlier != 2) begin
+        env.fail($sformatf("three close requests made %0d snapshots",
+                           env.snapshot_values.size() - earlier));
+      end
+
+      // periodic under traffic
+      earlier = env.snapshot_values.size();
+      env.reg_write(REG_SNAP_INTERVAL, INTERVAL);
+      env.ctrl_extra = 32'(1) << CTRL_SNAP_PERIODIC;
+      env.set_run(1);
+      env.run_traffic(int'(8 * INTERVAL + 100));
+      set_ctrl_extra('0);
+      repeat (3000) @(posedge vif.clk);
+      env.scan_list_mode();
+      periodic = env.snapshot_values.size() - earlier;
+      $display("periodic snapshots: %0d in %0d periods of interval %0d", periodic,
+               8 * INTERVAL + 100, INTERVAL);
+      if (periodic != 8) env.fail($sformatf("%0d periodic snapshots, expected 8", periodic));
+      for (int k = earlier + 1; k < env.snapshot_values.size(); k++) begin
+        foreach (env.snapshot_values[k][i]) begin
+          if (i != CNT_PE_BUSY && env.snapshot_values[k][i] < env.snapshot_values[k-1][i]) begin
+            env.fail($sformatf("snapshot %0d counter %0d went down", k, i));
+          end
+        end
+        if (env.snapshot_values[k][CNT_SNAPSHOTS] != env.snapshot_values[k-1][CNT_SNAPSHOTS] + 1) begin
+          env.fail($sformatf("snapshot %0d: SNAPSHOTS %0d after %0d", k,
+                             env.snapshot_values[k][CNT_SNAPSHOTS],
+                             env.snapshot_values[k-1][CNT_SNAPSHOTS]));
+        end
+      end
+      env.check_list_mode_totals();
+      if (env.counters[CNT_SNAPSHOTS] != 32'(env.snapshot_values.size())) begin
+        env.fail($sformatf("SNAPSHOTS reads %0d, %0d seen", env.counters[CNT_SNAPSHOTS],
+                           env.snapshot_values.size()));
+      end
+    endtask
+
+    // the list-mode output stalls with pairs, tags and a snapshot queued
+    task test_lm_drops();
+      imports(2, 8'h03);
+      knobs.local_rate_khz  = 1500;
+      knobs.import_rate_khz = 600;
+      knobs.true_percent    = 70;
+      env.bring_up();
+      env.lm_drops = 1;
+      env.reg_write(REG_TAG_INTERVAL, 500);
+      env.ctrl_extra = 32'(1) << CTRL_TAG_EN;
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(80 * CLOCKS_PER_US));
+        begin
+          repeat (int'(10 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.lm.ready_percent = 0;
+          repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.reg_write(REG_CMD, 32'(1) << CMD_SNAPSHOT);
+          repeat (int'(10 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.lm.ready_percent = 100;
+          repeat (int'(10 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.lm.ready_percent = 0;
+          repeat (int'(5 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.reg_write(REG_CMD, 32'(1) << CMD_SNAPSHOT);
+          repeat (int'(10 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.lm.ready_percent = 50;
+        end
+      join
+      env.drain_and_check();
+      finish_list_mode();
+      $display("list-mode drops: prompt %0d, delayed %0d, tags %0d, snapshot %0d",
+               env.counters[CNT_LM_DROP_PROMPT], env.counters[CNT_LM_DROP_DELAYED],
+               env.counters[CNT_LM_DROP_TAG], env.counters[CNT_LM_DROP_SNAPSHOT]);
+      if (env.counters[CNT_LM_DROP_PROMPT] == 0) env.fail("the stall dropped no prompt word");
+      if (env.counters[CNT_LM_DROP_SNAPSHOT] == 0) env.fail("the stall dropped no snapshot word");
+      if (env.drop_tags < 2) env.fail($sformatf("%0d drop tags after two stalls", env.drop_tags));
+    endtask
+
+    // invalid types, beats older than their link and beats behind the merge output
+    task test_import_errors();
+      longint unsigned silent_at;
+      imports(3, 8'h07);
+      knobs.local_rate_khz = 500;
+      env.bring_up();
+      env.imp[0].error_percent    = 20;
+      env.imp[1].disorder_percent = 20;
+      env.imp[2].link_delay       = 700;
+      env.expect_import_stale     = 1;
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(100 * CLOCKS_PER_US));
+        begin
+          repeat (int'(30 * CLOCKS_PER_US)) @(posedge vif.clk);
+
+          // import 2 stops, goes stale, then offers beats behind the merge output
+          silent_at = vif.cycle;
+          env.imp[2].silent_from  = longint'(silent_at);
+          env.imp[2].silent_until = longint'(silent_at) + 6000;
+          repeat (6000 / 32) begin
+            repeat (32) @(posedge vif.clk);
+            env.scanner.remote_q[2].delete();
+          end
+          for (int k = 1; k <= 4; k++) begin
+            env.imp[2].late_q.push_back(env.imp[2].beat(LINK_SINGLE,
+                (env.imp[2].last_beat + 64'(k * 300)) & TIME_MASK, (env.imp[2].sector << 11) | k,
+                16000));
+          end
+          repeat (3000 / 32) begin
+            repeat (32) @(posedge vif.clk);
+            env.scanner.remote_q[2].delete();
+          end
+        end
+      join
+      env.drain_and_check();
+      $display("import errors sent: %0d invalid, %0d out of order, 4 behind the merge; IMPORT_ORDER %0d",
+               env.imp[0].errors_sent, env.imp[1].disorder_sent, env.counters[CNT_IMPORT_ORDER]);
+      if (env.imp[0].errors_sent == 0 || env.imp[1].disorder_sent == 0) begin
+        env.fail("no protocol error was sent");
+      end
+    endtask
+
+    // an enabled import that never sends goes stale and stops holding the merge
+    task test_import_never();
+      bit [31:0] status;
+      bit [31:0] irq_status;
+      imports(3, 8'h07);
+      knobs.local_rate_khz = 600;
+      env.bring_up();
+      env.expect_import_stale = 1;
+      env.set_run(1);
+      env.imp[2].enable = 0;
+      env.run_traffic(int'(60 * CLOCKS_PER_US));
+      env.apb.read(REG_STATUS, status);
+      env.apb.read(REG_IRQ_STATUS, irq_status);
+      if (!status[STATUS_IMPORT_STALE+2] || status[STATUS_IMPORT_STALE+:2] != 0) begin
+        env.fail($sformatf("STATUS 0x%08h: only import 2 should be stale", status));
+      end
+      if (!irq_status[IRQ_IMPORT_STALE]) env.fail("IRQ_STATUS.IMPORT_STALE clear");
+      env.drain_and_check();
+      if (env.model.prompt.pairs.size() == 0) env.fail("no prompt pairs predicted");
     endtask
   endclass
 

@@ -52,6 +52,30 @@ module brg_tb_top;
       .irq         (tb_if.irq)
   );
 
+  // Port checks sit outside brg_top so that a random start state leaves them alone
+  brg_top_port_checker u_top_port_checker (
+      .clk         (clk),
+      .rst_n       (tb_if.rst_n),
+      .psel        (tb_if.psel),
+      .penable     (tb_if.penable),
+      .pwrite      (tb_if.pwrite),
+      .paddr       (tb_if.paddr),
+      .pwdata      (tb_if.pwdata),
+      .pstrb       (tb_if.pstrb),
+      .prdata      (tb_if.prdata),
+      .pready      (tb_if.pready),
+      .pslverr     (tb_if.pslverr),
+      .m_exp_tvalid(tb_if.m_exp_tvalid),
+      .m_exp_tready(tb_if.m_exp_tready),
+      .m_exp_tdata (tb_if.m_exp_tdata),
+      .s_imp_tvalid(tb_if.s_imp_tvalid),
+      .s_imp_tready(tb_if.s_imp_tready),
+      .s_imp_tdata (tb_if.s_imp_tdata),
+      .m_lm_tvalid (tb_if.m_lm_tvalid),
+      .m_lm_tready (tb_if.m_lm_tready),
+      .m_lm_tdata  (tb_if.m_lm_tdata)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------

@@ -100,26 +100,3 @@ module brg_top_port_checker
   end
 
 endmodule
-
-bind brg_top brg_top_port_checker u_top_port_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .psel        (psel),
-    .penable     (penable),
-    .pwrite      (pwrite),
-    .paddr       (paddr),
-    .pwdata      (pwdata),
-    .pstrb       (pstrb),
-    .prdata      (prdata),
-    .pready      (pready),
-    .pslverr     (pslverr),
-    .m_exp_tvalid(m_exp_tvalid),
-    .m_exp_tready(m_exp_tready),
-    .m_exp_tdata (m_exp_tdata),
-    .s_imp_tvalid(s_imp_tvalid),
-    .s_imp_tready(s_imp_tready),
-    .s_imp_tdata (s_imp_tdata),
-    .m_lm_tvalid (m_lm_tvalid),
-    .m_lm_tready (m_lm_tready),
-    .m_lm_tdata  (m_lm_tdata)
-);
