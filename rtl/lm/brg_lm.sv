@@ -515,7 +515,9 @@ module brg_lm
       .count    (out_count)
   );
 
-  assign m_lm_tvalid = !out_empty;
+  // Valid is masked by reset because the FIFO clears only at the first edge
+  // of reset, and no word may leave while the unit is held in reset.
+  assign m_lm_tvalid = rst_n && !out_empty;
 
   // ---------------------------------------------------------------------------
   // Counters

@@ -25,6 +25,7 @@ module brg_xchg_export
   localparam int DEPTH = 8;
 
   logic  load;
+  logic  link_valid;
   logic  queue_pop;
   beat_t queue_head;
   logic  queue_empty;
@@ -49,14 +50,17 @@ module brg_xchg_export
   // ---------------------------------------------------------------------------
   // Link register
   // ---------------------------------------------------------------------------
-  assign load      = !m_tvalid || m_tready;
-  assign queue_pop = load && !queue_empty;
+  // Valid is masked by reset because the register clears only at the first
+  // edge of reset, and no beat may leave while the unit is held in reset.
+  assign m_tvalid  = rst_n && link_valid;
+  assign load      = !link_valid || m_tready;
+  assign queue_pop = rst_n && load && !queue_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_tvalid <= 1'b0;
+      link_valid <= 1'b0;
     end else if (load) begin
-      m_tvalid <= !queue_empty;
+      link_valid <= !queue_empty;
     end
   end
 
@@ -75,6 +79,6 @@ module brg_xchg_export
     end
   end
 
-  assign busy = queue_busy || m_tvalid;
+  assign busy = queue_busy || link_valid;
 
 endmodule
