@@ -164,8 +164,9 @@ transparent: every port and register behaves identically for every setting of
 The slave has 32-bit data and a 16-bit byte address. A transfer has a setup
 clock and an access phase. A register access completes in the first access
 clock (``pready`` high, no wait state), so the slave takes one transfer per
-two clocks. A TBL_DATA access that goes ahead holds ``pready`` low until the
-owning unit answers, at most eight clocks. ``pslverr`` is high with ``pready``
+two clocks. A TBL_DATA access that goes ahead has 2 to 9 wait states, because
+``pready`` rises in the clock after the owning unit answers (section 9.2).
+``pslverr`` is high with ``pready``
 on an error (section 6.4). ``pstrb`` masks the bytes of every register write
 except TBL_DATA, where only ``4'hF`` is allowed. Reads return the full
 word.
@@ -522,7 +523,7 @@ Index  Name                   Counts
 31     P_OVF_LOCAL            local 17th and later members of prompt groups
 32     P_OVF_IMPORT           import 17th and later members of prompt groups
 33-40  D_*                    the same eight counts for the delayed comparator
-41     DELAY_DROP             local singles dropped for a full delay FIFO
+41     DELAY_DROP             singles dropped on the delayed path for a full FIFO
 42     LM_WORDS               words written to the list-mode FIFO
 43     LM_DROP_PROMPT         prompt words dropped
 44     LM_DROP_DELAYED        delayed words dropped
@@ -815,7 +816,8 @@ arrived single may be later than another member's frontier.
 
 At the end of every emit clock, for each enabled import:
 
-* A member is marked stale when its frontier is valid and below
+* A member is marked stale when it holds no single in its leaf, FIFO or
+  input register and its frontier is valid and below
   ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid and
   ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
   and counts IMPORT_STALE once.
@@ -838,7 +840,8 @@ Both comparators work the same way on their own stream. The prompt comparator
 takes the merged stream. The delayed comparator (DELAYED_EN) takes the
 import singles as they are and the local singles with DELAY_OFFSET << 12
 added, through a 32-entry delay FIFO and a two-input ordered merge, equal
-times local first. A local single that finds the delay FIFO full is dropped
+times local first. The import singles wait for the merge in a 16-entry
+queue. A single that finds the delay FIFO or the import queue full is dropped
 and counted (DELAY_DROP) on the delayed path only.
 
 A single that arrives with no group open opens one at ``t_open``, its own
@@ -954,9 +957,11 @@ Bits     Field     Meaning
 9.2 Access
 ----------
 
-A TBL_DATA access goes ahead only while STATUS.IDLE is set (section 6.4). It
-holds ``pready`` low until the owning unit answers, within eight clocks, and
-then advances TBL_ADDR by one (modulo 2^16). TBL_SEL and TBL_ADDR can be
+A TBL_DATA access goes ahead only while STATUS.IDLE is set (section 6.4). The
+request reaches the owning unit in the first access clock, and the unit
+answers one to eight clocks later. ``pready`` is high in the clock after the
+answer, so the access has 2 to 9 wait states. The access then advances
+TBL_ADDR by one (modulo 2^16). TBL_SEL and TBL_ADDR can be
 written at any time. Because tables are reached only while every unit is idle,
 a table access never meets a datapath access. No RAM is cleared by reset, so
 the tables hold unknown values after power-up and keep their contents through
