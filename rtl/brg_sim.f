@@ -9,6 +9,7 @@ rtl/csr/brg_csr_checker.sv
 rtl/energy/brg_energy_checker.sv
 rtl/energy/brg_energy_hist_checker.sv
 rtl/ingest/brg_ingest_checker.sv
+rtl/ingest/brg_ingest_block_checker.sv
 rtl/lm/brg_lm_checker.sv
 rtl/match/brg_match_checker.sv
 rtl/pulse/brg_pe_bank_checker.sv

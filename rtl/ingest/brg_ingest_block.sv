@@ -5,24 +5,24 @@
 module brg_ingest_block
   import brg_pkg::*;
 (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  input  logic                                     run,
-  input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
-  input  logic       [ BLOCK_SUM_W-1:0]            rearm_thresh,
-  input  logic       [ BLOCK_SUM_W-1:0]            pileup_step,
-  input  logic       [             7:0]            baseline_hold,
-  input  logic       [            15:0]            freeze_max,
-  input  logic       [PILEUP_LEN_W-1:0]            pileup_len,
-  input  logic                                     sample_valid,
-  input  logic                                     diff_valid,
-  input  logic                                     pair_valid,
-  input  logic                                     sum_valid,
-  input  logic       [NUM_CHANNELS-1:0][ADC_W-1:0] sample,
-  output baselines_t                               baseline,
-  output logic                                     fire,
-  output logic                                     tail,
-  output logic                                     close
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
+    input  logic       [ BLOCK_SUM_W-1:0]            rearm_thresh,
+    input  logic       [ BLOCK_SUM_W-1:0]            pileup_step,
+    input  logic       [             7:0]            baseline_hold,
+    input  logic       [            15:0]            freeze_max,
+    input  logic       [PILEUP_LEN_W-1:0]            pileup_len,
+    input  logic                                     sample_valid,
+    input  logic                                     diff_valid,
+    input  logic                                     pair_valid,
+    input  logic                                     sum_valid,
+    input  logic       [NUM_CHANNELS-1:0][ADC_W-1:0] sample,
+    output baselines_t                               baseline,
+    output logic                                     fire,
+    output logic                                     tail,
+    output logic                                     close
 );
 
   // ---------------------------------------------------------------------------
@@ -112,7 +112,7 @@ module brg_ingest_block
       armed      <= armed ? !above_trig : !above_rearm;
       step_armed <= prev_valid && !rise_high && !threshold_hit && !tail_hit;
       prev_valid <= 1'b1;
-      if (fire) begin
+      if (threshold_hit || tail_hit) begin
         gap <= PILEUP_LEN_W'(1);
       end else if (gap != PILEUP_LEN_W'(GAP_MAX)) begin
         gap <= gap + 1'b1;
@@ -130,17 +130,17 @@ module brg_ingest_block
   // Baseline freeze
   // ---------------------------------------------------------------------------
   logic        want_freeze;
-  logic        keep_lifted;
   logic        limit_hit;
   logic        hold;
   logic        lifted;
   logic [ 7:0] hold_count;
   logic [15:0] freeze_count;
 
-  assign want_freeze = run && (above_rearm || hold_count != '0);
-  assign keep_lifted = lifted && above_rearm;
-  assign limit_hit   = want_freeze && !keep_lifted && (freeze_count >= freeze_max);
-  assign hold        = want_freeze && !keep_lifted && !limit_hit;
+  // A lifted block updates on every strobe, and its first strobe below
+  // re-arm also clears the hold, so no freeze follows the lift.
+  assign want_freeze = run && !lifted && (above_rearm || hold_count != '0);
+  assign limit_hit   = want_freeze && (freeze_count >= freeze_max);
+  assign hold        = want_freeze && !limit_hit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,9 +149,11 @@ module brg_ingest_block
       freeze_count <= '0;
       baseline     <= {NUM_CHANNELS{BASELINE_RESET}};
     end else if (sum_valid) begin
-      lifted       <= run && above_rearm && (lifted || limit_hit);
+      lifted       <= run && (limit_hit || (lifted && above_rearm));
       freeze_count <= hold ? freeze_count + 1'b1 : '0;
-      if (above_rearm) begin
+      if (!run || lifted) begin
+        hold_count <= '0;
+      end else if (above_rearm) begin
         hold_count <= baseline_hold;
       end else if (hold) begin
         hold_count <= hold_count - 1'b1;
