@@ -5,19 +5,19 @@
 module brg_anger
   import brg_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
-  input  logic            cg_open,
-  input  logic            test_cg_en,
-  // verilator lint_off UNUSEDSIGNAL
-  // The unit reads no configuration field. The port is kept for a uniform unit interface.
-  input  cfg_t            cfg,
-  // verilator lint_on UNUSEDSIGNAL
-         brg_event_if.dst events,
-         brg_anger_if.src positions,
-         brg_tbl_if.unit  tbl,
-  output cnt_inc_t        inc_sum_zero,
-  output logic            idle
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            cg_open,
+    input  logic            test_cg_en,
+    // verilator lint_off UNUSEDSIGNAL
+    // The unit reads no configuration field. The port is kept for a uniform unit interface.
+    input  cfg_t            cfg,
+    // verilator lint_on UNUSEDSIGNAL
+           brg_event_if.dst events,
+           brg_anger_if.src positions,
+           brg_tbl_if.unit  tbl,
+    output cnt_inc_t        inc_sum_zero,
+    output logic            idle
 );
 
   // ---------------------------------------------------------------------------
@@ -88,10 +88,10 @@ module brg_anger
   logic             tbl_ack_q;
 
   brg_clock_gate u_clock_gate (
-    .clk        (clk),
-    .enable     (events.valid || (|valid) || tbl.req || tbl_ack_q || cg_open),
-    .test_enable(test_cg_en),
-    .gclk       (gclk)
+      .clk        (clk),
+      .enable     (events.valid || (|valid) || tbl.req || tbl_ack_q || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
   );
 
   // ---------------------------------------------------------------------------
@@ -187,8 +187,8 @@ module brg_anger
   end
 
   brg_recip_seed u_recip_seed (
-    .index(mant_s3[ANGER_SUM_W-2-:RECIP_SEED_W]),
-    .seed (seed)
+      .index(mant_s3[ANGER_SUM_W-2-:RECIP_SEED_W]),
+      .seed (seed)
   );
 
   always_ff @(posedge gclk) begin
@@ -299,12 +299,12 @@ module brg_anger
       .DEPTH(TBL_POSMAP_SIZE),
       .WIDTH(XTAL_W)
   ) u_posmap (
-    .clk  (gclk),
-    .en   (lookup || tbl_access),
-    .we   (tbl_access && tbl.we),
-    .addr (ram_addr),
-    .wdata(tbl.wdata[XTAL_W-1:0]),
-    .rdata(ram_rdata)
+      .clk  (gclk),
+      .en   (lookup || tbl_access),
+      .we   (tbl_access && tbl.we),
+      .addr (ram_addr),
+      .wdata(tbl.wdata[XTAL_W-1:0]),
+      .rdata(ram_rdata)
   );
 
   always_ff @(posedge gclk) begin

@@ -5,16 +5,16 @@
 module brg_anger_checker
   import brg_pkg::*;
 #(
-  parameter int LATENCY = 11
+    parameter int LATENCY = 11
 ) (
-  input logic         clk,
-  input logic         rst_n,
-  input logic         in_valid,
-  input pe_event_t    in_data,
-  input logic         out_valid,
-  input anger_event_t out_data,
-  input logic         tbl_req,
-  input logic         tbl_ack
+    input logic         clk,
+    input logic         rst_n,
+    input logic         in_valid,
+    input pe_event_t    in_data,
+    input logic         out_valid,
+    input anger_event_t out_data,
+    input logic         tbl_req,
+    input logic         tbl_ack
 );
 
   default clocking cb @(posedge clk);
@@ -90,12 +90,12 @@ endmodule
 bind brg_anger brg_anger_checker #(
     .LATENCY(LATENCY)
 ) u_anger_checker (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .in_valid (events.valid),
-  .in_data  (events.data),
-  .out_valid(positions.valid),
-  .out_data (positions.data),
-  .tbl_req  (tbl.req),
-  .tbl_ack  (tbl.ack)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (events.valid),
+    .in_data  (events.data),
+    .out_valid(positions.valid),
+    .out_data (positions.data),
+    .tbl_req  (tbl.req),
+    .tbl_ack  (tbl.ack)
 );

@@ -5,21 +5,21 @@
 module brg_energy
   import brg_pkg::*;
 (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             cg_open,
-  input  logic             test_cg_en,
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the energy fields of the configuration are read here.
-  input  cfg_t             cfg,
-  input  cmd_t             cmd,
-  // verilator lint_on UNUSEDSIGNAL
-         brg_anger_if.dst  positions,
-         brg_energy_if.src energies,
-         brg_tbl_if.unit   tbl,
-  output cnt_inc_t         inc_energy_reject,
-  output cnt_inc_t         inc_hist_drop,
-  output logic             idle
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             cg_open,
+    input  logic             test_cg_en,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the energy fields of the configuration are read here.
+    input  cfg_t             cfg,
+    input  cmd_t             cmd,
+    // verilator lint_on UNUSEDSIGNAL
+           brg_anger_if.dst  positions,
+           brg_energy_if.src energies,
+           brg_tbl_if.unit   tbl,
+    output cnt_inc_t         inc_energy_reject,
+    output cnt_inc_t         inc_hist_drop,
+    output logic             idle
 );
 
   // ---------------------------------------------------------------------------
@@ -65,10 +65,10 @@ module brg_energy
       || tbl_ack_q || cmd.flood_clear || cmd.spec_clear;
 
   brg_clock_gate u_clock_gate (
-    .clk        (clk),
-    .enable     (activity || cg_open),
-    .test_enable(test_cg_en),
-    .gclk       (gclk)
+      .clk        (clk),
+      .enable     (activity || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
   );
 
   // ---------------------------------------------------------------------------
@@ -126,12 +126,12 @@ module brg_energy
       .DEPTH(TBL_GAIN_SIZE),
       .WIDTH(GAIN_W)
   ) u_gain (
-    .clk  (gclk),
-    .en   (gain_lookup || gain_access),
-    .we   (gain_access && tbl.we),
-    .addr (gain_addr),
-    .wdata(tbl.wdata[GAIN_W-1:0]),
-    .rdata(gain_rdata)
+      .clk  (gclk),
+      .en   (gain_lookup || gain_access),
+      .we   (gain_access && tbl.we),
+      .addr (gain_addr),
+      .wdata(tbl.wdata[GAIN_W-1:0]),
+      .rdata(gain_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -259,35 +259,35 @@ module brg_energy
   brg_energy_hist #(
       .DEPTH(TBL_FLOOD_SIZE)
   ) u_flood (
-    .clk        (gclk),
-    .rst_n      (rst_n),
-    .update     (flood_update_q),
-    .update_addr(flood_addr_q),
-    .drop       (flood_drop),
-    .clear      (cmd.flood_clear),
-    .tbl_access (flood_access),
-    .tbl_we     (tbl.we),
-    .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
-    .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
-    .rdata      (flood_rdata),
-    .idle       (flood_idle)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .update     (flood_update_q),
+      .update_addr(flood_addr_q),
+      .drop       (flood_drop),
+      .clear      (cmd.flood_clear),
+      .tbl_access (flood_access),
+      .tbl_we     (tbl.we),
+      .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
+      .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
+      .rdata      (flood_rdata),
+      .idle       (flood_idle)
   );
 
   brg_energy_hist #(
       .DEPTH(TBL_SPECTRA_SIZE)
   ) u_spectra (
-    .clk        (gclk),
-    .rst_n      (rst_n),
-    .update     (spec_update_q),
-    .update_addr(spec_addr_q),
-    .drop       (spec_drop),
-    .clear      (cmd.spec_clear),
-    .tbl_access (spec_access),
-    .tbl_we     (tbl.we),
-    .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
-    .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
-    .rdata      (spec_rdata),
-    .idle       (spec_idle)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .update     (spec_update_q),
+      .update_addr(spec_addr_q),
+      .drop       (spec_drop),
+      .clear      (cmd.spec_clear),
+      .tbl_access (spec_access),
+      .tbl_we     (tbl.we),
+      .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
+      .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
+      .rdata      (spec_rdata),
+      .idle       (spec_idle)
   );
 
   assign inc_hist_drop = cnt_inc_t'(flood_drop) + cnt_inc_t'(spec_drop);

@@ -5,19 +5,19 @@
 module brg_energy_checker
   import brg_pkg::*;
 #(
-  parameter int LATENCY = 5
+    parameter int LATENCY = 5
 ) (
-  input logic                         clk,
-  input logic                         rst_n,
-  input logic          [ENERGY_W-1:0] e_low,
-  input logic          [ENERGY_W-1:0] e_high,
-  input logic                         in_valid,
-  input anger_event_t                 in_data,
-  input logic                         out_valid,
-  input energy_event_t                out_data,
-  input cnt_inc_t                     inc_energy_reject,
-  input logic                         tbl_req,
-  input logic                         tbl_ack
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic          [ENERGY_W-1:0] e_low,
+    input logic          [ENERGY_W-1:0] e_high,
+    input logic                         in_valid,
+    input anger_event_t                 in_data,
+    input logic                         out_valid,
+    input energy_event_t                out_data,
+    input cnt_inc_t                     inc_energy_reject,
+    input logic                         tbl_req,
+    input logic                         tbl_ack
 );
 
   default clocking cb @(posedge clk);
@@ -92,15 +92,15 @@ endmodule
 bind brg_energy brg_energy_checker #(
     .LATENCY(LATENCY)
 ) u_energy_checker (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .e_low            (cfg.e_low),
-  .e_high           (cfg.e_high),
-  .in_valid         (positions.valid),
-  .in_data          (positions.data),
-  .out_valid        (energies.valid),
-  .out_data         (energies.data),
-  .inc_energy_reject(inc_energy_reject),
-  .tbl_req          (tbl.req),
-  .tbl_ack          (tbl.ack)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .e_low            (cfg.e_low),
+    .e_high           (cfg.e_high),
+    .in_valid         (positions.valid),
+    .in_data          (positions.data),
+    .out_valid        (energies.valid),
+    .out_data         (energies.data),
+    .inc_energy_reject(inc_energy_reject),
+    .tbl_req          (tbl.req),
+    .tbl_ack          (tbl.ack)
 );

@@ -5,26 +5,26 @@
 module brg_energy_hist
   import brg_pkg::*;
 #(
-  parameter  int DEPTH      = 4096,
-  parameter  int FIFO_DEPTH = 8,
-  localparam int ADDR_W     = $clog2(DEPTH)
+    parameter  int DEPTH      = 4096,
+    parameter  int FIFO_DEPTH = 8,
+    localparam int ADDR_W     = $clog2(DEPTH)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic              update,
-  input  logic [ADDR_W-1:0] update_addr,
-  output logic              drop,
+    input  logic              update,
+    input  logic [ADDR_W-1:0] update_addr,
+    output logic              drop,
 
-  input logic clear,
+    input logic clear,
 
-  input  logic                  tbl_access,
-  input  logic                  tbl_we,
-  input  logic [    ADDR_W-1:0] tbl_addr,
-  input  logic [HIST_BIN_W-1:0] tbl_wdata,
-  output logic [HIST_BIN_W-1:0] rdata,
+    input  logic                  tbl_access,
+    input  logic                  tbl_we,
+    input  logic [    ADDR_W-1:0] tbl_addr,
+    input  logic [HIST_BIN_W-1:0] tbl_wdata,
+    output logic [HIST_BIN_W-1:0] rdata,
 
-  output logic idle
+    output logic idle
 );
 
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -49,16 +49,16 @@ module brg_energy_hist
       .DEPTH(FIFO_DEPTH),
       .WIDTH(ADDR_W)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (1'b0),
-    .push     (push),
-    .push_data(update_addr),
-    .full     (fifo_full),
-    .pop      (pop),
-    .pop_data (head_addr),
-    .empty    (fifo_empty),
-    .count    (fifo_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (push),
+      .push_data(update_addr),
+      .full     (fifo_full),
+      .pop      (pop),
+      .pop_data (head_addr),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -147,12 +147,12 @@ module brg_energy_hist
       .DEPTH(DEPTH),
       .WIDTH(HIST_BIN_W)
   ) u_bins (
-    .clk  (clk),
-    .en   (ram_en),
-    .we   (ram_we),
-    .addr (ram_addr),
-    .wdata(ram_wdata),
-    .rdata(rdata)
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(rdata)
   );
 
   assign idle = (fifo_count == '0) && !pending_q && !clearing_q;

@@ -3,21 +3,21 @@
 // =============================================================================
 
 module brg_energy_hist_checker (
-  input logic clk,
-  input logic rst_n,
-  input logic update,
-  input logic drop,
-  input logic push,
-  input logic pop,
-  input logic fifo_full,
-  input logic fifo_empty,
-  input logic read,
-  input logic write,
-  input logic pending,
-  input logic clearing,
-  input logic clear,
-  input logic tbl_access,
-  input logic idle
+    input logic clk,
+    input logic rst_n,
+    input logic update,
+    input logic drop,
+    input logic push,
+    input logic pop,
+    input logic fifo_full,
+    input logic fifo_empty,
+    input logic read,
+    input logic write,
+    input logic pending,
+    input logic clearing,
+    input logic clear,
+    input logic tbl_access,
+    input logic idle
 );
 
   default clocking cb @(posedge clk);
@@ -81,19 +81,19 @@ module brg_energy_hist_checker (
 endmodule
 
 bind brg_energy_hist brg_energy_hist_checker u_hist_checker (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .update    (update),
-  .drop      (drop),
-  .push      (push),
-  .pop       (pop),
-  .fifo_full (fifo_full),
-  .fifo_empty(fifo_empty),
-  .read      (read),
-  .write     (write),
-  .pending   (pending_q),
-  .clearing  (clearing_q),
-  .clear     (clear),
-  .tbl_access(tbl_access),
-  .idle      (idle)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .update    (update),
+    .drop      (drop),
+    .push      (push),
+    .pop       (pop),
+    .fifo_full (fifo_full),
+    .fifo_empty(fifo_empty),
+    .read      (read),
+    .write     (write),
+    .pending   (pending_q),
+    .clearing  (clearing_q),
+    .clear     (clear),
+    .tbl_access(tbl_access),
+    .idle      (idle)
 );

@@ -5,21 +5,21 @@
 module brg_adc_ingest
   import brg_pkg::*;
 (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  logic                                   cg_open,
-  input  logic                                   test_cg_en,
-  input  cfg_t                                   cfg,
-  input  coarse_t                                now,
-  input  logic                                   adc_strobe,
-  input  logic             [NUM_LANES*ADC_W-1:0] adc_data,
-         brg_ingest_if.src                       ingest,
-         brg_tbl_if.unit                         tbl,
-  output cnt_inc_t                               inc_triggers,
-  output cnt_inc_t                               inc_tail_triggers,
-  output cnt_inc_t                               inc_strobe_err,
-  output cnt_inc_t                               inc_pending_ovf,
-  output logic                                   idle
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   cg_open,
+    input  logic                                   test_cg_en,
+    input  cfg_t                                   cfg,
+    input  coarse_t                                now,
+    input  logic                                   adc_strobe,
+    input  logic             [NUM_LANES*ADC_W-1:0] adc_data,
+           brg_ingest_if.src                       ingest,
+           brg_tbl_if.unit                         tbl,
+    output cnt_inc_t                               inc_triggers,
+    output cnt_inc_t                               inc_tail_triggers,
+    output cnt_inc_t                               inc_strobe_err,
+    output cnt_inc_t                               inc_pending_ovf,
+    output logic                                   idle
 );
 
   // ---------------------------------------------------------------------------
@@ -56,10 +56,10 @@ module brg_adc_ingest
                   tbl.req || tbl_ack_q || cg_open;
 
   brg_clock_gate u_clock_gate (
-    .clk        (clk),
-    .enable     (enable),
-    .test_enable(test_cg_en),
-    .gclk       (gclk)
+      .clk        (clk),
+      .enable     (enable),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
   );
 
   // ---------------------------------------------------------------------------
@@ -118,24 +118,24 @@ module brg_adc_ingest
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     brg_ingest_block u_block (
-      .clk          (gclk),
-      .rst_n        (rst_n),
-      .run          (cfg.run),
-      .trig_thresh  (cfg.trig_thresh[block]),
-      .rearm_thresh (cfg.rearm_thresh[block]),
-      .pileup_step  (cfg.pileup_step),
-      .baseline_hold(cfg.baseline_hold),
-      .freeze_max   (cfg.freeze_max),
-      .pileup_len   (cfg.pileup_len),
-      .sample_valid (stage_valid[STAGE_SAMPLE]),
-      .diff_valid   (stage_valid[STAGE_DIFF]),
-      .pair_valid   (stage_valid[STAGE_PAIR]),
-      .sum_valid    (stage_valid[STAGE_SUM]),
-      .sample       (sample_q[block*NUM_CHANNELS+:NUM_CHANNELS]),
-      .baseline     (baseline[block]),
-      .fire         (fire[block]),
-      .tail         (tail[block]),
-      .close        (close[block])
+        .clk          (gclk),
+        .rst_n        (rst_n),
+        .run          (cfg.run),
+        .trig_thresh  (cfg.trig_thresh[block]),
+        .rearm_thresh (cfg.rearm_thresh[block]),
+        .pileup_step  (cfg.pileup_step),
+        .baseline_hold(cfg.baseline_hold),
+        .freeze_max   (cfg.freeze_max),
+        .pileup_len   (cfg.pileup_len),
+        .sample_valid (stage_valid[STAGE_SAMPLE]),
+        .diff_valid   (stage_valid[STAGE_DIFF]),
+        .pair_valid   (stage_valid[STAGE_PAIR]),
+        .sum_valid    (stage_valid[STAGE_SUM]),
+        .sample       (sample_q[block*NUM_CHANNELS+:NUM_CHANNELS]),
+        .baseline     (baseline[block]),
+        .fire         (fire[block]),
+        .tail         (tail[block]),
+        .close        (close[block])
     );
   end
 

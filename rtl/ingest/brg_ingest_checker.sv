@@ -5,19 +5,19 @@
 module brg_ingest_checker
   import brg_pkg::*;
 (
-  input logic                                          clk,
-  input logic                                          rst_n,
-  input logic                                          adc_strobe,
-  input logic                                          accept,
-  input cnt_inc_t                                      inc_strobe_err,
-  input logic     [  NUM_BLOCKS-1:0]                   fire,
-  input logic     [  NUM_BLOCKS-1:0]                   pending_valid,
-  input logic     [  NUM_BLOCKS-1:0]                   pick,
-  input cnt_inc_t                                      inc_pending_ovf,
-  input logic                                          trig_valid,
-  input logic     [     BLOCK_W-1:0]                   trig_block,
-  input logic     [SAMPLE_IDX_W-1:0]                   trig_index,
-  input logic     [  NUM_BLOCKS-1:0][SAMPLE_IDX_W-1:0] decided_index
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          adc_strobe,
+    input logic                                          accept,
+    input cnt_inc_t                                      inc_strobe_err,
+    input logic     [  NUM_BLOCKS-1:0]                   fire,
+    input logic     [  NUM_BLOCKS-1:0]                   pending_valid,
+    input logic     [  NUM_BLOCKS-1:0]                   pick,
+    input cnt_inc_t                                      inc_pending_ovf,
+    input logic                                          trig_valid,
+    input logic     [     BLOCK_W-1:0]                   trig_block,
+    input logic     [SAMPLE_IDX_W-1:0]                   trig_index,
+    input logic     [  NUM_BLOCKS-1:0][SAMPLE_IDX_W-1:0] decided_index
 );
 
   default clocking cb @(posedge clk);
@@ -75,17 +75,17 @@ module brg_ingest_checker
 endmodule
 
 bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
-  .clk            (gclk),
-  .rst_n          (rst_n),
-  .adc_strobe     (adc_strobe),
-  .accept         (accept),
-  .inc_strobe_err (inc_strobe_err),
-  .fire           (fire),
-  .pending_valid  (pending_valid),
-  .pick           (pick),
-  .inc_pending_ovf(inc_pending_ovf),
-  .trig_valid     (trig_valid_q),
-  .trig_block     (trig_q.block),
-  .trig_index     (trig_q.index),
-  .decided_index  (decided_q)
+    .clk            (gclk),
+    .rst_n          (rst_n),
+    .adc_strobe     (adc_strobe),
+    .accept         (accept),
+    .inc_strobe_err (inc_strobe_err),
+    .fire           (fire),
+    .pending_valid  (pending_valid),
+    .pick           (pick),
+    .inc_pending_ovf(inc_pending_ovf),
+    .trig_valid     (trig_valid_q),
+    .trig_block     (trig_q.block),
+    .trig_index     (trig_q.index),
+    .decided_index  (decided_q)
 );

@@ -5,21 +5,21 @@
 module brg_tdc
   import brg_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  cg_open,
-  input  logic                  test_cg_en,
-  input  cfg_t                  cfg,
-  input  cmd_t                  cmd,
-  input  coarse_t               now,
-  input  logic                  tdc_valid,
-  input  logic           [31:0] tdc_word,
-         brg_hit_if.src         hits,
-         brg_tbl_if.unit        tbl,
-  output logic                  cd_done,
-  output cnt_inc_t              inc_tdc_hits,
-  output cnt_inc_t              inc_tdc_discard,
-  output logic                  idle
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  cg_open,
+    input  logic                  test_cg_en,
+    input  cfg_t                  cfg,
+    input  cmd_t                  cmd,
+    input  coarse_t               now,
+    input  logic                  tdc_valid,
+    input  logic           [31:0] tdc_word,
+           brg_hit_if.src         hits,
+           brg_tbl_if.unit        tbl,
+    output logic                  cd_done,
+    output cnt_inc_t              inc_tdc_hits,
+    output cnt_inc_t              inc_tdc_discard,
+    output logic                  idle
 );
 
   // ---------------------------------------------------------------------------
@@ -53,10 +53,10 @@ module brg_tdc
                   table_ack_q || cg_open;
 
   brg_clock_gate u_clock_gate (
-    .clk        (clk),
-    .enable     (enable),
-    .test_enable(test_cg_en),
-    .gclk       (gclk)
+      .clk        (clk),
+      .enable     (enable),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
   );
 
   // ---------------------------------------------------------------------------
@@ -178,15 +178,15 @@ module brg_tdc
   end
 
   brg_ram_sp #(
-    .DEPTH(TBL_FINE_SIZE),
-    .WIDTH(FINE_W)
+      .DEPTH(TBL_FINE_SIZE),
+      .WIDTH(FINE_W)
   ) u_fine_ram (
-    .clk  (gclk),
-    .en   (ram_en),
-    .we   (ram_we),
-    .addr (ram_addr),
-    .wdata(ram_wdata),
-    .rdata(ram_rdata)
+      .clk  (gclk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -211,22 +211,22 @@ module brg_tdc
   assign count_valid = word_valid && cfg.cd_mode && (word_q.block == cfg.cd_block);
 
   brg_tdc_density u_density (
-    .clk        (gclk),
-    .rst_n      (rst_n),
-    .cd_log2    (cfg.cd_log2),
-    .clear      (cmd.cd_clear),
-    .build      (cmd.cd_build),
-    .count_valid(count_valid),
-    .count_code (word_q.code),
-    .table_write(table_stage1 && table_we_q && !table_fine_q),
-    .table_bin  (table_addr_q[FINE_CODE_W-1:0]),
-    .table_wdata(table_cd_wdata_q),
-    .table_rdata(density_rdata),
-    .fine_we    (build_we),
-    .fine_code  (build_code),
-    .fine_value (build_value),
-    .done       (cd_done),
-    .busy       (density_busy)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .cd_log2    (cfg.cd_log2),
+      .clear      (cmd.cd_clear),
+      .build      (cmd.cd_build),
+      .count_valid(count_valid),
+      .count_code (word_q.code),
+      .table_write(table_stage1 && table_we_q && !table_fine_q),
+      .table_bin  (table_addr_q[FINE_CODE_W-1:0]),
+      .table_wdata(table_cd_wdata_q),
+      .table_rdata(density_rdata),
+      .fine_we    (build_we),
+      .fine_code  (build_code),
+      .fine_value (build_value),
+      .done       (cd_done),
+      .busy       (density_busy)
   );
 
   // ---------------------------------------------------------------------------

@@ -5,29 +5,29 @@
 module brg_tdc_density
   import brg_pkg::*;
 (
-  input logic       clk,
-  input logic       rst_n,
-  input logic [4:0] cd_log2,
-  input logic       clear,
-  input logic       build,
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] cd_log2,
+    input logic       clear,
+    input logic       build,
 
-  // counted hits
-  input logic                   count_valid,
-  input logic [FINE_CODE_W-1:0] count_code,
+    // counted hits
+    input logic                   count_valid,
+    input logic [FINE_CODE_W-1:0] count_code,
 
-  // table port
-  input  logic                   table_write,
-  input  logic [FINE_CODE_W-1:0] table_bin,
-  input  logic [ CD_COUNT_W-1:0] table_wdata,
-  output logic [ CD_COUNT_W-1:0] table_rdata,
+    // table port
+    input  logic                   table_write,
+    input  logic [FINE_CODE_W-1:0] table_bin,
+    input  logic [ CD_COUNT_W-1:0] table_wdata,
+    output logic [ CD_COUNT_W-1:0] table_rdata,
 
-  // fine table writes of the build pass
-  output logic                   fine_we,
-  output logic [FINE_CODE_W-1:0] fine_code,
-  output logic [     FINE_W-1:0] fine_value,
+    // fine table writes of the build pass
+    output logic                   fine_we,
+    output logic [FINE_CODE_W-1:0] fine_code,
+    output logic [     FINE_W-1:0] fine_value,
 
-  output logic done,
-  output logic busy
+    output logic done,
+    output logic busy
 );
 
   // ---------------------------------------------------------------------------
