@@ -738,6 +738,7 @@ package brg_model_pkg;
     bit           delayed;
     int           count[COINC_NUM_CNT];
     m_pair_t      pairs[$];
+    m_pair_t      elsewhere[$];
     m_single_t    group[$];
     int           winner;
     int           partner;
@@ -751,6 +752,7 @@ package brg_model_pkg;
     function void reset();
       foreach (count[i]) count[i] = 0;
       pairs.delete();
+      elsewhere.delete();
       group.delete();
     endfunction
 
@@ -777,35 +779,36 @@ package brg_model_pkg;
       if (group.size() == 0) return;
       if (winner >= 0) begin
         remote = (group[winner].origin == 0) ? group[partner] : group[winner];
+        if (group[winner].crystal < group[partner].crystal ||
+            (group[winner].crystal == group[partner].crystal && group[winner].origin == 0)) begin
+          a = group[winner];
+          b = group[partner];
+        end else begin
+          a = group[partner];
+          b = group[winner];
+        end
+        diff           = time_diff(a.ts, b.ts);
+        pair.kind      = delayed ? LM_DELAYED : LM_PROMPT;
+        pair.crystal_a = a.crystal;
+        pair.crystal_b = b.crystal;
+        pair.tof       = int'(diff >>> 1);
+        pair.energy_a  = ((a.energy >> cfg.lm_eshift) > 255) ? 255 : (a.energy >> cfg.lm_eshift);
+        pair.energy_b  = ((b.energy >> cfg.lm_eshift) > 255) ? 255 : (b.energy >> cfg.lm_eshift);
+        pair.t_open    = t_open;
+        pair.ts_a      = a.ts;
+        pair.ts_b      = b.ts;
+        pair.id_a      = a.trig_id;
+        pair.id_b      = b.trig_id;
+        pair.later     = (a.origin == 0) ? a.trig_coarse : (a.ts >> FRAC_W);
+        if (b.origin == 0 && coarse_diff(b.trig_coarse, pair.later) > 0) pair.later = b.trig_coarse;
+        if (b.origin != 0 && coarse_diff(b.ts >> FRAC_W, pair.later) > 0) pair.later = b.ts >> FRAC_W;
+        pair.word      = {pair.kind, 15'(pair.crystal_a), 15'(pair.crystal_b), 16'(pair.tof),
+                          8'(pair.energy_a), 8'(pair.energy_b)};
         if (remote.owned) begin
-          if (group[winner].crystal < group[partner].crystal ||
-              (group[winner].crystal == group[partner].crystal && group[winner].origin == 0)) begin
-            a = group[winner];
-            b = group[partner];
-          end else begin
-            a = group[partner];
-            b = group[winner];
-          end
-          diff           = time_diff(a.ts, b.ts);
-          pair.kind      = delayed ? LM_DELAYED : LM_PROMPT;
-          pair.crystal_a = a.crystal;
-          pair.crystal_b = b.crystal;
-          pair.tof       = int'(diff >>> 1);
-          pair.energy_a  = ((a.energy >> cfg.lm_eshift) > 255) ? 255 : (a.energy >> cfg.lm_eshift);
-          pair.energy_b  = ((b.energy >> cfg.lm_eshift) > 255) ? 255 : (b.energy >> cfg.lm_eshift);
-          pair.t_open    = t_open;
-          pair.ts_a      = a.ts;
-          pair.ts_b      = b.ts;
-          pair.id_a      = a.trig_id;
-          pair.id_b      = b.trig_id;
-          pair.later     = (a.origin == 0) ? a.trig_coarse : (a.ts >> FRAC_W);
-          if (b.origin == 0 && coarse_diff(b.trig_coarse, pair.later) > 0) pair.later = b.trig_coarse;
-          if (b.origin != 0 && coarse_diff(b.ts >> FRAC_W, pair.later) > 0) pair.later = b.ts >> FRAC_W;
-          pair.word      = {pair.kind, 15'(pair.crystal_a), 15'(pair.crystal_b), 16'(pair.tof),
-                            8'(pair.energy_a), 8'(pair.energy_b)};
           pairs.push_back(pair);
           count[COINC_CNT_PAIRS]++;
         end else begin
+          elsewhere.push_back(pair);
           count[COINC_CNT_ELSEWHERE]++;
         end
         foreach (group[i]) begin

@@ -30,10 +30,18 @@ package brg_tb_tests_pkg;
     endfunction
 
     task preset_time(longint unsigned value);
+      bit [31:0] status;
+      bit [31:0] irq_status;
       env.reg_write(REG_TIME_PRESET_L, value[31:0]);
       env.reg_write(REG_TIME_PRESET_H, 32'(value[43:32]));
+      env.wait_idle();
+      env.apb.read(REG_STATUS, status);
       env.reg_write(REG_CMD, 32'(1) << CMD_TIME_LOAD);
       env.time_loaded(value);
+      env.apb.read(REG_IRQ_STATUS, irq_status);
+      if (irq_status[IRQ_TIME_IGNORED]) begin
+        env.fail($sformatf("TIME_LOAD ignored, STATUS 0x%08h read just before", status));
+      end
       env.check_time();
     endtask
 

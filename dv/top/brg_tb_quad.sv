@@ -1,0 +1,84 @@
+// =============================================================================
+// brg_tb_quad.sv : testbench of four instances on one chip
+// =============================================================================
+
+module brg_tb_quad;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import brg_pkg::*;
+  import brg_tb_pkg::*;
+  import brg_tb_quad_pkg::*;
+
+  localparam longint DEFAULT_WATCHDOG = 4_000_000;
+
+  logic clk = 1'b0;
+
+  always #1.389 clk = !clk;
+
+  brg_tb_if tb_if[CHIP_SECTORS] (.clk(clk));
+
+  // ---------------------------------------------------------------------------
+  // Sectors 0, 4, 8 and 12
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < CHIP_SECTORS; k++) begin : g_sector
+    brg_top u_dut (
+        .clk         (clk),
+        .rst_n       (tb_if[k].rst_n),
+        .adc_strobe  (tb_if[k].adc_strobe),
+        .adc_data    (tb_if[k].adc_data),
+        .tdc_valid   (tb_if[k].tdc_valid),
+        .tdc_word    (tb_if[k].tdc_word),
+        .gate_in     (tb_if[k].gate_in),
+        .time_sync   (tb_if[k].time_sync),
+        .test_cg_en  (tb_if[k].test_cg_en),
+        .psel        (tb_if[k].psel),
+        .penable     (tb_if[k].penable),
+        .pwrite      (tb_if[k].pwrite),
+        .paddr       (tb_if[k].paddr),
+        .pwdata      (tb_if[k].pwdata),
+        .pstrb       (tb_if[k].pstrb),
+        .pprot       (tb_if[k].pprot),
+        .prdata      (tb_if[k].prdata),
+        .pready      (tb_if[k].pready),
+        .pslverr     (tb_if[k].pslverr),
+        .m_exp_tvalid(tb_if[k].m_exp_tvalid),
+        .m_exp_tready(tb_if[k].m_exp_tready),
+        .m_exp_tdata (tb_if[k].m_exp_tdata),
+        .s_imp_tvalid(tb_if[k].s_imp_tvalid),
+        .s_imp_tready(tb_if[k].s_imp_tready),
+        .s_imp_tdata (tb_if[k].s_imp_tdata),
+        .m_lm_tvalid (tb_if[k].m_lm_tvalid),
+        .m_lm_tready (tb_if[k].m_lm_tready),
+        .m_lm_tdata  (tb_if[k].m_lm_tdata),
+        .irq         (tb_if[k].irq)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = DEFAULT_WATCHDOG;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d clocks", limit);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  initial begin
+    vif_t    vifs[CHIP_SECTORS];
+    brg_quad quad;
+    vifs[0] = tb_if[0];
+    vifs[1] = tb_if[1];
+    vifs[2] = tb_if[2];
+    vifs[3] = tb_if[3];
+    foreach (vifs[k]) vifs[k].rst_n = 1'b0;
+    quad = new(vifs);
+    quad.run_test();
+    $finish;
+  end
+
+endmodule

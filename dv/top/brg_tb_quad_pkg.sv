@@ -1,0 +1,269 @@
+// =============================================================================
+// brg_tb_quad_pkg.sv : four sectors of one chip exchanging singles
+// =============================================================================
+
+package brg_tb_quad_pkg;
+
+  import brg_pkg::*;
+  import brg_reg_pkg::*;
+  import brg_model_pkg::*;
+  import brg_tb_pkg::*;
+  import brg_tb_env_pkg::*;
+
+  localparam int CHIP_SECTORS   = 4;
+  localparam int CHIP_LINKS    = CHIP_SECTORS - 1;
+  localparam int ON_CHIP_DELAY = 200;
+
+  typedef struct {
+    longint unsigned due;
+    bit [LINK_W-1:0] data;
+  } link_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Four instances, on-chip links and the remote sectors of other chips
+  // ---------------------------------------------------------------------------
+  class brg_quad;
+    vif_t       vif[CHIP_SECTORS];
+    brg_env     env[CHIP_SECTORS];
+    brg_knobs   knobs[CHIP_SECTORS];
+    int         source[CHIP_SECTORS][CHIP_LINKS];
+    link_beat_t link_q[CHIP_SECTORS][CHIP_LINKS][$];
+    int         errors;
+    int         triples;
+    int         chip_pairs;
+    int         remote_pairs;
+
+    function new(vif_t vif[CHIP_SECTORS]);
+      foreach (vif[k]) begin
+        this.vif[k] = vif[k];
+        knobs[k]    = new();
+        if (!knobs[k].randomize()) $fatal(1, "knob randomization failed");
+        knobs[k].sector_id       = 4 * k;
+        knobs[k].local_rate_khz  = 0;
+        knobs[k].import_rate_khz = 0;
+        knobs[k].pileup_percent  = 0;
+        knobs[k].delayed_enable  = 0;
+        knobs[k].import_enable   = 8'hf8;
+        knobs[k].import_owned    = 8'hf8;
+        env[k] = new(vif[k], knobs[k]);
+      end
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $error("%s", msg);
+    endfunction
+
+    // imports 0 to 2 carry the other three sectors, the lower sector owns the pair
+    task wire_chip();
+      int j;
+      bit owned;
+      for (int k = 0; k < CHIP_SECTORS; k++) begin
+        for (int i = 0; i < CHIP_LINKS; i++) begin
+          j = (k + 1 + i) % CHIP_SECTORS;
+          source[k][i] = j;
+          owned = (k < j);
+          env[k].imp[i].hold_external = 1;
+          env[k].scanner.sector_table[i] = 4 * j;
+          env[k].reg_write(reg_addr_t'(REG_IMPORT_CFG + 4 * i),
+                           (32'd1 << IMPORT_EN) | (32'(owned) << IMPORT_OWNED) |
+                           (32'(4 * j) << IMPORT_SECTOR_LSB));
+        end
+
+        // the remaining imports are sectors of other chips, owned here
+        for (int i = CHIP_LINKS; i < NUM_IMPORTS; i++) begin
+          env[k].scanner.sector_table[i] = (4 * k + 1 + (i - CHIP_LINKS) % 3 +
+                                            4 * ((i - CHIP_LINKS) / 3)) & 15;
+          env[k].imp[i].sector = env[k].scanner.sector_table[i];
+          env[k].reg_write(reg_addr_t'(REG_IMPORT_CFG + 4 * i),
+                           (32'd1 << IMPORT_EN) | (32'd1 << IMPORT_OWNED) |
+                           (32'(env[k].scanner.sector_table[i]) << IMPORT_SECTOR_LSB));
+        end
+      end
+    endtask
+
+    // export of sector j, copied onto the three links that carry it
+    task collect(int j);
+      int taken;
+      link_beat_t b;
+      taken = 0;
+      forever begin
+        @(posedge vif[j].clk);
+        while (taken < env[j].exp.beats.size()) begin
+          b.data = env[j].exp.beats[taken];
+          b.due  = vif[j].cycle + ON_CHIP_DELAY;
+          for (int k = 0; k < CHIP_SECTORS; k++) begin
+            for (int i = 0; i < CHIP_LINKS; i++) begin
+              if (k != j && source[k][i] == j) link_q[k][i].push_back(b);
+            end
+          end
+          taken++;
+        end
+      end
+    endtask
+
+    // one on-chip link into import i of sector k
+    task forward(int k, int i);
+      bit holding;
+      bit [LINK_W-1:0] data;
+      holding = 0;
+      forever begin
+        @(posedge vif[k].clk);
+        if (vif[k].rst_n !== 1'b1) begin
+          holding = 0;
+          vif[k].s_imp_tvalid[i] <= 1'b0;
+          continue;
+        end
+        if (holding && vif[k].s_imp_tready[i] === 1'b1) begin
+          env[k].model.import_beat(i, data, vif[k].run);
+          holding = 0;
+        end
+        if (!holding && link_q[k][i].size() > 0 && vif[k].cycle >= link_q[k][i][0].due) begin
+          data    = link_q[k][i].pop_front().data;
+          holding = 1;
+        end
+        vif[k].s_imp_tvalid[i] <= holding;
+        if (holding) vif[k].s_imp_tdata[i*LINK_W+:LINK_W] <= data;
+      end
+    endtask
+
+    function void hit(int k, longint unsigned coarse, int phase);
+      env[k].scanner.add_local($urandom_range(0, NUM_BLOCKS - 1), $urandom_range(0, 255),
+                               env[k].scanner.draw_energy_kev(), (coarse << FRAC_W) + phase,
+                               $urandom_range(2, 10));
+    endfunction
+
+    // annihilations across the chip, to other chips, and triples over two sector pairs
+    task traffic(int clocks, int mean_gap);
+      longint unsigned t;
+      int a;
+      int b;
+      int c;
+      int r;
+      repeat (clocks / mean_gap) begin
+        repeat ($urandom_range(mean_gap / 2, 3 * mean_gap / 2)) @(posedge vif[0].clk);
+        t = vif[0].now + 300;
+        a = $urandom_range(0, CHIP_SECTORS - 1);
+        b = (a + $urandom_range(1, CHIP_SECTORS - 1)) % CHIP_SECTORS;
+        case ($urandom_range(0, 9))
+          0, 1, 2, 3: begin
+            hit(a, t, $urandom_range(0, 4095));
+            hit(b, t, $urandom_range(0, 4095));
+            chip_pairs++;
+          end
+          4, 5, 6: begin
+            r = $urandom_range(CHIP_LINKS, NUM_IMPORTS - 1);
+            hit(a, t, $urandom_range(0, 4095));
+            env[a].scanner.add_remote(r, env[a].scanner.sector_of(r),
+                                      ((t + 1) << FRAC_W) + $urandom_range(0, 4095),
+                                      env[a].scanner.draw_energy_kev());
+            remote_pairs++;
+          end
+          7, 8: begin
+            c = a;
+            while (c == a || c == b) c = $urandom_range(0, CHIP_SECTORS - 1);
+            hit(a, t, $urandom_range(0, 4095));
+            hit(b, t + 1, $urandom_range(0, 4095));
+            hit(c, t + 2, $urandom_range(0, 4095));
+            triples++;
+          end
+          default: hit(a, t, $urandom_range(0, 4095));
+        endcase
+      end
+    endtask
+
+    task run_test();
+      fork
+        env[0].bring_up();
+        env[1].bring_up();
+        env[2].bring_up();
+        env[3].bring_up();
+      join
+      foreach (env[k]) wire_chip_one_time(k);
+      foreach (env[k]) begin
+        automatic int kk = k;
+        fork
+          collect(kk);
+          for (int i = 0; i < CHIP_LINKS; i++) begin
+            automatic int ii = i;
+            fork
+              forward(kk, ii);
+            join_none
+          end
+        join_none
+      end
+      foreach (env[k]) env[k].set_run(1);
+      traffic(int'(100 * 360), 90);
+      fork
+        env[0].drain_and_check();
+        env[1].drain_and_check();
+        env[2].drain_and_check();
+        env[3].drain_and_check();
+      join
+      check_chip();
+      report();
+    endtask
+
+    bit wired;
+
+    task wire_chip_one_time(int k);
+      if (!wired) wire_chip();
+      wired = 1;
+    endtask
+
+    // pairs emitted once over the chip, and singles shared by two pairs
+    task check_chip();
+      int emitted[bit [63:0]];
+      int uses[bit [70:0]];
+      int found;
+      int lost;
+      int shared;
+      bit [70:0] key;
+      for (int k = 0; k < CHIP_SECTORS; k++) begin
+        foreach (env[k].lm.words[w]) begin
+          if (env[k].lm.words[w][63:62] == LM_PROMPT) emitted[env[k].lm.words[w]]++;
+        end
+      end
+      foreach (emitted[w]) begin
+        if (emitted[w] > 1) fail($sformatf("prompt word %016h emitted %0d times", w, emitted[w]));
+      end
+
+      // a pair formed elsewhere is emitted by its owner unless the owner grouped otherwise
+      found = 0;
+      lost  = 0;
+      for (int k = 0; k < CHIP_SECTORS; k++) begin
+        foreach (env[k].model.prompt.elsewhere[p]) begin
+          if (emitted.exists(env[k].model.prompt.elsewhere[p].word)) found++;
+          else lost++;
+        end
+      end
+
+      // singles taking part in more than one emitted pair
+      for (int k = 0; k < CHIP_SECTORS; k++) begin
+        foreach (env[k].model.prompt.pairs[p]) begin
+          key = {15'(env[k].model.prompt.pairs[p].crystal_a), 56'(env[k].model.prompt.pairs[p].ts_a)};
+          uses[key]++;
+          key = {15'(env[k].model.prompt.pairs[p].crystal_b), 56'(env[k].model.prompt.pairs[p].ts_b)};
+          uses[key]++;
+        end
+      end
+      shared = 0;
+      foreach (uses[s]) if (uses[s] > 1) shared++;
+      $display("chip: %0d on-chip pairs, %0d to other chips, %0d triples over two sector pairs",
+               chip_pairs, remote_pairs, triples);
+      $display("chip: %0d distinct prompt words, pairs formed elsewhere: %0d emitted by the owner, %0d not formed there",
+               emitted.size(), found, lost);
+      $display("chip: %0d singles shared by two emitted pairs (%.1f%% of triples)", shared,
+               triples > 0 ? 100.0 * shared / triples : 0.0);
+    endtask
+
+    function void report();
+      int total;
+      total = errors;
+      foreach (env[k]) total += env[k].errors + env[k].apb.errors_seen;
+      if (total == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", total);
+    endfunction
+  endclass
+
+endpackage
