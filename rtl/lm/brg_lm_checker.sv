@@ -5,22 +5,29 @@
 module brg_lm_checker
   import brg_pkg::*;
 (
-    input logic               clk,
-    input logic               gclk,
-    input logic               rst_n,
-    input logic               time_load,
-    input logic               m_lm_tvalid,
-    input logic               m_lm_tready,
-    input logic    [LM_W-1:0] m_lm_tdata,
-    input logic               snap_latch,
-    input logic               delayed_valid,
-    input time_t              delayed_time,
-    input logic               prompt_pop,
-    input coarse_t            prompt_coarse,
-    input logic               time_written,
-    input coarse_t            time_tag,
-    input logic               gate_written,
-    input coarse_t            gate_tag
+    input logic                 clk,
+    input logic                 gclk,
+    input logic                 rst_n,
+    input logic                 time_load,
+    input logic                 m_lm_tvalid,
+    input logic                 m_lm_tready,
+    input logic     [ LM_W-1:0] m_lm_tdata,
+    input logic                 snap_latch,
+    input logic                 delayed_valid,
+    input time_t                delayed_time,
+    input logic                 prompt_pop,
+    input coarse_t              prompt_coarse,
+    input logic                 time_written,
+    input coarse_t              time_tag,
+    input logic                 gate_written,
+    input coarse_t              gate_tag,
+    input logic                 drop_written,
+    input logic     [CNT_W-1:0] drop_count,
+    input logic     [      2:0] drops_now,
+    input cnt_inc_t             inc_drop_prompt,
+    input cnt_inc_t             inc_drop_delayed,
+    input cnt_inc_t             inc_drop_tag,
+    input cnt_inc_t             inc_drop_snapshot
 );
 
   // ---------------------------------------------------------------------------
@@ -32,7 +39,7 @@ module brg_lm_checker
   always_ff @(posedge clk) primed <= 1'b1;
 
   a_reset_quiet :
-  assert property (@(posedge clk) primed && $past(!rst_n) |-> !m_lm_tvalid)
+  assert property (@(posedge clk) !rst_n || (primed && $past(!rst_n)) |-> !m_lm_tvalid)
   else $error("m_lm_tvalid high in reset");
 
   a_hold :
@@ -125,23 +132,68 @@ module brg_lm_checker
       {prompt_pop, time_written, gate_written}
   ));
 
+  // ---------------------------------------------------------------------------
+  // Drop accounting
+  // ---------------------------------------------------------------------------
+  // Every dropped word is counted by kind and carried by exactly one drop tag,
+  // including a drop in the clock in which a drop tag is written.
+  longint unsigned dropped_total;
+  longint unsigned tagged_total;
+  logic            drop_saturated;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      dropped_total  <= 0;
+      tagged_total   <= 0;
+      drop_saturated <= 1'b0;
+    end else begin
+      dropped_total <= dropped_total + longint'(drops_now);
+      if (drop_written) begin
+        tagged_total <= tagged_total + longint'(drop_count);
+      end
+      if (drop_count == '1) begin
+        drop_saturated <= 1'b1;
+      end
+    end
+  end
+
+  a_drops_carried :
+  assert property (@(posedge gclk) disable iff (!rst_n || drop_saturated)
+    dropped_total == tagged_total + longint'(drop_count))
+  else $error("drop tags do not carry every dropped word");
+
+  a_drops_counted :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    drops_now != '0 |=> longint'(inc_drop_prompt) + longint'(inc_drop_delayed)
+      + longint'(inc_drop_tag) + longint'(inc_drop_snapshot) == longint'($past(
+      drops_now
+  )))
+  else $error("a dropped word is not counted by kind");
+
 endmodule
 
 bind brg_lm brg_lm_checker u_lm_checker (
-    .clk          (clk),
-    .gclk         (gclk),
-    .rst_n        (rst_n),
-    .time_load    (cmd.time_load),
-    .m_lm_tvalid  (m_lm_tvalid),
-    .m_lm_tready  (m_lm_tready),
-    .m_lm_tdata   (m_lm_tdata),
-    .snap_latch   (snap_latch),
-    .delayed_valid(pairs.delayed_valid),
-    .delayed_time (pairs.delayed.ts),
-    .prompt_pop   (prompt_pop),
-    .prompt_coarse(prompt_head.coarse),
-    .time_written (time_written),
-    .time_tag     (tag_deadline),
-    .gate_written (gate_written),
-    .gate_tag     (gate_time)
+    .clk              (clk),
+    .gclk             (gclk),
+    .rst_n            (rst_n),
+    .time_load        (cmd.time_load),
+    .m_lm_tvalid      (m_lm_tvalid),
+    .m_lm_tready      (m_lm_tready),
+    .m_lm_tdata       (m_lm_tdata),
+    .snap_latch       (snap_latch),
+    .delayed_valid    (pairs.delayed_valid),
+    .delayed_time     (pairs.delayed.ts),
+    .prompt_pop       (prompt_pop),
+    .prompt_coarse    (prompt_head.coarse),
+    .time_written     (time_written),
+    .time_tag         (tag_deadline),
+    .gate_written     (gate_written),
+    .gate_tag         (gate_time),
+    .drop_written     (drop_written),
+    .drop_count       (drop_count),
+    .drops_now        (drops_now),
+    .inc_drop_prompt  (inc_drop_prompt),
+    .inc_drop_delayed (inc_drop_delayed),
+    .inc_drop_tag     (inc_drop_tag),
+    .inc_drop_snapshot(inc_drop_snapshot)
 );

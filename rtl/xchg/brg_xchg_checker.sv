@@ -29,9 +29,9 @@ module brg_xchg_checker
   assert property (!rst_n |-> s_imp_tready == '0)
   else $error("import ready while in reset");
 
-  a_export_idle_after_reset :
-  assert property ($past(!rst_n) |-> !m_exp_tvalid)
-  else $error("export valid in the clock after a reset edge");
+  a_export_idle_in_reset :
+  assert property (!rst_n || $past(!rst_n) |-> !m_exp_tvalid)
+  else $error("export valid in reset or in the clock after it");
 
   // ---------------------------------------------------------------------------
   // Export link
