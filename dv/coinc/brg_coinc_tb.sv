@@ -146,10 +146,22 @@ module brg_coinc_tb;
   // ---------------------------------------------------------------------------
   int ready_percent;
   bit stall;
+  bit need_drop_at_tag;
 
   always @(posedge clk) begin
     if (rst_n && m_lm_tvalid && m_lm_tready) scoreboard.words.push_back(m_lm_tdata);
     m_lm_tready <= !stall && ($urandom_range(99) < ready_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ports in reset and drop accounting cases
+  // ---------------------------------------------------------------------------
+  int reset_port_errors;
+  int drops_at_drop_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n && m_lm_tvalid) reset_port_errors++;
+    if (rst_n && u_lm.drop_written && u_lm.drops_now != '0) drops_at_drop_tag++;
   end
 
   // ---------------------------------------------------------------------------
@@ -307,6 +319,15 @@ module brg_coinc_tb;
     end
   endtask
 
+  task automatic gate_step();
+    gate_in <= !gate_in;
+    if (gate_in ? cfg.gate_fall : cfg.gate_rise) begin
+      scoreboard.gate_times.push_back(now);
+      scoreboard.gate_rising.push_back(!gate_in);
+    end
+    @(posedge clk);
+  endtask
+
   // ---------------------------------------------------------------------------
   // End of test and checks
   // ---------------------------------------------------------------------------
@@ -369,6 +390,9 @@ module brg_coinc_tb;
                         delayed_model.counters[i]
                         ));
       end
+    end
+    if (reset_port_errors != 0) begin
+      scoreboard.fail($sformatf("m_lm_tvalid high in %0d reset clocks", reset_port_errors));
     end
     if (delta[CNT_DELAY_DROP] != 0) begin
       scoreboard.fail($sformatf("%0d delay FIFO drops", delta[CNT_DELAY_DROP]));
@@ -434,6 +458,10 @@ module brg_coinc_tb;
              delayed_model.counters);
     $display("time tags %0d, gating tags %0d, snapshots %0d", scoreboard.time_tags,
              scoreboard.gate_tags, delta[CNT_SNAPSHOTS]);
+    $display("drops in the clock of a drop tag %0d", drops_at_drop_tag);
+    if (need_drop_at_tag && drops_at_drop_tag == 0) begin
+      scoreboard.fail("no drop met the writing of a drop tag");
+    end
     if (scoreboard.errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", scoreboard.errors);
     $finish;
@@ -462,6 +490,38 @@ module brg_coinc_tb;
     foreach (counter[i]) counter_start[i] = counter[i];
   endtask
 
+  // Reset with groups open and words held, beats offered during reset, and
+  // the first beat of the next stream in the first clock after reset.
+  task automatic reset_in_traffic(ref tb_single_t next[$]);
+    tb_single_t pair_local;
+    tb_single_t pair_import;
+    time_t      t;
+
+    ready_percent = 100;
+    stall         = 0;
+    rst_n        <= 1'b0;
+    pair_local    = make_single(coarse_to_time(now - COARSE_W'(LAG)), 0);
+    pair_import   = make_single(pair_local.ts + 100, 1);
+    send_beat(0, pair_local.ts, pair_local);
+    send_beat(0, pair_import.ts, pair_import);
+    send_mark(pair_import.ts + 64 * 4096);
+
+    t = coarse_to_time(now - COARSE_W'(LAG) + 2);
+    next.push_back(make_single(t, 0));
+    next.push_back(make_single(t + 1000, 1));
+    random_stream(250, t + 40 * 4096, 6, next);
+    beat_seen = 0;
+    scoreboard.words.delete();
+    scoreboard.gate_times.delete();
+    scoreboard.gate_rising.delete();
+    foreach (counter[i]) counter_start[i] = counter[i];
+    latches = 0;
+
+    rst_n <= 1'b1;
+    send_beat(0, next[0].ts, next[0]);
+    ready_percent = 80;
+  endtask
+
   task automatic enable_tags(int interval);
     cfg.tag_interval = 32'(interval);
     cfg.tag_enable = 1'b1;
@@ -474,6 +534,7 @@ module brg_coinc_tb;
   initial begin
     string      name;
     tb_single_t singles         [$];
+    tb_single_t earlier         [$];
     coarse_t    start;
     time_t      t;
     bit         delayed_checked;
@@ -487,6 +548,9 @@ module brg_coinc_tb;
     stall         = 0;
     ready_percent = 80;
     cg_open       = $test$plusargs("CG_OPEN");
+    need_drop_at_tag = 0;
+    reset_port_errors = 0;
+    drops_at_drop_tag = 0;
     gate_running  = 0;
     foreach (counter[i]) counter[i] = longint'($urandom);
     foreach (shadow[i]) shadow[i] = '0;
@@ -622,6 +686,86 @@ module brg_coinc_tb;
         repeat (40) @(posedge clk);
         send_beat(0, singles[2].ts, singles[2]);
         delayed_checked = 1;
+      end
+
+      "reset": begin
+        reset_and_load(start);
+        enable_tags(97);
+        cfg.snap_periodic = 1'b1;
+        cfg.snap_interval = 32'd900;
+        random_stream(300, coarse_to_time(start + 10), 6, earlier);
+        fork
+          drive(earlier);
+        join_none
+        repeat (2500) @(posedge clk);
+        stall = 1;
+        repeat (600) @(posedge clk);
+        disable fork;
+        reset_in_traffic(singles);
+        drive(singles[1:$]);
+      end
+
+      "equal_crystal": begin
+        // Import crystals equal to local ones, from the local sector.
+        cfg.fan = 16'h0001;
+        for (int i = 0; i < NUM_IMPORTS; i++) begin
+          cfg.imports[i].sector = cfg.sector_id;
+          cfg.imports[i].owned  = 1'b1;
+        end
+        reset_and_load(start);
+        t = coarse_to_time(start + 100);
+        for (int g = 0; g < 40; g++) begin
+          tb_single_t first;
+          tb_single_t second;
+          first          = make_single(t, (g % 2 == 0) ? 0 : 1 + g % NUM_IMPORTS);
+          second         = make_single(t + 1500 + g * 17, (g % 2 == 0) ? 1 + g % NUM_IMPORTS : 0);
+          second.crystal = first.crystal;
+          singles.push_back(first);
+          singles.push_back(second);
+          t += 30 * 4096;
+        end
+        drive(singles);
+      end
+
+      "delayed_equal": begin
+        // In the delayed stream a shifted local single and an import single
+        // of equal time arrive as 16th and 17th members, so the local-first
+        // rule decides which one overflows.
+        cfg.window = 5'd16;
+        reset_and_load(start);
+        t = coarse_to_time(start + 100);
+        for (int g = 0; g < 12; g++) begin
+          time_t meet;
+          meet = t + time_t'(cfg.delay_offset) * 4096;
+          singles.push_back(make_single(t, 0));
+          for (int m = 15; m >= 1; m--) begin
+            singles.push_back(make_single(meet - time_t'(m) * 2000, $urandom_range(NUM_IMPORTS, 1)));
+          end
+          singles.push_back(make_single(meet, $urandom_range(NUM_IMPORTS, 1)));
+          t += 120 * 4096;
+        end
+        drive(singles);
+      end
+
+      "drop_meet": begin
+        // Gating edges on consecutive clocks find a tag held and are dropped,
+        // so drops meet the writing of drop tags.
+        need_drop_at_tag = 1;
+        reset_and_load(start);
+        enable_tags(41);
+        cfg.gate_rise = 1'b1;
+        cfg.gate_fall = 1'b1;
+        ready_percent = 70;
+        random_stream(500, coarse_to_time(start + 10), 8, singles);
+        fork
+          begin
+            repeat (8) begin
+              repeat ($urandom_range(900, 300)) @(posedge clk);
+              repeat ($urandom_range(24, 8)) gate_step();
+            end
+          end
+        join_none
+        drive(singles);
       end
 
       "backpressure": begin
