@@ -11,6 +11,7 @@ package brg_xchg_tb_pkg;
   localparam int   SORT_DEPTH = 32;
   localparam int   START_CYCLE = 10;
   localparam int   LOAD_CYCLE = 6;
+  localparam int   RESET_CLOCKS = 6;
   localparam key_t FRAC_ONE = 64'd4096;
   localparam int   EQUAL_INPUTS[4] = '{0, 3, 3, 7};
 
@@ -218,11 +219,20 @@ package brg_xchg_tb_pkg;
     longint unsigned       latency_bound;
     longint unsigned       rate_from;
     longint unsigned       rate_to;
+    longint unsigned       reset_at;
+    longint unsigned       stop_at;
+    longint unsigned       run_fall;
+    longint unsigned       reload_at;
+    longint unsigned       run_rise_again;
+    key_t                  reload_preset;
+    bit                    expect_local_ovf;
 
     // state
     longint unsigned       cycle;
     bit                    run_now;
     int                    errors;
+    int                    reset_port_errors;
+    int                    first_clock_accepts;
 
     // observed
     record_t               local_in       [$];
@@ -267,6 +277,12 @@ package brg_xchg_tb_pkg;
       latency_bound          = 0;
       rate_from              = 0;
       rate_to                = 0;
+      reset_at               = 0;
+      stop_at                = 0;
+      run_fall               = 0;
+      reload_at              = 0;
+      run_rise_again         = 0;
+      expect_local_ovf       = 1'b0;
 
       source.rate_per_mille  = 20;
       source.jitter          = longint'(sort_latency - 20);
@@ -339,6 +355,29 @@ package brg_xchg_tb_pkg;
         "export_stall": begin
           source.rate_per_mille  = 40;
           export_ready_per_mille = 15;
+        end
+        "local_ovf": begin
+          // A silent import holds the merge until it is stale, so the local
+          // merge FIFO fills while the sorter keeps releasing.
+          stale_limit            = 4000;
+          source.rate_per_mille  = 40;
+          export_ready_per_mille = 1000;
+          remote[3].never_send   = 1'b1;
+          expect_stale_episodes  = 1;
+          expect_stale_mask      = 8'b0000_1000;
+          expect_local_ovf       = 1'b1;
+        end
+        "reset_mid": begin
+          reset_at = START_CYCLE + 6000;
+        end
+        "time_load_mid": begin
+          // Traffic stops and drains, RUN falls, the time base jumps back and
+          // traffic starts again from the new time.
+          stop_at        = START_CYCLE + 5000;
+          run_fall       = stop_at + longint'(sort_latency) + 3000 + 4 * longint'(wm_interval);
+          reload_at      = run_fall + 10;
+          run_rise_again = reload_at + 30;
+          reload_preset  = preset - 64'd50000;
         end
         "merge_random": begin
         end
@@ -416,7 +455,24 @@ package brg_xchg_tb_pkg;
     // Clock loop
     // -------------------------------------------------------------------------
     function key_t now_at(longint unsigned at_cycle);
+      if (reload_at != 0 && at_cycle > reload_at) begin
+        return reload_preset + key_t'(at_cycle - reload_at - 1);
+      end
       return (at_cycle > LOAD_CYCLE) ? preset + key_t'(at_cycle - LOAD_CYCLE - 1) : 64'd5000;
+    endfunction
+
+    // Everything seen so far is forgotten, so the checks cover what follows.
+    function void clear_observed();
+      local_in.delete();
+      import_in.delete();
+      sorted_out.delete();
+      export_out.delete();
+      merged_out.delete();
+      counter.delete();
+      merged_watermarks       = 0;
+      import_singles_expected = 0;
+      import_order_expected   = 0;
+      import_discard_expected = 0;
     endfunction
 
     task run();
@@ -439,7 +495,11 @@ package brg_xchg_tb_pkg;
         @(negedge vif.clk);
         drive();
       end
-      check();
+      check_epoch();
+      if (reset_port_errors != 0) fail($sformatf("%0d port errors in reset", reset_port_errors));
+      if (reset_at != 0 && first_clock_accepts == 0) fail("no import beat in the first clock after reset");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
     endtask
 
     function void drive_config();
@@ -467,13 +527,36 @@ package brg_xchg_tb_pkg;
       record_t           arrival;
 
       now_coarse    = now_at(cycle);
-      vif.rst_n     = cycle >= 4;
+      vif.rst_n     = cycle >= 4 && !(reset_at != 0 && cycle >= reset_at
+                                      && cycle < reset_at + RESET_CLOCKS);
       vif.cg_open   = !vif.rst_n || !gate;
       vif.now       = COARSE_W'(now_coarse);
       vif.cmd       = '0;
-      vif.cmd.time_load = cycle == LOAD_CYCLE;
-      run_now       = cycle >= run_rise;
+      vif.cmd.time_load = cycle == LOAD_CYCLE || (reload_at != 0 && cycle == reload_at);
+      run_now       = cycle >= run_rise && !(run_fall != 0 && cycle >= run_fall
+                                             && cycle < run_rise_again);
       drive_config();
+
+      // mid-run reset and time load
+      if (reset_at != 0 && cycle == reset_at) clear_observed();
+      if (stop_at != 0 && cycle == stop_at) begin
+        source.stopped = 1'b1;
+        foreach (remote[i]) remote[i].stopped = 1'b1;
+      end
+      if (run_fall != 0 && cycle == run_fall) begin
+        $display("first run: checked at clock %0d", cycle);
+        check_epoch();
+        clear_observed();
+      end
+      if (run_rise_again != 0 && cycle == run_rise_again) begin
+        source.stopped = 1'b0;
+        foreach (remote[i]) begin
+          remote[i].stopped       = 1'b0;
+          remote[i].prev_valid    = 1'b0;
+          remote[i].last_wm_cycle = cycle;
+          driver[i].current       = null;
+        end
+      end
 
       if (cycle == traffic_end) begin
         source.stopped = 1'b1;
@@ -484,7 +567,7 @@ package brg_xchg_tb_pkg;
       // local singles
       vif.single_valid = 1'b0;
       vif.single_data  = 'x;
-      if (cycle >= START_CYCLE && source.next(now_coarse, key)) begin
+      if (cycle >= START_CYCLE && vif.rst_n && source.next(now_coarse, key)) begin
         arrival.key     = key;
         arrival.origin  = 0;
         arrival.seq     = local_in.size();
@@ -502,7 +585,8 @@ package brg_xchg_tb_pkg;
 
       // imports, held quiet just before RUN rises so no beat straddles it
       for (int i = 0; i < NUM_IMPORTS; i++) begin
-        driver[i].paused = cycle < START_CYCLE || (cycle + 20 >= run_rise && cycle < run_rise);
+        driver[i].paused = cycle < START_CYCLE || (cycle + 20 >= run_rise && cycle < run_rise)
+            || (run_fall != 0 && cycle + 20 >= run_fall && cycle < run_rise_again);
         driver[i].drive(now_coarse, cycle, valid, data);
         vif.s_imp_tvalid[i]                 = valid;
         vif.s_imp_tdata[i*LINK_W+:LINK_W]   = data;
@@ -539,7 +623,18 @@ package brg_xchg_tb_pkg;
       single_t  single;
       record_t  record;
 
-      if (!vif.mon.rst_n) return;
+      if (!vif.mon.rst_n) begin
+        if (vif.mon.m_exp_tvalid || vif.mon.s_imp_tready != '0) reset_port_errors++;
+        return;
+      end
+      if (reset_at != 0 && cycle == reset_at + RESET_CLOCKS) begin
+        for (int i = 0; i < NUM_IMPORTS; i++) begin
+          if (remote[i].enabled && vif.mon.s_imp_tvalid[i]) begin
+            if (vif.mon.s_imp_tready[i]) first_clock_accepts++;
+            else fail($sformatf("import %0d not ready in the first clock after reset", i));
+          end
+        end
+      end
 
       if (vif.mon.sorted_valid && !vif.mon.sorted_data.wm) begin
         sorted_out.push_back(from_single(vif.mon.sorted_data.single, 0, 1'b0));
@@ -684,8 +779,11 @@ package brg_xchg_tb_pkg;
       end
     endfunction
 
-    function void check();
+    function void check_epoch();
       record_t         released[$];
+      record_t         kept[$];
+      int              next_kept;
+      int              local_dropped;
       record_t         merge_expected[$];
       int              late;
       int              early;
@@ -721,16 +819,34 @@ package brg_xchg_tb_pkg;
       $display("export: %0d singles sent, %0d dropped", export_out.size(), missing);
       if (name == "export_stall" && missing == 0) fail("export never filled");
 
+      // Local singles reach the merge less the counted local drops.
+      next_kept     = 0;
+      local_dropped = 0;
+      foreach (merged_out[n]) begin
+        if (merged_out[n].origin != 0) continue;
+        while (next_kept < released.size() && !same(released[next_kept], merged_out[n], 0)) begin
+          next_kept++;
+          local_dropped++;
+        end
+        if (next_kept == released.size()) break;
+        kept.push_back(released[next_kept]);
+        next_kept++;
+      end
+      local_dropped += released.size() - next_kept;
+      check_counter("local_ovf", local_dropped);
+      if (expect_local_ovf && local_dropped == 0) fail("local merge FIFO never filled");
+      if (!expect_local_ovf && local_dropped != 0) fail("local singles lost in the merge");
+      $display("local merge input: %0d singles kept, %0d dropped", kept.size(), local_dropped);
+
       // merge against the model
-      foreach (released[n]) begin
-        released[n].seq = n;
-        merge_expected.push_back(released[n]);
+      foreach (kept[n]) begin
+        kept[n].seq = n;
+        merge_expected.push_back(kept[n]);
       end
       foreach (import_in[n]) merge_expected.push_back(import_in[n]);
       merge_expected.sort(x) with ({x.key, 8'(x.origin), 32'(x.seq)});
       compare_streams("merge", merge_expected, merged_out, 1'b1);
 
-      check_counter("local_ovf", 0);
       check_counter("import_singles", import_singles_expected);
       check_counter("import_order", import_order_expected);
       check_counter("import_discard", import_discard_expected);
@@ -784,8 +900,6 @@ package brg_xchg_tb_pkg;
       $display("%s: %0d local, %0d import, %0d merged singles, %0d merge watermarks, late %0d, early %0d, order %0d, stale %0d",
                name, local_in.size(), import_in.size(), merged_out.size(), merged_watermarks,
                counted("late"), counted("early"), counted("import_order"), counted("import_stale"));
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED: %0d errors", errors);
     endfunction
 
   endclass
