@@ -22,6 +22,8 @@ module brg_sort
     output logic             idle
 );
 
+  localparam time_t DRAIN_SPAN = time_t'((2 ** DELAY_W + 2 * GROUP_SIZE) * 2 ** FRAC_W);
+
   localparam int DEPTH = 32;
 
   // ---------------------------------------------------------------------------
@@ -92,39 +94,48 @@ module brg_sort
   // ---------------------------------------------------------------------------
   // Release, late and watermark decisions
   // ---------------------------------------------------------------------------
-  logic late_by_last;
-  logic late;
-  logic release_due;
-  logic release_full;
-  logic release_now;
-  logic passthrough;
-  logic insert;
-  logic shift_down;
-  logic early;
-  logic wm_emit;
-  logic single_since_wm;
+  logic  late_by_last;
+  logic  late;
+  logic  release_due;
+  logic  release_full;
+  logic  release_now;
+  logic  passthrough;
+  logic  insert;
+  logic  shift_down;
+  logic  early;
+  logic  wm_emit;
+  logic  draining;
+  logic  drain_valid;
+  time_t drain_until;
 
   assign late_by_last = in_valid && last_valid && time_lt(in_single.ts, last_time);
   assign release_due = entry_valid[0] && entry_due[0];
   assign release_full = entry_valid[DEPTH-1] && in_valid && !late_by_last;
   assign release_now = release_due || release_full;
-  assign wm_emit = wm_candidate_valid && !release_now && (cfg.run || single_since_wm)
+  assign wm_emit = wm_candidate_valid && !release_now && (cfg.run || draining)
       && (!last_valid || time_lt(
       last_time, wm_candidate
   ));
 
-  // While stopped, one watermark after the last single is enough to close every
-  // group downstream. Further ones would keep the units busy and STATUS.IDLE
-  // clear, which refuses table access.
+  // While stopped, watermarks go on only until one has passed the last single
+  // by the widest delayed window (DELAY_OFFSET plus WINDOW), so that every
+  // prompt and delayed group downstream closes. After that the sorter is quiet,
+  // because idle watermarks would keep the units busy and STATUS.IDLE clear.
   always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      single_since_wm <= 1'b0;
+    if (!rst_n || cmd.time_load) begin
+      drain_valid <= 1'b0;
     end else if (out_valid && !out_beat.wm) begin
-      single_since_wm <= 1'b1;
-    end else if (wm_emit) begin
-      single_since_wm <= 1'b0;
+      drain_valid <= 1'b1;
     end
   end
+
+  always_ff @(posedge gclk) begin
+    if (out_valid && !out_beat.wm) begin
+      drain_until <= out_beat.single.ts + DRAIN_SPAN;
+    end
+  end
+
+  assign draining = drain_valid && (!last_valid || time_lt(last_time, drain_until));
 
   // A single older than a beat leaving in this clock is late as well. With a
   // full buffer the older of the head and the new single leaves instead.
