@@ -76,6 +76,8 @@ module brg_coinc_window
     end
   end
 
+  // The delta uses the open time before the beat ahead has set it. That is
+  // safe only because input beats are at least two clocks apart.
   assign s1_delta     = s1_beat.single.ts - open_time;
   assign s1_fan_index = s1_beat.single.crystal[CRYSTAL_W-1-:SECTOR_W] - sector_id;
 
