@@ -222,11 +222,21 @@ module brg_pe_peak
     end
   end
 
-  // corrected lane before scaling
-  logic                      x3_valid;
-  logic                      x3_last;
-  logic signed [ DIFF_W-1:0] x3_diff;
-  logic        [SHIFT_W-1:0] x3_shift;
+  // corrected lane before scaling, low half and its borrow first
+  localparam int DIFF_LO_W = DIFF_W / 2;
+  localparam int DIFF_HI_W = DIFF_W - DIFF_LO_W;
+
+  logic signed [   DIFF_W-1:0] minuend;
+  logic signed [   DIFF_W-1:0] subtrahend;
+  logic                        x3_valid;
+  logic                        x3_last;
+  logic        [  DIFF_LO_W:0] x3_low;
+  logic        [DIFF_HI_W-1:0] x3_minuend_high;
+  logic        [DIFF_HI_W-1:0] x3_subtrahend_high;
+  logic        [  SHIFT_W-1:0] x3_shift;
+
+  assign minuend    = DIFF_W'(x2_acc) <<< BASE_FRAC_W;
+  assign subtrahend = DIFF_W'(x2_correction);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -240,8 +250,34 @@ module brg_pe_peak
 
   always_ff @(posedge clk) begin
     if (x2_valid) begin
-      x3_diff  <= (DIFF_W'(x2_acc) <<< BASE_FRAC_W) - DIFF_W'(x2_correction);
-      x3_shift <= x2_shift;
+      x3_low             <= {1'b0, minuend[DIFF_LO_W-1:0]} - {1'b0, subtrahend[DIFF_LO_W-1:0]};
+      x3_minuend_high    <= minuend[DIFF_W-1:DIFF_LO_W];
+      x3_subtrahend_high <= subtrahend[DIFF_W-1:DIFF_LO_W];
+      x3_shift           <= x2_shift;
+    end
+  end
+
+  logic                      x4_valid;
+  logic                      x4_last;
+  logic signed [ DIFF_W-1:0] x4_diff;
+  logic        [SHIFT_W-1:0] x4_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x4_valid <= 1'b0;
+      x4_last  <= 1'b0;
+    end else begin
+      x4_valid <= x3_valid;
+      x4_last  <= x3_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x3_valid) begin
+      x4_diff <= {
+        x3_minuend_high - x3_subtrahend_high - DIFF_HI_W'(x3_low[DIFF_LO_W]), x3_low[DIFF_LO_W-1:0]
+      };
+      x4_shift <= x3_shift;
     end
   end
 
@@ -252,7 +288,7 @@ module brg_pe_peak
 
   localparam logic signed [DIFF_W-1:0] LANE_MAX = DIFF_W'(2 ** LANE_E_W - 1);
 
-  assign scaled = x3_diff >>> ((SHIFT_W + 1)'(x3_shift) + (SHIFT_W + 1)'(BASE_FRAC_W));
+  assign scaled = x4_diff >>> ((SHIFT_W + 1)'(x4_shift) + (SHIFT_W + 1)'(BASE_FRAC_W));
 
   always_comb begin
     if (scaled < 0) begin
@@ -265,14 +301,14 @@ module brg_pe_peak
   end
 
   always_ff @(posedge clk) begin
-    if (x3_valid) begin
+    if (x4_valid) begin
       lane_values <= {lane_value, lane_values[NUM_CHANNELS-2:1]};
     end
   end
 
-  assign result_push = x3_valid && x3_last;
+  assign result_push = x4_valid && x4_last;
   assign result = {lane_value, lane_values};
   assign busy        = q1_valid || q2_valid || best_valid || lane_active || x0_valid || x1_valid
-                       || x2_valid || x3_valid;
+                       || x2_valid || x3_valid || x4_valid;
 
 endmodule
