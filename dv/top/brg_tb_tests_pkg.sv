@@ -266,9 +266,12 @@ package brg_tb_tests_pkg;
         photon(1, 30, 511.0, t + 4 * 300, 0);
         remote(0, t, 0, 511.0);
         remote(0, t + 4 * 300, 0, 511.0);
-        repeat (int'(8 * CLOCKS_PER_US)) @(posedge vif.clk);
+        // The photons lie up to two store turns ahead, and a stop with remote
+        // singles still in flight loses them by design, so the round waits.
+        repeat (int'(24 * CLOCKS_PER_US)) @(posedge vif.clk);
         env.set_run(0);
-        repeat (200) @(posedge vif.clk);
+        env.wait_idle();
+        repeat (int'(2 * CLOCKS_PER_US)) @(posedge vif.clk);
       end
       env.set_run(1);
       env.drain_and_check();

@@ -49,9 +49,11 @@ module brg_xchg_leaf
   // Watermarks are taken even with both slots full, because they never
   // occupy a slot.
   assign fetch = !fifo_empty && (discard || fifo_beat.wm || count < COUNT_W'(SLOTS));
+  // The merge output can pass an input while it is out of the tree (stopped
+  // or stale), so every input checks fetched beats against it.
   assign fetch_bad = (last_valid && time_lt(
       fifo_beat.single.ts, last_time
-  )) || (stale && merge_time_valid && time_lt(
+  )) || (merge_time_valid && time_lt(
       fifo_beat.single.ts, merge_time
   ));
   assign fetch_keep = fetch && !discard && !fetch_bad;
