@@ -5,7 +5,8 @@
 # usage: dv/mutants/draw.sh COUNT SEED UNIT...   (appends rows to mutants.tsv)
 # Half of each draw comes from control lines and half from data lines. Each
 # line takes the first operator of the fixed list, counted from a place set by
-# its line number, that changes it.
+# its line number, that changes it. These are deliberate test bugs, applied
+# to a copy of the tree only.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -13,23 +14,23 @@ count=$1
 seed=$2
 shift 2
 
-operators=(
-  ' == | != '
-  ' != | == '
-  ' < | <= '
-  ' > | >= '
-  ' >= | > '
-  ' <= 1'"'"'b1| <= 1'"'"'b0'
-  ' && | || '
-  ' || | \&\& '
-  ' + | - '
-  ' - | + '
-  ' & | | '
-  ' | | \& '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  '(!|('
-)
+# fixed operator list, "from => to"
+operators='
+ == => != 
+ != => == 
+ < => <= 
+ > => >= 
+ >= => > 
+ && => || 
+ || => && 
+ + => - 
+ - => + 
+ & => | 
+ | => & 
+1'"'"'b1=>1'"'"'b0
+1'"'"'b0=>1'"'"'b1
+(!=>(
+'
 
 # candidate lines: statements of unit RTL, not checkers, comments or declarations
 candidates() {
@@ -51,29 +52,34 @@ control=$(printf '%s\n' "$all" | grep -E "$control_re" || true)
 data=$(printf '%s\n' "$all" | grep -vE "$control_re" || true)
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next=$(( $(wc -l < "$table") ))
+next=$(( $(grep -vc "^#" "$table") ))
 
 emit() {
-  local class=$1 want=$2 pool=$3 made=0 entry file line text k op from to new
+  local class=$1 want=$2 pool=$3 made=0 entry file line text new unit test
   while read -r entry; do
     [ "$made" -lt "$want" ] || break
     file=${entry%%:*}; entry=${entry#*:}
     line=${entry%%:*}; text=${entry#*:}
     grep -qP "^[^\t]*\t$file\t$line\t" "$table" && continue
-    for ((k = 0; k < ${#operators[@]}; k++)); do
-      op=${operators[$(( (line + k) % ${#operators[@]} ))]}
-      from=${op%%|*}; to=${op#*|}
-      [[ "$text" == *"$from"* ]] || continue
-      new=$(printf '%s' "$text" | sed "s/$(printf '%s' "$from" | sed 's/[][\.*^$/]/\\&/g')/$to/")
-      [ "$new" != "$text" ] || continue
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$class" \
-        "$(echo "$text" | sed 's/^\s*//')" "$(echo "$new" | sed 's/^\s*//')" "-" >> "$table"
-      next=$((next + 1)); made=$((made + 1))
-      break
-    done
+    new=$(OPERATORS="$operators" python3 -c '
+import os, sys
+ops = [o.split("=>") for o in os.environ["OPERATORS"].split("\n") if "=>" in o]
+line, text = int(sys.argv[1]), sys.argv[2]
+for k in range(len(ops)):
+    old, new = ops[(line + k) % len(ops)]
+    if old in text:
+        print(text.replace(old, new, 1))
+        break
+' "$line" "$text")
+    [ -n "$new" ] && [ "$new" != "$text" ] || continue
+    unit=${file#rtl/}; unit=${unit%%/*}
+    test=$(awk -v u="$unit" '$1 == u {print $2}' dv/mutants/tests.map)
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$class" \
+      "$(echo "$text" | sed 's/^\s*//')" "$(echo "$new" | sed 's/^\s*//')" "${test:--}" >> "$table"
+    next=$((next + 1)); made=$((made + 1))
   done < <(printf '%s\n' "$pool" | shuf --random-source=<(rand_src))
 }
 
 emit control $(( (count + 1) / 2 )) "$control"
 emit data $(( count / 2 )) "$data"
-echo "table now has $(( $(wc -l < "$table") - 1 )) rows"
+echo "table now has $(( $(grep -vc "^#" "$table") - 1 )) rows"

@@ -12,7 +12,7 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
 
-rows=$(tail -n +2 "$table")
+rows=$(grep -v "^#" "$table" | tail -n +2)
 if [ $# -gt 0 ]; then
   rows=$(printf '%s\n' "$rows" | grep -E "^($(IFS='|'; echo "$*"))	")
 fi
