@@ -9,6 +9,7 @@ TOP_LIST   := rtl/brg_top.f
 SIM_LIST   := rtl/brg_sim.f
 TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
 LONG_LISTS := $(sort $(wildcard dv/*/long.list))
+ACCURACY_VECTORS := build/tests/top_main_one_import.vec build/tests/top_rated_load.vec
 
 .PHONY: all lint test test-long elab model synth mutants check-tools clean
 
@@ -26,6 +27,7 @@ lint: check-tools
 
 test: check-tools
 	$(SIM_RUN) $(TEST_LISTS)
+	python3 dv/numpy/brg_accuracy.py $(ACCURACY_VECTORS)
 
 test-long: check-tools
 	$(SIM_RUN) $(LONG_LISTS)
