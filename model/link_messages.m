@@ -195,11 +195,19 @@ begin
   stamp(merged, t);
 end;
 
+-- an import holding a single is never marked stale for lag
+function holds_single(i : input_t) : boolean;
+begin
+  return exists k : slot_t do
+           k < input_fifo[i].fill & input_fifo[i].entry[k].kind = SINGLE
+         endexists;
+end;
+
 procedure update_membership();
 begin
   for i : import_t do
     if !stale[i] then
-      if (frontier_valid(i) & frontier(i) + STALE_LIMIT < now) |
+      if (!holds_single(i) & frontier_valid(i) & frontier(i) + STALE_LIMIT < now) |
          (!frontier_valid(i) & now > STALE_LIMIT) then
         stale[i] := true;
       endif;

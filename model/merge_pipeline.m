@@ -125,6 +125,14 @@ begin
   return last[i].t;
 end;
 
+-- an import holding a single is never marked stale for lag
+function holds_single(i : input_t) : boolean;
+begin
+  return exists k : slot_t do
+           k < leaf[i].fill & leaf[i].entry[k].kind = SINGLE
+         endexists;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Start
 -- -----------------------------------------------------------------------------
@@ -245,7 +253,7 @@ ruleset source : input_t; a : arrival_t; t : time_t; tick : boolean do
     -- stale marking, any clock
     for i : input_t do
       if i != 0 & !stale[i] then
-        if (frontier_valid(i) & frontier(i) + STALE_LIMIT < now) |
+        if (!holds_single(i) & frontier_valid(i) & frontier(i) + STALE_LIMIT < now) |
            (!frontier_valid(i) & now > STALE_LIMIT) then
           stale[i] := true;
         endif;
