@@ -63,7 +63,7 @@ written yet is marked "not yet covered".
      - high
      - The frontier is the head single's time or else the time of the last
        beat taken, single or watermark.
-     - merge model (order invariant), test not yet covered
+     - both link models (frontier invariant), test not yet covered
    * - R6
      - A second photon lands on a pulse tail while the sum is still above
        re-arm. No trigger and no pile-up record result, the first event
@@ -95,7 +95,7 @@ written yet is marked "not yet covered".
      - high
      - A watermark is sent only when it is later than its stream's last
        beat.
-     - merge model (no repeated watermark), power run not yet done
+     - both link models (no repeated watermark), power run not yet done
    * - R10
      - At 10% load with a long shaping length, queued triggers hold the core
        gate open while they wait for their windows, about 21% duty against
@@ -168,7 +168,7 @@ written yet is marked "not yet covered".
      - An invalid frontier blocks the merge for at most STALE_LIMIT periods
        after RUN rises, the import is enabled or the time is loaded, and the
        import is then stale.
-     - merge and message models (progress), test not yet covered
+     - both link models (liveness), test not yet covered
    * - S4
      - With PILEUP_LEN = 32, triggers at samples 100 and 40,100 compare as
        close through the 16-bit index wrap, losing about 40% of singles at

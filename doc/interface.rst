@@ -807,26 +807,37 @@ not stale. The merge repeats a two-clock cycle:
    invalid frontier counts as least, and then nothing moves. If the winner had
    a single at select, that single is emitted and popped. Otherwise its
    frontier is emitted as a watermark if it is later than ``M`` (or ``M`` is
-   invalid). ``M`` takes the emitted time. Then membership is updated
-   (below) against the new ``M``.
+   invalid). ``M`` takes the emitted time.
 
-Ties go to the lower input index. The emit clock acts on what was registered
-at select, even if the winner's head changed in between, because a newly
-arrived single may be later than another member's frontier.
+Ties go to the lower input index, also when the lower input's frontier comes
+from a watermark. A single at time ``w`` on a higher input therefore waits
+until the lower input passes ``w`` with its next beat or is marked stale. The
+emit clock acts on what was registered at select, even if the winner's head
+changed in between, because a newly arrived single may be later than another
+member's frontier.
 
-At the end of every emit clock, for each enabled import:
+A beat is checked in the clock in which it reaches the head of its leaf. A
+beat older than the input's ``last``, or an import beat older than ``M``, is
+dropped and counted (IMPORT_ORDER). A watermark that passes is consumed into
+``last``. A single that passes sets the frontier from the next clock. A stale
+import's head single is dropped in the same way as soon as ``M`` passes it.
+For a member, the check against ``M`` can fail only for the first beats after
+RUN rises, EN is set or a time load, while the frontier is still invalid.
 
-* A member is marked stale when it holds no single in its leaf, FIFO or
-  input register and its frontier is valid and below
+Membership changes as follows for each enabled import:
+
+* In any clock, a member is marked stale when it holds no single in its leaf,
+  FIFO or input register and its frontier is valid and below
   ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid and
   ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
   and counts IMPORT_STALE once.
-* A stale import rejoins when its frontier is valid and not below ``M``.
+* In the emit clock, a stale import rejoins when its frontier is valid and
+  not below the time selected in that cycle, or not below ``M`` when nothing
+  was selected. The selected time is at least the new ``M``, so a rejoined
+  input never brings the merge output back. It takes part from the next
+  select clock.
 
-A stale import's leaf keeps consuming: a head beat older than ``M`` is
-dropped and counted (IMPORT_ORDER). In every input, a beat older than that
-input's ``last`` is dropped and counted the same way. An import single carries
-IMPORT_CFG[i].OWNED to the comparators.
+An import single carries IMPORT_CFG[i].OWNED to the comparators.
 
 While RUN is clear, enabled imports are drained and discarded
 (IMPORT_DISCARD), are not members, and their ``last`` is invalid. RUN rising,
@@ -1094,7 +1105,8 @@ event matching several SPEC_SEL entries        lowest select only
 equal timestamps in the sorter                 arrival order
 single older than a beat released that clock   late, dropped
 equal timestamps on two merge inputs           lower input index first, local first
-stale import rejoining during a select         rejoin takes effect only after the next emit
+watermark and single at equal time, merge      lower input first, the single waits for it
+stale import rejoining during a selection      rejoins only at or above the selected time
 single at exactly ``t_open + WINDOW * 4096``   outside the window, closes the group
 time tag due inside an open window             held until the prompt watermark or a prompt pair reaches T
 time tag and gating tag with equal T           time tag first
@@ -1151,7 +1163,62 @@ No.   Change                                                      Reason
 7     TDC words are discarded at once while RUN is clear          simpler than draining, and the fine tables see no lookups
 8     watermarks coalesced in a pending register at full FIFOs    a full FIFO must not stall the sorter or lose progress
 9     a prompt pair also releases a held tag                      a pair opened after T could otherwise precede the tag
-10    merge membership changes only after an emit, and the emit   a rejoining or newly filled input could otherwise break order
-      acts on the values registered at select
+10    a stale import rejoins in the emit clock against the        a rejoining or newly filled input could otherwise break order
+      selected time, and the emit acts on the values registered
+      at select
+11    every import head is checked against ``M``                  first beats after RUN rises could otherwise go back in time
 ====  ==========================================================  ================================================================
+
+15 Protocol Models
+==================
+
+15.1 Rules fixed by the models
+------------------------------
+
+The ordering rules of the singles link were model-checked before the merge
+was written. Two Murphi models are kept in ``model/`` and run by
+``make model``. They confirmed the rules of sections 8.7 and 8.8 and settled
+the points listed below, which the text above already states.
+
+====  =====================================================================
+No.   Rule
+====  =====================================================================
+1     Only a head single that has passed its checks sets a frontier.
+2     Equal frontiers go to the lower input even when its frontier is a
+      watermark, so a single at the same time waits for that input's next
+      beat or for its stale mark.
+3     A stale import rejoins in the emit clock, against the time selected in
+      that cycle rather than the merge output time before the emit.
+4     The emit acts on the winner and head kind registered at select.
+5     Every import head is checked against the merge output time, not only
+      the head of a stale import.
+6     An enabled import that never sends a beat is marked stale after
+      STALE_LIMIT periods.
+7     A watermark that finds the local merge FIFO full waits in a pending
+      register, and a single that enters later supersedes it.
+====  =====================================================================
+
+15.2 Cases for tests
+--------------------
+
+Each case below is a counterexample that a model produced, either from the
+first version of a rule or from a variant of the model with the rule weakened.
+Each needs a directed test on the merge.
+
+====  ==========================================================================  ==========================================
+Case  Stimulus                                                                    Expected
+====  ==========================================================================  ==========================================
+C1    local watermark at ``w`` and an import single at ``w``, local quiet for     single leaves after the local input's next
+      WM_INTERVAL                                                                 beat, never before a local single at ``w``
+C2    stale import whose first new beat lies between ``M`` and the time           import stays out for that cycle, output
+      selected in the same cycle                                                  stays monotonic
+C3    a single reaches the empty leaf of the selected input between select and    watermark emitted for that cycle, single
+      emit, later than another member's frontier                                  follows in time order
+C4    RUN rises after local-only traffic, an import sends beats older than        beats dropped and counted (IMPORT_ORDER),
+      the merge output                                                            output stays monotonic
+C5    an import's only single taken after a much older watermark (section 8.8)    frontier stays at the single's time, no
+                                                                                  stale mark, no watermark regress
+C6    import enabled from reset whose far end never sends                         stale after STALE_LIMIT, merge proceeds,
+                                                                                  IMPORT_STALE counts once
+====  ==========================================================================  ==========================================
 

@@ -1,0 +1,96 @@
+===========================
+Baringo-CP Verification
+===========================
+
+1 Protocol Models
+=================
+
+1.1 Models
+----------
+
+The ordering rules of the singles link are checked in two Murphi models in
+``model/``. ``make model`` runs ``model/run.sh``, which translates each model
+with rumur, compiles it with ``cc -O2 -mcx16``, runs it with a limit of five
+minutes and fails on any error, on a run past the limit, or when rumur is
+missing. The models are listed below.
+
+==================  ================================================================
+Model               Content
+==================  ================================================================
+link_messages.m     Messages from the local sorter and two remote sectors through
+                    the local merge FIFO (with its pending watermark), two import
+                    FIFOs, the leaf checks and an atomic merge step to the
+                    comparator input. A beat that a receiver does not expect (a
+                    local beat out of order, an output beat going back in time, a
+                    repeated watermark) is an error.
+merge_pipeline.m    The merge clock by clock: two-entry leaves with head checks, the
+                    frontier, last-beat, stale and output tables, the select and
+                    emit clocks with the values registered between them, stale
+                    marking, rejoin and order-error drops.
+==================  ================================================================
+
+Both models check the same properties:
+
+* the merge output never goes back in time and never repeats a watermark,
+* every member's frontier is at or above the merge output time,
+* no single is delivered twice, and at the end every single is delivered or
+  counted as a drop,
+* from every reachable state the traffic can complete (a liveness property),
+  including an import that never sends a beat.
+
+Remote senders are normal, silent from reset, or faulty (one out-of-order
+single or one invalid beat). The pipeline model also starts from a restart,
+in which the local input alone has already moved the merge output.
+
+1.2 Sizes and run time
+----------------------
+
+The sizes and the measured run times (8 threads) are listed below.
+
+==================  ======  =====  ======  =======  =========  ===========  =========
+Model               Inputs  FIFO   Times   Singles  Stale lim  States       Run time
+==================  ======  =====  ======  =======  =========  ===========  =========
+link_messages.m     3       2      0 to 2  1 each   1          3,025,835    117 s
+merge_pipeline.m    3       2      0 to 2  1 each   1          875,121      159 s
+==================  ======  =====  ======  =======  =========  ===========  =========
+
+Singles carry times 0 and 1. Time 2 is used only by the closing watermark of
+each sender, which stands for the stream moving on.
+
+1.3 What the models leave out
+-----------------------------
+
+The models do not cover the points below, which are left to simulation:
+
+* the export FIFO, whose full rule is the one checked for the local merge FIFO,
+* time wrap, since all model times are small and absolute,
+* more than one single per sender and more than two time values for singles,
+  because a second single per sender ran past five minutes,
+* the window comparators beyond the order of their input,
+* a time load or an EN change in mid-run, apart from the restart start state,
+* in the pipeline model, a full local merge FIFO (the FIFO is folded into the
+  leaf) and beats arriving on two inputs in the same clock,
+* more than three inputs, so the tournament tree has one level.
+
+1.4 Findings
+------------
+
+The first message model ran into a liveness failure when the local input's
+watermark and an import single had equal times and the local input sent
+nothing more. The tie rule was kept (lower input first), and the
+specification now states that the single waits for the lower input's next
+beat. Variants of the models with one rule weakened each failed, which shows
+that the rule is needed:
+
+==========================================  ==============================================
+Rule weakened                               Failure
+==========================================  ==============================================
+rejoin against the output time before emit  member below the merge output
+emit acts on the live head                   selected single left its leaf
+only stale imports checked against M         member below the merge output (restart)
+frontier falls back to the last watermark    member below the merge output
+no stale mark for a never-seen import        liveness (traffic never completes)
+==========================================  ==============================================
+
+The cases C1 to C6 of the interface specification, section 15.2, are the
+directed tests that these findings call for.
