@@ -16,7 +16,8 @@ module brg_sort_checker
     input logic              release_now,
     input logic              insert,
     input logic              late,
-    input logic              in_valid
+    input logic              in_valid,
+    input logic              release_time_valid
 );
 
   default clocking cb @(posedge clk);
@@ -71,19 +72,32 @@ module brg_sort_checker
   assert property (release_now && !in_valid |-> entry_valid[0])
   else $error("release from an empty sorter");
 
+  // ---------------------------------------------------------------------------
+  // Release threshold
+  // ---------------------------------------------------------------------------
+  // The threshold register still holds a time of the old base for one clock.
+  a_threshold_after_reset :
+  assert property ($rose(rst_n) |-> !release_time_valid)
+  else $error("release threshold valid in the first clock after reset");
+
+  a_threshold_after_load :
+  assert property (time_load |=> !release_time_valid)
+  else $error("release threshold valid in the clock after a time load");
+
 endmodule
 
 bind brg_sort brg_sort_checker #(
     .DEPTH(DEPTH)
 ) u_sort_checker (
-    .clk        (gclk),
-    .rst_n      (rst_n),
-    .time_load  (cmd.time_load),
-    .out_valid  (out_valid),
-    .out_beat   (out_beat),
-    .entry_valid(entry_valid),
-    .release_now(release_now),
-    .insert     (insert),
-    .late       (late),
-    .in_valid   (in_valid)
+    .clk               (gclk),
+    .rst_n             (rst_n),
+    .time_load         (cmd.time_load),
+    .out_valid         (out_valid),
+    .out_beat          (out_beat),
+    .entry_valid       (entry_valid),
+    .release_now       (release_now),
+    .insert            (insert),
+    .late              (late),
+    .in_valid          (in_valid),
+    .release_time_valid(release_time_valid)
 );
