@@ -233,6 +233,9 @@ package brg_xchg_tb_pkg;
     int                    errors;
     int                    reset_port_errors;
     int                    first_clock_accepts;
+    logic [TIME_W-1:0]     export_last;
+    bit                    export_last_valid;
+    bit                    sorter_watermarks[logic [TIME_W-1:0]];
 
     // observed
     record_t               local_in       [$];
@@ -533,6 +536,7 @@ package brg_xchg_tb_pkg;
       vif.now       = COARSE_W'(now_coarse);
       vif.cmd       = '0;
       vif.cmd.time_load = cycle == LOAD_CYCLE || (reload_at != 0 && cycle == reload_at);
+      if (vif.cmd.time_load) export_last_valid = 1'b0;
       run_now       = cycle >= run_rise && !(run_fall != 0 && cycle >= run_fall
                                              && cycle < run_rise_again);
       drive_config();
@@ -619,12 +623,15 @@ package brg_xchg_tb_pkg;
     endfunction
 
     function void monitor();
-      link_item item;
-      single_t  single;
-      record_t  record;
+      link_item          item;
+      single_t           single;
+      record_t           record;
+      logic [TIME_W-1:0] step;
+      bit                watermark;
 
       if (!vif.mon.rst_n) begin
         if (vif.mon.m_exp_tvalid || vif.mon.s_imp_tready != '0) reset_port_errors++;
+        export_last_valid = 1'b0;
         return;
       end
       if (reset_at != 0 && cycle == reset_at + RESET_CLOCKS) begin
@@ -636,8 +643,32 @@ package brg_xchg_tb_pkg;
         end
       end
 
+      if (vif.mon.sorted_valid && vif.mon.sorted_data.wm) begin
+        sorter_watermarks[vif.mon.sorted_data.single.ts] = 1'b1;
+      end
       if (vif.mon.sorted_valid && !vif.mon.sorted_data.wm) begin
         sorted_out.push_back(from_single(vif.mon.sorted_data.single, 0, 1'b0));
+      end
+
+      // Export beats keep time order, and a watermark passes the beat before it and
+      // repeats a sorter watermark.
+      if (vif.mon.m_exp_tvalid && vif.mon.m_exp_tready) begin
+        if ($isunknown(vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W])) begin
+          fail("export beat with an unknown time");
+        end else begin
+          step = TIME_W'(vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W] - export_last);
+          watermark = vif.mon.m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
+          if (export_last_valid && (step[TIME_W-1] || (watermark && step == '0))) begin
+            fail($sformatf("export beat at %0h after one at %0h",
+                           vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W], export_last));
+          end
+          if (watermark && !sorter_watermarks.exists(vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W])) begin
+            fail($sformatf("export watermark at %0h that the sorter never sent",
+                           vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W]));
+          end
+          export_last       = vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W];
+          export_last_valid = 1'b1;
+        end
       end
 
       if (vif.mon.m_exp_tvalid && vif.mon.m_exp_tready
