@@ -549,7 +549,7 @@ sample and ``bl`` the baseline before this strobe:
   (floor), saturated to 16 bits signed,
 * rise ``rise = sum - prev_sum``, where ``prev_sum`` is the block sum of the
   previous accepted strobe (0 after reset),
-* if the block is not frozen, ``bl = bl + ((s << 4) - bl) >>> 4``.
+* if the block is not frozen, ``bl = bl + (((s << 4) - bl) >>> 4)``.
 
 TRIG_THRESH, REARM_THRESH and PILEUP_STEP are signed and compared with the
 signed sum and rise. Each block has the state listed below, all cleared by
@@ -580,8 +580,8 @@ The trigger rules are applied on every accepted strobe in this order:
    ``gap < PILEUP_LEN``, and ``gap`` is then zeroed. A trigger one strobe
    after the previous one thus has a gap of 1.
 
-Every state advances the same way while RUN is clear, but no trigger record is
-made and nothing is counted. The first trigger of a block after reset is never
+While RUN is clear, ``armed``, ``step_ready`` and ``gap`` advance in the same
+way, but no trigger record is made and nothing is counted. The first trigger of a block after reset is never
 close.
 
 The freeze rules decide whether the baselines of a block update:
@@ -1098,6 +1098,7 @@ time load (``time_sync`` or CMD) while busy    ignored, IRQ_TIME_IGNORED
 CD_BUILD and CD_CLEAR in one write             not specified, software must not do it
 trigger in several blocks on one strobe        queued lowest block first, one per clock
 trigger while its pending register is full     dropped, QUEUE_OVF
+close trigger dropped, REJECT_BOTH set          earlier partner is not marked and can leave as ok
 store write and engine read of one bank        engine stalls one clock
 store write over a queued trigger's window     stale record if the window cannot survive service
 histogram bin updated back to back             both updates count (bin + 2), by forwarding
