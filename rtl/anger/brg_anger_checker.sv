@@ -5,7 +5,9 @@
 module brg_anger_checker
   import brg_pkg::*;
 #(
-    parameter int LATENCY = 11
+    parameter int LATENCY  = 11,
+    parameter int STAGE3_W = 1,
+    parameter int STAGE4_W = 1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -14,7 +16,12 @@ module brg_anger_checker
     input logic         out_valid,
     input anger_event_t out_data,
     input logic         tbl_req,
-    input logic         tbl_ack
+    input logic         tbl_ack,
+
+    input logic                stage2_work,
+    input logic                stage3_work,
+    input logic [STAGE3_W-1:0] stage3,
+    input logic [STAGE4_W-1:0] stage4
 );
 
   default clocking cb @(posedge clk);
@@ -75,6 +82,17 @@ module brg_anger_checker
   else $error("zero sum not placed at the map centre");
 
   // ---------------------------------------------------------------------------
+  // Operand isolation
+  // ---------------------------------------------------------------------------
+  a_stage3_holds :
+  assert property (!stage2_work |=> $stable(stage3))
+  else $error("normalize stage loaded without ok work");
+
+  a_stage4_holds :
+  assert property (!stage3_work |=> $stable(stage4))
+  else $error("seed stage loaded without ok work");
+
+  // ---------------------------------------------------------------------------
   // Table port
   // ---------------------------------------------------------------------------
   a_table_ack :
@@ -88,14 +106,20 @@ module brg_anger_checker
 endmodule
 
 bind brg_anger brg_anger_checker #(
-    .LATENCY(LATENCY)
+    .LATENCY (LATENCY),
+    .STAGE3_W($bits({lz_s3, mant_s3})),
+    .STAGE4_W($bits({mant_s4, seed_s4, shift_s4}))
 ) u_anger_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (events.valid),
-    .in_data  (events.data),
-    .out_valid(positions.valid),
-    .out_data (positions.data),
-    .tbl_req  (tbl.req),
-    .tbl_ack  (tbl.ack)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (events.valid),
+    .in_data    (events.data),
+    .out_valid  (positions.valid),
+    .out_data   (positions.data),
+    .tbl_req    (tbl.req),
+    .tbl_ack    (tbl.ack),
+    .stage2_work(valid[2] && work[2]),
+    .stage3_work(valid[3] && work[3]),
+    .stage3     ({lz_s3, mant_s3}),
+    .stage4     ({mant_s4, seed_s4, shift_s4})
 );
