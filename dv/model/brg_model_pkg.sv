@@ -133,6 +133,11 @@ package brg_model_pkg;
     int     fan;
     int     delay_offset;
     int     lm_eshift;
+    int     flood_block;
+    bit     flood_window_only;
+    int     spec_shift;
+    bit     spec_enable[SPEC_SELECTS];
+    int     spec_crystal[SPEC_SELECTS];
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -173,6 +178,13 @@ package brg_model_pkg;
       fan           = int'(RST_FAN);
       delay_offset  = int'(RST_DELAY_OFFSET);
       lm_eshift     = int'(RST_LM_ESHIFT);
+      flood_block       = 0;
+      flood_window_only = 0;
+      spec_shift        = 0;
+      foreach (spec_enable[i]) begin
+        spec_enable[i]  = 0;
+        spec_crystal[i] = 0;
+      end
       foreach (import_enable[i]) begin
         import_enable[i] = 0;
         import_owned[i]  = 0;
@@ -871,6 +883,8 @@ package brg_model_pkg;
     int              import_singles;
     int              import_order;
     int              import_discard;
+    int              flood[TBL_FLOOD_SIZE];
+    int              spectra[TBL_SPECTRA_SIZE];
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -903,6 +917,40 @@ package brg_model_pkg;
       import_singles = 0;
       import_order   = 0;
       import_discard = 0;
+      clear_flood();
+      clear_spectra();
+    endfunction
+
+    // ---- histograms -------------------------------------------------------------
+    function void clear_flood();
+      foreach (flood[a]) flood[a] = 0;
+    endfunction
+
+    function void clear_spectra();
+      foreach (spectra[a]) spectra[a] = 0;
+    endfunction
+
+    function void count_histograms(m_anger_t an);
+      int bin;
+      if (an.status != EV_OK && an.status != EV_ENERGY) return;
+      if (an.block == cfg.flood_block && (an.status == EV_OK || !cfg.flood_window_only)) begin
+        if (flood[an.iy * 64 + an.ix] < 65535) flood[an.iy * 64 + an.ix]++;
+      end
+      foreach (cfg.spec_enable[i]) begin
+        if (cfg.spec_enable[i] && cfg.spec_crystal[i] == an.block * 256 + an.crystal) begin
+          bin = an.energy >> cfg.spec_shift;
+          if (bin > SPEC_BINS - 1) bin = SPEC_BINS - 1;
+          if (spectra[i * SPEC_BINS + bin] < 65535) spectra[i * SPEC_BINS + bin]++;
+          break;
+        end
+      end
+    endfunction
+
+    function void to_energy(m_event_t ev);
+      m_anger_t an;
+      an = anger.compute(ev);
+      count_histograms(an);
+      anger_q.push_back(an);
     endfunction
 
     // stimulus as the block accepts it
@@ -910,7 +958,7 @@ package brg_model_pkg;
       ingest.strobe(raw, coarse, run);
       while (ingest.out_q.size() > 0) pulse.push(ingest.out_q.pop_front());
       pulse.step(coarse);
-      while (pulse.out_q.size() > 0) anger_q.push_back(anger.compute(pulse.out_q.pop_front()));
+      while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());
     endfunction
 
     function void hit(bit [31:0] word, longint unsigned now, bit run);
@@ -969,7 +1017,7 @@ package brg_model_pkg;
     function void join_all(longint unsigned end_now);
       m_single_t single;
       pulse.flush(end_now);
-      while (pulse.out_q.size() > 0) anger_q.push_back(anger.compute(pulse.out_q.pop_front()));
+      while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());
       foreach (anger_q[i]) begin
         while (hit_q.size() > 0 &&
                coarse_diff(anger_q[i].event_rec.ready, hit_q[0].accept_now) >= 0) begin

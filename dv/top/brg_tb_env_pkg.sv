@@ -145,6 +145,7 @@ package brg_tb_env_pkg;
           mcfg.run            = data[CTRL_RUN];
           mcfg.reject_both    = data[CTRL_REJECT_BOTH];
           mcfg.delayed_enable = data[CTRL_DELAYED_EN];
+          mcfg.flood_window_only = data[CTRL_FLOOD_WINDOW_ONLY];
         end
         REG_SECTOR_ID:     mcfg.sector_id     = int'(data[3:0]);
         REG_BASELINE_HOLD: mcfg.baseline_hold = int'(data[7:0]);
@@ -166,12 +167,18 @@ package brg_tb_env_pkg;
         REG_FAN:           mcfg.fan           = int'(data[15:0]);
         REG_DELAY_OFFSET:  mcfg.delay_offset  = int'(data[9:0]);
         REG_LM_ESHIFT:     mcfg.lm_eshift     = int'(data[3:0]);
+        REG_FLOOD_BLOCK:   mcfg.flood_block   = int'(data[2:0]);
+        REG_SPEC_SHIFT:    mcfg.spec_shift    = int'(data[3:0]);
         default: begin
           if (addr >= REG_TRIG_THRESH && addr < REG_TRIG_THRESH + 32) begin
             mcfg.trig_thresh[(addr - REG_TRIG_THRESH) / 4] = int'(data[15:0]);
           end
           if (addr >= REG_REARM_THRESH && addr < REG_REARM_THRESH + 32) begin
             mcfg.rearm_thresh[(addr - REG_REARM_THRESH) / 4] = int'(data[15:0]);
+          end
+          if (addr >= REG_SPEC_SEL && addr < REG_SPEC_SEL + 4 * SPEC_SELECTS) begin
+            mcfg.spec_enable[(addr - REG_SPEC_SEL) / 4]  = data[SPEC_SEL_EN];
+            mcfg.spec_crystal[(addr - REG_SPEC_SEL) / 4] = int'(data[10:0]);
           end
           if (addr >= REG_IMPORT_CFG && addr < REG_IMPORT_CFG + 32) begin
             mcfg.import_enable[(addr - REG_IMPORT_CFG) / 4] = data[IMPORT_EN];

@@ -104,6 +104,8 @@ package brg_tb_tests_pkg;
         "lm_drops":          test_lm_drops();
         "import_errors":     test_import_errors();
         "import_never":      test_import_never();
+        "histograms":        test_histograms();
+        "pileup_first":      test_pileup_first();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -831,6 +833,108 @@ package brg_tb_tests_pkg;
       if (!irq_status[IRQ_IMPORT_STALE]) env.fail("IRQ_STATUS.IMPORT_STALE clear");
       env.drain_and_check();
       if (env.model.prompt.pairs.size() == 0) env.fail("no prompt pairs predicted");
+    endtask
+    // ---- histograms ------------------------------------------------------------
+
+    // reads a histogram back and compares it with the model's counts
+    task compare_histogram(string name, bit [3:0] sel, int addr, int count, int expected[$],
+                           ref int missing);
+      int observed[$];
+      int shown;
+      env.apb.table_read(sel, addr, count, observed);
+      shown = 0;
+      foreach (observed[a]) begin
+        if (observed[a] > expected[a] || (observed[a] < expected[a] && env.counters[CNT_HIST_DROP] == 0)) begin
+          if (shown < 8) begin
+            env.fail($sformatf("%s bin %0d: %0d counted, %0d expected", name, addr + a,
+                               observed[a], expected[a]));
+          end
+          shown++;
+        end else begin
+          missing += expected[a] - observed[a];
+        end
+      end
+      if (shown > 8) env.fail($sformatf("%s: %0d bins wrong in all", name, shown));
+    endtask
+
+    // flood and spectra after a run, read through the table window
+    task test_histograms();
+      localparam int FLOOD_BLOCK = 3;
+      int crystals[6] = '{10, 77, 200, 131, 10, 77};
+      int blocks[6] = '{FLOOD_BLOCK, FLOOD_BLOCK, FLOOD_BLOCK, 5, 1, FLOOD_BLOCK};
+      int selects[5] = '{FLOOD_BLOCK * 256 + 77, FLOOD_BLOCK * 256 + 10, FLOOD_BLOCK * 256 + 200,
+                         5 * 256 + 131, FLOOD_BLOCK * 256 + 77};
+      bit enables[5] = '{1, 1, 0, 1, 1};
+      int gain[$];
+      int expected[$];
+      int missing;
+      int total;
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.pileup_percent = 0;
+      env.bring_up();
+      env.reg_write(REG_FLOOD_BLOCK, 32'(FLOOD_BLOCK));
+      env.reg_write(REG_SPEC_SHIFT, 32'd7);
+      foreach (selects[i]) begin
+        env.reg_write(reg_addr_t'(REG_SPEC_SEL + 4 * i),
+                      (32'(enables[i]) << SPEC_SEL_EN) | 32'(selects[i]));
+      end
+      env.ctrl_extra = 32'(1) << CTRL_FLOOD_WINDOW_ONLY;
+
+      // clear both, then rewrite the flood block's gains
+      env.wait_idle();
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+      for (int c = 0; c < 256; c++) gain.push_back(env.mcfg.gain[FLOOD_BLOCK * 256 + c]);
+      env.table_write(TBL_GAIN, FLOOD_BLOCK * 256, gain);
+
+      // The low energies fall below E_LOW, so the window-only flood skips them.
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < 60; k++) begin
+        photon(blocks[k % 6], crystals[k % 6], real'($urandom_range(150, 700)), t + 300 * k,
+               100 * k);
+        remote(0, t + 300 * k + 1, 500, 505.0);
+      end
+      repeat (300 * 60 + 2000) @(posedge vif.clk);
+      env.drain_and_check();
+
+      missing = 0;
+      expected.delete();
+      foreach (env.model.flood[a]) expected.push_back(env.model.flood[a]);
+      compare_histogram("FLOOD", TBL_FLOOD, 0, TBL_FLOOD_SIZE, expected, missing);
+      expected.delete();
+      for (int a = 0; a < 5 * SPEC_BINS; a++) expected.push_back(env.model.spectra[a]);
+      compare_histogram("SPECTRA", TBL_SPECTRA, 0, 5 * SPEC_BINS, expected, missing);
+      if (missing != int'(env.counters[CNT_HIST_DROP])) begin
+        env.fail($sformatf("histograms short by %0d counts, HIST_DROP %0d", missing,
+                           env.counters[CNT_HIST_DROP]));
+      end
+      total = 0;
+      foreach (env.model.flood[a]) total += env.model.flood[a];
+      $display("histograms: %0d flood counts, %0d dropped", total, missing);
+      if (total == 0) env.fail("no event reached the flood histogram");
+    endtask
+    // a rejected pile-up pair is the first record through the position pipeline
+    task test_pileup_first();
+      longint unsigned t;
+      imports(1, 8'h01);
+      knobs.reject_both = 1;
+      knobs.pileup_percent = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.set_run(1);
+      t = vif.now + 200;
+      photon(4, 77, 511.0, t, 0);
+      photon(4, 180, 480.0, t + 4 * 6, 2048);
+      photon(1, 30, 511.0, t + 1200, 0);
+      remote(0, t + 1200, 0, 511.0);
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+      if (env.model.pulse.pileups != 2) env.fail("the first pair was not rejected as a pile-up");
     endtask
   endclass
 
