@@ -147,7 +147,8 @@ the word.
 ``gate_in`` passes through a two-flop synchronizer. An edge of the
 synchronized signal is timestamped with ``now`` of the clock in which the
 synchronized value changes, and gives a gating tag when CTRL.GATE_RISE
-(rising) or CTRL.GATE_FALL (falling) is set.
+(rising) or CTRL.GATE_FALL (falling) is set. Edges in the first three clocks
+after ``rst_n`` rises are ignored.
 
 ``time_sync`` is synchronous. A rising edge (high in a clock after a low clock)
 loads the time base from TIME_PRESET while STATUS.IDLE is set, so ``now``
@@ -156,7 +157,8 @@ IRQ_TIME_IGNORED is set.
 
 ``test_cg_en`` holds every clock gate open. Clock gating is functionally
 transparent: every port and register behaves identically for every setting of
-``test_cg_en``, CG_CTRL.CG_ENABLE and CG_CTRL.CG_FORCE.
+``test_cg_en``, CG_CTRL.CG_ENABLE and CG_CTRL.CG_FORCE. The one exception is
+the PE_BUSY counter, which depends on CG_ENABLE and CG_FORCE (section 13).
 
 3.5 APB4
 --------
@@ -193,7 +195,8 @@ stays stable until it moves. The output follows the same AXI4-Stream subset.
 3.8 Interrupt
 -------------
 
-``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is non-zero.
+``irq`` is registered. It is high in every clock that follows a clock in
+which ``IRQ_STATUS & IRQ_MASK`` is non-zero.
 
 3.9 Ports during reset
 ----------------------
@@ -340,8 +343,9 @@ Address        Name             Access  Reset         Content
 =============  ===============  ======  ============  ===================================
 
 Bits above the listed field of a register read as zero and are ignored on
-write. A write of a value outside the stated range of CD_LOG2, WINDOW or
-DELAY_OFFSET is stored, and the behaviour that follows is not specified.
+write. A write of a value outside the stated range of WINDOW or DELAY_OFFSET
+is stored, and the behaviour that follows is not specified. CD_LOG2 stores and
+reads back the written value, and the TDC uses it clamped to 12 to 24.
 
 6.2 Register fields
 -------------------
@@ -392,6 +396,8 @@ Bit    Command       When   Action
 
 A command takes effect in the clock after the APB access phase. A TIME_LOAD
 therefore shows TIME_PRESET in ``now`` two clocks after the access phase.
+STATUS.IDLE reads clear for three clocks after every accepted FLOOD_CLEAR,
+SPEC_CLEAR, CD_BUILD or CD_CLEAR, and stays clear while the pass runs.
 
 The interrupt causes in IRQ_STATUS (and the enables at the same positions of
 IRQ_MASK) are listed below. A bit is set by its event and cleared by writing
@@ -459,9 +465,9 @@ Unit   Name               Unit   Name
 =====  ===============    =====  ===============
 
 A unit is idle when it holds no work: its storage is empty, nothing is in
-flight and no command pass runs. A due timer does not count as work. Note
-that brg_lm is not idle while its output FIFO holds words, so a stalled
-list-mode output keeps STATUS.IDLE clear.
+flight and no command pass runs. A due timer and a held time or gating tag
+do not count as work. Note that brg_lm is not idle while its output FIFO holds
+words, so a stalled list-mode output keeps STATUS.IDLE clear.
 
 6.4 Errors
 ----------
@@ -469,6 +475,7 @@ list-mode output keeps STATUS.IDLE clear.
 An access ends with PSLVERR in these cases, and has no other effect:
 
 * an unmapped address,
+* an address that is not a multiple of four,
 * a write to an RO register,
 * a TBL_DATA access while STATUS.IDLE is clear,
 * a TBL_DATA write with ``pstrb`` other than ``4'hF``,
@@ -496,10 +503,10 @@ Index  Name                   Counts
 4      STALE                  stale records
 5      PILEUP                 pile-up records
 6      PE_EVENTS              ok records leaving the pulse engine
-7      PE_BUSY                clocks with the pulse engine's core gate enable high
+7      PE_BUSY                clocks with the pulse engine's core gate enable high (section 13)
 8      SUM_ZERO               ok events with S = 0
 9      ENERGY_REJECT          events outside the energy window
-10     HIST_DROP              histogram updates dropped for a full update FIFO
+10     HIST_DROP              histogram updates dropped for a full update FIFO or a clear pass
 11     TDC_HITS               TDC words accepted
 12     TDC_DISCARD            TDC words discarded while RUN is clear
 13     TDC_ORPHAN             hits removed without a match
@@ -529,8 +536,8 @@ Index  Name                   Counts
 44     LM_DROP_DELAYED        delayed words dropped
 45     LM_DROP_TAG            time and gating tags dropped
 46     LM_DROP_SNAPSHOT       snapshot words dropped
-47     TIME_TAGS              time tags generated
-48     GATE_TAGS              gating tags generated
+47     TIME_TAGS              time tags that fell due
+48     GATE_TAGS              enabled gating edges, including those dropped for a held tag
 49     SNAPSHOTS              snapshots latched
 =====  =====================  ==================================================================
 
@@ -580,9 +587,11 @@ The trigger rules are applied on every accepted strobe in this order:
    ``gap < PILEUP_LEN``, and ``gap`` is then zeroed. A trigger one strobe
    after the previous one thus has a gap of 1.
 
-While RUN is clear, ``armed``, ``step_ready`` and ``gap`` advance in the same
-way, but no trigger record is made and nothing is counted. The first trigger of a block after reset is never
-close.
+While RUN is clear, no trigger fires. The rules still run, and a trigger that
+would have fired clears ``armed`` and ``step_ready`` and zeroes ``gap`` as if
+it had fired, but no record is made and nothing is counted. The first trigger
+of a block after reset is never close. TRIGGERS counts threshold triggers and
+TAIL_TRIGGERS counts tail triggers.
 
 The freeze rules decide whether the baselines of a block update:
 
@@ -600,7 +609,7 @@ The freeze rules decide whether the baselines of a block update:
 
 Each accepted strobe writes every block's store word ``{D, C, B, A}``, each
 sample as ``s - 2048`` in 12-bit two's complement, A in bits [11:0], at the
-strobe's index.
+strobe's index. The write is made in the clock after the accepted strobe.
 
 A trigger record holds the block, the sample index ``n`` of its strobe, the
 coarse time ``now`` of the clock in which the strobe was accepted, the four
@@ -623,21 +632,24 @@ The trigger queue holds 16 records in order. A record that finds it full is
 dropped and counted (QUEUE_OVF). A record enters with status pile-up when
 ``tail`` or ``close`` is set. Under REJECT_BOTH, a ``close`` record also marks
 as pile-up the most recent earlier record of the same block still in the
-queue. Every pile-up record is counted once (PILEUP) when it leaves.
+queue. It does so also when it is itself dropped for a full queue.
 
 Records leave in order. A pile-up record leaves as soon as it reaches the head.
 An ok record at the head with index ``n`` starts when both hold (16-bit
 modular compares):
 
 * the store has written index ``n + offset + N - 1``,
-* the block's decided index has reached ``n + PILEUP_LEN - 1``.
+* the block's decided index has reached ``n + PILEUP_LEN - 1``,
+* fewer than four ok records have started and not yet left.
 
-At start, the record leaves as stale (STALE), with no MAC work, unless
+At start, the record leaves as stale, with no MAC work, when
 
-``last_written - (n + offset - m + 1) + ceil(service(type, m, N) / 4) + 1 < 512``
+``last_written - (n + offset - m + 1) + ceil((service + 1) / 4) + 1 >= 512``
 
 where ``last_written`` is the newest stored index and ``service`` is the
-formula of section 10.1. Non-ok records carry zero lane values.
+service time of section 10.1. It is also stale when its window starts before
+the first sample written since reset. Non-ok records carry zero lane values.
+STALE, PILEUP and PE_EVENTS count a record when it leaves the engine.
 
 The kernel of block ``b`` is slot BLOCK_KERNEL[b]. Its descriptor gives type,
 ``m = LEN_M1 + 1``, offset, ``N`` (1, 2 or 4), shift and SUMH, and its
@@ -686,14 +698,16 @@ With the four lane values A, B, C and D:
   and likewise ``iy`` from ``NY``.
 * ``crystal = POSMAP[block * 4096 + iy * 64 + ix]``.
 
-Non-ok records pass with no arithmetic.
+Non-ok records pass with no arithmetic. Every record leaves the unit 11
+clocks after it enters.
 
 8.4 Energy
 ----------
 
 ``E = min((S * GAIN[block * 256 + crystal]) >> 14, 65535)``. An ok event
 passes when ``E_LOW <= E <= E_HIGH``, and otherwise becomes an
-energy-reject record (ENERGY_REJECT).
+energy-reject record (ENERGY_REJECT). Every record leaves the unit 5 clocks
+after it enters.
 
 The flood histogram adds one to bin ``iy * 64 + ix`` for every event of
 FLOOD_BLOCK that was ok before the window and, when FLOOD_WINDOW_ONLY is set,
@@ -702,10 +716,13 @@ every event (ok or energy reject) whose local crystal index equals
 SPEC_SEL[i].CRYSTAL with SPEC_SEL[i].EN set, the lowest such ``i`` only. Bins
 saturate at 65535. Each histogram has an 8-entry update FIFO, and an update
 that finds it full is dropped and counted (HIST_DROP). This affects the
-histogram only.
+histogram only. An update reads its bin and writes it in the next clock. An
+update of the bin last written skips the read, so a burst on one bin drains at
+one update per clock.
 
 FLOOD_CLEAR and SPEC_CLEAR zero their histogram in one pass, during which the
-unit is not idle.
+unit is not idle. A histogram update that arrives while a clear pass runs is
+dropped and counted in HIST_DROP.
 
 8.5 TDC
 -------
@@ -713,32 +730,50 @@ unit is not idle.
 An accepted word with block ``b``, code ``c`` and coarse ``hc`` gives the hit
 coarse time ``t = {now[43:22], hc}``, less 2^22 when ``hc > now[21:0]``, with
 ``now`` of the accept clock, and the fraction ``FINE[b * 128 + c]``.
-TDC_HITS counts accepted words.
+TDC_HITS counts accepted words. The hit leaves the TDC three clocks after the
+clock of its word.
 
 While CD_MODE and RUN are set, accepted words of CD_BLOCK add one to bin
 ``code`` of a 128-bin, 24-bit code-density histogram until the total reaches
-2^CD_LOG2. CD_DONE is then set and counting stops. The hits are also processed
-normally. Reset and CD_CLEAR zero the bins, the total and CD_DONE. CD_BUILD
-writes, in one pass of 128 clocks, for ``c = 0 .. 127``:
+2^CD_LOG2. CD_DONE is then set and counting stops. A bin saturates at
+2^24 - 1. The hits are also processed normally. Reset and CD_CLEAR zero the
+bins, the total and CD_DONE. CD_BUILD writes, in one pass of 128 clocks, for
+``c = 0 .. 127``:
 
 ``FINE[CD_BLOCK * 128 + c] = min(4095, (sum over k < c of bin[k] + floor(bin[c] / 2)) >> (CD_LOG2 - 12))``
 
 8.6 Match
 ---------
 
-Each block has a FIFO of 8 hits in arrival order. For an event of block ``b``
+Each block has a FIFO of 8 hits in arrival order. A hit that finds it full
+pushes out the oldest hit, which is a TDC orphan. For a record of block ``b``
 with trigger coarse time ``ta`` and a hit with coarse time ``th``, let
 ``r = (ta - th) - MATCH_OFFSET`` (44-bit modular, signed). The hit is in the
 window when ``|r| <= MATCH_TOL`` and too old when ``r > MATCH_TOL``.
 
-For each record, the too-old hits at the front of the block's FIFO are removed
-as TDC orphans. Then the first hit in the window among the first four entries
-is consumed. An ok event with no hit in the window is an ADC orphan
-(ADC_ORPHAN). A non-ok record consumes a hit the same way and is then dropped
-with no further count. A hit is also a TDC orphan when ``now - th >
-HIT_TIMEOUT`` while it waits, or when it is pushed out of a full FIFO (the
-oldest leaves). HIT_TIMEOUT must exceed the trigger-to-match latency (section
-10.3).
+A record passes a compare stage and then the join. It sees every hit of its
+block that reaches the matcher up to two clocks after the record arrives. At
+the join:
+
+1. every too-old hit at the front of the FIFO that the record sees is removed
+   as a TDC orphan, up to all 8,
+2. the hit then at the front is consumed if it is in the window,
+3. otherwise no hit is consumed, and an ok record is an ADC orphan
+   (ADC_ORPHAN).
+
+Only the front hit is a candidate. A non-ok record consumes a hit in the same
+way and is then dropped with no further count. The hits of a block leave the
+TDC in time order when its TDC words arrive in time order, and for such
+traffic the rule gives the same result as taking the first hit in the window
+among the first four.
+
+In every clock in which no record of block ``b`` is at the join, the front hit
+of block ``b`` is removed as a TDC orphan when ``now - th > HIT_TIMEOUT``, or
+when it is too old for the latest record of block ``b`` to reach the compare
+stage. That record's bound is kept after the record passes, and is dropped one
+clock after the block's FIFO becomes empty. HIT_TIMEOUT must exceed the
+trigger-to-match latency (section 10.3). These rules assume that MATCH_OFFSET
+and MATCH_TOL do not change while RUN is set.
 
 A matched ok event gives a single:
 
@@ -752,10 +787,11 @@ A matched ok event gives a single:
 
 The sorter holds up to 32 singles in timestamp order, equal times in arrival
 order, and takes one insert and one release per clock. With ``L`` =
-SORT_LATENCY, the oldest entry is released when its time is at or below
-``(now - L) << 12``. When the buffer holds 32 entries and a single arrives,
-the oldest of the held entries and the new one is released in that clock and
-counted (SORT_EARLY) unless it was due anyway.
+SORT_LATENCY, the oldest entry is due when its time is at or below
+``(now - L) << 12``, and it is released one or two clocks after the first
+clock in which it is due. When the buffer holds 32 entries and a single
+arrives, the oldest of the held entries and the new one is released in that
+clock and counted (SORT_EARLY) unless it was due anyway.
 
 A single older than the last beat the sorter has emitted, including a beat
 emitted in the same clock, is late, dropped and counted (SORT_LATE). A single
@@ -764,8 +800,13 @@ equal to the last beat is not late.
 When no beat has left for WM_INTERVAL clocks, the sorter emits the watermark
 ``max(last, min((now - L) << 12, oldest held))``, or without a valid last beat
 ``min((now - L) << 12, oldest held)``, but only when it is later than the last
-beat. The oldest held term is omitted when the buffer is empty. Watermarks go
-on while RUN is clear. Reset and a time load clear the last beat.
+beat. The oldest held term is omitted when the buffer is empty. Reset and a
+time load clear the last beat.
+
+While RUN is clear, watermarks go on until one has passed the time of the last
+released single by 1056 periods (``(2^10 + 32) << 12``), and then the sorter
+sends none, so the block can settle to STATUS.IDLE. The limit covers the
+widest delayed window (DELAY_OFFSET plus WINDOW) with a margin.
 
 8.8 Exchange and merge
 ----------------------
@@ -821,15 +862,18 @@ beat older than the input's ``last``, or an import beat older than ``M``, is
 dropped and counted (IMPORT_ORDER). A watermark that passes is consumed into
 ``last``. A single that passes sets the frontier from the next clock. A stale
 import's head single is dropped in the same way as soon as ``M`` passes it.
-For a member, the check against ``M`` can fail only for the first beats after
-RUN rises, EN is set or a time load, while the frontier is still invalid.
+Every import is checked against ``M``, because ``M`` moves on while an import
+is out of the tree (RUN clear, EN clear or stale). When RUN is cleared and set
+again while singles are still in flight on an import, those that arrive after
+RUN rises and are older than ``M`` are therefore dropped and counted in
+IMPORT_ORDER.
 
 Membership changes as follows for each enabled import:
 
-* In any clock, a member is marked stale when it holds no single in its leaf,
-  FIFO or input register and its frontier is valid and below
-  ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid and
-  ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
+* In any clock, a member is marked stale when it is starved (no head single
+  and no beat in its leaf, FIFO or input register) and its frontier is valid
+  and below ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid
+  and ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
   and counts IMPORT_STALE once.
 * In the emit clock, a stale import rejoins when its frontier is valid and
   not below the time selected in that cycle, or not below ``M`` when nothing
@@ -853,7 +897,12 @@ import singles as they are and the local singles with DELAY_OFFSET << 12
 added, through a 32-entry delay FIFO and a two-input ordered merge, equal
 times local first. The import singles wait for the merge in a 16-entry
 queue. A single that finds the delay FIFO or the import queue full is dropped
-and counted (DELAY_DROP) on the delayed path only.
+and counted (DELAY_DROP) on the delayed path only. Clearing DELAYED_EN
+flushes the delayed path, and the members of an open delayed group are then
+not counted.
+
+Beats reach each comparator at least two clocks apart, as the merge emits at
+most one beat per two clocks, and the comparators rely on this spacing.
 
 A single that arrives with no group open opens one at ``t_open``, its own
 time. A later single joins when ``t - t_open < WINDOW * 4096``. A single at or
@@ -898,20 +947,22 @@ tag follows as soon as there is room. Drop tags are never dropped.
 With TAG_EN set and TAG_INTERVAL non-zero, time tags fall due at
 ``T0 + k * TAG_INTERVAL``, ``k = 1, 2, ...``, where ``T0`` is ``now`` when
 TAG_EN was set or at the last time load. No tag time is skipped, and the next
-deadline is armed when a tag is written. A gating tag has the time of its
-edge. A time or gating tag with time T is written once the prompt watermark,
-or the time of a prompt pair that arrives, is at or beyond ``T << 12``, and
-before that pair. Every prompt word before the tag is thus earlier than T and
+deadline is armed when a tag is written. TIME_TAGS counts each tag as it falls
+due. A gating tag has the time of its edge. A time or gating tag with time T
+is written once the prompt watermark, or the time of a prompt pair that
+arrives, is at or beyond ``T << 12``, and before that pair. Every prompt word before the tag is thus earlier than T and
 every prompt word after it is not. One tag of each kind is held. A gating
-edge that finds one held is dropped and counted (LM_DROP_TAG). When both are
-due at the same T, the time tag goes first.
+edge that finds one held is dropped and counted (LM_DROP_TAG), and GATE_TAGS
+counts every enabled edge, dropped or not. When both are due at the same T,
+the time tag goes first. A time load discards both held tags, and clearing
+TAG_EN discards a held time tag.
 
 A snapshot (CMD.SNAPSHOT, or every SNAP_INTERVAL periods from the time
 SNAP_PERIODIC was set while SNAP_PERIODIC and a non-zero SNAP_INTERVAL) latches
 every counter in one clock, with the values held before that clock's
-increments and clear, and writes the 64 words at most one per clock. A request
-while a snapshot is being written is held, and further requests merge into
-it.
+increments and clear, and writes the 64 words at one word per two clocks, so
+a snapshot takes 128 clocks. A request while a snapshot is being written is
+held, and further requests merge into it.
 
 Delayed words, snapshot words and drop tags are not ordered against prompt
 words or tags.
@@ -949,8 +1000,8 @@ Id    Name      Owner            Size    Address                            Entr
 9     BASELINE  brg_adc_ingest   32      ``lane``                           16-bit baseline, 12.4, read only
 ====  ========  ===============  ======  =================================  ====================================
 
-A write to BASELINE completes without error and is ignored. Ids 10 to 15 are
-unknown.
+A write to BASELINE completes without error and is ignored. CDHIST can be
+written as well as read. Ids 10 to 15 are unknown.
 
 The fields of descriptor word 0 are listed below. Word 1 holds SUMH in bits
 [21:0], signed, which software sets to the sum of the ``m`` expanded taps.
@@ -958,10 +1009,10 @@ The fields of descriptor word 0 are listed below. Word 1 holds SUMH in bits
 =======  ========  ===========================================================
 Bits     Field     Meaning
 =======  ========  ===========================================================
-[1:0]    TYPE      0 general, 1 symmetric, 2 antisymmetric, 3 reserved
+[1:0]    TYPE      0 general, 1 symmetric, 2 antisymmetric, 3 runs as general
 [6:2]    LEN_M1    ``m - 1``
 [12:7]   OFFSET    alignment offset, 0 to 63 samples
-[14:13]  NOUT      0 gives N = 1, 1 gives N = 2, 2 gives N = 4, 3 reserved
+[14:13]  NOUT      0 gives N = 1, 1 gives N = 2, 2 and 3 give N = 4
 [20:16]  SHIFT     output shift
 =======  ========  ===========================================================
 
@@ -974,9 +1025,10 @@ answers one to eight clocks later. ``pready`` is high in the clock after the
 answer, so the access has 2 to 9 wait states. The access then advances
 TBL_ADDR by one (modulo 2^16). TBL_SEL and TBL_ADDR can be
 written at any time. Because tables are reached only while every unit is idle,
-a table access never meets a datapath access. No RAM is cleared by reset, so
-the tables hold unknown values after power-up and keep their contents through
-a reset.
+a table access never meets a datapath access. Reset clears no table except
+CDHIST (bins to zero) and BASELINE (to 2048.0). Every other table, the kernel
+descriptors and coefficients included, holds unknown values after power-up and
+keeps its contents through a reset.
 
 10 Budgets
 ==========
@@ -987,16 +1039,19 @@ a reset.
 The service time of a trigger is the number of clocks between its start and
 the start of the next queued trigger. Symmetric and antisymmetric kernels read
 one sample pair per clock, and the centre of an odd kernel is one read, so a
-kernel needs ``ceil(m / 2)`` reads per output. A general kernel reads one
-sample per clock, ``m`` reads per output. The reads of one trigger are
+folded kernel takes ``ceil(m / 2)`` steps per output. A general kernel reads
+one sample per clock and takes ``m`` steps per output. Every trigger that
+starts takes at least five steps, because the correction multiplier is shared
+between triggers and must not be overrun. The steps of one trigger are
 
-``R = N * ceil(m / 2)`` (symmetric, antisymmetric), ``R = N * m`` (general).
+``R = max(5, N * ceil(m / 2))`` (symmetric, antisymmetric),
+``R = max(5, N * m)`` (general).
 
 The store is written once per accepted strobe, at most once in four clocks,
 and each write stalls the engine for one clock. The worst-case service time is
 therefore
 
-``service(type, m, N) = R + ceil(R / 3)`` clocks.
+``service = R + ceil(R / 3)`` clocks.
 
 This is the value used by the stale rule of section 8.2. The result pipeline
 adds a fixed latency, which overlaps the next trigger and is not part of the
@@ -1008,7 +1063,7 @@ Type            m     N     R      service
 symmetric       32    2     32     43
 symmetric       31    2     32     43
 symmetric       32    4     64     86
-symmetric       3     1     2      3
+symmetric       3     1     5      7
 general         32    1     32     43
 general         32    2     64     86
 general         32    4     128    171
@@ -1017,8 +1072,8 @@ general         32    4     128    171
 The reference kernel (symmetric, m = 32, N = 2) takes 43 clocks against a
 budget of 48 and a rated-load spacing of 90 clocks, so the engine is about 48%
 busy at rated load. The sustainable trigger rate of the instance is 360 MHz
-divided by the service time. The designers' measured figure is given in the
-README.
+divided by the service time. Reference triggers back to back were measured at
+42.7 clocks each in simulation.
 
 10.2 Trigger queue
 ------------------
@@ -1091,14 +1146,14 @@ counter clear and increment, one clock         counter equals the increment
 snapshot latch and increment or clear          snapshot holds the values before that clock
 IRQ_STATUS event and write-one clear           bit stays set
 table access while STATUS.IDLE is clear        PSLVERR in the first access clock, no table access
-CTRL.RUN set while a command pass runs         pass completes, updates that meet it are dropped (HIST_DROP)
-RUN set during CD_BUILD, hit meets the pass     pass completes, that hit's fraction is not specified
+CTRL.RUN set while a command pass runs         pass completes, histogram updates meeting it are dropped
+RUN set during CD_BUILD, hit meets the pass    pass completes, that hit's fraction is not specified
 time load (``time_sync`` or CMD) while busy    ignored, IRQ_TIME_IGNORED
 ``time_sync`` edge and CMD.TIME_LOAD together  one load
 CD_BUILD and CD_CLEAR in one write             not specified, software must not do it
 trigger in several blocks on one strobe        queued lowest block first, one per clock
 trigger while its pending register is full     dropped, QUEUE_OVF
-close trigger dropped, REJECT_BOTH set          earlier partner is not marked and can leave as ok
+close trigger dropped, REJECT_BOTH set         earlier partner still in the queue is marked pile-up
 store write and engine read of one bank        engine stalls one clock
 store write over a queued trigger's window     stale record if the window cannot survive service
 histogram bin updated back to back             both updates count (bin + 2), by forwarding
@@ -1115,6 +1170,7 @@ prompt, delayed and snapshot words together    free between kinds, prompt order 
 snapshot request while one is written          held, further requests merge
 energy exactly E_LOW or E_HIGH                 inside the window
 match with ``abs(r)`` exactly MATCH_TOL        matched
+hit and event of one block in one clock        the event sees the hit
 =============================================  ================================================================
 
 13 Reset, Clocking and Power
@@ -1123,7 +1179,7 @@ match with ``abs(r)`` exactly MATCH_TOL        matched
 Reset clears all control state: registers to their reset values, counters,
 the time base, every valid flag, queues, FIFOs, the sorter, the merge and the
 comparators, pending tags and snapshots, the code-density bins and the
-baselines (to 2048.0). It clears no RAM and no data register. The port
+baselines (to 2048.0). It clears no other table and no data register. The port
 behaviour during reset is given in section 3.9. The block has one reset domain,
 so a reset always applies to the whole block.
 
@@ -1134,7 +1190,10 @@ deadline), or the unit's CG_FORCE bit, or CG_ENABLE clear, or reset, or
 an armed timer does not hold a gate open, and a due deadline opens it. The
 ingest and the sample store run on the ungated sample branch. The pulse
 engine's core gate is open only from a trigger's start to its result and for
-table access, and PE_BUSY counts its clocks.
+table access. PE_BUSY counts every clock in which the core gate enable is
+high, including the clocks of reset and those forced by CG_ENABLE clear or
+CG_FORCE bit 17, so the duty below is measured with CG_ENABLE set and
+CG_FORCE clear.
 
 At 10% of rated load the core gate enable must be high in under 20% of clocks.
 It is open about 55 clocks per trigger for the reference kernel, so about 6%
@@ -1167,7 +1226,15 @@ No.   Change                                                      Reason
 10    a stale import rejoins in the emit clock against the        a rejoining or newly filled input could otherwise break order
       selected time, and the emit acts on the values registered
       at select
-11    every import head is checked against ``M``                  first beats after RUN rises could otherwise go back in time
+11    every import head is checked against ``M``                  ``M`` moves on while an import is out of the tree, so its
+                                                                  first beats back could otherwise go back in time
+12    only the front hit of a block is a match candidate, after   the same result as the first in window among four while a
+      every too-old hit the record sees is removed                block's hits arrive in time order, which the TDC keeps
+13    every trigger takes at least five engine steps              the shared correction multiplier must not be overrun
+14    sorter watermarks stop while RUN is clear once past the     a watermark every WM_INTERVAL would keep the units busy, so
+      last single by the widest delayed window                    STATUS.IDLE would never settle
+15    an import holding a beat is never marked stale for lag      its frontier moves at the next select, and once stale its
+                                                                  held singles would be dropped as ``M`` passed them
 ====  ==========================================================  ================================================================
 
 15 Protocol Models
