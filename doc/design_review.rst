@@ -8,8 +8,8 @@ Baringo-CP Design Review
 The plan was reviewed against the requirements before design work started.
 Each finding below was shown with a concrete failing case and is fixed in the
 specification. Findings R1 to R15 come from the first review of the plan, and
-S1 to S6 from a second review of the refined plan. A test that has not been
-written yet is marked "not yet covered".
+S1 to S6 from a second review of the refined plan. The last column names the
+tests and model runs that cover each fix, and says what is still missing.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +28,8 @@ written yet is marked "not yet covered".
      - Every held time has a valid flag that reset and every time load clear.
        A time load is accepted only while STATUS.IDLE is set, and is
        otherwise ignored and flagged.
-     - not yet covered
+     - top_time_wrap_44, top_tdc_coarse_wrap, coinc_wrap, top_time_sync_run,
+       xchg_time_load_mid, csr_timebase
    * - R2
      - With clock gating on and a quiet sector, the sorter's watermark timer
        stops in gated flops, so peers mark the export stale and the last
@@ -36,7 +37,9 @@ written yet is marked "not yet covered".
      - high
      - Timers compare a stored deadline with the ungated time base, and a due
        deadline opens the unit's gate.
-     - not yet covered
+     - xchg_merge_wm_only and xchg_sort_full_late with gating on,
+       top_import_silent, top_time_tags and top_snapshots (gating on from
+       reset)
    * - R3
      - RUN is cleared while hits still arrive. The TDC keeps reading the fine
        tables, IDLE never sets, and a table access either hangs APB or meets
@@ -44,7 +47,7 @@ written yet is marked "not yet covered".
      - high
      - TDC words are discarded while RUN is clear. A table access while not
        idle ends at once with PSLVERR.
-     - not yet covered
+     - top_stop_drain, csr_tables, csr_random
    * - R4
      - At rated load with eight imports, the sorter releases only into a
        two-entry merge leaf and stalls while the merge waits for the slowest
@@ -54,7 +57,8 @@ written yet is marked "not yet covered".
      - Release never waits for the merge. Released singles go into a
        32-entry local merge FIFO and the export FIFO, and the sorter
        watermark is bounded by the oldest held single.
-     - not yet covered
+     - top_rated_load, top_main_eight_imports, top_four_instances,
+       xchg_local_ovf, top_rated_load_long
    * - R5
      - The merge takes an import's only single at 5010 after emitting 5000.
        With the FIFO empty the frontier falls back to the last watermark
@@ -63,7 +67,8 @@ written yet is marked "not yet covered".
      - high
      - The frontier is the head single's time or else the time of the last
        beat taken, single or watermark.
-     - both link models (frontier invariant), test not yet covered
+     - both link models (frontier invariant), xchg_merge_random and
+       xchg_merge_wm_only (order assertions on the merge output)
    * - R6
      - A second photon lands on a pulse tail while the sum is still above
        re-arm. No trigger and no pile-up record result, the first event
@@ -71,7 +76,8 @@ written yet is marked "not yet covered".
      - high
      - While disarmed, a rise of the sum above PILEUP_STEP raises a tail
        trigger that enters the pile-up policy without MAC work.
-     - not yet covered
+     - top_rated_load and top_rated_load_long (scanner pile-up, loss
+       identity), pe_pileup_keep, pe_pileup_both
    * - R7
      - Under reject-both, a partner trigger at PILEUP_LEN - 1 samples while
        other blocks trigger on the same strobe reaches the queue after the
@@ -80,7 +86,7 @@ written yet is marked "not yet covered".
      - A trigger starts only when its block's decisions have reached the
        queue through ``n + PILEUP_LEN - 1``. Triggers dropped for a full
        queue still count for pile-up.
-     - not yet covered
+     - pe_pileup_both, pe_pileup_keep, top_pileup_store_wrap
    * - R8
      - A symmetric kernel of odd length doubles its centre sample (600
        instead of 400 for [1 2 1] on a constant 100), and m = 1 with N > 1
@@ -88,14 +94,15 @@ written yet is marked "not yet covered".
      - high
      - The centre sample is read alone with zero on the other pre-adder
        input. Carry-over is off for m = 1.
-     - not yet covered
+     - pe_kernels
    * - R9
      - In the idle test the merge repeats the same minimum frontier as a
        watermark every two clocks, keeping three units' gates open.
      - high
      - A watermark is sent only when it is later than its stream's last
        beat.
-     - both link models (no repeated watermark), power run not yet done
+     - both link models (no repeated watermark), xchg_merge_wm_only. The
+       idle-test power run after place and route is not yet covered.
    * - R10
      - At 10% load with a long shaping length, queued triggers hold the core
        gate open while they wait for their windows, about 21% duty against
@@ -103,7 +110,7 @@ written yet is marked "not yet covered".
      - medium
      - The queue and the start check run on the sample branch, and the core
        gate opens only from start to result.
-     - not yet covered
+     - pe_duty (PILEUP_LEN 40), top_power_10pct
    * - R11
      - Rounding stored samples against a fractional baseline gives a
        correlated error of up to 0.44% of a corner photopeak, and signed
@@ -111,14 +118,15 @@ written yet is marked "not yet covered".
      - medium
      - Samples are stored in offset binary, and ``(baseline - 2048) x SUMH``
        is subtracted per lane after the MACs.
-     - not yet covered
+     - accuracy check of make test against the double-precision model, on the
+       vectors of top_main_one_import and top_rated_load
    * - R12
      - With WINDOW = 16, a group open at T0 and a tag due at T0 + 5, a merge
        watermark at T0 + 12 releases the tag before the pair stamped T0.
      - high
      - Each comparator writes its pair before the closing watermark and
        passes a watermark held down to the open time of an open group.
-     - not yet covered
+     - coinc_tag_window, coinc_window16, top_time_tags
    * - R13
      - Events of two blocks on consecutive clocks, both on selected
        crystals, make the second spectrum read meet the first write on the
@@ -126,7 +134,9 @@ written yet is marked "not yet covered".
      - medium
      - Each update takes two clocks through an 8-entry FIFO with forwarding.
        An update that finds the FIFO full is dropped and counted.
-     - not yet covered
+     - top_histograms (bins against the model, shortfall equal to HIST_DROP).
+       A directed burst on one bin and a forced FIFO-full drop are not yet
+       covered.
    * - R14
      - For singles in sectors 0, 8 and 9 with pair 0-8 owned elsewhere, one
        instance discards the sector 8 single and pairs the other two, so one
@@ -135,14 +145,16 @@ written yet is marked "not yet covered".
      - Every enabled import joins the group and only owned pairs are emitted.
        The remaining overlap between instances is a documented property of
        partitioning by sector pair.
-     - not yet covered
+     - top_four_instances (shared singles reported), top_import_ownership,
+       coinc_triple, top_triple_no_partner
    * - R15
      - The queue budget counted service time only, while every trigger also
        waits 128 clocks for its window.
      - medium
      - The budget is restated as about 5e-8 full-queue probability per
        trigger at rated load, rising at offset 63.
-     - not yet covered
+     - pe_queue_full (drop on a full queue). The queue high-water mark of a
+       rated-load run is not yet reported.
    * - S1
      - One photon with sums 0, 250, 700, 1000 (trigger 200, step 150) fires
        at 250, and the rises of 450 and 300 then raise two tail triggers. No
@@ -150,7 +162,8 @@ written yet is marked "not yet covered".
      - high
      - After any trigger the step detector stays off until one strobe rises
        by no more than PILEUP_STEP.
-     - not yet covered
+     - not yet covered. Top runs compare TAIL_TRIGGERS with the model on
+       scanner pulses, but the directed ramp 0, 250, 700, 1000 is missing.
    * - S2
      - A pedestal step of 15 counts per lane puts the block sum at 60, above
        a re-arm of 40. The baselines freeze, the sum stays at 60, and the
@@ -159,7 +172,8 @@ written yet is marked "not yet covered".
      - A freeze lasts at most FREEZE_MAX strobes, then the baselines track
        until the sum falls below re-arm. The freeze is ignored while RUN is
        clear, and baselines reset to 2048.0.
-     - not yet covered
+     - not yet covered. A run with a pedestal step above re-arm that reaches
+       FREEZE_MAX, with RUN set and clear, is missing.
    * - S3
      - An enabled import whose far end is off never sends a beat. Its
        frontier is invalid and can never fall behind the stale bound, so it
@@ -168,7 +182,7 @@ written yet is marked "not yet covered".
      - An invalid frontier blocks the merge for at most STALE_LIMIT periods
        after RUN rises, the import is enabled or the time is loaded, and the
        import is then stale.
-     - both link models (liveness), test not yet covered
+     - top_import_never, xchg_merge_stale, both link models (liveness)
    * - S4
      - With PILEUP_LEN = 32, triggers at samples 100 and 40,100 compare as
        close through the 16-bit index wrap, losing about 40% of singles at
@@ -176,14 +190,17 @@ written yet is marked "not yet covered".
      - high
      - Pile-up is decided when the trigger fires, from a saturating count of
        strobes since the previous trigger.
-     - not yet covered
+     - top_rated_load_long and top_import_silent_long (past the 16-bit index
+       wrap, PILEUP against the model), pe_wrap. A low-rate run near 1,000
+       singles/s per block is missing.
    * - S5
      - A code above the last populated bin builds to 65,536 >> 4 = 4096,
        stored as 0, so a later hit with that code is a full period early with
        no flag.
      - high
      - The built value is clamped at 4095.
-     - not yet covered
+     - not yet covered. A CD_BUILD with codes beyond the last populated bin is
+       missing.
    * - S6
      - A general kernel with m = 32 and N = 4 passes the stale check with its
        oldest sample 500 strobes old, and its last output reads samples
@@ -191,4 +208,4 @@ written yet is marked "not yet covered".
      - high
      - At start the oldest needed sample must survive the worst-case service
        time of the kernel, otherwise the record is stale.
-     - not yet covered
+     - pe_stale
