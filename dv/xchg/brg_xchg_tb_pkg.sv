@@ -24,7 +24,14 @@ package brg_xchg_tb_pkg;
     bit              owned;
     longint unsigned cycle;
     key_t            now;
+    bit              may_drop;
   } record_t;
+
+  typedef struct {
+    key_t            key;
+    bit              wm;
+    longint unsigned cycle;
+  } beat_record_t;
 
   function automatic logic [LINK_W-1:0] link_beat(input logic [1:0] kind, input key_t key,
                                                    input logic [14:0] crystal,
@@ -49,6 +56,7 @@ package brg_xchg_tb_pkg;
     logic [LINK_W-1:0] data;
     bit                single;
     bit                expect_drop;
+    bit                may_drop;
     key_t              key;
     logic [14:0]       crystal;
     logic [15:0]       energy;
@@ -248,6 +256,22 @@ package brg_xchg_tb_pkg;
     int                    import_order_expected;
     int                    import_discard_expected;
     longint unsigned       counter        [string];
+    beat_record_t          sorted_beats   [$];
+    key_t                  merge_last;
+    bit                    merge_last_valid;
+    logic [NUM_IMPORTS-1:0] stale_seen;
+    longint unsigned       stale_rise_cycle [NUM_IMPORTS];
+    longint unsigned       enable_cycle   [NUM_IMPORTS];
+
+    // protocol cases
+    bit                    tie_armed;
+    bit                    tie_local;
+    key_t                  tie_time       [$];
+    longint unsigned       tie_cycle      [$];
+    bit                    tie_with_local [$];
+    key_t                  fallback_single;
+    int                    rejoin_sent;
+    key_t                  case_base;
 
     function new(virtual brg_xchg_tb_if vif);
       this.vif = vif;
@@ -384,6 +408,41 @@ package brg_xchg_tb_pkg;
         end
         "merge_random": begin
         end
+        "merge_tie": begin
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0001);
+          expect_stale_episodes  = 1;
+          expect_stale_mask      = 8'b0000_0001;
+        end
+        "merge_rejoin": begin
+          // The import falls stale between its singles, and each single is
+          // placed just above the latest local single, so rejoins meet emits.
+          stale_limit            = 64;
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0001);
+          expect_stale_mask      = 8'b0000_0001;
+        end
+        "merge_late_single": begin
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0011);
+          expect_stale_episodes  = 2;
+          expect_stale_mask      = 8'b0000_0011;
+        end
+        "merge_run_old": begin
+          run_rise = START_CYCLE + 3000;
+          directed_imports(8'b0000_0001);
+        end
+        "merge_fallback": begin
+          directed_imports(8'b0000_0001);
+          expect_stale_episodes  = 1;
+          expect_stale_mask      = 8'b0000_0001;
+        end
+        "merge_silent": begin
+          directed_imports(8'b0000_1000);
+          latency_bound          = longint'(sort_latency + stale_limit) + 100;
+          expect_stale_episodes  = 2;
+          expect_stale_mask      = 8'b0100_1000;
+        end
         default: begin
           $fatal(1, "unknown test %s", name);
         end
@@ -394,15 +453,124 @@ package brg_xchg_tb_pkg;
       $display("test %s: preset %0h, %0d traffic clocks, gate %0d", name, preset, cycles, gate);
     endfunction
 
+    // Imports in the mask take part and send only injected beats.
+    function void directed_imports(logic [NUM_IMPORTS-1:0] mask);
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        remote[i].enabled    = mask[i];
+        remote[i].never_send = 1'b1;
+      end
+    endfunction
+
+    function void send(int index, logic [1:0] kind, key_t key, bit expect_drop = 1'b0,
+                       bit may_drop = 1'b0);
+      link_item item;
+      item          = new(kind, key, remote[index].sector, expect_drop);
+      item.may_drop = may_drop;
+      remote[index].inject.push_back(item);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Directed stimulus
     // -------------------------------------------------------------------------
     function void directed(key_t now_coarse);
-      link_item item;
-      key_t     key;
-      key_t     burst[$];
+      link_item        item;
+      key_t            key;
+      key_t            burst[$];
+      key_t            behind_local;
+      longint unsigned phase;
+      longint unsigned lane;
 
       case (name)
+        "merge_tie": begin
+          // Import watermarks stay below the local frontier and pause while a
+          // tie is armed, so only the local input can release the single.
+          phase = (cycle - START_CYCLE) % 800;
+          if (cycle < traffic_end && phase % 100 == 50 && (phase < 300 || phase >= 700)) begin
+            send(0, LINK_WATERMARK, (now_coarse - key_t'(sort_latency) - 60) * FRAC_ONE);
+          end
+          if (cycle + 800 < traffic_end && phase == 300) begin
+            tie_armed = 1'b1;
+            tie_local = tie_time.size() % 2 == 0;
+          end
+          if (tie_cycle.size() > 0 && cycle == tie_cycle[$] + 1) begin
+            send(0, LINK_SINGLE, tie_time[$]);
+          end
+          if (tie_cycle.size() > 0 && tie_with_local[$] && cycle == tie_cycle[$] + 40) begin
+            source.inject.push_back(tie_time[$]);
+          end
+        end
+        "merge_rejoin": begin
+          if (cycle < traffic_end && cycle % 10 == 0) begin
+            source.inject.push_back((now_coarse - 40) * FRAC_ONE);
+          end
+          if (cycle >= START_CYCLE + 600 && cycle + 200 < traffic_end
+              && (cycle - START_CYCLE - 600) % 103 == 0) begin
+            // The next local single is released one to four clocks from now,
+            // so its emit can fall in the clock where the import catches up.
+            behind_local = 0;
+            lane         = 1 + rejoin_sent % 4;
+            for (int n = local_in.size() - 1; n >= 0; n--) begin
+              if (local_in[n].key <= (now_coarse - key_t'(sort_latency) - lane) * FRAC_ONE) begin
+                behind_local = local_in[n].key;
+                break;
+              end
+            end
+            if (behind_local != 0) begin
+              send(0, LINK_SINGLE, behind_local + FRAC_ONE / 2, 1'b0, 1'b1);
+              rejoin_sent++;
+            end
+          end
+        end
+        "merge_late_single": begin
+          // Import 0 gets a single shortly after its watermark wins, at a
+          // different offset each round, above the frontier of import 1.
+          if (cycle >= START_CYCLE + 100 && cycle < traffic_end) begin
+            phase = (cycle - START_CYCLE - 100) % 200;
+            lane  = ((cycle - START_CYCLE - 100) / 200) % 8;
+            if (phase == 0) begin
+              case_base = (now_coarse - key_t'(sort_latency) - 300) * FRAC_ONE;
+              send(0, LINK_WATERMARK, case_base);
+              send(1, LINK_WATERMARK, case_base + 5 * FRAC_ONE);
+            end
+            if (phase == lane) begin
+              send(0, LINK_SINGLE, case_base + 20 * FRAC_ONE);
+            end
+            if (phase == 30) begin
+              send(1, LINK_SINGLE, case_base + 10 * FRAC_ONE);
+              send(1, LINK_WATERMARK, case_base + 40 * FRAC_ONE);
+            end
+          end
+        end
+        "merge_run_old": begin
+          if (cycle == run_rise) begin
+            key = (now_coarse - key_t'(sort_latency)) * FRAC_ONE;
+            send(0, LINK_WATERMARK, key - 2000 * FRAC_ONE, 1'b1);
+            send(0, LINK_SINGLE, key - 1900 * FRAC_ONE, 1'b1);
+            send(0, LINK_SINGLE, key - 1800 * FRAC_ONE, 1'b1);
+            send(0, LINK_WATERMARK, key - 1700 * FRAC_ONE, 1'b1);
+          end
+          if (cycle == run_rise + 10) begin
+            send(0, LINK_WATERMARK, (now_coarse - key_t'(sort_latency) + 100) * FRAC_ONE);
+            remote[0].never_send    = 1'b0;
+            remote[0].lag           = longint'(sort_latency) - 100;
+            remote[0].last_wm_cycle = cycle;
+          end
+        end
+        "merge_fallback": begin
+          if (cycle == START_CYCLE + 100) begin
+            send(0, LINK_WATERMARK, (now_coarse - key_t'(sort_latency) - 900) * FRAC_ONE);
+          end
+          if (cycle == START_CYCLE + 110) begin
+            fallback_single = (now_coarse - key_t'(sort_latency) - 20) * FRAC_ONE + 7;
+            send(0, LINK_SINGLE, fallback_single);
+          end
+        end
+        "merge_silent": begin
+          if (cycle == START_CYCLE + 3000) begin
+            remote[6].enabled = 1'b1;
+            enable_cycle[6]   = cycle;
+          end
+        end
         "sort_full_late": begin
           if (cycle == START_CYCLE + 1000) begin
             // 40 singles well in the future, with repeats, in random order
@@ -632,6 +800,7 @@ package brg_xchg_tb_pkg;
       if (!vif.mon.rst_n) begin
         if (vif.mon.m_exp_tvalid || vif.mon.s_imp_tready != '0) reset_port_errors++;
         export_last_valid = 1'b0;
+        merge_last_valid  = 1'b0;
         return;
       end
       if (reset_at != 0 && cycle == reset_at + RESET_CLOCKS) begin
@@ -645,6 +814,16 @@ package brg_xchg_tb_pkg;
 
       if (vif.mon.sorted_valid && vif.mon.sorted_data.wm) begin
         sorter_watermarks[vif.mon.sorted_data.single.ts] = 1'b1;
+        if (tie_armed) begin
+          tie_armed = 1'b0;
+          tie_time.push_back(key_t'(vif.mon.sorted_data.single.ts));
+          tie_cycle.push_back(cycle);
+          tie_with_local.push_back(tie_local);
+        end
+      end
+      if (vif.mon.sorted_valid) begin
+        sorted_beats.push_back('{key_t'(vif.mon.sorted_data.single.ts), vif.mon.sorted_data.wm,
+                                 cycle});
       end
       if (vif.mon.sorted_valid && !vif.mon.sorted_data.wm) begin
         sorted_out.push_back(from_single(vif.mon.sorted_data.single, 0, 1'b0));
@@ -694,13 +873,35 @@ package brg_xchg_tb_pkg;
               record.seq     = import_in.size();
               record.crystal = item.crystal;
               record.energy  = item.energy;
-              record.owned   = remote[i].owned;
-              record.cycle   = cycle;
+              record.owned    = remote[i].owned;
+              record.cycle    = cycle;
+              record.may_drop = item.may_drop;
               import_in.push_back(record);
             end
           end
         end
       end
+
+      // Merge beats never go back in time, and a watermark passes the beat before it.
+      if (vif.mon.merged_valid) begin
+        step = TIME_W'(vif.mon.merged_data.single.ts - TIME_W'(merge_last));
+        if (merge_last_valid && (step[TIME_W-1] || (vif.mon.merged_data.wm && step == '0))) begin
+          fail($sformatf("merge %s at %0h after a beat at %0h", vif.mon.merged_data.wm ?
+                         "watermark" : "single", vif.mon.merged_data.single.ts,
+                         TIME_W'(merge_last)));
+        end
+        merge_last       = key_t'(vif.mon.merged_data.single.ts);
+        merge_last_valid = 1'b1;
+      end
+      if (vif.mon.cmd.time_load) merge_last_valid = 1'b0;
+
+      // first stale mark of each import
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        if (vif.mon.import_stale[i] && !stale_seen[i] && stale_rise_cycle[i] == 0) begin
+          stale_rise_cycle[i] = cycle;
+        end
+      end
+      stale_seen = vif.mon.import_stale;
 
       if (vif.mon.merged_valid) begin
         if (vif.mon.merged_data.wm) begin
@@ -810,6 +1011,98 @@ package brg_xchg_tb_pkg;
       end
     endfunction
 
+    function bit merged_has(record_t record);
+      foreach (merged_out[n]) begin
+        if (merged_out[n].origin == record.origin && same(record, merged_out[n], 1'b1)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function longint unsigned merged_cycle(int origin, key_t key);
+      foreach (merged_out[n]) begin
+        if (merged_out[n].origin == origin && merged_out[n].key[TIME_W-1:0] == key[TIME_W-1:0]) begin
+          return merged_out[n].cycle;
+        end
+      end
+      return 0;
+    endfunction
+
+    // An import that is marked stale must be marked within a few clocks of
+    // the clock that the specification names.
+    function void check_stale_mark(int index, longint unsigned from_cycle, string reason);
+      longint unsigned rise;
+      rise = stale_rise_cycle[index];
+      $display("import %0d marked stale %0d clocks after %s (limit %0d)", index,
+               rise - from_cycle, reason, stale_limit);
+      if (rise == 0) begin
+        fail($sformatf("import %0d never marked stale", index));
+      end else if (rise < from_cycle + longint'(stale_limit) + 1
+                   || rise > from_cycle + longint'(stale_limit) + 6) begin
+        fail($sformatf("import %0d marked stale %0d clocks after %s", index, rise - from_cycle,
+                       reason));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Protocol cases
+    // -------------------------------------------------------------------------
+    function void check_cases();
+      longint unsigned single_cycle;
+      longint unsigned local_cycle;
+      longint unsigned pass_cycle;
+      longint unsigned after_cycle;
+      key_t            target;
+
+      case (name)
+        "merge_tie": begin
+          // The import single waits for the first local beat later than the tie.
+          if (tie_time.size() < 4) fail($sformatf("only %0d ties armed", tie_time.size()));
+          foreach (tie_time[n]) begin
+            single_cycle = merged_cycle(1, tie_time[n]);
+            local_cycle  = merged_cycle(0, tie_time[n]);
+            pass_cycle   = 0;
+            foreach (sorted_beats[k]) begin
+              if (sorted_beats[k].cycle > tie_cycle[n] && sorted_beats[k].key > tie_time[n]) begin
+                pass_cycle = sorted_beats[k].cycle;
+                break;
+              end
+            end
+            $display("tie %0d at %0h: local beat past it at clock %0d, import single at %0d%s", n,
+                     tie_time[n], pass_cycle, single_cycle,
+                     tie_with_local[n] ? ", with a local single" : "");
+            if (single_cycle == 0 || pass_cycle == 0) begin
+              fail($sformatf("tie %0d: import single or later local beat missing", n));
+            end else if (single_cycle <= pass_cycle || single_cycle > pass_cycle + 24) begin
+              fail($sformatf("tie %0d: import single at clock %0d, local beat past it at %0d", n,
+                             single_cycle, pass_cycle));
+            end
+            if (tie_with_local[n] && (local_cycle == 0 || local_cycle >= single_cycle)) begin
+              fail($sformatf("tie %0d: local single at the tie not emitted first", n));
+            end
+          end
+        end
+        "merge_fallback": begin
+          // The frontier stays at the single, so the stale mark waits for it.
+          if (merged_cycle(1, fallback_single) == 0) fail("fallback single not emitted");
+          for (after_cycle = START_CYCLE; after_cycle < traffic_end; after_cycle++) begin
+            target = (now_at(after_cycle) - key_t'(sort_latency) - key_t'(stale_limit))
+                * FRAC_ONE;
+            if (target > fallback_single) break;
+          end
+          check_stale_mark(0, after_cycle - longint'(stale_limit), "the single aged past the limit");
+        end
+        "merge_silent": begin
+          check_stale_mark(3, run_rise, "RUN rose");
+          check_stale_mark(6, enable_cycle[6], "EN was set");
+        end
+        "merge_run_old": begin
+          if (counted("import_order") < 4) fail("old import beats not dropped");
+        end
+        default: begin
+        end
+      endcase
+    endfunction
+
     function void check_epoch();
       record_t         released[$];
       record_t         kept[$];
@@ -823,6 +1116,7 @@ package brg_xchg_tb_pkg;
       longint unsigned worst;
       longint unsigned in_window;
       int              ties;
+      int              may_dropped;
 
       // sorter against the model
       sort_model(released, late, early);
@@ -869,12 +1163,28 @@ package brg_xchg_tb_pkg;
       if (!expect_local_ovf && local_dropped != 0) fail("local singles lost in the merge");
       $display("local merge input: %0d singles kept, %0d dropped", kept.size(), local_dropped);
 
+      // A stale import's single may be dropped once the merge output passes it.
+      may_dropped = 0;
+      foreach (import_in[n]) begin
+        if (import_in[n].may_drop && !merged_has(import_in[n])) begin
+          may_dropped++;
+          continue;
+        end
+        merge_expected.push_back(import_in[n]);
+      end
+      import_order_expected += may_dropped;
+      if (name == "merge_rejoin") begin
+        expect_stale_episodes = 1 + rejoin_sent - may_dropped;
+        $display("rejoin: %0d singles sent to a stale import, %0d dropped", rejoin_sent,
+                 may_dropped);
+        if (rejoin_sent < 30 || may_dropped == rejoin_sent) fail("no rejoin met the merge");
+      end
+
       // merge against the model
       foreach (kept[n]) begin
         kept[n].seq = n;
         merge_expected.push_back(kept[n]);
       end
-      foreach (import_in[n]) merge_expected.push_back(import_in[n]);
       merge_expected.sort(x) with ({x.key, 8'(x.origin), 32'(x.seq)});
       compare_streams("merge", merge_expected, merged_out, 1'b1);
 
@@ -927,6 +1237,8 @@ package brg_xchg_tb_pkg;
         $display("merge rate: %0d singles in %0d clocks", in_window, rate_to - rate_from);
         if (in_window * 2 < (rate_to - rate_from) * 98 / 100) fail("merge below one single per two clocks");
       end
+
+      check_cases();
 
       $display("%s: %0d local, %0d import, %0d merged singles, %0d merge watermarks, late %0d, early %0d, order %0d, stale %0d",
                name, local_in.size(), import_in.size(), merged_out.size(), merged_watermarks,
