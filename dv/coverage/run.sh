@@ -1,0 +1,181 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : line and branch coverage of the RTL in Verilator
+# =============================================================================
+# usage: dv/coverage/run.sh [--threshold PERCENT] LIST...
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+threshold=90
+lists=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --threshold) threshold=${2:?}; shift 2 ;;
+    --threshold=*) threshold=${1#*=}; shift ;;
+    *) lists+=("$1"); shift ;;
+  esac
+done
+
+out=build/cov
+jobs=$(nproc)
+start=$(date +%s)
+failed=0
+
+command -v verilator >/dev/null || { echo "verilator not found"; exit 2; }
+command -v verilator_coverage >/dev/null || { echo "verilator_coverage not found"; exit 2; }
+command -v python3 >/dev/null || { echo "python3 not found"; exit 2; }
+[ ${#lists[@]} -gt 0 ] || { echo "no test list given"; exit 2; }
+for list in "${lists[@]}"; do
+  [ -f "$list" ] || { echo "missing test list: $list"; exit 2; }
+done
+
+rm -rf "$out"
+mkdir -p "$out/obj" "$out/run" "$out/dat"
+
+# -----------------------------------------------------------------------------
+# Test lines
+# -----------------------------------------------------------------------------
+cat "${lists[@]}" | sed -e 's/#.*//' -e '/^[[:space:]]*$/d' > "$out/tests.txt"
+[ -s "$out/tests.txt" ] || { echo "no tests in ${lists[*]}"; exit 2; }
+
+bad=$(awk -F'|' 'NF != 5' "$out/tests.txt")
+if [ -n "$bad" ]; then
+  printf 'unparsed test line: %s\n' "$bad"
+  exit 2
+fi
+
+duplicates=$(awk -F'|' '{gsub(/[[:space:]]/, "", $1); print $1}' "$out/tests.txt" | sort | uniq -d)
+if [ -n "$duplicates" ]; then
+  printf 'test named twice: %s\n' $duplicates
+  exit 2
+fi
+
+build_key() {
+  local lists=$1 top=$2
+  echo "$top-$(echo "$lists" | md5sum | cut -c1-8)"
+}
+
+while IFS='|' read -r name lists top seed extra; do
+  lists=$(echo $lists); top=$(echo $top)
+  echo "$(build_key "$lists" "$top")|$lists|$top"
+done < "$out/tests.txt" | sort -u > "$out/builds.txt"
+
+# The shipped design is built on its own and run for no time, so its zero
+# counts put every RTL point in the figures, also where no test reaches.
+echo "design|rtl/brg_sim.f|brg_top" >> "$out/builds.txt"
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+# The C++ is compiled with light optimization, because its compile time is
+# far longer than the runs.
+build_one() {
+  local key lists top args
+  IFS='|' read -r key lists top <<< "$1"
+  args=()
+  for f in $lists; do args+=(-f "$f"); done
+  if verilator --binary --timing --assert --coverage-line --coverage-user \
+       -Wno-fatal -Wno-lint -Wno-style \
+       --x-assign unique --x-initial unique \
+       -j "$jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+       --top-module "$top" "${args[@]}" \
+       --Mdir "$out/obj/$key" -o sim > "$out/obj/$key.log" 2>&1; then
+    echo "BUILT $key"
+  else
+    echo "BUILD-FAILED $key"
+  fi
+}
+export -f build_one
+export out jobs
+
+echo "building $(wc -l < "$out/builds.txt") testbenches"
+tr '\n' '\0' < "$out/builds.txt" \
+  | xargs -0 -P "$jobs" -I{} bash -c 'build_one "$1"' _ {} > "$out/builds.result"
+sort "$out/builds.result"
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# Every test starts from random register and memory contents drawn from its
+# seed. A path in a plusarg is taken relative to the test's own folder.
+run_one() {
+  local name lists top seed extra key dir arg log
+  IFS='|' read -r name lists top seed extra <<< "$1"
+  name=$(echo $name); lists=$(echo $lists); top=$(echo $top); seed=$(echo $seed)
+  key=$(build_key "$lists" "$top")
+  dir=$out/run/$name
+  log=$dir/sim.log
+  mkdir -p "$dir"
+  if [ ! -x "$out/obj/$key/sim" ]; then
+    echo "NOT-BUILT $name"
+    return
+  fi
+  for arg in $extra; do
+    if [[ "$arg" == +*=*/* ]]; then mkdir -p "$dir/$(dirname "${arg#*=}")"; fi
+  done
+  (cd "$dir" && timeout 1800 "$root/$out/obj/$key/sim" \
+     +verilator+seed+"$seed" +verilator+rand+reset+2 $extra \
+     +verilator+coverage+file+coverage.dat > sim.log 2>&1)
+  local status=$?
+  if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log" \
+     && [ -s "$dir/coverage.dat" ]; then
+    cp "$dir/coverage.dat" "$out/dat/$name.dat"
+    echo "PASS $name"
+  elif [ $status -eq 124 ]; then
+    echo "TIMEOUT $name"
+  else
+    echo "FAIL $name"
+  fi
+}
+export -f run_one build_key
+export root
+
+echo "running $(wc -l < "$out/tests.txt") tests"
+tr '\n' '\0' < "$out/tests.txt" \
+  | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {} | sort -k2 > "$out/runs.result"
+
+mkdir -p "$out/run/design"
+if [ -x "$out/obj/design/sim" ] \
+   && (cd "$out/run/design" && timeout 60 "$root/$out/obj/design/sim" \
+         +verilator+coverage+file+coverage.dat > sim.log 2>&1) \
+   && [ -s "$out/run/design/coverage.dat" ]; then
+  sed -E "s/' [0-9]+$/' 0/" "$out/run/design/coverage.dat" > "$out/design.dat"
+else
+  echo "design points not written (log $out/run/design/sim.log)"
+  failed=1
+fi
+
+while read -r verdict key; do
+  [ "$verdict" = BUILT ] && continue
+  echo "build failed: $key (log $out/obj/$key.log)"
+  failed=1
+done < "$out/builds.result"
+while read -r verdict name; do
+  [ "$verdict" = PASS ] && continue
+  echo "$(echo "$verdict" | tr 'A-Z-' 'a-z ') test: $name (log $out/run/$name/sim.log)"
+  failed=1
+done < "$out/runs.result"
+echo "$(grep -c '^PASS' "$out/runs.result") of $(wc -l < "$out/tests.txt") tests passed"
+
+# -----------------------------------------------------------------------------
+# Merge, annotate and summarize
+# -----------------------------------------------------------------------------
+# Only passing tests count towards coverage.
+if ! ls "$out"/dat/*.dat >/dev/null 2>&1 || [ ! -s "$out/design.dat" ]; then
+  echo "no passing test or no design points, so no coverage"
+  exit 1
+fi
+
+verilator_coverage --write "$out/merged.dat" "$out/design.dat" "$out"/dat/*.dat \
+  || { echo "merge failed"; exit 1; }
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
+  > "$out/annotate.log" 2>&1 || { echo "annotation failed"; exit 1; }
+
+python3 dv/coverage/summary.py --dat "$out/merged.dat" --design rtl/brg_top.f \
+  --exclusions dv/coverage/exclusions.txt --threshold "$threshold" \
+  --uncovered "$out/uncovered.txt"
+summary=$?
+
+echo "run time $(( $(date +%s) - start )) s"
+[ $failed -eq 0 ] && [ $summary -eq 0 ]
