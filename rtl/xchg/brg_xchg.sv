@@ -85,6 +85,7 @@ module brg_xchg
   logic      [MERGE_INPUTS-1:0] take;
   time_t                        merge_time;
   logic                         merge_time_valid;
+  logic                         merge_emit;
 
   brg_xchg_queue #(
       .DEPTH(LOCAL_DEPTH)
@@ -161,6 +162,7 @@ module brg_xchg
         .stale_time_valid (stale_time_valid),
         .merge_time       (merge_time),
         .merge_time_valid (merge_time_valid),
+        .merge_emit       (merge_emit),
         .s_tvalid         (s_imp_tvalid[i]),
         .s_tready         (s_imp_tready[i]),
         .s_tdata          (s_imp_tdata[i*LINK_W+:LINK_W]),
@@ -193,6 +195,7 @@ module brg_xchg
       .entry            (entry),
       .membership_change(|import_change),
       .take             (take),
+      .emitting         (merge_emit),
       .merged_valid     (merged_valid),
       .merged_beat      (merged_beat),
       .merge_time       (merge_time),

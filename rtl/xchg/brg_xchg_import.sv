@@ -20,6 +20,7 @@ module brg_xchg_import
     input logic           stale_time_valid,
     input time_t          merge_time,
     input logic           merge_time_valid,
+    input logic           merge_emit,
 
     input  logic              s_tvalid,
     output logic              s_tready,
@@ -196,12 +197,14 @@ module brg_xchg_import
       merge_time, frontier_time
   ));
 
+  // A rejoin waits for a clock without an emit. caught_up compares against the
+  // merge output time before the emit, which the emitted beat can pass.
   always_ff @(posedge clk) begin
     if (!rst_n || !active) begin
       stale <= 1'b0;
     end else if (!stale) begin
       stale <= wait_due || behind;
-    end else if (caught_up) begin
+    end else if (caught_up && !merge_emit) begin
       stale <= 1'b0;
     end
   end

@@ -16,6 +16,7 @@ module brg_xchg_merge
     input  frontier_t [MERGE_INPUTS-1:0] entry,
     input  logic                         membership_change,
     output logic      [MERGE_INPUTS-1:0] take,
+    output logic                         emitting,
 
     output logic   merged_valid,
     output mbeat_t merged_beat,
@@ -105,6 +106,7 @@ module brg_xchg_merge
   assign emit_single    = act && final_winner.single;
   assign emit_watermark = act && !final_winner.single && advances[final_branch];
   assign emit           = emit_single || emit_watermark;
+  assign emitting       = emit;
 
   always_comb begin
     take = '0;
