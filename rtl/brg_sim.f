@@ -12,6 +12,7 @@ rtl/ingest/brg_ingest_checker.sv
 rtl/ingest/brg_ingest_block_checker.sv
 rtl/lm/brg_lm_checker.sv
 rtl/match/brg_match_checker.sv
+rtl/pulse/brg_pe_agen_checker.sv
 rtl/pulse/brg_pe_bank_checker.sv
 rtl/pulse/brg_pe_fetch_checker.sv
 rtl/pulse/brg_pe_queue_checker.sv

@@ -226,30 +226,30 @@ module brg_pe_agen
   // A short trigger idles before its last step so that its final output
   // follows the previous trigger's by at least four clocks, the time the
   // shared correction multiplier takes for four lanes.
-  assign steps_met      = (steps >= STEP_CNT_W'(MIN_STEPS - 1));
-  assign pad            = output_end && final_output && !steps_met;
-  assign even_request   = !pad && ((port0_read && !port0[0]) || (port1_read && !port1[0]));
-  assign odd_request    = !pad && ((port0_read && port0[0]) || (port1_read && port1[0]));
-  assign stall          = store_we && (store_odd ? odd_request : even_request);
-  assign step_go        = active && !stall;
-  assign trigger_end    = output_end && final_output && steps_met;
+  assign steps_met = (steps >= STEP_CNT_W'(MIN_STEPS - 1));
+  assign pad = output_end && final_output && !steps_met;
+  assign even_request = active && !pad && ((port0_read && !port0[0]) || (port1_read && !port1[0]));
+  assign odd_request = active && !pad && ((port0_read && port0[0]) || (port1_read && port1[0]));
+  assign stall = store_we && (store_odd ? odd_request : even_request);
+  assign step_go = active && !stall;
+  assign trigger_end = output_end && final_output && steps_met;
 
-  assign read_block     = block;
-  assign even_read      = step_go && even_request;
-  assign odd_read       = step_go && odd_request;
-  assign even_addr      = port0[0] ? port1[STORE_IDX_W-1:1] : port0[STORE_IDX_W-1:1];
-  assign odd_addr       = port0[0] ? port0[STORE_IDX_W-1:1] : port1[STORE_IDX_W-1:1];
+  assign read_block = block;
+  assign even_read = step_go && even_request;
+  assign odd_read = step_go && odd_request;
+  assign even_addr = port0[0] ? port1[STORE_IDX_W-1:1] : port0[STORE_IDX_W-1:1];
+  assign odd_addr = port0[0] ? port0[STORE_IDX_W-1:1] : port1[STORE_IDX_W-1:1];
 
-  assign step_valid     = step_go && !pad;
-  assign step.kernel    = kernel;
-  assign step.negate    = negate;
+  assign step_valid = step_go && !pad;
+  assign step.kernel = kernel;
+  assign step.negate = negate;
   assign step.port0_odd = port0[0];
-  assign step.capture   = capture;
-  assign step.op0       = op0;
-  assign step.op1       = op1;
+  assign step.capture = capture;
+  assign step.op0 = op0;
+  assign step.op1 = op1;
 
-  assign free           = !active || (step_go && trigger_end);
-  assign busy           = active;
+  assign free = !active || (step_go && trigger_end);
+  assign busy = active;
 
   // ---------------------------------------------------------------------------
   // Sequencing
