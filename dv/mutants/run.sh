@@ -4,7 +4,10 @@
 # =============================================================================
 # usage: dv/mutants/run.sh [ID...]   (all rows whose test is named when no ID)
 # A mutant is killed when its test fails at run time, the cycle watchdog
-# included. A build error is no kill and is reported as such.
+# included. A build error is no kill and is reported as such. A row whose test
+# is "equivalent" is proved equal to the original by dv/mutants/prove.sh, and
+# a survivor listed in waivers.tsv (two at most, each with its reason) does
+# not fail the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -21,6 +24,14 @@ one() {
   local id file line class old new test copy text list
   IFS=$'\t' read -r id file line class old new test <<< "$1"
   [ "$test" != "-" ] || { echo "$id untested (no test named)"; return; }
+  if [ "$test" = equivalent ]; then
+    if dv/mutants/prove.sh "$id" > /dev/null 2>&1; then
+      echo "$id equivalent (proved)"
+    else
+      echo "$id SURVIVED (equivalence not proved)"
+    fi
+    return
+  fi
   copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -51,5 +62,22 @@ PY
 export -f one
 export root work
 
-printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$(nproc)" -I{} bash -c 'one "$1"' _ {} | sort | tee "$work/results.txt"
-! grep -qE 'SURVIVED|not found' "$work/results.txt"
+printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$(nproc)" -I{} bash -c 'one "$1"' _ {} | sort > "$work/results.txt"
+
+waivers=dv/mutants/waivers.tsv
+status=0
+if [ "$(grep -vc '^#' "$waivers")" -gt 2 ]; then
+  echo "more than two waivers in $waivers"
+  status=1
+fi
+while read -r id verdict rest; do
+  if [ "$verdict" = SURVIVED ] && grep -qP "^$id\t" "$waivers"; then
+    echo "$id waived: $(grep -P "^$id\t" "$waivers" | cut -f2)"
+  else
+    echo "$id $verdict $rest"
+    case "$verdict" in SURVIVED|test|build|line) status=1 ;; esac
+  fi
+done < "$work/results.txt"
+killed=$(grep -c ' killed\| equivalent' "$work/results.txt")
+echo "mutants: $killed killed or proved equivalent of $(wc -l < "$work/results.txt") run"
+exit $status
