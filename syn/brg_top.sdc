@@ -12,6 +12,11 @@ set in_ports  [get_ports {rst_n adc_strobe adc_data[*] tdc_valid tdc_word[*] tim
                           pprot[*] m_exp_tready s_imp_tvalid[*] s_imp_tdata[*]
                           m_lm_tready}]
 set_input_delay  -clock clk -max [expr {0.40 * $clk_period}] $in_ports
+
+# rst_n masks the stream valids combinationally, so that no beat leaves in the
+# first clock of a reset. It comes from the reset synchronizer flop beside the
+# block and is given a shorter budget than the other inputs.
+set_input_delay  -clock clk -max [expr {0.25 * $clk_period}] [get_ports rst_n]
 set_input_delay  -clock clk -min 20 $in_ports
 set_output_delay -clock clk -max [expr {0.40 * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
