@@ -9,6 +9,7 @@ package brg_xchg_tb_pkg;
   typedef longint unsigned key_t;
 
   localparam int   SORT_DEPTH = 32;
+  localparam int   EXPORT_DEPTH = 8;
   localparam int   START_CYCLE = 10;
   localparam int   LOAD_CYCLE = 6;
   localparam int   RESET_CLOCKS = 6;
@@ -273,6 +274,32 @@ package brg_xchg_tb_pkg;
     int                    rejoin_sent;
     key_t                  case_base;
 
+    // stale import below the merge output
+    bit                    probe_open;
+    longint unsigned       probe_sent_at;
+    bit                    probe_single;
+    bit                    probe_dropped;
+    bit                    probe_must_drop;
+    key_t                  probe_key;
+    key_t                  probe_frontier;
+    bit                    probe_frontier_valid;
+    key_t                  probe_before;
+    bit                    probe_before_valid;
+    int                    probe_rounds;
+    int                    probe_drops;
+    int                    probe_rejoins;
+    int                    stale_rises;
+
+    // export queue model
+    bit                    export_hold;
+    beat_record_t          export_queue   [$];
+    bit                    export_pending_valid;
+    key_t                  export_pending;
+    int                    export_model_drops;
+    int                    export_pending_sent;
+    int                    export_drops_pending;
+    longint unsigned       export_release_at;
+
     function new(virtual brg_xchg_tb_if vif);
       this.vif = vif;
       for (int i = 0; i < NUM_IMPORTS; i++) begin
@@ -437,6 +464,20 @@ package brg_xchg_tb_pkg;
           expect_stale_episodes  = 1;
           expect_stale_mask      = 8'b0000_0001;
         end
+        "merge_stale_below": begin
+          // Import 0 is silent and stale, and now and then gets one beat
+          // placed just above or below the merge output time.
+          stale_limit            = 64;
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0001);
+          latency_bound          = longint'(sort_latency + stale_limit) + 100;
+          expect_stale_mask      = 8'b0000_0001;
+        end
+        "export_coalesce": begin
+          source.rate_per_mille  = 0;
+          export_hold            = 1'b1;
+          foreach (remote[i]) remote[i].enabled = 1'b0;
+        end
         "merge_silent": begin
           directed_imports(8'b0000_1000);
           latency_bound          = longint'(sort_latency + stale_limit) + 100;
@@ -565,6 +606,33 @@ package brg_xchg_tb_pkg;
             send(0, LINK_SINGLE, fallback_single);
           end
         end
+        "merge_stale_below": begin
+          if (cycle < traffic_end && cycle % 10 == 0) begin
+            source.inject.push_back((now_coarse - 40) * FRAC_ONE);
+          end
+          if (cycle >= START_CYCLE + 600 && cycle + 300 < traffic_end
+              && (cycle - START_CYCLE - 600) % 97 == 0 && merge_last_valid && stale_seen[0]) begin
+            // Offsets run from six periods below the merge output time to
+            // nine above it, against local singles ten periods apart.
+            lane                 = probe_rounds % 16;
+            probe_key            = merge_last + lane * FRAC_ONE
+                                   + key_t'(probe_rounds % 7) * 512 - 6 * FRAC_ONE;
+            probe_single         = probe_rounds % 4 == 3;
+            probe_must_drop      = lane < 6;
+            probe_dropped        = 1'b0;
+            probe_open           = 1'b1;
+            probe_sent_at        = cycle;
+            probe_before         = probe_frontier;
+            probe_before_valid   = probe_frontier_valid;
+            probe_frontier       = probe_key;
+            probe_frontier_valid = 1'b1;
+            probe_rounds++;
+            send(0, probe_single ? LINK_SINGLE : LINK_WATERMARK, probe_key, 1'b0, 1'b1);
+          end
+        end
+        "export_coalesce": begin
+          export_round(now_coarse);
+        end
         "merge_silent": begin
           if (cycle == START_CYCLE + 3000) begin
             remote[6].enabled = 1'b1;
@@ -620,6 +688,29 @@ package brg_xchg_tb_pkg;
         default: begin
         end
       endcase
+    endfunction
+
+    // A burst fills the stalled export, sorter watermarks wait in the pending
+    // register, more singles are dropped behind them, and then the export is
+    // released while the sorter is quiet.
+    function void export_round(key_t now_coarse);
+      longint unsigned phase;
+      longint unsigned round;
+
+      if (cycle < START_CYCLE + 300 || cycle + 1000 >= traffic_end) return;
+      phase = (cycle - START_CYCLE - 300) % 1000;
+      round = (cycle - START_CYCLE - 300) / 1000;
+      if (phase == 0) begin
+        for (int n = 0; n < 8 + int'(round % 4); n++) begin
+          source.inject.push_back((now_coarse - 40) * FRAC_ONE + key_t'(n * 37));
+        end
+      end
+      if (phase == 500) begin
+        for (int n = 0; n <= int'(round % 3); n++) begin
+          source.inject.push_back((now_coarse - 40) * FRAC_ONE + key_t'(n * 53));
+        end
+      end
+      if (phase == 760) export_release_at = cycle;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -764,7 +855,12 @@ package brg_xchg_tb_pkg;
         vif.s_imp_tdata[i*LINK_W+:LINK_W]   = data;
       end
 
-      vif.m_exp_tready = cycle >= traffic_end || $urandom_range(999) < export_ready_per_mille;
+      // The export is never popped in a clock with a sorter beat, so the
+      // queue model needs no rule for a push and a pop in one clock.
+      if (export_hold) vif.m_exp_tready = !vif.sorted_valid && (cycle >= traffic_end
+          || (export_release_at != 0 && cycle >= export_release_at
+              && cycle < export_release_at + 40));
+      else vif.m_exp_tready = cycle >= traffic_end || $urandom_range(999) < export_ready_per_mille;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -895,6 +991,9 @@ package brg_xchg_tb_pkg;
       end
       if (vif.mon.cmd.time_load) merge_last_valid = 1'b0;
 
+      if (export_hold) export_model();
+      if (name == "merge_stale_below") probe_monitor();
+
       // first stale mark of each import
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         if (vif.mon.import_stale[i] && !stale_seen[i] && stale_rise_cycle[i] == 0) begin
@@ -922,6 +1021,101 @@ package brg_xchg_tb_pkg;
       count("import_discard", vif.mon.inc_import_discard);
       count("import_order", vif.mon.inc_import_order);
       count("import_stale", vif.mon.inc_import_stale);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Export queue model
+    // -------------------------------------------------------------------------
+    // Eight entries and a pending watermark. A single at a full queue is
+    // dropped, a watermark at a full queue replaces the pending one, and the
+    // pending watermark takes the first free entry. The beat presented on
+    // the export has left the FIFO, so the model holds one beat more.
+    function void export_model();
+      beat_record_t      expected;
+      logic [TIME_W-1:0] observed;
+      bit                watermark;
+
+      if (vif.mon.m_exp_tvalid && vif.mon.m_exp_tready) begin
+        observed  = vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W];
+        watermark = vif.mon.m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
+        if (vif.mon.sorted_valid) fail("export popped in a clock with a sorter beat");
+        if (export_queue.size() == 0) begin
+          fail($sformatf("export beat at %0h from an empty queue", observed));
+        end else begin
+          expected = export_queue.pop_front();
+          if (expected.wm != watermark || expected.key[TIME_W-1:0] != observed) begin
+            fail($sformatf("export beat: expected %s at %0h, observed %s at %0h",
+                           expected.wm ? "watermark" : "single", expected.key[TIME_W-1:0],
+                           watermark ? "watermark" : "single", observed));
+          end
+        end
+        if (export_pending_valid) begin
+          export_queue.push_back('{export_pending, 1'b1, cycle});
+          export_pending_valid = 1'b0;
+          export_pending_sent++;
+        end
+      end
+
+      if (vif.mon.sorted_valid) begin
+        if (export_queue.size() < EXPORT_DEPTH + 1) begin
+          export_queue.push_back('{key_t'(vif.mon.sorted_data.single.ts), vif.mon.sorted_data.wm,
+                                   cycle});
+        end else if (vif.mon.sorted_data.wm) begin
+          export_pending       = key_t'(vif.mon.sorted_data.single.ts);
+          export_pending_valid = 1'b1;
+        end else begin
+          export_model_drops++;
+          if (export_pending_valid) export_drops_pending++;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stale import probes
+    // -------------------------------------------------------------------------
+    // Each probe beat is resolved by the drop counter. A drop must be of a
+    // beat below the merge output time, and an import may leave the stale
+    // state only with a frontier at or above the merge output time.
+    function void probe_monitor();
+      if (vif.mon.import_stale[0] && !stale_seen[0]) stale_rises++;
+
+      if (vif.mon.inc_import_order != 0) begin
+        if (!probe_open || probe_dropped) begin
+          fail("import drop with no probe beat outstanding");
+        end else begin
+          probe_dropped        = 1'b1;
+          probe_frontier       = probe_before;
+          probe_frontier_valid = probe_before_valid;
+          probe_drops++;
+          if (!probe_single) import_order_expected++;
+          if (merge_last_valid && probe_key >= merge_last) begin
+            fail($sformatf("probe %s at %0h dropped, merge output at %0h",
+                           probe_single ? "single" : "watermark", probe_key[TIME_W-1:0],
+                           TIME_W'(merge_last)));
+          end
+        end
+      end
+
+      if (!vif.mon.import_stale[0] && stale_seen[0]) begin
+        probe_rejoins++;
+        $display("import 0 rejoined at clock %0d, frontier %0h, merge output %0h", cycle,
+                 probe_frontier[TIME_W-1:0], TIME_W'(merge_last));
+        if (!probe_frontier_valid) begin
+          fail("import 0 rejoined without a frontier");
+        end else if (probe_frontier < merge_last) begin
+          fail($sformatf("import 0 rejoined with frontier %0h below the merge output %0h",
+                         probe_frontier[TIME_W-1:0], TIME_W'(merge_last)));
+        end
+      end
+
+      // verdict on the probe
+      if (probe_open && cycle == probe_sent_at + 60) begin
+        if (probe_must_drop && !probe_dropped) begin
+          fail($sformatf("probe at %0h below the merge output was not dropped",
+                         probe_key[TIME_W-1:0]));
+        end
+        probe_open = 1'b0;
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1091,6 +1285,20 @@ package brg_xchg_tb_pkg;
           end
           check_stale_mark(0, after_cycle - longint'(stale_limit), "the single aged past the limit");
         end
+        "merge_stale_below": begin
+          $display("probes: %0d sent, %0d dropped, %0d rejoins", probe_rounds, probe_drops,
+                   probe_rejoins);
+          if (probe_rounds < 40) fail("too few probes");
+          if (probe_drops == 0) fail("no probe dropped");
+        end
+        "export_coalesce": begin
+          $display("export model: %0d drops, %0d behind a pending watermark, %0d pending sent",
+                   export_model_drops, export_drops_pending, export_pending_sent);
+          if (export_drops_pending < 3) fail("too few singles dropped behind a pending watermark");
+          if (export_pending_sent < 3) fail("too few pending watermarks sent");
+          if (export_queue.size() != 0 || export_pending_valid) fail("export not drained");
+          check_counter("export_drop", export_model_drops);
+        end
         "merge_silent": begin
           check_stale_mark(3, run_rise, "RUN rose");
           check_stale_mark(6, enable_cycle[6], "EN was set");
@@ -1173,6 +1381,7 @@ package brg_xchg_tb_pkg;
         merge_expected.push_back(import_in[n]);
       end
       import_order_expected += may_dropped;
+      if (name == "merge_stale_below") expect_stale_episodes = stale_rises;
       if (name == "merge_rejoin") begin
         expect_stale_episodes = 1 + rejoin_sent - may_dropped;
         $display("rejoin: %0d singles sent to a stale import, %0d dropped", rejoin_sent,
