@@ -11,12 +11,12 @@ TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
 LONG_LISTS := $(sort $(wildcard dv/*/long.list))
 ACCURACY_VECTORS := build/tests/top_main_one_import.vec build/tests/top_rated_load.vec
 
-.PHONY: all lint test test-long elab model synth mutants check-tools clean
+.PHONY: all lint test test-long elab model synth mutants coverage formal check-tools clean
 
 all: lint test elab
 
 check-tools:
-	@for t in $(TOOLS_NEEDED) verilator slang python3; do \
+	@for t in $(TOOLS_NEEDED) verilator verilator_coverage slang python3 yosys sby eqy; do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
 	done
 
@@ -43,6 +43,12 @@ synth: check-tools
 
 mutants: check-tools
 	dv/mutants/run.sh
+
+coverage: check-tools
+	dv/coverage/run.sh $(TEST_LISTS)
+
+formal:
+	bash formal/run.sh
 
 clean:
 	rm -rf build
