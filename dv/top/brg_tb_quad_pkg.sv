@@ -180,18 +180,7 @@ package brg_tb_quad_pkg;
         env[3].bring_up();
       join
       foreach (env[k]) wire_chip_one_time(k);
-      foreach (env[k]) begin
-        automatic int kk = k;
-        fork
-          collect(kk);
-          for (int i = 0; i < CHIP_LINKS; i++) begin
-            automatic int ii = i;
-            fork
-              forward(kk, ii);
-            join_none
-          end
-        join_none
-      end
+      foreach (env[k]) start_links(k);
       foreach (env[k]) env[k].set_run(1);
       traffic(int'(100 * 360), 90);
       fork
@@ -202,6 +191,21 @@ package brg_tb_quad_pkg;
       join
       check_chip();
       report();
+    endtask
+
+    // The links of a sector are forked from a task of their own, one level deep. Verilator
+    // shares a loop's automatic variable with processes forked inside a nested fork, so
+    // every link there would carry the last sector.
+    task start_links(int k);
+      fork
+        collect(k);
+      join_none
+      for (int i = 0; i < CHIP_LINKS; i++) begin
+        automatic int link = i;
+        fork
+          forward(k, link);
+        join_none
+      end
     endtask
 
     bit wired;
