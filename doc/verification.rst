@@ -94,3 +94,54 @@ no stale mark for a never-seen import        liveness (traffic never completes)
 
 The cases C1 to C6 of the interface specification, section 15.2, are the
 directed tests that these findings call for.
+
+2 Test Plan
+===========
+
+2.1 Features and risks
+----------------------
+
+The top-level tests run in ``dv/top`` and are listed in ``dv/top/tests.list``.
+Each feature or risk in the following table is exercised by the tests named,
+and the cover points show that the case took place. A cover point named
+``c_*`` is a cover property in ``brg_top_port_checker``, and one named
+``group.coverpoint.bin`` is a covergroup bin of the top-level environment,
+sampled from the model's prediction at the end of a run.
+
+=================================  ============================  ==========================================
+Feature or risk                    Tests                         Cover points
+=================================  ============================  ==========================================
+energy on the window edges         top_window_edges              cg_energy_edge.cp_edge.low, .high
+pile-up under each policy          top_pileup_store_wrap,        cg_pileup.cp_policy.keep_first,
+                                   top_pileup_first              .reject_both
+every kernel type                  top_kernel_types, every run   cg_kernel.cp_kernel.general, .symmetric,
+                                                                 .antisymmetric
+window open across a hit coarse    top_tdc_coarse_wrap           cg_window_wrap.cp_wrap.hit_coarse
+wrap
+window open across the time base   top_time_wrap_44              cg_window_wrap.cp_wrap.time_base
+wrap
+import stale and rejoin            top_import_silent,            c_import_stale, c_import_rejoin
+                                   top_import_errors,
+                                   top_import_never
+list-mode drops and drop tags      top_lm_drops                  c_lm_drop_tag, cg_lm_drop.cp_drop.prompt,
+                                                                 .delayed, .tag, .snapshot
+every list-mode word kind          top_main_one_import,          c_lm_prompt, c_lm_delayed, c_lm_time_tag,
+                                   top_time_tags, top_gate_tags, c_lm_gate_tag, c_lm_snapshot
+                                   top_snapshots
+output backpressure                top_backpressure              c_lm_stall, c_export_stall
+export of local singles            every run with traffic        c_export_single
+table access refused while         top_smoke                     c_table_refused_running
+running
+time load ignored                  top_time_sync_run             c_time_load_ignored
+=================================  ============================  ==========================================
+
+A covergroup bin is sampled once per run in which its case occurred, so its
+count is a number of runs and not of events. The stale and rejoin points are
+seen through STATUS reads, so they count only what a test has read back.
+
+2.2 Closure
+-----------
+
+The cover points are listed in ``dv/coverage/cover_points.txt``. The coverage
+run reports the hit count of each from the merged data of the passing tests,
+and fails when a point is never hit or has no record in the data.

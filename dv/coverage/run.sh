@@ -177,5 +177,8 @@ python3 dv/coverage/summary.py --dat "$out/merged.dat" --design rtl/brg_top.f \
   --uncovered "$out/uncovered.txt"
 summary=$?
 
+python3 dv/coverage/cover.py --dat "$out/merged.dat" --points dv/coverage/cover_points.txt
+cover=$?
+
 echo "run time $(( $(date +%s) - start )) s"
-[ $failed -eq 0 ] && [ $summary -eq 0 ]
+[ $failed -eq 0 ] && [ $summary -eq 0 ] && [ $cover -eq 0 ]

@@ -885,6 +885,7 @@ package brg_model_pkg;
     int              import_discard;
     int              flood[TBL_FLOOD_SIZE];
     int              spectra[TBL_SPECTRA_SIZE];
+    int              kernel_events[4];
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -917,6 +918,7 @@ package brg_model_pkg;
       import_singles = 0;
       import_order   = 0;
       import_discard = 0;
+      foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
       clear_spectra();
     endfunction
@@ -1019,6 +1021,7 @@ package brg_model_pkg;
       pulse.flush(end_now);
       while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());
       foreach (anger_q[i]) begin
+        kernel_events[cfg.kernel_type(cfg.block_kernel[anger_q[i].block])]++;
         while (hit_q.size() > 0 &&
                coarse_diff(anger_q[i].event_rec.ready, hit_q[0].accept_now) >= 0) begin
           match.push_hit(hit_q.pop_front());

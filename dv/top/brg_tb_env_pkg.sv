@@ -41,6 +41,32 @@ package brg_tb_env_pkg;
     longint unsigned   run_cycles;
     bit [31:0]         counters[NUM_CNT];
     string             vector_file;
+    int                pileups_covered;
+
+    // ---- cover points ---------------------------------------------------------
+    covergroup cg_energy_edge with function sample(int edge_kind);
+      cp_edge : coverpoint edge_kind {bins low = {1}; bins high = {2};}
+    endgroup
+
+    covergroup cg_pileup with function sample(bit reject_both);
+      cp_policy : coverpoint reject_both {bins keep_first = {0}; bins reject_both = {1};}
+    endgroup
+
+    covergroup cg_kernel with function sample(int kind);
+      cp_kernel : coverpoint kind {
+        bins general = {KERNEL_GENERAL};
+        bins symmetric = {KERNEL_SYMMETRIC};
+        bins antisymmetric = {KERNEL_ANTISYMMETRIC};
+      }
+    endgroup
+
+    covergroup cg_window_wrap with function sample(int wrap_kind);
+      cp_wrap : coverpoint wrap_kind {bins hit_coarse = {1}; bins time_base = {2};}
+    endgroup
+
+    covergroup cg_lm_drop with function sample(int kind);
+      cp_drop : coverpoint kind {bins prompt = {0}; bins delayed = {1}; bins tag = {2}; bins snapshot = {3};}
+    endgroup
 
     function new(vif_t vif, brg_knobs knobs);
       this.vif     = vif;
@@ -55,6 +81,43 @@ package brg_tb_env_pkg;
       exp          = new(vif);
       check_export = 1;
       foreach (imp[i]) imp[i] = new(vif, scanner, model, i);
+      cg_energy_edge = new();
+      cg_pileup      = new();
+      cg_kernel      = new();
+      cg_window_wrap = new();
+      cg_lm_drop     = new();
+    endfunction
+
+    // pile-ups since the last call, under the policy that was set
+    function void cover_pileups();
+      if (model.pulse.pileups > pileups_covered) cg_pileup.sample(mcfg.reject_both);
+      pileups_covered = model.pulse.pileups;
+    endfunction
+
+    function void cover_counters();
+      if (counters[CNT_LM_DROP_PROMPT] > 0) cg_lm_drop.sample(0);
+      if (counters[CNT_LM_DROP_DELAYED] > 0) cg_lm_drop.sample(1);
+      if (counters[CNT_LM_DROP_TAG] > 0) cg_lm_drop.sample(2);
+      if (counters[CNT_LM_DROP_SNAPSHOT] > 0) cg_lm_drop.sample(3);
+    endfunction
+
+    // predicted singles on the energy edges, kernels used, pairs across a coarse wrap
+    function void cover_prediction();
+      longint unsigned coarse_a;
+      longint unsigned coarse_b;
+      foreach (model.local_q[i]) begin
+        if (model.local_q[i].energy == mcfg.e_low) cg_energy_edge.sample(1);
+        if (model.local_q[i].energy == mcfg.e_high) cg_energy_edge.sample(2);
+      end
+      foreach (model.kernel_events[k]) if (model.kernel_events[k] > 0) cg_kernel.sample(k);
+      foreach (model.prompt.pairs[p]) begin
+        coarse_a = model.prompt.pairs[p].ts_a >> FRAC_W;
+        coarse_b = model.prompt.pairs[p].ts_b >> FRAC_W;
+        if ((coarse_a >> HIT_COARSE_W) != (coarse_b >> HIT_COARSE_W)) cg_window_wrap.sample(1);
+        if (coarse_diff(coarse_a, coarse_b) != longint'(coarse_a) - longint'(coarse_b)) begin
+          cg_window_wrap.sample(2);
+        end
+      end
     endfunction
 
     function void fail(string msg);
@@ -212,14 +275,25 @@ package brg_tb_env_pkg;
       return int'($floor(200.0 + 100.0 * $sin(3.141592653589793 * (k + 0.5) / 32.0) + 0.5));
     endfunction
 
-    task load_kernel(int slot, int taps, int offset, int shift);
+    task load_kernel(int slot, int taps, int offset, int shift,
+                     kernel_type_e kind = KERNEL_SYMMETRIC);
       int coef[$];
       int desc[$];
       int sumh;
+      int half;
+      half = (taps + 1) / 2;
       sumh = 0;
-      for (int k = 0; k < (taps + 1) / 2; k++) coef.push_back(kernel_coef(k));
-      for (int k = 0; k < taps; k++) sumh += coef[(k < (taps + 1) / 2) ? k : taps - 1 - k];
-      desc.push_back((int'(KERNEL_SYMMETRIC) << DESC_TYPE_LSB) | ((taps - 1) << DESC_LEN_LSB) |
+      if (kind == KERNEL_GENERAL) begin
+        for (int k = 0; k < taps; k++) coef.push_back(kernel_coef(k));
+        foreach (coef[k]) sumh += coef[k];
+      end else begin
+        for (int k = 0; k < half; k++) coef.push_back(kernel_coef(k));
+        for (int k = 0; k < taps; k++) begin
+          if (kind == KERNEL_ANTISYMMETRIC && k > taps - 1 - k) sumh -= coef[taps-1-k];
+          else sumh += coef[(k < half) ? k : taps - 1 - k];
+        end
+      end
+      desc.push_back((int'(kind) << DESC_TYPE_LSB) | ((taps - 1) << DESC_LEN_LSB) |
                      (offset << DESC_OFFSET_LSB) | (int'(NOUT_2) << DESC_NOUT_LSB) |
                      (shift << DESC_SHIFT_LSB));
       desc.push_back(sumh & 32'h3f_ffff);
@@ -277,6 +351,7 @@ package brg_tb_env_pkg;
 
     task set_run(bit run);
       bit [31:0] ctrl;
+      cover_pileups();
       ctrl = ctrl_extra;
       ctrl[CTRL_RUN]         = run;
       ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
@@ -343,6 +418,9 @@ package brg_tb_env_pkg;
       int losses;
       model.finish(vif.now);
       read_counters();
+      cover_pileups();
+      cover_counters();
+      cover_prediction();
       compare_prompt();
       if (knobs.delayed_enable) compare_delayed();
       if (check_export) compare_export();
@@ -621,6 +699,7 @@ package brg_tb_env_pkg;
       bit [31:0] value;
       longint drops;
       read_counters();
+      cover_counters();
       scan_list_mode();
       drops = longint'(counters[CNT_LM_DROP_PROMPT]) + longint'(counters[CNT_LM_DROP_DELAYED]) +
               longint'(counters[CNT_LM_DROP_TAG]) + longint'(counters[CNT_LM_DROP_SNAPSHOT]);

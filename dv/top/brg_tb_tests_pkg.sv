@@ -106,6 +106,7 @@ package brg_tb_tests_pkg;
         "import_never":      test_import_never();
         "histograms":        test_histograms();
         "pileup_first":      test_pileup_first();
+        "kernel_types":      test_kernel_types();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -118,6 +119,7 @@ package brg_tb_tests_pkg;
       knobs.pileup_percent = 0;
       env.bring_up();
       env.set_run(1);
+      env.reg_write(REG_TBL_DATA, 32'd0, 1);
       t = vif.now + 200;
       for (int k = 0; k < 6; k++) begin
         photon(k % 8, 17 * k + 3, 511.0, t + 300 * k, 1000 * k);
@@ -237,17 +239,29 @@ package brg_tb_tests_pkg;
         env.scanner.tdc_q.delete(env.scanner.tdc_q.size() - 1);
         remote(0, t + 500 * k + 250, 100, 511.0);
       end
+
+      // Random traffic starts once the directed pulses are through, because a random
+      // photon piling up with one or bringing a hit near it would take away an orphan.
+      repeat (300 + 8 * 500 + 400) @(posedge vif.clk);
       env.run_traffic(int'(60 * CLOCKS_PER_US));
       env.drain_and_check();
+      $display("orphans: %0d ADC, %0d TDC, %0d pile-up", env.model.match.adc_orphan,
+               env.model.match.tdc_orphan, env.model.pulse.pileups);
       if (env.model.match.adc_orphan < 8) env.fail("fewer ADC orphans than directed");
       if (env.model.match.tdc_orphan < 8) env.fail("fewer TDC orphans than directed");
     endtask
 
     task test_time_preset(longint unsigned value, int microseconds);
+      longint unsigned wrap;
       imports(2, 8'h03);
       env.bring_up();
       preset_time(value);
       env.set_run(1);
+
+      // a pair whose window is open across the next hit coarse wrap
+      wrap = (((value >> HIT_COARSE_W) + 1) << HIT_COARSE_W) & COARSE_MASK;
+      photon(3, 45, 511.0, (wrap - 2) & COARSE_MASK, 3000);
+      remote(0, (wrap + 1) & COARSE_MASK, 200, 511.0);
       env.run_traffic(int'(microseconds * CLOCKS_PER_US));
       env.drain_and_check();
     endtask
@@ -295,6 +309,17 @@ package brg_tb_tests_pkg;
       end
       repeat (100) @(posedge vif.clk);
       env.set_run(0);
+
+      // The link goes on sending while the block is stopped, so singles in flight are
+      // discarded now. Held back, they would arrive after the restart behind the merge
+      // output and be dropped as order errors.
+      env.imp[0].enable = 1;
+      repeat (env.imp[0].link_delay + 800) @(posedge vif.clk);
+      env.imp[0].enable = 0;
+
+      // Sorter watermarks go on for L + 1056 periods past the last single, and each one
+      // clears STATUS.IDLE on its way, so the tables are read once they have stopped.
+      repeat (env.mcfg.sort_latency + 1056 + 2 * env.mcfg.wm_interval) @(posedge vif.clk);
       env.wait_idle();
       env.apb.write(REG_TBL_SEL, 32'(TBL_FINE));
       env.apb.write(REG_TBL_ADDR, 32'd0);
@@ -498,6 +523,18 @@ package brg_tb_tests_pkg;
         env.fail("losses beyond counted pile-up rejects at rated load");
       end
       measure_latency();
+    endtask
+
+    // a general kernel on blocks 3 to 5 and an antisymmetric one on blocks 6 and 7
+    task test_kernel_types();
+      imports(1, 8'h01);
+      env.bring_up();
+      env.load_kernel(5, 24, KERNEL_OFFSET, KERNEL_SHIFT, KERNEL_GENERAL);
+      env.load_kernel(6, 31, KERNEL_OFFSET, KERNEL_SHIFT, KERNEL_ANTISYMMETRIC);
+      env.reg_write(REG_BLOCK_KERNEL, {4'd6, 4'd6, 4'd5, 4'd5, 4'd5, {3{4'(KERNEL_SLOT)}}});
+      env.set_run(1);
+      env.run_traffic(int'(60 * CLOCKS_PER_US));
+      env.drain_and_check();
     endtask
 
     // ---- list mode: tags, snapshots and drops ------------------------------------

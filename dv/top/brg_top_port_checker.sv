@@ -43,6 +43,61 @@ module brg_top_port_checker
   else $error("a port is active while rst_n is low");
 
   // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic       apb_done;
+  logic       lm_beat;
+  logic       run_seen;
+  logic [7:0] stale_seen;
+
+  assign apb_done = psel && penable && pready;
+  assign lm_beat  = m_lm_tvalid && m_lm_tready;
+
+  // RUN and the stale imports as the bus has shown them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_seen   <= 1'b0;
+      stale_seen <= '0;
+    end else if (apb_done && pwrite && !pslverr && paddr == brg_reg_pkg::REG_CTRL) begin
+      run_seen <= pwdata[brg_reg_pkg::CTRL_RUN];
+    end else if (apb_done && !pwrite && paddr == brg_reg_pkg::REG_STATUS) begin
+      stale_seen <= stale_seen | prdata[brg_reg_pkg::STATUS_IMPORT_STALE+:8];
+    end
+  end
+
+  c_lm_prompt :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_PROMPT);
+  c_lm_delayed :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_DELAYED);
+  c_lm_time_tag :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_TIME);
+  c_lm_gate_tag :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_GATE);
+  c_lm_drop_tag :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_DROP);
+  c_lm_snapshot :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_SNAPSHOT);
+  c_lm_stall :
+  cover property (m_lm_tvalid && !m_lm_tready);
+
+  c_export_single :
+  cover property (m_exp_tvalid && m_exp_tready && m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_SINGLE);
+  c_export_stall :
+  cover property (m_exp_tvalid && !m_exp_tready);
+
+  c_table_refused_running :
+  cover property (apb_done && pslverr && run_seen && paddr == brg_reg_pkg::REG_TBL_DATA);
+  c_time_load_ignored :
+  cover property (apb_done && !pwrite && paddr == brg_reg_pkg::REG_IRQ_STATUS &&
+                  prdata[brg_reg_pkg::IRQ_TIME_IGNORED]);
+  c_import_stale :
+  cover property (apb_done && !pwrite && paddr == brg_reg_pkg::REG_STATUS &&
+                  prdata[brg_reg_pkg::STATUS_IMPORT_STALE+:8] != '0);
+  c_import_rejoin :
+  cover property (apb_done && !pwrite && paddr == brg_reg_pkg::REG_STATUS && run_seen &&
+                  (stale_seen & ~prdata[brg_reg_pkg::STATUS_IMPORT_STALE+:8]) != '0);
+
+  // ---------------------------------------------------------------------------
   // Protocols
   // ---------------------------------------------------------------------------
   brg_apb_checker u_apb (
