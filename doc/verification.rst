@@ -145,3 +145,19 @@ seen through STATUS reads, so they count only what a test has read back.
 The cover points are listed in ``dv/coverage/cover_points.txt``. The coverage
 run reports the hit count of each from the merged data of the passing tests,
 and fails when a point is never hit or has no record in the data.
+
+3 Formal Proofs
+===============
+
+SymbiYosys proves the properties that simulation reaches least easily, on
+harnesses in ``formal/``: occupancy and data order of brg_fifo, output order
+and the single outcome of brg_sort, order, exactly-once emission and progress
+of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
+order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
+proof that fails, times out or ends undecided. Every harness has a cover task
+that must reach the cases its properties are about.
+
+The FIFO proof is unbounded. The other units are proved at full width and
+bounded in depth, so a full sorter and a stale import are left to simulation.
+The property table, the constraints, the depths and the measured run times
+are in ``formal/README.rst``.
