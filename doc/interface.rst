@@ -660,9 +660,10 @@ coefficients ``c[k] = COEF[slot * 32 + k]``. The expanded taps ``h[k]``,
 * symmetric: ``h[k] = c[min(k, m - 1 - k)]``,
 * antisymmetric: ``h[k] = c[k]`` for ``k < m - 1 - k``,
   ``h[k] = -c[m - 1 - k]`` for ``k > m - 1 - k``, and for odd ``m`` the centre
-  tap ``h[(m - 1) / 2] = c[(m - 1) / 2]`` as stored.
+  tap ``h[(m - 1) / 2] = 0``.
 
-Software writes zero at the centre address of an odd antisymmetric kernel.
+The centre of an odd antisymmetric kernel is never read, so the coefficient
+stored at its address is not used and SUMH of such a kernel is zero.
 Coefficients at ``k >= m`` (general) or ``k >= ceil(m / 2)`` are not used.
 
 For each lane and ``j = 0 .. N - 1``, with ``x`` the signed stored sample:

@@ -224,7 +224,7 @@ package brg_model_pkg;
         int'(KERNEL_ANTISYMMETRIC): begin
           if (k < m - 1 - k) return coef[slot][k];
           if (k > m - 1 - k) return -coef[slot][m-1-k];
-          return coef[slot][k];
+          return 0;
         end
         default: return coef[slot][k];
       endcase

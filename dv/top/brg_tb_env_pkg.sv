@@ -289,8 +289,10 @@ package brg_tb_env_pkg;
       end else begin
         for (int k = 0; k < half; k++) coef.push_back(kernel_coef(k));
         for (int k = 0; k < taps; k++) begin
-          if (kind == KERNEL_ANTISYMMETRIC && k > taps - 1 - k) sumh -= coef[taps-1-k];
-          else sumh += coef[(k < half) ? k : taps - 1 - k];
+          // the centre of an odd antisymmetric kernel is zero
+          if (kind != KERNEL_ANTISYMMETRIC) sumh += coef[(k < half) ? k : taps - 1 - k];
+          else if (k < taps - 1 - k) sumh += coef[k];
+          else if (k > taps - 1 - k) sumh -= coef[taps-1-k];
         end
       end
       desc.push_back((int'(kind) << DESC_TYPE_LSB) | ((taps - 1) << DESC_LEN_LSB) |
