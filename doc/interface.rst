@@ -626,7 +626,11 @@ decisions have reached the queue.
 The sample store holds the last 512 words of each block in an even and an odd
 bank of 256 x 48 (index bit 0 selects the bank, bits [8:1] the address). The
 engine never reads and writes one bank in one clock, and stalls for one clock
-on each store write to a bank that it would read.
+on each store write to a bank that it would read. The memory-based FIR, its
+address generator walking the window from both ends and the pre-adder follow
+the filter accelerator reference (sections 4.2.1 and 4.2.2). The two
+single-port banks take the place of its dual-port sample memory (section 4.3),
+and the first sample of each output is carried over from the previous one.
 
 The trigger queue holds 16 records in order. A record that finds it full is
 dropped and counted (QUEUE_OVF). A record enters with status pile-up when

@@ -146,6 +146,22 @@ The cover points are listed in ``dv/coverage/cover_points.txt``. The coverage
 run reports the hit count of each from the merged data of the passing tests,
 and fails when a point is never hit or has no record in the data.
 
+2.3 Unit testbenches
+--------------------
+
+The pulse engine, the exchange (with the sorter), the coincidence and list-mode
+units, and the register block have testbenches of their own in ``dv/pulse``,
+``dv/xchg``, ``dv/coinc`` and ``dv/csr``. Each checks its unit against a
+reference model written from the specification. These models were written by
+the units' designers, so they are not independent of the RTL in the way the
+top-level model is, and the top-level tests are the independent check.
+
+The pulse engine testbench follows the test method of the filter accelerator
+reference (section 3.6): generated corner cases (every kernel type at lengths
+1, 2, 3, 31 and 32 with N of 1, 2 and 4, offsets 0 and 63, stalls in every
+phase, the store and index wraps) and long random streams, checked against
+integer arithmetic on the host.
+
 3 Formal Proofs
 ===============
 
