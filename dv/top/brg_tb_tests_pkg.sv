@@ -102,8 +102,10 @@ package brg_tb_tests_pkg;
         "gate_tags":         test_gate_tags();
         "snapshots":         test_snapshots();
         "lm_drops":          test_lm_drops();
+        "lm_drop_delayed":   test_lm_drop_delayed();
         "import_errors":     test_import_errors();
         "import_never":      test_import_never();
+        "import_rejoin":     test_import_rejoin();
         "histograms":        test_histograms();
         "pileup_first":      test_pileup_first();
         "kernel_types":      test_kernel_types();
@@ -808,6 +810,86 @@ package brg_tb_tests_pkg;
       if (env.drop_tags < 2) env.fail($sformatf("%0d drop tags after two stalls", env.drop_tags));
     endtask
 
+    // delayed pairs pile up behind a stalled list-mode output
+    task test_lm_drop_delayed();
+      localparam int PAIRS   = 120;
+      localparam int STALLED = 100;
+      localparam int SPACING = 200;
+      bit [63:0] seen[$];
+      int        position[$];
+      int        tag_at;
+      int        gap;
+      int        dropped;
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.pileup_percent = 0;
+      env.bring_up();
+      env.lm_drops = 1;
+      env.set_run(1);
+      env.lm.ready_percent = 0;
+
+      // each import single meets its local partner only after DELAY_OFFSET
+      t = vif.now + 200;
+      for (int k = 0; k < PAIRS; k++) begin
+        photon(k % 8, (37 * k + 5) % 256, 511.0, t + SPACING * k, (700 * k) % 4096);
+        remote(0, t + SPACING * k + longint'(env.mcfg.delay_offset), 900, 505.0);
+      end
+      repeat (SPACING * STALLED) @(posedge vif.clk);
+      env.lm.ready_percent = 100;
+      repeat (SPACING * (PAIRS - STALLED) + 4000) @(posedge vif.clk);
+      env.drain_and_check();
+      finish_list_mode();
+
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] == LM_DELAYED) begin
+          seen.push_back(env.lm.words[i]);
+          position.push_back(i);
+        end
+      end
+      dropped = int'(env.counters[CNT_LM_DROP_DELAYED]);
+      $display("delayed drops: %0d predicted, %0d seen, LM_DROP_DELAYED %0d, prompt words %0d",
+               env.model.delayed.pairs.size(), seen.size(), dropped,
+               env.model.prompt.pairs.size());
+      if (env.model.delayed.pairs.size() != PAIRS) begin
+        env.fail($sformatf("%0d delayed pairs predicted, %0d directed",
+                           env.model.delayed.pairs.size(), PAIRS));
+      end
+      if (dropped == 0) env.fail("the stall dropped no delayed word");
+      if (env.counters[CNT_LM_DROP_PROMPT] != 0 || env.counters[CNT_LM_DROP_TAG] != 0 ||
+          env.counters[CNT_LM_DROP_SNAPSHOT] != 0) begin
+        env.fail("words other than delayed ones were dropped");
+      end
+      env.compare_with_drops(seen, env.model.delayed.pairs, dropped, "delayed");
+
+      // the drops are one run, and a single drop tag sits where they were
+      gap = 0;
+      while (gap < seen.size() && seen[gap] == env.model.delayed.pairs[gap].word) gap++;
+      for (int i = gap; i < seen.size(); i++) begin
+        if (i + dropped >= env.model.delayed.pairs.size() ||
+            seen[i] != env.model.delayed.pairs[i+dropped].word) begin
+          env.fail($sformatf("delayed word %0d (%016h) is not the predicted one after the drops",
+                             i, seen[i]));
+          break;
+        end
+      end
+      $display("delayed words: %0d before the drops, %0d after", gap, seen.size() - gap);
+      if (gap < 64) env.fail($sformatf("first drop after %0d delayed words, the FIFO holds 64", gap));
+      if (gap == seen.size()) env.fail("no delayed word formed after the stall");
+      if (env.drop_tags != 1 || env.drop_tag_sum != longint'(dropped)) begin
+        env.fail($sformatf("%0d drop tags carrying %0d, expected one carrying %0d", env.drop_tags,
+                           env.drop_tag_sum, dropped));
+      end
+      tag_at = -1;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] == LM_TAG && env.lm.words[i][61:58] == TAG_DROP) tag_at = i;
+      end
+      if (gap > 0 && gap < seen.size() && (tag_at < position[gap-1] || tag_at > position[gap])) begin
+        env.fail($sformatf("drop tag at word %0d, outside the drops between words %0d and %0d",
+                           tag_at, position[gap-1], position[gap]));
+      end
+    endtask
+
     // invalid types, beats older than their link and beats behind the merge output
     task test_import_errors();
       longint unsigned silent_at;
@@ -871,6 +953,80 @@ package brg_tb_tests_pkg;
       env.drain_and_check();
       if (env.model.prompt.pairs.size() == 0) env.fail("no prompt pairs predicted");
     endtask
+    // STATUS.IMPORT_STALE bits, polled until they match or the bound runs out
+    task wait_stale(bit [7:0] expected, int bound, bit delete_remote, output bit [31:0] status);
+      for (int i = 0; i < bound; i += 64) begin
+        env.apb.read(REG_STATUS, status);
+        if (status[STATUS_IMPORT_STALE+:8] == expected) return;
+        repeat (64) @(posedge vif.clk);
+        if (delete_remote) env.scanner.remote_q[1].delete();
+      end
+      env.fail($sformatf("STATUS 0x%08h: IMPORT_STALE not %02h within %0d clocks", status,
+                         expected, bound));
+    endtask
+
+    // import 1 goes stale by silence, comes back with a shorter link delay and rejoins
+    task test_import_rejoin();
+      bit [31:0] status;
+      bit [31:0] irq_status;
+      int        sent_before;
+
+      imports(2, 8'h03);
+      knobs.local_rate_khz  = 800;
+      knobs.import_rate_khz = 500;
+      env.bring_up();
+      env.expect_import_stale = 1;
+      env.reg_write(REG_IRQ_MASK, 32'(1) << IRQ_IMPORT_STALE);
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(100 * CLOCKS_PER_US));
+        begin
+          repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+          env.apb.read(REG_STATUS, status);
+          env.apb.read(REG_IRQ_STATUS, irq_status);
+          if (status[STATUS_IMPORT_STALE+:8] != 0 || irq_status[IRQ_IMPORT_STALE]) begin
+            env.fail($sformatf("STATUS 0x%08h, IRQ_STATUS 0x%08h before the silence", status,
+                               irq_status));
+          end
+
+          // no singles and no watermarks from import 1
+          env.imp[1].silent_from  = longint'(vif.cycle);
+          env.imp[1].silent_until = longint'(vif.cycle) + 64'd1000000;
+          wait_stale(8'h02, 8000, 1, status);
+          $display("import 1 silent from cycle %0d, STATUS shows it stale at cycle %0d",
+                   env.imp[1].silent_from, vif.cycle);
+          env.apb.read(REG_IRQ_STATUS, irq_status);
+          if (!irq_status[IRQ_IMPORT_STALE]) env.fail("IRQ_STATUS.IMPORT_STALE clear after the stale mark");
+          if (vif.irq !== 1'b1) env.fail("irq low with IMPORT_STALE set and enabled");
+          env.reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_IMPORT_STALE);
+          env.apb.read(REG_IRQ_STATUS, irq_status);
+          if (irq_status[IRQ_IMPORT_STALE]) env.fail("IRQ_STATUS.IMPORT_STALE not cleared by a write of one");
+          repeat (2000 / 64) begin
+            repeat (64) @(posedge vif.clk);
+            env.scanner.remote_q[1].delete();
+          end
+
+          // A link delay below SORT_LATENCY puts the new frontier above M, so the import
+          // rejoins. Singles queued during the silence would be behind M and are dropped here.
+          sent_before = env.imp[1].singles;
+          env.imp[1].link_delay = 600;
+          env.scanner.remote_q[1].delete();
+          env.imp[1].silent_until = longint'(vif.cycle);
+          wait_stale(8'h00, 4000, 0, status);
+          $display("import 1 sends again from cycle %0d, STATUS shows it rejoined at cycle %0d",
+                   env.imp[1].silent_until, vif.cycle);
+          env.apb.read(REG_IRQ_STATUS, irq_status);
+          if (irq_status[IRQ_IMPORT_STALE]) env.fail("IRQ_STATUS.IMPORT_STALE set again by the rejoin");
+          if (vif.irq !== 1'b0) env.fail("irq high after the rejoin");
+        end
+      join
+      env.drain_and_check();
+      env.apb.read(REG_STATUS, status);
+      $display("import rejoin: %0d singles from import 1 after the silence, STATUS 0x%08h",
+               env.imp[1].singles - sent_before, status);
+      if (env.imp[1].singles == sent_before) env.fail("import 1 sent no single after it rejoined");
+    endtask
+
     // ---- histograms ------------------------------------------------------------
 
     // reads a histogram back and compares it with the model's counts
