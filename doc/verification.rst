@@ -171,7 +171,9 @@ and the single outcome of brg_sort, order, exactly-once emission and progress
 of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
 order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
 proof that fails, times out or ends undecided. Every harness has a cover task
-that must reach the cases its properties are about.
+that must reach the cases its properties are about. Every proved property is
+also stated as a concurrent assertion in the bound checker of its unit, which
+runs in each simulation test, and the property table names that twin.
 
 The FIFO proof is unbounded. The other units are proved at full width and
 bounded in depth, so a full sorter and a stale import are left to simulation.

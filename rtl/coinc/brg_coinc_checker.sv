@@ -9,9 +9,10 @@ module brg_coinc_checker
     input logic                             rst_n,
     input logic                             clear,
     input logic                             beat_valid,
-    input time_t                            beat_time,
+    input mbeat_t                           beat,
+    input logic  [            SECTOR_W-1:0] sector_id,
     input logic                             pair_valid,
-    input time_t                            pair_time,
+    input pair_t                            pair,
     input logic                             wm_valid,
     input time_t                            wm,
     input logic  [$clog2(GROUP_SIZE+1)-1:0] count,
@@ -35,7 +36,7 @@ module brg_coinc_checker
       last_valid <= 1'b0;
     end else if (beat_valid) begin
       last_valid <= 1'b1;
-      last_time  <= beat_time;
+      last_time  <= beat.single.ts;
     end
   end
 
@@ -44,7 +45,7 @@ module brg_coinc_checker
   else $error("comparator beats on consecutive clocks");
 
   a_beat_order :
-  assert property (beat_valid && last_valid |-> time_le(last_time, beat_time))
+  assert property (beat_valid && last_valid |-> time_le(last_time, beat.single.ts))
   else $error("comparator input out of time order");
 
   // ---------------------------------------------------------------------------
@@ -63,11 +64,31 @@ module brg_coinc_checker
   // Pairs ahead of the watermark that closed their group
   // ---------------------------------------------------------------------------
   a_pair_not_behind :
-  assert property (pair_valid && wm_valid |-> time_le(wm, pair_time))
+  assert property (pair_valid && wm_valid |-> time_le(wm, pair.ts))
   else $error("pair written after a watermark beyond its time");
 
+  // Locality is read from the crystal address, which is only sound while local
+  // singles carry SECTOR_ID and import singles another sector. The check stops
+  // at the first beat that breaks this, such as an import of a local crystal.
+  logic sectors_kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sectors_kept <= 1'b1;
+    end else if (beat_valid && !beat.wm
+                 && (beat.origin == '0) != (beat.single.crystal[CRYSTAL_W-1-:SECTOR_W] == sector_id)) begin
+      sectors_kept <= 1'b0;
+    end
+  end
+
+  a_one_local :
+  assert property (pair_valid && sectors_kept |-> (pair.crystal_a[CRYSTAL_W-1-:SECTOR_W] == sector_id)
+                                  != (pair.crystal_b[CRYSTAL_W-1-:SECTOR_W] == sector_id))
+  else $error("pair crystals %0h and %0h do not have exactly one local member",
+              pair.crystal_a, pair.crystal_b);
+
   a_pair_then_mark :
-  assert property (pair_valid |=> clear || (wm_valid && time_lt($past(pair_time), wm)))
+  assert property (pair_valid |=> clear || (wm_valid && time_lt($past(pair.ts), wm)))
   else $error("closing watermark not after the pair");
 
   a_mark_monotonic :
@@ -81,9 +102,10 @@ bind brg_coinc_window brg_coinc_checker u_coinc_checker (
     .rst_n     (rst_n),
     .clear     (clear),
     .beat_valid(beat_valid),
-    .beat_time (beat.single.ts),
+    .beat      (beat),
+    .sector_id (sector_id),
     .pair_valid(pair_valid),
-    .pair_time (pair.ts),
+    .pair      (pair),
     .wm_valid  (wm_valid),
     .wm        (wm),
     .count     (count),

@@ -17,7 +17,12 @@ module brg_sort_checker
     input logic              insert,
     input logic              late,
     input logic              in_valid,
-    input logic              release_time_valid
+    input logic              release_time_valid,
+    input logic              early,
+    input logic              next_valid,
+    input single_t           next_single,
+    input single_t           in_single,
+    input single_t           entry      [DEPTH]
 );
 
   default clocking cb @(posedge clk);
@@ -68,6 +73,10 @@ module brg_sort_checker
   assert property (in_valid |-> (late ^ insert) || (release_now && !insert && !late))
   else $error("a single had no outcome or two");
 
+  a_early_needs_release :
+  assert property (early |-> release_now)
+  else $error("early count without a release");
+
   a_release_holds_entry :
   assert property (release_now && !in_valid |-> entry_valid[0])
   else $error("release from an empty sorter");
@@ -84,6 +93,63 @@ module brg_sort_checker
   assert property (time_load |=> !release_time_valid)
   else $error("release threshold valid in the clock after a time load");
 
+  // ---------------------------------------------------------------------------
+  // Tracked single
+  // ---------------------------------------------------------------------------
+  // A single is tracked from the input register until it leaves as a beat or
+  // as late. Only a single with no identical copy held is picked, and tracking
+  // stops when an identical single arrives, because copies cannot be told apart.
+  logic       tracked_held;
+  logic       tracked_gone;
+  single_t    tracked;
+  logic [1:0] pick_phase;
+  logic [5:0] tracked_copies;
+  logic [5:0] input_copies;
+  logic       tracked_late;
+  logic       tracked_out;
+  logic       pick;
+
+  always_comb begin
+    tracked_copies = 6'(in_valid && in_single == tracked)
+        + 6'(out_valid && !out_beat.wm && out_beat.single == tracked);
+    input_copies = 6'(in_valid) + 6'(out_valid && !out_beat.wm && out_beat.single == in_single);
+    for (int i = 0; i < DEPTH; i++) begin
+      tracked_copies += 6'(entry_valid[i] && entry[i] == tracked);
+      input_copies += 6'(entry_valid[i] && entry[i] == in_single);
+    end
+  end
+
+  assign tracked_late = in_valid && in_single == tracked && late;
+  assign tracked_out  = out_valid && !out_beat.wm && out_beat.single == tracked;
+  assign pick = in_valid && !tracked_held && pick_phase == '0 && input_copies == 6'd1
+      && !(next_valid && next_single == in_single);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      tracked_held <= 1'b0;
+      tracked_gone <= 1'b0;
+      pick_phase   <= '0;
+    end else begin
+      pick_phase <= pick_phase + 1'b1;
+      if ((tracked_held || tracked_gone) && next_valid && next_single == tracked) begin
+        tracked_held <= 1'b0;
+        tracked_gone <= 1'b0;
+      end else if (pick) begin
+        tracked      <= in_single;
+        tracked_held <= !late;
+        tracked_gone <= late;
+      end else if (tracked_held && (tracked_late || tracked_out)) begin
+        tracked_held <= 1'b0;
+        tracked_gone <= 1'b1;
+      end
+    end
+  end
+
+  a_single_once :
+  assert property (tracked_held || tracked_gone |-> 7'(tracked_copies) + 7'(tracked_gone) == 7'd1)
+  else $error("tracked single held %0d times after it %0s", tracked_copies,
+              tracked_gone ? "left" : "entered");
+
 endmodule
 
 bind brg_sort brg_sort_checker #(
@@ -99,5 +165,10 @@ bind brg_sort brg_sort_checker #(
     .insert            (insert),
     .late              (late),
     .in_valid          (in_valid),
-    .release_time_valid(release_time_valid)
+    .release_time_valid(release_time_valid),
+    .early             (early),
+    .next_valid        (singles.valid),
+    .next_single       (singles.data),
+    .in_single         (in_single),
+    .entry             (entry)
 );

@@ -4,19 +4,25 @@
 
 module brg_xchg_checker
   import brg_pkg::*;
+  import brg_xchg_pkg::*;
 (
-    input logic                            clk,
-    input logic                            gclk,
-    input logic                            rst_n,
-    input logic                            time_load,
-    input logic                            m_exp_tvalid,
-    input logic                            m_exp_tready,
-    input logic   [            LINK_W-1:0] m_exp_tdata,
-    input logic   [       NUM_IMPORTS-1:0] s_imp_tvalid,
-    input logic   [       NUM_IMPORTS-1:0] s_imp_tready,
-    input logic   [NUM_IMPORTS*LINK_W-1:0] s_imp_tdata,
-    input logic                            merged_valid,
-    input mbeat_t                          merged_beat
+    input logic                               clk,
+    input logic                               gclk,
+    input logic                               rst_n,
+    input logic                               time_load,
+    input logic                               m_exp_tvalid,
+    input logic                               m_exp_tready,
+    input logic      [            LINK_W-1:0] m_exp_tdata,
+    input logic      [       NUM_IMPORTS-1:0] s_imp_tvalid,
+    input logic      [       NUM_IMPORTS-1:0] s_imp_tready,
+    input logic      [NUM_IMPORTS*LINK_W-1:0] s_imp_tdata,
+    input logic                               merged_valid,
+    input mbeat_t                             merged_beat,
+    input frontier_t [      MERGE_INPUTS-1:0] entry,
+    input logic      [      MERGE_INPUTS-1:0] take,
+    input time_t                              merge_time,
+    input logic                               merge_time_valid,
+    input logic                               membership_change
 );
 
   default clocking cb @(posedge clk);
@@ -119,19 +125,87 @@ module brg_xchg_checker
   assert property (@(posedge gclk) disable iff (!rst_n) merged_valid |=> !merged_valid)
   else $error("merge emitted beats on consecutive clocks");
 
+  // ---------------------------------------------------------------------------
+  // Takes and emitted singles
+  // ---------------------------------------------------------------------------
+  // A take in the clock of a time load is not followed, because the load
+  // clears the merge output.
+  logic                taken_q;
+  logic [ORIGIN_W-1:0] taken_origin;
+  single_t             taken_single;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= take != '0 && !time_load;
+    end
+    for (int i = 0; i < MERGE_INPUTS; i++) begin
+      if (take[i]) begin
+        taken_origin <= ORIGIN_W'(i);
+        taken_single <= entry[i].head;
+      end
+    end
+  end
+
+  a_take_one :
+  assert property (@(posedge gclk) disable iff (!rst_n) $onehot0(take))
+  else $error("merge took from more than one input in a clock");
+
+  a_taken_emitted :
+  assert property (
+    @(posedge gclk) disable iff (!rst_n)
+    taken_q |-> merged_valid && !merged_beat.wm && merged_beat.origin == taken_origin
+      && merged_beat.single == taken_single)
+  else $error("single taken from input %0d was not the next merged beat", taken_origin);
+
+  a_emitted_taken :
+  assert property (@(posedge gclk) disable iff (!rst_n) merged_valid && !merged_beat.wm |-> taken_q)
+  else $error("merged single without a take");
+
+  // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  // A member is ready when it holds a single or its frontier is valid and
+  // beyond the merge output. Inputs outside the tree are not members.
+  logic all_ready;
+  logic waiting;
+
+  always_comb begin
+    all_ready = 1'b1;
+    for (int i = 0; i < MERGE_INPUTS; i++) begin
+      if (entry[i].rank != RANK_ABSENT && !entry[i].single
+          && !(entry[i].rank == RANK_TIME
+               && (!merge_time_valid || time_lt(merge_time, entry[i].head.ts)))) begin
+        all_ready = 1'b0;
+      end
+    end
+  end
+
+  assign waiting = all_ready && !merged_valid && !membership_change && !time_load;
+
+  a_progress :
+  assert property (@(posedge gclk) disable iff (!rst_n) waiting ##1 waiting |=> !waiting)
+  else $error("merge held a beat three clocks with every member ready");
+
 endmodule
 
 bind brg_xchg brg_xchg_checker u_xchg_checker (
-    .clk         (clk),
-    .gclk        (gclk),
-    .rst_n       (rst_n),
-    .time_load   (cmd.time_load),
-    .m_exp_tvalid(m_exp_tvalid),
-    .m_exp_tready(m_exp_tready),
-    .m_exp_tdata (m_exp_tdata),
-    .s_imp_tvalid(s_imp_tvalid),
-    .s_imp_tready(s_imp_tready),
-    .s_imp_tdata (s_imp_tdata),
-    .merged_valid(merged_valid),
-    .merged_beat (merged_beat)
+    .clk              (clk),
+    .gclk             (gclk),
+    .rst_n            (rst_n),
+    .time_load        (cmd.time_load),
+    .m_exp_tvalid     (m_exp_tvalid),
+    .m_exp_tready     (m_exp_tready),
+    .m_exp_tdata      (m_exp_tdata),
+    .s_imp_tvalid     (s_imp_tvalid),
+    .s_imp_tready     (s_imp_tready),
+    .s_imp_tdata      (s_imp_tdata),
+    .merged_valid     (merged_valid),
+    .merged_beat      (merged_beat),
+    .entry            (entry),
+    .take             (take),
+    .merge_time       (merge_time),
+    .merge_time_valid (merge_time_valid),
+    .membership_change(|import_change)
 );
