@@ -138,6 +138,9 @@ package brg_model_pkg;
     int     spec_shift;
     bit     spec_enable[SPEC_SELECTS];
     int     spec_crystal[SPEC_SELECTS];
+    bit     cd_mode;
+    int     cd_block;
+    int     cd_log2;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -190,6 +193,16 @@ package brg_model_pkg;
         import_owned[i]  = 0;
         import_sector[i] = 0;
       end
+      cd_mode  = 0;
+      cd_block = 0;
+      cd_log2  = int'(RST_CD_LOG2);
+    endfunction
+
+    // CD_LOG2 as the TDC uses it
+    function int cd_log2_used();
+      if (cd_log2 < 12) return 12;
+      if (cd_log2 > 24) return 24;
+      return cd_log2;
     endfunction
 
     // descriptor fields
@@ -256,6 +269,7 @@ package brg_model_pkg;
     int           triggers;
     int           tail_triggers;
     m_trig_t      out_q[$];
+    m_trig_t      fired[$];
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -277,6 +291,7 @@ package brg_model_pkg;
       triggers      = 0;
       tail_triggers = 0;
       out_q.delete();
+      fired.delete();
     endfunction
 
     // stored sample of a lane, offset binary
@@ -344,6 +359,7 @@ package brg_model_pkg;
           if (tail) tail_triggers++;
           else triggers++;
           out_q.push_back(trig);
+          fired.push_back(trig);
         end
 
         // baseline freeze
@@ -624,6 +640,9 @@ package brg_model_pkg;
     brg_model_cfg cfg;
     int           hits;
     int           discards;
+    int           cd_bins[CD_BINS];
+    longint       cd_total;
+    bit           cd_done;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -632,6 +651,35 @@ package brg_model_pkg;
     function void reset();
       hits     = 0;
       discards = 0;
+      cd_clear();
+    endfunction
+
+    function void cd_clear();
+      foreach (cd_bins[c]) cd_bins[c] = 0;
+      cd_total = 0;
+      cd_done  = 0;
+    endfunction
+
+    // code-density count of an accepted word
+    function void cd_count(bit [31:0] word);
+      int code;
+      if (!cfg.cd_mode || cd_done || int'(word[31:29]) != cfg.cd_block) return;
+      code = int'(word[28:22]);
+      if (cd_bins[code] < (1 << CD_COUNT_W) - 1) cd_bins[code]++;
+      cd_total++;
+      if (cd_total >= (longint'(1) << cfg.cd_log2_used())) cd_done = 1;
+    endfunction
+
+    // FINE entries that CD_BUILD writes for CD_BLOCK
+    function void cd_build(output int fine[CD_BINS]);
+      longint below;
+      longint value;
+      below = 0;
+      for (int c = 0; c < CD_BINS; c++) begin
+        value   = (below + longint'(cd_bins[c] / 2)) >>> (cfg.cd_log2_used() - 12);
+        fine[c] = (value > 4095) ? 4095 : int'(value);
+        below += longint'(cd_bins[c]);
+      end
     endfunction
 
     function m_hit_t extend(bit [31:0] word, longint unsigned now);
@@ -969,6 +1017,7 @@ package brg_model_pkg;
         return;
       end
       tdc.hits++;
+      tdc.cd_count(word);
       hit_q.push_back(tdc.extend(word, now));
     endfunction
 

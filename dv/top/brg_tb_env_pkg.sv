@@ -209,6 +209,7 @@ package brg_tb_env_pkg;
           mcfg.reject_both    = data[CTRL_REJECT_BOTH];
           mcfg.delayed_enable = data[CTRL_DELAYED_EN];
           mcfg.flood_window_only = data[CTRL_FLOOD_WINDOW_ONLY];
+          mcfg.cd_mode           = data[CTRL_CD_MODE];
         end
         REG_SECTOR_ID:     mcfg.sector_id     = int'(data[3:0]);
         REG_BASELINE_HOLD: mcfg.baseline_hold = int'(data[7:0]);
@@ -232,6 +233,8 @@ package brg_tb_env_pkg;
         REG_LM_ESHIFT:     mcfg.lm_eshift     = int'(data[3:0]);
         REG_FLOOD_BLOCK:   mcfg.flood_block   = int'(data[2:0]);
         REG_SPEC_SHIFT:    mcfg.spec_shift    = int'(data[3:0]);
+        REG_CD_BLOCK:      mcfg.cd_block      = int'(data[2:0]);
+        REG_CD_LOG2:       mcfg.cd_log2       = int'(data[4:0]);
         default: begin
           if (addr >= REG_TRIG_THRESH && addr < REG_TRIG_THRESH + 32) begin
             mcfg.trig_thresh[(addr - REG_TRIG_THRESH) / 4] = int'(data[15:0]);

@@ -203,6 +203,14 @@ package brg_tb_pkg;
     int              energy;
   } remote_t;
 
+  // one strobe of a block set by the test, in codes above the pedestal
+  typedef struct {
+    int excess[NUM_CHANNELS];
+    int pedestal_step;
+    bit hit;
+    bit partner;
+  } forced_t;
+
   class brg_scanner;
     brg_knobs    knobs;
     real         pedestal[NUM_LANES];
@@ -215,6 +223,7 @@ package brg_tb_pkg;
     real         shape_norm;
     real         amp_511;
     pulse_t      pulses[NUM_BLOCKS][$];
+    forced_t     forced[NUM_BLOCKS][$];
     tdc_word_t   tdc_q[$];
     remote_t     remote_q[NUM_IMPORTS][$];
     real         next_local;
@@ -379,6 +388,30 @@ package brg_tb_pkg;
     endfunction
 
     // ---- ADC samples at one strobe --------------------------------------------
+
+    // A flagged strobe gets a TDC hit at its own coarse time less MATCH_OFFSET, and
+    // optionally a partner on import 0, so its trigger ends as a single or a pair.
+    function void render_forced(int b, longint unsigned now, ref int raw[NUM_LANES]);
+      forced_t   f;
+      tdc_word_t w;
+      f = forced[b].pop_front();
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        pedestal[4*b+c] += real'(f.pedestal_step);
+        raw[4*b+c] = int'($floor(pedestal[4*b+c] + 0.5)) + f.excess[c];
+        if (raw[4*b+c] < 0) raw[4*b+c] = 0;
+        if (raw[4*b+c] > 4095) raw[4*b+c] = 4095;
+      end
+      if (f.hit) begin
+        w.word = {3'(b), 7'(40), 22'(now - 4)};
+        w.due  = now + 3;
+        tdc_q.push_back(w);
+        photons++;
+      end
+      if (f.partner) begin
+        add_remote(0, sector_of(0), (((now - 3) & COARSE_MASK) << FRAC_W) + 500, 505.0);
+      end
+    endfunction
+
     function void render(longint unsigned now, ref int raw[NUM_LANES]);
       real value;
       real dt;
@@ -387,6 +420,10 @@ package brg_tb_pkg;
         while (pulses[b].size() > 0 &&
                time_diff((now << FRAC_W) & TIME_MASK, pulses[b][0].t_fx) > 4096 * 400) begin
           void'(pulses[b].pop_front());
+        end
+        if (forced[b].size() > 0) begin
+          render_forced(b, now, raw);
+          continue;
         end
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           ped = pedestal[4*b+c];

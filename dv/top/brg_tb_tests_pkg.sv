@@ -109,6 +109,10 @@ package brg_tb_tests_pkg;
         "histograms":        test_histograms();
         "pileup_first":      test_pileup_first();
         "kernel_types":      test_kernel_types();
+        "tail_ramp":         test_tail_ramp();
+        "pedestal_step":     test_pedestal_step();
+        "pileup_index_wrap": test_pileup_index_wrap();
+        "cd_build_clamp":    test_cd_build_clamp();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1128,6 +1132,347 @@ package brg_tb_tests_pkg;
       repeat (3000) @(posedge vif.clk);
       env.drain_and_check();
       if (env.model.pulse.pileups != 2) env.fail("the first pair was not rejected as a pile-up");
+    endtask
+    // ---- directed ingest and code-density cases --------------------------------
+
+    // a strobe whose block sum sits the given amount above a settled baseline
+    function forced_t level(int sum, int pedestal_step = 0, bit hit = 0, bit partner = 0);
+      forced_t f;
+      foreach (f.excess[c]) f.excess[c] = sum / 4 + ((c < sum % 4) ? 1 : 0);
+      f.pedestal_step = pedestal_step;
+      f.hit           = hit;
+      f.partner       = partner;
+      return f;
+    endfunction
+
+    // the sums of one block from the next strobe on; the first strobe at or above
+    // hit_sum gets a TDC hit and an import partner
+    function void force_sums(int block, int sums[$], int hit_sum = -1);
+      bit flagged;
+      flagged = 0;
+      foreach (sums[i]) begin
+        if (!flagged && hit_sum >= 0 && sums[i] >= hit_sum) begin
+          env.scanner.forced[block].push_back(level(sums[i], 0, 1, 1));
+          flagged = 1;
+        end else begin
+          env.scanner.forced[block].push_back(level(sums[i]));
+        end
+      end
+    endfunction
+
+    task wait_forced(int block);
+      while (env.scanner.forced[block].size() > 0) @(posedge vif.clk);
+      repeat (8) @(posedge vif.clk);
+    endtask
+
+    task expect_counter(int index, int expected, string name);
+      bit [31:0] value;
+      env.apb.read_counter(index, value);
+      if (value != 32'(expected)) begin
+        env.fail($sformatf("%s reads %0d, expected %0d", name, value, expected));
+      end
+    endtask
+
+    // sums 0, 250, 700, 1000, 1050 fire once; a second photon on the tail fires one tail trigger
+    task test_tail_ramp();
+      localparam int FIRST  = 2;
+      localparam int SECOND = 5;
+      int single_photon[$] = '{0, 250, 700, 1000, 1050, 840, 670, 540, 430, 340, 270, 220, 170,
+                               140, 110, 90, 70, 50, 30, 10, 0, 0, 0, 0};
+      int tail_photon[$] = '{0, 250, 700, 1000, 1050, 840, 670, 540, 940, 1240, 1260, 1010, 800,
+                             640, 510, 410, 330, 260, 210, 170, 130, 100, 80, 60, 40, 20, 0, 0};
+      imports(1, 8'h01);
+      knobs.pileup_percent = 0;
+      knobs.reject_both    = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.reg_write(reg_addr_t'(REG_TRIG_THRESH + 4 * FIRST), 32'd200);
+      env.reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * FIRST), 32'd100);
+      env.reg_write(reg_addr_t'(REG_TRIG_THRESH + 4 * SECOND), 32'd200);
+      env.reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * SECOND), 32'd100);
+      env.reg_write(REG_PILEUP_STEP, 32'd150);
+      repeat (400) @(posedge vif.clk);
+      env.set_run(1);
+
+      // one photon, three rises above PILEUP_STEP
+      force_sums(FIRST, single_photon, 200);
+      wait_forced(FIRST);
+      repeat (200) @(posedge vif.clk);
+      expect_counter(CNT_TRIGGERS, 1, "TRIGGERS after one photon");
+      expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS after one photon");
+      if (env.model.ingest.triggers != 1 || env.model.ingest.tail_triggers != 0) begin
+        env.fail($sformatf("model: %0d triggers, %0d tail triggers after one photon",
+                           env.model.ingest.triggers, env.model.ingest.tail_triggers));
+      end
+
+      // a second photon rising by 400 and then 300 on the tail of the first
+      force_sums(SECOND, tail_photon, 200);
+      wait_forced(SECOND);
+      repeat (200) @(posedge vif.clk);
+      expect_counter(CNT_TRIGGERS, 2, "TRIGGERS after the tail photon");
+      expect_counter(CNT_TAIL_TRIGGERS, 1, "TAIL_TRIGGERS after the tail photon");
+      if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 1) begin
+        env.fail($sformatf("model: %0d triggers, %0d tail triggers after the tail photon",
+                           env.model.ingest.triggers, env.model.ingest.tail_triggers));
+      end
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+      if (env.model.pulse.pileups != 1) env.fail("the tail trigger was not a pile-up record");
+    endtask
+
+    // compares the BASELINE entries of a block with the model, near the pedestal given
+    task check_baselines(int block, string when);
+      int data[$];
+      int expected;
+      env.apb.table_read(TBL_BASELINE, 4 * block, NUM_CHANNELS, data);
+      foreach (data[c]) begin
+        expected = 16 * int'($floor(env.scanner.pedestal[4*block+c] + 0.5));
+        $display("%s: BASELINE[%0d] 0x%04h, model 0x%04h, pedestal 0x%04h", when, 4 * block + c,
+                 data[c], env.model.ingest.baseline[4*block+c], expected);
+        if (data[c] != env.model.ingest.baseline[4*block+c]) begin
+          env.fail($sformatf("%s: BASELINE[%0d] reads 0x%04h, model 0x%04h", when, 4 * block + c,
+                             data[c], env.model.ingest.baseline[4*block+c]));
+        end
+        if (data[c] > expected || data[c] < expected - 15) begin
+          env.fail($sformatf("%s: BASELINE[%0d] 0x%04h does not track the pedestal 0x%04h", when,
+                             4 * block + c, data[c], expected));
+        end
+      end
+    endtask
+
+    // a 15-code pedestal step on every lane holds the sum at 60, above a re-arm of 40
+    task test_pedestal_step();
+      localparam int RUNNING   = 3;
+      localparam int STOPPED   = 6;
+      localparam int HOLD_MAX  = 400;
+      int pulse[$] = '{0, 300, 500, 420, 350, 290, 240, 200, 165, 135, 110, 90, 75, 60, 50, 40,
+                       30, 25, 20, 15, 10, 5, 0};
+      int probe[$] = '{0, 200, 350, 250, 150, 80, 30, 0};
+      int strobes;
+      imports(1, 8'h01);
+      knobs.pileup_percent = 0;
+      knobs.reject_both    = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.reg_write(REG_FREEZE_MAX, 32'(HOLD_MAX));
+      env.reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * RUNNING), 32'd40);
+      env.reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * STOPPED), 32'd40);
+      repeat (400) @(posedge vif.clk);
+      env.set_run(1);
+
+      // photon, with the pedestal stepping by 5 codes on three of its strobes
+      foreach (pulse[i]) begin
+        env.scanner.forced[RUNNING].push_back(level(pulse[i], (i inside {[3:5]}) ? 5 : 0,
+                                                    i == 1, i == 1));
+      end
+      strobes = pulse.size();
+
+      // a probe well inside FREEZE_MAX finds the block still disarmed
+      repeat (200 - strobes) env.scanner.forced[RUNNING].push_back(level(0));
+      foreach (probe[i]) env.scanner.forced[RUNNING].push_back(level(probe[i]));
+      strobes = 200 + probe.size();
+
+      // a photon after the freeze has been lifted and the sum has fallen below re-arm
+      repeat (HOLD_MAX + 60 - strobes) env.scanner.forced[RUNNING].push_back(level(0));
+      foreach (pulse[i]) env.scanner.forced[RUNNING].push_back(level(pulse[i], 0, i == 1, i == 1));
+      repeat (80) env.scanner.forced[RUNNING].push_back(level(0));
+      fork
+        begin
+          repeat (4 * 150) @(posedge vif.clk);
+          expect_counter(CNT_TRIGGERS, 1, "TRIGGERS while the block is frozen");
+          repeat (4 * 120) @(posedge vif.clk);
+          expect_counter(CNT_TRIGGERS, 1, "TRIGGERS after a probe inside FREEZE_MAX");
+        end
+        wait_forced(RUNNING);
+      join
+      repeat (200) @(posedge vif.clk);
+      expect_counter(CNT_TRIGGERS, 2, "TRIGGERS after the freeze was lifted");
+      expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS");
+      if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 0) begin
+        env.fail($sformatf("model: %0d triggers, %0d tail triggers", env.model.ingest.triggers,
+                           env.model.ingest.tail_triggers));
+      end
+
+      // stopped, the baselines of the running block sit on its new pedestal
+      repeat (3000) @(posedge vif.clk);
+      env.set_run(0);
+      repeat (env.mcfg.sort_latency + 1056 + 2 * env.mcfg.wm_interval) @(posedge vif.clk);
+      env.wait_idle();
+      check_baselines(RUNNING, "after the lifted freeze");
+
+      // with RUN clear, the same step is tracked at once and never frozen
+      for (int i = 0; i < 3; i++) env.scanner.forced[STOPPED].push_back(level(0, 5));
+      repeat (60) env.scanner.forced[STOPPED].push_back(level(0));
+      wait_forced(STOPPED);
+      env.wait_idle();
+      check_baselines(STOPPED, "step with RUN clear");
+      if (env.apb.table_refusals > 0) begin
+        env.fail($sformatf("%0d table accesses refused with STATUS.IDLE set before",
+                           env.apb.table_refusals));
+      end
+      env.set_run(1);
+      env.drain_and_check();
+    endtask
+
+    // two triggers of one block 40,000 samples apart, across the sample index wrap
+    task test_pileup_index_wrap();
+      localparam int BLOCK   = 4;
+      localparam int SAMPLES = 40000;
+      longint unsigned t;
+      m_trig_t directed[$];
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 8;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.reject_both     = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.reg_write(REG_PILEUP_LEN, 32'd32);
+      env.set_run(1);
+      t = vif.now + 400;
+      photon(BLOCK, 77, 511.0, t, 0);
+      remote(0, t + 1, 500, 505.0);
+      photon(BLOCK, 120, 511.0, t + 4 * SAMPLES, 0);
+      remote(0, t + 4 * SAMPLES + 1, 500, 505.0);
+
+      // a close third trigger shows that pile-up is still detected
+      photon(BLOCK, 200, 480.0, t + 4 * SAMPLES + 4 * 20, 0);
+      env.run_traffic(4 * SAMPLES + 4000);
+      env.drain_and_check();
+
+      // random photons can land on the same block, so the directed ones are picked by time
+      foreach (env.model.ingest.fired[i]) begin
+        if (env.model.ingest.fired[i].block == BLOCK &&
+            (coarse_diff(env.model.ingest.fired[i].coarse, t) inside {[0 : 40]} ||
+             coarse_diff(env.model.ingest.fired[i].coarse, t + 4 * SAMPLES) inside {[0 : 120]})) begin
+          directed.push_back(env.model.ingest.fired[i]);
+        end
+      end
+      if (directed.size() != 3) begin
+        env.fail($sformatf("model: %0d triggers of block %0d, 3 directed", directed.size(), BLOCK));
+        return;
+      end
+      $display("block %0d triggers at sample indices 0x%04h, 0x%04h and 0x%04h (16 bits)", BLOCK,
+               directed[0].index & 16'hffff, directed[1].index & 16'hffff,
+               directed[2].index & 16'hffff);
+      if (directed[1].index - directed[0].index != SAMPLES) begin
+        env.fail($sformatf("directed triggers %0d samples apart, %0d intended",
+                           directed[1].index - directed[0].index, SAMPLES));
+      end
+      if (directed[1].close || !directed[2].close) env.fail("model: close flags not as directed");
+      if (env.counters[CNT_PILEUP] != 32'(env.model.pulse.pileups) || env.model.pulse.pileups != 1) begin
+        env.fail($sformatf("PILEUP reads %0d, model %0d, expected the one close trigger",
+                           env.counters[CNT_PILEUP], env.model.pulse.pileups));
+      end
+    endtask
+
+    // code density on codes 0 to 99, built into FINE, then a hit on code 100
+    task test_cd_build_clamp();
+      localparam int BLOCK = 5;
+      localparam int OTHER = 2;
+      localparam int TOTAL = 4096;
+      bit [31:0] status;
+      bit [31:0] irq_status;
+      int built[CD_BINS];
+      int data[$];
+      int code;
+      int sent;
+      longint unsigned t;
+      tdc_word_t w;
+
+      imports(1, 8'h01);
+      knobs.pileup_percent = 0;
+      env.bring_up();
+      env.reg_write(REG_CD_BLOCK, 32'(BLOCK));
+      env.reg_write(REG_CD_LOG2, 32'd12);
+      env.wait_idle();
+      env.reg_write(REG_CMD, 32'(1) << CMD_CD_CLEAR);
+      env.model.tdc.cd_clear();
+      env.wait_idle();
+      env.ctrl_extra = 32'(1) << CTRL_CD_MODE;
+      env.set_run(1);
+
+      // block 5 on codes 0 to 99 past the total, block 2 on every code
+      t = vif.now + 20;
+      sent = 0;
+      for (int k = 0; k < TOTAL + 64; k++) begin
+        code = (k % 7 == 0) ? (k % 10) : ((13 * k) % 100);
+        w.word = {3'(BLOCK), 7'(code), 22'(t + k)};
+        w.due  = t + k + 2;
+        env.scanner.tdc_q.push_back(w);
+        if (k % 8 == 0) begin
+          w.word = {3'(OTHER), 7'(127 - (k / 8) % 28), 22'(t + k)};
+          env.scanner.tdc_q.push_back(w);
+        end
+      end
+      repeat (TOTAL / 2) @(posedge vif.clk);
+      env.apb.read(REG_STATUS, status);
+      if (status[STATUS_CD_DONE]) env.fail("STATUS.CD_DONE set halfway to the total");
+      while (env.scanner.tdc_q.size() > 0) @(posedge vif.clk);
+      repeat (20) @(posedge vif.clk);
+      env.apb.read(REG_STATUS, status);
+      env.apb.read(REG_IRQ_STATUS, irq_status);
+      if (!env.model.tdc.cd_done || env.model.tdc.cd_total != TOTAL) begin
+        env.fail($sformatf("model: total %0d, done %0b", env.model.tdc.cd_total,
+                           env.model.tdc.cd_done));
+      end
+      if (!status[STATUS_CD_DONE]) env.fail($sformatf("STATUS 0x%08h: CD_DONE clear at the total", status));
+      if (!irq_status[IRQ_CD_DONE]) env.fail("IRQ_STATUS.CD_DONE clear at the total");
+
+      // stop, read the bins back and build
+      env.ctrl_extra = '0;
+      env.set_run(0);
+      repeat (env.mcfg.sort_latency + 1056 + 2 * env.mcfg.wm_interval) @(posedge vif.clk);
+      env.wait_idle();
+      env.apb.table_read(TBL_CDHIST, 0, CD_BINS, data);
+      foreach (data[c]) begin
+        if (data[c] != env.model.tdc.cd_bins[c]) begin
+          env.fail($sformatf("CDHIST[%0d] reads %0d, model %0d", c, data[c],
+                             env.model.tdc.cd_bins[c]));
+        end
+      end
+      env.reg_write(REG_CMD, 32'(1) << CMD_CD_BUILD);
+      env.wait_idle();
+      env.apb.read(REG_IRQ_STATUS, irq_status);
+      if (irq_status[IRQ_CMD_IGNORED]) env.fail("CD_BUILD ignored while STATUS.IDLE was set");
+      env.model.tdc.cd_build(built);
+      foreach (built[c]) env.mcfg.fine[BLOCK * 128 + c] = built[c];
+      env.apb.table_read(TBL_FINE, BLOCK * 128, CD_BINS, data);
+      foreach (data[c]) begin
+        if (data[c] != built[c]) begin
+          env.fail($sformatf("FINE[%0d] reads %0d after CD_BUILD, expected %0d", BLOCK * 128 + c,
+                             data[c], built[c]));
+        end
+        if (c >= 100 && data[c] != 4095) begin
+          env.fail($sformatf("FINE[%0d] reads %0d above the last populated bin, expected 4095",
+                             BLOCK * 128 + c, data[c]));
+        end
+      end
+      env.apb.table_read(TBL_FINE, OTHER * 128, CD_BINS, data);
+      foreach (data[c]) begin
+        if (data[c] != env.mcfg.fine[OTHER * 128 + c]) begin
+          env.fail($sformatf("FINE[%0d] of another block changed to %0d", OTHER * 128 + c, data[c]));
+        end
+      end
+      env.apb.read(REG_STATUS, status);
+      if (!status[STATUS_CD_DONE]) env.fail($sformatf("STATUS 0x%08h: CD_DONE clear after CD_BUILD", status));
+
+      // hits on the clamped code and its neighbours give singles with those fractions
+      env.set_run(1);
+      t = vif.now + 200;
+      photon(BLOCK, 30, 511.0, t, 100 << 5);
+      remote(0, t + 1, 500, 505.0);
+      photon(BLOCK, 31, 511.0, t + 400, 99 << 5);
+      remote(0, t + 401, 500, 505.0);
+      photon(BLOCK, 32, 511.0, t + 800, 127 << 5);
+      remote(0, t + 801, 500, 505.0);
+      photon(OTHER, 33, 511.0, t + 1200, 100 << 5);
+      remote(0, t + 1201, 500, 505.0);
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+      sent = 0;
+      foreach (env.model.local_q[i]) if (((env.model.local_q[i].crystal >> 8) & 7) == BLOCK) sent++;
+      if (sent != 3) env.fail($sformatf("model: %0d singles of block %0d, 3 directed", sent, BLOCK));
     endtask
   endclass
 
