@@ -76,8 +76,9 @@ tests and model runs that cover each fix, and says what is still missing.
      - high
      - While disarmed, a rise of the sum above PILEUP_STEP raises a tail
        trigger that enters the pile-up policy without MAC work.
-     - top_rated_load and top_rated_load_long (scanner pile-up, loss
-       identity), pe_pileup_keep, pe_pileup_both
+     - top_tail_ramp (a photon on a directed tail), top_rated_load and
+       top_rated_load_long (scanner pile-up, loss identity),
+       pe_pileup_keep, pe_pileup_both
    * - R7
      - Under reject-both, a partner trigger at PILEUP_LEN - 1 samples while
        other blocks trigger on the same strobe reaches the queue after the
@@ -162,8 +163,9 @@ tests and model runs that cover each fix, and says what is still missing.
      - high
      - After any trigger the step detector stays off until one strobe rises
        by no more than PILEUP_STEP.
-     - not yet covered. Top runs compare TAIL_TRIGGERS with the model on
-       scanner pulses, but the directed ramp 0, 250, 700, 1000 is missing.
+     - top_tail_ramp (the directed ramp gives one trigger, and a second
+       photon on its tail one tail trigger). Top runs also compare
+       TAIL_TRIGGERS with the model on scanner pulses.
    * - S2
      - A pedestal step of 15 counts per lane puts the block sum at 60, above
        a re-arm of 40. The baselines freeze, the sum stays at 60, and the
@@ -172,8 +174,8 @@ tests and model runs that cover each fix, and says what is still missing.
      - A freeze lasts at most FREEZE_MAX strobes, then the baselines track
        until the sum falls below re-arm. The freeze is ignored while RUN is
        clear, and baselines reset to 2048.0.
-     - not yet covered. A run with a pedestal step above re-arm that reaches
-       FREEZE_MAX, with RUN set and clear, is missing.
+     - top_pedestal_step (re-arm after FREEZE_MAX with RUN set, and no
+       freeze with RUN clear, both read back from the BASELINE table)
    * - S3
      - An enabled import whose far end is off never sends a beat. Its
        frontier is invalid and can never fall behind the stale bound, so it
@@ -190,17 +192,17 @@ tests and model runs that cover each fix, and says what is still missing.
      - high
      - Pile-up is decided when the trigger fires, from a saturating count of
        strobes since the previous trigger.
-     - top_rated_load_long and top_import_silent_long (past the 16-bit index
-       wrap, PILEUP against the model), pe_wrap. A low-rate run near 1,000
-       singles/s per block is missing.
+     - top_pileup_index_wrap (triggers 40,000 samples apart across the
+       index wrap, about 1,000 singles/s per block), top_rated_load_long and
+       top_import_silent_long (PILEUP against the model), pe_wrap
    * - S5
      - A code above the last populated bin builds to 65,536 >> 4 = 4096,
        stored as 0, so a later hit with that code is a full period early with
        no flag.
      - high
      - The built value is clamped at 4095.
-     - not yet covered. A CD_BUILD with codes beyond the last populated bin is
-       missing.
+     - top_cd_build_clamp (FINE read back after CD_BUILD, then a hit on
+       code 100 checked in the exported single)
    * - S6
      - A general kernel with m = 32 and N = 4 passes the stale check with its
        oldest sample 500 strobes old, and its last output reads samples

@@ -116,28 +116,33 @@ pile-up under each policy          top_pileup_store_wrap,        cg_pileup.cp_po
                                    top_pileup_first              .reject_both
 every kernel type                  top_kernel_types, every run   cg_kernel.cp_kernel.general, .symmetric,
                                                                  .antisymmetric
-window open across a hit coarse    top_tdc_coarse_wrap           cg_window_wrap.cp_wrap.hit_coarse
-wrap
-window open across the time base   top_time_wrap_44              cg_window_wrap.cp_wrap.time_base
-wrap
+hit coarse wrap in an open window  top_tdc_coarse_wrap           cg_window_wrap.cp_wrap.hit_coarse
+time base wrap in an open window   top_time_wrap_44              cg_window_wrap.cp_wrap.time_base
 import stale and rejoin            top_import_silent,            c_import_stale, c_import_rejoin
                                    top_import_errors,
-                                   top_import_never
-list-mode drops and drop tags      top_lm_drops                  c_lm_drop_tag, cg_lm_drop.cp_drop.prompt,
-                                                                 .delayed, .tag, .snapshot
+                                   top_import_never,
+                                   top_import_rejoin
+list-mode drops and drop tags      top_lm_drops,                 c_lm_drop_tag, cg_lm_drop.cp_drop.prompt,
+                                   top_lm_drop_delayed           .delayed, .tag, .snapshot
 every list-mode word kind          top_main_one_import,          c_lm_prompt, c_lm_delayed, c_lm_time_tag,
-                                   top_time_tags, top_gate_tags, c_lm_gate_tag, c_lm_snapshot
-                                   top_snapshots
+                                   top_time_tags,                c_lm_gate_tag, c_lm_snapshot
+                                   top_gate_tags, top_snapshots
 output backpressure                top_backpressure              c_lm_stall, c_export_stall
 export of local singles            every run with traffic        c_export_single
-table access refused while         top_smoke                     c_table_refused_running
-running
+table access while running         top_smoke                     c_table_refused_running
 time load ignored                  top_time_sync_run             c_time_load_ignored
+tail trigger after a steep ramp    top_tail_ramp                 none
+pedestal step above re-arm         top_pedestal_step             none
+distant triggers over index wrap   top_pileup_index_wrap         none
+CD_BUILD past the last bin         top_cd_build_clamp            none
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
 count is a number of runs and not of events. The stale and rejoin points are
-seen through STATUS reads, so they count only what a test has read back.
+seen through STATUS reads, so they count only what a test has read back. A row
+without a cover point is a directed test that fails when the model does not
+predict the case it was written for (the trigger counts, the trigger indices
+or the code-density total).
 
 2.2 Closure
 -----------
