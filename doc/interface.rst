@@ -818,6 +818,8 @@ widest delayed window (DELAY_OFFSET plus WINDOW) with a margin.
 
 Every beat that the sorter emits goes in the same clock to the export FIFO (8
 entries) and to the local merge FIFO (32 entries), and neither can stall it.
+The beat shown on ``m_exp_tdata`` sits in an output register beside the export
+FIFO, so up to nine export beats are held while the link is stalled.
 Both FIFOs handle a full state in the same way:
 
 * a single is dropped and counted (EXPORT_DROP or LOCAL_OVF),
@@ -880,11 +882,11 @@ Membership changes as follows for each enabled import:
   and below ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid
   and ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
   and counts IMPORT_STALE once.
-* In the emit clock, a stale import rejoins when its frontier is valid and
-  not below the time selected in that cycle, or not below ``M`` when nothing
-  was selected. The selected time is at least the new ``M``, so a rejoined
-  input never brings the merge output back. It takes part from the next
-  select clock.
+* In a clock without an emit, a stale import rejoins when its frontier is
+  valid, not behind as defined above, and not below ``M``. No emit moves ``M``
+  in that clock, so a rejoined input never brings the merge output back. The
+  rejoin comes at most one clock after the frontier reaches ``M``, and the
+  input takes part from the next select clock.
 
 An import single carries IMPORT_CFG[i].OWNED to the comparators.
 
@@ -1228,9 +1230,8 @@ No.   Change                                                      Reason
 7     TDC words are discarded at once while RUN is clear          simpler than draining, and the fine tables see no lookups
 8     watermarks coalesced in a pending register at full FIFOs    a full FIFO must not stall the sorter or lose progress
 9     a prompt pair also releases a held tag                      a pair opened after T could otherwise precede the tag
-10    a stale import rejoins in the emit clock against the        a rejoining or newly filled input could otherwise break order
-      selected time, and the emit acts on the values registered
-      at select
+10    a stale import rejoins only in a clock without an emit,     a rejoining or newly filled input could otherwise break order
+      and the emit acts on the values registered at select
 11    every import head is checked against ``M``                  ``M`` moves on while an import is out of the tree, so its
                                                                   first beats back could otherwise go back in time
 12    only the front hit of a block is a match candidate, after   the same result as the first in window among four while a
@@ -1260,8 +1261,10 @@ No.   Rule
 2     Equal frontiers go to the lower input even when its frontier is a
       watermark, so a single at the same time waits for that input's next
       beat or for its stale mark.
-3     A stale import rejoins in the emit clock, against the time selected in
-      that cycle rather than the merge output time before the emit.
+3     A stale import must not rejoin against the merge output time as it
+      stood before an emit. The models rejoin in the emit clock against the
+      selected time. The RTL rejoins only in a clock without an emit, against
+      the merge output time, which is equally safe.
 4     The emit acts on the winner and head kind registered at select.
 5     Every import head is checked against the merge output time, not only
       the head of a stale import.

@@ -67,7 +67,7 @@ make lint test elab mutants coverage formal
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 100 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 106 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -118,8 +118,6 @@ Each figure below names the make target that measured it.
 - A beat accepted on an import in the clock before RUN changes is handled by the
   new RUN value, so it can count as an import single instead of a discard, or
   the reverse.
-- The export queue holds nine beats, eight in its FIFO and one on the output,
-  where the specification speaks of eight entries.
 - The two Murphi models run at small sizes (three inputs, one single per
   sender, FIFOs of two). The formal proofs of the sorter, merge and window
   comparator are bounded, and the merge proof covers four of nine inputs.
@@ -127,6 +125,3 @@ Each figure below names the make target that measured it.
   units check against models written by the units' designers. Only the
   top-level model is independent of the RTL.
 - Mutants M22 and M30 are waived with reasons in `dv/mutants/waivers.tsv`.
-- The design-review cases S1 (step detector ramp), S2 (pedestal freeze limit)
-  and S5 (fine-table clamp) are checked by the designers' scratch runs only, and
-  the TDC code-density mode is not exercised at the top level.
