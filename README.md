@@ -95,7 +95,7 @@ Each figure below names the make target that measured it.
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
 | Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 35.5% of triples over two sector pairs share a single (a property of the partitioning) | `test` (top_four_instances) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.1% of line points, 98.7% of branch points, 26 of 26 cover points | `coverage` |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.4% of branch points, 26 of 26 cover points | `coverage` |
 | Mutants | every mutant killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | Formal proofs | proved, bounded depth stated | 12 of 12 pass: FIFO unbounded, sorter depth 10 to 12, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass (117 s and 159 s) | `model` |
