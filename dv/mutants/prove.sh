@@ -18,15 +18,8 @@ for id in "$@"; do
   work=build/mutants/prove/$id
   rm -rf "$work"; mkdir -p "$work"
   cp "$file" "$work/gold.sv"
-  python3 - "$work/gold.sv" "$work/gate.sv" "$line" "$old" "$new" <<'PY' || { echo "$id line gone"; status=1; continue; }
-import sys
-src, dst, line, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
-lines = open(src).read().split('\n')
-if old not in lines[line - 1]:
-    sys.exit(1)
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
-open(dst, 'w').write('\n'.join(lines))
-PY
+  python3 dv/mutants/apply.py "$work/gold.sv" "$work/gate.sv" "$line" "$old" "$new" \
+    || { echo "$id line gone"; status=1; continue; }
   # packages, interfaces, common blocks, cell declarations and the unit's other modules
   packages="$root/rtl/common/brg_pkg.sv $root/rtl/common/brg_reg_pkg.sv"
   packages+=" $(ls "$root/$(dirname "$file")"/*_pkg.sv 2>/dev/null | tr '\n' ' ')"

@@ -21,7 +21,7 @@ if [ $# -gt 0 ]; then
 fi
 
 one() {
-  local id file line class old new test copy text list
+  local id file line class old new test copy list
   IFS=$'\t' read -r id file line class old new test <<< "$1"
   [ "$test" != "-" ] || { echo "$id untested (no test named)"; return; }
   if [ "$test" = equivalent ]; then
@@ -35,17 +35,9 @@ one() {
   copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  text=$(sed -n "${line}p" "$copy/$file")
-  if [[ "$text" != *"$old"* ]]; then
+  if ! python3 dv/mutants/apply.py "$copy/$file" "$copy/$file" "$line" "$old" "$new"; then
     echo "$id line gone"; return
   fi
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split('\n')
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
-open(path, 'w').write('\n'.join(lines))
-PY
   list=$copy/build/mutant.list
   mkdir -p "$copy/build"
   cat "$copy"/dv/*/tests.list "$copy"/dv/*/long.list 2>/dev/null \
@@ -75,7 +67,7 @@ while read -r id verdict rest; do
     echo "$id waived: $(grep -P "^$id\t" "$waivers" | cut -f2)"
   else
     echo "$id $verdict $rest"
-    case "$verdict" in SURVIVED|test|build|line) status=1 ;; esac
+    case "$verdict" in SURVIVED|untested|test|build|line) status=1 ;; esac
   fi
 done < "$work/results.txt"
 killed=$(grep -c ' killed\| equivalent' "$work/results.txt")
