@@ -3,6 +3,7 @@ rtl/sim/ICGx1_ASAP7_75t_R.sv
 rtl/sim/fakeram7_2048x39.sv
 rtl/sim/fakeram7_256x32.sv
 rtl/common/brg_fifo_checker.sv
+rtl/common/brg_tbl_ram_checker.sv
 rtl/anger/brg_anger_checker.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/csr/brg_csr_checker.sv

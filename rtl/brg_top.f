@@ -16,6 +16,7 @@ rtl/common/brg_sync.sv
 rtl/common/brg_clock_gate.sv
 rtl/common/brg_fifo.sv
 rtl/common/brg_ram_sp.sv
+rtl/common/brg_tbl_ram.sv
 rtl/ingest/brg_adc_ingest.sv
 rtl/ingest/brg_ingest_block.sv
 rtl/pulse/brg_pe_agen.sv
