@@ -11,7 +11,7 @@ TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
 LONG_LISTS := $(sort $(wildcard dv/*/long.list))
 ACCURACY_VECTORS := build/tests/top_main_one_import.vec build/tests/top_rated_load.vec
 
-.PHONY: all lint test test-long elab model synth mutants coverage formal check-tools clean
+.PHONY: all lint test test-long elab model synth gls mutants coverage formal check-tools clean
 
 all: lint test elab
 
@@ -40,6 +40,9 @@ model:
 
 synth: check-tools
 	$(SYNTH_CMD)
+
+gls: check-tools
+	$(GLS_CMD)
 
 mutants: check-tools
 	dv/mutants/run.sh

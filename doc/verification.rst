@@ -184,3 +184,102 @@ The FIFO proof is unbounded. The other units are proved at full width and
 bounded in depth, so a full sorter and a stale import are left to simulation.
 The property table, the constraints, the depths and the measured run times
 are in ``formal/README.rst``.
+
+4 Gate-Level Simulation
+=======================
+
+4.1 Run
+-------
+
+``make gls`` synthesizes the whole block as ``make synth`` does and runs the
+top-level test top_smoke on the netlist. The netlist is simulated with the
+ASAP7 cell models of the flow's platform, read where the platform keeps them,
+and with the clock-gate and memory models of ``rtl/sim``. The files are listed
+in ``dv/top/gls.f``, which holds the testbench files of ``dv/top/tb.f`` but no
+RTL module, and the run script adds the netlist. Every register and memory
+word starts unknown, and no cell delay is simulated. ``make gls
+GLS_NETLIST=FILE`` runs the same test on another netlist, such as a routed
+one, without synthesizing.
+
+The run fails when synthesis fails or writes no new netlist, when a cell model
+is missing, when the netlist does not compile, when the simulator reports an
+error or a failed assertion, when the log holds no ``TEST PASSED`` or no
+summary of the known-output checks, and when the test runs past its time limit
+(``GLS_TIMEOUT``, 1,800 s by default).
+
+4.2 Checks on the netlist
+-------------------------
+
+The testbench makes no reference into the design, so it runs on the netlist
+as it does on the RTL. The checks of the RTL run, with the files of ``dv/top``
+and ``rtl`` that hold them, and whether each runs on the netlist are listed
+below.
+
+========================  ============================================  ===============
+Check                     Files                                         On the netlist
+========================  ============================================  ===============
+port protocols            ``brg_top_port_checker.sv`` and the APB,      run
+                          AXI4-Stream and export order checkers in it
+scoreboard and model      ``brg_tb_env_pkg.sv``, ``dv/model``           run
+known control outputs     ``brg_known_outputs_checker.sv``              run, netlist
+                                                                        only
+unit checkers             ``rtl/*/*_checker.sv``                        not run
+========================  ============================================  ===============
+
+The unit checkers are bound to RTL modules and read their internal signals,
+which the flattened netlist does not have. This drops the FIFO, sorter,
+merge, window comparator, register block and clock-gate assertions, including
+the twins of the formal properties. The netlist run therefore checks the block
+at its ports only. Timing is left to static timing analysis, and the clock
+gate is simulated by its behavioral model.
+
+4.3 Known control outputs
+-------------------------
+
+The known-output checker is bound to the testbench top by ``dv/top/gls.f``.
+It watches ``m_exp_tvalid``, ``s_imp_tready[7:0]``, ``m_lm_tvalid``,
+``pready``, ``pslverr`` and ``irq``, and fails the run on the assertions in
+the following table. An X or a Z counts as unknown.
+
+=====================  ==============================================================
+Assertion              Rule at each rising clock edge
+=====================  ==============================================================
+a_unknown_at_start     at the first edge, at least one output is unknown, which
+                       shows that the registers started from X
+a_known_in_reset       while ``rst_n`` is low, from the second edge of the reset on,
+                       every output is known
+a_known_after_reset    from the first edge at which ``rst_n`` is high to the end of
+                       the run, every output is known
+=====================  ==============================================================
+
+At the end of the run the checker prints the number of clocks checked in reset
+and after it, and the run fails when either is zero.
+
+4.4 Results
+-----------
+
+The results of ``make gls`` on the netlist of ``make synth`` (247,231 cells)
+are listed below.
+
+===============================  ==============================================
+Figure                           Result
+===============================  ==============================================
+top_smoke on the netlist         pass, model comparison with no error
+clocks checked in reset          8, every control output known
+clocks checked after reset       169,405, every control output known
+synthesis with timing            147 s to 216 s
+simulation                       41 s to 135 s
+===============================  ==============================================
+
+The checker was also tried on faults planted in copies of the netlist. The
+``irq`` register made to hold its own value failed a_known_in_reset and
+a_known_after_reset, and a run with every cell register started at 0 failed
+a_unknown_at_start.
+
+Synthesis turned 572 register bits into constants, and where no reset sets
+such a bit it chose the power-up value that makes it constant. A register
+removed in this way cannot show X on the netlist. The same checker, added by
+hand to the RTL run of top_smoke, also found every control output known.
+
+The run times were measured on eight cores shared with other runs, and they
+vary with that load.
