@@ -186,6 +186,28 @@ is set and the import FIFO has room. While CTRL.RUN is clear an enabled import
 is always ready, and its beats are discarded. A disabled import holds
 ``s_imp_tready[i]`` low.
 
+Every beat is classified by the value of CTRL.RUN in force at the clock edge
+that accepts it, which is the value the register holds in the clock in which
+``tvalid`` and ``tready`` are both high. CTRL is written at the rising edge
+that ends the access phase of its APB write (the edge at which ``psel``,
+``penable`` and ``pready`` are high), and the imports read the register with
+no stage in between. A beat accepted at that same edge is therefore classified
+by the old value of RUN, and a beat accepted at any later edge by the new
+value. The classes are listed below. Watermarks follow the same rule.
+
+=========  ======================  ================================================
+RUN        Beat                    Outcome at acceptance
+=========  ======================  ================================================
+set        single                  counted in IMPORT_SINGLES, enters the import FIFO
+set        watermark               not counted, enters the import FIFO
+set        invalid type            dropped, counted in IMPORT_ORDER
+clear      any                     discarded, counted in IMPORT_DISCARD
+=========  ======================  ================================================
+
+Each accepted beat is classified exactly once. A beat that entered the import
+FIFO and is still held in the FIFO or the merge leaf when RUN or EN is cleared
+is drained afterwards and counted again, in IMPORT_DISCARD (section 8.8).
+
 3.7 List-mode output
 --------------------
 
@@ -332,6 +354,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
+0x008C         VERSION          RO      0x00000100    release, major [15:8], minor [7:0]
 0x00A0 + 4b    TRIG_THRESH[b]   RW      0x000000C8    [15:0] signed, b = 0 to 7
 0x00C0 + 4b    REARM_THRESH[b]  RW      0x00000064    [15:0] signed, b = 0 to 7
 0x00E0 + 4i    IMPORT_CFG[i]    RW      0x00000000    import ``i``, i = 0 to 7
@@ -342,10 +365,13 @@ Address        Name             Access  Reset         Content
 0x0200 + 4i    COUNTER[i]       RO      0x00000000    counter ``i``, i = 0 to 63
 =============  ===============  ======  ============  ===================================
 
-Bits above the listed field of a register read as zero and are ignored on
-write. A write of a value outside the stated range of WINDOW or DELAY_OFFSET
-is stored, and the behaviour that follows is not specified. CD_LOG2 stores and
-reads back the written value, and the TDC uses it clamped to 12 to 24.
+A register write takes effect at the rising edge that ends its access phase,
+and the units see the new value from the following clock. Bits above the
+listed field of a register read as zero and are ignored on write. A write of a
+value outside the stated range of WINDOW or DELAY_OFFSET is stored, and the
+behaviour that follows is not specified. CD_LOG2 stores and reads back the
+written value, and the TDC uses it clamped to 12 to 24. VERSION holds the
+release of the design, 1.0.
 
 6.2 Register fields
 -------------------
@@ -491,7 +517,7 @@ not advance TBL_ADDR. ``pprot`` is ignored.
 Each counter is 32 bits, wraps at 2^32 and is read at COUNTER[i]. A unit adds
 an amount of 0 to 31 in one clock. CMD.CNT_CLEAR zeroes every counter, and a
 clear and an increment in one clock leave the counter at the increment. The
-counters are listed below. Indices 50 to 63 read as zero.
+counters are listed below. Indices 51 to 63 read as zero.
 
 =====  =====================  ==================================================================
 Index  Name                   Counts
@@ -517,8 +543,8 @@ Index  Name                   Counts
 18     EXPORT_SINGLES         singles written to the export FIFO
 19     EXPORT_DROP            singles dropped for a full export FIFO
 20     LOCAL_OVF              singles dropped for a full local merge FIFO
-21     IMPORT_SINGLES         single beats accepted on imports while RUN is set
-22     IMPORT_DISCARD         beats accepted and discarded while RUN is clear
+21     IMPORT_SINGLES         single beats accepted on imports with RUN set (section 3.6)
+22     IMPORT_DISCARD         beats accepted with RUN clear, and beats drained when RUN or EN clears
 23     IMPORT_ORDER           import beats dropped as invalid or out of order
 24     IMPORT_STALE           stale episodes, one per import per episode
 25     P_PAIRS                prompt pairs emitted
@@ -539,6 +565,7 @@ Index  Name                   Counts
 47     TIME_TAGS              time tags that fell due
 48     GATE_TAGS              enabled gating edges, including those dropped for a held tag
 49     SNAPSHOTS              snapshots latched
+50     DELAY_FLUSH            singles discarded from the delayed path when DELAYED_EN clears
 =====  =====================  ==================================================================
 
 8 Processing
@@ -891,9 +918,11 @@ Membership changes as follows for each enabled import:
 An import single carries IMPORT_CFG[i].OWNED to the comparators.
 
 While RUN is clear, enabled imports are drained and discarded
-(IMPORT_DISCARD), are not members, and their ``last`` is invalid. RUN rising,
-EN being set and a time load restart ``since_start``. The merge emits at most
-one beat per two clocks.
+(IMPORT_DISCARD), are not members, and their ``last`` is invalid. A beat
+accepted with RUN set (section 3.6) enters the import FIFO even when RUN is
+clear by the time it reaches the FIFO, and is then drained with the rest. RUN
+rising, EN being set and a time load restart ``since_start``. The merge emits
+at most one beat per two clocks.
 
 8.9 Coincidence
 ---------------
@@ -905,8 +934,7 @@ added, through a 32-entry delay FIFO and a two-input ordered merge, equal
 times local first. The import singles wait for the merge in a 16-entry
 queue. A single that finds the delay FIFO or the import queue full is dropped
 and counted (DELAY_DROP) on the delayed path only. Clearing DELAYED_EN
-flushes the delayed path, and the members of an open delayed group are then
-not counted.
+flushes the delayed path, as described at the end of this section.
 
 Beats reach each comparator at least two clocks apart, as the merge emits at
 most one beat per two clocks, and the comparators rely on this spacing.
@@ -943,6 +971,44 @@ and the pair time is ``t_open``. Each comparator writes a pair before the
 watermark that closed its group, and passes list mode its stream watermark,
 held down to ``t_open`` while a group is open. The delayed comparator uses the
 shifted local time for its window and TOF.
+
+The delayed path holds every single between the merge output and the outcome
+of its delayed group. The places that hold singles are listed below.
+
+=============================  ========  ==================================================
+Place                          Singles   Content
+=============================  ========  ==================================================
+input register                 1         merged single taken in the last clock
+delay FIFO                     32        local singles with the shifted time
+import queue                   16        import singles
+delayed merge output register  1         single on its way to the comparator
+comparator input stages        1         single before its membership decision
+open group                     16        members held until the group closes
+=============================  ========  ==================================================
+
+A single enters the delayed path when the merge emits it in a clock in which
+the path runs. The path runs while DELAYED_EN is set and no flush count is
+left (below). Because beats are at least two clocks apart, at most three
+singles are in flight at once, so the path holds at most 67 singles.
+
+Clock F is the first clock after the access phase of a write that clears
+DELAYED_EN, the first clock in which the comparator sees it clear. In clock F,
+every single held on the delayed path is discarded, and a join, overflow or
+close that the delayed comparator would decide in clock F is not made. A pair
+or a count decided before clock F is kept, so a pair whose group closed in the
+clock before F is still written. Each discarded single, whether it sat in the
+delay FIFO, in the import queue, in flight or in the open group, is counted
+once in DELAY_FLUSH and in no other counter. A single that would have been
+dropped in clock F for a full FIFO counts in DELAY_FLUSH, not in DELAY_DROP.
+
+DELAY_FLUSH advances by at most 31 per clock, from clock F + 2, so a flush of
+67 singles is added over three clocks. COUNTER[50] holds the whole count from
+clock F + 5 on, and STATUS.IDLE and UNIT_IDLE[8] stay clear until then. The
+path restarts when DELAYED_EN is set and the count is complete, which is at
+the latest clock F + 4. A write that sets DELAYED_EN again before then takes
+effect at that clock, and singles that the merge emits before it do not enter
+the delayed path. A time load also empties the path, but is accepted only
+while STATUS.IDLE is set, when the path holds nothing.
 
 8.10 List mode
 --------------
@@ -1132,11 +1198,15 @@ member. Two partial identities hold at every idle point:
 * ``TRIGGERS + TAIL_TRIGGERS = QUEUE_OVF + STALE + PILEUP + PE_EVENTS``
 * ``PE_EVENTS = ENERGY_REJECT + ADC_ORPHAN + SINGLES``
 
-Every accepted hit ends matched or as a TDC orphan. Every single accepted on an
-enabled import ends as a prompt outcome by import origin or in IMPORT_ORDER,
-which also counts dropped watermarks and invalid beats. Export drops, import
-discards, delay FIFO drops, histogram drops and list-mode drops do not end a
-local single and are counted on their own. Early sorter releases are not
+Every accepted hit ends matched or as a TDC orphan. Every single counted in
+IMPORT_SINGLES ends as a prompt outcome by import origin or in IMPORT_ORDER
+(which also counts dropped watermarks and invalid beats), or in
+IMPORT_DISCARD when RUN or EN is cleared while it is held (section 3.6).
+Every single that enters the delayed path ends as a delayed outcome by origin
+(D_PAIRS to D_OVF_IMPORT, a delayed pair holding one local and one import
+member), in DELAY_DROP or in DELAY_FLUSH. Export drops, import discards, delay
+FIFO drops, delayed path flushes, histogram drops and list-mode drops do not
+end a local single and are counted on their own. Early sorter releases are not
 losses.
 
 12 Meeting Requests
@@ -1178,6 +1248,9 @@ snapshot request while one is written          held, further requests merge
 energy exactly E_LOW or E_HIGH                 inside the window
 match with ``abs(r)`` exactly MATCH_TOL        matched
 hit and event of one block in one clock        the event sees the hit
+import beat accepted at the CTRL.RUN write     classified by RUN before the write
+delayed group closing in clock F               not closed, members counted in DELAY_FLUSH
+DELAYED_EN set while a flush is counted        path restarts when the count is complete
 =============================================  ================================================================
 
 13 Reset, Clocking and Power
