@@ -6,6 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
+#define BRG_VERSION_VALUE           0x00000100u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -45,6 +46,7 @@
 #define BRG_REG_LM_ESHIFT           0x0080u
 #define BRG_REG_TAG_INTERVAL        0x0084u
 #define BRG_REG_SNAP_INTERVAL       0x0088u
+#define BRG_REG_VERSION             0x008Cu
 #define BRG_REG_TRIG_THRESH         0x00A0u
 #define BRG_REG_REARM_THRESH        0x00C0u
 #define BRG_REG_IMPORT_CFG          0x00E0u
@@ -129,6 +131,12 @@
 #define BRG_UNIT_COINC              8u
 #define BRG_UNIT_LM                 9u
 #define BRG_UNIT_CSR                10u
+
+/* VERSION */
+#define BRG_VERSION_MINOR_LSB       0u
+#define BRG_VERSION_MINOR_MASK      0x000000FFu
+#define BRG_VERSION_MAJOR_LSB       8u
+#define BRG_VERSION_MAJOR_MASK      0x0000FF00u
 
 /* IMPORT_CFG */
 #define BRG_IMPORT_EN               0u
@@ -296,6 +304,7 @@
 #define BRG_CNT_TIME_TAGS           47u
 #define BRG_CNT_GATE_TAGS           48u
 #define BRG_CNT_SNAPSHOTS           49u
+#define BRG_CNT_DELAY_FLUSH         50u
 
 /* ---------------------------------------------------------------------------
  * Link beat, 128 bits

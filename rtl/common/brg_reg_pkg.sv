@@ -9,7 +9,8 @@ package brg_reg_pkg;
 
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
-  localparam logic [31:0] BRG_ID_VALUE = 32'h4252_4701;
+  localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0100;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -49,6 +50,7 @@ package brg_reg_pkg;
   localparam reg_addr_t REG_LM_ESHIFT     = 16'h0080;
   localparam reg_addr_t REG_TAG_INTERVAL  = 16'h0084;
   localparam reg_addr_t REG_SNAP_INTERVAL = 16'h0088;
+  localparam reg_addr_t REG_VERSION       = 16'h008C;
   localparam reg_addr_t REG_TRIG_THRESH   = 16'h00A0;
   localparam reg_addr_t REG_REARM_THRESH  = 16'h00C0;
   localparam reg_addr_t REG_IMPORT_CFG    = 16'h00E0;
@@ -103,6 +105,10 @@ package brg_reg_pkg;
   // CG_CTRL
   localparam int CG_ENABLE              = 0;
   localparam int CG_FORCE_LSB           = 16;
+
+  // VERSION
+  localparam int VERSION_MINOR_LSB      = 0;
+  localparam int VERSION_MAJOR_LSB      = 8;
 
   // IMPORT_CFG
   localparam int IMPORT_EN              = 0;

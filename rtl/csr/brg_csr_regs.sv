@@ -218,6 +218,10 @@ module brg_csr_regs
         REG_LM_ESHIFT:     read_data = APB_DATA_W'(lm_eshift_q);
         REG_TAG_INTERVAL:  read_data = tag_interval_q;
         REG_SNAP_INTERVAL: read_data = snap_interval_q;
+        REG_VERSION: begin
+          read_data      = BRG_VERSION_VALUE;
+          addr_read_only = 1'b1;
+        end
         REG_TBL_SEL:       read_data = APB_DATA_W'(tbl_sel_q);
         REG_TBL_ADDR:      read_data = APB_DATA_W'(tbl_addr_q);
         REG_TBL_DATA:      addr_tbl_data = 1'b1;
