@@ -19,6 +19,7 @@ rtl/pulse/brg_pe_queue_checker.sv
 rtl/pulse/brg_pe_retire_checker.sv
 rtl/sort/brg_sort_checker.sv
 rtl/xchg/brg_xchg_checker.sv
+rtl/xchg/brg_xchg_import_checker.sv
 rtl/xchg/brg_xchg_leaf_checker.sv
 rtl/tdc/brg_tdc_checker.sv
 rtl/top/brg_top_checker.sv

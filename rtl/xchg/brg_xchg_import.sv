@@ -45,6 +45,7 @@ module brg_xchg_import
   logic                  active;
 
   logic                  in_valid;
+  logic                  in_run;
   logic    [        1:0] in_type;
   beat_t                 in_beat;
 
@@ -95,8 +96,11 @@ module brg_xchg_import
     end
   end
 
+  // A beat is classified by RUN at the edge that accepts it, not by RUN one
+  // clock later when it leaves the input register.
   always_ff @(posedge clk) begin
     if (s_tvalid && s_tready) begin
+      in_run                 <= run;
       in_type                <= link_word[LINK_TYPE_LSB+:2];
       in_beat.wm             <= link_word[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
       in_beat.single.ts      <= link_word[LINK_TIME_LSB+:TIME_W];
@@ -113,9 +117,9 @@ module brg_xchg_import
   logic in_invalid;
 
   assign type_ok         = in_type == LINK_SINGLE || in_type == LINK_WATERMARK;
-  assign in_discard      = in_valid && !active;
-  assign in_invalid      = in_valid && active && !type_ok;
-  assign fifo_push       = in_valid && active && type_ok;
+  assign in_discard      = in_valid && !in_run;
+  assign in_invalid      = in_valid && in_run && !type_ok;
+  assign fifo_push       = in_valid && in_run && type_ok;
   assign single_accepted = fifo_push && !in_beat.wm;
 
   // ---------------------------------------------------------------------------
