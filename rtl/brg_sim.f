@@ -5,6 +5,7 @@ rtl/sim/fakeram7_256x32.sv
 rtl/common/brg_fifo_checker.sv
 rtl/anger/brg_anger_checker.sv
 rtl/coinc/brg_coinc_checker.sv
+rtl/coinc/brg_coinc_flush_checker.sv
 rtl/csr/brg_csr_checker.sv
 rtl/energy/brg_energy_checker.sv
 rtl/energy/brg_energy_hist_checker.sv

@@ -19,6 +19,7 @@ module brg_coinc
     output cnt_inc_t        [COINC_NUM_CNT-1:0] inc_prompt,
     output cnt_inc_t        [COINC_NUM_CNT-1:0] inc_delayed,
     output cnt_inc_t                            inc_delay_drop,
+    output cnt_inc_t                            inc_delay_flush,
     output logic                                idle
 );
 
@@ -32,11 +33,12 @@ module brg_coinc
   logic delayed_busy;
   logic delayed_open;
   logic delayed_clear;
+  logic flush_busy;
 
   brg_clock_gate u_clock_gate (
       .clk(clk),
       .enable      (merged.valid || prompt_busy || delay_busy || delayed_busy
-                  || delayed_clear || cmd.time_load || cg_open),
+                  || delayed_clear || flush_busy || cmd.time_load || cg_open),
       .test_enable(test_cg_en),
       .gclk(gclk)
   );
@@ -44,6 +46,7 @@ module brg_coinc
   // ---------------------------------------------------------------------------
   // Prompt comparator
   // ---------------------------------------------------------------------------
+  /* verilator lint_off PINCONNECTEMPTY */
   brg_coinc_window u_prompt (
       .clk       (gclk),
       .rst_n     (rst_n),
@@ -59,29 +62,37 @@ module brg_coinc
       .wm        (pairs.wm),
       .inc       (inc_prompt),
       .group_open(prompt_open),
+      .held      (),
       .busy      (prompt_busy)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Delayed stream and comparator
   // ---------------------------------------------------------------------------
-  logic   delayed_valid;
-  mbeat_t delayed_beat;
+  logic                      delayed_run;
+  logic                      delayed_valid;
+  mbeat_t                    delayed_beat;
+  logic   [DELAY_HELD_W-1:0] delay_held;
+  logic   [DELAY_HELD_W-1:0] window_held;
 
-  // Turning the delayed path off empties it, so the unit can go idle.
-  assign delayed_clear = cmd.time_load || (!cfg.delayed_enable && (delayed_open || delay_busy));
+  // Turning the delayed path off empties it in one clock, and every single it
+  // held goes to the flush count.
+  assign delayed_clear = cmd.time_load
+                      || (!delayed_run && (delay_busy || delayed_open || window_held != '0));
 
   brg_coinc_delay u_delay (
       .clk         (gclk),
       .rst_n       (rst_n),
       .clear       (cmd.time_load),
-      .enable      (cfg.delayed_enable),
+      .enable      (delayed_run),
       .delay_offset(cfg.delay_offset),
       .beat_valid  (merged.valid),
       .beat        (merged.data),
       .out_valid   (delayed_valid),
       .out_beat    (delayed_beat),
       .inc_drop    (inc_delay_drop),
+      .held        (delay_held),
       .busy        (delay_busy)
   );
 
@@ -103,11 +114,40 @@ module brg_coinc
       .wm        (),
       .inc       (inc_delayed),
       .group_open(delayed_open),
+      .held      (window_held),
       .busy      (delayed_busy)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // ---------------------------------------------------------------------------
+  // Flush count
+  // ---------------------------------------------------------------------------
+  // A flush can discard more singles than one counter increment carries, so
+  // the rest is handed on over the next clocks. The path stays off until the
+  // count is done, so the remainder never exceeds DELAY_HELD_MAX.
+  localparam int FLUSH_STEP = (1 << CNT_INC_W) - 1;
+
+  logic [DELAY_HELD_W-1:0] flush_left;
+  logic [DELAY_HELD_W-1:0] flush_step;
+  logic [DELAY_HELD_W-1:0] flush_new;
+
+  assign delayed_run = cfg.delayed_enable && (flush_left == '0);
+  assign flush_step  = (flush_left > DELAY_HELD_W'(FLUSH_STEP)) ? DELAY_HELD_W'(FLUSH_STEP) : flush_left;
+  assign flush_new = delayed_clear ? delay_held + window_held : '0;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      flush_left      <= '0;
+      inc_delay_flush <= '0;
+    end else begin
+      flush_left      <= flush_left - flush_step + flush_new;
+      inc_delay_flush <= cnt_inc_t'(flush_step);
+    end
+  end
+
+  assign flush_busy = (flush_left != '0) || (inc_delay_flush != '0);
+
   assign idle = !merged.valid && !prompt_busy && !prompt_open && !delay_busy
-              && !delayed_busy && !delayed_open;
+              && !delayed_busy && !delayed_open && !flush_busy;
 
 endmodule

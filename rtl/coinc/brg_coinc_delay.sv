@@ -5,17 +5,18 @@
 module brg_coinc_delay
   import brg_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
-    input  logic                   enable,
-    input  logic     [DELAY_W-1:0] delay_offset,
-    input  logic                   beat_valid,
-    input  mbeat_t                 beat,
-    output logic                   out_valid,
-    output mbeat_t                 out_beat,
-    output cnt_inc_t               inc_drop,
-    output logic                   busy
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        enable,
+    input  logic     [     DELAY_W-1:0] delay_offset,
+    input  logic                        beat_valid,
+    input  mbeat_t                      beat,
+    output logic                        out_valid,
+    output mbeat_t                      out_beat,
+    output cnt_inc_t                    inc_drop,
+    output logic     [DELAY_HELD_W-1:0] held,
+    output logic                        busy
 );
 
   // ---------------------------------------------------------------------------
@@ -34,12 +35,17 @@ module brg_coinc_delay
   // ---------------------------------------------------------------------------
   // Input stage
   // ---------------------------------------------------------------------------
+  logic   flush;
   logic   in_valid;
   mbeat_t in_beat;
   time_t  shifted_time;
 
+  // Every control flop empties in the clock in which the path stops, so that
+  // what it held is exactly what the flush count sees.
+  assign flush = clear || !enable;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || !enable) begin
+    if (!rst_n || flush) begin
       in_valid <= 1'b0;
     end else begin
       in_valid <= beat_valid && enable;
@@ -85,7 +91,7 @@ module brg_coinc_delay
   ) u_local_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (clear || !enable),
+      .flush    (flush),
       .push     (local_push && !local_full),
       .push_data(local_in),
       .full     (local_full),
@@ -101,7 +107,7 @@ module brg_coinc_delay
   ) u_import_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (clear || !enable),
+      .flush    (flush),
       .push     (import_push && !import_full),
       .push_data(in_beat),
       .full     (import_full),
@@ -112,7 +118,7 @@ module brg_coinc_delay
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || flush) begin
       inc_drop <= '0;
     end else begin
       inc_drop <= cnt_inc_t'((local_push && local_full) || (import_push && import_full));
@@ -127,7 +133,7 @@ module brg_coinc_delay
   time_t import_front;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || !enable) begin
+    if (!rst_n || flush) begin
       front_valid <= 1'b0;
     end else if (in_valid) begin
       front_valid <= 1'b1;
@@ -163,7 +169,7 @@ module brg_coinc_delay
   assign import_time = import_empty ? import_front : import_head.single.ts;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || flush) begin
       phase <= PHASE_SELECT;
     end else begin
       phase <= (phase == PHASE_SELECT) ? PHASE_EMIT : PHASE_SELECT;
@@ -172,7 +178,7 @@ module brg_coinc_delay
 
   // Equal times go local first.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || flush) begin
       select_valid <= 1'b0;
     end else if (phase == PHASE_SELECT) begin
       select_valid <= front_valid && (pending || !local_empty || !import_empty);
@@ -190,7 +196,7 @@ module brg_coinc_delay
 
   // A new frontier or a popped single leaves work for the next select.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || flush) begin
       pending <= 1'b0;
     end else if (in_valid || emit_single) begin
       pending <= 1'b1;
@@ -216,7 +222,7 @@ module brg_coinc_delay
   assign import_pop = emit_single && !select_local;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || flush) begin
       last_valid <= 1'b0;
       out_valid  <= 1'b0;
     end else begin
@@ -241,6 +247,12 @@ module brg_coinc_delay
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Singles held
+  // ---------------------------------------------------------------------------
+  assign held = DELAY_HELD_W'(in_valid && !in_beat.wm) + DELAY_HELD_W'(local_count)
+              + DELAY_HELD_W'(import_count) + DELAY_HELD_W'(out_valid && !out_beat.wm);
 
   assign busy = in_valid || pending || select_valid || out_valid || (inc_drop != '0)
               || (local_count != '0) || (import_count != '0);

@@ -19,6 +19,7 @@ module brg_coinc_window
     output time_t                        wm,
     output cnt_inc_t [COINC_NUM_CNT-1:0] inc,
     output logic                         group_open,
+    output logic     [ DELAY_HELD_W-1:0] held,
     output logic                         busy
 );
 
@@ -293,8 +294,10 @@ module brg_coinc_window
   assign delta_first = s3_first.ts[DELTA_W-1:0] - s3_second.ts[DELTA_W-1:0];
   assign delta_second = s3_second.ts[DELTA_W-1:0] - s3_first.ts[DELTA_W-1:0];
 
+  // A clear drops only what the comparator decides in its own clock. A pair
+  // whose group closed a clock earlier has been counted, so it is still written.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       pair_valid <= 1'b0;
       s4_valid   <= 1'b0;
     end else begin
@@ -331,11 +334,15 @@ module brg_coinc_window
   // ---------------------------------------------------------------------------
   // Stage 5: watermark out, one clock behind the pair
   // ---------------------------------------------------------------------------
+  // The watermark behind a pair already under way is written even in a clear
+  // clock, so the pair is never left without its closing watermark.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       wm_valid <= 1'b0;
     end else if (s4_valid) begin
       wm_valid <= 1'b1;
+    end else if (clear) begin
+      wm_valid <= 1'b0;
     end
   end
 
@@ -344,6 +351,14 @@ module brg_coinc_window
       wm <= s4_wm;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Singles held
+  // ---------------------------------------------------------------------------
+  // The input stages hold at most one single, because beats are two clocks
+  // apart.
+  assign held = DELAY_HELD_W'(count) + DELAY_HELD_W'(s1_valid && !s1_beat.wm)
+              + DELAY_HELD_W'(s2_valid && !s2_wm);
 
   assign busy = s1_valid || s2_valid || s3_valid || s4_valid || pair_valid;
 

@@ -302,6 +302,7 @@ package brg_pkg;
   localparam int CNT_TIME_TAGS          = 47;
   localparam int CNT_GATE_TAGS          = 48;
   localparam int CNT_SNAPSHOTS          = 49;
+  localparam int CNT_DELAY_FLUSH        = 50;
 
   // comparator counter block, prompt at CNT_P_PAIRS, delayed at CNT_D_PAIRS
   localparam int COINC_CNT_PAIRS        = 0;
@@ -313,6 +314,10 @@ package brg_pkg;
   localparam int COINC_CNT_OVF_LOCAL    = 6;
   localparam int COINC_CNT_OVF_IMPORT   = 7;
   localparam int COINC_NUM_CNT          = 8;
+
+  // singles held on the delayed path: 32 + 16 queued, 3 in flight, 16 members
+  localparam int DELAY_HELD_MAX         = 67;
+  localparam int DELAY_HELD_W           = 7;
 
   // ---------------------------------------------------------------------------
   // Tables behind the indirect window

@@ -118,6 +118,7 @@ module brg_top
   cnt_inc_t [COINC_NUM_CNT-1:0] inc_prompt;
   cnt_inc_t [COINC_NUM_CNT-1:0] inc_delayed;
   cnt_inc_t inc_delay_drop;
+  cnt_inc_t inc_delay_flush;
   cnt_inc_t inc_lm_words;
   cnt_inc_t inc_lm_drop_prompt;
   cnt_inc_t inc_lm_drop_delayed;
@@ -169,6 +170,7 @@ module brg_top
     cnt_inc[CNT_TIME_TAGS]         = inc_time_tags;
     cnt_inc[CNT_GATE_TAGS]         = inc_gate_tags;
     cnt_inc[CNT_SNAPSHOTS]         = inc_snapshots;
+    cnt_inc[CNT_DELAY_FLUSH]       = inc_delay_flush;
   end
 
   // ---------------------------------------------------------------------------
@@ -329,6 +331,7 @@ module brg_top
     .inc_prompt     (inc_prompt),
     .inc_delayed    (inc_delayed),
     .inc_delay_drop (inc_delay_drop),
+    .inc_delay_flush(inc_delay_flush),
     .idle           (unit_idle[U_COINC])
   );
 
