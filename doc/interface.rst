@@ -204,9 +204,11 @@ set        invalid type            dropped, counted in IMPORT_ORDER
 clear      any                     discarded, counted in IMPORT_DISCARD
 =========  ======================  ================================================
 
-Each accepted beat is classified exactly once. A beat that entered the import
-FIFO and is still held in the FIFO or the merge leaf when RUN or EN is cleared
-is drained afterwards and counted again, in IMPORT_DISCARD (section 8.8).
+Each accepted beat is classified once, at acceptance. A beat that entered the
+import FIFO and is still held in the FIFO or the merge leaf when RUN or EN is
+cleared is drained afterwards and counted in IMPORT_DISCARD as it leaves
+(section 8.8), so such a single counts in both IMPORT_SINGLES and
+IMPORT_DISCARD.
 
 3.7 List-mode output
 --------------------
@@ -1001,14 +1003,15 @@ delay FIFO, in the import queue, in flight or in the open group, is counted
 once in DELAY_FLUSH and in no other counter. A single that would have been
 dropped in clock F for a full FIFO counts in DELAY_FLUSH, not in DELAY_DROP.
 
-DELAY_FLUSH advances by at most 31 per clock, from clock F + 2, so a flush of
-67 singles is added over three clocks. COUNTER[50] holds the whole count from
-clock F + 5 on, and STATUS.IDLE and UNIT_IDLE[8] stay clear until then. The
-path restarts when DELAYED_EN is set and the count is complete, which is at
-the latest clock F + 4. A write that sets DELAYED_EN again before then takes
-effect at that clock, and singles that the merge emits before it do not enter
-the delayed path. A time load also empties the path, but is accepted only
-while STATUS.IDLE is set, when the path holds nothing.
+DELAY_FLUSH takes at most 31 per clock, the first part at the end of clock
+F + 2, so a flush of 67 singles is added over three clocks. COUNTER[50] holds
+the whole count from clock F + 5 on, and STATUS.IDLE and UNIT_IDLE[8] stay
+clear until the count is complete. The path restarts when DELAYED_EN is set
+and the count is complete, which is at the latest clock F + 4. A write that
+sets DELAYED_EN again before then takes effect at that clock, and singles that
+the merge emits before it do not enter the delayed path. A time load also
+empties the path, but is accepted only while STATUS.IDLE is set, when the path
+holds nothing.
 
 8.10 List mode
 --------------
