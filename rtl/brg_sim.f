@@ -6,6 +6,7 @@ rtl/common/brg_fifo_checker.sv
 rtl/common/brg_tbl_ram_checker.sv
 rtl/anger/brg_anger_checker.sv
 rtl/coinc/brg_coinc_checker.sv
+rtl/coinc/brg_coinc_flush_checker.sv
 rtl/csr/brg_csr_checker.sv
 rtl/energy/brg_energy_checker.sv
 rtl/energy/brg_energy_hist_checker.sv
@@ -20,6 +21,7 @@ rtl/pulse/brg_pe_queue_checker.sv
 rtl/pulse/brg_pe_retire_checker.sv
 rtl/sort/brg_sort_checker.sv
 rtl/xchg/brg_xchg_checker.sv
+rtl/xchg/brg_xchg_import_checker.sv
 rtl/xchg/brg_xchg_leaf_checker.sv
 rtl/tdc/brg_tdc_checker.sv
 rtl/top/brg_top_checker.sv
