@@ -58,8 +58,10 @@ module brg_tbl_ram
     return lane_t'(addr & ADDR_W'(PACK - 1));
   endfunction
 
+  // A shift, not a part select, because with PACK = 1 the one-bit lane could
+  // index past the word.
   function automatic entry_t pick(input logic [WORD_W-1:0] word, input lane_t lane);
-    return word[lane*WIDTH+:WIDTH];
+    return entry_t'(word >> (lane * WIDTH));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -32,8 +32,12 @@ module brg_tbl_ram_checker #(
     table_req |-> !(stage_access || stage_capture || stage_write)
   ) else $error("table request while one is in flight");
 
-  a_packed_no_data_write: assert property (PACK > 1 |-> !(data_en && data_we))
-    else $error("datapath write to a packed table");
+  // A constant antecedent warns in lint when PACK is 1, so the check is
+  // generated only for packed tables.
+  if (PACK > 1) begin : g_packed
+    a_packed_no_data_write: assert property (!(data_en && data_we))
+      else $error("datapath write to a packed table");
+  end
 
   // ---------------------------------------------------------------------------
   // Completion
