@@ -53,9 +53,7 @@ module brg_match
   logic                               enable;
   logic [    NUM_ST-1:0]              stage_valid;
   logic                               hit_valid;
-  logic                               table_stage1;
-  logic                               table_stage2;
-  logic                               table_ack_q;
+  logic                               table_busy;
   logic [NUM_BLOCKS-1:0][COUNT_W-1:0] fifo_count;
   logic                               fifo_busy;
   logic [NUM_BLOCKS-1:0]              purge_valid;
@@ -74,8 +72,7 @@ module brg_match
 
   assign enable = energies.valid || hits.valid || (|stage_valid) || single_valid_q || hit_valid ||
                   fifo_busy ||
-                  (|purge_valid) || count_pending || tbl.req || table_stage1 || table_stage2 ||
-                  table_ack_q || cg_open;
+                  (|purge_valid) || count_pending || tbl.req || table_busy || cg_open;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -158,60 +155,27 @@ module brg_match
   // ---------------------------------------------------------------------------
   // Skew RAM
   // ---------------------------------------------------------------------------
-  logic                   table_we_q;
-  logic [SKEW_ADDR_W-1:0] table_addr_q;
-  logic [     SKEW_W-1:0] table_wdata_q;
-  logic [ TBL_DATA_W-1:0] table_rdata_q;
-  logic                   ram_en;
-  logic                   ram_we;
-  logic [SKEW_ADDR_W-1:0] ram_addr;
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      table_stage1 <= 1'b0;
-      table_stage2 <= 1'b0;
-      table_ack_q  <= 1'b0;
-    end else begin
-      table_stage1 <= tbl.req;
-      table_stage2 <= table_stage1;
-      table_ack_q  <= table_stage2;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (tbl.req) begin
-      table_we_q    <= tbl.we;
-      table_addr_q  <= tbl.addr[SKEW_ADDR_W-1:0];
-      table_wdata_q <= tbl.wdata[SKEW_W-1:0];
-    end
-  end
-
-  // Table access only happens while the unit is idle, so it never meets a
-  // lookup.
-  assign ram_en   = stage_valid[ST_EVENT] || table_stage1;
-  assign ram_we   = table_stage1 && table_we_q;
-  assign ram_addr = table_stage1 ? table_addr_q : {event_in.block, event_in.crystal};
-
-  brg_ram_sp #(
-      .DEPTH(TBL_SKEW_SIZE),
-      .WIDTH(SKEW_W)
+  brg_tbl_ram #(
+      .DEPTH (TBL_SKEW_SIZE),
+      .WIDTH (SKEW_W),
+      .PACK  (1),
+      .SIGNED(1'b1)
   ) u_skew_ram (
-      .clk  (gclk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(table_wdata_q),
-      .rdata(ram_rdata)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .data_en    (stage_valid[ST_EVENT]),
+      .data_we    (1'b0),
+      .data_addr  ({event_in.block, event_in.crystal}),
+      .data_wdata ('0),
+      .data_rdata (ram_rdata),
+      .table_req  (tbl.req),
+      .table_we   (tbl.we),
+      .table_addr (tbl.addr[SKEW_ADDR_W-1:0]),
+      .table_wdata(tbl.wdata[SKEW_W-1:0]),
+      .table_ack  (tbl.ack),
+      .table_rdata(tbl.rdata),
+      .table_busy (table_busy)
   );
-
-  always_ff @(posedge gclk) begin
-    if (table_stage2) begin
-      table_rdata_q <= TBL_DATA_W'($signed(ram_rdata));
-    end
-  end
-
-  assign tbl.ack   = table_ack_q;
-  assign tbl.rdata = table_rdata_q;
 
   // ---------------------------------------------------------------------------
   // Purge bounds
@@ -491,8 +455,8 @@ module brg_match
   assign count_pending = (join_orphans_q != '0) || adc_orphan_q || (|removed_q) ||
                          (|push_out_q) || (inc_tdc_orphan != '0) || (inc_adc_orphan != '0);
 
-  assign idle = !(|stage_valid || single_valid_q || hit_valid || fifo_busy || (|purge_valid) || count_pending ||
-                  table_stage1 || table_stage2 || table_ack_q);
+  assign idle = !(|stage_valid || single_valid_q || hit_valid || fifo_busy || (|purge_valid) ||
+                  count_pending || table_busy);
 
   // ---------------------------------------------------------------------------
   // Unused inputs
