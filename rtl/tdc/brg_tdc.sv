@@ -38,9 +38,7 @@ module brg_tdc
   logic enable;
   logic accept;
   logic density_busy;
-  logic table_stage1;
-  logic table_stage2;
-  logic table_ack_q;
+  logic table_busy;
   logic word_valid;
   logic extend_valid;
   logic hit_valid_q;
@@ -49,8 +47,7 @@ module brg_tdc
   // Clock gate
   // ---------------------------------------------------------------------------
   assign enable = tdc_valid || word_valid || extend_valid || hit_valid_q || density_busy ||
-                  cmd.cd_build || cmd.cd_clear || tbl.req || table_stage1 || table_stage2 ||
-                  table_ack_q || cg_open;
+                  cmd.cd_build || cmd.cd_clear || tbl.req || table_busy || cg_open;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -114,80 +111,91 @@ module brg_tdc
   end
 
   // ---------------------------------------------------------------------------
-  // Table requests
-  // ---------------------------------------------------------------------------
-  logic                   table_we_q;
-  logic                   table_fine_q;
-  logic [FINE_ADDR_W-1:0] table_addr_q;
-  logic [     FINE_W-1:0] table_wdata_q;
-  logic [ CD_COUNT_W-1:0] table_cd_wdata_q;
-  logic [ CD_COUNT_W-1:0] density_rdata;
-  logic [ CD_COUNT_W-1:0] density_rdata_q;
-  logic [ TBL_DATA_W-1:0] table_rdata_q;
-  logic                   table_ram_access;
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      table_stage1 <= 1'b0;
-      table_stage2 <= 1'b0;
-      table_ack_q  <= 1'b0;
-    end else begin
-      table_stage1 <= tbl.req;
-      table_stage2 <= table_stage1;
-      table_ack_q  <= table_stage2;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (tbl.req) begin
-      table_we_q       <= tbl.we;
-      table_fine_q     <= tbl.sel == TBL_FINE;
-      table_addr_q     <= tbl.addr[FINE_ADDR_W-1:0];
-      table_wdata_q    <= tbl.wdata[FINE_W-1:0];
-      table_cd_wdata_q <= tbl.wdata[CD_COUNT_W-1:0];
-    end
-  end
-
-  assign table_ram_access = table_stage1 && table_fine_q;
-
-  // ---------------------------------------------------------------------------
   // Fine table RAM
   // ---------------------------------------------------------------------------
-  logic                   ram_en;
-  logic                   ram_we;
-  logic [FINE_ADDR_W-1:0] ram_addr;
-  logic [     FINE_W-1:0] ram_wdata;
+  logic                   fine_req;
+  logic                   fine_ack;
+  logic                   fine_busy;
+  logic [ TBL_DATA_W-1:0] fine_table_rdata;
+  logic                   data_en;
+  logic [FINE_ADDR_W-1:0] data_addr;
   logic [     FINE_W-1:0] ram_rdata;
   logic                   build_we;
   logic [FINE_CODE_W-1:0] build_code;
   logic [     FINE_W-1:0] build_value;
 
-  // Lookups, table access and the build pass never overlap: the last two
-  // run only while the unit is idle and stopped.
-  always_comb begin
-    ram_en    = build_we || table_ram_access || word_valid;
-    ram_we    = build_we || (table_ram_access && table_we_q);
-    ram_wdata = build_we ? build_value : table_wdata_q;
-    if (build_we) begin
-      ram_addr = {cfg.cd_block, build_code};
-    end else if (table_ram_access) begin
-      ram_addr = table_addr_q;
+  assign fine_req = tbl.req && (tbl.sel == TBL_FINE);
+
+  // Lookups and the build pass share the datapath port. The build pass runs
+  // only while the unit is idle and stopped, so the two never meet.
+  assign data_en   = build_we || word_valid;
+  assign data_addr = build_we ? {cfg.cd_block, build_code} : {word_q.block, word_q.code};
+
+  brg_tbl_ram #(
+      .DEPTH (TBL_FINE_SIZE),
+      .WIDTH (FINE_W),
+      .PACK  (1),
+      .SIGNED(1'b0)
+  ) u_fine_ram (
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .data_en    (data_en),
+      .data_we    (build_we),
+      .data_addr  (data_addr),
+      .data_wdata (build_value),
+      .data_rdata (ram_rdata),
+      .table_req  (fine_req),
+      .table_we   (tbl.we),
+      .table_addr (tbl.addr[FINE_ADDR_W-1:0]),
+      .table_wdata(tbl.wdata[FINE_W-1:0]),
+      .table_ack  (fine_ack),
+      .table_rdata(fine_table_rdata),
+      .table_busy (fine_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Code-density table port
+  // ---------------------------------------------------------------------------
+  logic                   density_stage1;
+  logic                   density_stage2;
+  logic                   density_ack;
+  logic                   density_we_q;
+  logic [FINE_CODE_W-1:0] density_bin_q;
+  logic [ CD_COUNT_W-1:0] density_wdata_q;
+  logic [ CD_COUNT_W-1:0] density_rdata;
+  logic [ CD_COUNT_W-1:0] density_rdata_q;
+
+  // same three clocks as the fine table
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      density_stage1 <= 1'b0;
+      density_stage2 <= 1'b0;
+      density_ack    <= 1'b0;
     end else begin
-      ram_addr = {word_q.block, word_q.code};
+      density_stage1 <= tbl.req && (tbl.sel == TBL_CDHIST);
+      density_stage2 <= density_stage1;
+      density_ack    <= density_stage2;
     end
   end
 
-  brg_ram_sp #(
-      .DEPTH(TBL_FINE_SIZE),
-      .WIDTH(FINE_W)
-  ) u_fine_ram (
-      .clk  (gclk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  always_ff @(posedge gclk) begin
+    if (tbl.req) begin
+      density_we_q    <= tbl.we;
+      density_bin_q   <= tbl.addr[FINE_CODE_W-1:0];
+      density_wdata_q <= tbl.wdata[CD_COUNT_W-1:0];
+    end
+    if (density_stage1) begin
+      density_rdata_q <= density_rdata;
+    end
+  end
+
+  assign table_busy = fine_busy || density_stage1 || density_stage2 || density_ack;
+
+  // ---------------------------------------------------------------------------
+  // Table answer
+  // ---------------------------------------------------------------------------
+  assign tbl.ack   = fine_ack || density_ack;
+  assign tbl.rdata = density_ack ? TBL_DATA_W'(density_rdata_q) : fine_table_rdata;
 
   // ---------------------------------------------------------------------------
   // Hit output
@@ -218,9 +226,9 @@ module brg_tdc
       .build      (cmd.cd_build),
       .count_valid(count_valid),
       .count_code (word_q.code),
-      .table_write(table_stage1 && table_we_q && !table_fine_q),
-      .table_bin  (table_addr_q[FINE_CODE_W-1:0]),
-      .table_wdata(table_cd_wdata_q),
+      .table_write(density_stage1 && density_we_q),
+      .table_bin  (density_bin_q),
+      .table_wdata(density_wdata_q),
       .table_rdata(density_rdata),
       .fine_we    (build_we),
       .fine_code  (build_code),
@@ -229,26 +237,7 @@ module brg_tdc
       .busy       (density_busy)
   );
 
-  // ---------------------------------------------------------------------------
-  // Table read data
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge gclk) begin
-    if (table_stage1) begin
-      density_rdata_q <= density_rdata;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (table_stage2) begin
-      table_rdata_q <= table_fine_q ? TBL_DATA_W'(ram_rdata) : TBL_DATA_W'(density_rdata_q);
-    end
-  end
-
-  assign tbl.ack = table_ack_q;
-  assign tbl.rdata = table_rdata_q;
-
-  assign idle = !(word_valid || extend_valid || hit_valid_q || density_busy || table_stage1 ||
-                  table_stage2 || table_ack_q);
+  assign idle = !(word_valid || extend_valid || hit_valid_q || density_busy || table_busy);
 
   // ---------------------------------------------------------------------------
   // Unused inputs

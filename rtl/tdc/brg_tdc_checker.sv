@@ -132,7 +132,7 @@ bind brg_tdc brg_tdc_checker u_tdc_checker (
     .accept          (accept),
     .hit_valid       (hit_valid_q),
     .word_valid      (word_valid),
-    .table_ram_access(table_ram_access),
+    .table_ram_access(u_fine_ram.stage_access),
     .build_we        (build_we),
     .build           (cmd.cd_build),
     .clear           (cmd.cd_clear),
