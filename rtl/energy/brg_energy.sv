@@ -58,11 +58,11 @@ module brg_energy
   logic [LATENCY:1] valid;
   logic             flood_idle;
   logic             spec_idle;
-  logic             tbl_ack_q;
+  logic             gain_busy;
   logic             activity;
 
   assign activity = positions.valid || (|valid) || !flood_idle || !spec_idle || tbl.req
-      || tbl_ack_q || cmd.flood_clear || cmd.spec_clear;
+      || gain_busy || cmd.flood_clear || cmd.spec_clear;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -112,26 +112,35 @@ module brg_energy
   // ---------------------------------------------------------------------------
   // Gain lookup
   // ---------------------------------------------------------------------------
-  logic                   gain_lookup;
-  logic                   gain_access;
-  logic [GAIN_ADDR_W-1:0] gain_addr;
-  logic [     GAIN_W-1:0] gain_rdata;
+  logic                  gain_lookup;
+  logic                  gain_req;
+  logic                  gain_ack;
+  logic [    GAIN_W-1:0] gain_rdata;
+  logic [TBL_DATA_W-1:0] gain_table_rdata;
 
   assign gain_lookup = positions.valid && event_ok;
-  assign gain_access = tbl.req && (tbl.sel == TBL_GAIN) && (tbl.addr < TBL_ADDR_W'(TBL_GAIN_SIZE));
-  assign gain_addr   = gain_access ? GAIN_ADDR_W'(tbl.addr)
-      : {positions.data.block, positions.data.crystal};
+  assign gain_req    = tbl.req && (tbl.sel == TBL_GAIN);
 
-  brg_ram_sp #(
-      .DEPTH(TBL_GAIN_SIZE),
-      .WIDTH(GAIN_W)
+  brg_tbl_ram #(
+      .DEPTH (TBL_GAIN_SIZE),
+      .WIDTH (GAIN_W),
+      .PACK  (1),
+      .SIGNED(1'b0)
   ) u_gain (
-      .clk  (gclk),
-      .en   (gain_lookup || gain_access),
-      .we   (gain_access && tbl.we),
-      .addr (gain_addr),
-      .wdata(tbl.wdata[GAIN_W-1:0]),
-      .rdata(gain_rdata)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .data_en    (gain_lookup),
+      .data_we    (1'b0),
+      .data_addr  ({positions.data.block, positions.data.crystal}),
+      .data_wdata ('0),
+      .data_rdata (gain_rdata),
+      .table_req  (gain_req),
+      .table_we   (tbl.we),
+      .table_addr (GAIN_ADDR_W'(tbl.addr)),
+      .table_wdata(tbl.wdata[GAIN_W-1:0]),
+      .table_ack  (gain_ack),
+      .table_rdata(gain_table_rdata),
+      .table_busy (gain_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -245,16 +254,17 @@ module brg_energy
   // ---------------------------------------------------------------------------
   // Histograms
   // ---------------------------------------------------------------------------
-  logic                  flood_access;
-  logic                  spec_access;
+  logic                  flood_req;
+  logic                  spec_req;
+  logic                  flood_ack;
+  logic                  spec_ack;
   logic                  flood_drop;
   logic                  spec_drop;
   logic [HIST_BIN_W-1:0] flood_rdata;
   logic [HIST_BIN_W-1:0] spec_rdata;
 
-  assign flood_access = tbl.req && (tbl.sel == TBL_FLOOD) && (tbl.addr < TBL_ADDR_W'(TBL_FLOOD_SIZE));
-  assign spec_access  = tbl.req && (tbl.sel == TBL_SPECTRA)
-      && (tbl.addr < TBL_ADDR_W'(TBL_SPECTRA_SIZE));
+  assign flood_req = tbl.req && (tbl.sel == TBL_FLOOD);
+  assign spec_req  = tbl.req && (tbl.sel == TBL_SPECTRA);
 
   brg_energy_hist #(
       .DEPTH(TBL_FLOOD_SIZE)
@@ -265,11 +275,12 @@ module brg_energy
       .update_addr(flood_addr_q),
       .drop       (flood_drop),
       .clear      (cmd.flood_clear),
-      .tbl_access (flood_access),
-      .tbl_we     (tbl.we),
-      .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
-      .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
-      .rdata      (flood_rdata),
+      .table_req  (flood_req),
+      .table_we   (tbl.we),
+      .table_addr (HIST_ADDR_W'(tbl.addr)),
+      .table_wdata(tbl.wdata[HIST_BIN_W-1:0]),
+      .table_ack  (flood_ack),
+      .table_rdata(flood_rdata),
       .idle       (flood_idle)
   );
 
@@ -282,28 +293,21 @@ module brg_energy
       .update_addr(spec_addr_q),
       .drop       (spec_drop),
       .clear      (cmd.spec_clear),
-      .tbl_access (spec_access),
-      .tbl_we     (tbl.we),
-      .tbl_addr   (HIST_ADDR_W'(tbl.addr)),
-      .tbl_wdata  (tbl.wdata[HIST_BIN_W-1:0]),
-      .rdata      (spec_rdata),
+      .table_req  (spec_req),
+      .table_we   (tbl.we),
+      .table_addr (HIST_ADDR_W'(tbl.addr)),
+      .table_wdata(tbl.wdata[HIST_BIN_W-1:0]),
+      .table_ack  (spec_ack),
+      .table_rdata(spec_rdata),
       .idle       (spec_idle)
   );
 
   assign inc_hist_drop = cnt_inc_t'(flood_drop) + cnt_inc_t'(spec_drop);
 
   // ---------------------------------------------------------------------------
-  // Table port
+  // Table answer
   // ---------------------------------------------------------------------------
   logic [TBL_SEL_W-1:0] tbl_sel_q;
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      tbl_ack_q <= 1'b0;
-    end else begin
-      tbl_ack_q <= tbl.req;
-    end
-  end
 
   always_ff @(posedge gclk) begin
     if (tbl.req) begin
@@ -313,14 +317,14 @@ module brg_energy
 
   always_comb begin
     case (tbl_sel_q)
-      TBL_GAIN:    tbl.rdata = TBL_DATA_W'(gain_rdata);
+      TBL_GAIN:    tbl.rdata = gain_table_rdata;
       TBL_FLOOD:   tbl.rdata = TBL_DATA_W'(flood_rdata);
       TBL_SPECTRA: tbl.rdata = TBL_DATA_W'(spec_rdata);
       default:     tbl.rdata = '0;
     endcase
   end
 
-  assign tbl.ack = tbl_ack_q;
+  assign tbl.ack = gain_ack || flood_ack || spec_ack;
 
   assign idle    = !activity;
 

@@ -20,6 +20,8 @@ module brg_energy_checker
     input logic                         tbl_ack
 );
 
+  localparam int TABLE_LATENCY = 3;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -84,8 +86,8 @@ module brg_energy_checker
   else $error("energy reject not counted once");
 
   a_table_ack :
-  assert property (tbl_req |=> tbl_ack)
-  else $error("table request not acknowledged");
+  assert property (tbl_req |-> ##TABLE_LATENCY tbl_ack)
+  else $error("table request not acknowledged after %0d clocks", TABLE_LATENCY);
 
 endmodule
 

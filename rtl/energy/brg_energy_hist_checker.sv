@@ -1,24 +1,61 @@
 // =============================================================================
-// brg_energy_hist_checker.sv : RAM port and update FIFO checks
+// brg_energy_hist_checker.sv : RAM port, packed word and update FIFO checks
 // =============================================================================
 
-module brg_energy_hist_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic update,
-    input logic drop,
-    input logic push,
-    input logic pop,
-    input logic fifo_full,
-    input logic fifo_empty,
-    input logic read,
-    input logic write,
-    input logic pending,
-    input logic clearing,
-    input logic clear,
-    input logic tbl_access,
-    input logic idle
+module brg_energy_hist_checker
+  import brg_pkg::*;
+#(
+    parameter  int DEPTH       = 4096,
+    localparam int ADDR_W      = $clog2(DEPTH),
+    localparam int WORDS       = DEPTH / 2,
+    localparam int WORD_ADDR_W = ADDR_W - 1,
+    localparam int WORD_W      = 2 * HIST_BIN_W
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   update,
+    input logic                   drop,
+    input logic                   push,
+    input logic                   pop,
+    input logic                   fifo_full,
+    input logic                   fifo_empty,
+    input logic                   read,
+    input logic                   write,
+    input logic                   forward,
+    input logic                   pending,
+    input logic                   clearing,
+    input logic                   clear,
+    input logic                   table_req,
+    input logic                   stage_access,
+    input logic                   stage_capture,
+    input logic                   stage_write,
+    input logic                   idle,
+    input logic [     ADDR_W-1:0] head_addr,
+    input logic                   half,
+    input logic [     ADDR_W-1:0] table_addr,
+    input logic [ HIST_BIN_W-1:0] table_wdata,
+    input logic                   ram_en,
+    input logic                   ram_we,
+    input logic [WORD_ADDR_W-1:0] ram_addr,
+    input logic [     WORD_W-1:0] ram_wdata,
+    input logic [     WORD_W-1:0] ram_rdata
 );
+
+  typedef logic [HIST_BIN_W-1:0] bin_t;
+  typedef logic [    WORD_W-1:0] word_t;
+
+  localparam bin_t BIN_MAX = '1;
+
+  function automatic bin_t half_of(input word_t word, input logic select);
+    return word[select*HIST_BIN_W+:HIST_BIN_W];
+  endfunction
+
+  function automatic word_t with_half(input word_t word, input logic select, input bin_t value);
+    word_t merged;
+    merged                                = word;
+    merged[select*HIST_BIN_W+:HIST_BIN_W] = value;
+    return merged;
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -26,10 +63,47 @@ module brg_energy_hist_checker (
   default disable iff (!rst_n);
 
   // ---------------------------------------------------------------------------
+  // Shadow of the RAM words
+  // ---------------------------------------------------------------------------
+  // Words written since reset are shadowed. The RAM keeps its contents through
+  // reset, but a write in a reset clock is not tracked, so reset forgets them.
+  // A histogram never cleared holds unknown bins, and such words stay
+  // unchecked until a clear or table write gives them a value.
+  word_t                      shadow       [WORDS];
+  logic       [    WORDS-1:0] shadow_valid;
+  logic                       last_valid;
+  logic       [WORD_ADDR_W-1:0] last_addr;
+  word_t                      stored;
+  logic                       stored_valid;
+  bin_t                       stored_bin;
+  word_t                      expected_update;
+  word_t                      expected_table;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+      last_valid   <= 1'b0;
+    end else if (ram_en && ram_we) begin
+      shadow[ram_addr]       <= ram_wdata;
+      shadow_valid[ram_addr] <= !$isunknown(ram_wdata);
+      last_valid             <= 1'b1;
+      last_addr              <= ram_addr;
+    end
+  end
+
+  always_comb begin
+    stored          = shadow[ram_addr];
+    stored_valid    = shadow_valid[ram_addr];
+    stored_bin      = half_of(stored, half);
+    expected_update = with_half(stored, half, (stored_bin == BIN_MAX) ? BIN_MAX : stored_bin + 1'b1);
+    expected_table  = with_half(stored, table_addr[0], table_wdata);
+  end
+
+  // ---------------------------------------------------------------------------
   // RAM port
   // ---------------------------------------------------------------------------
   a_one_access :
-  assert property ($onehot0({read, write, clearing, tbl_access}))
+  assert property ($onehot0({read, write, clearing, stage_access, stage_write}))
   else $error("two accesses to the histogram RAM in one clock");
 
   a_write_follows_read :
@@ -39,6 +113,33 @@ module brg_energy_hist_checker (
   a_pending_write :
   assert property (pending |-> write && !read)
   else $error("pending write not taken");
+
+  // ---------------------------------------------------------------------------
+  // Packed words
+  // ---------------------------------------------------------------------------
+  a_forward_last_word :
+  assert property (forward |-> last_valid && (head_addr[ADDR_W-1:1] == last_addr))
+  else $error("forwarded update of a word other than the last written");
+
+  a_update_word :
+  assert property (write && stored_valid |-> ram_wdata == expected_update)
+  else $error("update of word %0h writes %0h, expected %0h", $sampled(ram_addr),
+              $sampled(ram_wdata), $sampled(expected_update));
+
+  a_saturated_held :
+  assert property (
+    write && stored_valid |-> (half_of(stored, 1'b0) != BIN_MAX || half_of(ram_wdata, 1'b0) == BIN_MAX)
+        && (half_of(stored, 1'b1) != BIN_MAX || half_of(ram_wdata, 1'b1) == BIN_MAX)
+  )
+  else $error("saturated bin changed by an update");
+
+  a_read_current :
+  assert property (pending && $past(stored_valid) |-> ram_rdata == $past(stored))
+  else $error("histogram read returned a stale word");
+
+  a_table_merge :
+  assert property (stage_write && stored_valid |-> ram_wdata == expected_table)
+  else $error("table write changed the other bin of its word");
 
   // ---------------------------------------------------------------------------
   // Update FIFO
@@ -71,29 +172,53 @@ module brg_energy_hist_checker (
   else $error("update queued during a clear pass");
 
   a_table_idle :
-  assert property (tbl_access |-> idle && !update)
+  assert property (table_req |-> idle && !update)
   else $error("histogram table access while busy");
+
+  a_table_quiet :
+  assert property (
+    (stage_access || stage_capture || stage_write) |-> !update && fifo_empty && !pending && !clearing
+  )
+  else $error("histogram update during a table access");
 
   a_clear_busy :
   assert property (clear |=> !idle)
   else $error("unit idle during a clear pass");
 
+  c_forward_other_half :
+  cover property (forward && (head_addr[0] != $past(half)));
+
 endmodule
 
-bind brg_energy_hist brg_energy_hist_checker u_hist_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .update    (update),
-    .drop      (drop),
-    .push      (push),
-    .pop       (pop),
-    .fifo_full (fifo_full),
-    .fifo_empty(fifo_empty),
-    .read      (read),
-    .write     (write),
-    .pending   (pending_q),
-    .clearing  (clearing_q),
-    .clear     (clear),
-    .tbl_access(tbl_access),
-    .idle      (idle)
+bind brg_energy_hist brg_energy_hist_checker #(
+    .DEPTH(DEPTH)
+) u_hist_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .update       (update),
+    .drop         (drop),
+    .push         (push),
+    .pop          (pop),
+    .fifo_full    (fifo_full),
+    .fifo_empty   (fifo_empty),
+    .read         (read),
+    .write        (write),
+    .forward      (forward),
+    .pending      (pending_q),
+    .clearing     (clearing_q),
+    .clear        (clear),
+    .table_req    (table_req),
+    .stage_access (stage_access),
+    .stage_capture(stage_capture),
+    .stage_write  (stage_write),
+    .idle         (idle),
+    .head_addr    (head_addr),
+    .half         (half),
+    .table_addr   (table_addr_q),
+    .table_wdata  (table_wdata_q),
+    .ram_en       (ram_en),
+    .ram_we       (ram_we),
+    .ram_addr     (ram_addr),
+    .ram_wdata    (ram_wdata),
+    .ram_rdata    (ram_rdata)
 );
