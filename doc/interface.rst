@@ -721,13 +721,14 @@ every event (ok or energy reject) whose local crystal index equals
 SPEC_SEL[i].CRYSTAL with SPEC_SEL[i].EN set, the lowest such ``i`` only. Bins
 saturate at 65535. Each histogram has an 8-entry update FIFO, and an update
 that finds it full is dropped and counted (HIST_DROP). This affects the
-histogram only. An update reads its bin and writes it in the next clock. An
-update of the bin last written skips the read, so a burst on one bin drains at
-one update per clock.
+histogram only. Bins ``2k`` and ``2k + 1`` share one memory word. An update
+reads its word and writes it in the next clock. An update of either bin of the
+word last written skips the read, so a burst on one word drains at one update
+per clock.
 
-FLOOD_CLEAR and SPEC_CLEAR zero their histogram in one pass, during which the
-unit is not idle. A histogram update that arrives while a clear pass runs is
-dropped and counted in HIST_DROP.
+FLOOD_CLEAR and SPEC_CLEAR zero their histogram in one pass of 2048 clocks, one
+word per clock, during which the unit is not idle. A histogram update that
+arrives while a clear pass runs is dropped and counted in HIST_DROP.
 
 8.5 TDC
 -------
@@ -1164,6 +1165,7 @@ close trigger dropped, REJECT_BOTH set         earlier partner still in the queu
 store write and engine read of one bank        engine stalls one clock
 store write over a queued trigger's window     stale record if the window cannot survive service
 histogram bin updated back to back             both updates count (bin + 2), by forwarding
+two bins of one word updated back to back      both bins count, by forwarding of the word
 event matching several SPEC_SEL entries        lowest select only
 equal timestamps in the sorter                 arrival order
 single older than a beat released that clock   late, dropped
