@@ -161,6 +161,16 @@ reference model written from the specification. These models were written by
 the units' designers, so they are not independent of the RTL in the way the
 top-level model is, and the top-level tests are the independent check.
 
+The packed histogram of the energy unit has a testbench in ``dv/energy`` that
+drives ``brg_energy_hist`` directly. Its tests cover bursts on one bin, both
+bins of one word in turn, saturation beside an unsaturated neighbour, table
+writes next to counted bins, random bursts past the update FIFO, and updates
+that meet a clear pass, whose length is checked at 2048 clocks. The reference
+counts take every update that the unit does not flag as dropped in its own
+clock, and every bin is read back through the table port. The bound checker
+shadows each written word, so that an update or table write that changes the
+other bin of its word fails at once.
+
 The pulse engine testbench follows the test method of the filter accelerator
 reference (section 3.6): generated corner cases (every kernel type at lengths
 1, 2, 3, 31 and 32 with N of 1, 2 and 4, offsets 0 and 63, stalls in every
