@@ -135,9 +135,10 @@ tests and model runs that cover each fix, and says what is still missing.
      - medium
      - Each update takes two clocks through an 8-entry FIFO with forwarding.
        An update that finds the FIFO full is dropped and counted.
-     - top_histograms (bins against the model, shortfall equal to HIST_DROP).
-       A directed burst on one bin and a forced FIFO-full drop are not yet
-       covered.
+     - top_histograms (bins against the model, shortfall equal to HIST_DROP),
+       and in the histogram testbench hist_burst (a burst on one bin),
+       hist_halves (both bins of one word) and hist_random (bursts past the
+       update FIFO, each drop flagged in its own clock).
    * - R14
      - For singles in sectors 0, 8 and 9 with pair 0-8 owned elsewhere, one
        instance discards the sector 8 single and pairs the other two, so one
