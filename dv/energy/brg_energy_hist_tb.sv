@@ -8,12 +8,12 @@ module brg_energy_hist_tb;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int DEPTH         = 4096;
-  localparam int ADDR_W        = $clog2(DEPTH);
-  localparam int WORDS         = DEPTH / 2;
+  localparam int DEPTH = 4096;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORDS = DEPTH / 2;
   localparam int TABLE_LATENCY = 3;
-  localparam int BIN_MAX       = 65535;
-  localparam int WATCHDOG      = 2_000_000;
+  localparam int BIN_MAX = 65535;
+  localparam int WATCHDOG = 2_000_000;
 
   typedef int int_list_t[$];
 
@@ -58,13 +58,13 @@ module brg_energy_hist_tb;
   // ---------------------------------------------------------------------------
   // Reference counts
   // ---------------------------------------------------------------------------
-  int  expected [DEPTH];
-  bit  known    [DEPTH];
-  int  errors;
-  int  updates;
-  int  drops;
-  int  forwards;
-  int  clocks;
+  int expected [DEPTH];
+  bit known    [DEPTH];
+  int errors;
+  int updates;
+  int drops;
+  int forwards;
+  int clocks;
 
   function automatic void fail(string message);
     errors++;
@@ -279,10 +279,12 @@ module brg_energy_hist_tb;
     int_list_t targets;
     int_list_t gaps;
     int        length;
+    int        choice;
     while (targets.size() < 6000) begin
       length = $urandom_range(24, 1);
       for (int i = 0; i < length; i++) begin
-        case ($urandom_range(3))
+        choice = $urandom_range(3);
+        case (choice)
           0: targets.push_back($urandom_range(DEPTH - 1));
           1: targets.push_back(2 * $urandom_range(15) + $urandom_range(1));
           2: targets.push_back(targets.size() > 0 ? targets[$] ^ 1 : 0);
@@ -302,7 +304,7 @@ module brg_energy_hist_tb;
     int dropped;
     send(int_list_t'{5, 6, 7}, int_list_t'{0, 0, 0});
     wait_idle();
-    dropped = drops;
+    dropped     = drops;
     clear       = 1'b1;
     update      = 1'b1;
     update_addr = ADDR_W'(9);
@@ -316,8 +318,8 @@ module brg_energy_hist_tb;
       known[bin]    = 1'b1;
     end
     wait_idle();
-    if (drops - dropped != 101) fail($sformatf("%0d updates dropped in a clear pass, expected 101",
-                                               drops - dropped));
+    if (drops - dropped != 101)
+      fail($sformatf("%0d updates dropped in a clear pass, expected 101", drops - dropped));
     check_all();
   endtask
 

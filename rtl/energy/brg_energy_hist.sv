@@ -28,15 +28,15 @@ module brg_energy_hist
     output logic idle
 );
 
-  localparam int COUNT_W     = $clog2(FIFO_DEPTH + 1);
-  localparam int HALVES      = 2;
-  localparam int WORDS       = DEPTH / HALVES;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int HALVES = 2;
+  localparam int WORDS = DEPTH / HALVES;
   localparam int WORD_ADDR_W = ADDR_W - 1;
-  localparam int WORD_W      = HALVES * HIST_BIN_W;
+  localparam int WORD_W = HALVES * HIST_BIN_W;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
-  typedef logic [ HIST_BIN_W-1:0] bin_t;
-  typedef logic [     WORD_W-1:0] word_t;
+  typedef logic [HIST_BIN_W-1:0] bin_t;
+  typedef logic [WORD_W-1:0] word_t;
 
   // bin 2k in the low half, bin 2k + 1 in the high half
   function automatic word_addr_t word_of(input logic [ADDR_W-1:0] addr);
@@ -57,14 +57,14 @@ module brg_energy_hist
   // ---------------------------------------------------------------------------
   // Update FIFO
   // ---------------------------------------------------------------------------
-  logic               push;
-  logic               pop;
-  logic               fifo_full;
-  logic               fifo_empty;
-  logic [ ADDR_W-1:0] head_addr;
-  logic [COUNT_W-1:0] fifo_count;
-  logic               clearing_q;
-  word_addr_t         clear_addr_q;
+  logic                     push;
+  logic                     pop;
+  logic                     fifo_full;
+  logic                     fifo_empty;
+  logic       [ ADDR_W-1:0] head_addr;
+  logic       [COUNT_W-1:0] fifo_count;
+  logic                     clearing_q;
+  word_addr_t               clear_addr_q;
 
   // Updates that meet a clear pass are dropped, because the pass owns the RAM.
   assign push = update && !fifo_full && !clear && !clearing_q;
@@ -122,13 +122,13 @@ module brg_energy_hist
   // ---------------------------------------------------------------------------
   // Table writes of one bin read the word first, because the macro has no
   // write mask.
-  logic              stage_access;
-  logic              stage_capture;
-  logic              stage_write;
-  logic              table_we_q;
-  logic [ADDR_W-1:0] table_addr_q;
-  bin_t              table_wdata_q;
-  word_t             table_word_q;
+  logic               stage_access;
+  logic               stage_capture;
+  logic               stage_write;
+  logic               table_we_q;
+  logic  [ADDR_W-1:0] table_addr_q;
+  bin_t               table_wdata_q;
+  word_t              table_word_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -42,7 +42,7 @@ module brg_energy_hist_checker
 );
 
   typedef logic [HIST_BIN_W-1:0] bin_t;
-  typedef logic [    WORD_W-1:0] word_t;
+  typedef logic [WORD_W-1:0] word_t;
 
   localparam bin_t BIN_MAX = '1;
 
@@ -69,15 +69,17 @@ module brg_energy_hist_checker
   // reset, but a write in a reset clock is not tracked, so reset forgets them.
   // A histogram never cleared holds unknown bins, and such words stay
   // unchecked until a clear or table write gives them a value.
-  word_t                      shadow       [WORDS];
-  logic       [    WORDS-1:0] shadow_valid;
-  logic                       last_valid;
-  logic       [WORD_ADDR_W-1:0] last_addr;
-  word_t                      stored;
-  logic                       stored_valid;
-  bin_t                       stored_bin;
-  word_t                      expected_update;
-  word_t                      expected_table;
+  word_t                   shadow          [WORDS];
+  logic  [      WORDS-1:0] shadow_valid;
+  logic                    last_valid;
+  logic  [WORD_ADDR_W-1:0] last_addr;
+  word_t                   stored;
+  logic                    stored_valid;
+  bin_t                    stored_bin;
+  bin_t                    counted_bin;
+  logic                    saturated_kept;
+  word_t                   expected_update;
+  word_t                   expected_table;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,8 +97,15 @@ module brg_energy_hist_checker
     stored          = shadow[ram_addr];
     stored_valid    = shadow_valid[ram_addr];
     stored_bin      = half_of(stored, half);
-    expected_update = with_half(stored, half, (stored_bin == BIN_MAX) ? BIN_MAX : stored_bin + 1'b1);
+    counted_bin     = (stored_bin == BIN_MAX) ? BIN_MAX : stored_bin + 1'b1;
+    expected_update = with_half(stored, half, counted_bin);
     expected_table  = with_half(stored, table_addr[0], table_wdata);
+    saturated_kept  = 1'b1;
+    for (int select = 0; select < 2; select++) begin
+      if (half_of(stored, 1'(select)) == BIN_MAX && half_of(ram_wdata, 1'(select)) != BIN_MAX) begin
+        saturated_kept = 1'b0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -123,14 +132,10 @@ module brg_energy_hist_checker
 
   a_update_word :
   assert property (write && stored_valid |-> ram_wdata == expected_update)
-  else $error("update of word %0h writes %0h, expected %0h", $sampled(ram_addr),
-              $sampled(ram_wdata), $sampled(expected_update));
+  else $error("update wrote other than its word with one bin counted");
 
   a_saturated_held :
-  assert property (
-    write && stored_valid |-> (half_of(stored, 1'b0) != BIN_MAX || half_of(ram_wdata, 1'b0) == BIN_MAX)
-        && (half_of(stored, 1'b1) != BIN_MAX || half_of(ram_wdata, 1'b1) == BIN_MAX)
-  )
+  assert property (write && stored_valid |-> saturated_kept)
   else $error("saturated bin changed by an update");
 
   a_read_current :

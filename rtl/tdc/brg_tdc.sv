@@ -124,7 +124,7 @@ module brg_tdc
   logic [FINE_CODE_W-1:0] build_code;
   logic [     FINE_W-1:0] build_value;
 
-  assign fine_req = tbl.req && (tbl.sel == TBL_FINE);
+  assign fine_req  = tbl.req && (tbl.sel == TBL_FINE);
 
   // Lookups and the build pass share the datapath port. The build pass runs
   // only while the unit is idle and stopped, so the two never meet.
@@ -194,7 +194,7 @@ module brg_tdc
   // ---------------------------------------------------------------------------
   // Table answer
   // ---------------------------------------------------------------------------
-  assign tbl.ack   = fine_ack || density_ack;
+  assign tbl.ack = fine_ack || density_ack;
   assign tbl.rdata = density_ack ? TBL_DATA_W'(density_rdata_q) : fine_table_rdata;
 
   // ---------------------------------------------------------------------------
