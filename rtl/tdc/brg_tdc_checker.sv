@@ -12,6 +12,8 @@ module brg_tdc_checker
     input logic                   hit_valid,
     input logic                   word_valid,
     input logic                   table_ram_access,
+    input logic                   table_req,
+    input logic                   table_ack,
     input logic                   build_we,
     input logic                   build,
     input logic                   clear,
@@ -25,6 +27,7 @@ module brg_tdc_checker
   // Limits
   // ---------------------------------------------------------------------------
   localparam int HIT_LATENCY = 3;
+  localparam int TABLE_LATENCY = 3;
   localparam int BUILD_START = 4;
   localparam int SUM_W = CD_COUNT_W + FINE_CODE_W + 1;
   localparam int PASS_W = $clog2(CD_BINS + 1);
@@ -54,6 +57,12 @@ module brg_tdc_checker
   a_one_ram_user :
   assert property ($onehot0({word_valid, table_ram_access, build_we}))
   else $error("fine RAM shared in one clock");
+
+  // Both tables answer on one schedule, so the unit's clock gate must stay open
+  // for the whole access.
+  a_table_ack :
+  assert property (table_req |-> ##TABLE_LATENCY table_ack)
+  else $error("table request not answered after %0d clocks", TABLE_LATENCY);
 
   // ---------------------------------------------------------------------------
   // Code-density total
@@ -133,6 +142,8 @@ bind brg_tdc brg_tdc_checker u_tdc_checker (
     .hit_valid       (hit_valid_q),
     .word_valid      (word_valid),
     .table_ram_access(u_fine_ram.stage_access),
+    .table_req       (tbl.req),
+    .table_ack       (tbl.ack),
     .build_we        (build_we),
     .build           (cmd.cd_build),
     .clear           (cmd.cd_clear),
