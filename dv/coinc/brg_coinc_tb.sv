@@ -4,6 +4,7 @@
 
 module brg_coinc_tb;
   import brg_pkg::*;
+  import brg_model_pkg::*;
   import brg_coinc_tb_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -332,10 +333,12 @@ module brg_coinc_tb;
   // End of test and checks
   // ---------------------------------------------------------------------------
   task automatic finish_and_check(tb_single_t singles[$], bit delayed_checked);
-    coinc_model prompt_model;
-    coinc_model delayed_model;
-    tb_single_t delayed       [      $];
-    longint     delta         [NUM_CNT];
+    brg_model_cfg   model_cfg;
+    brg_coinc_model prompt_model;
+    brg_coinc_model delayed_model;
+    m_single_t      merged_stream [      $];
+    m_single_t      delayed_stream[      $];
+    longint         delta         [NUM_CNT];
     longint     drops;
     time_t      last;
     int         quiet;
@@ -360,34 +363,41 @@ module brg_coinc_tb;
       quiet = (coinc_idle && lm_idle && !m_lm_tvalid) ? quiet + 1 : 0;
     end
 
-    // reference
-    prompt_model = new(cfg, LM_PROMPT);
-    foreach (singles[i]) prompt_model.add(singles[i]);
-    prompt_model.finish();
-    delayed_model = new(cfg, LM_DELAYED);
+    // expected values from the block model
+    model_cfg              = new();
+    model_cfg.sector_id    = int'(cfg.sector_id);
+    model_cfg.window       = int'(cfg.window);
+    model_cfg.fan          = int'(cfg.fan);
+    model_cfg.delay_offset = int'(cfg.delay_offset);
+    model_cfg.lm_eshift    = int'(cfg.lm_eshift);
+    foreach (singles[i]) merged_stream.push_back(model_single(singles[i]));
+    prompt_model  = new(model_cfg, 0);
+    delayed_model = new(model_cfg, 1);
+    prompt_model.reset();
+    delayed_model.reset();
+    prompt_model.accept_stream(merged_stream);
     if (delayed_checked) begin
-      delayed_stream(singles, int'(cfg.delay_offset), singles[0].ts - (time_t'(1) << 40), delayed);
-      foreach (delayed[i]) delayed_model.add(delayed[i]);
-      delayed_model.finish();
+      delayed_model.delayed_input(merged_stream, delayed_stream);
+      delayed_model.accept_stream(delayed_stream);
     end
-    scoreboard.prompt_expected  = prompt_model.pairs;
-    scoreboard.delayed_expected = delayed_model.pairs;
+    model_pairs(prompt_model.pairs, scoreboard.prompt_expected);
+    model_pairs(delayed_model.pairs, scoreboard.delayed_expected);
     scoreboard.check();
 
     foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
     for (int i = 0; i < COINC_NUM_CNT; i++) begin
-      if (delta[CNT_P_PAIRS+i] != prompt_model.counters[i]) begin
+      if (delta[CNT_P_PAIRS+i] != prompt_model.count[i]) begin
         scoreboard.fail(
             $sformatf(
-            "prompt counter %0d: %0d, model %0d", i, delta[CNT_P_PAIRS+i], prompt_model.counters[i]
+            "prompt counter %0d: %0d, model %0d", i, delta[CNT_P_PAIRS+i], prompt_model.count[i]
             ));
       end
-      if (delayed_checked && delta[CNT_D_PAIRS+i] != delayed_model.counters[i]) begin
+      if (delayed_checked && delta[CNT_D_PAIRS+i] != delayed_model.count[i]) begin
         scoreboard.fail($sformatf(
                         "delayed counter %0d: %0d, model %0d",
                         i,
                         delta[CNT_D_PAIRS+i],
-                        delayed_model.counters[i]
+                        delayed_model.count[i]
                         ));
       end
     end
@@ -454,8 +464,8 @@ module brg_coinc_tb;
     $display("singles %0d, prompt pairs %0d, delayed pairs %0d, words %0d, drops %0d",
              singles.size(), prompt_model.pairs.size(), delayed_model.pairs.size(),
              scoreboard.words.size(), drops);
-    $display("prompt counters %p, delayed counters %p", prompt_model.counters,
-             delayed_model.counters);
+    $display("prompt counters %p, delayed counters %p", prompt_model.count,
+             delayed_model.count);
     $display("time tags %0d, gating tags %0d, snapshots %0d", scoreboard.time_tags,
              scoreboard.gate_tags, delta[CNT_SNAPSHOTS]);
     $display("drops in the clock of a drop tag %0d", drops_at_drop_tag);

@@ -1,9 +1,11 @@
 // =============================================================================
-// brg_coinc_tb_pkg.sv : coincidence reference model and scoreboard
+// brg_coinc_tb_pkg.sv : coincidence transactions and list-mode scoreboard
 // =============================================================================
 
 package brg_coinc_tb_pkg;
   import brg_pkg::*;
+  import brg_model_pkg::m_single_t;
+  import brg_model_pkg::m_pair_t;
 
   // ---------------------------------------------------------------------------
   // Transactions
@@ -34,167 +36,24 @@ package brg_coinc_tb_pkg;
     return longint'($signed(difference));
   endfunction
 
-  function automatic logic [LM_ENERGY_W-1:0] word_energy(logic [ENERGY_W-1:0] energy,
-                                                         logic [3:0] shift);
-    int unsigned shifted;
-    shifted = 32'(energy) >> shift;
-    return (shifted > 255) ? 8'hFF : shifted[7:0];
+  // ---------------------------------------------------------------------------
+  // Model transactions
+  // ---------------------------------------------------------------------------
+  function automatic m_single_t model_single(tb_single_t single);
+    m_single_t record;
+    record.ts          = longint'(single.ts);
+    record.crystal     = int'(single.crystal);
+    record.energy      = int'(single.energy);
+    record.origin      = single.origin;
+    record.owned       = single.owned;
+    record.trig_id     = -1;
+    record.trig_coarse = longint'(single.ts) >> FRAC_W;
+    return record;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // One window comparator, written from the coincidence rules
-  // ---------------------------------------------------------------------------
-  class coinc_model;
-    cfg_t             cfg;
-    logic       [1:0] kind;
-    tb_pair_t         pairs       [            $];
-    longint           counters    [COINC_NUM_CNT];
-    bit               open;
-    time_t            open_time;
-    tb_single_t       members     [            $];
-    bit               held;
-    int               held_first;
-    int               held_second;
-
-    function new(cfg_t cfg, logic [1:0] kind);
-      this.cfg  = cfg;
-      this.kind = kind;
-      foreach (counters[i]) counters[i] = 0;
-      open = 0;
-      held = 0;
-    endfunction
-
-    function bit is_local(tb_single_t single);
-      return single.origin == 0;
-    endfunction
-
-    function bit fan_accepts(tb_single_t import_single);
-      logic [SECTOR_W-1:0] offset;
-      offset = import_single.crystal[CRYSTAL_W-1-:SECTOR_W] - cfg.sector_id;
-      return cfg.fan[offset];
-    endfunction
-
-    function bit valid_pair(tb_single_t a, tb_single_t b);
-      if (is_local(a) == is_local(b)) return 0;
-      return fan_accepts(is_local(a) ? b : a);
-    endfunction
-
-    function void close_group();
-      longint local_count;
-      longint import_count;
-      local_count  = 0;
-      import_count = 0;
-      foreach (members[i]) begin
-        if (is_local(members[i])) local_count++;
-        else import_count++;
-      end
-      if (held) begin
-        tb_single_t first;
-        tb_single_t second;
-        tb_single_t import_member;
-        first         = members[held_first];
-        second        = members[held_second];
-        import_member = is_local(first) ? second : first;
-        if (import_member.owned) begin
-          tb_single_t a;
-          tb_single_t b;
-          tb_pair_t   pair;
-          longint     tof;
-          if (first.crystal < second.crystal || (first.crystal == second.crystal && is_local(
-                  first
-              ))) begin
-            a = first;
-            b = second;
-          end else begin
-            a = second;
-            b = first;
-          end
-          tof = time_distance(a.ts, b.ts) >>> 1;
-          pair.word = {
-            kind,
-            a.crystal,
-            b.crystal,
-            tof[15:0],
-            word_energy(a.energy, cfg.lm_eshift),
-            word_energy(b.energy, cfg.lm_eshift)
-          };
-          pair.ts = open_time;
-          pairs.push_back(pair);
-          counters[COINC_CNT_PAIRS]++;
-        end else begin
-          counters[COINC_CNT_ELSEWHERE]++;
-        end
-        counters[COINC_CNT_MULT_LOCAL] += local_count - 1;
-        counters[COINC_CNT_MULT_IMPORT] += import_count - 1;
-      end else begin
-        counters[COINC_CNT_UNP_LOCAL] += local_count;
-        counters[COINC_CNT_UNP_IMPORT] += import_count;
-      end
-      members.delete();
-      open = 0;
-      held = 0;
-    endfunction
-
-    function void add(tb_single_t single);
-      longint span;
-      span = longint'(cfg.window) * 4096;
-      if (open && time_distance(single.ts, open_time) < span) begin
-        if (members.size() < GROUP_SIZE) begin
-          int partner;
-          partner = -1;
-          foreach (members[i]) begin
-            if (partner < 0 && valid_pair(members[i], single)) partner = i;
-          end
-          members.push_back(single);
-          if (partner >= 0 && (!held || partner < held_first)) begin
-            held        = 1;
-            held_first  = partner;
-            held_second = members.size() - 1;
-          end
-        end else if (is_local(single)) begin
-          counters[COINC_CNT_OVF_LOCAL]++;
-        end else begin
-          counters[COINC_CNT_OVF_IMPORT]++;
-        end
-      end else begin
-        if (open) close_group();
-        open      = 1;
-        open_time = single.ts;
-        members.push_back(single);
-      end
-    endfunction
-
-    function void finish();
-      if (open) close_group();
-    endfunction
-  endclass
-
-  // ---------------------------------------------------------------------------
-  // Delayed stream: shifted local singles merged with import singles
-  // ---------------------------------------------------------------------------
-  function automatic void delayed_stream(input tb_single_t singles[$], input int delay,
-                                         input time_t base, output tb_single_t delayed[$]);
-    tb_single_t locals [$];
-    tb_single_t imports[$];
-    delayed.delete();
-    foreach (singles[i]) begin
-      tb_single_t single;
-      single = singles[i];
-      if (single.origin == 0) begin
-        single.ts = single.ts + (time_t'(delay) << FRAC_W);
-        locals.push_back(single);
-      end else begin
-        imports.push_back(single);
-      end
-    end
-    while (locals.size() > 0 || imports.size() > 0) begin
-      if (imports.size() == 0
-          || (locals.size() > 0 && (locals[0].ts - base) <= (imports[0].ts - base))) begin
-        delayed.push_back(locals.pop_front());
-      end else begin
-        delayed.push_back(imports.pop_front());
-      end
-    end
+  function automatic void model_pairs(m_pair_t pairs[$], output tb_pair_t expected[$]);
+    expected.delete();
+    foreach (pairs[i]) expected.push_back('{pairs[i].word, time_t'(pairs[i].t_open)});
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -1,4 +1,5 @@
 rtl/common/brg_pkg.sv
+rtl/common/brg_reg_pkg.sv
 rtl/if/brg_merge_if.sv
 rtl/if/brg_coinc_if.sv
 rtl/common/brg_sync.sv
@@ -12,5 +13,6 @@ rtl/coinc/brg_coinc.sv
 rtl/lm/brg_lm.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/lm/brg_lm_checker.sv
+dv/model/brg_model_pkg.sv
 dv/coinc/brg_coinc_tb_pkg.sv
 dv/coinc/brg_coinc_tb.sv

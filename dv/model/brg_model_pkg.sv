@@ -906,6 +906,37 @@ package brg_model_pkg;
       end
       group.push_back(s);
     endfunction
+
+    // whole stream, then the last group
+    function void accept_stream(m_single_t q[$]);
+      foreach (q[i]) accept(q[i]);
+      close_group();
+    endfunction
+
+    // Delayed input from the merged stream: import singles as they are, local
+    // singles shifted by DELAY_OFFSET, merged in time order with equal times
+    // local first. The delay FIFO and import queue are taken as never full.
+    function void delayed_input(m_single_t merged[$], output m_single_t q[$]);
+      m_single_t shifted[$];
+      m_single_t imports[$];
+      q.delete();
+      foreach (merged[i]) begin
+        if (merged[i].origin == 0) begin
+          shifted.push_back(merged[i]);
+          shifted[$].ts = (merged[i].ts + (longint'(cfg.delay_offset) << FRAC_W)) & TIME_MASK;
+        end else begin
+          imports.push_back(merged[i]);
+        end
+      end
+      while (shifted.size() > 0 || imports.size() > 0) begin
+        if (imports.size() == 0 ||
+            (shifted.size() > 0 && time_diff(shifted[0].ts, imports[0].ts) <= 0)) begin
+          q.push_back(shifted.pop_front());
+        end else begin
+          q.push_back(imports.pop_front());
+        end
+      end
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
