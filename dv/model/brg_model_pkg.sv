@@ -940,6 +940,488 @@ package brg_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Sorter: ordered release at (now - L) << 12, early release, late drops
+  // ---------------------------------------------------------------------------
+  localparam int SORT_DEPTH   = 32;
+  localparam int EXPORT_DEPTH = 8;
+
+  class brg_sort_model;
+    brg_model_cfg    cfg;
+    m_single_t       held[$];
+    m_single_t       released[$];
+    longint unsigned last;
+    bit              last_valid;
+    int              late;
+    int              early;
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+      reset();
+    endfunction
+
+    function void reset();
+      held.delete();
+      released.delete();
+      last_valid = 0;
+      late       = 0;
+      early      = 0;
+    endfunction
+
+    function void time_load();
+      last_valid = 0;
+    endfunction
+
+    function longint unsigned due_time(longint unsigned now);
+      return ((now - longint'(cfg.sort_latency)) & COARSE_MASK) << FRAC_W;
+    endfunction
+
+    function void release_oldest();
+      last       = held[0].ts;
+      last_valid = 1;
+      released.push_back(held.pop_front());
+    endfunction
+
+    // a watermark as it left the sorter, up to the clock of the next arrival
+    function void watermark(longint unsigned ts);
+      if (!last_valid || time_diff(ts, last) > 0) last = ts;
+      last_valid = 1;
+    endfunction
+
+    // Every due entry leaves before the next arrival, which is exact while
+    // singles arrive later than the due time by more than the release delay.
+    function void arrive(m_single_t s, longint unsigned now);
+      longint unsigned due;
+      int place;
+      due = due_time(now);
+      while (held.size() > 0 && time_diff(held[0].ts, due) <= 0) release_oldest();
+      if (last_valid && time_diff(s.ts, last) < 0) begin
+        late++;
+        return;
+      end
+
+      place = held.size();
+      foreach (held[j]) begin
+        if (time_diff(held[j].ts, s.ts) > 0) begin
+          place = j;
+          break;
+        end
+      end
+      held.insert(place, s);
+
+      if (held.size() > SORT_DEPTH) begin
+        if (time_diff(held[0].ts, due) > 0) early++;
+        release_oldest();
+      end
+    endfunction
+
+    function void drain();
+      while (held.size() > 0) release_oldest();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Export: FIFO, output register and pending watermark
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit              wm;
+    longint unsigned ts;
+  } m_beat_t;
+
+  class brg_export_model;
+    m_beat_t         queue[$];
+    bit              pending_valid;
+    longint unsigned pending;
+    int              drops;
+    int              drops_behind_pending;
+    int              pending_sent;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      queue.delete();
+      pending_valid        = 0;
+      drops                = 0;
+      drops_behind_pending = 0;
+      pending_sent         = 0;
+    endfunction
+
+    // The output register holds one beat beside the FIFO.
+    function bit full();
+      return queue.size() >= EXPORT_DEPTH + 1;
+    endfunction
+
+    // a sorter beat
+    function void push(bit wm, longint unsigned ts);
+      if (!full()) begin
+        if (!wm) pending_valid = 0;
+        queue.push_back('{wm, ts});
+      end else if (wm) begin
+        pending       = ts;
+        pending_valid = 1;
+      end else begin
+        drops++;
+        if (pending_valid) drops_behind_pending++;
+      end
+    endfunction
+
+    // a transfer on the export; the pending watermark takes the freed entry
+    function bit pop(output m_beat_t beat);
+      if (queue.size() == 0) return 0;
+      beat = queue.pop_front();
+      if (pending_valid) begin
+        queue.push_back('{1'b1, pending});
+        pending_valid = 0;
+        pending_sent++;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Imports and merge: order checks, discards, stale marks, merged order
+  // ---------------------------------------------------------------------------
+  // An import beat is kept, dropped, or left open where its fate depends on
+  // when the merge output time passes it. An open single is settled by the
+  // merge output, an open watermark only bounds IMPORT_ORDER.
+  typedef enum int {
+    M_IMPORT_KEEP,
+    M_IMPORT_DROP,
+    M_IMPORT_OPEN,
+    M_IMPORT_DISCARD
+  } m_import_e;
+
+  class brg_merge_model;
+    brg_model_cfg    cfg;
+
+    // Clocks for a kept beat of a stale import to reach its leaf and rejoin,
+    // and the spread of the stale mark after its condition first holds.
+    int              rejoin_clocks = 64;
+    int              mark_first    = 1;
+    int              mark_last     = 6;
+
+    // merge output time and the latest local beat, as observed
+    bit              out_valid;
+    longint unsigned out_time;
+    bit              local_valid;
+    longint unsigned local_max;
+    longint unsigned now;
+    longint unsigned clock;
+    bit              run;
+
+    // per import
+    bit              enabled[NUM_IMPORTS];
+    bit              last_valid[NUM_IMPORTS];
+    longint unsigned last[NUM_IMPORTS];
+    bit              stale[NUM_IMPORTS];
+    longint unsigned start_now[NUM_IMPORTS];
+    longint unsigned busy_until[NUM_IMPORTS];
+    int              waiting[NUM_IMPORTS];
+    bit              due_open[NUM_IMPORTS];
+    bit              mark_missed[NUM_IMPORTS];
+    bit              due_valid[NUM_IMPORTS];
+    longint unsigned due_clock[NUM_IMPORTS];
+    bit              rejoin_valid[NUM_IMPORTS];
+    longint unsigned rejoin_by[NUM_IMPORTS];
+    bit              rejoin_time_valid[NUM_IMPORTS];
+    longint unsigned rejoin_time[NUM_IMPORTS];
+    int              open_beats[NUM_IMPORTS];
+    int              open_marks[NUM_IMPORTS];
+
+    // results
+    m_single_t       kept[NUM_IMPORTS][$];
+    m_single_t       open_singles[$];
+    int              open_dropped;
+    int              open_watermarks;
+    int              import_singles;
+    int              import_discard;
+    int              import_order;
+    int              stale_marks;
+    string           errors[$];
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+      reset(0, 0);
+    endfunction
+
+    function void reset(longint unsigned now, longint unsigned clock);
+      this.now   = now;
+      this.clock = clock;
+      out_valid   = 0;
+      local_valid = 0;
+      run         = cfg.run;
+      foreach (kept[i]) begin
+        kept[i].delete();
+        enabled[i]    = cfg.import_enable[i];
+        stale[i]      = 0;
+        open_beats[i] = 0;
+        open_marks[i] = 0;
+        restart(i);
+      end
+      clear_results();
+    endfunction
+
+    // results start again, the merge state stays
+    function void clear_results();
+      foreach (kept[i]) kept[i].delete();
+      open_singles.delete();
+      errors.delete();
+      open_dropped    = 0;
+      open_watermarks = 0;
+      import_singles  = 0;
+      import_discard  = 0;
+      import_order    = 0;
+      stale_marks     = 0;
+    endfunction
+
+    // RUN rising, EN set, a time load and reset restart since_start
+    function void restart(int i);
+      last_valid[i]   = 0;
+      start_now[i]    = now;
+      busy_until[i]   = clock;
+      waiting[i]      = 0;
+      due_open[i]     = 0;
+      due_valid[i]    = 0;
+      mark_missed[i]  = 0;
+      rejoin_valid[i] = 0;
+      rejoin_time_valid[i] = 0;
+    endfunction
+
+    function void error(string message);
+      errors.push_back($sformatf("clock %0d: %s", clock, message));
+    endfunction
+
+    function void time_load();
+      out_valid   = 0;
+      local_valid = 0;
+      foreach (enabled[i]) restart(i);
+    endfunction
+
+    // ---- observed inputs ----------------------------------------------------
+    // one clock, with the time base and register values in force at its edge
+    function void step(longint unsigned now, longint unsigned clock);
+      this.now   = now;
+      this.clock = clock;
+      foreach (enabled[i]) begin
+        if ((cfg.run && !run) || (cfg.import_enable[i] && !enabled[i])) restart(i);
+        enabled[i] = cfg.import_enable[i];
+      end
+      run = cfg.run;
+      foreach (enabled[i]) check_due(i);
+    endfunction
+
+    // a beat of the local input
+    function void local_beat(longint unsigned ts);
+      if (!local_valid || time_diff(ts, local_max) > 0) local_max = ts;
+      local_valid = 1;
+    endfunction
+
+    // a merge output beat; it settles the open singles it reaches or passes
+    function void merged_beat(bit wm, longint unsigned ts, int origin);
+      bit matched;
+      matched   = 0;
+      out_valid = 1;
+      out_time  = ts;
+      for (int n = open_singles.size() - 1; n >= 0; n--) begin
+        if (!wm && !matched && origin == open_singles[n].origin && ts == open_singles[n].ts) begin
+          settle_kept(open_singles[n]);
+          open_singles.delete(n);
+          matched = 1;
+        end else if (time_diff(ts, open_singles[n].ts) > 0) begin
+          open_dropped++;
+          open_beats[open_singles[n].origin - 1]--;
+          open_singles.delete(n);
+        end
+      end
+      if (!wm && origin > 0) begin
+        if (!matched && waiting[origin - 1] > 0) waiting[origin - 1]--;
+        busy_until[origin - 1] = clock;
+      end
+    endfunction
+
+    function void settle_kept(m_single_t s);
+      int i;
+      i = s.origin - 1;
+      open_beats[i]--;
+      kept[i].push_back(s);
+      if (!last_valid[i] || time_diff(s.ts, last[i]) > 0) last[i] = s.ts;
+      last_valid[i] = 1;
+    endfunction
+
+    // the stale flags as observed in one clock
+    function void stale_flags(bit [NUM_IMPORTS-1:0] flags);
+      foreach (stale[i]) begin
+        if (flags[i] && !stale[i]) begin
+          if (!mark_missed[i] && (!due_valid[i] || clock < due_clock[i] + mark_first ||
+                                  clock > due_clock[i] + mark_last)) begin
+            error($sformatf("import %0d marked stale with no due mark (due %0d at clock %0d)", i,
+                            due_valid[i], due_clock[i]));
+          end
+          stale[i]       = 1;
+          due_open[i]    = 0;
+          mark_missed[i] = 0;
+          stale_marks++;
+        end else if (!flags[i] && stale[i]) begin
+          if (!rejoin_time_valid[i] && open_beats[i] == 0) begin
+            error($sformatf("import %0d left the stale state with no beat to rejoin on", i));
+          end
+          stale[i]        = 0;
+          rejoin_valid[i] = 0;
+          open_beats[i]  -= open_marks[i];
+          open_marks[i]   = 0;
+          if (rejoin_time_valid[i] && (!last_valid[i] || time_diff(rejoin_time[i], last[i]) > 0)) begin
+            last[i]       = rejoin_time[i];
+            last_valid[i] = 1;
+          end
+          rejoin_time_valid[i] = 0;
+          due_valid[i]    = 0;
+          busy_until[i]   = clock;
+        end
+      end
+    endfunction
+
+    // ---- stale condition ----------------------------------------------------
+    // Starved needs every kept single emitted and the latest beat consumed.
+    function void check_due(int i);
+      longint unsigned behind;
+      bit condition;
+      if (stale[i]) begin
+        if (rejoin_valid[i] && clock > rejoin_by[i]) begin
+          error($sformatf("import %0d did not rejoin on a beat above the merge output", i));
+          rejoin_valid[i] = 0;
+        end
+        return;
+      end
+      if (!run || !enabled[i] || mark_missed[i]) return;
+      if (due_open[i]) begin
+        if (clock > due_clock[i] + mark_last) begin
+          error($sformatf("import %0d not marked stale by clock %0d", i, due_clock[i] + mark_last));
+          due_open[i]    = 0;
+          mark_missed[i] = 1;
+        end
+        return;
+      end
+      if (waiting[i] > 0 || open_beats[i] > 0 || clock <= busy_until[i]) return;
+      if (last_valid[i]) begin
+        behind    = ((now - longint'(cfg.sort_latency) - longint'(cfg.stale_limit)) & COARSE_MASK)
+                    << FRAC_W;
+        condition = time_diff(last[i], behind) < 0;
+      end else begin
+        condition = coarse_diff(now, start_now[i]) > longint'(cfg.stale_limit);
+      end
+      if (condition) begin
+        due_open[i]  = 1;
+        due_valid[i] = 1;
+        due_clock[i] = clock;
+      end
+    endfunction
+
+    // ---- one accepted import beat -------------------------------------------
+    function m_import_e import_beat(int i, bit [LINK_W-1:0] data, int seq);
+      m_single_t s;
+      bit [1:0] kind;
+      longint unsigned t;
+      longint unsigned safe;
+      m_import_e verdict;
+
+      if (!run) begin
+        import_discard++;
+        return M_IMPORT_DISCARD;
+      end
+      kind = data[LINK_TYPE_LSB+:2];
+      t    = longint'(data[LINK_TIME_LSB+:TIME_W]);
+      if (kind == LINK_SINGLE) import_singles++;
+
+      // checks at the head of the leaf
+      if (kind != LINK_SINGLE && kind != LINK_WATERMARK) verdict = M_IMPORT_DROP;
+      else if (last_valid[i] && time_diff(t, last[i]) < 0) verdict = M_IMPORT_DROP;
+      else if (out_valid && time_diff(t, out_time) < 0) verdict = M_IMPORT_DROP;
+      else if (due_open[i] || mark_missed[i]) verdict = M_IMPORT_OPEN;
+      else if (!stale[i]) verdict = M_IMPORT_KEEP;
+      else begin
+        // The merge output stays below the local input, which stays below
+        // (now - L) << 12 apart from early releases.
+        safe = ((now + longint'(rejoin_clocks) - longint'(cfg.sort_latency)) & COARSE_MASK) << FRAC_W;
+        if (local_valid && time_diff(local_max, safe) > 0) safe = local_max;
+        verdict = time_diff(t, safe) >= 0 ? M_IMPORT_KEEP : M_IMPORT_OPEN;
+      end
+
+      if (verdict == M_IMPORT_DROP) begin
+        import_order++;
+        return verdict;
+      end
+      due_open[i]    = 0;
+      mark_missed[i] = 0;
+      busy_until[i]  = clock + 4;
+      if (stale[i]) begin
+        if (verdict == M_IMPORT_KEEP && !rejoin_valid[i]) begin
+          rejoin_valid[i] = 1;
+          rejoin_by[i]    = clock + longint'(rejoin_clocks);
+        end
+        if (!rejoin_time_valid[i] || time_diff(t, rejoin_time[i]) > 0) rejoin_time[i] = t;
+        rejoin_time_valid[i] = 1;
+      end
+
+      s.ts          = t;
+      s.crystal     = int'(data[LINK_CRYSTAL_LSB+:CRYSTAL_W]);
+      s.energy      = int'(data[LINK_ENERGY_LSB+:ENERGY_W]);
+      s.origin      = i + 1;
+      s.owned       = cfg.import_owned[i];
+      s.trig_id     = seq;
+      s.trig_coarse = t >> FRAC_W;
+
+      if (verdict == M_IMPORT_OPEN) begin
+        open_beats[i]++;
+        if (kind == LINK_SINGLE) open_singles.push_back(s);
+        else begin
+          open_marks[i]++;
+          open_watermarks++;
+        end
+        return verdict;
+      end
+      if (!last_valid[i] || time_diff(t, last[i]) > 0) last[i] = t;
+      last_valid[i] = 1;
+      if (kind == LINK_SINGLE) begin
+        kept[i].push_back(s);
+        waiting[i]++;
+      end
+      return verdict;
+    endfunction
+
+    // ---- expected merge output ----------------------------------------------
+    // time order, equal times by input index, then arrival
+    function void expected(m_single_t local_kept[$], output m_single_t q[$]);
+      m_single_t input_q[MERGE_INPUTS][$];
+      int best;
+      q.delete();
+      input_q[0] = local_kept;
+      foreach (kept[i]) begin
+        input_q[i+1] = kept[i];
+        input_q[i+1].sort(s) with (s.trig_id);
+      end
+      forever begin
+        best = -1;
+        foreach (input_q[n]) begin
+          if (input_q[n].size() == 0) continue;
+          if (best < 0 || time_diff(input_q[n][0].ts, input_q[best][0].ts) < 0) best = n;
+        end
+        if (best < 0) break;
+        q.push_back(input_q[best].pop_front());
+      end
+    endfunction
+
+    // open watermarks may have been dropped as well
+    function int order_min();
+      return import_order + open_dropped;
+    endfunction
+
+    function int order_max();
+      return import_order + open_dropped + open_watermarks + open_singles.size();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Whole chain
   // ---------------------------------------------------------------------------
   class brg_chain_model;
@@ -1205,3 +1687,4 @@ package brg_model_pkg;
   endclass
 
 endpackage
+

@@ -1,15 +1,14 @@
 // =============================================================================
-// brg_xchg_tb_pkg.sv : stimulus, reference model and checks for the merge
+// brg_xchg_tb_pkg.sv : stimulus, monitor and scoreboard of the merge
 // =============================================================================
 
 package brg_xchg_tb_pkg;
   import brg_pkg::*;
+  import brg_model_pkg::*;
 
   // Unwrapped time in fraction units. Its low 56 bits are the link time.
   typedef longint unsigned key_t;
 
-  localparam int   SORT_DEPTH = 32;
-  localparam int   EXPORT_DEPTH = 8;
   localparam int   START_CYCLE = 10;
   localparam int   LOAD_CYCLE = 6;
   localparam int   RESET_CLOCKS = 6;
@@ -25,7 +24,6 @@ package brg_xchg_tb_pkg;
     bit              owned;
     longint unsigned cycle;
     key_t            now;
-    bit              may_drop;
   } record_t;
 
   typedef struct {
@@ -57,7 +55,6 @@ package brg_xchg_tb_pkg;
     logic [LINK_W-1:0] data;
     bit                single;
     bit                expect_drop;
-    bit                may_drop;
     key_t              key;
     logic [14:0]       crystal;
     logic [15:0]       energy;
@@ -223,8 +220,6 @@ package brg_xchg_tb_pkg;
     longint unsigned       run_rise;
     int                    export_ready_per_mille;
     bit                    gate;
-    int                    expect_stale_episodes;
-    logic [NUM_IMPORTS-1:0] expect_stale_mask;
     longint unsigned       latency_bound;
     longint unsigned       rate_from;
     longint unsigned       rate_to;
@@ -235,6 +230,7 @@ package brg_xchg_tb_pkg;
     longint unsigned       run_rise_again;
     key_t                  reload_preset;
     bit                    expect_local_ovf;
+    logic [NUM_IMPORTS-1:0] stale_wanted;
 
     // state
     longint unsigned       cycle;
@@ -248,14 +244,11 @@ package brg_xchg_tb_pkg;
 
     // observed
     record_t               local_in       [$];
-    record_t               import_in      [$];
+    int                    import_seq;
     record_t               sorted_out     [$];
     record_t               export_out     [$];
     record_t               merged_out     [$];
     int                    merged_watermarks;
-    int                    import_singles_expected;
-    int                    import_order_expected;
-    int                    import_discard_expected;
     longint unsigned       counter        [string];
     beat_record_t          sorted_beats   [$];
     key_t                  merge_last;
@@ -290,23 +283,30 @@ package brg_xchg_tb_pkg;
     int                    probe_rejoins;
     int                    stale_rises;
 
-    // export queue model
+    // export held back in rounds
     bit                    export_hold;
-    beat_record_t          export_queue   [$];
-    bit                    export_pending_valid;
-    key_t                  export_pending;
-    int                    export_model_drops;
-    int                    export_pending_sent;
-    int                    export_drops_pending;
     longint unsigned       export_release_at;
 
+    // block model stages
+    brg_model_cfg          model_cfg;
+    brg_merge_model        merge_model;
+    brg_export_model       export_expect;
+
     function new(virtual brg_xchg_tb_if vif);
+      string random_state;
       this.vif = vif;
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         remote[i] = new(i);
         driver[i] = new(remote[i]);
       end
       source = new();
+
+      // The model objects leave the stimulus random state as it was.
+      random_state  = process::self().get_randstate();
+      model_cfg     = new();
+      merge_model   = new(model_cfg);
+      export_expect = new();
+      process::self().set_randstate(random_state);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -326,8 +326,6 @@ package brg_xchg_tb_pkg;
       run_rise               = START_CYCLE;
       traffic_end            = START_CYCLE + cycles;
       export_ready_per_mille = 700;
-      expect_stale_episodes  = 0;
-      expect_stale_mask      = '0;
       latency_bound          = 0;
       rate_from              = 0;
       rate_to                = 0;
@@ -337,6 +335,7 @@ package brg_xchg_tb_pkg;
       reload_at              = 0;
       run_rise_again         = 0;
       expect_local_ovf       = 1'b0;
+      stale_wanted           = '0;
 
       source.rate_per_mille  = 20;
       source.jitter          = longint'(sort_latency - 20);
@@ -370,15 +369,14 @@ package brg_xchg_tb_pkg;
           remote[2].silent_to    = START_CYCLE + 4000 + longint'(sort_latency + stale_limit) + 3000;
           remote[2].resume_lag   = 40;
           remote[5].never_send   = 1'b1;
-          expect_stale_episodes  = 2;
-          expect_stale_mask      = 8'b0010_0000;
+          stale_wanted           = 8'b0010_0100;
         end
         "merge_order": begin
           remote[4].has_silence  = 1'b1;
           remote[4].silent_from  = 0;
           remote[4].silent_to    = START_CYCLE + 6000;
           remote[4].resume_lag   = 40;
-          expect_stale_episodes  = 1;
+          stale_wanted           = 8'b0001_0000;
         end
         "merge_equal": begin
           for (int i = 0; i < NUM_IMPORTS; i++) remote[i].lag = longint'(sort_latency + 10);
@@ -417,9 +415,8 @@ package brg_xchg_tb_pkg;
           source.rate_per_mille  = 40;
           export_ready_per_mille = 1000;
           remote[3].never_send   = 1'b1;
-          expect_stale_episodes  = 1;
-          expect_stale_mask      = 8'b0000_1000;
           expect_local_ovf       = 1'b1;
+          stale_wanted           = 8'b0000_1000;
         end
         "reset_mid": begin
           reset_at = START_CYCLE + 6000;
@@ -438,8 +435,7 @@ package brg_xchg_tb_pkg;
         "merge_tie": begin
           source.rate_per_mille  = 0;
           directed_imports(8'b0000_0001);
-          expect_stale_episodes  = 1;
-          expect_stale_mask      = 8'b0000_0001;
+          stale_wanted           = 8'b0000_0001;
         end
         "merge_rejoin": begin
           // The import falls stale between its singles, and each single is
@@ -447,13 +443,12 @@ package brg_xchg_tb_pkg;
           stale_limit            = 64;
           source.rate_per_mille  = 0;
           directed_imports(8'b0000_0001);
-          expect_stale_mask      = 8'b0000_0001;
+          stale_wanted           = 8'b0000_0001;
         end
         "merge_late_single": begin
           source.rate_per_mille  = 0;
           directed_imports(8'b0000_0011);
-          expect_stale_episodes  = 2;
-          expect_stale_mask      = 8'b0000_0011;
+          stale_wanted           = 8'b0000_0011;
         end
         "merge_run_old": begin
           run_rise = START_CYCLE + 3000;
@@ -461,8 +456,7 @@ package brg_xchg_tb_pkg;
         end
         "merge_fallback": begin
           directed_imports(8'b0000_0001);
-          expect_stale_episodes  = 1;
-          expect_stale_mask      = 8'b0000_0001;
+          stale_wanted           = 8'b0000_0001;
         end
         "merge_stale_below": begin
           // Import 0 is silent and stale, and now and then gets one beat
@@ -471,7 +465,7 @@ package brg_xchg_tb_pkg;
           source.rate_per_mille  = 0;
           directed_imports(8'b0000_0001);
           latency_bound          = longint'(sort_latency + stale_limit) + 100;
-          expect_stale_mask      = 8'b0000_0001;
+          stale_wanted           = 8'b0000_0001;
         end
         "export_coalesce": begin
           source.rate_per_mille  = 0;
@@ -481,8 +475,7 @@ package brg_xchg_tb_pkg;
         "merge_silent": begin
           directed_imports(8'b0000_1000);
           latency_bound          = longint'(sort_latency + stale_limit) + 100;
-          expect_stale_episodes  = 2;
-          expect_stale_mask      = 8'b0100_1000;
+          stale_wanted           = 8'b0100_1000;
         end
         default: begin
           $fatal(1, "unknown test %s", name);
@@ -502,11 +495,9 @@ package brg_xchg_tb_pkg;
       end
     endfunction
 
-    function void send(int index, logic [1:0] kind, key_t key, bit expect_drop = 1'b0,
-                       bit may_drop = 1'b0);
+    function void send(int index, logic [1:0] kind, key_t key, bit expect_drop = 1'b0);
       link_item item;
-      item          = new(kind, key, remote[index].sector, expect_drop);
-      item.may_drop = may_drop;
+      item = new(kind, key, remote[index].sector, expect_drop);
       remote[index].inject.push_back(item);
     endfunction
 
@@ -557,7 +548,7 @@ package brg_xchg_tb_pkg;
               end
             end
             if (behind_local != 0) begin
-              send(0, LINK_SINGLE, behind_local + FRAC_ONE / 2, 1'b0, 1'b1);
+              send(0, LINK_SINGLE, behind_local + FRAC_ONE / 2);
               rejoin_sent++;
             end
           end
@@ -627,7 +618,7 @@ package brg_xchg_tb_pkg;
             probe_frontier       = probe_key;
             probe_frontier_valid = 1'b1;
             probe_rounds++;
-            send(0, probe_single ? LINK_SINGLE : LINK_WATERMARK, probe_key, 1'b0, 1'b1);
+            send(0, probe_single ? LINK_SINGLE : LINK_WATERMARK, probe_key);
           end
         end
         "export_coalesce": begin
@@ -726,15 +717,14 @@ package brg_xchg_tb_pkg;
     // Everything seen so far is forgotten, so the checks cover what follows.
     function void clear_observed();
       local_in.delete();
-      import_in.delete();
+      import_seq = 0;
+      sorted_beats.delete();
       sorted_out.delete();
       export_out.delete();
       merged_out.delete();
       counter.delete();
       merged_watermarks       = 0;
-      import_singles_expected = 0;
-      import_order_expected   = 0;
-      import_discard_expected = 0;
+      merge_model.clear_results();
     endfunction
 
     task run();
@@ -778,6 +768,17 @@ package brg_xchg_tb_pkg;
       end
       config_word.run = run_now;
       vif.cfg         = config_word;
+
+      model_cfg.run          = run_now;
+      model_cfg.sector_id    = 1;
+      model_cfg.sort_latency = sort_latency;
+      model_cfg.wm_interval  = wm_interval;
+      model_cfg.stale_limit  = stale_limit;
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        model_cfg.import_enable[i] = remote[i].enabled;
+        model_cfg.import_owned[i]  = remote[i].owned;
+        model_cfg.import_sector[i] = remote[i].sector;
+      end
     endfunction
 
     // Inputs for the clock that follows this falling edge.
@@ -888,6 +889,7 @@ package brg_xchg_tb_pkg;
 
     function void monitor();
       link_item          item;
+      m_import_e         verdict;
       single_t           single;
       record_t           record;
       logic [TIME_W-1:0] step;
@@ -897,7 +899,19 @@ package brg_xchg_tb_pkg;
         if (vif.mon.m_exp_tvalid || vif.mon.s_imp_tready != '0) reset_port_errors++;
         export_last_valid = 1'b0;
         merge_last_valid  = 1'b0;
+        merge_model.reset(now_at(cycle), cycle);
         return;
+      end
+      merge_model.step(now_at(cycle), cycle);
+      if (vif.mon.cmd.time_load) begin
+        merge_model.time_load();
+        sorted_beats.delete();
+      end
+      merge_model.stale_flags(vif.mon.import_stale);
+      if (vif.mon.sorted_valid) merge_model.local_beat(vif.mon.sorted_data.single.ts);
+      if (vif.mon.merged_valid) begin
+        merge_model.merged_beat(vif.mon.merged_data.wm, vif.mon.merged_data.single.ts,
+                                int'(vif.mon.merged_data.origin));
       end
       if (reset_at != 0 && cycle == reset_at + RESET_CLOCKS) begin
         for (int i = 0; i < NUM_IMPORTS; i++) begin
@@ -956,24 +970,12 @@ package brg_xchg_tb_pkg;
 
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         if (vif.mon.s_imp_tvalid[i] && vif.mon.s_imp_tready[i]) begin
-          item = driver[i].accept();
-          if (!run_now) begin
-            import_discard_expected++;
-          end else begin
-            if (item.single) import_singles_expected++;
-            if (item.expect_drop) begin
-              import_order_expected++;
-            end else if (item.single) begin
-              record.key     = item.key;
-              record.origin  = i + 1;
-              record.seq     = import_in.size();
-              record.crystal = item.crystal;
-              record.energy  = item.energy;
-              record.owned    = remote[i].owned;
-              record.cycle    = cycle;
-              record.may_drop = item.may_drop;
-              import_in.push_back(record);
-            end
+          item    = driver[i].accept();
+          verdict = merge_model.import_beat(i, item.data, import_seq);
+          import_seq++;
+          if (item.expect_drop && verdict != M_IMPORT_DROP) begin
+            fail($sformatf("import %0d beat at %0h meant to be dropped, the model gives %s", i,
+                           item.key[TIME_W-1:0], verdict.name()));
           end
         end
       end
@@ -991,7 +993,7 @@ package brg_xchg_tb_pkg;
       end
       if (vif.mon.cmd.time_load) merge_last_valid = 1'b0;
 
-      if (export_hold) export_model();
+      if (export_hold) export_monitor();
       if (name == "merge_stale_below") probe_monitor();
 
       // first stale mark of each import
@@ -1024,14 +1026,12 @@ package brg_xchg_tb_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Export queue model
+    // Export against the model
     // -------------------------------------------------------------------------
-    // Eight entries and a pending watermark. A single at a full queue is
-    // dropped, a watermark at a full queue replaces the pending one, and the
-    // pending watermark takes the first free entry. The beat presented on
-    // the export has left the FIFO, so the model holds one beat more.
-    function void export_model();
-      beat_record_t      expected;
+    // The export is never popped in a clock with a sorter beat here, so the
+    // order of push and pop in one clock does not arise.
+    function void export_monitor();
+      m_beat_t           expected;
       logic [TIME_W-1:0] observed;
       bit                watermark;
 
@@ -1039,34 +1039,17 @@ package brg_xchg_tb_pkg;
         observed  = vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W];
         watermark = vif.mon.m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
         if (vif.mon.sorted_valid) fail("export popped in a clock with a sorter beat");
-        if (export_queue.size() == 0) begin
+        if (!export_expect.pop(expected)) begin
           fail($sformatf("export beat at %0h from an empty queue", observed));
-        end else begin
-          expected = export_queue.pop_front();
-          if (expected.wm != watermark || expected.key[TIME_W-1:0] != observed) begin
-            fail($sformatf("export beat: expected %s at %0h, observed %s at %0h",
-                           expected.wm ? "watermark" : "single", expected.key[TIME_W-1:0],
-                           watermark ? "watermark" : "single", observed));
-          end
-        end
-        if (export_pending_valid) begin
-          export_queue.push_back('{export_pending, 1'b1, cycle});
-          export_pending_valid = 1'b0;
-          export_pending_sent++;
+        end else if (expected.wm != watermark || TIME_W'(expected.ts) != observed) begin
+          fail($sformatf("export beat: expected %s at %0h, observed %s at %0h",
+                         expected.wm ? "watermark" : "single", TIME_W'(expected.ts),
+                         watermark ? "watermark" : "single", observed));
         end
       end
 
       if (vif.mon.sorted_valid) begin
-        if (export_queue.size() < EXPORT_DEPTH + 1) begin
-          export_queue.push_back('{key_t'(vif.mon.sorted_data.single.ts), vif.mon.sorted_data.wm,
-                                   cycle});
-        end else if (vif.mon.sorted_data.wm) begin
-          export_pending       = key_t'(vif.mon.sorted_data.single.ts);
-          export_pending_valid = 1'b1;
-        end else begin
-          export_model_drops++;
-          if (export_pending_valid) export_drops_pending++;
-        end
+        export_expect.push(vif.mon.sorted_data.wm, longint'(vif.mon.sorted_data.single.ts));
       end
     endfunction
 
@@ -1087,7 +1070,6 @@ package brg_xchg_tb_pkg;
           probe_frontier       = probe_before;
           probe_frontier_valid = probe_before_valid;
           probe_drops++;
-          if (!probe_single) import_order_expected++;
           if (merge_last_valid && probe_key >= merge_last) begin
             fail($sformatf("probe %s at %0h dropped, merge output at %0h",
                            probe_single ? "single" : "watermark", probe_key[TIME_W-1:0],
@@ -1116,53 +1098,6 @@ package brg_xchg_tb_pkg;
         end
         probe_open = 1'b0;
       end
-    endfunction
-
-    // -------------------------------------------------------------------------
-    // Reference model of the sorter
-    // -------------------------------------------------------------------------
-    // Tests keep local singles clear of the release boundary, so releasing
-    // every due entry before each arrival gives the same order and counts.
-    function void sort_model(output record_t released[$], output int late, output int early);
-      record_t held[$];
-      key_t    last;
-      bit      last_valid;
-      key_t    release_at;
-      int      place;
-      record_t oldest;
-
-      late       = 0;
-      early      = 0;
-      last_valid = 1'b0;
-      foreach (local_in[n]) begin
-        release_at = (local_in[n].now - key_t'(sort_latency)) * FRAC_ONE;
-        while (held.size() > 0 && held[0].key <= release_at) begin
-          oldest = held.pop_front();
-          released.push_back(oldest);
-          last       = oldest.key;
-          last_valid = 1'b1;
-        end
-        if (last_valid && local_in[n].key < last) begin
-          late++;
-          continue;
-        end
-        place = held.size();
-        for (int j = 0; j < held.size(); j++) begin
-          if (held[j].key > local_in[n].key) begin
-            place = j;
-            break;
-          end
-        end
-        held.insert(place, local_in[n]);
-        if (held.size() > SORT_DEPTH) begin
-          oldest = held.pop_front();
-          released.push_back(oldest);
-          last       = oldest.key;
-          last_valid = 1'b1;
-          if (oldest.key > release_at) early++;
-        end
-      end
-      while (held.size() > 0) released.push_back(held.pop_front());
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1205,13 +1140,6 @@ package brg_xchg_tb_pkg;
       end
     endfunction
 
-    function bit merged_has(record_t record);
-      foreach (merged_out[n]) begin
-        if (merged_out[n].origin == record.origin && same(record, merged_out[n], 1'b1)) return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
     function longint unsigned merged_cycle(int origin, key_t key);
       foreach (merged_out[n]) begin
         if (merged_out[n].origin == origin && merged_out[n].key[TIME_W-1:0] == key[TIME_W-1:0]) begin
@@ -1221,20 +1149,36 @@ package brg_xchg_tb_pkg;
       return 0;
     endfunction
 
-    // An import that is marked stale must be marked within a few clocks of
-    // the clock that the specification names.
-    function void check_stale_mark(int index, longint unsigned from_cycle, string reason);
+    function record_t from_model(m_single_t single);
+      record_t record;
+      record.key     = key_t'(single.ts);
+      record.origin  = single.origin;
+      record.seq     = single.trig_id;
+      record.crystal = 15'(single.crystal);
+      record.energy  = 16'(single.energy);
+      record.owned   = single.owned;
+      return record;
+    endfunction
+
+    function m_single_t to_model(record_t record);
+      m_single_t single;
+      single.ts          = longint'(record.key[TIME_W-1:0]);
+      single.crystal     = int'(record.crystal);
+      single.energy      = int'(record.energy);
+      single.origin      = record.origin;
+      single.owned       = record.owned;
+      single.trig_id     = record.seq;
+      single.trig_coarse = single.ts >> FRAC_W;
+      return single;
+    endfunction
+
+    // The model checks the clock of every stale mark; the case needs the mark.
+    function void report_mark(int index, longint unsigned from_cycle, string reason);
       longint unsigned rise;
       rise = stale_rise_cycle[index];
-      $display("import %0d marked stale %0d clocks after %s (limit %0d)", index,
-               rise - from_cycle, reason, stale_limit);
-      if (rise == 0) begin
-        fail($sformatf("import %0d never marked stale", index));
-      end else if (rise < from_cycle + longint'(stale_limit) + 1
-                   || rise > from_cycle + longint'(stale_limit) + 6) begin
-        fail($sformatf("import %0d marked stale %0d clocks after %s", index, rise - from_cycle,
-                       reason));
-      end
+      if (rise == 0) fail($sformatf("import %0d never marked stale", index));
+      else $display("import %0d marked stale %0d clocks after %s (limit %0d)", index,
+                    rise - from_cycle, reason, stale_limit);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1244,8 +1188,6 @@ package brg_xchg_tb_pkg;
       longint unsigned single_cycle;
       longint unsigned local_cycle;
       longint unsigned pass_cycle;
-      longint unsigned after_cycle;
-      key_t            target;
 
       case (name)
         "merge_tie": begin
@@ -1278,12 +1220,7 @@ package brg_xchg_tb_pkg;
         "merge_fallback": begin
           // The frontier stays at the single, so the stale mark waits for it.
           if (merged_cycle(1, fallback_single) == 0) fail("fallback single not emitted");
-          for (after_cycle = START_CYCLE; after_cycle < traffic_end; after_cycle++) begin
-            target = (now_at(after_cycle) - key_t'(sort_latency) - key_t'(stale_limit))
-                * FRAC_ONE;
-            if (target > fallback_single) break;
-          end
-          check_stale_mark(0, after_cycle - longint'(stale_limit), "the single aged past the limit");
+          report_mark(0, merged_cycle(1, fallback_single), "the single left the merge");
         end
         "merge_stale_below": begin
           $display("probes: %0d sent, %0d dropped, %0d rejoins", probe_rounds, probe_drops,
@@ -1293,15 +1230,20 @@ package brg_xchg_tb_pkg;
         end
         "export_coalesce": begin
           $display("export model: %0d drops, %0d behind a pending watermark, %0d pending sent",
-                   export_model_drops, export_drops_pending, export_pending_sent);
-          if (export_drops_pending < 3) fail("too few singles dropped behind a pending watermark");
-          if (export_pending_sent < 3) fail("too few pending watermarks sent");
-          if (export_queue.size() != 0 || export_pending_valid) fail("export not drained");
-          check_counter("export_drop", export_model_drops);
+                   export_expect.drops, export_expect.drops_behind_pending,
+                   export_expect.pending_sent);
+          if (export_expect.drops_behind_pending < 3) begin
+            fail("too few singles dropped behind a pending watermark");
+          end
+          if (export_expect.pending_sent < 3) fail("too few pending watermarks sent");
+          if (export_expect.queue.size() != 0 || export_expect.pending_valid) begin
+            fail("export not drained");
+          end
+          check_counter("export_drop", export_expect.drops);
         end
         "merge_silent": begin
-          check_stale_mark(3, run_rise, "RUN rose");
-          check_stale_mark(6, enable_cycle[6], "EN was set");
+          report_mark(3, run_rise, "RUN rose");
+          report_mark(6, enable_cycle[6], "EN was set");
         end
         "merge_run_old": begin
           if (counted("import_order") < 4) fail("old import beats not dropped");
@@ -1312,25 +1254,37 @@ package brg_xchg_tb_pkg;
     endfunction
 
     function void check_epoch();
+      string           random_state;
+      brg_sort_model   sorter;
+      m_single_t       local_kept[$];
+      m_single_t       expected[$];
       record_t         released[$];
-      record_t         kept[$];
+      record_t         merge_expected[$];
       int              next_kept;
       int              local_dropped;
-      record_t         merge_expected[$];
-      int              late;
-      int              early;
       int              next_sorted;
       int              missing;
       longint unsigned worst;
       longint unsigned in_window;
       int              ties;
-      int              may_dropped;
 
       // sorter against the model
-      sort_model(released, late, early);
+      random_state = process::self().get_randstate();
+      sorter       = new(model_cfg);
+      process::self().set_randstate(random_state);
+      next_sorted = 0;
+      foreach (local_in[n]) begin
+        while (next_sorted < sorted_beats.size() && sorted_beats[next_sorted].cycle <= local_in[n].cycle) begin
+          if (sorted_beats[next_sorted].wm) sorter.watermark(sorted_beats[next_sorted].key[TIME_W-1:0]);
+          next_sorted++;
+        end
+        sorter.arrive(to_model(local_in[n]), local_in[n].now);
+      end
+      sorter.drain();
+      foreach (sorter.released[n]) released.push_back(from_model(sorter.released[n]));
       compare_streams("sorter", released, sorted_out, 1'b0);
-      check_counter("late", late);
-      check_counter("early", early);
+      check_counter("late", sorter.late);
+      check_counter("early", sorter.early);
 
       // export carries the sorter singles less the counted drops
       next_sorted = 0;
@@ -1362,47 +1316,49 @@ package brg_xchg_tb_pkg;
           local_dropped++;
         end
         if (next_kept == released.size()) break;
-        kept.push_back(released[next_kept]);
+        local_kept.push_back(sorter.released[next_kept]);
         next_kept++;
       end
       local_dropped += released.size() - next_kept;
       check_counter("local_ovf", local_dropped);
       if (expect_local_ovf && local_dropped == 0) fail("local merge FIFO never filled");
       if (!expect_local_ovf && local_dropped != 0) fail("local singles lost in the merge");
-      $display("local merge input: %0d singles kept, %0d dropped", kept.size(), local_dropped);
-
-      // A stale import's single may be dropped once the merge output passes it.
-      may_dropped = 0;
-      foreach (import_in[n]) begin
-        if (import_in[n].may_drop && !merged_has(import_in[n])) begin
-          may_dropped++;
-          continue;
-        end
-        merge_expected.push_back(import_in[n]);
-      end
-      import_order_expected += may_dropped;
-      if (name == "merge_stale_below") expect_stale_episodes = stale_rises;
-      if (name == "merge_rejoin") begin
-        expect_stale_episodes = 1 + rejoin_sent - may_dropped;
-        $display("rejoin: %0d singles sent to a stale import, %0d dropped", rejoin_sent,
-                 may_dropped);
-        if (rejoin_sent < 30 || may_dropped == rejoin_sent) fail("no rejoin met the merge");
-      end
+      $display("local merge input: %0d singles kept, %0d dropped", local_kept.size(), local_dropped);
 
       // merge against the model
-      foreach (kept[n]) begin
-        kept[n].seq = n;
-        merge_expected.push_back(kept[n]);
-      end
-      merge_expected.sort(x) with ({x.key, 8'(x.origin), 32'(x.seq)});
+      merge_model.expected(local_kept, expected);
+      foreach (expected[n]) merge_expected.push_back(from_model(expected[n]));
       compare_streams("merge", merge_expected, merged_out, 1'b1);
+      foreach (merge_model.errors[n]) fail(merge_model.errors[n]);
 
-      check_counter("import_singles", import_singles_expected);
-      check_counter("import_order", import_order_expected);
-      check_counter("import_discard", import_discard_expected);
-      check_counter("import_stale", expect_stale_episodes);
-      if (vif.import_stale !== expect_stale_mask) begin
-        fail($sformatf("import_stale %b, expected %b", vif.import_stale, expect_stale_mask));
+      check_counter("import_singles", merge_model.import_singles);
+      check_counter("import_discard", merge_model.import_discard);
+      if (counted("import_order") < merge_model.order_min()
+          || counted("import_order") > merge_model.order_max()) begin
+        fail($sformatf("counter import_order: expected %0d to %0d, observed %0d",
+                       merge_model.order_min(), merge_model.order_max(), counted("import_order")));
+      end
+      check_counter("import_stale", merge_model.stale_marks);
+      foreach (merge_model.stale[i]) begin
+        if (vif.import_stale[i] !== merge_model.stale[i]) begin
+          fail($sformatf("import_stale[%0d] %b, model %b", i, vif.import_stale[i],
+                         merge_model.stale[i]));
+        end
+      end
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        if (stale_wanted[i] && stale_rise_cycle[i] == 0) begin
+          fail($sformatf("import %0d never marked stale", i));
+        end
+      end
+      $display("model: %0d import beats dropped, %0d open singles dropped, %0d open watermarks, %0d stale marks",
+               merge_model.import_order, merge_model.open_dropped, merge_model.open_watermarks,
+               merge_model.stale_marks);
+      if (name == "merge_rejoin") begin
+        $display("rejoin: %0d singles sent to a stale import, %0d dropped", rejoin_sent,
+                 merge_model.open_dropped);
+        if (rejoin_sent < 30 || merge_model.open_dropped == rejoin_sent) begin
+          fail("no rejoin met the merge");
+        end
       end
       if (merged_watermarks == 0) fail("merge emitted no watermark");
 
@@ -1450,7 +1406,7 @@ package brg_xchg_tb_pkg;
       check_cases();
 
       $display("%s: %0d local, %0d import, %0d merged singles, %0d merge watermarks, late %0d, early %0d, order %0d, stale %0d",
-               name, local_in.size(), import_in.size(), merged_out.size(), merged_watermarks,
+               name, local_in.size(), merge_model.import_singles, merged_out.size(), merged_watermarks,
                counted("late"), counted("early"), counted("import_order"), counted("import_stale"));
     endfunction
 

@@ -1,4 +1,5 @@
 rtl/common/brg_pkg.sv
+rtl/common/brg_reg_pkg.sv
 rtl/if/brg_single_if.sv
 rtl/if/brg_beat_if.sv
 rtl/if/brg_merge_if.sv
@@ -18,6 +19,7 @@ rtl/xchg/brg_xchg_merge.sv
 rtl/xchg/brg_xchg.sv
 rtl/xchg/brg_xchg_checker.sv
 rtl/xchg/brg_xchg_leaf_checker.sv
+dv/model/brg_model_pkg.sv
 dv/xchg/brg_xchg_tb_if.sv
 dv/xchg/brg_xchg_tb_pkg.sv
 dv/xchg/brg_xchg_tb.sv
