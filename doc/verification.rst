@@ -156,10 +156,47 @@ and fails when a point is never hit or has no record in the data.
 
 The pulse engine, the exchange (with the sorter), the coincidence and list-mode
 units, and the register block have testbenches of their own in ``dv/pulse``,
-``dv/xchg``, ``dv/coinc`` and ``dv/csr``. Each checks its unit against a
-reference model written from the specification. These models were written by
-the units' designers, so they are not independent of the RTL in the way the
-top-level model is, and the top-level tests are the independent check.
+``dv/xchg``, ``dv/coinc`` and ``dv/csr``. The exchange and coincidence
+testbenches take every expected value from the stages of the block model in
+``dv/model/brg_model_pkg.sv``, which the top-level tests also use and which was
+written from the specification without reference to the RTL. The pulse engine
+and register block testbenches check against reference models written by the
+units' designers, so they are not independent of the RTL in the way the block
+model is.
+
+The checks of the two testbenches on the block model are listed in the
+following table. The scoreboard column holds the checks that compare observed
+streams with each other or with a rule of the specification.
+
+=========  ===================================================  ============================================
+Testbench  Checked against the block model                      Checked by the scoreboard
+=========  ===================================================  ============================================
+dv/xchg    sorter singles in order, SORT_LATE, SORT_EARLY,      export singles as the sorter singles less
+           export beats and drops behind a pending watermark    EXPORT_DROP, local merge input less
+           (export_coalesce), merged singles with origin and    LOCAL_OVF, time order of export and merge
+           ownership, IMPORT_SINGLES, IMPORT_DISCARD,           beats, the cases C1 to C6, local single
+           IMPORT_ORDER, IMPORT_STALE, the clock of every       latency and merge rate
+           stale mark and rejoin, the final stale flags
+dv/coinc   prompt and delayed list-mode words, the sixteen      tags placed between prompt words by time,
+           prompt and delayed counters                          time tag spacing, gating tags against the
+                                                                edges, snapshot words against the latched
+                                                                counters, drop tags against the drop counts
+=========  ===================================================  ============================================
+
+The merge stage of the model does not follow the merge clock by clock. Where
+the fate of an import beat depends on when the merge output time passes it,
+the model leaves the beat open. This is the case for a beat of a stale import
+close to the merge output time and for a beat that arrives while a stale mark
+is due. An open single is settled by the merge output, and an open watermark
+widens the accepted range of IMPORT_ORDER. A stale mark must follow the first
+clock in which its condition holds by one to six clocks, and a beat that can
+rejoin a stale import must do so within 64 clocks.
+
+The sorter stage releases every due single before the next arrival, which is
+exact while local singles arrive more than the release delay ahead of their
+due time, and it takes the sorter's watermarks as observed for the late rule.
+The delayed path of the coincidence stage has no depth, and the coincidence
+tests check that DELAY_DROP stays zero.
 
 The pulse engine testbench follows the test method of the filter accelerator
 reference (section 3.6): generated corner cases (every kernel type at lengths
