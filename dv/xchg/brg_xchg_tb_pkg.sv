@@ -228,6 +228,7 @@ package brg_xchg_tb_pkg;
     longint unsigned       run_fall;
     longint unsigned       reload_at;
     longint unsigned       run_rise_again;
+    bit                    live_run_edge;
     key_t                  reload_preset;
     bit                    expect_local_ovf;
     logic [NUM_IMPORTS-1:0] stale_wanted;
@@ -334,6 +335,7 @@ package brg_xchg_tb_pkg;
       run_fall               = 0;
       reload_at              = 0;
       run_rise_again         = 0;
+      live_run_edge          = 1'b0;
       expect_local_ovf       = 1'b0;
       stale_wanted           = '0;
 
@@ -402,6 +404,17 @@ package brg_xchg_tb_pkg;
           for (int i = 0; i < NUM_IMPORTS; i++) begin
             remote[i].enabled = i < 4;
             remote[i].lag     = 40;
+          end
+        end
+        "run_edge": begin
+          // Imports send in every clock around the rise of RUN, so beats are
+          // accepted at the edges on both sides of it.
+          run_rise      = START_CYCLE + 3000;
+          live_run_edge = 1'b1;
+          for (int i = 0; i < NUM_IMPORTS; i++) begin
+            remote[i].enabled        = i < 4;
+            remote[i].lag            = 40;
+            driver[i].idle_per_mille = 0;
           end
         end
         "export_stall": begin
@@ -571,6 +584,11 @@ package brg_xchg_tb_pkg;
               send(1, LINK_SINGLE, case_base + 10 * FRAC_ONE);
               send(1, LINK_WATERMARK, case_base + 40 * FRAC_ONE);
             end
+          end
+        end
+        "run_edge": begin
+          if (cycle + 40 == run_rise || cycle == run_rise + 20) begin
+            for (int i = 0; i < 4; i++) remote[i].rate_per_mille = (cycle < run_rise) ? 1000 : 20;
           end
         end
         "merge_run_old": begin
@@ -849,7 +867,8 @@ package brg_xchg_tb_pkg;
 
       // imports, held quiet just before RUN rises so no beat straddles it
       for (int i = 0; i < NUM_IMPORTS; i++) begin
-        driver[i].paused = cycle < START_CYCLE || (cycle + 20 >= run_rise && cycle < run_rise)
+        driver[i].paused = cycle < START_CYCLE
+            || (!live_run_edge && cycle + 20 >= run_rise && cycle < run_rise)
             || (run_fall != 0 && cycle + 20 >= run_fall && cycle < run_rise_again);
         driver[i].drive(now_coarse, cycle, valid, data);
         vif.s_imp_tvalid[i]                 = valid;
