@@ -1270,7 +1270,8 @@ package brg_model_pkg;
           rejoin_valid[i] = 0;
           open_beats[i]  -= open_marks[i];
           open_marks[i]   = 0;
-          if (rejoin_time_valid[i] && (!last_valid[i] || time_diff(rejoin_time[i], last[i]) > 0)) begin
+          if (rejoin_time_valid[i] &&
+              (!last_valid[i] || time_diff(rejoin_time[i], last[i]) > 0)) begin
             last[i]       = rejoin_time[i];
             last_valid[i] = 1;
           end
@@ -1342,7 +1343,8 @@ package brg_model_pkg;
       else begin
         // The merge output stays below the local input, which stays below
         // (now - L) << 12 apart from early releases.
-        safe = ((now + longint'(rejoin_clocks) - longint'(cfg.sort_latency)) & COARSE_MASK) << FRAC_W;
+        safe = ((now + longint'(rejoin_clocks) - longint'(cfg.sort_latency)) & COARSE_MASK)
+               << FRAC_W;
         if (local_valid && time_diff(local_max, safe) > 0) safe = local_max;
         verdict = time_diff(t, safe) >= 0 ? M_IMPORT_KEEP : M_IMPORT_OPEN;
       end

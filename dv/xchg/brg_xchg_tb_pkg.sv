@@ -1242,8 +1242,8 @@ package brg_xchg_tb_pkg;
           report_mark(0, merged_cycle(1, fallback_single), "the single left the merge");
         end
         "merge_stale_below": begin
-          $display("probes: %0d sent, %0d dropped, %0d rejoins", probe_rounds, probe_drops,
-                   probe_rejoins);
+          $display("probes: %0d sent, %0d dropped, %0d rejoins, %0d stale marks", probe_rounds,
+                   probe_drops, probe_rejoins, stale_rises);
           if (probe_rounds < 40) fail("too few probes");
           if (probe_drops == 0) fail("no probe dropped");
         end
@@ -1293,8 +1293,11 @@ package brg_xchg_tb_pkg;
       process::self().set_randstate(random_state);
       next_sorted = 0;
       foreach (local_in[n]) begin
-        while (next_sorted < sorted_beats.size() && sorted_beats[next_sorted].cycle <= local_in[n].cycle) begin
-          if (sorted_beats[next_sorted].wm) sorter.watermark(sorted_beats[next_sorted].key[TIME_W-1:0]);
+        while (next_sorted < sorted_beats.size()
+               && sorted_beats[next_sorted].cycle <= local_in[n].cycle) begin
+          if (sorted_beats[next_sorted].wm) begin
+            sorter.watermark(sorted_beats[next_sorted].key[TIME_W-1:0]);
+          end
           next_sorted++;
         end
         sorter.arrive(to_model(local_in[n]), local_in[n].now);
@@ -1342,7 +1345,8 @@ package brg_xchg_tb_pkg;
       check_counter("local_ovf", local_dropped);
       if (expect_local_ovf && local_dropped == 0) fail("local merge FIFO never filled");
       if (!expect_local_ovf && local_dropped != 0) fail("local singles lost in the merge");
-      $display("local merge input: %0d singles kept, %0d dropped", local_kept.size(), local_dropped);
+      $display("local merge input: %0d singles kept, %0d dropped", local_kept.size(),
+               local_dropped);
 
       // merge against the model
       merge_model.expected(local_kept, expected);
@@ -1369,9 +1373,9 @@ package brg_xchg_tb_pkg;
           fail($sformatf("import %0d never marked stale", i));
         end
       end
-      $display("model: %0d import beats dropped, %0d open singles dropped, %0d open watermarks, %0d stale marks",
-               merge_model.import_order, merge_model.open_dropped, merge_model.open_watermarks,
-               merge_model.stale_marks);
+      $display("model: %0d import beats dropped, %0d open singles dropped, %0d open watermarks",
+               merge_model.import_order, merge_model.open_dropped, merge_model.open_watermarks);
+      $display("model: %0d stale marks", merge_model.stale_marks);
       if (name == "merge_rejoin") begin
         $display("rejoin: %0d singles sent to a stale import, %0d dropped", rejoin_sent,
                  merge_model.open_dropped);
