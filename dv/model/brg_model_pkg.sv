@@ -1066,7 +1066,7 @@ package brg_model_pkg;
       end
     endfunction
 
-    // a transfer on the export; the pending watermark takes the freed entry
+    // a transfer on the export, after which the pending watermark takes the freed entry
     function bit pop(output m_beat_t beat);
       if (queue.size() == 0) return 0;
       beat = queue.pop_front();
@@ -1217,7 +1217,7 @@ package brg_model_pkg;
       local_valid = 1;
     endfunction
 
-    // a merge output beat; it settles the open singles it reaches or passes
+    // a merge output beat, which settles the open singles it reaches or passes
     function void merged_beat(bit wm, longint unsigned ts, int origin);
       bit matched;
       matched   = 0;

@@ -1191,7 +1191,7 @@ package brg_xchg_tb_pkg;
       return single;
     endfunction
 
-    // The model checks the clock of every stale mark; the case needs the mark.
+    // The model checks the clock of each stale mark, and the case needs the mark itself.
     function void report_mark(int index, longint unsigned from_cycle, string reason);
       longint unsigned rise;
       rise = stale_rise_cycle[index];
