@@ -114,6 +114,7 @@ module brg_xchg_merge_formal
   mbeat_t merged_beat;
   time_t  unused_stale_time;
   logic   unused_stale_time_valid;
+  logic [16:0] unused_stale_offset;
 
   brg_xchg_merge u_merge (
       .clk              (clk),
@@ -130,7 +131,8 @@ module brg_xchg_merge_formal
       .merge_time       (merge_time),
       .merge_time_valid (merge_time_valid),
       .stale_time       (unused_stale_time),
-      .stale_time_valid (unused_stale_time_valid)
+      .stale_time_valid (unused_stale_time_valid),
+      .stale_offset     (unused_stale_offset)
   );
 
   // ---------------------------------------------------------------------------

@@ -142,6 +142,8 @@ module brg_xchg
   logic  [NUM_IMPORTS-1:0]      import_stale_rise;
   logic  [NUM_IMPORTS-1:0]      import_single;
   logic  [NUM_IMPORTS-1:0]      import_wait_due;
+  logic  [NUM_IMPORTS-1:0]      import_behind_due;
+  logic  [             16:0]    stale_offset;
   logic  [NUM_IMPORTS-1:0]      import_busy;
   logic  [NUM_IMPORTS-1:0][1:0] import_discarded;
   logic  [NUM_IMPORTS-1:0][1:0] import_order_errors;
@@ -160,6 +162,7 @@ module brg_xchg
         .stale_limit      (cfg.stale_limit),
         .stale_time       (stale_time),
         .stale_time_valid (stale_time_valid),
+        .stale_offset     (stale_offset),
         .merge_time       (merge_time),
         .merge_time_valid (merge_time_valid),
         .merge_emit       (merge_emit),
@@ -175,6 +178,7 @@ module brg_xchg
         .discarded        (import_discarded[i]),
         .order_errors     (import_order_errors[i]),
         .wait_due         (import_wait_due[i]),
+        .behind_due       (import_behind_due[i]),
         .busy             (import_busy[i])
     );
   end
@@ -201,7 +205,8 @@ module brg_xchg
       .merge_time       (merge_time),
       .merge_time_valid (merge_time_valid),
       .stale_time       (stale_time),
-      .stale_time_valid (stale_time_valid)
+      .stale_time_valid (stale_time_valid),
+      .stale_offset     (stale_offset)
   );
 
   assign merged.valid = merged_valid;
@@ -263,7 +268,7 @@ module brg_xchg
   logic raw_activity;
 
   assign raw_activity = sorted.valid || |(s_imp_tvalid & s_imp_tready) || holding || counting
-      || |import_wait_due || |import_change || cmd.time_load;
+      || |import_wait_due || |import_behind_due || |import_change || cmd.time_load;
   assign activity = raw_activity || settle != '0;
 
   always_ff @(posedge gclk) begin

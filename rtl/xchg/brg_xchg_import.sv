@@ -18,6 +18,7 @@ module brg_xchg_import
     input logic    [15:0] stale_limit,
     input time_t          stale_time,
     input logic           stale_time_valid,
+    input logic    [16:0] stale_offset,
     input time_t          merge_time,
     input logic           merge_time_valid,
     input logic           merge_emit,
@@ -36,6 +37,7 @@ module brg_xchg_import
     output logic [1:0] discarded,
     output logic [1:0] order_errors,
     output logic       wait_due,
+    output logic       behind_due,
     output logic       busy
 );
 
@@ -197,6 +199,17 @@ module brg_xchg_import
   assign behind = starved && frontier_valid && stale_time_valid && time_lt(
       frontier_time, stale_time
   );
+  // The gate can be shut when a starved input falls behind, and stale_time
+  // then stands still. A deadline against the ungated now reopens it, and the
+  // mark itself still comes from behind.
+  coarse_t behind_deadline;
+
+  always_ff @(posedge clk) begin
+    behind_deadline <= frontier_time[TIME_W-1:FRAC_W] + COARSE_W'(stale_offset);
+  end
+
+  assign behind_due = starved && frontier_valid && coarse_lt(behind_deadline, now);
+
   assign caught_up = frontier_valid && !behind && (!merge_time_valid || time_le(
       merge_time, frontier_time
   ));

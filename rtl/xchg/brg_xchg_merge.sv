@@ -22,15 +22,15 @@ module brg_xchg_merge
     output mbeat_t merged_beat,
     output time_t  merge_time,
     output logic   merge_time_valid,
-    output time_t  stale_time,
-    output logic   stale_time_valid
+    output time_t       stale_time,
+    output logic        stale_time_valid,
+    output logic [16:0] stale_offset
 );
 
   // ---------------------------------------------------------------------------
   // Stale threshold
   // ---------------------------------------------------------------------------
   // now - L - STALE_LIMIT in two registered steps, one add each.
-  logic [16:0] stale_offset;
 
   always_ff @(posedge clk) begin
     stale_offset <= 17'(sort_latency) + 17'(stale_limit);
