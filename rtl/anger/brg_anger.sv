@@ -85,11 +85,11 @@ module brg_anger
   // ---------------------------------------------------------------------------
   logic             gclk;
   logic [LATENCY:1] valid;
-  logic             tbl_ack_q;
+  logic             table_busy;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
-      .enable     (events.valid || (|valid) || tbl.req || tbl_ack_q || cg_open),
+      .enable     (events.valid || (|valid) || tbl.req || table_busy || cg_open),
       .test_enable(test_cg_en),
       .gclk       (gclk)
   );
@@ -283,28 +283,38 @@ module brg_anger
   // ---------------------------------------------------------------------------
   // Position map
   // ---------------------------------------------------------------------------
+  localparam int POSMAP_PACK = 4;
+
   logic                 lookup;
-  logic                 tbl_access;
-  logic [ POSMAP_W-1:0] ram_addr;
-  logic [   XTAL_W-1:0] ram_rdata;
+  logic                 table_write;
+  logic [   XTAL_W-1:0] map_entry;
   logic [MAP_BIN_W-1:0] bin_x_s10;
   logic [MAP_BIN_W-1:0] bin_y_s10;
   logic                 posmap_s10;
 
   assign lookup = valid[9] && head[9].status == EV_OK;
-  assign tbl_access = tbl.req && (tbl.sel == TBL_POSMAP) && (tbl.addr < TBL_ADDR_W'(TBL_POSMAP_SIZE));
-  assign ram_addr = tbl_access ? POSMAP_W'(tbl.addr) : {head[9].block, bin_y_s9, bin_x_s9};
+  assign table_write = tbl.we && (tbl.sel == TBL_POSMAP)
+                       && (tbl.addr < TBL_ADDR_W'(TBL_POSMAP_SIZE));
 
-  brg_ram_sp #(
+  brg_tbl_ram #(
       .DEPTH(TBL_POSMAP_SIZE),
-      .WIDTH(XTAL_W)
+      .WIDTH(XTAL_W),
+      .PACK (POSMAP_PACK)
   ) u_posmap (
-      .clk  (gclk),
-      .en   (lookup || tbl_access),
-      .we   (tbl_access && tbl.we),
-      .addr (ram_addr),
-      .wdata(tbl.wdata[XTAL_W-1:0]),
-      .rdata(ram_rdata)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .data_en    (lookup),
+      .data_we    (1'b0),
+      .data_addr  ({head[9].block, bin_y_s9, bin_x_s9}),
+      .data_wdata ('0),
+      .data_rdata (map_entry),
+      .table_req  (tbl.req),
+      .table_we   (table_write),
+      .table_addr (tbl.addr[POSMAP_W-1:0]),
+      .table_wdata(tbl.wdata[XTAL_W-1:0]),
+      .table_ack  (tbl.ack),
+      .table_rdata(tbl.rdata),
+      .table_busy (table_busy)
   );
 
   always_ff @(posedge gclk) begin
@@ -330,7 +340,7 @@ module brg_anger
           sum: work[LATENCY-1] ? sum_q[LATENCY-1] : '0,
           ix: bin_x_s10,
           iy: bin_y_s10,
-          crystal: posmap_s10 ? ram_rdata : '0,
+          crystal: posmap_s10 ? map_entry : '0,
           sum_zero: zero[LATENCY-1]
       };
     end
@@ -349,20 +359,6 @@ module brg_anger
 
   assign inc_sum_zero = cnt_inc_t'(sum_zero_q);
 
-  // ---------------------------------------------------------------------------
-  // Table port
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      tbl_ack_q <= 1'b0;
-    end else begin
-      tbl_ack_q <= tbl.req;
-    end
-  end
-
-  assign tbl.ack   = tbl_ack_q;
-  assign tbl.rdata = TBL_DATA_W'(ram_rdata);
-
-  assign idle      = !events.valid && !(|valid) && !tbl_ack_q;
+  assign idle = !events.valid && !(|valid) && !table_busy;
 
 endmodule

@@ -5,18 +5,26 @@
 module brg_anger_checker
   import brg_pkg::*;
 #(
-    parameter int LATENCY  = 11,
-    parameter int STAGE3_W = 1,
-    parameter int STAGE4_W = 1
+    parameter int LATENCY       = 11,
+    parameter int TABLE_LATENCY = 3,
+    parameter int STAGE3_W      = 1,
+    parameter int STAGE4_W      = 1
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         in_valid,
-    input pe_event_t    in_data,
-    input logic         out_valid,
-    input anger_event_t out_data,
-    input logic         tbl_req,
-    input logic         tbl_ack,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          in_valid,
+    input pe_event_t                     in_data,
+    input logic                          out_valid,
+    input anger_event_t                  out_data,
+    input logic                          tbl_req,
+    input logic                          tbl_we,
+    input logic         [ TBL_SEL_W-1:0] tbl_sel,
+    input logic         [TBL_ADDR_W-1:0] tbl_addr,
+    input logic         [TBL_DATA_W-1:0] tbl_wdata,
+    input logic                          tbl_ack,
+    input logic         [TBL_DATA_W-1:0] tbl_rdata,
+    input logic                          table_busy,
+    input logic                          gate_enable,
 
     input logic                stage2_work,
     input logic                stage3_work,
@@ -96,12 +104,63 @@ module brg_anger_checker
   // Table port
   // ---------------------------------------------------------------------------
   a_table_ack :
-  assert property (tbl_req |=> tbl_ack)
-  else $error("table request not acknowledged");
+  assert property (tbl_req |-> ##TABLE_LATENCY tbl_ack)
+  else $error("table request not acknowledged %0d clocks later", TABLE_LATENCY);
 
   a_table_quiet :
-  assert property (tbl_req |-> !in_valid && !out_valid)
+  assert property (tbl_req || table_busy |-> !in_valid && !out_valid)
   else $error("table access while events flow");
+
+  a_table_gate_open :
+  assert property (tbl_req || table_busy |-> gate_enable)
+  else $error("clock gate closed during a table access");
+
+  // ---------------------------------------------------------------------------
+  // Reference map
+  // ---------------------------------------------------------------------------
+  // Entries are tracked from their first table write, because the map holds
+  // unknown values after power-up and keeps them through a reset.
+  localparam int MAP_SIZE = TBL_POSMAP_SIZE;
+
+  logic [XTAL_W-1:0] ref_map       [int];
+  logic              read_expected;
+  logic [XTAL_W-1:0] read_entry;
+  logic              lookup_ok;
+  int                map_key;
+
+  function automatic logic map_known(input int key);
+    return ref_map.exists(key);
+  endfunction
+
+  function automatic logic [XTAL_W-1:0] map_entry(input int key);
+    return ref_map.exists(key) ? ref_map[key] : '0;
+  endfunction
+
+  // An associative array takes no nonblocking write. Writes come only during a
+  // table access, when no lookup is checked.
+  always @(posedge clk) begin
+    if (tbl_req && (tbl_sel == TBL_POSMAP) && (int'(tbl_addr) < MAP_SIZE) && tbl_we) begin
+      ref_map[int'(tbl_addr)] = tbl_wdata[XTAL_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tbl_req) begin
+      read_expected <= !tbl_we && (tbl_sel == TBL_POSMAP) && map_known(int'(tbl_addr));
+      read_entry    <= map_entry(int'(tbl_addr));
+    end
+  end
+
+  assign lookup_ok = out_valid && (out_data.status == EV_OK);
+  assign map_key   = int'({out_data.block, out_data.iy, out_data.ix});
+
+  a_table_read :
+  assert property (tbl_ack && read_expected |-> tbl_rdata == TBL_DATA_W'(read_entry))
+  else $error("table read returned 0x%0h, entry written was 0x%0h", tbl_rdata, read_entry);
+
+  a_lookup_entry :
+  assert property (lookup_ok && map_known(map_key) |-> out_data.crystal == map_entry(map_key))
+  else $error("crystal 0x%0h at map address %0d", out_data.crystal, map_key);
 
 endmodule
 
@@ -117,7 +176,14 @@ bind brg_anger brg_anger_checker #(
     .out_valid  (positions.valid),
     .out_data   (positions.data),
     .tbl_req    (tbl.req),
+    .tbl_we     (tbl.we),
+    .tbl_sel    (tbl.sel),
+    .tbl_addr   (tbl.addr),
+    .tbl_wdata  (tbl.wdata),
     .tbl_ack    (tbl.ack),
+    .tbl_rdata  (tbl.rdata),
+    .table_busy (table_busy),
+    .gate_enable(u_clock_gate.enable),
     .stage2_work(valid[2] && work[2]),
     .stage3_work(valid[3] && work[3]),
     .stage3     ({lz_s3, mant_s3}),
