@@ -18,6 +18,7 @@ rtl/pulse/brg_pe_bank_checker.sv
 rtl/pulse/brg_pe_fetch_checker.sv
 rtl/pulse/brg_pe_queue_checker.sv
 rtl/pulse/brg_pe_retire_checker.sv
+rtl/pulse/brg_pulse_eng_checker.sv
 rtl/sort/brg_sort_checker.sv
 rtl/xchg/brg_xchg_checker.sv
 rtl/xchg/brg_xchg_leaf_checker.sv

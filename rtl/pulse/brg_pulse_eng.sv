@@ -27,6 +27,7 @@ module brg_pulse_eng
 
   localparam int COEF_DEPTH = KERNEL_SLOTS * MAX_TAPS;
   localparam int COEF_ADDR_W = SLOT_W + TAP_W;
+  localparam int COEF_PACK = 2;
   localparam int DESC_WORD_W = 1;
 
   // ---------------------------------------------------------------------------
@@ -39,10 +40,11 @@ module brg_pulse_eng
   logic fetch_busy;
   logic mac_busy;
   logic peak_busy;
-  logic table_ack;
+  logic coef_busy;
+  logic desc_ack;
 
   assign core_enable = !rst_n || cg_open || start || agen_busy || fetch_busy || mac_busy
-                       || peak_busy || tbl.req || table_ack;
+                       || peak_busy || tbl.req || coef_busy || desc_ack;
   assign inc_busy = cnt_inc_t'(core_enable);
 
   brg_clock_gate u_core_gate (
@@ -82,39 +84,45 @@ module brg_pulse_eng
   // ---------------------------------------------------------------------------
   // Coefficient memory and table port
   // ---------------------------------------------------------------------------
-  mac_op_t                        issue;
-  logic                           coef_table;
-  logic                           coef_en;
-  logic         [COEF_ADDR_W-1:0] coef_addr;
-  logic         [     COEF_W-1:0] coef_rdata;
-  logic                           table_coef_read;
-  logic         [ TBL_DATA_W-1:0] table_desc_rdata;
-  kernel_desc_t                   table_desc;
+  mac_op_t                       issue;
+  logic                          coef_table;
+  logic         [    COEF_W-1:0] coef_rdata;
+  logic                          coef_ack;
+  logic         [TBL_DATA_W-1:0] table_coef_rdata;
+  logic         [TBL_DATA_W-1:0] table_desc_rdata;
+  kernel_desc_t                  table_desc;
 
   assign coef_table = tbl.req && (tbl.sel == TBL_COEF);
-  assign coef_en    = coef_table || issue.valid;
-  assign coef_addr  = coef_table ? tbl.addr[COEF_ADDR_W-1:0] : {issue.kernel, issue.tap};
   assign table_desc = desc[desc_slot];
 
-  brg_ram_sp #(
-      .DEPTH(COEF_DEPTH),
-      .WIDTH(COEF_W)
+  brg_tbl_ram #(
+      .DEPTH (COEF_DEPTH),
+      .WIDTH (COEF_W),
+      .PACK  (COEF_PACK),
+      .SIGNED(1'b1)
   ) u_coef_ram (
-      .clk  (gclk),
-      .en   (coef_en),
-      .we   (coef_table && tbl.we),
-      .addr (coef_addr),
-      .wdata(tbl.wdata[COEF_W-1:0]),
-      .rdata(coef_rdata)
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .data_en    (issue.valid),
+      .data_we    (1'b0),
+      .data_addr  ({issue.kernel, issue.tap}),
+      .data_wdata ('0),
+      .data_rdata (coef_rdata),
+      .table_req  (coef_table),
+      .table_we   (tbl.we),
+      .table_addr (tbl.addr[COEF_ADDR_W-1:0]),
+      .table_wdata(tbl.wdata[COEF_W-1:0]),
+      .table_ack  (coef_ack),
+      .table_rdata(table_coef_rdata),
+      .table_busy (coef_busy)
   );
 
+  // descriptors answer in the next clock
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      table_ack       <= 1'b0;
-      table_coef_read <= 1'b0;
+      desc_ack <= 1'b0;
     end else begin
-      table_ack       <= tbl.req;
-      table_coef_read <= coef_table && !tbl.we;
+      desc_ack <= tbl.req && !coef_table;
     end
   end
 
@@ -135,8 +143,8 @@ module brg_pulse_eng
     end
   end
 
-  assign tbl.ack   = table_ack;
-  assign tbl.rdata = table_coef_read ? TBL_DATA_W'($signed(coef_rdata)) : table_desc_rdata;
+  assign tbl.ack   = coef_ack || desc_ack;
+  assign tbl.rdata = coef_ack ? table_coef_rdata : table_desc_rdata;
 
   // ---------------------------------------------------------------------------
   // Sample store
@@ -303,6 +311,6 @@ module brg_pulse_eng
   );
 
   assign idle = queue_empty && !retire_busy && !agen_busy && !fetch_busy && !mac_busy
-                && !peak_busy && !table_ack;
+                && !peak_busy && !coef_busy && !desc_ack;
 
 endmodule
