@@ -167,6 +167,15 @@ reference (section 3.6): generated corner cases (every kernel type at lengths
 phase, the store and index wraps) and long random streams, checked against
 integer arithmetic on the host.
 
+The testbench in ``dv/anger`` covers the position map of the Anger unit, whose
+entries are packed four to a memory word. In anger_table, entries that share
+words are written in shuffled order and some are rewritten, and every entry is
+read back both before and after a reset. In anger_lookup, the maps of two
+blocks are filled and events are sent at full rate, with a table write and read
+between bursts. Every crystal is compared with the map entry at the record's
+block, ``iy`` and ``ix``. The ratio arithmetic of the unit is checked only by
+the top-level tests and the accuracy check.
+
 3 Formal Proofs
 ===============
 

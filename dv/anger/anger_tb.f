@@ -1,0 +1,1 @@
+dv/anger/tb_anger.sv
