@@ -12,6 +12,7 @@ rtl/coinc/brg_coinc_delay.sv
 rtl/coinc/brg_coinc.sv
 rtl/lm/brg_lm.sv
 rtl/coinc/brg_coinc_checker.sv
+rtl/coinc/brg_coinc_flush_checker.sv
 rtl/lm/brg_lm_checker.sv
 dv/model/brg_model_pkg.sv
 dv/coinc/brg_coinc_tb_pkg.sv

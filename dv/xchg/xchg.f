@@ -19,6 +19,7 @@ rtl/xchg/brg_xchg_merge.sv
 rtl/xchg/brg_xchg.sv
 rtl/xchg/brg_xchg_checker.sv
 rtl/xchg/brg_xchg_leaf_checker.sv
+rtl/xchg/brg_xchg_import_checker.sv
 dv/model/brg_model_pkg.sv
 dv/xchg/brg_xchg_tb_if.sv
 dv/xchg/brg_xchg_tb_pkg.sv

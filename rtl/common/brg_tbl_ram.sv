@@ -7,8 +7,8 @@
 // write mask, a table write of a packed entry reads its word in the first
 // clock and writes the merged word back in the third. The datapath port reads
 // one entry, or with PACK = 1 also writes one, and its read data appears on
-// the clock after the read and holds until the next datapath read. Table
-// accesses come only while the datapath port is quiet.
+// the clock after the read and holds until the next read of either port.
+// Table accesses come only while the datapath port is quiet.
 module brg_tbl_ram
   import brg_pkg::*;
 #(
