@@ -243,10 +243,60 @@ package brg_model_pkg;
       endcase
     endfunction
 
-    // number of stored coefficients of a slot
+    // number of stored coefficients of a slot, type 3 runs as general
     function int stored_taps(int slot);
-      if (kernel_type(slot) == int'(KERNEL_GENERAL)) return kernel_len(slot);
-      return (kernel_len(slot) + 1) / 2;
+      if (kernel_folded(slot)) return (kernel_len(slot) + 1) / 2;
+      return kernel_len(slot);
+    endfunction
+
+    function bit kernel_folded(int slot);
+      return kernel_type(slot) == int'(KERNEL_SYMMETRIC) ||
+             kernel_type(slot) == int'(KERNEL_ANTISYMMETRIC);
+    endfunction
+
+    // sum of the expanded taps, the SUMH that software programs
+    function int tap_sum(int slot);
+      int total;
+      total = 0;
+      for (int k = 0; k < kernel_len(slot); k++) total += tap(slot, k);
+      return total;
+    endfunction
+
+    // ---- table window -----------------------------------------------------------
+    function void table_write(int sel, int addr, bit [31:0] data);
+      case (sel)
+        int'(TBL_COEF): coef[addr / MAX_TAPS][addr % MAX_TAPS] = sext(int'(data[15:0]), 16);
+        int'(TBL_DESC): begin
+          if (addr % 2 == 0) desc0[addr / 2] = int'(data[20:0]);
+          else sumh[addr / 2] = sext(int'(data[SUMH_W-1:0]), SUMH_W);
+        end
+        int'(TBL_POSMAP): posmap[addr] = data[7:0];
+        int'(TBL_GAIN):   gain[addr] = int'(data[15:0]);
+        int'(TBL_SKEW):   skew[addr] = int'(data[15:0]);
+        int'(TBL_FINE):   fine[addr] = int'(data[11:0]);
+        default: ;
+      endcase
+    endfunction
+
+    // read value of a kernel table entry, extended as the table format is
+    function bit [31:0] table_read(int sel, int addr);
+      case (sel)
+        int'(TBL_COEF): return 32'(coef[addr / MAX_TAPS][addr % MAX_TAPS]);
+        int'(TBL_DESC): return (addr % 2 == 0) ? 32'(desc0[addr / 2]) : 32'(sumh[addr / 2]);
+        int'(TBL_POSMAP): return 32'(posmap[addr]);
+        int'(TBL_GAIN):   return 32'(gain[addr]);
+        int'(TBL_SKEW):   return 32'(sext(skew[addr], 16));
+        int'(TBL_FINE):   return 32'(fine[addr]);
+        default:          return 32'd0;
+      endcase
+    endfunction
+
+    // pulse engine fields of the configuration port
+    function void take_pulse_cfg(cfg_t port);
+      run         = port.run;
+      reject_both = port.reject_both;
+      pileup_len  = int'(port.pileup_len);
+      foreach (block_kernel[b]) block_kernel[b] = int'(port.block_kernel[b]);
     endfunction
   endclass
 
@@ -539,6 +589,115 @@ package brg_model_pkg;
         ev.lane[c] = int'(value);
       end
       events++;
+      return ev;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Pulse engine at its own ports: store, queue, stale rule, counters
+  // ---------------------------------------------------------------------------
+  class brg_pulse_unit_model extends brg_pulse_model;
+    bit     any_written;
+    longint first_written;
+    longint last_written;
+    int     queue_ovf;
+    int     stale;
+
+    function new(brg_model_cfg cfg, brg_ingest_model ingest);
+      super.new(cfg, ingest);
+      clear();
+    endfunction
+
+    // unit reset: queue, store history and counters
+    function void clear();
+      reset();
+      any_written = 0;
+      queue_ovf   = 0;
+      stale       = 0;
+    endfunction
+
+    // store word of one accepted strobe, samples already signed
+    function void store(longint index, int sample[NUM_BLOCKS][NUM_CHANNELS]);
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          ingest.history[int'(index % HISTORY)][4*b+c] = sample[b][c];
+        end
+      end
+      if (!any_written) first_written = index;
+      any_written  = 1;
+      last_written = index;
+    endfunction
+
+    // worst-case service of a slot in clocks
+    function int service(int slot);
+      int steps;
+      if (cfg.kernel_folded(slot)) steps = cfg.kernel_nout(slot) * ((cfg.kernel_len(slot) + 1) / 2);
+      else steps = cfg.kernel_nout(slot) * cfg.kernel_len(slot);
+      if (steps < 5) steps = 5;
+      return steps + (steps + 2) / 3;
+    endfunction
+
+    function longint window_first(m_trig_t trig);
+      int slot;
+      slot = cfg.block_kernel[trig.block];
+      return trig.index + cfg.kernel_offset(slot) - cfg.kernel_len(slot) + 1;
+    endfunction
+
+    function longint window_last(m_trig_t trig);
+      int slot;
+      slot = cfg.block_kernel[trig.block];
+      return trig.index + cfg.kernel_offset(slot) + cfg.kernel_nout(slot) - 1;
+    endfunction
+
+    // start conditions other than the four-in-flight limit
+    function bit can_start(m_trig_t trig, longint written, longint decided);
+      return any_written && written >= window_last(trig) &&
+             decided >= trig.index + cfg.pileup_len - 1;
+    endfunction
+
+    // stale rule applied to a start with the store written through written
+    function bit stale_at(m_trig_t trig, longint written);
+      longint age;
+      int     slot;
+      slot = cfg.block_kernel[trig.block];
+      if (!any_written || window_first(trig) < first_written) return 1;
+      age = written - window_first(trig);
+      return age + (service(slot) + 4) / 4 + 1 >= STORE_DEPTH;
+    endfunction
+
+    // a trigger record offered to the queue, dropped when it found the queue full
+    function void enter(m_trig_t trig, bit dropped);
+      if (cfg.reject_both && trig.close) begin
+        for (int i = queue.size() - 1; i >= 0; i--) begin
+          if (queue[i].block == trig.block) begin
+            status_q[i] = EV_PILEUP;
+            break;
+          end
+        end
+      end
+      if (dropped) begin
+        queue_ovf++;
+        return;
+      end
+      queue.push_back(trig);
+      status_q.push_back((trig.tail || trig.close) ? EV_PILEUP : EV_OK);
+    endfunction
+
+    function bit head(output m_trig_t trig, output ev_status_e status);
+      if (queue.size() == 0) return 0;
+      trig   = queue[0];
+      status = status_q[0];
+      return 1;
+    endfunction
+
+    // the head record leaves, as stale when the start found its window lost
+    function m_event_t leave(bit found_stale);
+      m_event_t ev;
+      ev = compute(queue[0], (status_q[0] == EV_OK && found_stale) ? EV_STALE : status_q[0]);
+      if (ev.status == EV_PILEUP) pileups++;
+      if (ev.status == EV_STALE) stale++;
+      void'(queue.pop_front());
+      void'(status_q.pop_front());
       return ev;
     endfunction
   endclass

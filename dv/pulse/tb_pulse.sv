@@ -4,6 +4,7 @@
 
 module tb_pulse;
   import brg_pkg::*;
+  import brg_model_pkg::*;
   import pe_tb_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -48,10 +49,11 @@ module tb_pulse;
   // ---------------------------------------------------------------------------
   // Testbench state
   // ---------------------------------------------------------------------------
-  pe_model      model;
-  pe_scoreboard board;
+  brg_model_cfg        mcfg;
+  brg_ingest_model     mingest;
+  brg_pulse_unit_model pulse_model;
+  pe_scoreboard        board;
   pe_kernel     slot_kernel[KERNEL_SLOTS];
-  pe_trigger    previous[NUM_BLOCKS];
   pe_trigger    pending[NUM_BLOCKS][$];
   pe_trigger    driven;
 
@@ -115,7 +117,7 @@ module tb_pulse;
     ingest.store_we    = 1'b1;
     ingest.store_index = index_of(next_sample);
     ingest.store_word  = words;
-    model.write(next_sample, values);
+    pulse_model.store(next_sample, values);
 
     if (requests.exists(next_sample)) begin
       request_t due[$];
@@ -195,14 +197,13 @@ module tb_pulse;
              test_name, cycle, board.expected.size(), board.checked);
     end
     if (rst_n) begin
+      mcfg.take_pulse_cfg(cfg);
       if (ingest.trig_valid && driven != null) begin
-        driven.dropped = (inc_queue_ovf != 0);
-        board.queued(driven, previous[driven.block], cfg.reject_both);
-        previous[driven.block] = driven;
+        board.queued(driven, inc_queue_ovf != 0);
       end else if (inc_queue_ovf != 0) begin
         board.fail("queue overflow counted without a trigger");
       end
-      board.track(written, ingest.decided_index, int'(cfg.pileup_len));
+      board.track(written, decided);
       if (events.valid) begin
         board.observe(events.data, written);
       end
@@ -239,6 +240,7 @@ module tb_pulse;
     tbl.sel   = sel;
     tbl.addr  = TBL_ADDR_W'(addr);
     tbl.wdata = data;
+    if (write) mcfg.table_write(int'(sel), addr, data);
     @(negedge clk);
     tbl.req = 1'b0;
     while (!tbl.ack) begin
@@ -257,9 +259,10 @@ module tb_pulse;
     table_access(1, sel, addr, data, unused);
   endtask
 
-  task automatic table_check(input logic [TBL_SEL_W-1:0] sel, input int addr,
-                             input logic [31:0] expected);
+  task automatic table_check(input logic [TBL_SEL_W-1:0] sel, input int addr);
     logic [31:0] rdata;
+    logic [31:0] expected;
+    expected = mcfg.table_read(int'(sel), addr);
     table_access(0, sel, addr, 32'd0, rdata);
     if (rdata !== expected) begin
       board.fail($sformatf("table sel %0d addr %0d read %h expected %h", sel, addr, rdata, expected));
@@ -273,9 +276,9 @@ module tb_pulse;
       table_write(TBL_COEF, slot * MAX_TAPS + tap, 32'(kern.coef[tap]));
     end
     if (check) begin
-      table_check(TBL_DESC, slot * 2, kern.word0());
-      table_check(TBL_DESC, slot * 2 + 1, 32'(kern.sumh));
-      table_check(TBL_COEF, slot * MAX_TAPS + 1, 32'(kern.coef[1]));
+      table_check(TBL_DESC, slot * 2);
+      table_check(TBL_DESC, slot * 2 + 1);
+      table_check(TBL_COEF, slot * MAX_TAPS + 1);
     end
     slot_kernel[slot] = kern;
   endtask
@@ -321,11 +324,9 @@ module tb_pulse;
     ingest.trig_valid = 1'b0;
     tbl.req = 1'b0;
     clocks(4);
-    model.reset();
     board.reset();
     requests.delete();
     foreach (pending[block]) pending[block].delete();
-    foreach (previous[block]) previous[block] = null;
     next_sample = first_sample;
     written     = first_sample - 1;
     written_any = 0;
@@ -353,15 +354,15 @@ module tb_pulse;
     if (board.expected.size() != 0) begin
       board.fail($sformatf("%0d records never left", board.expected.size()));
     end
-    if (queue_ovf_total != board.drop_count) begin
-      board.fail($sformatf("queue overflow counter %0d, drops %0d", queue_ovf_total,
-                           board.drop_count));
+    if (queue_ovf_total != board.queue_ovf_total()) begin
+      board.fail($sformatf("queue overflow counter %0d, model %0d", queue_ovf_total,
+                           board.queue_ovf_total()));
     end
-    if (stale_total != board.stale_count || pileup_total != board.pileup_count
-        || events_total != board.ok_count) begin
-      board.fail($sformatf("counters stale %0d pile-up %0d events %0d, records %0d %0d %0d",
-                           stale_total, pileup_total, events_total, board.stale_count,
-                           board.pileup_count, board.ok_count));
+    if (stale_total != board.stale_total() || pileup_total != board.pileups_total()
+        || events_total != board.events_total()) begin
+      board.fail($sformatf("counters stale %0d pile-up %0d events %0d, model %0d %0d %0d",
+                           stale_total, pileup_total, events_total, board.stale_total(),
+                           board.pileups_total(), board.events_total()));
     end
     $display("%s: %0d records, %0d ok, %0d stale, %0d pile-up, %0d dropped", test_name,
              board.checked, board.ok_count, board.stale_count, board.pileup_count,
@@ -503,9 +504,9 @@ module tb_pulse;
     if (board.stale_count != 2) board.fail("window overwritten while held did not leave stale");
 
     // worst-case service of m = 32, N = 4: stale once age + quarters + 1 reaches 512
-    limit_age = 512 - 1 - (general.service_clocks() + 3) / 4;
+    limit_age = STORE_DEPTH - 1 - (pulse_model.service(0) + 4) / 4;
     $display("general m = 32, N = 4: service %0d clocks, oldest age limit %0d",
-             general.service_clocks(), limit_age);
+             pulse_model.service(0), limit_age);
     for (int margin = 0; margin < 2; margin++) begin
       int block = margin == 0 ? 0 : 3;
       int stale_before = board.stale_count;
@@ -569,14 +570,14 @@ module tb_pulse;
     ingest.store_we   = 1'b0;
     ingest.trig_valid = 1'b0;
     clocks(3);
-    stale_total  = board.stale_count;
-    pileup_total = board.pileup_count;
-    events_total = board.ok_count;
+    stale_total  = board.stale_total();
+    pileup_total = board.pileups_total();
+    events_total = board.events_total();
     apply_reset(0);
     // descriptors and coefficients are table contents and survive reset
-    table_check(TBL_DESC, 6, slot_kernel[3].word0());
-    table_check(TBL_DESC, 7, 32'(slot_kernel[3].sumh));
-    table_check(TBL_COEF, 3 * MAX_TAPS + 2, 32'(slot_kernel[3].coef[2]));
+    table_check(TBL_DESC, 6);
+    table_check(TBL_DESC, 7);
+    table_check(TBL_COEF, 3 * MAX_TAPS + 2);
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       load_kernel(block, make_kernel((block + 1) % 3, 20 - block, 2, 9));
     end
@@ -670,9 +671,18 @@ module tb_pulse;
   // ---------------------------------------------------------------------------
   initial begin
     longint first_sample;
+    string  rng_state;
     first_sample = 0;
-    model = new();
-    board = new(model);
+    // Build the configuration and ingest stage without drawing from this thread's
+    // generator. The unit model and the scoreboard take the two draws that the
+    // stimulus of every listed seed was tuned with.
+    rng_state          = process::self().get_randstate();
+    mcfg               = new();
+    mingest            = new(mcfg);
+    pe_kernel::scratch = new();
+    process::self().set_randstate(rng_state);
+    pulse_model        = new(mcfg, mingest);
+    board              = new(pulse_model);
     for (int slot = 0; slot < KERNEL_SLOTS; slot++) begin
       slot_kernel[slot] = new();
       slot_kernel[slot].taps = 1;
