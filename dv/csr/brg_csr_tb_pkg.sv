@@ -1,10 +1,11 @@
 // =============================================================================
-// brg_csr_tb_pkg.sv : register block model, drivers and checks
+// brg_csr_tb_pkg.sv : register block drivers, scoreboard and tests
 // =============================================================================
 
 package brg_csr_tb_pkg;
   import brg_pkg::*;
   import brg_reg_pkg::*;
+  import brg_model_pkg::*;
 
   import "DPI-C" function int brg_regs_lookup(
     input  string  name,
@@ -15,34 +16,16 @@ package brg_csr_tb_pkg;
   // ---------------------------------------------------------------------------
   // Table owners, in the order of the testbench table ports
   // ---------------------------------------------------------------------------
-  localparam int OWNER_INGEST = 0;
-  localparam int OWNER_PULSE = 1;
-  localparam int OWNER_ANGER = 2;
-  localparam int OWNER_ENERGY = 3;
-  localparam int OWNER_TDC = 4;
-  localparam int OWNER_MATCH = 5;
+  localparam int OWNER_INGEST = U_INGEST;
+  localparam int OWNER_PULSE = U_PULSE;
+  localparam int OWNER_ANGER = U_ANGER;
+  localparam int OWNER_ENERGY = U_ENERGY;
+  localparam int OWNER_TDC = U_TDC;
+  localparam int OWNER_MATCH = U_MATCH;
   localparam int NUM_OWNERS = 6;
-  localparam int NO_OWNER = -1;
   localparam int NUM_TABLES = 10;
 
   localparam int APB_WAIT_LIMIT = 32;
-  localparam int NUM_CMD_BITS = CMD_CNT_CLEAR + 1;
-  localparam int SETTLE_CLOCKS = 3;
-
-  typedef enum {
-    KIND_UNMAPPED,
-    KIND_RW,
-    KIND_RO,
-    KIND_CMD,
-    KIND_W1C,
-    KIND_TBL_DATA
-  } reg_kind_e;
-
-  typedef enum {
-    MODEL_IDLE,
-    MODEL_RESPOND,
-    MODEL_WAIT
-  } model_apb_e;
 
   // pins in one clock, as sampled at its closing edge
   typedef struct {
@@ -87,36 +70,8 @@ package brg_csr_tb_pkg;
   } tbl_request_t;
 
   // ---------------------------------------------------------------------------
-  // Specification tables
+  // Address and mask helpers
   // ---------------------------------------------------------------------------
-  function automatic int table_owner(input int sel);
-    case (sel)
-      int'(TBL_BASELINE):                                 return OWNER_INGEST;
-      int'(TBL_COEF), int'(TBL_DESC):                     return OWNER_PULSE;
-      int'(TBL_POSMAP):                                   return OWNER_ANGER;
-      int'(TBL_GAIN), int'(TBL_FLOOD), int'(TBL_SPECTRA): return OWNER_ENERGY;
-      int'(TBL_FINE), int'(TBL_CDHIST):                   return OWNER_TDC;
-      int'(TBL_SKEW):                                     return OWNER_MATCH;
-      default:                                            return NO_OWNER;
-    endcase
-  endfunction
-
-  function automatic int table_size(input int sel);
-    case (sel)
-      int'(TBL_COEF):     return TBL_COEF_SIZE;
-      int'(TBL_DESC):     return TBL_DESC_SIZE;
-      int'(TBL_POSMAP):   return TBL_POSMAP_SIZE;
-      int'(TBL_GAIN):     return TBL_GAIN_SIZE;
-      int'(TBL_SKEW):     return TBL_SKEW_SIZE;
-      int'(TBL_FINE):     return TBL_FINE_SIZE;
-      int'(TBL_FLOOD):    return TBL_FLOOD_SIZE;
-      int'(TBL_SPECTRA):  return TBL_SPECTRA_SIZE;
-      int'(TBL_CDHIST):   return TBL_CDHIST_SIZE;
-      int'(TBL_BASELINE): return TBL_BASELINE_SIZE;
-      default:            return 0;
-    endcase
-  endfunction
-
   function automatic reg_addr_t entry(input reg_addr_t base, input int index);
     return reg_addr_t'(int'(base) + 4 * index);
   endfunction
@@ -124,511 +79,6 @@ package brg_csr_tb_pkg;
   function automatic logic [31:0] field_mask(input int width, input int lsb);
     return 32'(((64'd1 << width) - 1) << lsb);
   endfunction
-
-  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
-    logic [31:0] mask;
-    for (int lane = 0; lane < 4; lane++) begin
-      mask[lane*8+:8] = {8{strb[lane]}};
-    end
-    return mask;
-  endfunction
-
-  // access kind, implemented bits and reset value of every address
-  function automatic void reg_info(input logic [15:0] address, output reg_kind_e kind,
-                                   output logic [31:0] mask, output logic [31:0] reset);
-    int addr;
-    addr  = int'(address);
-    kind  = KIND_UNMAPPED;
-    mask  = '0;
-    reset = '0;
-    if (address[1:0] != 2'b00) return;
-    if (addr >= int'(REG_TRIG_THRESH) && addr < int'(REG_TRIG_THRESH) + 4 * NUM_BLOCKS) begin
-      kind  = KIND_RW;
-      mask  = 32'h0000_FFFF;
-      reset = RST_TRIG_THRESH;
-      return;
-    end
-    if (addr >= int'(REG_REARM_THRESH) && addr < int'(REG_REARM_THRESH) + 4 * NUM_BLOCKS) begin
-      kind  = KIND_RW;
-      mask  = 32'h0000_FFFF;
-      reset = RST_REARM_THRESH;
-      return;
-    end
-    if (addr >= int'(REG_IMPORT_CFG) && addr < int'(REG_IMPORT_CFG) + 4 * NUM_IMPORTS) begin
-      kind = KIND_RW;
-      mask = 32'h0000_00F3;
-      return;
-    end
-    if (addr >= int'(REG_SPEC_SEL) && addr < int'(REG_SPEC_SEL) + 4 * SPEC_SELECTS) begin
-      kind = KIND_RW;
-      mask = 32'h0001_07FF;
-      return;
-    end
-    if (addr >= int'(REG_COUNTER) && addr < int'(REG_COUNTER) + 4 * NUM_CNT) begin
-      kind = KIND_RO;
-      return;
-    end
-    kind = KIND_RW;
-    case (address)
-      REG_ID, REG_STATUS, REG_TIME_NOW_L, REG_TIME_NOW_H: kind = KIND_RO;
-      REG_CMD:                                            kind = KIND_CMD;
-      REG_IRQ_STATUS:                                     kind = KIND_W1C;
-      REG_TBL_DATA:                                       kind = KIND_TBL_DATA;
-      REG_CTRL:                                           mask = 32'h0000_01FF;
-      REG_IRQ_MASK:                                       mask = 32'h0000_01FF;
-      REG_SECTOR_ID:                                      mask = 32'h0000_000F;
-      REG_CG_CTRL: begin
-        mask  = 32'h07FF_0001;
-        reset = RST_CG_CTRL;
-      end
-      REG_TIME_PRESET_L:                                  mask = 32'hFFFF_FFFF;
-      REG_TIME_PRESET_H:                                  mask = 32'h0000_0FFF;
-      REG_BASELINE_HOLD: begin
-        mask  = 32'h0000_00FF;
-        reset = RST_BASELINE_HOLD;
-      end
-      REG_PILEUP_STEP: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_PILEUP_STEP;
-      end
-      REG_PILEUP_LEN: begin
-        mask  = 32'h0000_00FF;
-        reset = RST_PILEUP_LEN;
-      end
-      REG_FREEZE_MAX: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_FREEZE_MAX;
-      end
-      REG_BLOCK_KERNEL:                                   mask = 32'hFFFF_FFFF;
-      REG_E_LOW:                                          mask = 32'h0000_FFFF;
-      REG_E_HIGH: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_E_HIGH;
-      end
-      REG_FLOOD_BLOCK:                                    mask = 32'h0000_0007;
-      REG_SPEC_SHIFT:                                     mask = 32'h0000_000F;
-      REG_CD_BLOCK:                                       mask = 32'h0000_0007;
-      REG_CD_LOG2: begin
-        mask  = 32'h0000_001F;
-        reset = RST_CD_LOG2;
-      end
-      REG_MATCH_OFFSET:                                   mask = 32'h0000_FFFF;
-      REG_MATCH_TOL: begin
-        mask  = 32'h0000_00FF;
-        reset = RST_MATCH_TOL;
-      end
-      REG_HIT_TIMEOUT: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_HIT_TIMEOUT;
-      end
-      REG_SORT_LATENCY: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_SORT_LATENCY;
-      end
-      REG_WM_INTERVAL: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_WM_INTERVAL;
-      end
-      REG_STALE_LIMIT: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_STALE_LIMIT;
-      end
-      REG_WINDOW: begin
-        mask  = 32'h0000_001F;
-        reset = RST_WINDOW;
-      end
-      REG_FAN: begin
-        mask  = 32'h0000_FFFF;
-        reset = RST_FAN;
-      end
-      REG_DELAY_OFFSET: begin
-        mask  = 32'h0000_03FF;
-        reset = RST_DELAY_OFFSET;
-      end
-      REG_LM_ESHIFT: begin
-        mask  = 32'h0000_000F;
-        reset = RST_LM_ESHIFT;
-      end
-      REG_TAG_INTERVAL:                                   mask = 32'hFFFF_FFFF;
-      REG_SNAP_INTERVAL:                                  mask = 32'hFFFF_FFFF;
-      REG_TBL_SEL:                                        mask = 32'h0000_000F;
-      REG_TBL_ADDR:                                       mask = 32'h0000_FFFF;
-      default:                                            kind = KIND_UNMAPPED;
-    endcase
-  endfunction
-
-  // every read-write address
-  function automatic void rw_addresses(ref logic [15:0] list[$]);
-    reg_kind_e kind;
-    logic [31:0] mask;
-    logic [31:0] reset;
-    list.delete();
-    for (int addr = 0; addr < 'h400; addr += 4) begin
-      reg_info(16'(addr), kind, mask, reset);
-      if (kind == KIND_RW) list.push_back(16'(addr));
-    end
-  endfunction
-
-  // ===========================================================================
-  // Reference model, one step per clock
-  // ===========================================================================
-  class csr_model;
-    int                             errors;
-    bit                             started;
-    logic         [           31:0] rw           [reg_addr_t];
-    logic         [    NUM_IRQ-1:0] irq_status;
-    logic                           irq_q;
-    coarse_t                        now;
-    logic                           time_load_q;
-    logic                           sync_prev;
-    cmd_t                           cmd_q;
-    logic                           cnt_clear_q;
-    int                             settle;
-    logic         [      CNT_W-1:0] counters     [   NUM_CNT];
-    logic         [      CNT_W-1:0] shadow       [   NUM_CNT];
-    bit                             shadow_known;
-    logic         [      CNT_W-1:0] snap_q;
-    bit                             snap_known;
-    logic                           cd_prev;
-    logic         [NUM_IMPORTS-1:0] stale_prev;
-    logic         [  COARSE_W-33:0] now_high;
-    model_apb_e                     apb_state;
-    logic                           error_q;
-    logic                           table_q;
-    logic         [           31:0] rdata_q;
-    int                             owner_q;
-    bit                             req_pending;
-    tbl_request_t                   req_expected;
-    int                             req_owner;
-
-    function new();
-      errors       = 0;
-      started      = 0;
-      shadow_known = 0;
-      snap_known   = 0;
-    endfunction
-
-    function void mismatch(input string what, input logic [63:0] observed,
-                           input logic [63:0] expected);
-      errors++;
-      $error("model: %s observed 0x%0h expected 0x%0h", what, observed, expected);
-    endfunction
-
-    function void do_reset();
-      logic [15:0] list[$];
-      reg_kind_e kind;
-      logic [31:0] mask;
-      logic [31:0] reset;
-      rw_addresses(list);
-      rw.delete();
-      foreach (list[i]) begin
-        reg_info(list[i], kind, mask, reset);
-        rw[list[i]] = reset & mask;
-      end
-      irq_status  = '0;
-      irq_q       = 1'b0;
-      now         = '0;
-      time_load_q = 1'b0;
-      cmd_q       = '0;
-      cnt_clear_q = 1'b0;
-      settle      = 0;
-      foreach (counters[i]) counters[i] = '0;
-      cd_prev     = 1'b0;
-      stale_prev  = '0;
-      now_high    = '0;
-      apb_state   = MODEL_IDLE;
-      error_q     = 1'b0;
-      table_q     = 1'b0;
-      owner_q     = NO_OWNER;
-      req_pending = 0;
-      started     = 1;
-    endfunction
-
-    function logic run();
-      return rw[REG_CTRL][CTRL_RUN];
-    endfunction
-
-    function coarse_t preset();
-      return {rw[REG_TIME_PRESET_H][COARSE_W-33:0], rw[REG_TIME_PRESET_L]};
-    endfunction
-
-    function logic [NUM_UNITS-1:0] expected_cg_open();
-      logic [31:0] cg;
-      cg = rw[REG_CG_CTRL];
-      return {NUM_UNITS{!cg[CG_ENABLE]}} | cg[CG_FORCE_LSB+:NUM_UNITS];
-    endfunction
-
-    function cfg_t expected_cfg();
-      cfg_t c;
-      logic [31:0] ctrl;
-      ctrl                = rw[REG_CTRL];
-      c.run               = ctrl[CTRL_RUN];
-      c.reject_both       = ctrl[CTRL_REJECT_BOTH];
-      c.flood_window_only = ctrl[CTRL_FLOOD_WINDOW_ONLY];
-      c.cd_mode           = ctrl[CTRL_CD_MODE];
-      c.delayed_enable    = ctrl[CTRL_DELAYED_EN];
-      c.tag_enable        = ctrl[CTRL_TAG_EN];
-      c.snap_periodic     = ctrl[CTRL_SNAP_PERIODIC];
-      c.gate_rise         = ctrl[CTRL_GATE_RISE];
-      c.gate_fall         = ctrl[CTRL_GATE_FALL];
-      c.sector_id         = rw[REG_SECTOR_ID][SECTOR_W-1:0];
-      for (int b = 0; b < NUM_BLOCKS; b++) begin
-        c.trig_thresh[b]  = rw[entry(REG_TRIG_THRESH, b)][15:0];
-        c.rearm_thresh[b] = rw[entry(REG_REARM_THRESH, b)][15:0];
-        c.block_kernel[b] = rw[REG_BLOCK_KERNEL][4*b+:4];
-      end
-      c.baseline_hold = rw[REG_BASELINE_HOLD][7:0];
-      c.pileup_step   = rw[REG_PILEUP_STEP][15:0];
-      c.freeze_max    = rw[REG_FREEZE_MAX][15:0];
-      c.pileup_len    = rw[REG_PILEUP_LEN][7:0];
-      c.e_low         = rw[REG_E_LOW][15:0];
-      c.e_high        = rw[REG_E_HIGH][15:0];
-      c.flood_block   = rw[REG_FLOOD_BLOCK][2:0];
-      c.spec_shift    = rw[REG_SPEC_SHIFT][3:0];
-      for (int i = 0; i < SPEC_SELECTS; i++) begin
-        c.spec_sel[i].enable  = rw[entry(REG_SPEC_SEL, i)][SPEC_SEL_EN];
-        c.spec_sel[i].crystal = rw[entry(REG_SPEC_SEL, i)][LOCAL_XTAL_W-1:0];
-      end
-      c.cd_block     = rw[REG_CD_BLOCK][2:0];
-      c.cd_log2      = rw[REG_CD_LOG2][4:0];
-      c.match_offset = rw[REG_MATCH_OFFSET][15:0];
-      c.match_tol    = rw[REG_MATCH_TOL][7:0];
-      c.hit_timeout  = rw[REG_HIT_TIMEOUT][15:0];
-      c.sort_latency = rw[REG_SORT_LATENCY][15:0];
-      c.wm_interval  = rw[REG_WM_INTERVAL][15:0];
-      c.stale_limit  = rw[REG_STALE_LIMIT][15:0];
-      for (int i = 0; i < NUM_IMPORTS; i++) begin
-        c.imports[i].enable = rw[entry(REG_IMPORT_CFG, i)][IMPORT_EN];
-        c.imports[i].owned  = rw[entry(REG_IMPORT_CFG, i)][IMPORT_OWNED];
-        c.imports[i].sector = rw[entry(REG_IMPORT_CFG, i)][IMPORT_SECTOR_LSB+:SECTOR_W];
-      end
-      c.window        = rw[REG_WINDOW][4:0];
-      c.fan           = rw[REG_FAN][15:0];
-      c.delay_offset  = rw[REG_DELAY_OFFSET][9:0];
-      c.lm_eshift     = rw[REG_LM_ESHIFT][3:0];
-      c.tag_interval  = rw[REG_TAG_INTERVAL];
-      c.snap_interval = rw[REG_SNAP_INTERVAL];
-      return c;
-    endfunction
-
-    // read value and error of an access decoded in this clock
-    function void decode(input csr_sample_t s, input logic idle, output logic error,
-                         output logic go, output logic [31:0] value);
-      reg_kind_e        kind;
-      logic      [31:0] mask;
-      logic      [31:0] reset;
-      int               sel;
-      int               addr;
-      logic             refused;
-      reg_info(s.paddr, kind, mask, reset);
-      addr  = int'(s.paddr);
-      error = 1'b0;
-      go    = 1'b0;
-      value = '0;
-      case (kind)
-        KIND_UNMAPPED: error = 1'b1;
-        KIND_RW:       value = rw[s.paddr];
-        KIND_W1C:      value = 32'(irq_status);
-        KIND_CMD:      value = '0;
-        KIND_RO: begin
-          error = s.pwrite;
-          if (addr >= int'(REG_COUNTER)) value = counters[(addr-int'(REG_COUNTER))/4];
-          else if (s.paddr == REG_ID) value = BRG_ID_VALUE;
-          else if (s.paddr == REG_TIME_NOW_L) value = now[31:0];
-          else if (s.paddr == REG_TIME_NOW_H) value = 32'(now_high);
-          else begin
-            value[STATUS_IDLE]                      = idle;
-            value[STATUS_CD_DONE]                   = s.cd_done;
-            value[STATUS_IMPORT_STALE+:NUM_IMPORTS] = s.import_stale;
-            value[STATUS_UNIT_IDLE+:NUM_UNITS]      = s.unit_idle;
-          end
-        end
-        KIND_TBL_DATA: begin
-          sel     = int'(rw[REG_TBL_SEL]);
-          refused = !idle || (table_owner(sel) == NO_OWNER);
-          refused = refused || (int'(rw[REG_TBL_ADDR]) >= table_size(sel));
-          refused = refused || (s.pwrite && s.pstrb != 4'hF);
-          error   = refused;
-          go      = !refused;
-        end
-        default:       error = 1'b1;
-      endcase
-      if (error) value = '0;
-    endfunction
-
-    function void step(input csr_sample_t s);
-      logic                         idle;
-      logic                         pready_expected;
-      logic                         complete;
-      logic                         sync_rise;
-      logic      [NUM_CMD_BITS-1:0] request;
-      logic                         pass_request;
-      logic      [     NUM_IRQ-1:0] irq_set;
-      logic      [     NUM_IRQ-1:0] irq_clear;
-      logic                         lm_drop;
-      logic      [  NUM_OWNERS-1:0] req_vector;
-      logic                         error;
-      logic                         go;
-      logic      [            31:0] value;
-      reg_kind_e                    kind;
-      logic      [            31:0] mask;
-      logic      [            31:0] reset;
-      coarse_t                      now_next;
-
-      if (!s.rst_n) begin
-        if (s.pready !== 1'b0 || s.pslverr !== 1'b0)
-          mismatch("PREADY/PSLVERR in reset", 64'({s.pready, s.pslverr}), 0);
-        if (s.cg_open !== '1) mismatch("cg_open in reset", 64'(s.cg_open), 64'('1));
-        do_reset();
-        sync_prev = s.time_sync;
-        if (shadow_known) snap_q = shadow[s.snap_index];
-        snap_known = shadow_known;
-        return;
-      end
-      if (!started) return;
-
-      idle = !run() && (&s.unit_idle) && (settle == 0);
-
-      // outputs in this clock
-      pready_expected = (apb_state == MODEL_RESPOND);
-      if (s.pready !== pready_expected) mismatch("pready", 64'(s.pready), 64'(pready_expected));
-      if (s.pslverr !== (pready_expected && error_q)) begin
-        mismatch("pslverr", 64'(s.pslverr), 64'(pready_expected && error_q));
-      end
-      complete = pready_expected && s.psel && s.penable;
-      if (complete && !s.pwrite && s.prdata !== rdata_q) begin
-        mismatch($sformatf("prdata at 0x%0h", s.paddr), 64'(s.prdata), 64'(rdata_q));
-      end
-      if (s.cmd !== cmd_q) mismatch("cmd", 64'(s.cmd), 64'(cmd_q));
-      if (s.now !== now) mismatch("now", 64'(s.now), 64'(now));
-      if (s.irq !== irq_q) mismatch("irq", 64'(s.irq), 64'(irq_q));
-      if (s.cg_open !== expected_cg_open()) begin
-        mismatch("cg_open", 64'(s.cg_open), 64'(expected_cg_open()));
-      end
-      if (s.cfg !== expected_cfg()) begin
-        errors++;
-        $error("model: cfg differs, observed %p expected %p", s.cfg, expected_cfg());
-      end
-      if (snap_known && s.snap_value !== snap_q) begin
-        mismatch("snap_value", 64'(s.snap_value), 64'(snap_q));
-      end
-      req_vector = req_pending ? NUM_OWNERS'(1 << req_owner) : '0;
-      if (s.req !== req_vector) mismatch("table req", 64'(s.req), 64'(req_vector));
-      if (req_pending) begin
-        if (s.we[req_owner] !== req_expected.we || s.sel[req_owner] !== req_expected.sel
-            || s.addr[req_owner] !== req_expected.addr
-            || (req_expected.we && s.wdata[req_owner] !== req_expected.wdata)) begin
-          errors++;
-          $error("model: table request to unit %0d differs", req_owner);
-        end
-      end
-
-      // commands of a write completed in this clock
-      request   = '0;
-      irq_clear = '0;
-      if (complete && s.pwrite && !error_q && s.paddr == REG_CMD) begin
-        request = NUM_CMD_BITS'(s.pwdata & strobe_mask(s.pstrb));
-      end
-      if (complete && s.pwrite && !error_q && s.paddr == REG_IRQ_STATUS) begin
-        irq_clear = NUM_IRQ'(s.pwdata & strobe_mask(s.pstrb));
-      end
-      sync_rise = s.time_sync && !sync_prev;
-      pass_request = request[CMD_FLOOD_CLEAR] || request[CMD_SPEC_CLEAR]
-                  || request[CMD_CD_BUILD] || request[CMD_CD_CLEAR];
-
-      // interrupt events
-      lm_drop = (s.cnt_inc[CNT_LM_DROP_PROMPT] != 0) || (s.cnt_inc[CNT_LM_DROP_DELAYED] != 0)
-             || (s.cnt_inc[CNT_LM_DROP_TAG] != 0) || (s.cnt_inc[CNT_LM_DROP_SNAPSHOT] != 0);
-      irq_set = '0;
-      irq_set[IRQ_TIME_IGNORED] = (sync_rise || request[CMD_TIME_LOAD]) && !idle;
-      irq_set[IRQ_CMD_IGNORED] = pass_request && !idle;
-      irq_set[IRQ_CD_DONE] = s.cd_done && !cd_prev;
-      irq_set[IRQ_IMPORT_STALE] = |(s.import_stale & ~stale_prev);
-      irq_set[IRQ_LM_DROP] = lm_drop;
-      irq_set[IRQ_QUEUE_OVF] = s.cnt_inc[CNT_QUEUE_OVF] != 0;
-      irq_set[IRQ_SORT_LATE] = s.cnt_inc[CNT_SORT_LATE] != 0;
-      irq_set[IRQ_IMPORT_ORDER] = s.cnt_inc[CNT_IMPORT_ORDER] != 0;
-      irq_set[IRQ_STROBE_ERR] = s.cnt_inc[CNT_STROBE_ERR] != 0;
-
-      // APB phases
-      req_pending = 0;
-      case (apb_state)
-        MODEL_IDLE: begin
-          if (s.psel) begin
-            decode(s, idle, error, go, value);
-            error_q = error;
-            table_q = go;
-            if (!s.pwrite) rdata_q = value;
-            if (!s.pwrite && s.paddr == REG_TIME_NOW_L) now_high = now[COARSE_W-1:32];
-            if (go) begin
-              req_pending        = 1;
-              req_owner          = table_owner(int'(rw[REG_TBL_SEL]));
-              owner_q            = req_owner;
-              req_expected.we    = s.pwrite;
-              req_expected.sel   = TBL_SEL_W'(rw[REG_TBL_SEL]);
-              req_expected.addr  = TBL_ADDR_W'(rw[REG_TBL_ADDR]);
-              req_expected.wdata = s.pwdata;
-              apb_state          = MODEL_WAIT;
-            end else begin
-              apb_state = MODEL_RESPOND;
-            end
-          end
-        end
-        MODEL_WAIT: begin
-          if (s.ack[owner_q]) begin
-            if (!s.pwrite) rdata_q = s.rdata[owner_q];
-            apb_state = MODEL_RESPOND;
-          end
-        end
-        default: begin
-          apb_state = MODEL_IDLE;
-        end
-      endcase
-
-      // always-on state
-      now_next          = time_load_q ? preset() : now + 1'b1;
-      now               = now_next;
-      time_load_q       = (sync_rise || request[CMD_TIME_LOAD]) && idle;
-      sync_prev         = s.time_sync;
-
-      cmd_q.time_load   = time_load_q;
-      cmd_q.snapshot    = request[CMD_SNAPSHOT];
-      cmd_q.flood_clear = request[CMD_FLOOD_CLEAR] && idle;
-      cmd_q.spec_clear  = request[CMD_SPEC_CLEAR] && idle;
-      cmd_q.cd_build    = request[CMD_CD_BUILD] && idle;
-      cmd_q.cd_clear    = request[CMD_CD_CLEAR] && idle;
-      if (pass_request && idle) settle = SETTLE_CLOCKS;
-      else if (settle > 0) settle--;
-
-      if (shadow_known) snap_q = shadow[s.snap_index];
-      snap_known = shadow_known;
-      if (s.snap_latch) begin
-        shadow       = counters;
-        shadow_known = 1;
-      end
-      for (int i = 0; i < NUM_CNT; i++) begin
-        counters[i] = cnt_clear_q ? CNT_W'(s.cnt_inc[i]) : counters[i] + CNT_W'(s.cnt_inc[i]);
-      end
-      cnt_clear_q = request[CMD_CNT_CLEAR];
-
-      irq_q       = |(irq_status & rw[REG_IRQ_MASK][NUM_IRQ-1:0]);
-      irq_status  = (irq_status & ~irq_clear) | irq_set;
-      cd_prev     = s.cd_done;
-      stale_prev  = s.import_stale;
-
-
-      // register file, at the end of the access clock
-      if (complete && table_q) begin
-        rw[REG_TBL_ADDR] = (rw[REG_TBL_ADDR] + 1) & 32'h0000_FFFF;
-      end else if (complete && s.pwrite && !error_q) begin
-        reg_info(s.paddr, kind, mask, reset);
-        if (kind == KIND_RW) begin
-          rw[s.paddr] = ((rw[s.paddr] & ~strobe_mask(s.pstrb)) |
-                         (s.pwdata & strobe_mask(s.pstrb))) & mask;
-        end
-      end
-    endfunction
-  endclass
 
   // ===========================================================================
   // APB requester
@@ -752,10 +202,11 @@ package brg_csr_tb_pkg;
   class csr_env;
     virtual brg_csr_tb_if bus;
     virtual brg_tbl_if    tbl_vif     [NUM_OWNERS];
-    csr_model             model;
+    brg_csr_model         model;
     csr_apb_master        master;
     csr_table_responder   responder   [NUM_OWNERS];
     int                   errors;
+    int                   mismatches;
     int                   inc_mode;
     int                   inc_density;
 
@@ -764,6 +215,7 @@ package brg_csr_tb_pkg;
       model       = new();
       master      = new(bus);
       errors      = 0;
+      mismatches  = 0;
       inc_mode    = 0;
       inc_density = 4;
     endfunction
@@ -815,9 +267,86 @@ package brg_csr_tb_pkg;
       forever begin
         @(posedge bus.clk);
         sample (s);
-        model.step(s);
+        score(s);
       end
     endtask
+
+    function void mismatch(input string what, input logic [63:0] observed,
+                           input logic [63:0] expected);
+      mismatches++;
+      $error("model: %s observed 0x%0h expected 0x%0h", what, observed, expected);
+    endfunction
+
+    function m_csr_in_t model_inputs(input csr_sample_t s);
+      m_csr_in_t in;
+      in.rst_n        = s.rst_n;
+      in.psel         = s.psel;
+      in.penable      = s.penable;
+      in.pwrite       = s.pwrite;
+      in.paddr        = s.paddr;
+      in.pwdata       = s.pwdata;
+      in.pstrb        = s.pstrb;
+      in.time_sync    = s.time_sync;
+      in.unit_idle    = s.unit_idle;
+      in.import_stale = s.import_stale;
+      in.cd_done      = s.cd_done;
+      in.cnt_inc      = s.cnt_inc;
+      in.snap_latch   = s.snap_latch;
+      in.snap_index   = s.snap_index;
+      in.tbl_ack      = '0;
+      in.tbl_rdata    = '0;
+      for (int u = 0; u < NUM_OWNERS; u++) begin
+        in.tbl_ack[u]   = s.ack[u];
+        in.tbl_rdata[u] = s.rdata[u];
+      end
+      return in;
+    endfunction
+
+    // pins of one clock against the model's outputs, then the model's clock
+    function void score(input csr_sample_t s);
+      m_csr_out_t                  e;
+      logic                        complete;
+      logic       [NUM_OWNERS-1:0] req_vector;
+      if (s.rst_n !== 1'b1) begin
+        model.outputs(1, e);
+        if (s.pready !== 1'b0 || s.pslverr !== 1'b0) begin
+          mismatch("PREADY/PSLVERR in reset", 64'({s.pready, s.pslverr}), 0);
+        end
+        if (s.cg_open !== e.cg_open) mismatch("cg_open in reset", 64'(s.cg_open), 64'(e.cg_open));
+        model.clock(model_inputs(s));
+        return;
+      end
+      if (!model.started) return;
+      model.outputs(0, e);
+      if (s.pready !== e.pready) mismatch("pready", 64'(s.pready), 64'(e.pready));
+      if (s.pslverr !== e.pslverr) mismatch("pslverr", 64'(s.pslverr), 64'(e.pslverr));
+      complete = e.pready && s.psel && s.penable;
+      if (complete && !s.pwrite && s.prdata !== e.prdata) begin
+        mismatch($sformatf("prdata at 0x%0h", s.paddr), 64'(s.prdata), 64'(e.prdata));
+      end
+      if (s.cmd !== e.cmd) mismatch("cmd", 64'(s.cmd), 64'(e.cmd));
+      if (s.now !== e.now) mismatch("now", 64'(s.now), 64'(e.now));
+      if (s.irq !== e.irq) mismatch("irq", 64'(s.irq), 64'(e.irq));
+      if (s.cg_open !== e.cg_open) mismatch("cg_open", 64'(s.cg_open), 64'(e.cg_open));
+      if (s.cfg !== e.cfg) begin
+        mismatches++;
+        $error("model: cfg differs, observed %p expected %p", s.cfg, e.cfg);
+      end
+      if (e.snap_known && s.snap_value !== e.snap_value) begin
+        mismatch("snap_value", 64'(s.snap_value), 64'(e.snap_value));
+      end
+      req_vector = e.tbl_req ? NUM_OWNERS'(1 << e.tbl_unit) : '0;
+      if (s.req !== req_vector) mismatch("table req", 64'(s.req), 64'(req_vector));
+      if (e.tbl_req) begin
+        if (s.we[e.tbl_unit] !== e.tbl_we || s.sel[e.tbl_unit] !== e.tbl_sel
+            || s.addr[e.tbl_unit] !== e.tbl_addr
+            || (e.tbl_we && s.wdata[e.tbl_unit] !== e.tbl_wdata)) begin
+          mismatches++;
+          $error("model: table request to unit %0d differs", e.tbl_unit);
+        end
+      end
+      model.clock(model_inputs(s));
+    endfunction
 
     // counter increments: 0 none, 1 sparse random, 2 every counter every clock
     task drive_increments();
@@ -949,11 +478,11 @@ package brg_csr_tb_pkg;
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
-      if (env.errors == 0 && env.model.errors == 0) begin
+      if (env.errors == 0 && env.mismatches == 0) begin
         $display("TEST PASSED %s", name);
       end else begin
         $error("TEST FAILED %s: %0d test errors, %0d model errors", name, env.errors,
-               env.model.errors);
+               env.mismatches);
       end
     endtask
 
@@ -964,9 +493,6 @@ package brg_csr_tb_pkg;
       logic [15:0] list[$];
       logic [31:0] data;
       logic [15:0] addr;
-      reg_kind_e kind;
-      logic [31:0] mask;
-      logic [31:0] reset;
       logic [15:0] unmapped[$] = '{
           16'h008C,
           16'h0090,
@@ -982,17 +508,16 @@ package brg_csr_tb_pkg;
           16'h0105
       };
 
-      rw_addresses(list);
+      env.model.rw_addresses(list);
 
       // reset values
       foreach (list[i]) begin
         env.read(list[i], data);
-        reg_info(list[i], kind, mask, reset);
-        env.check(data == (reset & mask), $sformatf("reset value of 0x%0h is 0x%0h", list[i], data
-                  ));
+        env.check(data == env.model.reset_value(int'(list[i])), $sformatf(
+                  "reset value of 0x%0h is 0x%0h", list[i], data));
       end
       env.read(REG_ID, data);
-      env.check(data == BRG_ID_VALUE, "ID value");
+      env.check(data == env.model.reset_value(env.model.address_of("ID")), "ID value");
       env.read(REG_STATUS, data);
       env.check(data[STATUS_IDLE] && data[STATUS_UNIT_IDLE+:NUM_UNITS] == '1, "STATUS after reset");
       env.read(REG_CMD, data);
@@ -1019,12 +544,15 @@ package brg_csr_tb_pkg;
       // unmapped addresses
       repeat (40) begin
         addr = 16'($urandom());
-        reg_info(addr, kind, mask, reset);
-        if (kind == KIND_UNMAPPED) unmapped.push_back(addr);
+        if (env.model.access(int'(addr)) == ACCESS_NONE) unmapped.push_back(addr);
       end
       foreach (unmapped[i]) begin
-        env.expect_error(1'b0, unmapped[i]);
-        env.expect_error(1'b1, unmapped[i]);
+        if (env.model.access(int'(unmapped[i])) == ACCESS_NONE) begin
+          env.expect_error(1'b0, unmapped[i]);
+          env.expect_error(1'b1, unmapped[i]);
+        end else begin
+          env.read(unmapped[i], data);
+        end
       end
 
       // table window errors while idle
@@ -1040,7 +568,7 @@ package brg_csr_tb_pkg;
       end
       for (int sel = 0; sel < NUM_TABLES; sel++) begin
         env.write(REG_TBL_SEL, sel);
-        env.write(REG_TBL_ADDR, table_size(sel));
+        env.write(REG_TBL_ADDR, env.model.table_size(sel));
         env.expect_error(1'b0, REG_TBL_DATA);
         env.write(REG_TBL_ADDR, 32'hFFFF);
         env.expect_error(1'b1, REG_TBL_DATA);
@@ -1075,13 +603,15 @@ package brg_csr_tb_pkg;
       logic         [31:0] written [int];
       int                  owner;
       int                  first;
+      int                  size;
       int                  logged  [NUM_OWNERS];
       tbl_request_t        request;
 
       for (int round = 0; round < 2; round++) begin
         for (int sel = 0; sel < NUM_TABLES; sel++) begin
-          owner = table_owner(sel);
-          first = (round == 0) ? table_size(sel) - 3 : $urandom_range(0, table_size(sel) - 3);
+          owner = env.model.table_owner(sel);
+          size  = env.model.table_size(sel);
+          first = (round == 0) ? size - 3 : $urandom_range(0, size - 3);
           foreach (logged[u]) logged[u] = env.responder[u].log.size();
 
           // writes with auto-increment
@@ -1101,7 +631,7 @@ package brg_csr_tb_pkg;
           end
           env.read(REG_TBL_ADDR, data);
           env.check(data == first + 3, "TBL_ADDR after three accesses");
-          if (first + 3 == table_size(sel)) begin
+          if (first + 3 == env.model.table_size(sel)) begin
             env.expect_error(1'b1, REG_TBL_DATA);
             env.read(REG_TBL_ADDR, data);
             env.check(data == first + 3, "TBL_ADDR moved past the table end");
@@ -1504,7 +1034,7 @@ package brg_csr_tb_pkg;
       int          choice;
       logic [ 3:0] strobe;
 
-      rw_addresses(list);
+      env.model.rw_addresses(list);
       env.inc_mode = 1;
       env.inc_density = 10;
       repeat (1500) begin
@@ -1850,6 +1380,37 @@ package brg_csr_tb_pkg;
       header_value("BRG_TBL_BASELINE_ADDR(7, 3)", int'(TBL_BASELINE_SIZE - 1));
       env.check(header_checks == brg_regs_count(), $sformatf(
                 "%0d header values compared of %0d", header_checks, brg_regs_count()));
+      header_against_model();
+    endtask
+
+    // addresses, field masks and the ID of the header against the block model
+    task header_against_model();
+      m_reg_t r;
+      longint value;
+      int     compared;
+      string  symbol;
+      compared = 0;
+      foreach (env.model.map[i]) begin
+        r      = env.model.map[i];
+        symbol = {"BRG_REG_", r.name};
+        if (brg_regs_lookup(symbol, value) == 0) begin
+          env.check(0, $sformatf("%s missing from the header check", symbol));
+        end else begin
+          env.check(value == longint'(r.addr), $sformatf(
+                    "%s is 0x%0h in the header, 0x%0h in the model", symbol, value, r.addr));
+          compared++;
+        end
+        symbol = {"BRG_", r.name, "_MASK"};
+        if (r.access == ACCESS_RW && r.count == 1 && brg_regs_lookup(symbol, value) != 0) begin
+          env.check(value == longint'(r.mask), $sformatf(
+                    "%s is 0x%0h in the header, 0x%0h in the model", symbol, value, r.mask));
+          compared++;
+        end
+      end
+      void'(brg_regs_lookup("BRG_ID_VALUE", value));
+      env.check(value == longint'(env.model.reset_value(env.model.address_of("ID"))),
+                "BRG_ID_VALUE differs from the model");
+      $display("header against the model: %0d values compared", compared + 1);
     endtask
   endclass
 

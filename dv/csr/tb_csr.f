@@ -13,6 +13,7 @@ rtl/csr/brg_csr_snapshot.sv
 rtl/csr/brg_csr.sv
 rtl/csr/brg_csr_checker.sv
 dv/csr/brg_csr_tb_if.sv
+dv/model/brg_model_pkg.sv
 dv/csr/brg_csr_tb_pkg.sv
 dv/csr/tb_csr.sv
 dv/csr/brg_regs_check.c

@@ -703,6 +703,547 @@ package brg_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Register block: map, access rules, counters, time base, gates, irq
+  // ---------------------------------------------------------------------------
+  localparam int CSR_SETTLE_CLOCKS = 3;
+
+  typedef enum {
+    ACCESS_NONE,
+    ACCESS_RW,
+    ACCESS_RO,
+    ACCESS_WO,
+    ACCESS_W1C,
+    ACCESS_TABLE
+  } m_access_e;
+
+  typedef struct {
+    string                                name;
+    int                                   addr;
+    int                                   count;
+    m_access_e                            access;
+    bit [31:0]                            mask;
+    bit [31:0]                            reset;
+  }                                     m_reg_t;
+
+  // pins of one clock, as sampled at its closing edge
+  typedef struct {
+    logic                                 rst_n;
+    logic                                 psel;
+    logic                                 penable;
+    logic                                 pwrite;
+    logic [15:0]                          paddr;
+    logic [31:0]                          pwdata;
+    logic [3:0]                           pstrb;
+    logic                                 time_sync;
+    logic [NUM_UNITS-1:0]                 unit_idle;
+    logic [NUM_IMPORTS-1:0]               import_stale;
+    logic                                 cd_done;
+    logic [NUM_CNT-1:0][CNT_INC_W-1:0]    cnt_inc;
+    logic                                 snap_latch;
+    logic [CNT_IDX_W-1:0]                 snap_index;
+    logic [NUM_UNITS-1:0]                 tbl_ack;
+    logic [NUM_UNITS-1:0][TBL_DATA_W-1:0] tbl_rdata;
+  } m_csr_in_t;
+
+  // outputs expected in one clock
+  typedef struct {
+    bit                  pready;
+    bit                  pslverr;
+    bit [31:0]           prdata;
+    cmd_t                cmd;
+    bit [COARSE_W-1:0]   now;
+    bit                  irq;
+    bit [NUM_UNITS-1:0]  cg_open;
+    cfg_t                cfg;
+    bit                  snap_known;
+    bit [CNT_W-1:0]      snap_value;
+    bit                  tbl_req;
+    int                  tbl_unit;
+    bit                  tbl_we;
+    bit [TBL_SEL_W-1:0]  tbl_sel;
+    bit [TBL_ADDR_W-1:0] tbl_addr;
+    bit [TBL_DATA_W-1:0] tbl_wdata;
+  } m_csr_out_t;
+
+  typedef enum {
+    APB_IDLE,
+    APB_WAIT,
+    APB_RESPOND
+  } m_apb_e;
+
+  class brg_csr_model;
+    m_reg_t               map[$];
+    int                   addr_of[string];
+    bit                   started;
+    bit [31:0]            value[int];
+    bit [NUM_IRQ-1:0]     irq_status;
+    bit                   irq_q;
+    bit [COARSE_W-1:0]    now;
+    bit [COARSE_W-33:0]   now_high;
+    bit                   load_q;
+    bit                   sync_prev;
+    cmd_t                 cmd_q;
+    bit                   clear_q;
+    int                   settle;
+    bit [CNT_W-1:0]       counter[NUM_CNT];
+    bit [CNT_W-1:0]       shadow[NUM_CNT];
+    bit                   shadow_known;
+    bit [CNT_W-1:0]       snap_q;
+    bit                   snap_known;
+    bit                   cd_prev;
+    bit [NUM_IMPORTS-1:0] stale_prev;
+    m_apb_e               apb;
+    bit                   error_q;
+    bit [31:0]            rdata_q;
+    bit                   req_q;
+    int                   req_unit;
+    bit                   req_we;
+    bit [TBL_SEL_W-1:0]   req_sel;
+    bit [TBL_ADDR_W-1:0]  req_addr;
+    bit [TBL_DATA_W-1:0]  req_wdata;
+
+    function new();
+      build_map();
+      started      = 0;
+      shadow_known = 0;
+      snap_known   = 0;
+    endfunction
+
+    // ---- register map -----------------------------------------------------------
+    function void add(string name, int addr, int count, m_access_e access, bit [31:0] mask,
+                      bit [31:0] reset);
+      m_reg_t r;
+      r.name   = name;
+      r.addr   = addr;
+      r.count  = count;
+      r.access = access;
+      r.mask   = mask;
+      r.reset  = reset;
+      map.push_back(r);
+      addr_of[name] = addr;
+    endfunction
+
+    function void build_map();
+      add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_01FF, 32'h0000_0000);
+      add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
+      add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
+      add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
+      add("IRQ_MASK",      'h0014, 1,  ACCESS_RW,    32'h0000_01FF, 32'h0000_0000);
+      add("SECTOR_ID",     'h0018, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0000);
+      add("CG_CTRL",       'h001C, 1,  ACCESS_RW,    32'h07FF_0001, 32'h0000_0001);
+      add("TIME_PRESET_L", 'h0020, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
+      add("TIME_PRESET_H", 'h0024, 1,  ACCESS_RW,    32'h0000_0FFF, 32'h0000_0000);
+      add("TIME_NOW_L",    'h0028, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
+      add("TIME_NOW_H",    'h002C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
+      add("BASELINE_HOLD", 'h0030, 1,  ACCESS_RW,    32'h0000_00FF, 32'h0000_0008);
+      add("PILEUP_STEP",   'h0034, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0190);
+      add("PILEUP_LEN",    'h0038, 1,  ACCESS_RW,    32'h0000_00FF, 32'h0000_0020);
+      add("FREEZE_MAX",    'h003C, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0400);
+      add("BLOCK_KERNEL",  'h0040, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
+      add("E_LOW",         'h0044, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
+      add("E_HIGH",        'h0048, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_FFFF);
+      add("FLOOD_BLOCK",   'h004C, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0000);
+      add("SPEC_SHIFT",    'h0050, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0000);
+      add("CD_BLOCK",      'h0054, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0000);
+      add("CD_LOG2",       'h0058, 1,  ACCESS_RW,    32'h0000_001F, 32'h0000_0010);
+      add("MATCH_OFFSET",  'h005C, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
+      add("MATCH_TOL",     'h0060, 1,  ACCESS_RW,    32'h0000_00FF, 32'h0000_0008);
+      add("HIT_TIMEOUT",   'h0064, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0800);
+      add("SORT_LATENCY",  'h0068, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0400);
+      add("WM_INTERVAL",   'h006C, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0100);
+      add("STALE_LIMIT",   'h0070, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0400);
+      add("WINDOW",        'h0074, 1,  ACCESS_RW,    32'h0000_001F, 32'h0000_0004);
+      add("FAN",           'h0078, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_FFFE);
+      add("DELAY_OFFSET",  'h007C, 1,  ACCESS_RW,    32'h0000_03FF, 32'h0000_0200);
+      add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
+      add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
+      add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
+      add("TRIG_THRESH",   'h00A0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_00C8);
+      add("REARM_THRESH",  'h00C0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0064);
+      add("IMPORT_CFG",    'h00E0, 8,  ACCESS_RW,    32'h0000_00F3, 32'h0000_0000);
+      add("TBL_SEL",       'h0100, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0000);
+      add("TBL_ADDR",      'h0104, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
+      add("TBL_DATA",      'h0108, 1,  ACCESS_TABLE, 32'hFFFF_FFFF, 32'h0000_0000);
+      add("SPEC_SEL",      'h0180, 32, ACCESS_RW,    32'h0001_07FF, 32'h0000_0000);
+      add("COUNTER",       'h0200, 64, ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
+    endfunction
+
+    // register at an address; misaligned and unlisted addresses find none
+    function bit lookup(int addr, output m_reg_t r);
+      if (addr % 4 != 0) return 0;
+      foreach (map[i]) begin
+        if (addr >= map[i].addr && addr < map[i].addr + 4 * map[i].count) begin
+          r = map[i];
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function m_access_e access(int addr);
+      m_reg_t r;
+      if (!lookup(addr, r)) return ACCESS_NONE;
+      return r.access;
+    endfunction
+
+    function bit [31:0] field_mask(int addr);
+      m_reg_t r;
+      if (!lookup(addr, r)) return '0;
+      return r.mask;
+    endfunction
+
+    function bit [31:0] reset_value(int addr);
+      m_reg_t r;
+      if (!lookup(addr, r)) return '0;
+      return r.reset;
+    endfunction
+
+    function int address_of(string name, int index = 0);
+      return addr_of[name] + 4 * index;
+    endfunction
+
+    function void rw_addresses(ref logic [15:0] list[$]);
+      list.delete();
+      foreach (map[i]) begin
+        if (map[i].access == ACCESS_RW) begin
+          for (int k = 0; k < map[i].count; k++) list.push_back(16'(map[i].addr + 4 * k));
+        end
+      end
+    endfunction
+
+    // ---- table list ---------------------------------------------------------------
+    function int table_owner(int sel);
+      case (sel)
+        0, 1:    return U_PULSE;
+        2:       return U_ANGER;
+        3, 6, 7: return U_ENERGY;
+        4:       return U_MATCH;
+        5, 8:    return U_TDC;
+        9:       return U_INGEST;
+        default: return -1;
+      endcase
+    endfunction
+
+    function int table_size(int sel);
+      case (sel)
+        0:       return 512;
+        1:       return 32;
+        2:       return 32768;
+        3, 4:    return 2048;
+        5:       return 1024;
+        6, 7:    return 4096;
+        8:       return 128;
+        9:       return 32;
+        default: return 0;
+      endcase
+    endfunction
+
+    // ---- state --------------------------------------------------------------------
+    function void reset();
+      value.delete();
+      foreach (map[i]) begin
+        if (map[i].access == ACCESS_RW) begin
+          for (int k = 0; k < map[i].count; k++) value[map[i].addr + 4 * k] = map[i].reset;
+        end
+      end
+      irq_status = '0;
+      irq_q      = 0;
+      now        = '0;
+      now_high   = '0;
+      load_q     = 0;
+      cmd_q      = '0;
+      clear_q    = 0;
+      settle     = 0;
+      foreach (counter[i]) counter[i] = '0;
+      cd_prev    = 0;
+      stale_prev = '0;
+      apb        = APB_IDLE;
+      error_q    = 0;
+      rdata_q    = '0;
+      req_q      = 0;
+      started    = 1;
+    endfunction
+
+    function bit [31:0] reg_value(string name, int index = 0);
+      return value[address_of(name, index)];
+    endfunction
+
+    function bit idle(logic [NUM_UNITS-1:0] unit_idle);
+      return !reg_value("CTRL")[0] && (&unit_idle) && settle == 0;
+    endfunction
+
+    function bit [COARSE_W-1:0] preset();
+      return {reg_value("TIME_PRESET_H")[COARSE_W-33:0], reg_value("TIME_PRESET_L")};
+    endfunction
+
+    function bit [NUM_UNITS-1:0] cg_open();
+      bit [31:0] cg;
+      cg = reg_value("CG_CTRL");
+      return {NUM_UNITS{!cg[0]}} | cg[16+:NUM_UNITS];
+    endfunction
+
+    // configuration port
+    function cfg_t port_cfg();
+      cfg_t      c;
+      bit [31:0] ctrl;
+      bit [31:0] entry;
+      ctrl                = reg_value("CTRL");
+      c.run               = ctrl[0];
+      c.reject_both       = ctrl[1];
+      c.flood_window_only = ctrl[2];
+      c.cd_mode           = ctrl[3];
+      c.delayed_enable    = ctrl[4];
+      c.tag_enable        = ctrl[5];
+      c.snap_periodic     = ctrl[6];
+      c.gate_rise         = ctrl[7];
+      c.gate_fall         = ctrl[8];
+      c.sector_id         = reg_value("SECTOR_ID")[3:0];
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];
+        c.rearm_thresh[b] = reg_value("REARM_THRESH", b)[15:0];
+        c.block_kernel[b] = reg_value("BLOCK_KERNEL")[4*b+:4];
+      end
+      c.baseline_hold = reg_value("BASELINE_HOLD")[7:0];
+      c.pileup_step   = reg_value("PILEUP_STEP")[15:0];
+      c.freeze_max    = reg_value("FREEZE_MAX")[15:0];
+      c.pileup_len    = reg_value("PILEUP_LEN")[7:0];
+      c.e_low         = reg_value("E_LOW")[15:0];
+      c.e_high        = reg_value("E_HIGH")[15:0];
+      c.flood_block   = reg_value("FLOOD_BLOCK")[2:0];
+      c.spec_shift    = reg_value("SPEC_SHIFT")[3:0];
+      for (int i = 0; i < SPEC_SELECTS; i++) begin
+        entry                 = reg_value("SPEC_SEL", i);
+        c.spec_sel[i].enable  = entry[16];
+        c.spec_sel[i].crystal = entry[10:0];
+      end
+      c.cd_block     = reg_value("CD_BLOCK")[2:0];
+      c.cd_log2      = reg_value("CD_LOG2")[4:0];
+      c.match_offset = reg_value("MATCH_OFFSET")[15:0];
+      c.match_tol    = reg_value("MATCH_TOL")[7:0];
+      c.hit_timeout  = reg_value("HIT_TIMEOUT")[15:0];
+      c.sort_latency = reg_value("SORT_LATENCY")[15:0];
+      c.wm_interval  = reg_value("WM_INTERVAL")[15:0];
+      c.stale_limit  = reg_value("STALE_LIMIT")[15:0];
+      for (int i = 0; i < NUM_IMPORTS; i++) begin
+        entry               = reg_value("IMPORT_CFG", i);
+        c.imports[i].enable = entry[0];
+        c.imports[i].owned  = entry[1];
+        c.imports[i].sector = entry[7:4];
+      end
+      c.window        = reg_value("WINDOW")[4:0];
+      c.fan           = reg_value("FAN")[15:0];
+      c.delay_offset  = reg_value("DELAY_OFFSET")[9:0];
+      c.lm_eshift     = reg_value("LM_ESHIFT")[3:0];
+      c.tag_interval  = reg_value("TAG_INTERVAL");
+      c.snap_interval = reg_value("SNAP_INTERVAL");
+      return c;
+    endfunction
+
+    // ---- one access -----------------------------------------------------------------
+    // error, read value and table go-ahead of a transfer in its setup clock
+    function void decode(m_csr_in_t in, bit idle_now, output bit error, output bit go,
+                         output bit [31:0] data);
+      m_reg_t r;
+      int     sel;
+      int     addr;
+      addr  = int'(in.paddr);
+      error = 0;
+      go    = 0;
+      data  = '0;
+      if (!lookup(addr, r)) begin
+        error = 1;
+        return;
+      end
+      case (r.access)
+        ACCESS_RW:  data = value[addr];
+        ACCESS_WO:  data = '0;
+        ACCESS_W1C: data = 32'(irq_status);
+        ACCESS_RO: begin
+          error = in.pwrite;
+          case (r.name)
+            "ID":         data = r.reset;
+            "TIME_NOW_L": data = now[31:0];
+            "TIME_NOW_H": data = 32'(now_high);
+            "COUNTER":    data = counter[(addr-r.addr)/4];
+            "STATUS": begin
+              data[0]     = idle_now;
+              data[1]     = in.cd_done;
+              data[15:8]  = in.import_stale;
+              data[26:16] = in.unit_idle;
+            end
+            default: ;
+          endcase
+        end
+        ACCESS_TABLE: begin
+          sel   = int'(reg_value("TBL_SEL"));
+          error = !idle_now || table_owner(sel) < 0 ||
+                  int'(reg_value("TBL_ADDR")) >= table_size(sel) || (in.pwrite && in.pstrb != 4'hF);
+          go    = !error;
+        end
+        default: error = 1;
+      endcase
+      if (error) data = '0;
+    endfunction
+
+    function bit [31:0] byte_mask(logic [3:0] strb);
+      bit [31:0] mask;
+      for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{strb[i] === 1'b1}};
+      return mask;
+    endfunction
+
+    // ---- outputs of the present clock -------------------------------------------------
+    function void outputs(bit in_reset, output m_csr_out_t e);
+      e            = '{default: '0};
+      e.cg_open    = in_reset ? '1 : cg_open();
+      if (in_reset) return;
+      e.pready     = apb == APB_RESPOND;
+      e.pslverr    = apb == APB_RESPOND && error_q;
+      e.prdata     = rdata_q;
+      e.cmd        = cmd_q;
+      e.now        = now;
+      e.irq        = irq_q;
+      e.cfg        = port_cfg();
+      e.snap_known = snap_known;
+      e.snap_value = snap_q;
+      e.tbl_req    = req_q;
+      e.tbl_unit   = req_unit;
+      e.tbl_we     = req_we;
+      e.tbl_sel    = req_sel;
+      e.tbl_addr   = req_addr;
+      e.tbl_wdata  = req_wdata;
+    endfunction
+
+    // ---- end of one clock -------------------------------------------------------------
+    function void clock(m_csr_in_t in);
+      bit               idle_now;
+      bit               complete;
+      bit               write_done;
+      bit [6:0]         command;
+      bit [NUM_IRQ-1:0] set;
+      bit [NUM_IRQ-1:0] clear;
+      bit               sync_rise;
+      bit               pass;
+      bit               error;
+      bit               go;
+      bit [31:0]        data;
+      m_reg_t           r;
+      int               addr;
+
+      if (in.rst_n !== 1'b1) begin
+        reset();
+        sync_prev = in.time_sync;
+        if (shadow_known) snap_q = shadow[in.snap_index];
+        snap_known = shadow_known;
+        return;
+      end
+      if (!started) return;
+
+      idle_now   = idle(in.unit_idle);
+      complete   = apb == APB_RESPOND && in.psel && in.penable;
+      write_done = complete && in.pwrite && !error_q;
+      addr       = int'(in.paddr);
+      command    = '0;
+      clear      = '0;
+      if (write_done && access(addr) == ACCESS_WO) command = 7'(in.pwdata & byte_mask(in.pstrb));
+      if (write_done && access(addr) == ACCESS_W1C) begin
+        clear = NUM_IRQ'(in.pwdata & byte_mask(in.pstrb));
+      end
+      sync_rise = in.time_sync && !sync_prev;
+      pass      = command[CMD_FLOOD_CLEAR] || command[CMD_SPEC_CLEAR] || command[CMD_CD_BUILD] ||
+                  command[CMD_CD_CLEAR];
+
+      // interrupt events
+      set                   = '0;
+      set[IRQ_TIME_IGNORED] = (sync_rise || command[CMD_TIME_LOAD]) && !idle_now;
+      set[IRQ_CMD_IGNORED]  = pass && !idle_now;
+      set[IRQ_CD_DONE]      = in.cd_done && !cd_prev;
+      set[IRQ_IMPORT_STALE] = |(in.import_stale & ~stale_prev);
+      set[IRQ_LM_DROP]      = in.cnt_inc[CNT_LM_DROP_PROMPT] != 0 ||
+                              in.cnt_inc[CNT_LM_DROP_DELAYED] != 0 ||
+                              in.cnt_inc[CNT_LM_DROP_TAG] != 0 ||
+                              in.cnt_inc[CNT_LM_DROP_SNAPSHOT] != 0;
+      set[IRQ_QUEUE_OVF]    = in.cnt_inc[CNT_QUEUE_OVF] != 0;
+      set[IRQ_SORT_LATE]    = in.cnt_inc[CNT_SORT_LATE] != 0;
+      set[IRQ_IMPORT_ORDER] = in.cnt_inc[CNT_IMPORT_ORDER] != 0;
+      set[IRQ_STROBE_ERR]   = in.cnt_inc[CNT_STROBE_ERR] != 0;
+
+      // transfer phases
+      req_q = 0;
+      case (apb)
+        APB_IDLE: begin
+          if (in.psel) begin
+            decode(in, idle_now, error, go, data);
+            error_q = error;
+            if (!in.pwrite) rdata_q = data;
+            if (!in.pwrite && addr == address_of("TIME_NOW_L")) now_high = now[COARSE_W-1:32];
+            if (go) begin
+              req_q     = 1;
+              req_unit  = table_owner(int'(reg_value("TBL_SEL")));
+              req_we    = in.pwrite;
+              req_sel   = TBL_SEL_W'(reg_value("TBL_SEL"));
+              req_addr  = TBL_ADDR_W'(reg_value("TBL_ADDR"));
+              req_wdata = in.pwdata;
+              apb       = APB_WAIT;
+            end else begin
+              apb = APB_RESPOND;
+            end
+          end
+        end
+        APB_WAIT: begin
+          if (in.tbl_ack[req_unit]) begin
+            if (!req_we) rdata_q = in.tbl_rdata[req_unit];
+            apb = APB_RESPOND;
+          end
+        end
+        default: apb = APB_IDLE;
+      endcase
+
+      // time base and commands
+      now               = load_q ? preset() : now + 1'b1;
+      load_q            = (sync_rise || command[CMD_TIME_LOAD]) && idle_now;
+      sync_prev         = in.time_sync;
+      cmd_q.time_load   = load_q;
+      cmd_q.snapshot    = command[CMD_SNAPSHOT];
+      cmd_q.flood_clear = command[CMD_FLOOD_CLEAR] && idle_now;
+      cmd_q.spec_clear  = command[CMD_SPEC_CLEAR] && idle_now;
+      cmd_q.cd_build    = command[CMD_CD_BUILD] && idle_now;
+      cmd_q.cd_clear    = command[CMD_CD_CLEAR] && idle_now;
+      if (pass && idle_now) settle = CSR_SETTLE_CLOCKS;
+      else if (settle > 0) settle--;
+
+      // snapshot shadow, counters
+      if (shadow_known) snap_q = shadow[in.snap_index];
+      snap_known = shadow_known;
+      if (in.snap_latch) begin
+        shadow       = counter;
+        shadow_known = 1;
+      end
+      // Every index counts what its port adds. Indices without a named counter read
+      // as zero in the block because no unit drives them.
+      for (int i = 0; i < NUM_CNT; i++) begin
+        counter[i] = (clear_q ? '0 : counter[i]) + CNT_W'(in.cnt_inc[i]);
+      end
+      clear_q = command[CMD_CNT_CLEAR];
+
+      // interrupts
+      irq_q      = |(irq_status & reg_value("IRQ_MASK")[NUM_IRQ-1:0]);
+      irq_status = (irq_status & ~clear) | set;
+      cd_prev    = in.cd_done;
+      stale_prev = in.import_stale;
+
+      // register file at the end of the access clock
+      if (complete && !error_q && access(addr) == ACCESS_TABLE) begin
+        value[address_of("TBL_ADDR")] = (reg_value("TBL_ADDR") + 1) & 32'h0000_FFFF;
+      end else if (write_done && access(addr) == ACCESS_RW) begin
+        void'(lookup(addr, r));
+        value[addr] = ((value[addr] & ~byte_mask(in.pstrb)) | (in.pwdata & byte_mask(in.pstrb))) &
+                      r.mask;
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Anger arithmetic, crystal lookup, gain and window
   // ---------------------------------------------------------------------------
   class brg_anger_model;
