@@ -156,16 +156,85 @@ and fails when a point is never hit or has no record in the data.
 
 The pulse engine, the exchange (with the sorter), the coincidence and list-mode
 units, and the register block have testbenches of their own in ``dv/pulse``,
-``dv/xchg``, ``dv/coinc`` and ``dv/csr``. Each checks its unit against a
-reference model written from the specification. These models were written by
-the units' designers, so they are not independent of the RTL in the way the
-top-level model is, and the top-level tests are the independent check.
+``dv/xchg``, ``dv/coinc`` and ``dv/csr``. The pulse engine and register block
+testbenches take every expected value from the unit stages of the block model
+in ``dv/model/brg_model_pkg.sv``, which is written from the specification and
+is also the reference of the top-level tests. The exchange and coincidence
+testbenches check against models written by the units' designers, so they are
+not independent of the RTL in the way the block model is.
 
-The pulse engine testbench follows the test method of the filter accelerator
-reference (section 3.6): generated corner cases (every kernel type at lengths
-1, 2, 3, 31 and 32 with N of 1, 2 and 4, offsets 0 and 63, stalls in every
-phase, the store and index wraps) and long random streams, checked against
-integer arithmetic on the host.
+2.3.1 Pulse engine
+~~~~~~~~~~~~~~~~~~
+
+The testbench stands in for the ingest. It drives the store writes, the
+trigger records and the decided indices, and every kernel table write is also
+made in the model configuration. The model stage ``brg_pulse_unit_model``
+holds the written samples, the trigger queue with the pile-up marking of both
+policies, the start conditions, the stale rule and the filter arithmetic
+(outputs, peak pick and baseline correction). The checks are listed below.
+
+===============================================================  ========================
+Check                                                            Expected value from
+===============================================================  ========================
+records leave in queue order (block and coarse time)             model queue
+pile-up records carry the pile-up status and zero lanes          marking at queue entry
+ok and stale records leave only after their start conditions     start conditions
+a stale record is stale by the time it leaves                    stale rule
+an ok record is not stale at the write that made it ready        stale rule
+lane values of every ok record                                   filter arithmetic
+a trigger is dropped only while 16 records are held              model queue
+QUEUE_OVF, STALE, PILEUP and PE_EVENTS totals                    model counts
+descriptor and coefficient read-back, also after reset           model table contents
+===============================================================  ========================
+
+The start of a record is not visible at the unit's ports, so the stale rule is
+checked at both ends of the interval in which the start can fall. The directed
+limits of the tests (48 clocks per reference trigger, a core gate duty under
+20%, a stall seen in every state of the address generator) are stated in the
+tests themselves.
+
+The generated corner cases follow the test method of the filter accelerator
+reference (section 3.6): every kernel type at lengths 1, 2, 3, 31 and 32 with N
+of 1, 2 and 4, offsets 0 and 63, stalls in every phase, the store and index
+wraps, and long random streams. The model configuration and ingest stage are
+built without drawing from the stimulus thread's generator, so each listed seed
+gives the stimulus it was chosen for.
+
+2.3.2 Register block
+~~~~~~~~~~~~~~~~~~~~
+
+The testbench drives APB transfers, the unit idle, import stale and
+code-density inputs, ``time_sync``, counter increments and snapshot latches,
+and six stand-in table owners that answer after one to eight clocks. The model
+stage ``brg_csr_model`` holds its own copy of the register map of the interface
+specification, section 6.1 (address, access type, field mask and reset
+value), and the table list of section 9.1. It is stepped in every clock with
+the sampled pins, and the outputs below are compared with its prediction.
+
+==============================  ================================================
+Output                          Compared
+==============================  ================================================
+``pready``, ``pslverr``         every clock, low during reset
+``prdata``                      in the access clock of every read
+``cmd``, ``now``, ``irq``       every clock outside reset
+``cg_open``                     every clock, all ones during reset
+``cfg``                         every clock outside reset, every field
+``snap_value``                  every clock after the first snapshot latch
+table requests                  owner, direction, TBL_SEL, TBL_ADDR and data
+==============================  ================================================
+
+The directed tests take the reset values, the read-write addresses, the table
+sizes and the table owners from the model. The header test compares every
+symbol of ``sw/brg_regs.h`` with the RTL packages, and the register addresses,
+field masks and ID with the model's map.
+
+The model counts whatever a unit adds at every counter index. Indices 50 to 63
+read as zero in the block because no unit drives them, which the unit
+testbench does not show. The model takes the following timing, which the
+specification leaves to the unit: a read returns the value held in the setup
+clock, ``snap_value`` follows ``snap_index`` by one clock, and a ``time_sync``
+load shows in ``now`` two clocks after the first high clock, as a TIME_LOAD
+command does after its access phase.
 
 3 Formal Proofs
 ===============
