@@ -518,6 +518,9 @@ package brg_csr_tb_pkg;
       end
       env.read(REG_ID, data);
       env.check(data == env.model.reset_value(env.model.address_of("ID")), "ID value");
+      addr = 16'(env.model.address_of("VERSION"));
+      env.read(addr, data);
+      env.check(data == env.model.reset_value(int'(addr)), $sformatf("VERSION value 0x%0h", data));
       env.read(REG_STATUS, data);
       env.check(data[STATUS_IDLE] && data[STATUS_UNIT_IDLE+:NUM_UNITS] == '1, "STATUS after reset");
       env.read(REG_CMD, data);
@@ -535,6 +538,7 @@ package brg_csr_tb_pkg;
 
       // writes to read-only registers
       env.expect_error(1'b1, REG_ID);
+      env.expect_error(1'b1, 16'(env.model.address_of("VERSION")));
       env.expect_error(1'b1, REG_STATUS);
       env.expect_error(1'b1, REG_TIME_NOW_L);
       env.expect_error(1'b1, REG_TIME_NOW_H);
