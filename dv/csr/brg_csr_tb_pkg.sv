@@ -848,6 +848,17 @@ package brg_csr_tb_pkg;
         env.check(!data[IRQ_CMD_IGNORED], "accepted command flagged");
       end
 
+      // IDLE clear for exactly three clocks, reads back to back at both clock parities
+      for (int offset = 0; offset < 2; offset++) begin
+        env.write(REG_CMD, 32'h1 << CMD_FLOOD_CLEAR);
+        env.clocks(offset);
+        for (int k = 0; k < 3; k++) begin
+          env.read(REG_STATUS, data);
+          env.check(data[STATUS_IDLE] == (offset + 2 * k > 2), $sformatf(
+                    "IDLE %0d in read %0d, offset %0d", data[STATUS_IDLE], k, offset));
+        end
+      end
+
       // always accepted
       env.write(REG_CTRL, 32'h1 << CTRL_RUN);
       env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
