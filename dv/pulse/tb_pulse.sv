@@ -476,6 +476,34 @@ module tb_pulse;
     wait_samples(100);
   endtask
 
+  // under reject-both, a close trigger behind a dropped one marks the record still queued
+  task automatic test_reject_dropped();
+    longint first;
+    gap_min = 4;
+    gap_max = 4;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_GENERAL, 4, 1, 0));
+    end
+    cfg.reject_both = 1'b1;
+    cfg.pileup_len  = 8'd4;
+    strobes_on = 1;
+    wait_samples(20);
+    foreach (decided_cap[block]) decided_cap[block] = next_sample;
+    first = next_sample + 1;
+    request(first, 0);
+    for (int round = 0; round < 3; round++) begin
+      for (int block = 1; block < NUM_BLOCKS; block++) begin
+        if (round < 2 || block == 1) request(first + 1 + round * 5, block);
+      end
+    end
+    request(first + 20, 0);
+    request(first + 22, 0);
+    wait_samples(40);
+    if (board.drop_count != 2) board.fail($sformatf("%0d drops, expected 2", board.drop_count));
+    foreach (decided_cap[block]) decided_cap[block] = 64'h7fff_ffff_ffff;
+    wait_samples(100);
+  endtask
+
   // windows lost before start, including the worst-case service limit
   task automatic test_stale();
     pe_kernel general;
@@ -707,6 +735,7 @@ module tb_pulse;
       "duty":         test_duty();
       "random":       test_random();
       "tie":          test_tie();
+      "reject_dropped": test_reject_dropped();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
