@@ -4,6 +4,7 @@
 
 module tb_pulse;
   import brg_pkg::*;
+  import brg_model_pkg::*;
   import pe_tb_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -48,43 +49,44 @@ module tb_pulse;
   // ---------------------------------------------------------------------------
   // Testbench state
   // ---------------------------------------------------------------------------
-  pe_model      model;
-  pe_scoreboard board;
-  pe_kernel     slot_kernel[KERNEL_SLOTS];
-  pe_trigger    previous[NUM_BLOCKS];
-  pe_trigger    pending[NUM_BLOCKS][$];
-  pe_trigger    driven;
+  brg_model_cfg        mcfg;
+  brg_ingest_model     mingest;
+  brg_pulse_unit_model pulse_model;
+  pe_scoreboard        board;
+  pe_kernel            slot_kernel[KERNEL_SLOTS];
+  pe_trigger           pending[NUM_BLOCKS][$];
+  pe_trigger           driven;
 
   typedef struct {
     int block;
     bit tail;
   } request_t;
 
-  request_t     requests[longint][$];
-  lanes_t       forced[longint];
-  longint       cycle;
-  longint       next_sample;
-  longint       written;
-  bit           written_any;
-  longint       decided[NUM_BLOCKS];
-  longint       decided_cap[NUM_BLOCKS];
-  longint       last_trigger[NUM_BLOCKS];
-  bit           last_trigger_valid[NUM_BLOCKS];
-  bit           strobes_on;
-  int           gap_min;
-  int           gap_max;
-  int           gap_count;
-  longint       watchdog_limit;
-  longint       busy_clocks;
-  longint       start_count;
-  longint       first_start_cycle;
-  longint       last_start_cycle;
-  longint       stall_by_state[8];
-  int           queue_ovf_total;
-  int           stale_total;
-  int           pileup_total;
-  int           events_total;
-  string        test_name;
+  request_t            requests[longint][$];
+  lanes_t              forced[longint];
+  longint              cycle;
+  longint              next_sample;
+  longint              written;
+  bit                  written_any;
+  longint              decided[NUM_BLOCKS];
+  longint              decided_cap[NUM_BLOCKS];
+  longint              last_trigger[NUM_BLOCKS];
+  bit                  last_trigger_valid[NUM_BLOCKS];
+  bit                  strobes_on;
+  int                  gap_min;
+  int                  gap_max;
+  int                  gap_count;
+  longint              watchdog_limit;
+  longint              busy_clocks;
+  longint              start_count;
+  longint              first_start_cycle;
+  longint              last_start_cycle;
+  longint              stall_by_state[8];
+  int                  queue_ovf_total;
+  int                  stale_total;
+  int                  pileup_total;
+  int                  events_total;
+  string               test_name;
 
   function automatic logic [15:0] index_of(longint sample);
     return 16'(sample);
@@ -115,7 +117,7 @@ module tb_pulse;
     ingest.store_we    = 1'b1;
     ingest.store_index = index_of(next_sample);
     ingest.store_word  = words;
-    model.write(next_sample, values);
+    pulse_model.store(next_sample, values);
 
     if (requests.exists(next_sample)) begin
       request_t due[$];
@@ -195,14 +197,13 @@ module tb_pulse;
              test_name, cycle, board.expected.size(), board.checked);
     end
     if (rst_n) begin
+      mcfg.take_pulse_cfg(cfg);
       if (ingest.trig_valid && driven != null) begin
-        driven.dropped = (inc_queue_ovf != 0);
-        board.queued(driven, previous[driven.block], cfg.reject_both);
-        previous[driven.block] = driven;
+        board.queued(driven, inc_queue_ovf != 0);
       end else if (inc_queue_ovf != 0) begin
         board.fail("queue overflow counted without a trigger");
       end
-      board.track(written, ingest.decided_index, int'(cfg.pileup_len));
+      board.track(written, decided);
       if (events.valid) begin
         board.observe(events.data, written);
       end
@@ -239,6 +240,7 @@ module tb_pulse;
     tbl.sel   = sel;
     tbl.addr  = TBL_ADDR_W'(addr);
     tbl.wdata = data;
+    if (write) mcfg.table_write(int'(sel), addr, data);
     @(negedge clk);
     tbl.req = 1'b0;
     while (!tbl.ack) begin
@@ -257,9 +259,10 @@ module tb_pulse;
     table_access(1, sel, addr, data, unused);
   endtask
 
-  task automatic table_check(input logic [TBL_SEL_W-1:0] sel, input int addr,
-                             input logic [31:0] expected);
+  task automatic table_check(input logic [TBL_SEL_W-1:0] sel, input int addr);
     logic [31:0] rdata;
+    logic [31:0] expected;
+    expected = mcfg.table_read(int'(sel), addr);
     table_access(0, sel, addr, 32'd0, rdata);
     if (rdata !== expected) begin
       board.fail($sformatf("table sel %0d addr %0d read %h expected %h", sel, addr, rdata, expected));
@@ -273,9 +276,9 @@ module tb_pulse;
       table_write(TBL_COEF, slot * MAX_TAPS + tap, 32'(kern.coef[tap]));
     end
     if (check) begin
-      table_check(TBL_DESC, slot * 2, kern.word0());
-      table_check(TBL_DESC, slot * 2 + 1, 32'(kern.sumh));
-      table_check(TBL_COEF, slot * MAX_TAPS + 1, 32'(kern.coef[1]));
+      table_check(TBL_DESC, slot * 2);
+      table_check(TBL_DESC, slot * 2 + 1);
+      table_check(TBL_COEF, slot * MAX_TAPS + 1);
     end
     slot_kernel[slot] = kern;
   endtask
@@ -321,11 +324,9 @@ module tb_pulse;
     ingest.trig_valid = 1'b0;
     tbl.req = 1'b0;
     clocks(4);
-    model.reset();
     board.reset();
     requests.delete();
     foreach (pending[block]) pending[block].delete();
-    foreach (previous[block]) previous[block] = null;
     next_sample = first_sample;
     written     = first_sample - 1;
     written_any = 0;
@@ -353,15 +354,15 @@ module tb_pulse;
     if (board.expected.size() != 0) begin
       board.fail($sformatf("%0d records never left", board.expected.size()));
     end
-    if (queue_ovf_total != board.drop_count) begin
-      board.fail($sformatf("queue overflow counter %0d, drops %0d", queue_ovf_total,
-                           board.drop_count));
+    if (queue_ovf_total != board.queue_ovf_total()) begin
+      board.fail($sformatf("queue overflow counter %0d, model %0d", queue_ovf_total,
+                           board.queue_ovf_total()));
     end
-    if (stale_total != board.stale_count || pileup_total != board.pileup_count
-        || events_total != board.ok_count) begin
-      board.fail($sformatf("counters stale %0d pile-up %0d events %0d, records %0d %0d %0d",
-                           stale_total, pileup_total, events_total, board.stale_count,
-                           board.pileup_count, board.ok_count));
+    if (stale_total != board.stale_total() || pileup_total != board.pileups_total()
+        || events_total != board.events_total()) begin
+      board.fail($sformatf("counters stale %0d pile-up %0d events %0d, model %0d %0d %0d",
+                           stale_total, pileup_total, events_total, board.stale_total(),
+                           board.pileups_total(), board.events_total()));
     end
     $display("%s: %0d records, %0d ok, %0d stale, %0d pile-up, %0d dropped", test_name,
              board.checked, board.ok_count, board.stale_count, board.pileup_count,
@@ -475,6 +476,34 @@ module tb_pulse;
     wait_samples(100);
   endtask
 
+  // under reject-both, a close trigger behind a dropped one marks the record still queued
+  task automatic test_reject_dropped();
+    longint first;
+    gap_min = 4;
+    gap_max = 4;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_GENERAL, 4, 1, 0));
+    end
+    cfg.reject_both = 1'b1;
+    cfg.pileup_len  = 8'd4;
+    strobes_on = 1;
+    wait_samples(20);
+    foreach (decided_cap[block]) decided_cap[block] = next_sample;
+    first = next_sample + 1;
+    request(first, 0);
+    for (int round = 0; round < 3; round++) begin
+      for (int block = 1; block < NUM_BLOCKS; block++) begin
+        if (round < 2 || block == 1) request(first + 1 + round * 5, block);
+      end
+    end
+    request(first + 20, 0);
+    request(first + 22, 0);
+    wait_samples(40);
+    if (board.drop_count != 2) board.fail($sformatf("%0d drops, expected 2", board.drop_count));
+    foreach (decided_cap[block]) decided_cap[block] = 64'h7fff_ffff_ffff;
+    wait_samples(100);
+  endtask
+
   // windows lost before start, including the worst-case service limit
   task automatic test_stale();
     pe_kernel general;
@@ -503,9 +532,9 @@ module tb_pulse;
     if (board.stale_count != 2) board.fail("window overwritten while held did not leave stale");
 
     // worst-case service of m = 32, N = 4: stale once age + quarters + 1 reaches 512
-    limit_age = 512 - 1 - (general.service_clocks() + 3) / 4;
+    limit_age = STORE_DEPTH - 1 - (pulse_model.service(0) + 4) / 4;
     $display("general m = 32, N = 4: service %0d clocks, oldest age limit %0d",
-             general.service_clocks(), limit_age);
+             pulse_model.service(0), limit_age);
     for (int margin = 0; margin < 2; margin++) begin
       int block = margin == 0 ? 0 : 3;
       int stale_before = board.stale_count;
@@ -569,14 +598,14 @@ module tb_pulse;
     ingest.store_we   = 1'b0;
     ingest.trig_valid = 1'b0;
     clocks(3);
-    stale_total  = board.stale_count;
-    pileup_total = board.pileup_count;
-    events_total = board.ok_count;
+    stale_total  = board.stale_total();
+    pileup_total = board.pileups_total();
+    events_total = board.events_total();
     apply_reset(0);
     // descriptors and coefficients are table contents and survive reset
-    table_check(TBL_DESC, 6, slot_kernel[3].word0());
-    table_check(TBL_DESC, 7, 32'(slot_kernel[3].sumh));
-    table_check(TBL_COEF, 3 * MAX_TAPS + 2, 32'(slot_kernel[3].coef[2]));
+    table_check(TBL_DESC, 6);
+    table_check(TBL_DESC, 7);
+    table_check(TBL_COEF, 3 * MAX_TAPS + 2);
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       load_kernel(block, make_kernel((block + 1) % 3, 20 - block, 2, 9));
     end
@@ -670,9 +699,18 @@ module tb_pulse;
   // ---------------------------------------------------------------------------
   initial begin
     longint first_sample;
+    string  rng_state;
     first_sample = 0;
-    model = new();
-    board = new(model);
+    // Build the configuration and ingest stage without drawing from this thread's
+    // generator. The unit model and the scoreboard take the two draws that the
+    // stimulus of every listed seed was tuned with.
+    rng_state          = process::self().get_randstate();
+    mcfg               = new();
+    mingest            = new(mcfg);
+    pe_kernel::scratch = new();
+    process::self().set_randstate(rng_state);
+    pulse_model        = new(mcfg, mingest);
+    board              = new(pulse_model);
     for (int slot = 0; slot < KERNEL_SLOTS; slot++) begin
       slot_kernel[slot] = new();
       slot_kernel[slot].taps = 1;
@@ -686,18 +724,19 @@ module tb_pulse;
     default_config();
     apply_reset(first_sample);
     case (test_name)
-      "kernels":      test_kernels();
-      "wrap":         test_wrap();
-      "back_to_back": test_back_to_back();
-      "queue_full":   test_queue_full();
-      "stale":        test_stale();
-      "pileup_keep":  test_pileup(0);
-      "pileup_both":  test_pileup(1);
-      "reset":        test_reset();
-      "duty":         test_duty();
-      "random":       test_random();
-      "tie":          test_tie();
-      default:        $fatal(1, "unknown test %s", test_name);
+      "kernels":        test_kernels();
+      "wrap":           test_wrap();
+      "back_to_back":   test_back_to_back();
+      "queue_full":     test_queue_full();
+      "stale":          test_stale();
+      "pileup_keep":    test_pileup(0);
+      "pileup_both":    test_pileup(1);
+      "reset":          test_reset();
+      "duty":           test_duty();
+      "random":         test_random();
+      "tie":            test_tie();
+      "reject_dropped": test_reject_dropped();
+      default:          $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
   end
