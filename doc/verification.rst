@@ -165,7 +165,36 @@ The checks of the exchange and coincidence testbenches are listed in the
 following table. The scoreboard column holds the checks that compare observed
 streams with each other or with a rule of the specification.
 
-=========  ===================================================  =====================================
+=========  ===================================================  ============================================
+Testbench  Checked against the block model                      Checked by the scoreboard
+=========  ===================================================  ============================================
+dv/xchg    sorter singles in order, SORT_LATE, SORT_EARLY,      export singles as the sorter singles less
+           export beats and drops behind a pending watermark    EXPORT_DROP, local merge input less
+           (export_coalesce), merged singles with origin and    LOCAL_OVF, time order of export and merge
+           ownership, IMPORT_SINGLES, IMPORT_DISCARD,           beats, the cases C1 to C6, local single
+           IMPORT_ORDER, IMPORT_STALE, the clock of every       latency and merge rate
+           stale mark and rejoin, the final stale flags
+dv/coinc   prompt and delayed list-mode words, the sixteen      tags placed between prompt words by time,
+           prompt and delayed counters                          time tag spacing, gating tags against the
+                                                                edges, snapshot words against the latched
+                                                                counters, drop tags against the drop counts
+=========  ===================================================  ============================================
+
+The merge stage of the model does not follow the merge clock by clock. Where
+the fate of an import beat depends on when the merge output time passes it,
+the model leaves the beat open. This is the case for a beat of a stale import
+close to the merge output time and for a beat that arrives while a stale mark
+is due. An open single is settled by the merge output, and an open watermark
+widens the accepted range of IMPORT_ORDER. A stale mark must follow the first
+clock in which its condition holds by one to six clocks, and a beat that can
+rejoin a stale import must do so within 64 clocks.
+
+The sorter stage releases every due single before the next arrival, which is
+exact while local singles arrive more than the release delay ahead of their
+due time, and it takes the sorter's watermarks as observed for the late rule.
+The delayed path of the coincidence stage has no depth, and the coincidence
+tests check that DELAY_DROP stays zero.
+
 2.3.1 Pulse engine
 ~~~~~~~~~~~~~~~~~~
 
@@ -231,13 +260,16 @@ sizes and the table owners from the model. The header test compares every
 symbol of ``sw/brg_regs.h`` with the RTL packages, and the register addresses,
 field masks and ID with the model's map.
 
-The model counts whatever a unit adds at every counter index. Indices 50 to 63
+The model counts whatever a unit adds at every counter index. Indices 51 to 63
 read as zero in the block because no unit drives them, which the unit
 testbench does not show. The model takes the following timing, which the
 specification leaves to the unit: a read returns the value held in the setup
 clock, ``snap_value`` follows ``snap_index`` by one clock, and a ``time_sync``
 load shows in ``now`` two clocks after the first high clock, as a TIME_LOAD
 command does after its access phase.
+
+2.3.3 Packed tables
+~~~~~~~~~~~~~~~~~~~
 
 The testbench in ``dv/anger`` covers the position map of the Anger unit, whose
 entries are packed four to a memory word. In anger_table, entries that share
@@ -247,6 +279,16 @@ blocks are filled and events are sent at full rate, with a table write and read
 between bursts. Every crystal is compared with the map entry at the record's
 block, ``iy`` and ``ix``. The ratio arithmetic of the unit is checked only by
 the top-level tests and the accuracy check.
+
+The packed histogram of the energy unit has a testbench in ``dv/energy`` that
+drives ``brg_energy_hist`` directly. Its tests cover bursts on one bin, both
+bins of one word in turn, saturation beside an unsaturated neighbour, table
+writes next to counted bins, random bursts past the update FIFO, and updates
+that meet a clear pass, whose length is checked at 2048 clocks. The reference
+counts take every update that the unit does not flag as dropped in its own
+clock, and every bin is read back through the table port. The bound checker
+shadows each written word, so that an update or table write that changes the
+other bin of its word fails at once.
 
 3 Formal Proofs
 ===============
