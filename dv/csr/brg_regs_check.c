@@ -19,6 +19,7 @@ struct brg_regs_entry {
 
 static const struct brg_regs_entry brg_regs_entries[] = {
   ENTRY(BRG_ID_VALUE),
+  ENTRY(BRG_VERSION_VALUE),
   ENTRY(BRG_REG_ID),
   ENTRY(BRG_REG_CTRL),
   ENTRY(BRG_REG_STATUS),
@@ -54,6 +55,9 @@ static const struct brg_regs_entry brg_regs_entries[] = {
   ENTRY(BRG_REG_LM_ESHIFT),
   ENTRY(BRG_REG_TAG_INTERVAL),
   ENTRY(BRG_REG_SNAP_INTERVAL),
+  ENTRY(BRG_REG_VERSION),
+  ENTRY(BRG_VERSION_MINOR_LSB),
+  ENTRY(BRG_VERSION_MAJOR_LSB),
   ENTRY(BRG_REG_TRIG_THRESH),
   ENTRY(BRG_REG_REARM_THRESH),
   ENTRY(BRG_REG_IMPORT_CFG),
@@ -246,6 +250,7 @@ static const struct brg_regs_entry brg_regs_entries[] = {
   ENTRY(BRG_CNT_TIME_TAGS),
   ENTRY(BRG_CNT_GATE_TAGS),
   ENTRY(BRG_CNT_SNAPSHOTS),
+  ENTRY(BRG_CNT_DELAY_FLUSH),
   ENTRY(BRG_LINK_TYPE_LSB),
   ENTRY(BRG_LINK_TYPE_SINGLE),
   ENTRY(BRG_LINK_TYPE_WATERMARK),
