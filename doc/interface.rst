@@ -664,8 +664,11 @@ and the first sample of each output is carried over from the previous one.
 The trigger queue holds 16 records in order. A record that finds it full is
 dropped and counted (QUEUE_OVF). A record enters with status pile-up when
 ``tail`` or ``close`` is set. Under REJECT_BOTH, a ``close`` record also marks
-as pile-up the most recent earlier record of the same block still in the
-queue. It does so also when it is itself dropped for a full queue.
+as pile-up the record that the queue last took for the same block, if that
+record is still in the queue and no record of the block has been dropped for a
+full queue since. It does so also when it is itself dropped for a full queue.
+A record older than the dropped one is not the close trigger's partner, so it
+stays ok.
 
 Records leave in order. A pile-up record leaves as soon as it reaches the head.
 An ok record at the head with index ``n`` starts when both hold (16-bit
@@ -1234,7 +1237,7 @@ time load (``time_sync`` or CMD) while busy    ignored, IRQ_TIME_IGNORED
 CD_BUILD and CD_CLEAR in one write             not specified, software must not do it
 trigger in several blocks on one strobe        queued lowest block first, one per clock
 trigger while its pending register is full     dropped, QUEUE_OVF
-close trigger dropped, REJECT_BOTH set         earlier partner still in the queue is marked pile-up
+close trigger dropped, REJECT_BOTH set         partner still in the queue is marked pile-up
 store write and engine read of one bank        engine stalls one clock
 store write over a queued trigger's window     stale record if the window cannot survive service
 histogram bin updated back to back             both updates count (bin + 2), by forwarding

@@ -602,6 +602,7 @@ package brg_model_pkg;
     longint last_written;
     int     queue_ovf;
     int     stale;
+    bit     dropped_last[NUM_BLOCKS];
 
     function new(brg_model_cfg cfg, brg_ingest_model ingest);
       super.new(cfg, ingest);
@@ -614,6 +615,7 @@ package brg_model_pkg;
       any_written = 0;
       queue_ovf   = 0;
       stale       = 0;
+      foreach (dropped_last[b]) dropped_last[b] = 0;
     endfunction
 
     // store word of one accepted strobe, samples already signed
@@ -666,8 +668,10 @@ package brg_model_pkg;
     endfunction
 
     // a trigger record offered to the queue, dropped when it found the queue full
+    // A close record marks the block's last queued record, unless a record of
+    // the block was dropped after it.
     function void enter(m_trig_t trig, bit dropped);
-      if (cfg.reject_both && trig.close) begin
+      if (cfg.reject_both && trig.close && !dropped_last[trig.block]) begin
         for (int i = queue.size() - 1; i >= 0; i--) begin
           if (queue[i].block == trig.block) begin
             status_q[i] = EV_PILEUP;
@@ -675,6 +679,7 @@ package brg_model_pkg;
           end
         end
       end
+      dropped_last[trig.block] = dropped;
       if (dropped) begin
         queue_ovf++;
         return;

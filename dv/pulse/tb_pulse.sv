@@ -476,7 +476,7 @@ module tb_pulse;
     wait_samples(100);
   endtask
 
-  // under reject-both, a close trigger behind a dropped one marks the record still queued
+  // under reject-both, a close trigger behind a dropped one leaves the older queued record ok
   task automatic test_reject_dropped();
     longint first;
     gap_min = 4;
