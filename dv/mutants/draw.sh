@@ -52,7 +52,8 @@ control=$(printf '%s\n' "$all" | grep -E "$control_re" || true)
 data=$(printf '%s\n' "$all" | grep -vE "$control_re" || true)
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next=$(( $(grep -vc "^#" "$table") ))
+# ids continue after the highest one, so a row that left keeps its id unused
+next=$(( $(awk -F'\t' '$1 ~ /^M[0-9]+$/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}' "$table") + 1 ))
 
 emit() {
   local class=$1 want=$2 pool=$3 made=0 entry file line text new unit test
