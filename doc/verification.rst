@@ -284,7 +284,8 @@ The packed histogram of the energy unit has a testbench in ``dv/energy`` that
 drives ``brg_energy_hist`` directly. Its tests cover bursts on one bin, both
 bins of one word in turn, saturation beside an unsaturated neighbour, table
 writes next to counted bins, random bursts past the update FIFO, and updates
-that meet a clear pass, whose length is checked at 2048 clocks. The reference
+that meet a clear pass, whose length is checked at 2048 clocks, and counts
+kept through a reset taken while idle. The reference
 counts take every update that the unit does not flag as dropped in its own
 clock, and every bin is read back through the table port. The bound checker
 shadows each written word, so that an update or table write that changes the

@@ -323,6 +323,18 @@ module brg_energy_hist_tb;
     check_all();
   endtask
 
+  // counts survive a reset taken while idle, and counting goes on after it
+  task automatic test_reset_keep();
+    send(int_list_t'{40, 41, 41, 40, 41, 7, 6}, int_list_t'{0, 0, 0, 3, 0, 0, 9});
+    wait_idle();
+    reset_unit();
+    check_all();
+    send(int_list_t'{41, 40, 6}, int_list_t'{0, 0, 0});
+    wait_idle();
+    reset_unit();
+    check_all();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -349,6 +361,7 @@ module brg_energy_hist_tb;
       "table_neighbour": test_table_neighbour();
       "random":          test_random();
       "clear_meet":      test_clear_meet();
+      "reset_keep":      test_reset_keep();
       default:           fail($sformatf("unknown test %s", name));
     endcase
 
