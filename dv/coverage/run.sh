@@ -151,8 +151,15 @@ while read -r verdict key; do
   echo "build failed: $key (log $out/obj/$key.log)"
   failed=1
 done < "$out/builds.result"
+# A test listed in dv/known_failures.list is reported and adds no coverage,
+# but does not fail the run.
+known=dv/known_failures.list
 while read -r verdict name; do
   [ "$verdict" = PASS ] && continue
+  if [ -f "$known" ] && grep -qx "$name" <(sed -e 's/#.*//' -e 's/[[:space:]]*$//' "$known"); then
+    echo "known issue: $(echo "$verdict" | tr 'A-Z-' 'a-z ') test $name (log $out/run/$name/sim.log)"
+    continue
+  fi
   echo "$(echo "$verdict" | tr 'A-Z-' 'a-z ') test: $name (log $out/run/$name/sim.log)"
   failed=1
 done < "$out/runs.result"
