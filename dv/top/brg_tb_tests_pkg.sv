@@ -1320,6 +1320,7 @@ package brg_tb_tests_pkg;
       localparam int SAMPLES = 40000;
       longint unsigned t;
       m_trig_t directed[$];
+      int background;
       imports(1, 8'h01);
       knobs.local_rate_khz  = 8;
       knobs.import_rate_khz = 0;
@@ -1360,9 +1361,18 @@ package brg_tb_tests_pkg;
                            directed[1].index - directed[0].index, SAMPLES));
       end
       if (directed[1].close || !directed[2].close) env.fail("model: close flags not as directed");
-      if (env.counters[CNT_PILEUP] != 32'(env.model.pulse.pileups) || env.model.pulse.pileups != 1) begin
-        env.fail($sformatf("PILEUP reads %0d, model %0d, expected the one close trigger",
-                           env.counters[CNT_PILEUP], env.model.pulse.pileups));
+      // random photons that pile up among themselves add to the directed one
+      background = 0;
+      foreach (env.model.ingest.fired[i]) begin
+        if ((env.model.ingest.fired[i].tail || env.model.ingest.fired[i].close) &&
+            env.model.ingest.fired[i].id != directed[2].id) begin
+          background++;
+        end
+      end
+      if (env.counters[CNT_PILEUP] != 32'(env.model.pulse.pileups) ||
+          env.model.pulse.pileups != 1 + background) begin
+        env.fail($sformatf("PILEUP reads %0d, model %0d, expected the close trigger and %0d others",
+                           env.counters[CNT_PILEUP], env.model.pulse.pileups, background));
       end
     endtask
 
