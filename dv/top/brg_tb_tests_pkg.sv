@@ -113,6 +113,7 @@ package brg_tb_tests_pkg;
         "pedestal_step":     test_pedestal_step();
         "pileup_index_wrap": test_pileup_index_wrap();
         "cd_build_clamp":    test_cd_build_clamp();
+        "idle":              test_idle();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1473,6 +1474,76 @@ package brg_tb_tests_pkg;
       sent = 0;
       foreach (env.model.local_q[i]) if (((env.model.local_q[i].crystal >> 8) & 7) == BLOCK) sent++;
       if (sent != 3) env.fail($sformatf("model: %0d singles of block %0d, 3 directed", sent, BLOCK));
+    endtask
+
+    // ---- idle run of the power target ------------------------------------------
+
+    // RUN set with clock gating, lane noise alone and watermarks alone on every import
+    task test_idle();
+      localparam int IDLE_US      = 60;
+      localparam int TAG_PERIODS  = 3600;
+      localparam int MIN_TAGS     = 5;
+      longint unsigned t0;
+      int others;
+      real duty;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = int'(CLOCKS_PER_US);
+      env.bring_up();
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      env.reg_write(REG_TAG_INTERVAL, TAG_PERIODS);
+
+      // table loading opens the engine gate, so its clocks are cleared first
+      env.reg_write(REG_CMD, 32'(1) << CMD_CNT_CLEAR);
+      env.ctrl_extra = 32'(1) << CTRL_TAG_EN;
+      env.set_run(1);
+      t0 = env.apb.last_now;
+      env.run_traffic(int'(IDLE_US * CLOCKS_PER_US));
+      env.drain_and_check();
+      duty = real'(env.counters[CNT_PE_BUSY]) / real'(env.run_cycles);
+      $display("idle: pulse engine enable duty %.3f%% (PE_BUSY %0d of %0d clocks)", 100.0 * duty,
+               env.counters[CNT_PE_BUSY], env.run_cycles);
+      finish_list_mode();
+
+      // the engine gate opens only for a trigger or a table access
+      if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
+        env.fail($sformatf("idle: %0d triggers and %0d tail triggers on lane noise",
+                           env.counters[CNT_TRIGGERS], env.counters[CNT_TAIL_TRIGGERS]));
+      end
+      if (env.counters[CNT_PE_BUSY] != 0) env.fail("idle: the pulse engine gate opened without a trigger");
+      foreach (env.imp[i]) begin
+        if (env.imp[i].singles != 0) env.fail($sformatf("idle: import %0d sent singles", i));
+        if (env.imp[i].watermarks < IDLE_US - 10) begin
+          env.fail($sformatf("idle: import %0d sent %0d watermarks in %0d us", i,
+                             env.imp[i].watermarks, IDLE_US));
+        end
+      end
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          env.fail($sformatf("idle: export beat %0d is not a watermark", i));
+          break;
+        end
+      end
+
+      // time tags alone, one per TAG_INTERVAL from TAG_EN
+      others = env.lm.words.size() - env.time_tags.size();
+      if (others != 0) env.fail($sformatf("idle: %0d list-mode words other than time tags", others));
+      if (env.time_tags.size() < MIN_TAGS) begin
+        env.fail($sformatf("idle: %0d time tags, expected at least %0d", env.time_tags.size(),
+                           MIN_TAGS));
+      end
+      foreach (env.time_tags[k]) begin
+        if (coarse_diff(env.time_tags[k], t0) < (k + 1) * TAG_PERIODS ||
+            coarse_diff(env.time_tags[k], t0) > (k + 1) * TAG_PERIODS + 2) begin
+          env.fail($sformatf("idle: time tag %0d at 0x%011h, TAG_EN written at 0x%011h", k,
+                             env.time_tags[k], t0));
+        end
+      end
+      $display("idle: %0d us, %0d export watermarks, %0d time tags, %0d import watermarks each",
+               IDLE_US, env.exp.beats.size(), env.time_tags.size(), env.imp[0].watermarks);
     endtask
   endclass
 

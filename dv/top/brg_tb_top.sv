@@ -10,6 +10,7 @@ module brg_tb_top;
   import brg_tb_tests_pkg::*;
 
   localparam longint DEFAULT_WATCHDOG = 4_000_000;
+  localparam longint DEFAULT_VCD_US   = 20;
 
   logic clk = 1'b0;
 
@@ -84,6 +85,28 @@ module brg_tb_top;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = DEFAULT_WATCHDOG;
     repeat (limit) @(posedge clk);
     $fatal(1, "watchdog: no end after %0d clocks", limit);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activity dump
+  // ---------------------------------------------------------------------------
+  // The dump starts at the edge that sets RUN, so the configuration writes and
+  // table loading stay out of the switching activity.
+  initial begin
+    string  vcd_file;
+    longint vcd_us;
+    if ($value$plusargs("VCD=%s", vcd_file)) begin
+      if (!$value$plusargs("VCD_US=%d", vcd_us)) vcd_us = DEFAULT_VCD_US;
+      @(posedge tb_if.run);
+      $display("activity dump of u_dut to %s for %0d us from cycle %0d", vcd_file, vcd_us,
+               tb_if.cycle);
+      $dumpfile(vcd_file);
+      $dumpvars(0, u_dut);
+      repeat (vcd_us * longint'(CLOCKS_PER_US)) @(posedge clk);
+      $dumpoff;
+      $dumpflush;
+      $display("activity dump ended at cycle %0d", tb_if.cycle);
+    end
   end
 
   // ---------------------------------------------------------------------------
