@@ -12,6 +12,27 @@ package brg_tb_tests_pkg;
 
   localparam longint unsigned CLOCKS_PER_US = 360;
 
+  // Edges from the one that completes the CTRL write to the first at which the new RUN
+  // value classifies an accepted import beat
+  localparam int RUN_EDGE_OFFSET = 0;
+
+  // an import beat the test places, by the time base value of the edge meant to take it
+  typedef struct {
+    longint unsigned due;
+    bit              single;
+    int              crystal;
+    int              energy;
+    int              phase;
+  } planned_beat_t;
+
+  // an import beat as the block took it
+  typedef struct {
+    longint unsigned taken;
+    longint unsigned due;
+    int              index;
+    bit [LINK_W-1:0] data;
+  } taken_beat_t;
+
   class brg_tests;
     brg_env   env;
     brg_knobs knobs;
@@ -114,6 +135,7 @@ package brg_tb_tests_pkg;
         "pileup_index_wrap": test_pileup_index_wrap();
         "cd_build_clamp":    test_cd_build_clamp();
         "idle":              test_idle();
+        "run_edge_import":   test_run_edge_import();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1544,6 +1566,236 @@ package brg_tb_tests_pkg;
       end
       $display("idle: %0d us, %0d export watermarks, %0d time tags, %0d import watermarks each",
                IDLE_US, env.exp.beats.size(), env.time_tags.size(), env.imp[0].watermarks);
+    endtask
+
+    // ---- RUN edges on the imports ------------------------------------------------
+    localparam int EDGE_LEAD     = 400;
+    localparam int EDGE_WM_EVERY = 64;
+
+    planned_beat_t   edge_plan[NUM_IMPORTS][$];
+    taken_beat_t     edge_taken[$];
+    longint unsigned ctrl_done[$];
+    bit              ctrl_run[$];
+    bit              edge_drive_on;
+
+    // Places planned beats on the imports, fills idle stretches with watermarks and
+    // records every beat taken and every CTRL write completed, by the edge's time base.
+    task drive_edge_imports();
+      bit [LINK_W-1:0] held[NUM_IMPORTS];
+      bit              holding[NUM_IMPORTS];
+      longint unsigned held_due[NUM_IMPORTS];
+      longint unsigned next_now;
+      planned_beat_t   p;
+      longint unsigned ts;
+      foreach (holding[i]) holding[i] = 0;
+      forever begin
+        @(posedge vif.clk);
+        next_now = vif.now + 1;
+        if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 &&
+            vif.pwrite === 1'b1 && vif.pslverr === 1'b0 && vif.paddr == REG_CTRL) begin
+          ctrl_done.push_back(vif.now);
+          ctrl_run.push_back(vif.pwdata[CTRL_RUN]);
+        end
+        for (int i = 0; i < NUM_IMPORTS; i++) begin
+          if (holding[i] && vif.s_imp_tready[i] === 1'b1) begin
+            edge_taken.push_back('{vif.now, held_due[i], i, held[i]});
+            holding[i] = 0;
+          end
+          if (!holding[i] && edge_drive_on) begin
+            ts = ((next_now - EDGE_LEAD) << FRAC_W) & TIME_MASK;
+            if (edge_plan[i].size() > 0 && coarse_diff(edge_plan[i][0].due, next_now) <= 0) begin
+              p = edge_plan[i].pop_front();
+              held[i] = env.imp[i].beat(p.single ? LINK_SINGLE : LINK_WATERMARK, ts + p.phase,
+                                        p.crystal, p.energy);
+              held_due[i] = p.due;
+              holding[i]  = 1;
+            end else if (next_now % EDGE_WM_EVERY == 0 &&
+                         (edge_plan[i].size() == 0 ||
+                          coarse_diff(edge_plan[i][0].due, next_now) > 4)) begin
+              held[i] = env.imp[i].beat(LINK_WATERMARK, ts, 0, 0);
+              held_due[i] = next_now;
+              holding[i]  = 1;
+            end
+          end
+          vif.s_imp_tvalid[i] <= holding[i];
+          if (holding[i]) vif.s_imp_tdata[i*LINK_W+:LINK_W] <= held[i];
+        end
+      end
+    endtask
+
+    function void plan_beat(int index, longint unsigned due, bit single, int phase);
+      planned_beat_t p;
+      int k;
+      p.due     = due;
+      p.single  = single;
+      p.crystal = (env.imp[index].sector << 11) | int'($urandom_range(0, 2047));
+      p.energy  = 16000 + int'($urandom_range(0, 400));
+      p.phase   = single ? phase : 0;
+      k = edge_plan[index].size();
+      while (k > 0 && coarse_diff(edge_plan[index][k-1].due, due) > 0) k--;
+      edge_plan[index].insert(k, p);
+    endfunction
+
+    // RUN as classified at the edge whose time base is given
+    function bit run_in_force(longint unsigned taken);
+      bit run;
+      run = 0;
+      foreach (ctrl_done[k]) begin
+        if (coarse_diff(taken, ctrl_done[k] + RUN_EDGE_OFFSET) >= 0) run = ctrl_run[k];
+      end
+      return run;
+    endfunction
+
+    // A CTRL write started after the edge at now completes at now + 2. Beats go on every
+    // import at the edges before, at and after it, singles and watermarks alternating.
+    task run_edge(bit run, output longint unsigned done);
+      bit [31:0] ctrl;
+      done = vif.now + 8;
+      for (int k = -1; k <= 1; k++) begin
+        for (int i = 0; i < NUM_IMPORTS; i++) begin
+          plan_beat(i, done + longint'(k), ((i + k + 2) % 2) == 0, 1 + int'($urandom_range(0, 4000)));
+        end
+      end
+      while (coarse_diff(vif.now, done - 2) < 0) @(posedge vif.clk);
+      ctrl = '0;
+      ctrl[CTRL_RUN]         = run;
+      ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+      env.reg_write(REG_CTRL, ctrl);
+    endtask
+
+    // the import counters after one edge against the beats taken so far
+    task report_edge_counts(int number, bit run);
+      bit [31:0] singles;
+      bit [31:0] discards;
+      int expected_singles;
+      int expected_discards;
+      expected_singles  = 0;
+      expected_discards = 0;
+      env.apb.read_counter(CNT_IMPORT_SINGLES, singles);
+      env.apb.read_counter(CNT_IMPORT_DISCARD, discards);
+      foreach (edge_taken[n]) begin
+        if (!run_in_force(edge_taken[n].taken)) expected_discards++;
+        else if (edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE) expected_singles++;
+      end
+      $display("after edge %0d (%s): IMPORT_SINGLES %0d, expected %0d; IMPORT_DISCARD %0d, expected %0d",
+               number, run ? "rising" : "falling", singles, expected_singles, discards,
+               expected_discards);
+    endtask
+
+    // every beat placed next to a RUN edge is counted once, by the RUN value in force
+    task test_run_edge_import();
+      localparam int EDGES        = 8;
+      localparam int RUN_CLOCKS   = 4000;
+      localparam int CLEAR_CLOCKS = 600;
+      localparam int FLUSH_CLOCKS = 1000;
+      longint unsigned done[$];
+      longint unsigned edge_now;
+      longint unsigned tp;
+      int imp;
+      int singles_running;
+      int singles_clear;
+      int beats_clear;
+      int at_edge[3];
+      int in_flight;
+      bit run;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.delayed_enable  = 0;
+      env.bring_up();
+      foreach (env.imp[i]) env.imp[i].hold_external = 1;
+      edge_drive_on = 1;
+      fork
+        drive_edge_imports();
+      join_none
+
+      for (int e = 0; e < EDGES; e++) begin
+        run = (e % 2) == 0;
+        run_edge(run, edge_now);
+        done.push_back(edge_now);
+        if (run) begin
+          // local photons with partners on the imports, clear of both edges
+          for (int j = 0; j < 3; j++) begin
+            tp  = edge_now + 600 + 800 * j;
+            imp = (3 * e + j) % NUM_IMPORTS;
+            photon((e + j) % NUM_BLOCKS, 20 + 70 * j + e, 511.0, tp, 1200 + 700 * j);
+            plan_beat(imp, tp + EDGE_LEAD, 1, 1500 + 700 * j);
+          end
+          repeat (RUN_CLOCKS) @(posedge vif.clk);
+        end else begin
+          repeat (CLEAR_CLOCKS) @(posedge vif.clk);
+        end
+        report_edge_counts(e, run);
+      end
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      edge_drive_on = 0;
+      repeat (8) @(posedge vif.clk);
+
+      // the model takes each beat with the RUN value in force at its edge
+      singles_running = 0;
+      singles_clear   = 0;
+      beats_clear     = 0;
+      in_flight       = 0;
+      foreach (at_edge[k]) at_edge[k] = 0;
+      foreach (edge_taken[n]) begin
+        run = run_in_force(edge_taken[n].taken);
+        env.model.import_beat(edge_taken[n].index, edge_taken[n].data, run);
+        if (edge_taken[n].taken != edge_taken[n].due) begin
+          env.fail($sformatf("import %0d beat due at 0x%011h taken at 0x%011h",
+                             edge_taken[n].index, edge_taken[n].due, edge_taken[n].taken));
+        end
+        foreach (done[k]) begin
+          if (coarse_diff(edge_taken[n].taken, done[k]) inside {[-1 : 1]}) begin
+            at_edge[coarse_diff(edge_taken[n].taken, done[k]) + 1]++;
+          end
+        end
+        if (!run) beats_clear++;
+        if (edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
+          if (run) singles_running++;
+          else singles_clear++;
+
+          // singles taken shortly before RUN clears may still sit in their FIFO
+          foreach (done[k]) begin
+            if (k % 2 == 1 && run && coarse_diff(done[k], edge_taken[n].taken) inside
+                {[1 : FLUSH_CLOCKS]}) begin
+              in_flight++;
+            end
+          end
+        end
+      end
+      foreach (ctrl_done[k]) begin
+        if (k >= ctrl_done.size() - EDGES && ctrl_done[k] != done[k-(ctrl_done.size()-EDGES)]) begin
+          env.fail($sformatf("CTRL write %0d completed at 0x%011h, planned 0x%011h", k,
+                             ctrl_done[k], done[k-(ctrl_done.size()-EDGES)]));
+        end
+      end
+      $display("run edges: %0d beats taken, %0d before, %0d at and %0d after the %0d edges",
+               edge_taken.size(), at_edge[0], at_edge[1], at_edge[2], EDGES);
+      $display("run edges: %0d singles taken running, %0d singles and %0d beats in all taken clear, %0d in flight at a stop",
+               singles_running, singles_clear, beats_clear, in_flight);
+      foreach (at_edge[k]) begin
+        if (at_edge[k] != EDGES * NUM_IMPORTS) begin
+          env.fail($sformatf("%0d beats taken at edge offset %0d, planned %0d", at_edge[k], k - 1,
+                             EDGES * NUM_IMPORTS));
+        end
+      end
+      env.unpaired_import_slack = in_flight;
+      env.check_all();
+      $display("run edges: P_UNPAIRED_IMPORT %0d, model %0d with all %0d singles in flight at a stop merged",
+               env.counters[CNT_P_UNPAIRED_IMPORT], env.model.prompt.count[COINC_CNT_UNP_IMPORT],
+               in_flight);
+      env.check_counter(CNT_IMPORT_DISCARD, env.model.import_discard, "IMPORT_DISCARD");
+      env.check_counter(CNT_IMPORT_ORDER, 0, "IMPORT_ORDER");
+      if (env.model.import_discard != beats_clear || env.model.import_singles != singles_running) begin
+        env.fail("model classification disagrees with the edge log");
+      end
+      if (env.model.prompt.pairs.size() != 3 * EDGES / 2) begin
+        env.fail($sformatf("%0d prompt pairs predicted, %0d directed", env.model.prompt.pairs.size(),
+                           3 * EDGES / 2));
+      end
+      env.wait_idle();
     endtask
   endclass
 
