@@ -2133,6 +2133,8 @@ package brg_model_pkg;
   // ---------------------------------------------------------------------------
   // Whole chain
   // ---------------------------------------------------------------------------
+  localparam int CNT_INDEX_DELAY_FLUSH = 50;
+
   class brg_chain_model;
     brg_model_cfg    cfg;
     brg_ingest_model ingest;
@@ -2156,6 +2158,12 @@ package brg_model_pkg;
     int              flood[TBL_FLOOD_SIZE];
     int              spectra[TBL_SPECTRA_SIZE];
     int              kernel_events[4];
+
+    // delayed path cleared at a merge output time the test has held the merge at
+    bit              delayed_cut_valid;
+    longint unsigned delayed_cut;
+    int              delay_flush;
+    int              delayed_entered;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -2188,6 +2196,9 @@ package brg_model_pkg;
       import_singles = 0;
       import_order   = 0;
       import_discard = 0;
+      delayed_cut_valid = 0;
+      delay_flush       = 0;
+      delayed_entered   = 0;
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
       clear_spectra();
@@ -2391,6 +2402,41 @@ package brg_model_pkg;
         merged(stream, 1);
         foreach (stream[i]) delayed.accept(stream[i]);
         delayed.close_group();
+      end else if (delayed_cut_valid) begin
+        finish_delayed_cut();
+      end
+    endfunction
+
+    // DELAYED_EN cleared while the merge output stood at delayed_cut: singles at or below
+    // it had entered the delayed path, the delayed comparator had taken those whose
+    // delayed time is at or below it, and the rest of them are flushed
+    function void finish_delayed_cut();
+      m_single_t stream[$];
+      longint unsigned shifted;
+      merged(stream, 1);
+      foreach (stream[i]) begin
+        if (time_diff(stream[i].ts, delayed_cut) <= 0) delayed.accept(stream[i]);
+      end
+      if (delayed.group.size() > 0 &&
+          time_diff(delayed_cut, delayed.t_open) >= longint'(cfg.window) * 4096) begin
+        delayed.close_group();
+      end
+      delay_flush = delayed.group.size();
+      delayed.group.delete();
+
+      // local singles still in the delay FIFO
+      foreach (local_q[i]) begin
+        shifted = (local_q[i].ts + (longint'(cfg.delay_offset) << FRAC_W)) & TIME_MASK;
+        if (time_diff(local_q[i].ts, delayed_cut) <= 0) begin
+          delayed_entered++;
+          if (time_diff(shifted, delayed_cut) > 0) delay_flush++;
+        end
+      end
+      foreach (import_q[k]) begin
+        if (!cfg.import_enable[k]) continue;
+        foreach (import_q[k][i]) begin
+          if (time_diff(import_q[k][i].ts, delayed_cut) <= 0) delayed_entered++;
+        end
       end
     endfunction
   endclass
