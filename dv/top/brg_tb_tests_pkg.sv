@@ -136,6 +136,7 @@ package brg_tb_tests_pkg;
         "cd_build_clamp":    test_cd_build_clamp();
         "idle":              test_idle();
         "run_edge_import":   test_run_edge_import();
+        "delayed_clear":     test_delayed_clear();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1796,6 +1797,102 @@ package brg_tb_tests_pkg;
                            3 * EDGES / 2));
       end
       env.wait_idle();
+    endtask
+
+    // ---- DELAYED_EN cleared with work on the delayed path ----------------------------
+
+    // Import LAGGING stops after a directed single at s, which holds the merge output at
+    // s. Six local singles wait in the delay FIFO and a local and import pair sits in an
+    // open delayed group when DELAYED_EN clears.
+    task test_delayed_clear();
+      localparam int LAGGING     = 3;
+      localparam int DELAY       = 1000;
+      localparam int FIFO_LOCALS = 6;
+      localparam int STALL       = 3000;
+      localparam int RUN_US      = 70;
+      longint unsigned s_coarse;
+      longint unsigned s;
+      bit [31:0] ctrl;
+      bit [31:0] flushed;
+      int entered;
+      int outcomes;
+      bit holding_back;
+      int waited;
+
+      imports(4, 8'h0f);
+      knobs.local_rate_khz  = 600;
+      knobs.import_rate_khz = 400;
+      knobs.pileup_percent  = 0;
+      knobs.delayed_enable  = 1;
+      env.bring_up();
+      env.reg_write(REG_DELAY_OFFSET, DELAY);
+      env.reg_write(REG_STALE_LIMIT, 32'hffff);
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(RUN_US * CLOCKS_PER_US));
+        begin
+          repeat (int'(15 * CLOCKS_PER_US)) @(posedge vif.clk);
+          s_coarse = vif.now + 2000;
+          s        = (s_coarse << FRAC_W) + 1000;
+          remote(LAGGING, s_coarse, 1000, 505.0);
+          for (int k = 1; k <= FIFO_LOCALS; k++) photon(k, 30 + 9 * k, 511.0, s_coarse - DELAY + 100 * k, 600);
+          photon(0, 200, 511.0, s_coarse - DELAY - 2, 2000);
+
+          // the lagging import sends nothing after s until DELAYED_EN has cleared
+          holding_back = 1;
+          fork
+            while (holding_back) begin
+              @(posedge vif.clk);
+              for (int i = env.scanner.remote_q[LAGGING].size() - 1; i >= 0; i--) begin
+                if (time_diff(env.scanner.remote_q[LAGGING][i].ts, s) > 0) env.scanner.remote_q[LAGGING].delete(i);
+              end
+            end
+          join_none
+          while (coarse_diff(vif.now, s_coarse + env.imp[LAGGING].link_delay - 40) < 0) @(posedge vif.clk);
+          env.imp[LAGGING].wm_cadence = 32'h7fff_ffff;
+          waited = 0;
+          while (!(env.imp[LAGGING].sent_any && env.imp[LAGGING].last_beat == s) && waited < 4000) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          if (waited == 4000) env.fail("the lagging import did not send its directed single");
+          $display("delayed clear: import %0d holds the merge at 0x%014h from cycle %0d", LAGGING, s,
+                   vif.cycle);
+
+          // the merge reaches s, then DELAYED_EN clears
+          repeat (STALL) @(posedge vif.clk);
+          ctrl = '0;
+          ctrl[CTRL_RUN]         = 1;
+          ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+          env.reg_write(REG_CTRL, ctrl);
+          env.model.delayed_cut_valid = 1;
+          env.model.delayed_cut       = s;
+          repeat (20) @(posedge vif.clk);
+          holding_back = 0;
+          env.imp[LAGGING].wm_cadence = int'(knobs.wm_cadence);
+        end
+      join
+      env.drain_and_check();
+
+      // every single that entered the delayed path has exactly one outcome
+      flushed  = env.counters[CNT_INDEX_DELAY_FLUSH];
+      entered  = env.model.delayed_entered;
+      outcomes = int'(2 * (env.counters[CNT_D_PAIRS] + env.counters[CNT_D_ELSEWHERE]) +
+                      env.counters[CNT_D_MULT_LOCAL] + env.counters[CNT_D_MULT_IMPORT] +
+                      env.counters[CNT_D_UNPAIRED_LOCAL] + env.counters[CNT_D_UNPAIRED_IMPORT] +
+                      env.counters[CNT_D_OVF_LOCAL] + env.counters[CNT_D_OVF_IMPORT] +
+                      env.counters[CNT_DELAY_DROP] + flushed);
+      $display("delayed clear: %0d singles entered the delayed path, %0d outcomes counted, DELAY_FLUSH %0d, model %0d",
+               entered, outcomes, flushed, env.model.delay_flush);
+      env.check_counter(CNT_INDEX_DELAY_FLUSH, env.model.delay_flush, "DELAY_FLUSH");
+      env.check_counter(CNT_DELAY_DROP, 0, "DELAY_DROP");
+      if (outcomes != entered) begin
+        env.fail($sformatf("delayed path: %0d singles entered, %0d outcomes", entered, outcomes));
+      end
+      if (env.model.delay_flush < FIFO_LOCALS + 2) begin
+        env.fail($sformatf("model: %0d singles flushed, the test directs at least %0d",
+                           env.model.delay_flush, FIFO_LOCALS + 2));
+      end
     endtask
   endclass
 
