@@ -137,6 +137,7 @@ package brg_tb_tests_pkg;
         "idle":              test_idle();
         "run_edge_import":   test_run_edge_import();
         "delayed_clear":     test_delayed_clear();
+        "hist_halves":       test_hist_halves();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1893,6 +1894,201 @@ package brg_tb_tests_pkg;
         env.fail($sformatf("model: %0d singles flushed, the test directs at least %0d",
                            env.model.delay_flush, FIFO_LOCALS + 2));
       end
+    endtask
+
+    // ---- histogram words shared by two bins ------------------------------------------
+
+    // a photon whose light sharing puts its ratios in the middle of map bin (ix, iy)
+    function void photon_at_bin(int block, int ix, int iy, real kev, longint unsigned coarse,
+                                int phase);
+      pulse_t    p;
+      tdc_word_t w;
+      real       x;
+      real       y;
+      real       total;
+      x     = (real'(ix) + 0.5 - 32.0) / 32.0;
+      y     = (real'(iy) + 0.5 - 32.0) / 32.0;
+      total = env.scanner.amp_511 * kev / 511.0 / env.scanner.shape_norm;
+      p.t_fx   = (coarse << FRAC_W) + longint'(phase);
+      p.amp[0] = total * (1.0 - x) * (1.0 + y) / 4.0;
+      p.amp[1] = total * (1.0 + x) * (1.0 + y) / 4.0;
+      p.amp[2] = total * (1.0 - x) * (1.0 - y) / 4.0;
+      p.amp[3] = total * (1.0 + x) * (1.0 - y) / 4.0;
+      env.scanner.pulses[block].push_back(p);
+      w.word = {3'(block), 7'(phase >> 5), 22'(coarse)};
+      w.due  = coarse + 4;
+      env.scanner.tdc_q.push_back(w);
+      env.scanner.photons++;
+    endfunction
+
+    // energy the model gave the latest event of a block
+    function int last_energy(int block);
+      for (int i = env.model.anger_q.size() - 1; i >= 0; i--) begin
+        if (env.model.anger_q[i].block == block) return env.model.anger_q[i].energy;
+      end
+      return -1;
+    endfunction
+
+    task stop_and_settle();
+      env.set_run(0);
+      repeat (env.mcfg.sort_latency + 1056 + 2 * env.mcfg.wm_interval) @(posedge vif.clk);
+      env.wait_idle();
+    endtask
+
+    // full histograms against the model, with no update dropped
+    task compare_histograms(string when);
+      int expected[$];
+      int missing;
+      env.read_counters();
+      missing = 0;
+      expected.delete();
+      foreach (env.model.flood[a]) expected.push_back(env.model.flood[a]);
+      compare_histogram({"FLOOD ", when}, TBL_FLOOD, 0, TBL_FLOOD_SIZE, expected, missing);
+      expected.delete();
+      foreach (env.model.spectra[a]) expected.push_back(env.model.spectra[a]);
+      compare_histogram({"SPECTRA ", when}, TBL_SPECTRA, 0, TBL_SPECTRA_SIZE, expected, missing);
+      if (missing != 0 || env.counters[CNT_HIST_DROP] != 0) begin
+        env.fail($sformatf("%s: histograms short by %0d counts, HIST_DROP %0d", when, missing,
+                           env.counters[CNT_HIST_DROP]));
+      end
+    endtask
+
+    // Events of three blocks, one every 48 clocks, alternate between flood bins 2K and
+    // 2K+1 of one row and between spectrum bins 2J and 2J+1. One half of a flood word and
+    // one half of a spectrum word start near 65535 and saturate while the other counts.
+    task test_hist_halves();
+      localparam int NUM_USED  = 3;
+      localparam int ROW       = 40;
+      localparam int SPACING   = 144;
+      localparam int EVENTS    = 40;
+      localparam int NEAR_FULL = 65535 - 6;
+      int blocks[NUM_USED] = '{2, 6, 4};
+      int column;
+      int shift;
+      int energy_511[NUM_USED];
+      int pair_bin[NUM_USED];
+      real kev[NUM_USED][2];
+      int crystal;
+      int flood_low;
+      int spec_bin[NUM_USED];
+      int expected[NUM_USED][2];
+      int preload[$];
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.reg_write(REG_FLOOD_BLOCK, 32'(blocks[0]));
+
+      // map bins 2K and 2K+1 that hold one crystal
+      column = -1;
+      for (int k = 20; k < 30 && column < 0; k++) begin
+        column = 2 * k;
+        foreach (blocks[b]) begin
+          if (env.mcfg.posmap[blocks[b] * 4096 + ROW * 64 + 2 * k] !=
+              env.mcfg.posmap[blocks[b] * 4096 + ROW * 64 + 2 * k + 1]) begin
+            column = -1;
+          end
+        end
+      end
+      if (column < 0) begin
+        env.fail("no map bin pair holds one crystal");
+        return;
+      end
+      foreach (blocks[b]) begin
+        crystal = blocks[b] * 256 + env.mcfg.posmap[blocks[b] * 4096 + ROW * 64 + column];
+        env.reg_write(reg_addr_t'(REG_SPEC_SEL + 4 * b), (32'(1) << SPEC_SEL_EN) | 32'(crystal));
+      end
+
+      // one isolated 511 keV event per block gives the energy scale
+      env.set_run(1);
+      t = vif.now + 200;
+      foreach (blocks[b]) photon_at_bin(blocks[b], column, ROW, 511.0, t + 2000 * b, 1024);
+      repeat (2000 * NUM_USED + 600) @(posedge vif.clk);
+      foreach (blocks[b]) energy_511[b] = last_energy(blocks[b]);
+      stop_and_settle();
+      shift = 0;
+      while ((energy_511[0] >> shift) > 48) shift++;
+      env.reg_write(REG_SPEC_SHIFT, 32'(shift));
+      foreach (blocks[b]) begin
+        pair_bin[b] = (energy_511[b] >> shift) & ~1;
+        spec_bin[b] = b * SPEC_BINS + pair_bin[b];
+        kev[b][0]   = 511.0 * (real'(pair_bin[b]) + 0.5) * real'(1 << shift) / real'(energy_511[b]);
+        kev[b][1]   = 511.0 * (real'(pair_bin[b]) + 1.5) * real'(1 << shift) / real'(energy_511[b]);
+        $display("block %0d: 511 keV gives E %0d, spectrum bins %0d and %0d at %.1f and %.1f keV",
+                 blocks[b], energy_511[b], pair_bin[b], pair_bin[b] + 1, kev[b][0], kev[b][1]);
+      end
+
+      // cleared, then one half of a flood word and of a spectrum word near saturation
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+      flood_low = ROW * 64 + column;
+      preload = '{1000, NEAR_FULL};
+      env.apb.table_write(TBL_FLOOD, flood_low, preload);
+      env.model.flood[flood_low]     = 1000;
+      env.model.flood[flood_low + 1] = NEAR_FULL;
+      preload = '{NEAR_FULL, 7};
+      env.apb.table_write(TBL_SPECTRA, spec_bin[1], preload);
+      env.model.spectra[spec_bin[1]]     = NEAR_FULL;
+      env.model.spectra[spec_bin[1] + 1] = 7;
+
+      // the flood block steps a, a, b, b through the energies, the others alternate
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < EVENTS; k++) begin
+        photon_at_bin(blocks[0], column + k % 2, ROW, kev[0][(k / 2) % 2], t + SPACING * k, 1024);
+        photon_at_bin(blocks[1], column + k % 2, ROW, kev[1][k % 2], t + SPACING * k + SPACING / 3,
+                      1024);
+        photon_at_bin(blocks[2], column + 1 - k % 2, ROW, kev[2][1 - k % 2],
+                      t + SPACING * k + 2 * SPACING / 3, 1024);
+      end
+      repeat (SPACING * EVENTS + 3000) @(posedge vif.clk);
+      env.drain_and_check();
+      stop_and_settle();
+      expected[0] = '{EVENTS / 2, EVENTS / 2};
+      expected[1] = '{65535, 7 + EVENTS / 2};
+      expected[2] = '{EVENTS / 2, EVENTS / 2};
+      $display("flood bins %0d and %0d: %0d and %0d", flood_low, flood_low + 1,
+               env.model.flood[flood_low], env.model.flood[flood_low + 1]);
+      if (env.model.flood[flood_low] != 1000 + EVENTS / 2 || env.model.flood[flood_low + 1] != 65535) begin
+        env.fail("model: the flood events did not land on the directed word");
+      end
+      foreach (blocks[b]) begin
+        $display("spectrum bins %0d and %0d: %0d and %0d", spec_bin[b], spec_bin[b] + 1,
+                 env.model.spectra[spec_bin[b]], env.model.spectra[spec_bin[b] + 1]);
+        if (env.model.spectra[spec_bin[b]] != expected[b][0] ||
+            env.model.spectra[spec_bin[b] + 1] != expected[b][1]) begin
+          env.fail($sformatf("model: the spectrum events of block %0d did not land on the directed word",
+                             blocks[b]));
+        end
+      end
+      compare_histograms("after the run");
+
+      // a clear pass zeroes both halves, which then count again
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+      compare_histograms("after the clear");
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < 8; k++) begin
+        foreach (blocks[b]) begin
+          photon_at_bin(blocks[b], column + (k + b) % 2, ROW, kev[b][k % 2],
+                        t + SPACING * k + b * SPACING / 3, 1024);
+        end
+      end
+      repeat (SPACING * 8 + 3000) @(posedge vif.clk);
+      stop_and_settle();
+      if (env.model.flood[flood_low] != 4 || env.model.flood[flood_low + 1] != 4) begin
+        env.fail("model: the second run did not land on the directed flood word");
+      end
+      compare_histograms("after the clear and a second run");
     endtask
   endclass
 
