@@ -25,6 +25,13 @@ package brg_tb_tests_pkg;
     int              phase;
   } planned_beat_t;
 
+  // one table entry written through the window
+  typedef struct {
+    bit [3:0] sel;
+    int       addr;
+    int       value;
+  } table_entry_t;
+
   // an import beat as the block took it
   typedef struct {
     longint unsigned taken;
@@ -138,6 +145,7 @@ package brg_tb_tests_pkg;
         "run_edge_import":   test_run_edge_import();
         "delayed_clear":     test_delayed_clear();
         "hist_halves":       test_hist_halves();
+        "table_neighbours":  test_table_neighbours();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -2089,6 +2097,204 @@ package brg_tb_tests_pkg;
         env.fail("model: the second run did not land on the directed flood word");
       end
       compare_histograms("after the clear and a second run");
+    endtask
+
+    // ---- table entries that share a memory word -------------------------------------
+
+    // reads a whole range back and compares it with the values written
+    task compare_table(string name, bit [3:0] sel, int addr, int count, int expected[$]);
+      int observed[$];
+      int shown;
+      env.apb.table_read(sel, addr, count, observed);
+      shown = 0;
+      foreach (observed[i]) begin
+        if (observed[i] != expected[i]) begin
+          if (shown < 8) begin
+            env.fail($sformatf("%s[%0d] reads 0x%0h, written 0x%0h", name, addr + i, observed[i],
+                               expected[i]));
+          end
+          shown++;
+        end
+      end
+      if (shown > 0) env.fail($sformatf("%s: %0d of %0d entries wrong", name, shown, count));
+    endtask
+
+    // writes entries one at a time, each with its own TBL_ADDR write
+    task write_entries(table_entry_t entries[$], ref int histogram[int]);
+      int one[$];
+      foreach (entries[i]) begin
+        one = '{entries[i].value};
+        if (entries[i].sel inside {TBL_FLOOD, TBL_SPECTRA}) begin
+          env.apb.table_write(entries[i].sel, entries[i].addr, one);
+          histogram[(int'(entries[i].sel) << 16) | entries[i].addr] = entries[i].value;
+        end else begin
+          env.table_write(entries[i].sel, entries[i].addr, one);
+        end
+      end
+    endtask
+
+    function void shuffle_entries(ref table_entry_t entries[$]);
+      table_entry_t swap;
+      int j;
+      for (int i = entries.size() - 1; i > 0; i--) begin
+        j          = $urandom_range(0, i);
+        swap       = entries[i];
+        entries[i] = entries[j];
+        entries[j] = swap;
+      end
+    endfunction
+
+    // Random fills of the map and the coefficients, then words of four map entries, two
+    // coefficients and two histogram bins written in scrambled order, each entry three
+    // times. Events then hit every entry of the map words through a general kernel.
+    task test_table_neighbours();
+      localparam int SLOT     = 9;
+      localparam int ROW      = 24;
+      localparam int FIRST_IX = 24;
+      localparam int WIDTH    = 16;
+      int kernel_blocks[2] = '{1, 5};
+      int histogram[int];
+      table_entry_t words[$];
+      table_entry_t e;
+      table_entry_t pass[$];
+      int data[$];
+      int expected[$];
+      int value;
+      int sumh;
+      bit hit[int];
+      int missed;
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 300;
+      knobs.import_rate_khz = 200;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+
+      // random fills, read back in full
+      data.delete();
+      repeat (TBL_COEF_SIZE) data.push_back(int'($urandom_range(0, 65535)));
+      env.table_write(TBL_COEF, 0, data);
+      data.delete();
+      repeat (TBL_POSMAP_SIZE) data.push_back(int'($urandom_range(0, 255)));
+      env.table_write(TBL_POSMAP, 0, data);
+      expected.delete();
+      foreach (env.mcfg.coef[slot, k]) expected.push_back(env.mcfg.coef[slot][k]);
+      compare_table("COEF", TBL_COEF, 0, TBL_COEF_SIZE, expected);
+      expected.delete();
+      foreach (env.mcfg.posmap[a]) expected.push_back(int'(env.mcfg.posmap[a]));
+      compare_table("POSMAP", TBL_POSMAP, 0, TBL_POSMAP_SIZE, expected);
+
+      // the words under test: one map row of each kernel block, two far corners, every
+      // coefficient of one slot and a few histogram words
+      words.delete();
+      foreach (kernel_blocks[b]) begin
+        for (int ix = FIRST_IX; ix < FIRST_IX + WIDTH; ix++) begin
+          words.push_back('{TBL_POSMAP, kernel_blocks[b] * 4096 + ROW * 64 + ix, 0});
+        end
+      end
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_POSMAP, i, 0});
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_POSMAP, TBL_POSMAP_SIZE - 4 + i, 0});
+      for (int k = 0; k < MAX_TAPS; k++) words.push_back('{TBL_COEF, SLOT * MAX_TAPS + k, 0});
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_FLOOD, 2 * 700 + i, 0});
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_SPECTRA, 2 * 1500 + i, 0});
+
+      // bursts through the auto-increment, then shuffled single writes, with scratch values
+      foreach (words[i]) begin
+        data = '{int'($urandom_range(0, 65535)) & ((words[i].sel == TBL_POSMAP) ? 255 : 65535)};
+        env.table_write(words[i].sel, words[i].addr, data);
+        if (words[i].sel inside {TBL_FLOOD, TBL_SPECTRA}) begin
+          histogram[(int'(words[i].sel) << 16) | words[i].addr] = data[0];
+        end
+      end
+      pass = words;
+      foreach (pass[i]) pass[i].value = int'($urandom_range(0, 65535)) & ((pass[i].sel == TBL_POSMAP) ? 255 : 65535);
+      shuffle_entries(pass);
+      write_entries(pass, histogram);
+
+      // final values, each word from its last entry down, words in shuffled order
+      pass.delete();
+      for (int i = words.size() - 1; i >= 0; i--) begin
+        e = words[i];
+        case (e.sel)
+          TBL_POSMAP: e.value = (e.addr * 37 + 11) & 255;
+          TBL_COEF: begin
+            value   = env.kernel_coef(e.addr % MAX_TAPS) + ((e.addr % 2 == 1) ? 60 : -60);
+            e.value = value & 16'hffff;
+          end
+          default: e.value = (e.addr * 1021 + 5) & 16'hffff;
+        endcase
+        pass.push_back(e);
+      end
+      for (int i = 0; i + 4 <= pass.size(); i += 4) begin
+        if ($urandom_range(0, 1) == 1) begin
+          for (int j = 0; j < 4; j++) begin
+            e = pass[i + j];
+            pass[i + j] = pass[(pass.size() - 4 - i) + j];
+            pass[(pass.size() - 4 - i) + j] = e;
+          end
+        end
+      end
+      write_entries(pass, histogram);
+
+      // every entry back, the map and the coefficients in full
+      expected.delete();
+      foreach (env.mcfg.coef[slot, k]) expected.push_back(env.mcfg.coef[slot][k]);
+      compare_table("COEF", TBL_COEF, 0, TBL_COEF_SIZE, expected);
+      expected.delete();
+      foreach (env.mcfg.posmap[a]) expected.push_back(int'(env.mcfg.posmap[a]));
+      compare_table("POSMAP", TBL_POSMAP, 0, TBL_POSMAP_SIZE, expected);
+      foreach (histogram[key]) begin
+        expected = '{histogram[key]};
+        compare_table((key >> 16) == TBL_FLOOD ? "FLOOD" : "SPECTRA", 4'(key >> 16), key & 16'hffff,
+                      1, expected);
+      end
+
+      // a general kernel of 32 taps in SLOT for the two blocks, the reference one elsewhere
+      sumh = 0;
+      for (int k = 0; k < MAX_TAPS; k++) sumh += env.mcfg.coef[SLOT][k];
+      data = '{(int'(KERNEL_GENERAL) << DESC_TYPE_LSB) | ((MAX_TAPS - 1) << DESC_LEN_LSB) |
+               (KERNEL_OFFSET << DESC_OFFSET_LSB) | (int'(NOUT_2) << DESC_NOUT_LSB) |
+               (KERNEL_SHIFT << DESC_SHIFT_LSB), sumh & 32'h3f_ffff};
+      env.table_write(TBL_DESC, SLOT * 2, data);
+      env.load_kernel(KERNEL_SLOT, KERNEL_TAPS, KERNEL_OFFSET, KERNEL_SHIFT);
+      env.reg_write(REG_BLOCK_KERNEL, {4'(KERNEL_SLOT), 4'(KERNEL_SLOT), 4'(SLOT), 4'(KERNEL_SLOT),
+                                       4'(KERNEL_SLOT), 4'(KERNEL_SLOT), 4'(SLOT), 4'(KERNEL_SLOT)});
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+
+      // one event on each map entry of the row, each with a partner on import 0
+      env.set_run(1);
+      t = vif.now + 300;
+      for (int ix = FIRST_IX; ix < FIRST_IX + WIDTH; ix++) begin
+        foreach (kernel_blocks[b]) begin
+          photon_at_bin(kernel_blocks[b], ix, ROW, 480.0 + 4.0 * ix, t, 1024 + 64 * b);
+          remote(0, t + 1, 500, 505.0);
+          t += 200;
+        end
+      end
+      while (coarse_diff(vif.now, t + 1500) < 0) @(posedge vif.clk);
+      foreach (env.model.anger_q[i]) begin
+        if (env.model.anger_q[i].iy == ROW && env.model.anger_q[i].status == EV_OK) begin
+          hit[env.model.anger_q[i].block * 4096 + ROW * 64 + env.model.anger_q[i].ix] = 1;
+        end
+      end
+
+      // random photons over the random map afterwards, so that none piles up with the above
+      env.run_traffic(int'(40 * CLOCKS_PER_US));
+      env.drain_and_check();
+      missed = 0;
+      foreach (kernel_blocks[b]) begin
+        for (int ix = FIRST_IX; ix < FIRST_IX + WIDTH; ix++) begin
+          if (!hit.exists(kernel_blocks[b] * 4096 + ROW * 64 + ix)) missed++;
+        end
+      end
+      $display("table neighbours: %0d of %0d directed map entries hit, %0d table refusals", 2 * WIDTH - missed,
+               2 * WIDTH, env.apb.table_refusals);
+      if (missed > 0) env.fail($sformatf("model: %0d directed map entries not hit", missed));
     endtask
   endclass
 
