@@ -88,10 +88,25 @@ module brg_tb_top;
   end
 
   // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  initial begin
+    string    name;
+    brg_tests tests;
+    tb_if.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    $display("test %s", name);
+    tests = new(tb_if);
+    tests.run(name);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
   // Activity dump
   // ---------------------------------------------------------------------------
   // The dump starts at the edge that sets RUN, so the configuration writes and
-  // table loading stay out of the switching activity.
+  // table loading stay out of the switching activity. This block comes after the
+  // test's, so that the test thread keeps its random seed.
   initial begin
     string  vcd_file;
     longint vcd_us;
@@ -107,20 +122,6 @@ module brg_tb_top;
       $dumpflush;
       $display("activity dump ended at cycle %0d", tb_if.cycle);
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Test
-  // ---------------------------------------------------------------------------
-  initial begin
-    string    name;
-    brg_tests tests;
-    tb_if.rst_n = 1'b0;
-    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
-    $display("test %s", name);
-    tests = new(tb_if);
-    tests.run(name);
-    $finish;
   end
 
 endmodule
