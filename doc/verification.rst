@@ -135,6 +135,11 @@ tail trigger after a steep ramp    top_tail_ramp                 none
 pedestal step above re-arm         top_pedestal_step             none
 distant triggers over index wrap   top_pileup_index_wrap         none
 CD_BUILD past the last bin         top_cd_build_clamp            none
+import beats next to RUN edges     top_run_edge_import           none
+DELAYED_EN cleared with work held  top_delayed_clear             none
+table entries sharing a word       top_table_neighbours          none
+histogram bins sharing a word      top_hist_halves               none
+idle run of the power target       top_idle                      none
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -144,6 +149,21 @@ without a cover point is a directed test that fails when the model does not
 predict the case it was written for (the trigger counts, the trigger indices
 or the code-density total).
 
+The newer directed tests make the following assumptions, which the
+specification does not yet fix:
+
+* ``top_run_edge_import`` classifies each import beat by the RUN value in
+  force from the edge that completes the APB access phase of the CTRL write.
+  The offset is the constant ``RUN_EDGE_OFFSET`` of ``brg_tb_tests_pkg.sv``.
+  Singles taken less than 1000 clocks before RUN clears are still queued on
+  their import, and P_UNPAIRED_IMPORT may fall short of the model by their
+  number, because a stop drains the import queues.
+* ``top_delayed_clear`` holds the merge at a directed single on one import
+  before it clears DELAYED_EN. Every single at or below that time has then
+  entered the delayed path, so the model predicts DELAY_FLUSH (counter 50)
+  exactly. The delayed import queue is empty at that point, so the test does
+  not reach a flush of that queue.
+
 2.2 Closure
 -----------
 
@@ -151,7 +171,25 @@ The cover points are listed in ``dv/coverage/cover_points.txt``. The coverage
 run reports the hit count of each from the merged data of the passing tests,
 and fails when a point is never hit or has no record in the data.
 
-2.3 Unit testbenches
+2.3 Activity dumps
+------------------
+
+The top testbench writes a VCD file of the design instance ``u_dut`` and its
+whole hierarchy when it is given ``+VCD=<file>``. The dump starts at the edge
+that sets CTRL.RUN and stops after ``+VCD_US=<n>`` microseconds (20 unless
+given). The layout flow takes idle and rated-load switching activity from
+``top_idle`` and ``top_rated_load``, for example::
+
+    +TEST=idle +VCD=build/idle.vcd +VCD_US=20
+
+The test lists do not set the plusarg, so the normal runs write no file.
+Verilator writes the file only from a ``--trace`` build, which the coverage
+run does not use. It then dumps the whole testbench and goes on to the end of
+the run, because it ignores the arguments of ``$dumpvars`` and does not stop
+at ``$dumpoff``. The activity figures are therefore taken from the simulator
+that runs ``make test``.
+
+2.4 Unit testbenches
 --------------------
 
 The pulse engine, the exchange (with the sorter), the coincidence and list-mode
