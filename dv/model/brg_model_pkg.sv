@@ -2299,9 +2299,16 @@ package brg_model_pkg;
 
     // events meet the hits that arrived before they were ready
     function void join_all(longint unsigned end_now);
-      m_single_t single;
       pulse.flush(end_now);
       while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());
+      join_ready();
+      while (hit_q.size() > 0) match.push_hit(hit_q.pop_front());
+      match.flush();
+    endfunction
+
+    // the events computed so far, which a test can join in mid-run
+    function void join_ready();
+      m_single_t single;
       foreach (anger_q[i]) begin
         kernel_events[cfg.kernel_type(cfg.block_kernel[anger_q[i].block])]++;
         while (hit_q.size() > 0 &&
@@ -2314,8 +2321,6 @@ package brg_model_pkg;
         end
       end
       anger_q.delete();
-      while (hit_q.size() > 0) match.push_hit(hit_q.pop_front());
-      match.flush();
     endfunction
 
     // one local single with what the double-precision model needs
