@@ -144,6 +144,7 @@ package brg_tb_tests_pkg;
         "idle":              test_idle();
         "run_edge_import":   test_run_edge_import();
         "delayed_clear":     test_delayed_clear();
+        "delayed_clear_burst": test_delayed_clear_burst();
         "hist_halves":       test_hist_halves();
         "table_neighbours":  test_table_neighbours();
         default:             $fatal(1, "unknown test %s", name);
@@ -2295,6 +2296,215 @@ package brg_tb_tests_pkg;
       $display("table neighbours: %0d of %0d directed map entries hit, %0d table refusals", 2 * WIDTH - missed,
                2 * WIDTH, env.apb.table_refusals);
       if (missed > 0) env.fail($sformatf("model: %0d directed map entries not hit", missed));
+    endtask
+
+    // delayed comparator outcomes after each step of a stream cut at a merge output time
+    typedef struct {
+      int count[COINC_NUM_CNT];
+      int counted;
+      int pairs;
+      int taken;
+    } delayed_state_t;
+
+    function void delayed_states(m_single_t stream[$], longint unsigned cut,
+                                 ref delayed_state_t states[$]);
+      brg_coinc_model comparator;
+      delayed_state_t state;
+      longint unsigned next_time;
+      comparator = new(env.mcfg, 1);
+      comparator.reset();
+      states.delete();
+      for (int k = 0; k <= stream.size(); k++) begin
+        if (k > 0) comparator.accept(stream[k-1]);
+        state.count   = comparator.count;
+        state.pairs   = comparator.pairs.size();
+        state.taken   = k;
+        state.counted = 2 * (state.count[COINC_CNT_PAIRS] + state.count[COINC_CNT_ELSEWHERE]);
+        for (int i = COINC_CNT_MULT_LOCAL; i < COINC_NUM_CNT; i++) state.counted += state.count[i];
+        states.push_back(state);
+
+        // a watermark before the next single can close the open group
+        next_time = (k < stream.size()) ? stream[k].ts : cut;
+        if (comparator.group.size() > 0 &&
+            time_diff(next_time, comparator.t_open) >= longint'(env.mcfg.window) * 4096) begin
+          comparator.close_group();
+          state.count   = comparator.count;
+          state.pairs   = comparator.pairs.size();
+          state.counted = 2 * (state.count[COINC_CNT_PAIRS] + state.count[COINC_CNT_ELSEWHERE]);
+          for (int i = COINC_CNT_MULT_LOCAL; i < COINC_NUM_CNT; i++) state.counted += state.count[i];
+          states.push_back(state);
+        end
+      end
+    endfunction
+
+    // The lagging import sends only directed singles at s_1, s_2, ... while the others run
+    // ahead, so the merge output moves from one to the next in a burst. Local singles that
+    // enter at one cut fall due at the next, so the delayed path stays busy after the
+    // merge has caught up. DELAYED_EN clears at every second cut once the merge is through
+    // its burst, and is set again before the next cut.
+    task test_delayed_clear_burst();
+      localparam int LAGGING = 3;
+      localparam int DELAY   = 1000;
+      localparam int CUTS    = 12;
+      localparam int STEP    = 1000;
+      localparam int DUE     = 16;
+      localparam int MARGIN  = 24;
+      longint unsigned cuts[CUTS];
+      longint unsigned segment_start;
+      longint unsigned cut;
+      longint unsigned shifted;
+      bit segment_open;
+      bit [31:0] ctrl;
+      bit [31:0] earlier[NUM_CNT];
+      bit [31:0] later[NUM_CNT];
+      bit directed[longint unsigned];
+      bit holding_back;
+      m_single_t stream[$];
+      m_single_t all[$];
+      delayed_state_t states[$];
+      int burst;
+      int entered;
+      int fifo_waiting;
+      int flushed;
+      int drops;
+      int found;
+      int delta[COINC_NUM_CNT];
+      int reached;
+      int rounds;
+
+      imports(4, 8'h0f);
+      knobs.local_rate_khz  = 600;
+      knobs.import_rate_khz = 400;
+      knobs.pileup_percent  = 0;
+      knobs.delayed_enable  = 0;
+      env.bring_up();
+      env.reg_write(REG_DELAY_OFFSET, DELAY);
+      env.reg_write(REG_STALE_LIMIT, 32'hffff);
+      foreach (env.imp[i]) env.imp[i].link_delay = (i == LAGGING) ? 1300 : 600;
+      env.imp[LAGGING].wm_cadence = 32'h7fff_ffff;
+
+      // The cuts and import singles before each. Local singles enter at every even cut and
+      // fall due at the odd cut after it, so the merge burst of an odd cut is short and the
+      // delayed path has more to do than the merge. Two cuts go first without singles of
+      // their own, so that the local merge FIFO does not fill while the merge waits.
+      segment_start = vif.now + 1000;
+      for (int c = 0; c < CUTS; c++) begin
+        cuts[c] = segment_start + STEP * c;
+        remote(LAGGING, cuts[c], 1000, 505.0);
+        directed[(cuts[c] << FRAC_W) + 1000] = 1;
+        if (c < 2) continue;
+        if (c % 2 == 1) begin
+          for (int k = 1; k <= DUE; k++) photon(k % NUM_BLOCKS, 16 * c + k, 511.0, cuts[c] - DELAY - 48 * k, 300);
+        end
+        for (int k = 1; k <= 6; k++) remote(k % 3, cuts[c] - 30 * k, 700, 505.0);
+      end
+      // DELAYED_EN is set while the merge still waits for the first cut
+      ctrl = '0;
+      ctrl[CTRL_RUN]         = 1;
+      ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+      env.set_run(1);
+      env.reg_write(REG_CTRL, ctrl | (32'(1) << CTRL_DELAYED_EN));
+      holding_back = 1;
+      fork
+        while (holding_back) begin
+          @(posedge vif.clk);
+          for (int i = env.scanner.remote_q[LAGGING].size() - 1; i >= 0; i--) begin
+            if (!directed.exists(env.scanner.remote_q[LAGGING][i].ts)) env.scanner.remote_q[LAGGING].delete(i);
+          end
+        end
+      join_none
+      fork
+        env.run_traffic(int'(cuts[CUTS-1] + 2000 - vif.now));
+      join_none
+
+      reached      = 0;
+      rounds       = 0;
+      segment_open = 0;
+      foreach (earlier[i]) earlier[i] = 0;
+      for (int c = 0; c < CUTS; c++) begin
+        cut = (cuts[c] << FRAC_W) + 1000;
+        while (!(env.imp[LAGGING].sent_any && env.imp[LAGGING].last_beat == cut) &&
+               coarse_diff(vif.now, cuts[c] + env.imp[LAGGING].link_delay + 1000) < 0) begin
+          @(posedge vif.clk);
+        end
+        if (env.imp[LAGGING].last_beat != cut) begin
+          env.fail($sformatf("cut %0d: the lagging import did not send its directed single", c));
+          break;
+        end
+        if (c < 2 || c % 2 == 0) continue;
+
+        // the singles of the merge burst up to this cut
+        env.model.join_ready();
+        all = env.model.local_q;
+        foreach (env.model.import_q[k]) foreach (env.model.import_q[k][i]) all.push_back(env.model.import_q[k][i]);
+        burst = 0;
+        foreach (all[i]) begin
+          if (time_diff(all[i].ts, (cuts[c-1] << FRAC_W) + 1000) > 0 && time_diff(all[i].ts, cut) <= 0) burst++;
+        end
+
+        // clear once the merge has emitted them, at one per two clocks
+        repeat (2 * burst + MARGIN) @(posedge vif.clk);
+        env.reg_write(REG_CTRL, ctrl);
+        $display("cut %0d: merge burst of %0d singles, DELAYED_EN cleared at cycle %0d", c, burst, vif.cycle);
+        repeat (400) @(posedge vif.clk);
+        foreach (later[i]) env.apb.read_counter(i, later[i]);
+
+        // the segment's delayed stream: everything since DELAYED_EN was last set, up to the cut
+        entered      = 0;
+        fifo_waiting = 0;
+        stream.delete();
+        brg_chain_model::sort_stable(all);
+        foreach (all[i]) begin
+          if (segment_open && time_diff(all[i].ts, segment_start) <= 0) continue;
+          if (time_diff(all[i].ts, cut) > 0) continue;
+          entered++;
+          if (all[i].origin == 0) begin
+            shifted = (all[i].ts + (longint'(DELAY) << FRAC_W)) & TIME_MASK;
+            if (time_diff(shifted, cut) > 0) begin
+              fifo_waiting++;
+              continue;
+            end
+            all[i].ts = shifted;
+          end
+          stream.push_back(all[i]);
+        end
+        brg_chain_model::sort_by_time_origin(stream);
+        delayed_states(stream, cut, states);
+
+        // the counters moved to one of the states, and every other single was flushed
+        foreach (delta[i]) delta[i] = int'(later[CNT_D_PAIRS + i] - earlier[CNT_D_PAIRS + i]);
+        flushed = int'(later[CNT_INDEX_DELAY_FLUSH] - earlier[CNT_INDEX_DELAY_FLUSH]);
+        drops   = int'(later[CNT_DELAY_DROP] - earlier[CNT_DELAY_DROP]);
+        // a single that joins an open group moves no counter, so the latest match is taken
+        found   = -1;
+        foreach (states[k]) if (states[k].count == delta) found = k;
+        $display("cut %0d: %0d singles entered (%0d not due), stream %0d, comparator took up to %0d, DELAY_FLUSH %0d, DELAY_DROP %0d",
+                 c, entered, fifo_waiting, stream.size(), (found < 0) ? -1 : states[found].taken,
+                 flushed, drops);
+        rounds++;
+        if (found < 0) begin
+          env.fail($sformatf("cut %0d: delayed counters match no prefix of the delayed stream", c));
+        end else begin
+          if (states[found].counted + drops + flushed != entered) begin
+            env.fail($sformatf("cut %0d: %0d singles entered, %0d counted, %0d dropped, %0d flushed", c,
+                               entered, states[found].counted, drops, flushed));
+          end
+          if (states[found].taken < stream.size()) reached++;
+        end
+        if (drops != 0) env.fail($sformatf("cut %0d: DELAY_DROP moved by %0d", c, drops));
+        foreach (earlier[i]) earlier[i] = later[i];
+
+        // set again while the merge waits for the next cut
+        env.reg_write(REG_CTRL, ctrl | (32'(1) << CTRL_DELAYED_EN));
+        segment_open  = 1;
+        segment_start = cut;
+      end
+      holding_back = 0;
+      env.imp[LAGGING].wm_cadence = int'(knobs.wm_cadence);
+      $display("delayed clear in bursts: %0d of %0d clears flushed singles the comparator had not taken",
+               reached, rounds);
+      env.reg_write(REG_CTRL, ctrl);
+      env.drain_and_check();
     endtask
   endclass
 
