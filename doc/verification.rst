@@ -136,7 +136,8 @@ pedestal step above re-arm         top_pedestal_step             none
 distant triggers over index wrap   top_pileup_index_wrap         none
 CD_BUILD past the last bin         top_cd_build_clamp            none
 import beats next to RUN edges     top_run_edge_import           none
-DELAYED_EN cleared with work held  top_delayed_clear             none
+DELAYED_EN cleared with work held  top_delayed_clear,            none
+                                   top_delayed_clear_burst
 table entries sharing a word       top_table_neighbours          none
 histogram bins sharing a word      top_hist_halves               none
 idle run of the power target       top_idle                      none
@@ -163,6 +164,14 @@ specification does not yet fix:
   entered the delayed path, so the model predicts DELAY_FLUSH (counter 50)
   exactly. The delayed import queue is empty at that point, so the test does
   not reach a flush of that queue.
+* ``top_delayed_clear_burst`` clears DELAYED_EN while the delayed path is
+  still busy after a short merge burst, 2 x burst + 24 clocks after the
+  single that ends the burst is taken. The test assumes that the merge has
+  emitted the whole burst by then, at one beat per two clocks. The delayed
+  counters must then match a prefix of the model's delayed stream, and the
+  singles counted there plus DELAY_DROP and DELAY_FLUSH must equal the singles
+  that entered the delayed path. The log reports how many clears found
+  singles that the comparator had not yet taken.
 
 2.2 Closure
 -----------
