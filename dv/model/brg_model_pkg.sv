@@ -2133,8 +2133,6 @@ package brg_model_pkg;
   // ---------------------------------------------------------------------------
   // Whole chain
   // ---------------------------------------------------------------------------
-  localparam int CNT_INDEX_DELAY_FLUSH = 50;
-
   class brg_chain_model;
     brg_model_cfg    cfg;
     brg_ingest_model ingest;
@@ -2159,7 +2157,7 @@ package brg_model_pkg;
     int              spectra[TBL_SPECTRA_SIZE];
     int              kernel_events[4];
 
-    // delayed path cleared at a merge output time the test has held the merge at
+    // delayed path cleared while the test holds the merge output at a known time
     bit              delayed_cut_valid;
     longint unsigned delayed_cut;
     int              delay_flush;
@@ -2285,6 +2283,13 @@ package brg_model_pkg;
       s.trig_id = -1;
       s.trig_coarse = t >> FRAC_W;
       import_q[i].push_back(s);
+    endfunction
+
+    // a beat taken with RUN set and still held on its import when RUN clears
+    function void import_drained(int i, bit [LINK_W-1:0] data);
+      if (data[LINK_TYPE_LSB+:2] == LINK_SINGLE) import_singles++;
+      import_discard++;
+      import_seen[i] = 0;
     endfunction
 
     // a beat the test has placed behind the merge output time of a stale import
@@ -2429,7 +2434,7 @@ package brg_model_pkg;
       delay_flush = delayed.group.size();
       delayed.group.delete();
 
-      // local singles still in the delay FIFO
+      // local singles still waiting in the delay FIFO
       foreach (local_q[i]) begin
         shifted = (local_q[i].ts + (longint'(cfg.delay_offset) << FRAC_W)) & TIME_MASK;
         if (time_diff(local_q[i].ts, delayed_cut) <= 0) begin
