@@ -36,7 +36,6 @@ package brg_tb_env_pkg;
     bit                allow_losses;
     bit                lm_drops;
     int                expect_import_stale;
-    int                unpaired_import_slack;
     bit [31:0]         ctrl_extra;
     longint unsigned   run_start;
     longint unsigned   run_cycles;
@@ -414,15 +413,6 @@ package brg_tb_env_pkg;
       end
     endtask
 
-    // Import singles still queued when RUN clears may be drained with the queue, so the
-    // count may fall short of the model's by at most the number the test left in flight.
-    task check_counter_within(int index, int lowest, int highest, string name);
-      if (int'(counters[index]) < lowest || int'(counters[index]) > highest) begin
-        fail($sformatf("counter %s (%0d): read %0d, model %0d to %0d", name, index,
-                       counters[index], lowest, highest));
-      end
-    endtask
-
     function int prompt_count(int i);
       return model.prompt.count[i];
     endfunction
@@ -456,11 +446,6 @@ package brg_tb_env_pkg;
       check_counter(CNT_IMPORT_SINGLES, model.import_singles, "IMPORT_SINGLES");
       check_counter(CNT_IMPORT_ORDER, model.import_order, "IMPORT_ORDER");
       for (int i = 0; i < COINC_NUM_CNT; i++) begin
-        if (i == COINC_CNT_UNP_IMPORT && unpaired_import_slack > 0) begin
-          check_counter_within(CNT_P_PAIRS + i, model.prompt.count[i] - unpaired_import_slack,
-                               model.prompt.count[i], "P_UNPAIRED_IMPORT");
-          continue;
-        end
         check_counter(CNT_P_PAIRS + i, model.prompt.count[i], $sformatf("P_%0d", i));
         if (knobs.delayed_enable) begin
           check_counter(CNT_D_PAIRS + i, model.delayed.count[i], $sformatf("D_%0d", i));

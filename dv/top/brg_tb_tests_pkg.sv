@@ -14,7 +14,7 @@ package brg_tb_tests_pkg;
 
   // Edges from the one that completes the CTRL write to the first at which the new RUN
   // value classifies an accepted import beat
-  localparam int RUN_EDGE_OFFSET = 0;
+  localparam int RUN_EDGE_OFFSET = 1;
 
   // an import beat the test places, by the time base value of the edge meant to take it
   typedef struct {
@@ -1582,6 +1582,8 @@ package brg_tb_tests_pkg;
     // ---- RUN edges on the imports ------------------------------------------------
     localparam int EDGE_LEAD     = 400;
     localparam int EDGE_WM_EVERY = 64;
+    localparam int EDGE_QUIET    = 40;
+    localparam int EDGE_PLAN     = 64;
 
     planned_beat_t   edge_plan[NUM_IMPORTS][$];
     taken_beat_t     edge_taken[$];
@@ -1622,7 +1624,7 @@ package brg_tb_tests_pkg;
               holding[i]  = 1;
             end else if (next_now % EDGE_WM_EVERY == 0 &&
                          (edge_plan[i].size() == 0 ||
-                          coarse_diff(edge_plan[i][0].due, next_now) > 4)) begin
+                          coarse_diff(edge_plan[i][0].due, next_now) > EDGE_QUIET)) begin
               held[i] = env.imp[i].beat(LINK_WATERMARK, ts, 0, 0);
               held_due[i] = next_now;
               holding[i]  = 1;
@@ -1658,10 +1660,11 @@ package brg_tb_tests_pkg;
     endfunction
 
     // A CTRL write started after the edge at now completes at now + 2. Beats go on every
-    // import at the edges before, at and after it, singles and watermarks alternating.
+    // import at the edges before, at and after it, singles and watermarks alternating, and
+    // none in the EDGE_QUIET clocks before them.
     task run_edge(bit run, output longint unsigned done);
       bit [31:0] ctrl;
-      done = vif.now + 8;
+      done = vif.now + EDGE_PLAN;
       for (int k = -1; k <= 1; k++) begin
         for (int i = 0; i < NUM_IMPORTS; i++) begin
           plan_beat(i, done + longint'(k), ((i + k + 2) % 2) == 0, 1 + int'($urandom_range(0, 4000)));
@@ -1688,6 +1691,7 @@ package brg_tb_tests_pkg;
         if (!run_in_force(edge_taken[n].taken)) expected_discards++;
         else if (edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE) expected_singles++;
       end
+      expected_discards += 2 * NUM_IMPORTS * ((number + 1) / 2);
       $display("after edge %0d (%s): IMPORT_SINGLES %0d, expected %0d; IMPORT_DISCARD %0d, expected %0d",
                number, run ? "rising" : "falling", singles, expected_singles, discards,
                expected_discards);
@@ -1698,7 +1702,8 @@ package brg_tb_tests_pkg;
       localparam int EDGES        = 8;
       localparam int RUN_CLOCKS   = 4000;
       localparam int CLEAR_CLOCKS = 600;
-      localparam int FLUSH_CLOCKS = 1000;
+      localparam int HELD_CLOCKS  = 32;
+      localparam int MERGE_CLOCKS = 1000;
       longint unsigned done[$];
       longint unsigned edge_now;
       longint unsigned tp;
@@ -1707,7 +1712,8 @@ package brg_tb_tests_pkg;
       int singles_clear;
       int beats_clear;
       int at_edge[3];
-      int in_flight;
+      int drained;
+      bit held;
       bit run;
 
       imports(8, 8'hff);
@@ -1748,11 +1754,29 @@ package brg_tb_tests_pkg;
       singles_running = 0;
       singles_clear   = 0;
       beats_clear     = 0;
-      in_flight       = 0;
+      drained         = 0;
       foreach (at_edge[k]) at_edge[k] = 0;
       foreach (edge_taken[n]) begin
         run = run_in_force(edge_taken[n].taken);
-        env.model.import_beat(edge_taken[n].index, edge_taken[n].data, run);
+
+        // beats taken with RUN set at most HELD_CLOCKS before a stop are still on the import
+        held = 0;
+        foreach (done[k]) begin
+          if (k % 2 == 1 && run && coarse_diff(done[k], edge_taken[n].taken) inside {[0 : HELD_CLOCKS]}) begin
+            held = 1;
+          end
+          if (k % 2 == 1 && run && edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE &&
+              coarse_diff(done[k], edge_taken[n].taken) inside {[HELD_CLOCKS + 1 : MERGE_CLOCKS]}) begin
+            env.fail($sformatf("import %0d single taken at 0x%011h may still wait for the merge at the stop",
+                               edge_taken[n].index, edge_taken[n].taken));
+          end
+        end
+        if (held) begin
+          env.model.import_drained(edge_taken[n].index, edge_taken[n].data);
+          drained++;
+        end else begin
+          env.model.import_beat(edge_taken[n].index, edge_taken[n].data, run);
+        end
         if (edge_taken[n].taken != edge_taken[n].due) begin
           env.fail($sformatf("import %0d beat due at 0x%011h taken at 0x%011h",
                              edge_taken[n].index, edge_taken[n].due, edge_taken[n].taken));
@@ -1766,14 +1790,6 @@ package brg_tb_tests_pkg;
         if (edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
           if (run) singles_running++;
           else singles_clear++;
-
-          // singles taken shortly before RUN clears may still sit in their FIFO
-          foreach (done[k]) begin
-            if (k % 2 == 1 && run && coarse_diff(done[k], edge_taken[n].taken) inside
-                {[1 : FLUSH_CLOCKS]}) begin
-              in_flight++;
-            end
-          end
         end
       end
       foreach (ctrl_done[k]) begin
@@ -1784,23 +1800,23 @@ package brg_tb_tests_pkg;
       end
       $display("run edges: %0d beats taken, %0d before, %0d at and %0d after the %0d edges",
                edge_taken.size(), at_edge[0], at_edge[1], at_edge[2], EDGES);
-      $display("run edges: %0d singles taken running, %0d singles and %0d beats in all taken clear, %0d in flight at a stop",
-               singles_running, singles_clear, beats_clear, in_flight);
+      $display("run edges: %0d singles taken running, %0d singles and %0d beats in all taken clear, %0d beats drained at a stop",
+               singles_running, singles_clear, beats_clear, drained);
       foreach (at_edge[k]) begin
         if (at_edge[k] != EDGES * NUM_IMPORTS) begin
           env.fail($sformatf("%0d beats taken at edge offset %0d, planned %0d", at_edge[k], k - 1,
                              EDGES * NUM_IMPORTS));
         end
       end
-      env.unpaired_import_slack = in_flight;
       env.check_all();
-      $display("run edges: P_UNPAIRED_IMPORT %0d, model %0d with all %0d singles in flight at a stop merged",
-               env.counters[CNT_P_UNPAIRED_IMPORT], env.model.prompt.count[COINC_CNT_UNP_IMPORT],
-               in_flight);
       env.check_counter(CNT_IMPORT_DISCARD, env.model.import_discard, "IMPORT_DISCARD");
       env.check_counter(CNT_IMPORT_ORDER, 0, "IMPORT_ORDER");
-      if (env.model.import_discard != beats_clear || env.model.import_singles != singles_running) begin
+      if (env.model.import_discard != beats_clear + drained ||
+          env.model.import_singles != singles_running) begin
         env.fail("model classification disagrees with the edge log");
+      end
+      if (drained != (EDGES / 2) * 2 * NUM_IMPORTS) begin
+        env.fail($sformatf("%0d beats held at a stop, %0d placed", drained, EDGES * NUM_IMPORTS));
       end
       if (env.model.prompt.pairs.size() != 3 * EDGES / 2) begin
         env.fail($sformatf("%0d prompt pairs predicted, %0d directed", env.model.prompt.pairs.size(),
@@ -1885,7 +1901,7 @@ package brg_tb_tests_pkg;
       env.drain_and_check();
 
       // every single that entered the delayed path has exactly one outcome
-      flushed  = env.counters[CNT_INDEX_DELAY_FLUSH];
+      flushed  = env.counters[CNT_DELAY_FLUSH];
       entered  = env.model.delayed_entered;
       outcomes = int'(2 * (env.counters[CNT_D_PAIRS] + env.counters[CNT_D_ELSEWHERE]) +
                       env.counters[CNT_D_MULT_LOCAL] + env.counters[CNT_D_MULT_IMPORT] +
@@ -1894,7 +1910,7 @@ package brg_tb_tests_pkg;
                       env.counters[CNT_DELAY_DROP] + flushed);
       $display("delayed clear: %0d singles entered the delayed path, %0d outcomes counted, DELAY_FLUSH %0d, model %0d",
                entered, outcomes, flushed, env.model.delay_flush);
-      env.check_counter(CNT_INDEX_DELAY_FLUSH, env.model.delay_flush, "DELAY_FLUSH");
+      env.check_counter(CNT_DELAY_FLUSH, env.model.delay_flush, "DELAY_FLUSH");
       env.check_counter(CNT_DELAY_DROP, 0, "DELAY_DROP");
       if (outcomes != entered) begin
         env.fail($sformatf("delayed path: %0d singles entered, %0d outcomes", entered, outcomes));
@@ -2473,7 +2489,7 @@ package brg_tb_tests_pkg;
 
         // the counters moved to one of the states, and every other single was flushed
         foreach (delta[i]) delta[i] = int'(later[CNT_D_PAIRS + i] - earlier[CNT_D_PAIRS + i]);
-        flushed = int'(later[CNT_INDEX_DELAY_FLUSH] - earlier[CNT_INDEX_DELAY_FLUSH]);
+        flushed = int'(later[CNT_DELAY_FLUSH] - earlier[CNT_DELAY_FLUSH]);
         drops   = int'(later[CNT_DELAY_DROP] - earlier[CNT_DELAY_DROP]);
         // a single that joins an open group moves no counter, so the latest match is taken
         found   = -1;
