@@ -150,20 +150,20 @@ without a cover point is a directed test that fails when the model does not
 predict the case it was written for (the trigger counts, the trigger indices
 or the code-density total).
 
-The newer directed tests make the following assumptions, which the
-specification does not yet fix:
+The RUN-edge and delayed-clear tests rest on the following points:
 
-* ``top_run_edge_import`` classifies each import beat by the RUN value in
-  force from the edge that completes the APB access phase of the CTRL write.
-  The offset is the constant ``RUN_EDGE_OFFSET`` of ``brg_tb_tests_pkg.sv``.
-  Singles taken less than 1000 clocks before RUN clears are still queued on
-  their import, and P_UNPAIRED_IMPORT may fall short of the model by their
-  number, because a stop drains the import queues.
+* ``top_run_edge_import`` logs the edge of every beat taken and of every
+  CTRL write completed. A beat taken at the edge that completes the write is
+  classified by the old RUN value (``RUN_EDGE_OFFSET`` in
+  ``brg_tb_tests_pkg.sv``). The beats taken with RUN set at most 32 clocks
+  before RUN clears are still on their import and are drained, so they count
+  in IMPORT_DISCARD as well and never reach the merge. The test keeps other
+  singles at least 1000 clocks away from a stop, so that none of them waits
+  for the merge when RUN clears.
 * ``top_delayed_clear`` holds the merge at a directed single on one import
   before it clears DELAYED_EN. Every single at or below that time has then
-  entered the delayed path, so the model predicts DELAY_FLUSH (counter 50)
-  exactly. The delayed import queue is empty at that point, so the test does
-  not reach a flush of that queue.
+  entered the delayed path, so the model predicts DELAY_FLUSH exactly. The
+  delayed import queue is empty at that point.
 * ``top_delayed_clear_burst`` clears DELAYED_EN while the delayed path is
   still busy after a short merge burst, 2 x burst + 24 clocks after the
   single that ends the burst is taken. The test assumes that the merge has
@@ -180,25 +180,7 @@ The cover points are listed in ``dv/coverage/cover_points.txt``. The coverage
 run reports the hit count of each from the merged data of the passing tests,
 and fails when a point is never hit or has no record in the data.
 
-2.3 Activity dumps
-------------------
-
-The top testbench writes a VCD file of the design instance ``u_dut`` and its
-whole hierarchy when it is given ``+VCD=<file>``. The dump starts at the edge
-that sets CTRL.RUN and stops after ``+VCD_US=<n>`` microseconds (20 unless
-given). The layout flow takes idle and rated-load switching activity from
-``top_idle`` and ``top_rated_load``, for example::
-
-    +TEST=idle +VCD=build/idle.vcd +VCD_US=20
-
-The test lists do not set the plusarg, so the normal runs write no file.
-Verilator writes the file only from a ``--trace`` build, which the coverage
-run does not use. It then dumps the whole testbench and goes on to the end of
-the run, because it ignores the arguments of ``$dumpvars`` and does not stop
-at ``$dumpoff``. The activity figures are therefore taken from the simulator
-that runs ``make test``.
-
-2.4 Unit testbenches
+2.3 Unit testbenches
 --------------------
 
 The pulse engine, the exchange (with the sorter), the coincidence and list-mode
@@ -337,6 +319,24 @@ counts take every update that the unit does not flag as dropped in its own
 clock, and every bin is read back through the table port. The bound checker
 shadows each written word, so that an update or table write that changes the
 other bin of its word fails at once.
+
+2.4 Activity dumps
+------------------
+
+The top testbench writes a VCD file of the design instance ``u_dut`` and its
+whole hierarchy when it is given ``+VCD=<file>``. The dump starts at the edge
+that sets CTRL.RUN and stops after ``+VCD_US=<n>`` microseconds (20 unless
+given). The layout flow takes idle and rated-load switching activity from
+``top_idle`` and ``top_rated_load``, for example::
+
+    +TEST=idle +VCD=build/idle.vcd +VCD_US=20
+
+The test lists do not set the plusarg, so the normal runs write no file.
+Verilator writes the file only from a ``--trace`` build, which the coverage
+run does not use. It then dumps the whole testbench and goes on to the end of
+the run, because it ignores the arguments of ``$dumpvars`` and does not stop
+at ``$dumpoff``. The activity figures are therefore taken from the simulator
+that runs ``make test``.
 
 3 Formal Proofs
 ===============
