@@ -2353,6 +2353,11 @@ package brg_tb_tests_pkg;
       end
     endfunction
 
+    // Times of the lagging import's singles. A class member, because the process that
+    // holds the import back reads it while the test adds to it, and Verilator does not
+    // build writes to a local associative array that a forked process has captured.
+    bit lagging_singles[longint unsigned];
+
     // The lagging import sends only directed singles at s_1, s_2, ... while the others run
     // ahead, so the merge output moves from one to the next in a burst. Local singles that
     // enter at one cut fall due at the next, so the delayed path stays busy after the
@@ -2373,7 +2378,6 @@ package brg_tb_tests_pkg;
       bit [31:0] ctrl;
       bit [31:0] earlier[NUM_CNT];
       bit [31:0] later[NUM_CNT];
-      bit directed[longint unsigned];
       bit holding_back;
       m_single_t stream[$];
       m_single_t all[$];
@@ -2407,7 +2411,7 @@ package brg_tb_tests_pkg;
       for (int c = 0; c < CUTS; c++) begin
         cuts[c] = segment_start + STEP * c;
         remote(LAGGING, cuts[c], 1000, 505.0);
-        directed[(cuts[c] << FRAC_W) + 1000] = 1;
+        lagging_singles[(cuts[c] << FRAC_W) + 1000] = 1;
         if (c < 2) continue;
         if (c % 2 == 1) begin
           for (int k = 1; k <= DUE; k++) photon(k % NUM_BLOCKS, 16 * c + k, 511.0, cuts[c] - DELAY - 48 * k, 300);
@@ -2425,7 +2429,7 @@ package brg_tb_tests_pkg;
         while (holding_back) begin
           @(posedge vif.clk);
           for (int i = env.scanner.remote_q[LAGGING].size() - 1; i >= 0; i--) begin
-            if (!directed.exists(env.scanner.remote_q[LAGGING][i].ts)) env.scanner.remote_q[LAGGING].delete(i);
+            if (!lagging_singles.exists(env.scanner.remote_q[LAGGING][i].ts)) env.scanner.remote_q[LAGGING].delete(i);
           end
         end
       join_none
