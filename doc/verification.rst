@@ -135,11 +135,12 @@ tail trigger after a steep ramp    top_tail_ramp                 none
 pedestal step above re-arm         top_pedestal_step             none
 distant triggers over index wrap   top_pileup_index_wrap         none
 CD_BUILD past the last bin         top_cd_build_clamp            none
-import beats next to RUN edges     top_run_edge_import           none
-DELAYED_EN cleared with work held  top_delayed_clear,            none
-                                   top_delayed_clear_burst
+import beats next to RUN edges     top_run_edge_import           cg_run_edge.cp_beat.previous_edge,
+                                                                 .write_edge, .next_edge, .drained
+DELAYED_EN cleared with work held  top_delayed_clear,            cg_delayed_flush.cp_place.delay_fifo,
+                                   top_delayed_clear_burst       .open_group, .ahead_of_comparator
 table entries sharing a word       top_table_neighbours          none
-histogram bins sharing a word      top_hist_halves               none
+histogram bins sharing a word      top_hist_halves               cg_hist_word.cp_saturated.low, .high
 idle run of the power target       top_idle                      none
 =================================  ============================  ==========================================
 

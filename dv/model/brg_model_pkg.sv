@@ -2161,6 +2161,7 @@ package brg_model_pkg;
     bit              delayed_cut_valid;
     longint unsigned delayed_cut;
     int              delay_flush;
+    int              delayed_fifo_flush;
     int              delayed_entered;
 
     function new(brg_model_cfg cfg);
@@ -2195,8 +2196,9 @@ package brg_model_pkg;
       import_order   = 0;
       import_discard = 0;
       delayed_cut_valid = 0;
-      delay_flush       = 0;
-      delayed_entered   = 0;
+      delay_flush        = 0;
+      delayed_fifo_flush = 0;
+      delayed_entered    = 0;
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
       clear_spectra();
@@ -2439,7 +2441,7 @@ package brg_model_pkg;
         shifted = (local_q[i].ts + (longint'(cfg.delay_offset) << FRAC_W)) & TIME_MASK;
         if (time_diff(local_q[i].ts, delayed_cut) <= 0) begin
           delayed_entered++;
-          if (time_diff(shifted, delayed_cut) > 0) delay_flush++;
+          if (time_diff(shifted, delayed_cut) > 0) delayed_fifo_flush++;
         end
       end
       foreach (import_q[k]) begin
@@ -2448,6 +2450,7 @@ package brg_model_pkg;
           if (time_diff(import_q[k][i].ts, delayed_cut) <= 0) delayed_entered++;
         end
       end
+      delay_flush += delayed_fifo_flush;
     endfunction
   endclass
 

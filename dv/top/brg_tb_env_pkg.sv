@@ -68,6 +68,27 @@ package brg_tb_env_pkg;
       cp_drop : coverpoint kind {bins prompt = {0}; bins delayed = {1}; bins tag = {2}; bins snapshot = {3};}
     endgroup
 
+    covergroup cg_run_edge with function sample(int kind);
+      cp_beat : coverpoint kind {
+        bins previous_edge = {0};
+        bins write_edge = {1};
+        bins next_edge = {2};
+        bins drained = {3};
+      }
+    endgroup
+
+    covergroup cg_delayed_flush with function sample(int place);
+      cp_place : coverpoint place {
+        bins delay_fifo = {0};
+        bins open_group = {1};
+        bins ahead_of_comparator = {2};
+      }
+    endgroup
+
+    covergroup cg_hist_word with function sample(int half);
+      cp_saturated : coverpoint half {bins low = {0}; bins high = {1};}
+    endgroup
+
     function new(vif_t vif, brg_knobs knobs);
       this.vif     = vif;
       this.knobs   = knobs;
@@ -86,6 +107,9 @@ package brg_tb_env_pkg;
       cg_kernel      = new();
       cg_window_wrap = new();
       cg_lm_drop     = new();
+      cg_run_edge      = new();
+      cg_delayed_flush = new();
+      cg_hist_word     = new();
     endfunction
 
     // pile-ups since the last call, under the policy that was set

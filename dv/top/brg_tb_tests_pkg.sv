@@ -1802,6 +1802,8 @@ package brg_tb_tests_pkg;
                edge_taken.size(), at_edge[0], at_edge[1], at_edge[2], EDGES);
       $display("run edges: %0d singles taken running, %0d singles and %0d beats in all taken clear, %0d beats drained at a stop",
                singles_running, singles_clear, beats_clear, drained);
+      foreach (at_edge[k]) if (at_edge[k] > 0) env.cg_run_edge.sample(k);
+      if (drained > 0) env.cg_run_edge.sample(3);
       foreach (at_edge[k]) begin
         if (at_edge[k] != EDGES * NUM_IMPORTS) begin
           env.fail($sformatf("%0d beats taken at edge offset %0d, planned %0d", at_edge[k], k - 1,
@@ -1915,6 +1917,8 @@ package brg_tb_tests_pkg;
       if (outcomes != entered) begin
         env.fail($sformatf("delayed path: %0d singles entered, %0d outcomes", entered, outcomes));
       end
+      if (env.model.delayed_fifo_flush > 0) env.cg_delayed_flush.sample(0);
+      if (env.model.delay_flush > env.model.delayed_fifo_flush) env.cg_delayed_flush.sample(1);
       if (env.model.delay_flush < FIFO_LOCALS + 2) begin
         env.fail($sformatf("model: %0d singles flushed, the test directs at least %0d",
                            env.model.delay_flush, FIFO_LOCALS + 2));
@@ -2093,6 +2097,12 @@ package brg_tb_tests_pkg;
         end
       end
       compare_histograms("after the run");
+      if (env.model.flood[flood_low + 1] == 65535 && env.model.flood[flood_low] < 65535) begin
+        env.cg_hist_word.sample(1);
+      end
+      if (env.model.spectra[spec_bin[1]] == 65535 && env.model.spectra[spec_bin[1] + 1] < 65535) begin
+        env.cg_hist_word.sample(0);
+      end
 
       // a clear pass zeroes both halves, which then count again
       env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
@@ -2509,7 +2519,10 @@ package brg_tb_tests_pkg;
             env.fail($sformatf("cut %0d: %0d singles entered, %0d counted, %0d dropped, %0d flushed", c,
                                entered, states[found].counted, drops, flushed));
           end
-          if (states[found].taken < stream.size()) reached++;
+          if (states[found].taken < stream.size()) begin
+            reached++;
+            env.cg_delayed_flush.sample(2);
+          end
         end
         if (drops != 0) env.fail($sformatf("cut %0d: DELAY_DROP moved by %0d", c, drops));
         foreach (earlier[i]) earlier[i] = later[i];
