@@ -135,6 +135,13 @@ tail trigger after a steep ramp    top_tail_ramp                 none
 pedestal step above re-arm         top_pedestal_step             none
 distant triggers over index wrap   top_pileup_index_wrap         none
 CD_BUILD past the last bin         top_cd_build_clamp            none
+import beats next to RUN edges     top_run_edge_import           cg_run_edge.cp_beat.previous_edge,
+                                                                 .write_edge, .next_edge, .drained
+DELAYED_EN cleared with work held  top_delayed_clear,            cg_delayed_flush.cp_place.delay_fifo,
+                                   top_delayed_clear_burst       .open_group, .ahead_of_comparator
+table entries sharing a word       top_table_neighbours          none
+histogram bins sharing a word      top_hist_halves               cg_hist_word.cp_saturated.low, .high
+idle run of the power target       top_idle                      none
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -143,6 +150,29 @@ seen through STATUS reads, so they count only what a test has read back. A row
 without a cover point is a directed test that fails when the model does not
 predict the case it was written for (the trigger counts, the trigger indices
 or the code-density total).
+
+The RUN-edge and delayed-clear tests rest on the following points:
+
+* ``top_run_edge_import`` logs the edge of every beat taken and of every
+  CTRL write completed. A beat taken at the edge that completes the write is
+  classified by the old RUN value (``RUN_EDGE_OFFSET`` in
+  ``brg_tb_tests_pkg.sv``). The beats taken with RUN set at most 32 clocks
+  before RUN clears are still on their import and are drained, so they count
+  in IMPORT_DISCARD as well and never reach the merge. The test keeps other
+  singles at least 1000 clocks away from a stop, so that none of them waits
+  for the merge when RUN clears.
+* ``top_delayed_clear`` holds the merge at a directed single on one import
+  before it clears DELAYED_EN. Every single at or below that time has then
+  entered the delayed path, so the model predicts DELAY_FLUSH exactly. The
+  delayed import queue is empty at that point.
+* ``top_delayed_clear_burst`` clears DELAYED_EN while the delayed path is
+  still busy after a short merge burst, 2 x burst + 24 clocks after the
+  single that ends the burst is taken. The test assumes that the merge has
+  emitted the whole burst by then, at one beat per two clocks. The delayed
+  counters must then match a prefix of the model's delayed stream, and the
+  singles counted there plus DELAY_DROP and DELAY_FLUSH must equal the singles
+  that entered the delayed path. The log reports how many clears found
+  singles that the comparator had not yet taken.
 
 2.2 Closure
 -----------
@@ -290,6 +320,24 @@ counts take every update that the unit does not flag as dropped in its own
 clock, and every bin is read back through the table port. The bound checker
 shadows each written word, so that an update or table write that changes the
 other bin of its word fails at once.
+
+2.4 Activity dumps
+------------------
+
+The top testbench writes a VCD file of the design instance ``u_dut`` and its
+whole hierarchy when it is given ``+VCD=<file>``. The dump starts at the edge
+that sets CTRL.RUN and stops after ``+VCD_US=<n>`` microseconds (20 unless
+given). The layout flow takes idle and rated-load switching activity from
+``top_idle`` and ``top_rated_load``, for example::
+
+    +TEST=idle +VCD=build/idle.vcd +VCD_US=20
+
+The test lists do not set the plusarg, so the normal runs write no file.
+Verilator writes the file only from a ``--trace`` build, which the coverage
+run does not use. It then dumps the whole testbench and goes on to the end of
+the run, because it ignores the arguments of ``$dumpvars`` and does not stop
+at ``$dumpoff``. The activity figures are therefore taken from the simulator
+that runs ``make test``.
 
 3 Formal Proofs
 ===============

@@ -2157,6 +2157,13 @@ package brg_model_pkg;
     int              spectra[TBL_SPECTRA_SIZE];
     int              kernel_events[4];
 
+    // delayed path cleared while the test holds the merge output at a known time
+    bit              delayed_cut_valid;
+    longint unsigned delayed_cut;
+    int              delay_flush;
+    int              delayed_fifo_flush;
+    int              delayed_entered;
+
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
       ingest   = new(cfg);
@@ -2188,6 +2195,10 @@ package brg_model_pkg;
       import_singles = 0;
       import_order   = 0;
       import_discard = 0;
+      delayed_cut_valid = 0;
+      delay_flush        = 0;
+      delayed_fifo_flush = 0;
+      delayed_entered    = 0;
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
       clear_spectra();
@@ -2276,6 +2287,13 @@ package brg_model_pkg;
       import_q[i].push_back(s);
     endfunction
 
+    // a beat taken with RUN set and still held on its import when RUN clears
+    function void import_drained(int i, bit [LINK_W-1:0] data);
+      if (data[LINK_TYPE_LSB+:2] == LINK_SINGLE) import_singles++;
+      import_discard++;
+      import_seen[i] = 0;
+    endfunction
+
     // a beat the test has placed behind the merge output time of a stale import
     function void import_late(int i, bit [LINK_W-1:0] data, bit run);
       if (!run) begin
@@ -2288,9 +2306,16 @@ package brg_model_pkg;
 
     // events meet the hits that arrived before they were ready
     function void join_all(longint unsigned end_now);
-      m_single_t single;
       pulse.flush(end_now);
       while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());
+      join_ready();
+      while (hit_q.size() > 0) match.push_hit(hit_q.pop_front());
+      match.flush();
+    endfunction
+
+    // the events computed so far, which a test can join in mid-run
+    function void join_ready();
+      m_single_t single;
       foreach (anger_q[i]) begin
         kernel_events[cfg.kernel_type(cfg.block_kernel[anger_q[i].block])]++;
         while (hit_q.size() > 0 &&
@@ -2303,8 +2328,6 @@ package brg_model_pkg;
         end
       end
       anger_q.delete();
-      while (hit_q.size() > 0) match.push_hit(hit_q.pop_front());
-      match.flush();
     endfunction
 
     // one local single with what the double-precision model needs
@@ -2391,7 +2414,43 @@ package brg_model_pkg;
         merged(stream, 1);
         foreach (stream[i]) delayed.accept(stream[i]);
         delayed.close_group();
+      end else if (delayed_cut_valid) begin
+        finish_delayed_cut();
       end
+    endfunction
+
+    // DELAYED_EN cleared while the merge output stood at delayed_cut: singles at or below
+    // it had entered the delayed path, the delayed comparator had taken those whose
+    // delayed time is at or below it, and the rest of them are flushed
+    function void finish_delayed_cut();
+      m_single_t stream[$];
+      longint unsigned shifted;
+      merged(stream, 1);
+      foreach (stream[i]) begin
+        if (time_diff(stream[i].ts, delayed_cut) <= 0) delayed.accept(stream[i]);
+      end
+      if (delayed.group.size() > 0 &&
+          time_diff(delayed_cut, delayed.t_open) >= longint'(cfg.window) * 4096) begin
+        delayed.close_group();
+      end
+      delay_flush = delayed.group.size();
+      delayed.group.delete();
+
+      // local singles still waiting in the delay FIFO
+      foreach (local_q[i]) begin
+        shifted = (local_q[i].ts + (longint'(cfg.delay_offset) << FRAC_W)) & TIME_MASK;
+        if (time_diff(local_q[i].ts, delayed_cut) <= 0) begin
+          delayed_entered++;
+          if (time_diff(shifted, delayed_cut) > 0) delayed_fifo_flush++;
+        end
+      end
+      foreach (import_q[k]) begin
+        if (!cfg.import_enable[k]) continue;
+        foreach (import_q[k][i]) begin
+          if (time_diff(import_q[k][i].ts, delayed_cut) <= 0) delayed_entered++;
+        end
+      end
+      delay_flush += delayed_fifo_flush;
     endfunction
   endclass
 

@@ -12,6 +12,34 @@ package brg_tb_tests_pkg;
 
   localparam longint unsigned CLOCKS_PER_US = 360;
 
+  // Edges from the one that completes the CTRL write to the first at which the new RUN
+  // value classifies an accepted import beat
+  localparam int RUN_EDGE_OFFSET = 1;
+
+  // an import beat the test places, by the time base value of the edge meant to take it
+  typedef struct {
+    longint unsigned due;
+    bit              single;
+    int              crystal;
+    int              energy;
+    int              phase;
+  } planned_beat_t;
+
+  // one table entry written through the window
+  typedef struct {
+    bit [3:0] sel;
+    int       addr;
+    int       value;
+  } table_entry_t;
+
+  // an import beat as the block took it
+  typedef struct {
+    longint unsigned taken;
+    longint unsigned due;
+    int              index;
+    bit [LINK_W-1:0] data;
+  } taken_beat_t;
+
   class brg_tests;
     brg_env   env;
     brg_knobs knobs;
@@ -113,6 +141,12 @@ package brg_tb_tests_pkg;
         "pedestal_step":     test_pedestal_step();
         "pileup_index_wrap": test_pileup_index_wrap();
         "cd_build_clamp":    test_cd_build_clamp();
+        "idle":              test_idle();
+        "run_edge_import":   test_run_edge_import();
+        "delayed_clear":     test_delayed_clear();
+        "delayed_clear_burst": test_delayed_clear_burst();
+        "hist_halves":       test_hist_halves();
+        "table_neighbours":  test_table_neighbours();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1483,6 +1517,1037 @@ package brg_tb_tests_pkg;
       sent = 0;
       foreach (env.model.local_q[i]) if (((env.model.local_q[i].crystal >> 8) & 7) == BLOCK) sent++;
       if (sent != 3) env.fail($sformatf("model: %0d singles of block %0d, 3 directed", sent, BLOCK));
+    endtask
+
+    // ---- idle run of the power target ------------------------------------------
+
+    // RUN set with clock gating, lane noise alone and watermarks alone on every import
+    task test_idle();
+      localparam int IDLE_US      = 60;
+      localparam int TAG_PERIODS  = 3600;
+      localparam int MIN_TAGS     = 5;
+      longint unsigned t0;
+      int others;
+      real duty;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = int'(CLOCKS_PER_US);
+      env.bring_up();
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      env.reg_write(REG_TAG_INTERVAL, TAG_PERIODS);
+
+      // table loading opens the engine gate, so its clocks are cleared first
+      env.reg_write(REG_CMD, 32'(1) << CMD_CNT_CLEAR);
+      env.ctrl_extra = 32'(1) << CTRL_TAG_EN;
+      env.set_run(1);
+      t0 = env.apb.last_now;
+      env.run_traffic(int'(IDLE_US * CLOCKS_PER_US));
+      env.drain_and_check();
+      duty = real'(env.counters[CNT_PE_BUSY]) / real'(env.run_cycles);
+      $display("idle: pulse engine enable duty %.3f%% (PE_BUSY %0d of %0d clocks)", 100.0 * duty,
+               env.counters[CNT_PE_BUSY], env.run_cycles);
+      finish_list_mode();
+
+      // the engine gate opens only for a trigger or a table access
+      if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
+        env.fail($sformatf("idle: %0d triggers and %0d tail triggers on lane noise",
+                           env.counters[CNT_TRIGGERS], env.counters[CNT_TAIL_TRIGGERS]));
+      end
+      if (env.counters[CNT_PE_BUSY] != 0) env.fail("idle: the pulse engine gate opened without a trigger");
+      foreach (env.imp[i]) begin
+        if (env.imp[i].singles != 0) env.fail($sformatf("idle: import %0d sent singles", i));
+        if (env.imp[i].watermarks < IDLE_US - 10) begin
+          env.fail($sformatf("idle: import %0d sent %0d watermarks in %0d us", i,
+                             env.imp[i].watermarks, IDLE_US));
+        end
+      end
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          env.fail($sformatf("idle: export beat %0d is not a watermark", i));
+          break;
+        end
+      end
+
+      // time tags alone, one per TAG_INTERVAL from TAG_EN
+      others = env.lm.words.size() - env.time_tags.size();
+      if (others != 0) env.fail($sformatf("idle: %0d list-mode words other than time tags", others));
+      if (env.time_tags.size() < MIN_TAGS) begin
+        env.fail($sformatf("idle: %0d time tags, expected at least %0d", env.time_tags.size(),
+                           MIN_TAGS));
+      end
+      foreach (env.time_tags[k]) begin
+        if (coarse_diff(env.time_tags[k], t0) < (k + 1) * TAG_PERIODS ||
+            coarse_diff(env.time_tags[k], t0) > (k + 1) * TAG_PERIODS + 2) begin
+          env.fail($sformatf("idle: time tag %0d at 0x%011h, TAG_EN written at 0x%011h", k,
+                             env.time_tags[k], t0));
+        end
+      end
+      $display("idle: %0d us, %0d export watermarks, %0d time tags, %0d import watermarks each",
+               IDLE_US, env.exp.beats.size(), env.time_tags.size(), env.imp[0].watermarks);
+    endtask
+
+    // ---- RUN edges on the imports ------------------------------------------------
+    localparam int EDGE_LEAD     = 400;
+    localparam int EDGE_WM_EVERY = 64;
+    localparam int EDGE_QUIET    = 40;
+    localparam int EDGE_PLAN     = 64;
+
+    planned_beat_t   edge_plan[NUM_IMPORTS][$];
+    taken_beat_t     edge_taken[$];
+    longint unsigned ctrl_done[$];
+    bit              ctrl_run[$];
+    bit              edge_drive_on;
+
+    // Places planned beats on the imports, fills idle stretches with watermarks and
+    // records every beat taken and every CTRL write completed, by the edge's time base.
+    task drive_edge_imports();
+      bit [LINK_W-1:0] held[NUM_IMPORTS];
+      bit              holding[NUM_IMPORTS];
+      longint unsigned held_due[NUM_IMPORTS];
+      longint unsigned next_now;
+      planned_beat_t   p;
+      longint unsigned ts;
+      foreach (holding[i]) holding[i] = 0;
+      forever begin
+        @(posedge vif.clk);
+        next_now = vif.now + 1;
+        if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 &&
+            vif.pwrite === 1'b1 && vif.pslverr === 1'b0 && vif.paddr == REG_CTRL) begin
+          ctrl_done.push_back(vif.now);
+          ctrl_run.push_back(vif.pwdata[CTRL_RUN]);
+        end
+        for (int i = 0; i < NUM_IMPORTS; i++) begin
+          if (holding[i] && vif.s_imp_tready[i] === 1'b1) begin
+            edge_taken.push_back('{vif.now, held_due[i], i, held[i]});
+            holding[i] = 0;
+          end
+          if (!holding[i] && edge_drive_on) begin
+            ts = ((next_now - EDGE_LEAD) << FRAC_W) & TIME_MASK;
+            if (edge_plan[i].size() > 0 && coarse_diff(edge_plan[i][0].due, next_now) <= 0) begin
+              p = edge_plan[i].pop_front();
+              held[i] = env.imp[i].beat(p.single ? LINK_SINGLE : LINK_WATERMARK, ts + p.phase,
+                                        p.crystal, p.energy);
+              held_due[i] = p.due;
+              holding[i]  = 1;
+            end else if (next_now % EDGE_WM_EVERY == 0 &&
+                         (edge_plan[i].size() == 0 ||
+                          coarse_diff(edge_plan[i][0].due, next_now) > EDGE_QUIET)) begin
+              held[i] = env.imp[i].beat(LINK_WATERMARK, ts, 0, 0);
+              held_due[i] = next_now;
+              holding[i]  = 1;
+            end
+          end
+          vif.s_imp_tvalid[i] <= holding[i];
+          if (holding[i]) vif.s_imp_tdata[i*LINK_W+:LINK_W] <= held[i];
+        end
+      end
+    endtask
+
+    function void plan_beat(int index, longint unsigned due, bit single, int phase);
+      planned_beat_t p;
+      int k;
+      p.due     = due;
+      p.single  = single;
+      p.crystal = (env.imp[index].sector << 11) | int'($urandom_range(0, 2047));
+      p.energy  = 16000 + int'($urandom_range(0, 400));
+      p.phase   = single ? phase : 0;
+      k = edge_plan[index].size();
+      while (k > 0 && coarse_diff(edge_plan[index][k-1].due, due) > 0) k--;
+      edge_plan[index].insert(k, p);
+    endfunction
+
+    // RUN as classified at the edge whose time base is given
+    function bit run_in_force(longint unsigned taken);
+      bit run;
+      run = 0;
+      foreach (ctrl_done[k]) begin
+        if (coarse_diff(taken, ctrl_done[k] + RUN_EDGE_OFFSET) >= 0) run = ctrl_run[k];
+      end
+      return run;
+    endfunction
+
+    // A CTRL write started after the edge at now completes at now + 2. Beats go on every
+    // import at the edges before, at and after it, singles and watermarks alternating, and
+    // none in the EDGE_QUIET clocks before them.
+    task run_edge(bit run, output longint unsigned done);
+      bit [31:0] ctrl;
+      done = vif.now + EDGE_PLAN;
+      for (int k = -1; k <= 1; k++) begin
+        for (int i = 0; i < NUM_IMPORTS; i++) begin
+          plan_beat(i, done + longint'(k), ((i + k + 2) % 2) == 0, 1 + int'($urandom_range(0, 4000)));
+        end
+      end
+      while (coarse_diff(vif.now, done - 2) < 0) @(posedge vif.clk);
+      ctrl = '0;
+      ctrl[CTRL_RUN]         = run;
+      ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+      env.reg_write(REG_CTRL, ctrl);
+    endtask
+
+    // the import counters after one edge against the beats taken so far
+    task report_edge_counts(int number, bit run);
+      bit [31:0] singles;
+      bit [31:0] discards;
+      int expected_singles;
+      int expected_discards;
+      expected_singles  = 0;
+      expected_discards = 0;
+      env.apb.read_counter(CNT_IMPORT_SINGLES, singles);
+      env.apb.read_counter(CNT_IMPORT_DISCARD, discards);
+      foreach (edge_taken[n]) begin
+        if (!run_in_force(edge_taken[n].taken)) expected_discards++;
+        else if (edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE) expected_singles++;
+      end
+      expected_discards += 2 * NUM_IMPORTS * ((number + 1) / 2);
+      $display("after edge %0d (%s): IMPORT_SINGLES %0d, expected %0d; IMPORT_DISCARD %0d, expected %0d",
+               number, run ? "rising" : "falling", singles, expected_singles, discards,
+               expected_discards);
+    endtask
+
+    // every beat placed next to a RUN edge is counted once, by the RUN value in force
+    task test_run_edge_import();
+      localparam int EDGES        = 8;
+      localparam int RUN_CLOCKS   = 4000;
+      localparam int CLEAR_CLOCKS = 600;
+      localparam int HELD_CLOCKS  = 32;
+      localparam int MERGE_CLOCKS = 1000;
+      longint unsigned done[$];
+      longint unsigned edge_now;
+      longint unsigned tp;
+      int imp;
+      int singles_running;
+      int singles_clear;
+      int beats_clear;
+      int at_edge[3];
+      int drained;
+      bit held;
+      bit run;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.delayed_enable  = 0;
+      env.bring_up();
+      foreach (env.imp[i]) env.imp[i].hold_external = 1;
+      edge_drive_on = 1;
+      fork
+        drive_edge_imports();
+      join_none
+
+      for (int e = 0; e < EDGES; e++) begin
+        run = (e % 2) == 0;
+        run_edge(run, edge_now);
+        done.push_back(edge_now);
+        if (run) begin
+          // local photons with partners on the imports, clear of both edges
+          for (int j = 0; j < 3; j++) begin
+            tp  = edge_now + 600 + 800 * j;
+            imp = (3 * e + j) % NUM_IMPORTS;
+            photon((e + j) % NUM_BLOCKS, 20 + 70 * j + e, 511.0, tp, 1200 + 700 * j);
+            plan_beat(imp, tp + EDGE_LEAD, 1, 1500 + 700 * j);
+          end
+          repeat (RUN_CLOCKS) @(posedge vif.clk);
+        end else begin
+          repeat (CLEAR_CLOCKS) @(posedge vif.clk);
+        end
+        report_edge_counts(e, run);
+      end
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      edge_drive_on = 0;
+      repeat (8) @(posedge vif.clk);
+
+      // the model takes each beat with the RUN value in force at its edge
+      singles_running = 0;
+      singles_clear   = 0;
+      beats_clear     = 0;
+      drained         = 0;
+      foreach (at_edge[k]) at_edge[k] = 0;
+      foreach (edge_taken[n]) begin
+        run = run_in_force(edge_taken[n].taken);
+
+        // beats taken with RUN set at most HELD_CLOCKS before a stop are still on the import
+        held = 0;
+        foreach (done[k]) begin
+          if (k % 2 == 1 && run && coarse_diff(done[k], edge_taken[n].taken) inside {[0 : HELD_CLOCKS]}) begin
+            held = 1;
+          end
+          if (k % 2 == 1 && run && edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE &&
+              coarse_diff(done[k], edge_taken[n].taken) inside {[HELD_CLOCKS + 1 : MERGE_CLOCKS]}) begin
+            env.fail($sformatf("import %0d single taken at 0x%011h may still wait for the merge at the stop",
+                               edge_taken[n].index, edge_taken[n].taken));
+          end
+        end
+        if (held) begin
+          env.model.import_drained(edge_taken[n].index, edge_taken[n].data);
+          drained++;
+        end else begin
+          env.model.import_beat(edge_taken[n].index, edge_taken[n].data, run);
+        end
+        if (edge_taken[n].taken != edge_taken[n].due) begin
+          env.fail($sformatf("import %0d beat due at 0x%011h taken at 0x%011h",
+                             edge_taken[n].index, edge_taken[n].due, edge_taken[n].taken));
+        end
+        foreach (done[k]) begin
+          if (coarse_diff(edge_taken[n].taken, done[k]) inside {[-1 : 1]}) begin
+            at_edge[coarse_diff(edge_taken[n].taken, done[k]) + 1]++;
+          end
+        end
+        if (!run) beats_clear++;
+        if (edge_taken[n].data[LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
+          if (run) singles_running++;
+          else singles_clear++;
+        end
+      end
+      foreach (ctrl_done[k]) begin
+        if (k >= ctrl_done.size() - EDGES && ctrl_done[k] != done[k-(ctrl_done.size()-EDGES)]) begin
+          env.fail($sformatf("CTRL write %0d completed at 0x%011h, planned 0x%011h", k,
+                             ctrl_done[k], done[k-(ctrl_done.size()-EDGES)]));
+        end
+      end
+      $display("run edges: %0d beats taken, %0d before, %0d at and %0d after the %0d edges",
+               edge_taken.size(), at_edge[0], at_edge[1], at_edge[2], EDGES);
+      $display("run edges: %0d singles taken running, %0d singles and %0d beats in all taken clear, %0d beats drained at a stop",
+               singles_running, singles_clear, beats_clear, drained);
+      foreach (at_edge[k]) if (at_edge[k] > 0) env.cg_run_edge.sample(k);
+      if (drained > 0) env.cg_run_edge.sample(3);
+      foreach (at_edge[k]) begin
+        if (at_edge[k] != EDGES * NUM_IMPORTS) begin
+          env.fail($sformatf("%0d beats taken at edge offset %0d, planned %0d", at_edge[k], k - 1,
+                             EDGES * NUM_IMPORTS));
+        end
+      end
+      env.check_all();
+      env.check_counter(CNT_IMPORT_DISCARD, env.model.import_discard, "IMPORT_DISCARD");
+      env.check_counter(CNT_IMPORT_ORDER, 0, "IMPORT_ORDER");
+      if (env.model.import_discard != beats_clear + drained ||
+          env.model.import_singles != singles_running) begin
+        env.fail("model classification disagrees with the edge log");
+      end
+      if (drained != (EDGES / 2) * 2 * NUM_IMPORTS) begin
+        env.fail($sformatf("%0d beats held at a stop, %0d placed", drained, EDGES * NUM_IMPORTS));
+      end
+      if (env.model.prompt.pairs.size() != 3 * EDGES / 2) begin
+        env.fail($sformatf("%0d prompt pairs predicted, %0d directed", env.model.prompt.pairs.size(),
+                           3 * EDGES / 2));
+      end
+      env.wait_idle();
+    endtask
+
+    // ---- DELAYED_EN cleared with work on the delayed path ----------------------------
+
+    // Import LAGGING stops after a directed single at s, which holds the merge output at
+    // s. Six local singles wait in the delay FIFO and a local and import pair sits in an
+    // open delayed group when DELAYED_EN clears.
+    task test_delayed_clear();
+      localparam int LAGGING     = 3;
+      localparam int DELAY       = 1000;
+      localparam int FIFO_LOCALS = 6;
+      localparam int STALL       = 3000;
+      localparam int RUN_US      = 70;
+      longint unsigned s_coarse;
+      longint unsigned s;
+      bit [31:0] ctrl;
+      bit [31:0] flushed;
+      int entered;
+      int outcomes;
+      bit holding_back;
+      int waited;
+
+      imports(4, 8'h0f);
+      knobs.local_rate_khz  = 600;
+      knobs.import_rate_khz = 400;
+      knobs.pileup_percent  = 0;
+      knobs.delayed_enable  = 1;
+      env.bring_up();
+      env.reg_write(REG_DELAY_OFFSET, DELAY);
+      env.reg_write(REG_STALE_LIMIT, 32'hffff);
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(RUN_US * CLOCKS_PER_US));
+        begin
+          repeat (int'(15 * CLOCKS_PER_US)) @(posedge vif.clk);
+          s_coarse = vif.now + 2000;
+          s        = (s_coarse << FRAC_W) + 1000;
+          remote(LAGGING, s_coarse, 1000, 505.0);
+          for (int k = 1; k <= FIFO_LOCALS; k++) photon(k, 30 + 9 * k, 511.0, s_coarse - DELAY + 100 * k, 600);
+          photon(0, 200, 511.0, s_coarse - DELAY - 2, 2000);
+
+          // the lagging import sends nothing after s until DELAYED_EN has cleared
+          holding_back = 1;
+          fork
+            while (holding_back) begin
+              @(posedge vif.clk);
+              for (int i = env.scanner.remote_q[LAGGING].size() - 1; i >= 0; i--) begin
+                if (time_diff(env.scanner.remote_q[LAGGING][i].ts, s) > 0) env.scanner.remote_q[LAGGING].delete(i);
+              end
+            end
+          join_none
+          while (coarse_diff(vif.now, s_coarse + env.imp[LAGGING].link_delay - 40) < 0) @(posedge vif.clk);
+          env.imp[LAGGING].wm_cadence = 32'h7fff_ffff;
+          waited = 0;
+          while (!(env.imp[LAGGING].sent_any && env.imp[LAGGING].last_beat == s) && waited < 4000) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          if (waited == 4000) env.fail("the lagging import did not send its directed single");
+          $display("delayed clear: import %0d holds the merge at 0x%014h from cycle %0d", LAGGING, s,
+                   vif.cycle);
+
+          // the merge reaches s, then DELAYED_EN clears
+          repeat (STALL) @(posedge vif.clk);
+          ctrl = '0;
+          ctrl[CTRL_RUN]         = 1;
+          ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+          env.reg_write(REG_CTRL, ctrl);
+          env.model.delayed_cut_valid = 1;
+          env.model.delayed_cut       = s;
+          repeat (20) @(posedge vif.clk);
+          holding_back = 0;
+          env.imp[LAGGING].wm_cadence = int'(knobs.wm_cadence);
+        end
+      join
+      env.drain_and_check();
+
+      // every single that entered the delayed path has exactly one outcome
+      flushed  = env.counters[CNT_DELAY_FLUSH];
+      entered  = env.model.delayed_entered;
+      outcomes = int'(2 * (env.counters[CNT_D_PAIRS] + env.counters[CNT_D_ELSEWHERE]) +
+                      env.counters[CNT_D_MULT_LOCAL] + env.counters[CNT_D_MULT_IMPORT] +
+                      env.counters[CNT_D_UNPAIRED_LOCAL] + env.counters[CNT_D_UNPAIRED_IMPORT] +
+                      env.counters[CNT_D_OVF_LOCAL] + env.counters[CNT_D_OVF_IMPORT] +
+                      env.counters[CNT_DELAY_DROP] + flushed);
+      $display("delayed clear: %0d singles entered the delayed path, %0d outcomes counted, DELAY_FLUSH %0d, model %0d",
+               entered, outcomes, flushed, env.model.delay_flush);
+      env.check_counter(CNT_DELAY_FLUSH, env.model.delay_flush, "DELAY_FLUSH");
+      env.check_counter(CNT_DELAY_DROP, 0, "DELAY_DROP");
+      if (outcomes != entered) begin
+        env.fail($sformatf("delayed path: %0d singles entered, %0d outcomes", entered, outcomes));
+      end
+      if (env.model.delayed_fifo_flush > 0) env.cg_delayed_flush.sample(0);
+      if (env.model.delay_flush > env.model.delayed_fifo_flush) env.cg_delayed_flush.sample(1);
+      if (env.model.delay_flush < FIFO_LOCALS + 2) begin
+        env.fail($sformatf("model: %0d singles flushed, the test directs at least %0d",
+                           env.model.delay_flush, FIFO_LOCALS + 2));
+      end
+    endtask
+
+    // ---- histogram words shared by two bins ------------------------------------------
+
+    // a photon whose light sharing puts its ratios in the middle of map bin (ix, iy)
+    function void photon_at_bin(int block, int ix, int iy, real kev, longint unsigned coarse,
+                                int phase);
+      pulse_t    p;
+      tdc_word_t w;
+      real       x;
+      real       y;
+      real       total;
+      x     = (real'(ix) + 0.5 - 32.0) / 32.0;
+      y     = (real'(iy) + 0.5 - 32.0) / 32.0;
+      total = env.scanner.amp_511 * kev / 511.0 / env.scanner.shape_norm;
+      p.t_fx   = (coarse << FRAC_W) + longint'(phase);
+      p.amp[0] = total * (1.0 - x) * (1.0 + y) / 4.0;
+      p.amp[1] = total * (1.0 + x) * (1.0 + y) / 4.0;
+      p.amp[2] = total * (1.0 - x) * (1.0 - y) / 4.0;
+      p.amp[3] = total * (1.0 + x) * (1.0 - y) / 4.0;
+      env.scanner.pulses[block].push_back(p);
+      w.word = {3'(block), 7'(phase >> 5), 22'(coarse)};
+      w.due  = coarse + 4;
+      env.scanner.tdc_q.push_back(w);
+      env.scanner.photons++;
+    endfunction
+
+    // energy the model gave the latest event of a block
+    function int last_energy(int block);
+      for (int i = env.model.anger_q.size() - 1; i >= 0; i--) begin
+        if (env.model.anger_q[i].block == block) return env.model.anger_q[i].energy;
+      end
+      return -1;
+    endfunction
+
+    task stop_and_settle();
+      env.set_run(0);
+      repeat (env.mcfg.sort_latency + 1056 + 2 * env.mcfg.wm_interval) @(posedge vif.clk);
+      env.wait_idle();
+    endtask
+
+    // full histograms against the model, with no update dropped
+    task compare_histograms(string when);
+      int expected[$];
+      int missing;
+      env.read_counters();
+      missing = 0;
+      expected.delete();
+      foreach (env.model.flood[a]) expected.push_back(env.model.flood[a]);
+      compare_histogram({"FLOOD ", when}, TBL_FLOOD, 0, TBL_FLOOD_SIZE, expected, missing);
+      expected.delete();
+      foreach (env.model.spectra[a]) expected.push_back(env.model.spectra[a]);
+      compare_histogram({"SPECTRA ", when}, TBL_SPECTRA, 0, TBL_SPECTRA_SIZE, expected, missing);
+      if (missing != 0 || env.counters[CNT_HIST_DROP] != 0) begin
+        env.fail($sformatf("%s: histograms short by %0d counts, HIST_DROP %0d", when, missing,
+                           env.counters[CNT_HIST_DROP]));
+      end
+    endtask
+
+    // Events of three blocks, one every 48 clocks, alternate between flood bins 2K and
+    // 2K+1 of one row and between spectrum bins 2J and 2J+1. One half of a flood word and
+    // one half of a spectrum word start near 65535 and saturate while the other counts.
+    task test_hist_halves();
+      localparam int NUM_USED  = 3;
+      localparam int ROW       = 40;
+      localparam int SPACING   = 144;
+      localparam int EVENTS    = 40;
+      localparam int NEAR_FULL = 65535 - 6;
+      int blocks[NUM_USED] = '{2, 6, 4};
+      int column;
+      int shift;
+      int energy_511[NUM_USED];
+      int pair_bin[NUM_USED];
+      real kev[NUM_USED][2];
+      int crystal;
+      int flood_low;
+      int spec_bin[NUM_USED];
+      int expected[NUM_USED][2];
+      int preload[$];
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.reg_write(REG_FLOOD_BLOCK, 32'(blocks[0]));
+
+      // map bins 2K and 2K+1 that hold one crystal
+      column = -1;
+      for (int k = 20; k < 30 && column < 0; k++) begin
+        column = 2 * k;
+        foreach (blocks[b]) begin
+          if (env.mcfg.posmap[blocks[b] * 4096 + ROW * 64 + 2 * k] !=
+              env.mcfg.posmap[blocks[b] * 4096 + ROW * 64 + 2 * k + 1]) begin
+            column = -1;
+          end
+        end
+      end
+      if (column < 0) begin
+        env.fail("no map bin pair holds one crystal");
+        return;
+      end
+      foreach (blocks[b]) begin
+        crystal = blocks[b] * 256 + env.mcfg.posmap[blocks[b] * 4096 + ROW * 64 + column];
+        env.reg_write(reg_addr_t'(REG_SPEC_SEL + 4 * b), (32'(1) << SPEC_SEL_EN) | 32'(crystal));
+      end
+
+      // one isolated 511 keV event per block gives the energy scale
+      env.set_run(1);
+      t = vif.now + 200;
+      foreach (blocks[b]) photon_at_bin(blocks[b], column, ROW, 511.0, t + 2000 * b, 1024);
+      repeat (2000 * NUM_USED + 600) @(posedge vif.clk);
+      foreach (blocks[b]) energy_511[b] = last_energy(blocks[b]);
+      stop_and_settle();
+      shift = 0;
+      while ((energy_511[0] >> shift) > 48) shift++;
+      env.reg_write(REG_SPEC_SHIFT, 32'(shift));
+      foreach (blocks[b]) begin
+        pair_bin[b] = (energy_511[b] >> shift) & ~1;
+        spec_bin[b] = b * SPEC_BINS + pair_bin[b];
+        kev[b][0]   = 511.0 * (real'(pair_bin[b]) + 0.5) * real'(1 << shift) / real'(energy_511[b]);
+        kev[b][1]   = 511.0 * (real'(pair_bin[b]) + 1.5) * real'(1 << shift) / real'(energy_511[b]);
+        $display("block %0d: 511 keV gives E %0d, spectrum bins %0d and %0d at %.1f and %.1f keV",
+                 blocks[b], energy_511[b], pair_bin[b], pair_bin[b] + 1, kev[b][0], kev[b][1]);
+      end
+
+      // cleared, then one half of a flood word and of a spectrum word near saturation
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+      flood_low = ROW * 64 + column;
+      preload = '{1000, NEAR_FULL};
+      env.apb.table_write(TBL_FLOOD, flood_low, preload);
+      env.model.flood[flood_low]     = 1000;
+      env.model.flood[flood_low + 1] = NEAR_FULL;
+      preload = '{NEAR_FULL, 7};
+      env.apb.table_write(TBL_SPECTRA, spec_bin[1], preload);
+      env.model.spectra[spec_bin[1]]     = NEAR_FULL;
+      env.model.spectra[spec_bin[1] + 1] = 7;
+
+      // the flood block steps a, a, b, b through the energies, the others alternate
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < EVENTS; k++) begin
+        photon_at_bin(blocks[0], column + k % 2, ROW, kev[0][(k / 2) % 2], t + SPACING * k, 1024);
+        photon_at_bin(blocks[1], column + k % 2, ROW, kev[1][k % 2], t + SPACING * k + SPACING / 3,
+                      1024);
+        photon_at_bin(blocks[2], column + 1 - k % 2, ROW, kev[2][1 - k % 2],
+                      t + SPACING * k + 2 * SPACING / 3, 1024);
+      end
+      repeat (SPACING * EVENTS + 3000) @(posedge vif.clk);
+      env.drain_and_check();
+      stop_and_settle();
+      expected[0] = '{EVENTS / 2, EVENTS / 2};
+      expected[1] = '{65535, 7 + EVENTS / 2};
+      expected[2] = '{EVENTS / 2, EVENTS / 2};
+      $display("flood bins %0d and %0d: %0d and %0d", flood_low, flood_low + 1,
+               env.model.flood[flood_low], env.model.flood[flood_low + 1]);
+      if (env.model.flood[flood_low] != 1000 + EVENTS / 2 || env.model.flood[flood_low + 1] != 65535) begin
+        env.fail("model: the flood events did not land on the directed word");
+      end
+      foreach (blocks[b]) begin
+        $display("spectrum bins %0d and %0d: %0d and %0d", spec_bin[b], spec_bin[b] + 1,
+                 env.model.spectra[spec_bin[b]], env.model.spectra[spec_bin[b] + 1]);
+        if (env.model.spectra[spec_bin[b]] != expected[b][0] ||
+            env.model.spectra[spec_bin[b] + 1] != expected[b][1]) begin
+          env.fail($sformatf("model: the spectrum events of block %0d did not land on the directed word",
+                             blocks[b]));
+        end
+      end
+      compare_histograms("after the run");
+      if (env.model.flood[flood_low + 1] == 65535 && env.model.flood[flood_low] < 65535) begin
+        env.cg_hist_word.sample(1);
+      end
+      if (env.model.spectra[spec_bin[1]] == 65535 && env.model.spectra[spec_bin[1] + 1] < 65535) begin
+        env.cg_hist_word.sample(0);
+      end
+
+      // a clear pass zeroes both halves, which then count again
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+      compare_histograms("after the clear");
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < 8; k++) begin
+        foreach (blocks[b]) begin
+          photon_at_bin(blocks[b], column + (k + b) % 2, ROW, kev[b][k % 2],
+                        t + SPACING * k + b * SPACING / 3, 1024);
+        end
+      end
+      repeat (SPACING * 8 + 3000) @(posedge vif.clk);
+      stop_and_settle();
+      if (env.model.flood[flood_low] != 4 || env.model.flood[flood_low + 1] != 4) begin
+        env.fail("model: the second run did not land on the directed flood word");
+      end
+      compare_histograms("after the clear and a second run");
+    endtask
+
+    // ---- table entries that share a memory word -------------------------------------
+
+    // reads a whole range back and compares it with the values written
+    task compare_table(string name, bit [3:0] sel, int addr, int count, int expected[$]);
+      int observed[$];
+      int shown;
+      env.apb.table_read(sel, addr, count, observed);
+      shown = 0;
+      foreach (observed[i]) begin
+        if (observed[i] != expected[i]) begin
+          if (shown < 8) begin
+            env.fail($sformatf("%s[%0d] reads 0x%0h, written 0x%0h", name, addr + i, observed[i],
+                               expected[i]));
+          end
+          shown++;
+        end
+      end
+      if (shown > 0) env.fail($sformatf("%s: %0d of %0d entries wrong", name, shown, count));
+    endtask
+
+    // writes entries one at a time, each with its own TBL_ADDR write
+    task write_entries(table_entry_t entries[$], ref int histogram[int]);
+      int one[$];
+      foreach (entries[i]) begin
+        one = '{entries[i].value};
+        if (entries[i].sel inside {TBL_FLOOD, TBL_SPECTRA}) begin
+          env.apb.table_write(entries[i].sel, entries[i].addr, one);
+          histogram[(int'(entries[i].sel) << 16) | entries[i].addr] = entries[i].value;
+        end else begin
+          env.table_write(entries[i].sel, entries[i].addr, one);
+        end
+      end
+    endtask
+
+    function void shuffle_entries(ref table_entry_t entries[$]);
+      table_entry_t swap;
+      int j;
+      for (int i = entries.size() - 1; i > 0; i--) begin
+        j          = $urandom_range(0, i);
+        swap       = entries[i];
+        entries[i] = entries[j];
+        entries[j] = swap;
+      end
+    endfunction
+
+    // Random fills of the map and the coefficients, then words of four map entries, two
+    // coefficients and two histogram bins written in scrambled order, each entry three
+    // times. Events then hit every entry of the map words through a general kernel.
+    task test_table_neighbours();
+      localparam int SLOT     = 9;
+      localparam int ROW      = 24;
+      localparam int FIRST_IX = 24;
+      localparam int WIDTH    = 16;
+      int kernel_blocks[2] = '{1, 5};
+      int histogram[int];
+      table_entry_t words[$];
+      table_entry_t e;
+      table_entry_t pass[$];
+      int data[$];
+      int expected[$];
+      int value;
+      int sumh;
+      bit hit[int];
+      int missed;
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 300;
+      knobs.import_rate_khz = 200;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+
+      // random fills, read back in full
+      data.delete();
+      repeat (TBL_COEF_SIZE) data.push_back(int'($urandom_range(0, 65535)));
+      env.table_write(TBL_COEF, 0, data);
+      data.delete();
+      repeat (TBL_POSMAP_SIZE) data.push_back(int'($urandom_range(0, 255)));
+      env.table_write(TBL_POSMAP, 0, data);
+      expected.delete();
+      foreach (env.mcfg.coef[slot, k]) expected.push_back(env.mcfg.coef[slot][k]);
+      compare_table("COEF", TBL_COEF, 0, TBL_COEF_SIZE, expected);
+      expected.delete();
+      foreach (env.mcfg.posmap[a]) expected.push_back(int'(env.mcfg.posmap[a]));
+      compare_table("POSMAP", TBL_POSMAP, 0, TBL_POSMAP_SIZE, expected);
+
+      // the words under test: one map row of each kernel block, two far corners, every
+      // coefficient of one slot and a few histogram words
+      words.delete();
+      foreach (kernel_blocks[b]) begin
+        for (int ix = FIRST_IX; ix < FIRST_IX + WIDTH; ix++) begin
+          words.push_back('{TBL_POSMAP, kernel_blocks[b] * 4096 + ROW * 64 + ix, 0});
+        end
+      end
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_POSMAP, i, 0});
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_POSMAP, TBL_POSMAP_SIZE - 4 + i, 0});
+      for (int k = 0; k < MAX_TAPS; k++) words.push_back('{TBL_COEF, SLOT * MAX_TAPS + k, 0});
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_FLOOD, 2 * 700 + i, 0});
+      for (int i = 0; i < 4; i++) words.push_back('{TBL_SPECTRA, 2 * 1500 + i, 0});
+
+      // bursts through the auto-increment, then shuffled single writes, with scratch values
+      foreach (words[i]) begin
+        data = '{int'($urandom_range(0, 65535)) & ((words[i].sel == TBL_POSMAP) ? 255 : 65535)};
+        env.table_write(words[i].sel, words[i].addr, data);
+        if (words[i].sel inside {TBL_FLOOD, TBL_SPECTRA}) begin
+          histogram[(int'(words[i].sel) << 16) | words[i].addr] = data[0];
+        end
+      end
+      pass = words;
+      foreach (pass[i]) pass[i].value = int'($urandom_range(0, 65535)) & ((pass[i].sel == TBL_POSMAP) ? 255 : 65535);
+      shuffle_entries(pass);
+      write_entries(pass, histogram);
+
+      // final values, each word from its last entry down, words in shuffled order
+      pass.delete();
+      for (int i = words.size() - 1; i >= 0; i--) begin
+        e = words[i];
+        case (e.sel)
+          TBL_POSMAP: e.value = (e.addr * 37 + 11) & 255;
+          TBL_COEF: begin
+            value   = env.kernel_coef(e.addr % MAX_TAPS) + ((e.addr % 2 == 1) ? 60 : -60);
+            e.value = value & 16'hffff;
+          end
+          default: e.value = (e.addr * 1021 + 5) & 16'hffff;
+        endcase
+        pass.push_back(e);
+      end
+      for (int i = 0; i + 4 <= pass.size(); i += 4) begin
+        if ($urandom_range(0, 1) == 1) begin
+          for (int j = 0; j < 4; j++) begin
+            e = pass[i + j];
+            pass[i + j] = pass[(pass.size() - 4 - i) + j];
+            pass[(pass.size() - 4 - i) + j] = e;
+          end
+        end
+      end
+      write_entries(pass, histogram);
+
+      // every entry back, the map and the coefficients in full
+      expected.delete();
+      foreach (env.mcfg.coef[slot, k]) expected.push_back(env.mcfg.coef[slot][k]);
+      compare_table("COEF", TBL_COEF, 0, TBL_COEF_SIZE, expected);
+      expected.delete();
+      foreach (env.mcfg.posmap[a]) expected.push_back(int'(env.mcfg.posmap[a]));
+      compare_table("POSMAP", TBL_POSMAP, 0, TBL_POSMAP_SIZE, expected);
+      foreach (histogram[key]) begin
+        expected = '{histogram[key]};
+        compare_table((key >> 16) == TBL_FLOOD ? "FLOOD" : "SPECTRA", 4'(key >> 16), key & 16'hffff,
+                      1, expected);
+      end
+
+      // a general kernel of 32 taps in SLOT for the two blocks, the reference one elsewhere
+      sumh = 0;
+      for (int k = 0; k < MAX_TAPS; k++) sumh += env.mcfg.coef[SLOT][k];
+      data = '{(int'(KERNEL_GENERAL) << DESC_TYPE_LSB) | ((MAX_TAPS - 1) << DESC_LEN_LSB) |
+               (KERNEL_OFFSET << DESC_OFFSET_LSB) | (int'(NOUT_2) << DESC_NOUT_LSB) |
+               (KERNEL_SHIFT << DESC_SHIFT_LSB), sumh & 32'h3f_ffff};
+      env.table_write(TBL_DESC, SLOT * 2, data);
+      env.load_kernel(KERNEL_SLOT, KERNEL_TAPS, KERNEL_OFFSET, KERNEL_SHIFT);
+      env.reg_write(REG_BLOCK_KERNEL, {4'(KERNEL_SLOT), 4'(KERNEL_SLOT), 4'(SLOT), 4'(KERNEL_SLOT),
+                                       4'(KERNEL_SLOT), 4'(KERNEL_SLOT), 4'(SLOT), 4'(KERNEL_SLOT)});
+      env.reg_write(REG_CMD, (32'(1) << CMD_FLOOD_CLEAR) | (32'(1) << CMD_SPEC_CLEAR));
+      env.wait_idle();
+      env.model.clear_flood();
+      env.model.clear_spectra();
+
+      // one event on each map entry of the row, each with a partner on import 0
+      env.set_run(1);
+      t = vif.now + 300;
+      for (int ix = FIRST_IX; ix < FIRST_IX + WIDTH; ix++) begin
+        foreach (kernel_blocks[b]) begin
+          photon_at_bin(kernel_blocks[b], ix, ROW, 480.0 + 4.0 * ix, t, 1024 + 64 * b);
+          remote(0, t + 1, 500, 505.0);
+          t += 200;
+        end
+      end
+      while (coarse_diff(vif.now, t + 1500) < 0) @(posedge vif.clk);
+      foreach (env.model.anger_q[i]) begin
+        if (env.model.anger_q[i].iy == ROW && env.model.anger_q[i].status == EV_OK) begin
+          hit[env.model.anger_q[i].block * 4096 + ROW * 64 + env.model.anger_q[i].ix] = 1;
+        end
+      end
+
+      // random photons over the random map afterwards, so that none piles up with the above
+      env.run_traffic(int'(40 * CLOCKS_PER_US));
+      env.drain_and_check();
+      missed = 0;
+      foreach (kernel_blocks[b]) begin
+        for (int ix = FIRST_IX; ix < FIRST_IX + WIDTH; ix++) begin
+          if (!hit.exists(kernel_blocks[b] * 4096 + ROW * 64 + ix)) missed++;
+        end
+      end
+      $display("table neighbours: %0d of %0d directed map entries hit, %0d table refusals", 2 * WIDTH - missed,
+               2 * WIDTH, env.apb.table_refusals);
+      if (missed > 0) env.fail($sformatf("model: %0d directed map entries not hit", missed));
+    endtask
+
+    // delayed comparator outcomes after each step of a stream cut at a merge output time
+    typedef struct {
+      int count[COINC_NUM_CNT];
+      int counted;
+      int pairs;
+      int taken;
+    } delayed_state_t;
+
+    function void delayed_states(m_single_t stream[$], longint unsigned cut,
+                                 ref delayed_state_t states[$]);
+      brg_coinc_model comparator;
+      delayed_state_t state;
+      longint unsigned next_time;
+      comparator = new(env.mcfg, 1);
+      comparator.reset();
+      states.delete();
+      for (int k = 0; k <= stream.size(); k++) begin
+        if (k > 0) comparator.accept(stream[k-1]);
+        state.count   = comparator.count;
+        state.pairs   = comparator.pairs.size();
+        state.taken   = k;
+        state.counted = 2 * (state.count[COINC_CNT_PAIRS] + state.count[COINC_CNT_ELSEWHERE]);
+        for (int i = COINC_CNT_MULT_LOCAL; i < COINC_NUM_CNT; i++) state.counted += state.count[i];
+        states.push_back(state);
+
+        // a watermark before the next single can close the open group
+        next_time = (k < stream.size()) ? stream[k].ts : cut;
+        if (comparator.group.size() > 0 &&
+            time_diff(next_time, comparator.t_open) >= longint'(env.mcfg.window) * 4096) begin
+          comparator.close_group();
+          state.count   = comparator.count;
+          state.pairs   = comparator.pairs.size();
+          state.counted = 2 * (state.count[COINC_CNT_PAIRS] + state.count[COINC_CNT_ELSEWHERE]);
+          for (int i = COINC_CNT_MULT_LOCAL; i < COINC_NUM_CNT; i++) state.counted += state.count[i];
+          states.push_back(state);
+        end
+      end
+    endfunction
+
+    // Times of the lagging import's singles. A class member, because the process that
+    // holds the import back reads it while the test adds to it, and Verilator does not
+    // build writes to a local associative array that a forked process has captured.
+    bit lagging_singles[longint unsigned];
+
+    // The lagging import sends only directed singles at s_1, s_2, ... while the others run
+    // ahead, so the merge output moves from one to the next in a burst. Local singles that
+    // enter at one cut fall due at the next, so the delayed path stays busy after the
+    // merge has caught up. DELAYED_EN clears at every second cut once the merge is through
+    // its burst, and is set again before the next cut.
+    task test_delayed_clear_burst();
+      localparam int LAGGING = 3;
+      localparam int DELAY   = 1000;
+      localparam int CUTS    = 12;
+      localparam int STEP    = 1000;
+      localparam int DUE     = 16;
+      localparam int MARGIN  = 24;
+      longint unsigned cuts[CUTS];
+      longint unsigned segment_start;
+      longint unsigned cut;
+      longint unsigned shifted;
+      bit segment_open;
+      bit [31:0] ctrl;
+      bit [31:0] earlier[NUM_CNT];
+      bit [31:0] later[NUM_CNT];
+      bit holding_back;
+      m_single_t stream[$];
+      m_single_t all[$];
+      delayed_state_t states[$];
+      int burst;
+      int entered;
+      int fifo_waiting;
+      int flushed;
+      int drops;
+      int found;
+      int delta[COINC_NUM_CNT];
+      int reached;
+      int rounds;
+
+      imports(4, 8'h0f);
+      knobs.local_rate_khz  = 600;
+      knobs.import_rate_khz = 400;
+      knobs.pileup_percent  = 0;
+      knobs.delayed_enable  = 0;
+      env.bring_up();
+      env.reg_write(REG_DELAY_OFFSET, DELAY);
+      env.reg_write(REG_STALE_LIMIT, 32'hffff);
+      foreach (env.imp[i]) env.imp[i].link_delay = (i == LAGGING) ? 1300 : 600;
+      env.imp[LAGGING].wm_cadence = 32'h7fff_ffff;
+
+      // The cuts and import singles before each. Local singles enter at every even cut and
+      // fall due at the odd cut after it, so the merge burst of an odd cut is short and the
+      // delayed path has more to do than the merge. Two cuts go first without singles of
+      // their own, so that the local merge FIFO does not fill while the merge waits.
+      segment_start = vif.now + 1000;
+      for (int c = 0; c < CUTS; c++) begin
+        cuts[c] = segment_start + STEP * c;
+        remote(LAGGING, cuts[c], 1000, 505.0);
+        lagging_singles[(cuts[c] << FRAC_W) + 1000] = 1;
+        if (c < 2) continue;
+        if (c % 2 == 1) begin
+          for (int k = 1; k <= DUE; k++) photon(k % NUM_BLOCKS, 16 * c + k, 511.0, cuts[c] - DELAY - 48 * k, 300);
+        end
+        for (int k = 1; k <= 6; k++) remote(k % 3, cuts[c] - 30 * k, 700, 505.0);
+      end
+      // DELAYED_EN is set while the merge still waits for the first cut
+      ctrl = '0;
+      ctrl[CTRL_RUN]         = 1;
+      ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
+      env.set_run(1);
+      env.reg_write(REG_CTRL, ctrl | (32'(1) << CTRL_DELAYED_EN));
+      holding_back = 1;
+      fork
+        while (holding_back) begin
+          @(posedge vif.clk);
+          for (int i = env.scanner.remote_q[LAGGING].size() - 1; i >= 0; i--) begin
+            if (!lagging_singles.exists(env.scanner.remote_q[LAGGING][i].ts)) env.scanner.remote_q[LAGGING].delete(i);
+          end
+        end
+      join_none
+      fork
+        env.run_traffic(int'(cuts[CUTS-1] + 2000 - vif.now));
+      join_none
+
+      reached      = 0;
+      rounds       = 0;
+      segment_open = 0;
+      foreach (earlier[i]) earlier[i] = 0;
+      for (int c = 0; c < CUTS; c++) begin
+        cut = (cuts[c] << FRAC_W) + 1000;
+        while (!(env.imp[LAGGING].sent_any && env.imp[LAGGING].last_beat == cut) &&
+               coarse_diff(vif.now, cuts[c] + env.imp[LAGGING].link_delay + 1000) < 0) begin
+          @(posedge vif.clk);
+        end
+        if (env.imp[LAGGING].last_beat != cut) begin
+          env.fail($sformatf("cut %0d: the lagging import did not send its directed single", c));
+          break;
+        end
+        if (c < 2 || c % 2 == 0) continue;
+
+        // the singles of the merge burst up to this cut
+        env.model.join_ready();
+        all = env.model.local_q;
+        foreach (env.model.import_q[k]) foreach (env.model.import_q[k][i]) all.push_back(env.model.import_q[k][i]);
+        burst = 0;
+        foreach (all[i]) begin
+          if (time_diff(all[i].ts, (cuts[c-1] << FRAC_W) + 1000) > 0 && time_diff(all[i].ts, cut) <= 0) burst++;
+        end
+
+        // clear once the merge has emitted them, at one per two clocks
+        repeat (2 * burst + MARGIN) @(posedge vif.clk);
+        env.reg_write(REG_CTRL, ctrl);
+        $display("cut %0d: merge burst of %0d singles, DELAYED_EN cleared at cycle %0d", c, burst, vif.cycle);
+        repeat (400) @(posedge vif.clk);
+        foreach (later[i]) env.apb.read_counter(i, later[i]);
+
+        // the segment's delayed stream: everything since DELAYED_EN was last set, up to the cut
+        entered      = 0;
+        fifo_waiting = 0;
+        stream.delete();
+        brg_chain_model::sort_stable(all);
+        foreach (all[i]) begin
+          if (segment_open && time_diff(all[i].ts, segment_start) <= 0) continue;
+          if (time_diff(all[i].ts, cut) > 0) continue;
+          entered++;
+          if (all[i].origin == 0) begin
+            shifted = (all[i].ts + (longint'(DELAY) << FRAC_W)) & TIME_MASK;
+            if (time_diff(shifted, cut) > 0) begin
+              fifo_waiting++;
+              continue;
+            end
+            all[i].ts = shifted;
+          end
+          stream.push_back(all[i]);
+        end
+        brg_chain_model::sort_by_time_origin(stream);
+        delayed_states(stream, cut, states);
+
+        // the counters moved to one of the states, and every other single was flushed
+        foreach (delta[i]) delta[i] = int'(later[CNT_D_PAIRS + i] - earlier[CNT_D_PAIRS + i]);
+        flushed = int'(later[CNT_DELAY_FLUSH] - earlier[CNT_DELAY_FLUSH]);
+        drops   = int'(later[CNT_DELAY_DROP] - earlier[CNT_DELAY_DROP]);
+        // a single that joins an open group moves no counter, so the latest match is taken
+        found   = -1;
+        foreach (states[k]) if (states[k].count == delta) found = k;
+        $display("cut %0d: %0d singles entered (%0d not due), stream %0d, comparator took up to %0d, DELAY_FLUSH %0d, DELAY_DROP %0d",
+                 c, entered, fifo_waiting, stream.size(), (found < 0) ? -1 : states[found].taken,
+                 flushed, drops);
+        rounds++;
+        if (found < 0) begin
+          env.fail($sformatf("cut %0d: delayed counters match no prefix of the delayed stream", c));
+        end else begin
+          if (states[found].counted + drops + flushed != entered) begin
+            env.fail($sformatf("cut %0d: %0d singles entered, %0d counted, %0d dropped, %0d flushed", c,
+                               entered, states[found].counted, drops, flushed));
+          end
+          if (states[found].taken < stream.size()) begin
+            reached++;
+            env.cg_delayed_flush.sample(2);
+          end
+        end
+        if (drops != 0) env.fail($sformatf("cut %0d: DELAY_DROP moved by %0d", c, drops));
+        foreach (earlier[i]) earlier[i] = later[i];
+
+        // set again while the merge waits for the next cut
+        env.reg_write(REG_CTRL, ctrl | (32'(1) << CTRL_DELAYED_EN));
+        segment_open  = 1;
+        segment_start = cut;
+      end
+      holding_back = 0;
+      env.imp[LAGGING].wm_cadence = int'(knobs.wm_cadence);
+      $display("delayed clear in bursts: %0d of %0d clears flushed singles the comparator had not taken",
+               reached, rounds);
+      env.reg_write(REG_CTRL, ctrl);
+      env.drain_and_check();
     endtask
   endclass
 
