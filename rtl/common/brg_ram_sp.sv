@@ -80,13 +80,24 @@ module brg_ram_sp #(
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_ce;
+      logic row_clk;
 
       assign row_ce = en && (row_sel == ROW_W'(row));
+
+      // A macro draws clock power on every edge, enabled or not, so each row
+      // is clocked only in the clocks that access it. The macros hold no scan
+      // state, so the gate takes no test enable.
+      brg_clock_gate u_row_gate (
+        .clk        (clk),
+        .enable     (row_ce),
+        .test_enable(1'b0),
+        .gclk       (row_clk)
+      );
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (USE_SMALL) begin : g_small
           fakeram7_256x32 u_ram (
-            .clk     (clk),
+            .clk     (row_clk),
             .ce_in   (row_ce),
             .we_in   (we),
             .addr_in (tile_addr),
@@ -95,7 +106,7 @@ module brg_ram_sp #(
           );
         end else begin : g_large
           fakeram7_2048x39 u_ram (
-            .clk     (clk),
+            .clk     (row_clk),
             .ce_in   (row_ce),
             .we_in   (we),
             .addr_in (tile_addr),
