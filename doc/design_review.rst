@@ -212,3 +212,74 @@ tests and model runs that cover each fix, and says what is still missing.
      - At start the oldest needed sample must survive the worst-case service
        time of the kernel, otherwise the record is stale.
      - pe_stale
+
+2 Review of the Table and Gating Changes
+========================================
+
+The packing of table memories, the shared table memory module, the clock gate
+per macro row and the corrections to the delayed path and the imports change
+the architecture, so they were worked through in the same way before they
+were merged. Findings T1 to T7 are listed below. T3 and T4 were first seen in
+runs (the layout flow's power report and a unit test with the gate in use),
+the others by working cases through the changed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Two histogram updates land on bins 2k and 2k+1 in consecutive clocks.
+       The second reads the word before the first one's write, and the first
+       increment is lost.
+     - high
+     - The update pipeline forwards by word, not by bin, and keeps the whole
+       word it wrote last.
+     - hist_halves, hist_random, hist_burst, top_hist_halves
+   * - T2
+     - A table write of one position-map entry writes a whole word, because
+       the macros have no write mask, and clears the three entries beside it.
+     - high
+     - A packed table write reads its word, replaces the entry and writes the
+       word back, three clocks from request to answer.
+     - top_table_neighbours, anger_table, hist_table_neighbour
+   * - T3
+     - In the idle run the sample-store macros take clock power on every edge
+       although each bank is written once in eight clocks, so the pulse engine
+       alone draws about as much idle power as at rated load.
+     - medium
+     - The RAM wrapper clocks each macro row only in the clocks that access
+       it.
+     - make pnr (power table)
+   * - T4
+     - With the exchange's gate shut, a starved import falls behind the stale
+       threshold, but the threshold register stands still, so the stale mark
+       waits for the next sorter watermark.
+     - medium
+     - A deadline of each import is compared with the ungated time and opens
+       the gate.
+     - xchg_merge_late_single, xchg_merge_tie_gated
+   * - T5
+     - Clearing DELAYED_EN with a delayed group open and singles in the delay
+       FIFO and import queue discards them with no count.
+     - high
+     - Every discarded single is counted in DELAY_FLUSH, and the path stays
+       off until the count is complete.
+     - top_delayed_clear, top_delayed_clear_burst
+   * - T6
+     - A beat accepted in the clock before a RUN write is classified by the
+       new RUN value, so it counts as an import single instead of a discard.
+     - medium
+     - Each import keeps the RUN value of the edge that accepts a beat.
+     - top_run_edge_import, xchg_run_edge
+   * - T7
+     - A reset between the read and the write-back of a packed table write
+       loses that write.
+     - low
+     - None. The same reset cuts the APB access short, so software repeats
+       the write.
+     - not covered (README known issues)
