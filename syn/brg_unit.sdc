@@ -1,0 +1,51 @@
+# =============================================================================
+# brg_unit.sdc : 360 MHz clock and port budgets of one unit (ps)
+# =============================================================================
+
+set clk_period 2778
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays are given on a virtual copy of clk. The layout gives it the
+# latency of this unit's clock tree, because the registers on the other side
+# of every port hang on a tree of the same depth.
+create_clock -name clk_ports -period $clk_period
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
+# unit-to-unit ports
+# Each side of a link between two units gets 35% of the period, which leaves
+# 30% to a path from a unit input straight to a unit output.
+set unit_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay  -clock clk_ports -max [expr {0.35 * $clk_period}] $unit_inputs
+set_output_delay -clock clk_ports -max [expr {0.35 * $clk_period}] [all_outputs]
+set_input_delay  -clock clk_ports -min 20 $unit_inputs
+set_output_delay -clock clk_ports -min 20 [all_outputs]
+
+# ports of brg_top
+# These carry the same names in the unit and keep the budgets of brg_top.sdc.
+set top_inputs [get_ports -quiet {adc_strobe adc_data[*] tdc_valid tdc_word[*]
+                                  time_sync test_cg_en psel penable pwrite paddr[*]
+                                  pwdata[*] pstrb[*] pprot[*] m_exp_tready
+                                  s_imp_tvalid[*] s_imp_tdata[*] m_lm_tready}]
+set top_outputs [get_ports -quiet {prdata[*] pready pslverr m_exp_tvalid m_exp_tdata[*]
+                                   s_imp_tready[*] m_lm_tvalid m_lm_tdata[*] irq}]
+if {[llength $top_inputs] > 0} {
+  set_input_delay -clock clk_ports -max [expr {0.40 * $clk_period}] $top_inputs
+}
+if {[llength $top_outputs] > 0} {
+  set_output_delay -clock clk_ports -max [expr {0.40 * $clk_period}] $top_outputs
+}
+
+# rst_n comes from the reset synchronizer flop beside the block and masks the
+# stream valids and readys combinationally, so it has the shorter budget.
+set_input_delay -clock clk_ports -max [expr {0.25 * $clk_period}] [get_ports rst_n]
+
+# gate_in is asynchronous and enters through the two-flop synchronizer
+set gate_ports [get_ports -quiet gate_in]
+if {[llength $gate_ports] > 0} {
+  set_input_delay -clock clk_ports 0 $gate_ports
+  set_false_path -from $gate_ports
+}
+
+set_load 2 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs

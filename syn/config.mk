@@ -1,0 +1,42 @@
+# =============================================================================
+# config.mk : layout settings of one Baringo-CP unit on ASAP7
+# =============================================================================
+# UNIT names the unit and UNIT_DIR holds its netlist and results.
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT)
+
+export SYN_DIR             := $(dir $(lastword $(MAKEFILE_LIST)))
+export SYNTH_NETLIST_FILES = $(UNIT_DIR)/$(UNIT).v
+export SDC_FILE            = $(SYN_DIR)brg_unit.sdc
+export POST_FLOORPLAN_TCL  = $(SYN_DIR)floorplan_done.tcl
+
+# ASAP7 memory macros
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement, with room for the 167 um tall 2048x39 macro
+UNIT_UTILIZATION_brg_anger     = 40
+UNIT_UTILIZATION_brg_energy    = 40
+UNIT_UTILIZATION_brg_pulse_eng = 40
+UNIT_UTILIZATION_brg_match     = 20
+UNIT_UTILIZATION_brg_tdc       = 15
+export CORE_UTILIZATION    = $(or $(UNIT_UTILIZATION_$(UNIT)),50)
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+
+export TNS_END_PERCENT     = 100
+export HOLD_SLACK_MARGIN   = 30
+export SETUP_SLACK_MARGIN  = 0

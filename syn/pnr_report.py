@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : table of the unit layouts, equivalence and power
+# =============================================================================
+"""Read the layout, sign-off, equivalence and power results of every unit.
+
+Prints one table and the idle to rated-load power ratio. A missing file,
+section or line that cannot be parsed is an error, and so is any unit that
+misses a limit. The exit status is 0 only when every unit passes.
+"""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+POWER_LIMIT = 0.25
+SIGNOFF_RE = re.compile(r"^signoff (\S+) (\S+)(?: (\S+))?$")
+POWER_RE = re.compile(r"^power (\S+) ([-+0-9.eE]+)$")
+VERDICT_RE = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def load_json(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    try:
+        return json.loads(path.read_text())
+    except ValueError as error:
+        raise ReportError(f"{path}: {error}") from error
+
+
+def metric(data, key, path):
+    if key not in data:
+        raise ReportError(f"{path}: no {key}")
+    try:
+        return float(data[key])
+    except (TypeError, ValueError) as error:
+        raise ReportError(f"{path}: {key} is {data[key]!r}") from error
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        if not line.startswith("signoff "):
+            continue
+        match = SIGNOFF_RE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse {line.strip()!r}")
+        first, second, third = match.groups()
+        try:
+            if third is None:
+                values[first] = float(second)
+            else:
+                values[(first, second)] = float(third)
+        except ValueError as error:
+            raise ReportError(f"{path}: cannot parse {line.strip()!r}") from error
+    return values
+
+
+def read_power(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        if not line.startswith("power "):
+            continue
+        match = POWER_RE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse {line.strip()!r}")
+        values[match.group(1)] = float(match.group(2))
+    return values
+
+
+def read_verdict(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    verdicts = VERDICT_RE.findall(path.read_text())
+    if not verdicts:
+        raise ReportError(f"{path}: no verdict")
+    word, code = verdicts[-1]
+    return word, int(code)
+
+
+def unit_row(build, unit, with_power):
+    base = f"asap7/{unit}/base"
+    logs = build / "flow" / unit / "logs" / base
+    finish_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    signoff_path = build / "signoff" / f"{unit}.log"
+
+    finish = load_json(finish_path)
+    route = load_json(route_path)
+    signoff = read_signoff(signoff_path)
+
+    row = {"unit": unit}
+    total = metric(finish, "finish__design__instance__count", finish_path)
+    fill = metric(finish, "finish__design__instance__count__class:fill_cell", finish_path)
+    taps = metric(finish, "finish__design__instance__count__class:tap_cell", finish_path)
+    row["macros"] = int(finish.get("finish__design__instance__count__class:macro", 0))
+    row["cells"] = int(total - fill - taps - row["macros"])
+    row["area"] = metric(finish, "finish__design__die__area", finish_path)
+    row["drc"] = int(metric(route, "detailedroute__route__drc_errors", route_path))
+
+    required = ["unrouted"] + [(c, k) for c in CORNERS for k in ("setup_wns", "hold_wns")]
+    for key in required:
+        if key not in signoff:
+            raise ReportError(f"{signoff_path}: no line for {key}")
+    row["unrouted"] = int(signoff["unrouted"])
+    for corner in CORNERS:
+        row[f"setup_{corner}"] = signoff[(corner, "setup_wns")]
+        row[f"hold_{corner}"] = signoff[(corner, "hold_wns")]
+
+    word, code = read_verdict(build / "eq" / unit / "eq.log")
+    row["equivalence"] = "proved" if code == 0 else f"{word.lower()} ({code})"
+
+    if with_power:
+        power = read_power(build / "power" / f"{unit}.log")
+        for test in ("idle", "rated"):
+            if test not in power:
+                raise ReportError(f"{build / 'power' / unit}.log: no power line for {test}")
+            row[f"power_{test}"] = power[test]
+
+    failures = []
+    if row["drc"]:
+        failures.append(f"{row['drc']} DRC")
+    if row["unrouted"]:
+        failures.append(f"{row['unrouted']} unrouted")
+    for corner in CORNERS:
+        if row[f"setup_{corner}"] < 0:
+            failures.append(f"setup {corner}")
+        if row[f"hold_{corner}"] < 0:
+            failures.append(f"hold {corner}")
+    if code != 0:
+        failures.append("equivalence")
+    row["result"] = "pass" if not failures else "FAIL: " + ", ".join(failures)
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", type=Path, help="build/pnr folder")
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--power", action="store_true", help="require power lines")
+    args = parser.parse_args()
+
+    rows = []
+    errors = []
+    for unit in args.units:
+        try:
+            rows.append(unit_row(args.build, unit, args.power))
+        except ReportError as error:
+            errors.append(str(error))
+
+    header = (f"{'unit':<16}{'cells':>8}{'macros':>8}{'WNS WC':>9}{'WNS BC':>9}"
+              f"{'hold WC':>9}{'hold BC':>9}{'DRC':>6}{'unrouted':>10}{'area um2':>11}"
+              f"  {'equivalence':<14}result")
+    print(header)
+    print("-" * len(header))
+    for row in rows:
+        print(f"{row['unit']:<16}{row['cells']:>8}{row['macros']:>8}"
+              f"{row['setup_WC']:>9.1f}{row['setup_BC']:>9.1f}"
+              f"{row['hold_WC']:>9.1f}{row['hold_BC']:>9.1f}"
+              f"{row['drc']:>6}{row['unrouted']:>10}{row['area']:>11.0f}"
+              f"  {row['equivalence']:<14}{row['result']}")
+
+    status = 0
+    if args.power and rows and len(rows) == len(args.units):
+        idle = sum(row["power_idle"] for row in rows)
+        rated = sum(row["power_rated"] for row in rows)
+        if rated <= 0:
+            errors.append("rated-load power is not positive")
+        else:
+            ratio = idle / rated
+            verdict = "pass" if ratio < POWER_LIMIT else "FAIL"
+            print()
+            for row in rows:
+                print(f"{row['unit']:<16}idle {row['power_idle'] * 1e3:8.3f} mW   "
+                      f"rated {row['power_rated'] * 1e3:8.3f} mW")
+            print(f"\nidle power {idle * 1e3:.3f} mW, rated-load power {rated * 1e3:.3f} mW, "
+                  f"ratio {100 * ratio:.1f}% (limit {100 * POWER_LIMIT:.0f}%): {verdict}")
+            if ratio >= POWER_LIMIT:
+                status = 1
+
+    for error in errors:
+        print(f"error: {error}", file=sys.stderr)
+    if errors or any(row["result"] != "pass" for row in rows):
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

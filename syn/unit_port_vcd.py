@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+# =============================================================================
+# unit_port_vcd.py : cut the input ports of one unit from a top-level VCD
+# =============================================================================
+"""Write a VCD that holds only the input ports of one unit.
+
+The top-level dump holds the design instance. A plain unit port is found in
+the unit's own scope, and an interface port (events.valid) in the scope of the
+interface instance that rtl/top/brg_top.sv connects to it. The netlist names
+the ports. Any input port that the dump lacks is an error.
+"""
+
+import re
+import sys
+from pathlib import Path
+
+INSTANCE_RE = re.compile(r"^\s*(brg_\w+)\s+(u_\w+)\s*\(")
+CONNECT_RE = re.compile(r"^\s*\.(\w+)\s*\(\s*(\w+)\.\w+\s*\)")
+INPUT_RE = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
+
+
+def interface_links(top_source, unit):
+    """Unit interface port name -> interface instance in brg_top."""
+    links = {}
+    inside = False
+    for line in Path(top_source).read_text().splitlines():
+        match = INSTANCE_RE.match(line)
+        if match:
+            inside = match.group(1) == unit
+            instance = match.group(2)
+            continue
+        if inside:
+            if line.strip().startswith(");"):
+                return instance, links
+            match = CONNECT_RE.match(line)
+            if match:
+                links[match.group(1)] = match.group(2)
+    raise SystemExit(f"{top_source}: no instance of {unit}")
+
+
+def netlist_inputs(netlist, unit):
+    inputs = []
+    with open(netlist) as handle:
+        for line in handle:
+            if line.startswith("endmodule"):
+                break
+            match = INPUT_RE.match(line)
+            if match:
+                high, low, name = match.groups()
+                width = int(high) - int(low) + 1 if high is not None else 1
+                inputs.append((name.lstrip("\\"), width))
+    if not inputs:
+        raise SystemExit(f"{netlist}: no input ports of {unit}")
+    return inputs
+
+
+def read_header(vcd):
+    """Returns header lines before the scopes, the variable table and the
+    file position of the value section."""
+    variables = {}
+    scopes = []
+    preamble = []
+    handle = open(vcd)
+    for line in handle:
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "$scope":
+            scopes.append(words[2])
+        elif words[0] == "$upscope":
+            scopes.pop()
+        elif words[0] == "$var":
+            width, code, name = int(words[2]), words[3], words[4]
+            variables["/".join(scopes + [name])] = (code, width)
+        elif words[0] == "$enddefinitions":
+            break
+        elif not scopes:
+            preamble.append(line)
+    return handle, preamble, variables
+
+
+def main():
+    if len(sys.argv) != 6:
+        raise SystemExit("usage: unit_port_vcd.py IN.vcd DESIGN_SCOPE UNIT NETLIST OUT.vcd")
+    vcd, design, unit, netlist, out = sys.argv[1:]
+    instance, links = interface_links("rtl/top/brg_top.sv", unit)
+    handle, preamble, variables = read_header(vcd)
+
+    chosen = []
+    missing = []
+    for name, width in netlist_inputs(netlist, unit):
+        if "." in name:
+            port, member = name.split(".", 1)
+            path = f"{design}/{links.get(port, '?')}/{member}"
+        else:
+            path = f"{design}/{instance}/{name}"
+        if path not in variables:
+            missing.append(f"{name} ({path})")
+            continue
+        code, vcd_width = variables[path]
+        if vcd_width != width:
+            missing.append(f"{name} is {width} bits, {path} is {vcd_width}")
+            continue
+        chosen.append((name, code, width))
+    if missing:
+        raise SystemExit(f"{vcd}: inputs of {unit} not found: " + ", ".join(missing))
+
+    codes = {code for _, code, _ in chosen}
+    with open(out, "w") as target:
+        target.writelines(line for line in preamble if not line.startswith("$date"))
+        target.write(f"$scope module {unit} $end\n")
+        for name, code, width in chosen:
+            suffix = f" [{width - 1}:0]" if width > 1 else ""
+            target.write(f"$var wire {width} {code} {name}{suffix} $end\n")
+        target.write("$upscope $end\n$enddefinitions $end\n")
+        for line in handle:
+            if not line.strip():
+                continue
+            first = line[0]
+            if first == "#" or line.startswith("$"):
+                target.write(line)
+            elif first in "bBrR":
+                if line.split()[1] in codes:
+                    target.write(line)
+            elif line[1:].strip() in codes:
+                target.write(line)
+    handle.close()
+    print(f"{out}: {len(chosen)} inputs of {unit}")
+
+
+if __name__ == "__main__":
+    main()
