@@ -8,4 +8,5 @@ ELAB_CMD     := gatesyn lint --top brg_top --rules chip --no-latches \
                 --blackbox ICGx1_ASAP7_75t_R -f rtl/brg_top.f
 SYNTH_CMD    := tools/synth.sh brg_top
 GLS_CMD      := tools/gls.sh $(GLS_NETLIST)
+PNR_CMD      := tools/pnr.sh
 TOOLS_NEEDED := poppy gatesyn

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# =============================================================================
+# eq_unit.sh : eqcheck of one routed unit netlist against its RTL
+# =============================================================================
+# usage: tools/eq_unit.sh UNIT ; exit 0 only on a proof of equivalence
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+unit=$1
+routed=$root/build/pnr/flow/$unit/results/asap7/$unit/base/6_final.v
+# eqcheck refuses paths through symbolic links and inputs in its own folder
+work=$(realpath -m "$root/build/pnr/eq/$unit")
+lib=${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7/lib/NLDM
+
+[[ -f $routed ]] || { echo "$unit: no routed netlist $routed"; exit 1; }
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$routed" "$work/in/net.v"
+
+libs=(
+  "$lib"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  "$lib"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  "$lib"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  "$lib"/fakeram7_256x32.lib
+  "$lib"/fakeram7_2048x39.lib
+)
+
+(cd "$root" && gatesyn ref --top "$unit" \
+   --lib "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+   --lib "$lib"/fakeram7_256x32.lib --lib "$lib"/fakeram7_2048x39.lib \
+   -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
+   -f rtl/brg_top.f) > "$work/ref.log" 2>&1 || {
+  echo "$unit: reference not written, see $work/ref.log"
+  exit 1
+}
+
+# x and undriven findings would need dont_care, which this job does not give
+if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt"; then
+  echo "$unit: reference findings need a dont_care job, see $work/in/findings.txt"
+  exit 1
+fi
+
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+budget_wall_s: ${EQ_WALL_S:-1800}
+report_json: 'report.json'
+JOB
+
+status=0
+(cd "$work" && eqcheck --config job.yaml) > "$work/eq.log" 2>&1 || status=$?
+verdict=$(grep -o 'Verdict: .*' "$work/eq.log" | tail -1 | cut -c1-160)
+echo "$unit: eqcheck exit $status ${verdict:-no verdict}"
+exit "$status"

@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : unit layouts, sign-off timing, equivalence and power
+# =============================================================================
+# usage: tools/pnr.sh [UNIT...] ; all units of brg_top by default
+set -uo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+build=build/pnr
+platform=${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7
+lib=$platform/lib/NLDM
+jobs=${PNR_JOBS:-3}
+all_units=(brg_adc_ingest brg_pulse_eng brg_anger brg_energy brg_tdc brg_match
+           brg_sort brg_xchg brg_coinc brg_lm brg_csr)
+units=("$@")
+[[ $# -gt 0 ]] || units=("${all_units[@]}")
+start=$(date +%s)
+
+for tool in gatesyn laypnr eqcheck openroad poppy python3; do
+  command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
+done
+
+wc_libs=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_RVT_SS_nldm_2*.lib.gz
+         "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+         "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+bc_libs=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_RVT_FF_nldm_2*.lib.gz
+         "$lib"/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib
+         "$lib"/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz)
+macro_libs=("$lib"/fakeram7_256x32.lib "$lib"/fakeram7_2048x39.lib)
+
+# hierarchical synthesis and unit netlists
+mkdir -p "$build"
+echo "synthesis of brg_top with the unit borders kept"
+gatesyn tools/syn_units.tcl "$build/syn" "${wc_libs[@]}" "${macro_libs[@]}" \
+  > "$build/syn.log" 2>&1 || { echo "synthesis failed, see $build/syn.log"; exit 1; }
+python3 syn/unit_netlists.py "$build/syn/brg_top.v" "$build/units" "${units[@]}" \
+  || exit 1
+
+# layouts, at most $jobs at once
+printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} tools/pnr_unit.sh {}
+
+# sign-off timing and wiring of each routed unit
+export TECH_LEF=$platform/lef/asap7_tech_1x_201209.lef
+export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_2048x39.lef"
+export WC_LIBS="${wc_libs[*]} ${macro_libs[*]}"
+export BC_LIBS="${bc_libs[*]} ${macro_libs[*]}"
+rm -rf "$build/signoff"
+mkdir -p "$build/signoff"
+signoff() {
+  local unit=$1
+  UNIT=$unit UNIT_RESULTS=$root/build/pnr/flow/$unit/results/asap7/$unit/base \
+    openroad -no_init -exit syn/unit_signoff.tcl > "$root/build/pnr/signoff/$unit.log" 2>&1 \
+    || echo "$unit: sign-off run failed, see build/pnr/signoff/$unit.log"
+}
+export -f signoff
+export root
+printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'signoff {}'
+
+# power of each routed unit under the idle and rated-load tests
+tools/pnr_activity.sh || echo "activity runs failed, so no power figures"
+rm -rf "$build/power"
+mkdir -p "$build/power"
+power() {
+  local unit=$1 test vcds=""
+  for test in idle rated; do
+    python3 syn/unit_port_vcd.py "$root/build/pnr/activity/$test.vcd" brg_tb_top/u_dut \
+      "$unit" "$root/build/pnr/units/$unit/$unit.v" "$root/build/pnr/power/${unit}_$test.vcd" \
+      || return 1
+    vcds+="$test $root/build/pnr/power/${unit}_$test.vcd "
+  done
+  UNIT=$unit UNIT_RESULTS=$root/build/pnr/flow/$unit/results/asap7/$unit/base POWER_VCDS=$vcds \
+    laypnr -exit tools/pnr_power.tcl > "$root/build/pnr/power/$unit.log" 2>&1 \
+    || echo "$unit: power run failed, see build/pnr/power/$unit.log"
+}
+export -f power
+printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'power {}'
+
+# equivalence of each routed unit
+printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} tools/eq_unit.sh {}
+
+echo
+status=0
+python3 syn/pnr_report.py --power "$build" "${units[@]}" || status=1
+echo "make pnr took $(( ($(date +%s) - start) / 60 )) minutes"
+exit $status
