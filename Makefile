@@ -11,7 +11,7 @@ TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
 LONG_LISTS := $(sort $(wildcard dv/*/long.list))
 ACCURACY_VECTORS := build/tests/top_main_one_import.vec build/tests/top_rated_load.vec
 
-.PHONY: all lint test test-long elab model synth gls mutants coverage formal check-tools clean
+.PHONY: all lint test test-long elab model synth gls pnr mutants coverage formal check-tools clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ synth: check-tools
 
 gls: check-tools
 	$(GLS_CMD)
+
+# unit layouts, then the gate-level run, which also runs after a unit misses
+pnr: check-tools
+	$(PNR_CMD); status=$$?; $(MAKE) gls || status=1; exit $$status
 
 mutants: check-tools
 	dv/mutants/run.sh
