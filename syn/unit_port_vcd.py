@@ -16,6 +16,8 @@ from pathlib import Path
 
 INSTANCE_RE = re.compile(r"^\s*(brg_\w+)\s+(u_\w+)\s*\(")
 CONNECT_RE = re.compile(r"^\s*\.(\w+)\s*\(\s*(\w+)\.\w+\s*\)")
+CLOCK_HALF_PS = 1389
+RESET_CYCLES = 16
 INPUT_RE = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 
 
@@ -106,6 +108,9 @@ def main():
         raise SystemExit(f"{vcd}: inputs of {unit} not found: " + ", ".join(missing))
 
     codes = {code for _, code, _ in chosen}
+    clock = next(code for name, code, _ in chosen if name == "clk")
+    reset = next(code for name, code, _ in chosen if name == "rst_n")
+
     with open(out, "w") as target:
         target.writelines(line for line in preamble if not line.startswith("$date"))
         target.write(f"$scope module {unit} $end\n")
@@ -113,17 +118,46 @@ def main():
             suffix = f" [{width - 1}:0]" if width > 1 else ""
             target.write(f"$var wire {width} {code} {name}{suffix} $end\n")
         target.write("$upscope $end\n$enddefinitions $end\n")
+
+        start = None
+        first_values = []
+        in_first = True
+        body = []
         for line in handle:
-            if not line.strip():
+            # $dumpoff sets every signal to x, which is no activity of the test
+            if line.startswith("$dumpoff"):
+                break
+            if not line.strip() or line.startswith("$"):
                 continue
-            first = line[0]
-            if first == "#" or line.startswith("$"):
+            if line[0] == "#":
+                if start is None:
+                    start = int(line[1:])
+                elif in_first:
+                    in_first = False
+                body.append(line)
+                continue
+            code = line.split()[1] if line[0] in "bBrR" else line[1:].strip()
+            if code not in codes:
+                continue
+            if in_first:
+                first_values.append((code, line))
+            body.append(line)
+        if start is None:
+            raise SystemExit(f"{vcd}: no value section")
+
+        # reset clocks ahead of the dump
+        begin = start - 2 * RESET_CYCLES * CLOCK_HALF_PS
+        target.write(f"#{begin}\n")
+        for code, line in first_values:
+            if code == clock:
+                target.write(f"1{clock}\n")
+            elif code == reset:
+                target.write(f"0{reset}\n")
+            else:
                 target.write(line)
-            elif first in "bBrR":
-                if line.split()[1] in codes:
-                    target.write(line)
-            elif line[1:].strip() in codes:
-                target.write(line)
+        for half in range(1, 2 * RESET_CYCLES):
+            target.write(f"#{begin + half * CLOCK_HALF_PS}\n{half % 2 ^ 1}{clock}\n")
+        target.writelines(body)
     handle.close()
     print(f"{out}: {len(chosen)} inputs of {unit}")
 

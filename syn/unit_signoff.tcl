@@ -49,3 +49,7 @@ foreach corner {WC BC} {
 }
 report_checks -path_delay max -corner WC -digits 1 -format end -group_path_count 5
 report_checks -path_delay min -corner BC -digits 1 -format end -group_path_count 5
+
+# reset mask of the stream valids and readys, where the unit has one
+report_checks -from [get_ports rst_n] -to [all_outputs] -path_delay max -corner WC \
+  -digits 1 -format end
