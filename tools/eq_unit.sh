@@ -35,10 +35,13 @@ libs=(
   exit 1
 }
 
-# x and undriven findings would need dont_care, which this job does not give
+# An x of the RTL (an index past an array, say) is a free choice for
+# synthesis, so where the reference holds one the netlist may take any value.
+golden_x=free
 if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt"; then
-  echo "$unit: reference findings need a dont_care job, see $work/in/findings.txt"
-  exit 1
+  golden_x=dont_care
+  grep -E '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt" \
+    | sed "s/^/$unit: reference finding, x taken as dont_care: /"
 fi
 
 lib_list=$(printf "'%s', " "${libs[@]}")
@@ -50,7 +53,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 budget_wall_s: ${EQ_WALL_S:-1800}

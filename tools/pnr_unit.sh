@@ -22,6 +22,7 @@ flow=(make -f "${FLOW_HOME:?FLOW_HOME must name the flow scripts}/Makefile"
       UNIT="$unit" UNIT_DIR="$unit_dir" WORK_HOME="$work"
       OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores"
       FLOORPLAN_HOOK_TCL="$root/tools/pnr_floorplan.tcl"
+      POST_DETAIL_ROUTE_TCL="$root/tools/pnr_route.tcl"
       -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
 
 "${flow[@]}" finish > "$work/flow.log" 2>&1 || {
