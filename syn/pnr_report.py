@@ -94,11 +94,18 @@ def unit_row(build, unit, with_power):
     logs = build / "flow" / unit / "logs" / base
     finish_path = logs / "6_report.json"
     route_path = logs / "5_2_route.json"
-    signoff_path = build / "signoff" / f"{unit}.log"
+    signoff_paths = [build / "signoff" / f"{unit}_{corner}.log" for corner in CORNERS]
 
     finish = load_json(finish_path)
     route = load_json(route_path)
-    signoff = read_signoff(signoff_path)
+    signoff = {}
+    for path in signoff_paths:
+        values = read_signoff(path)
+        if "unrouted" not in values:
+            raise ReportError(f"{path}: no line for unrouted")
+        signoff["unrouted"] = max(signoff.get("unrouted", 0), values.pop("unrouted"))
+        signoff.update(values)
+    signoff_path = build / "signoff" / f"{unit}_*.log"
 
     row = {"unit": unit}
     total = metric(finish, "finish__design__instance__count", finish_path)

@@ -1,22 +1,24 @@
 # =============================================================================
-# unit_signoff.tcl : routed unit timing at WC and BC, and wiring
+# unit_signoff.tcl : routed unit timing at one corner, and wiring
 # =============================================================================
-# Run in openroad with UNIT, UNIT_RESULTS, TECH_LEF, LEFS, WC_LIBS and BC_LIBS
-# in the environment.
+# Run in openroad with UNIT, UNIT_RESULTS, CORNER, TECH_LEF, LEFS, LIBS (the
+# Liberty files of CORNER) and SDC_LIBS in the environment.
 
 set unit    $::env(UNIT)
 set results $::env(UNIT_RESULTS)
+set corner  $::env(CORNER)
 
-# corners
-define_corners WC BC
-foreach lib $::env(WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIBS) {
-  read_liberty -corner BC $lib
+foreach lib $::env(LIBS) {
+  read_liberty $lib
 }
 
-# routed design
+# The written SDC names the driving cell by the library of the layout corner,
+# so that library is read last, behind the cells that this corner links to.
+if {[info exists ::env(SDC_LIBS)]} {
+  foreach lib $::env(SDC_LIBS) {
+    read_liberty $lib
+  }
+}
 read_lef $::env(TECH_LEF)
 foreach lef $::env(LEFS) {
   read_lef $lef
@@ -24,7 +26,7 @@ foreach lef $::env(LEFS) {
 read_def $results/6_final.def
 read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
 
 # nets with two or more pins and no wire
 set unrouted 0
@@ -39,17 +41,35 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "signoff unrouted $unrouted"
 
-# timing by corner, slack in ps
-foreach corner {WC BC} {
-  set scene [sta::find_scene $corner]
-  foreach {kind delay} {setup max hold min} {
-    set slack [expr {[sta::worst_slack_scene $scene $delay] * 1e12}]
-    puts [format "signoff %s %s_wns %.2f" $corner $kind $slack]
+# port clock latency of this corner
+# The written SDC holds one latency for the virtual port clock, taken from one
+# corner's tree. It is set again from this corner's tree: early is the soonest
+# clock arrival at a register, late the last of the early arrivals.
+set early 1e30
+set late  -1e30
+foreach pin [all_registers -clock_pins] {
+  set arrival [get_property $pin arrival_min_rise]
+  if {$arrival eq "" || $arrival eq "INF" || $arrival eq "-INF"} {
+    continue
   }
+  set early [expr {min($early, $arrival)}]
+  set late  [expr {max($late, $arrival)}]
 }
-report_checks -path_delay max -corner WC -digits 1 -format end -group_path_count 5
-report_checks -path_delay min -corner BC -digits 1 -format end -group_path_count 5
+if {$early > $late} {
+  error "no clock arrival at any register of $unit"
+}
+set_clock_latency -source -early $early [get_clocks clk_ports]
+set_clock_latency -source -late $late [get_clocks clk_ports]
+puts [format "signoff %s port_latency_early %.2f" $corner $early]
+puts [format "signoff %s port_latency_late %.2f" $corner $late]
+
+# timing, slack in ps
+foreach {kind delay} {setup max hold min} {
+  set slack [expr {[sta::worst_slack_scene [sta::cmd_scene] $delay] * 1e12}]
+  puts [format "signoff %s %s_wns %.2f" $corner $kind $slack]
+}
+report_checks -path_delay max -digits 1 -format end -group_path_count 5
+report_checks -path_delay min -digits 1 -format end -group_path_count 5
 
 # reset mask of the stream valids and readys, where the unit has one
-report_checks -from [get_ports rst_n] -to [all_outputs] -path_delay max -corner WC \
-  -digits 1 -format end
+report_checks -from [get_ports rst_n] -to [all_outputs] -path_delay max -digits 1 -format end
