@@ -39,22 +39,29 @@ python3 syn/unit_netlists.py "$build/syn/brg_top.v" "$build/units" "${units[@]}"
 # layouts, at most $jobs at once
 printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} tools/pnr_unit.sh {}
 
-# sign-off timing and wiring of each routed unit
+# sign-off timing and wiring of each routed unit, one run for each corner
 export TECH_LEF=$platform/lef/asap7_tech_1x_201209.lef
 export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_2048x39.lef"
 export WC_LIBS="${wc_libs[*]} ${macro_libs[*]}"
 export BC_LIBS="${bc_libs[*]} ${macro_libs[*]}"
+export SDC_LIBS="$lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
 rm -rf "$build/signoff"
 mkdir -p "$build/signoff"
 signoff() {
-  local unit=$1
-  UNIT=$unit UNIT_RESULTS=$root/build/pnr/flow/$unit/results/asap7/$unit/base \
-    openroad -no_init -exit syn/unit_signoff.tcl > "$root/build/pnr/signoff/$unit.log" 2>&1 \
-    || echo "$unit: sign-off run failed, see build/pnr/signoff/$unit.log"
+  local unit=$1 corner=$2 libs
+  [[ $corner == WC ]] && libs=$WC_LIBS || libs=$BC_LIBS
+  UNIT=$unit CORNER=$corner LIBS=$libs \
+    UNIT_RESULTS=$root/build/pnr/flow/$unit/results/asap7/$unit/base \
+    openroad -no_init -exit syn/unit_signoff.tcl \
+    > "$root/build/pnr/signoff/${unit}_$corner.log" 2>&1 \
+    || echo "$unit: sign-off run at $corner failed, see build/pnr/signoff/${unit}_$corner.log"
 }
 export -f signoff
 export root
-printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'signoff {}'
+for unit in "${units[@]}"; do
+  echo "$unit WC"
+  echo "$unit BC"
+done | xargs -P "$jobs" -L 1 bash -c 'signoff "$0" "$1"'
 
 # power of each routed unit under the idle and rated-load tests
 tools/pnr_activity.sh || echo "activity runs failed, so no power figures"
