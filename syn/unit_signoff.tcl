@@ -1,8 +1,8 @@
 # =============================================================================
 # unit_signoff.tcl : routed unit timing at one corner, and wiring
 # =============================================================================
-# Run in openroad with UNIT, UNIT_RESULTS, CORNER, TECH_LEF, LEFS, LIBS (the
-# Liberty files of CORNER) and SDC_LIBS in the environment.
+# Run in openroad from the project folder with UNIT, UNIT_RESULTS, CORNER,
+# TECH_LEF, LEFS and LIBS (the Liberty files of CORNER) in the environment.
 
 set unit    $::env(UNIT)
 set results $::env(UNIT_RESULTS)
@@ -11,20 +11,23 @@ set corner  $::env(CORNER)
 foreach lib $::env(LIBS) {
   read_liberty $lib
 }
-
-# The written SDC names the driving cell by the library of the layout corner,
-# so that library is read last, behind the cells that this corner links to.
-if {[info exists ::env(SDC_LIBS)]} {
-  foreach lib $::env(SDC_LIBS) {
-    read_liberty $lib
-  }
-}
 read_lef $::env(TECH_LEF)
 foreach lef $::env(LEFS) {
   read_lef $lef
 }
 read_def $results/6_final.def
-read_sdc $results/6_final.sdc
+
+# The written SDC names the library of the layout corner in its driving cells.
+# That name is dropped, so the cell comes from this corner's library.
+set sdc_in [open $results/6_final.sdc]
+set constraints [read $sdc_in]
+close $sdc_in
+regsub -all -- {-library \S+ } $constraints {} constraints
+set sdc_file build/pnr/signoff/${unit}_$corner.sdc
+set sdc_out [open $sdc_file w]
+puts -nonewline $sdc_out $constraints
+close $sdc_out
+read_sdc $sdc_file
 read_spef $results/6_final.spef
 set_propagated_clock [get_clocks clk]
 
