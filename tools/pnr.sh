@@ -44,7 +44,6 @@ export TECH_LEF=$platform/lef/asap7_tech_1x_201209.lef
 export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_2048x39.lef"
 export WC_LIBS="${wc_libs[*]} ${macro_libs[*]}"
 export BC_LIBS="${bc_libs[*]} ${macro_libs[*]}"
-export SDC_LIBS="$lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
 rm -rf "$build/signoff"
 mkdir -p "$build/signoff"
 signoff() {
