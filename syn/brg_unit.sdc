@@ -1,5 +1,5 @@
 # =============================================================================
-# brg_unit.sdc : 360 MHz clock and port budgets of one unit (ps)
+# brg_unit.sdc : clock and port budgets of one unit (ps)
 # =============================================================================
 
 set clk_period 2778

@@ -2,12 +2,7 @@
 # =============================================================================
 # pnr_report.py : table of the unit layouts, equivalence and power
 # =============================================================================
-"""Read the layout, sign-off, equivalence and power results of every unit.
-
-Prints one table and the idle to rated-load power ratio. A missing file,
-section or line that cannot be parsed is an error, and so is any unit that
-misses a limit. The exit status is 0 only when every unit passes.
-"""
+"""Table of the routed units, their equivalence and the idle power ratio."""
 
 import argparse
 import json

@@ -2,12 +2,6 @@
 # =============================================================================
 # unit_netlists.py : split a hierarchical netlist into unit netlists
 # =============================================================================
-"""Write each unit module of a hierarchical netlist to OUT_DIR/<unit>/<unit>.v.
-
-The top module is checked first: every unit port tied to a top-level port
-must carry that port's name, because syn/brg_unit.sdc gives such ports the
-top's budget by name.
-"""
 
 import re
 import sys
@@ -50,6 +44,8 @@ def top_ports(lines):
     return {port.strip() for port in inside.split(",") if port.strip()}
 
 
+# syn/brg_unit.sdc gives a unit port that is a top-level port the top's budget
+# by name, so such a port must carry the name of the top-level port.
 def check_port_names(top_lines, units):
     ports = top_ports(top_lines)
     errors = []

@@ -1,14 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
-# unit_port_vcd.py : cut the input ports of one unit from a top-level VCD
+# unit_port_vcd.py : one unit's input ports from a top-level VCD
 # =============================================================================
-"""Write a VCD that holds only the input ports of one unit.
-
-The top-level dump holds the design instance. A plain unit port is found in
-the unit's own scope, and an interface port (events.valid) in the scope of the
-interface instance that rtl/top/brg_top.sv connects to it. The netlist names
-the ports. Any input port that the dump lacks is an error.
-"""
 
 import re
 import sys
@@ -21,8 +14,9 @@ RESET_CYCLES = 16
 INPUT_RE = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 
 
+# An interface port (events.valid) is found in the scope of the interface
+# instance that brg_top connects to it, a plain port in the unit's own scope.
 def interface_links(top_source, unit):
-    """Unit interface port name -> interface instance in brg_top."""
     links = {}
     inside = False
     for line in Path(top_source).read_text().splitlines():
@@ -57,8 +51,6 @@ def netlist_inputs(netlist, unit):
 
 
 def read_header(vcd):
-    """Returns header lines before the scopes, the variable table and the
-    file position of the value section."""
     variables = {}
     scopes = []
     preamble = []
@@ -145,7 +137,9 @@ def main():
         if start is None:
             raise SystemExit(f"{vcd}: no value section")
 
-        # reset clocks ahead of the dump
+        # The dump starts at the RUN edge, long after reset. Reset clocks with
+        # the first input values are put in front, so that a replay of the
+        # netlist starts from the reset state and not from an arbitrary one.
         begin = start - 2 * RESET_CYCLES * CLOCK_HALF_PS
         target.write(f"#{begin}\n")
         for code, line in first_values:
