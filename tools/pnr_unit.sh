@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr_unit.sh : lay out one unit netlist with laypnr in the ORFS flow
+# pnr_unit.sh : lay out one unit with laypnr in ORFS
 # =============================================================================
 # usage: tools/pnr_unit.sh UNIT ; netlist in build/pnr/units/UNIT/UNIT.v
 set -euo pipefail
