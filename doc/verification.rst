@@ -455,3 +455,179 @@ hand to the RTL run of top_smoke, also found every control output known.
 
 The run times were measured on eight cores shared with other runs, and they
 vary with that load.
+
+5 Layout
+========
+
+5.1 Flow
+--------
+
+``make pnr`` lays out each unit that brg_top instantiates on its own, because
+the whole design (about 260,000 cells and 61,000 flops) is too large for one
+run. The unit netlists come from one synthesis of brg_top at the slow corner in
+which the eleven units keep their borders and the ports of their text. Each
+unit is then placed, given a clock tree and routed at 360 MHz with the stock
+OpenROAD-flow-scripts stages for ASAP7, with its clock gates and memory macros
+inside. The routed netlist is timed again at each corner from its extracted
+parasitics, compared with the unit's RTL by the equivalence checker, and priced
+for power under two top-level tests. ``make pnr`` ends with ``make gls``. It is
+not part of the per-landing CI. The tools of each step are listed in
+``tools/README.rst``.
+
+The settings are in ``syn/config.mk``. Every unit is laid out at full size,
+brg_xchg included (70,700 cells after synthesis), because its layout took
+about 25 minutes. Units with the 2048 x 39 macro, which is 167 um tall, get a
+lower core utilization so that the macro fits in a square core. The glue logic
+of brg_top itself (14 cells) is not laid out.
+
+5.2 Unit constraints
+--------------------
+
+Every unit is constrained by ``syn/brg_unit.sdc``, derived from the port
+budgets of ``syn/brg_top.sdc`` by the rule in the following table. Port delays
+are given on a virtual copy of ``clk`` whose latency follows the unit's clock
+tree, because the register on the far side of a port is clocked by a tree of
+the same depth.
+
+========================================  ==============  ==============
+Port                                      Max delay       Min delay
+========================================  ==============  ==============
+unit port that is a port of brg_top       as brg_top      20 ps
+``rst_n``                                 25% of period   20 ps
+port between two units                    35% of period   20 ps
+``gate_in`` (synchronizer input)          false path      false path
+========================================  ==============  ==============
+
+A unit port that is a port of brg_top carries the same name in the unit, which
+``syn/unit_netlists.py`` checks. A path from a unit-to-unit input to a
+unit-to-unit output is left 30% of the period. The rule gives each unit its
+own budget. Paths between units are not timed as a whole, since no top-level
+layout is built.
+
+Before placement the reset net has no buffer tree, so the floorplan's repair
+is run with paths from ``rst_n`` excluded (``syn/brg_unit_floorplan.sdc``).
+``syn/floorplan_done.tcl`` removes that exception before the floorplan's
+constraints are written, and every later step times ``rst_n``, including the
+path through the combinational reset mask of the stream valids and readys.
+
+The sign-off run (``syn/unit_signoff.tcl``) loads one corner at a time. The
+written SDC holds one latency for the virtual port clock, so the sign-off run
+sets it again from the clock arrivals of that corner: the early latency is the
+soonest arrival at a register, and the late latency is the latest of the early
+arrivals.
+
+5.3 Pass criteria
+-----------------
+
+A unit passes when all of the following hold:
+
+* every net with two or more pins is routed
+* the router reports no DRC violation
+* setup and hold slack are not negative at WC and at BC, at 360 MHz
+* the equivalence checker proves the routed netlist equal to the unit's RTL
+  (exit 0, and an undecided proof fails)
+
+``syn/pnr_report.py`` prints the table and fails on a missing report, a
+missing line or a line it cannot parse. Where the reference of a unit holds an
+x (an index past an array, for example), the equivalence check lets the
+netlist take any value there.
+
+The idle power requirement is checked on the sum of the units. Activity comes
+from top_idle and top_rated_load, which dump the design instance from the clock
+that sets RUN. Each unit's input ports are cut from that dump, 16 clocks of
+reset are put in front so that the replay starts from the reset state, and
+the routed netlist is simulated from them to obtain its power at WC. The ratio
+of idle to rated-load power must be under 25%.
+
+5.4 Results
+-----------
+
+The units were laid out from the RTL of this revision. The following table
+gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
+Cells are the standard cells after layout, buffers included and fill and tap
+cells left out. Slack is in ps at 360 MHz, and area is that of the die. All
+rows come from one run of ``tools/pnr.sh`` over the eleven units, which took
+27 minutes on eight cores.
+
+===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
+Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
+===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
+brg_adc_ingest    30,660       0   246.7   456.9     76.8     10.6    0         0      5,594
+brg_pulse_eng     45,605      33   103.8   437.8     11.5     -8.6    0         0     47,520
+brg_anger         13,050      16   143.0   497.6    101.3     25.3    0         0    140,920
+brg_energy         8,860       5   209.3   498.6     90.2     25.8    0         0     45,499
+brg_tdc           24,320       1   154.2   405.9     90.0     14.8    0         0     38,456
+brg_match         38,784       1    54.0   925.8    104.1     26.2    0         0     37,902
+brg_sort          23,840       0   115.9   940.8    103.9     24.7    0         0      5,693
+brg_xchg         116,926       0    24.0   428.3     80.7     12.1    0         0     21,998
+brg_coinc         49,869       0   147.5   522.1     81.9     11.7    0         0      9,243
+brg_lm            35,745       0   117.8   600.5     84.0     15.5    0         0      7,277
+brg_csr           44,576       0   284.4   665.9     77.0     10.4    0         0      7,436
+===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
+
+Ten of the eleven units pass, and the equivalence checker proved every routed
+unit equal to its RTL. brg_pulse_eng misses hold at BC by 8.6 ps on the output ``inc_busy[0]``, which
+the core gate enable drives through gates alone. The same output sets the
+unit's worst WC setup slack (104 ps). The layout's repair times the port
+clock with one latency for both corners, under which BC hold at this port
+reads -131 ps, and padding that much would break setup, so the repair left
+it. Two layouts of the unit missed at this port. The fix proposed is to
+register the strobe in the unit, so that PE_BUSY counts one clock later.
+
+The reset mask paths meet after routing. From ``rst_n`` to ``s_imp_tready``
+in brg_xchg the WC slack is 275 ps, and to ``m_lm_tvalid`` in brg_lm it is
+410 ps.
+
+5.5 Idle power
+--------------
+
+The power of each unit at WC under the two tests is listed below, in mW.
+
+===============  ======  ===========
+Unit             Idle    Rated load
+===============  ======  ===========
+brg_adc_ingest    2.432        2.445
+brg_pulse_eng    37.223       38.372
+brg_anger         2.101        3.751
+brg_energy        0.665        0.954
+brg_tdc           0.185        0.300
+brg_match         0.199        2.708
+brg_sort          0.072        1.358
+brg_xchg          0.661        5.751
+brg_coinc         0.176        1.922
+brg_lm            0.079        0.113
+brg_csr           1.163        1.164
+total            44.956       58.839
+===============  ======  ===========
+
+Idle power is 76.4% of rated-load power, so the requirement of 25% is missed.
+The causes, in order of size, are the following:
+
+* The 32 sample-store macros (256 x 32) of brg_pulse_eng are clocked by
+  ``clk`` itself, because the store takes ADC samples in every state. The
+  macro model charges 1.345 pJ on every clock edge, whatever ``ce_in`` holds,
+  which gives 31 mW in either test. A clock gate for each macro inside
+  brg_ram_sp, enabled with its chip enable, is the fix proposed. A bank is
+  then clocked only when it is written or read.
+* Macro leakage is 7.2 mW in all (4.3 mW in brg_pulse_eng and 2.1 mW in
+  brg_anger). These figures come from the fake macro models of the PDK.
+* brg_adc_ingest (2.4 mW) opens its clock gate on every ADC strobe, and
+  brg_csr (1.2 mW) keeps its counters and time base on the free-running clock.
+  Neither changes between the tests.
+
+With no clock energy at all in the sample-store macros the ratio would still
+be about 51%, so the requirement also needs the leakage of real memories or
+power gating of the idle units.
+
+5.6 What was not run
+--------------------
+
+The points below were not run or not checked:
+
+* No layout of brg_top as a whole was built, so paths between units, the
+  brg_top glue logic and the clock tree across units were not timed.
+* DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
+  flow's was run, and LVS was not run.
+* The power figures come from a replay of each unit's ports from 10 us of each
+  test after 16 clocks of reset, not from the register state that the test had
+  reached. Activity inside the fake macros is not modelled.
