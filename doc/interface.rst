@@ -1279,7 +1279,7 @@ an armed timer does not hold a gate open, and a due deadline opens it. The
 ingest and the sample store run on the ungated sample branch. The pulse
 engine's core gate is open only from a trigger's start to its result and for
 table access. PE_BUSY counts every clock in which the core gate enable is
-high, including the clocks of reset and those forced by CG_ENABLE clear or
+high, one clock late, including the clocks forced by CG_ENABLE clear or
 CG_FORCE bit 17, so the duty below is measured with CG_ENABLE set and
 CG_FORCE clear.
 

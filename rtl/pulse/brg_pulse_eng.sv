@@ -45,7 +45,16 @@ module brg_pulse_eng
 
   assign core_enable = !rst_n || cg_open || start || agen_busy || fetch_busy || mac_busy
                        || peak_busy || tbl.req || coef_busy || desc_ack;
-  assign inc_busy = cnt_inc_t'(core_enable);
+
+  // PE_BUSY takes the enable one clock late from a flop, so that the counter
+  // input is not a combinational path from the unit's request pins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inc_busy <= '0;
+    end else begin
+      inc_busy <= cnt_inc_t'(core_enable);
+    end
+  end
 
   brg_clock_gate u_core_gate (
       .clk        (clk),
