@@ -28,7 +28,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement, with room for the 167 um tall 2048x39 macro
 UNIT_UTILIZATION_brg_anger     = 40
-UNIT_UTILIZATION_brg_energy    = 40
+UNIT_UTILIZATION_brg_energy    = 25
 UNIT_UTILIZATION_brg_pulse_eng = 40
 UNIT_UTILIZATION_brg_match     = 20
 UNIT_UTILIZATION_brg_tdc       = 15
