@@ -546,78 +546,76 @@ The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. All
-rows come from one run of ``tools/pnr.sh`` over the eleven units, which took
-27 minutes on eight cores.
+rows come from one run of ``make pnr`` over the eleven units, which took 16
+minutes on eight cores with four layouts at once (``PNR_JOBS=4``).
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,660       0   246.7   456.9     76.8     10.6    0         0      5,594
-brg_pulse_eng     45,605      33   103.8   437.8     11.5     -8.6    0         0     47,520
-brg_anger         13,050      16   143.0   497.6    101.3     25.3    0         0    140,920
-brg_energy         8,860       5   209.3   498.6     90.2     25.8    0         0     45,499
-brg_tdc           24,320       1   154.2   405.9     90.0     14.8    0         0     38,456
-brg_match         38,784       1    54.0   925.8    104.1     26.2    0         0     37,902
-brg_sort          23,840       0   115.9   940.8    103.9     24.7    0         0      5,693
-brg_xchg         116,926       0    24.0   428.3     80.7     12.1    0         0     21,998
-brg_coinc         49,869       0   147.5   522.1     81.9     11.7    0         0      9,243
+brg_adc_ingest    30,698       0   228.8   444.5     79.5     10.5    0         0      5,594
+brg_pulse_eng     47,797      33   126.3   477.3     75.0     12.3    0         0     39,922
+brg_anger         12,704       4   231.7   503.0    104.0     20.9    0         0     37,954
+brg_energy        10,909       3   111.5   452.8    100.7     16.7    0         0     45,211
+brg_tdc           24,187       1   143.6   398.8     93.2     16.1    0         0     38,413
+brg_match         38,578       1    72.2   944.3     88.0     24.1    0         0     37,918
+brg_sort          23,632       0   106.9   928.9    105.5     25.2    0         0      5,684
+brg_xchg         118,577       0    92.2   432.6     85.7     14.5    0         0     22,418
+brg_coinc         47,740       0   143.1   541.1     80.3     13.5    0         0      9,267
 brg_lm            35,745       0   117.8   600.5     84.0     15.5    0         0      7,277
-brg_csr           44,576       0   284.4   665.9     77.0     10.4    0         0      7,436
+brg_csr           44,704       0   280.6   672.3     69.1     10.5    0         0      7,465
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
-Ten of the eleven units pass, and the equivalence checker proved every routed
-unit equal to its RTL. brg_pulse_eng misses hold at BC by 8.6 ps on the output ``inc_busy[0]``, which
-the core gate enable drives through gates alone. The same output sets the
-unit's worst WC setup slack (104 ps). The layout's repair times the port
-clock with one latency for both corners, under which BC hold at this port
-reads -131 ps, and padding that much would break setup, so the repair left
-it. Two layouts of the unit missed at this port. The fix proposed is to
-register the strobe in the unit, so that PE_BUSY counts one clock later.
-
-The reset mask paths meet after routing. From ``rst_n`` to ``s_imp_tready``
-in brg_xchg the WC slack is 275 ps, and to ``m_lm_tvalid`` in brg_lm it is
-410 ps.
+Every unit passes, and the equivalence checker proved every routed unit equal
+to its RTL. The first full run, before the table memories were packed, missed
+hold at BC by 8.6 ps in brg_pulse_eng on the output ``inc_busy[0]``, which the
+core gate enable drove through gates alone. The layout's repair times the port
+clock with one latency for both corners, so it could not pad that path without
+breaking setup. The strobe is now taken from a flop, and PE_BUSY counts one
+clock later. The packing also took brg_anger from 16 macros to 4 and brg_energy
+from 5 to 3, and the coefficient memory of brg_pulse_eng from a 2048 x 39 macro
+to a 256 x 32 one.
 
 5.5 Idle power
 --------------
 
-The power of each unit at WC under the two tests is listed below, in mW.
+The power of each unit at WC under the two tests is listed below, in mW, from
+the same run.
 
 ===============  ======  ===========
 Unit             Idle    Rated load
 ===============  ======  ===========
-brg_adc_ingest    2.432        2.445
-brg_pulse_eng    37.223       38.372
-brg_anger         2.101        3.751
-brg_energy        0.665        0.954
-brg_tdc           0.185        0.300
-brg_match         0.199        2.708
-brg_sort          0.072        1.358
-brg_xchg          0.661        5.751
-brg_coinc         0.176        1.922
-brg_lm            0.079        0.113
-brg_csr           1.163        1.164
-total            44.956       58.839
+brg_adc_ingest    2.452        2.466
+brg_pulse_eng     9.945       12.131
+brg_anger         0.541        0.658
+brg_energy        0.414        0.471
+brg_tdc           0.184        0.292
+brg_match         0.199        2.414
+brg_sort          0.071        1.459
+brg_xchg          0.686        6.436
+brg_coinc         0.177        1.922
+brg_lm            0.079        0.119
+brg_csr           1.148        1.151
+total            15.897       29.518
 ===============  ======  ===========
 
-Idle power is 76.4% of rated-load power, so the requirement of 25% is missed.
-The causes, in order of size, are the following:
+Idle power is 53.9% of rated-load power, so the requirement of 25% is missed.
+The first run gave 76.4% (44.956 mW idle, 58.839 mW rated), most of it from
+the 32 sample-store macros of brg_pulse_eng, which were clocked on every edge
+although each bank is written once in eight clocks, and which the macro model
+charges 1.345 pJ per edge whatever ``ce_in`` holds. The RAM wrapper now clocks
+each macro row only when it is accessed. What remains in the idle run is work
+at the sample rate, which the specification keeps running:
 
-* The 32 sample-store macros (256 x 32) of brg_pulse_eng are clocked by
-  ``clk`` itself, because the store takes ADC samples in every state. The
-  macro model charges 1.345 pJ on every clock edge, whatever ``ce_in`` holds,
-  which gives 31 mW in either test. A clock gate for each macro inside
-  brg_ram_sp, enabled with its chip enable, is the fix proposed. A bank is
-  then clocked only when it is written or read.
-* Macro leakage is 7.2 mW in all (4.3 mW in brg_pulse_eng and 2.1 mW in
-  brg_anger). These figures come from the fake macro models of the PDK.
-* brg_adc_ingest (2.4 mW) opens its clock gate on every ADC strobe, and
-  brg_csr (1.2 mW) keeps its counters and time base on the free-running clock.
-  Neither changes between the tests.
+* the sample-store writes of brg_pulse_eng, one 48-bit word per block on every
+  strobe, and the leakage of its 33 macros from the macro models,
+* brg_adc_ingest (2.5 mW), which takes every strobe for baselines and
+  triggers,
+* brg_csr (1.1 mW), whose time base and counters run on the free clock.
 
-With no clock energy at all in the sample-store macros the ratio would still
-be about 51%, so the requirement also needs the leakage of real memories or
-power gating of the idle units.
+These do not change with the event rate, and they are about 13 mW of the
+15.9 mW idle figure. Below 25% needs less power per store write or macro
+leakage, as real memories may have, or a rated-load figure that counts more
+than the block's own logic.
 
 5.6 What was not run
 --------------------
