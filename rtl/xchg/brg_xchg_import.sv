@@ -202,13 +202,27 @@ module brg_xchg_import
   // The gate can be shut when a starved input falls behind, and stale_time
   // then stands still. A deadline against the ungated now reopens it, and the
   // mark itself still comes from behind.
+  // The deadline is armed a clock after the frontier becomes valid, so that
+  // it never holds a value from before the first beat.
   coarse_t behind_deadline;
+  logic    behind_armed;
 
   always_ff @(posedge clk) begin
-    behind_deadline <= frontier_time[TIME_W-1:FRAC_W] + COARSE_W'(stale_offset);
+    if (!rst_n) begin
+      behind_armed <= 1'b0;
+    end else begin
+      behind_armed <= frontier_valid;
+    end
   end
 
-  assign behind_due = starved && frontier_valid && coarse_lt(behind_deadline, now);
+  always_ff @(posedge clk) begin
+    if (frontier_valid) begin
+      behind_deadline <= frontier_time[TIME_W-1:FRAC_W] + COARSE_W'(stale_offset);
+    end
+  end
+
+  assign behind_due = behind_armed && starved && frontier_valid
+      && coarse_lt(behind_deadline, now);
 
   assign caught_up = frontier_valid && !behind && (!merge_time_valid || time_le(
       merge_time, frontier_time
