@@ -51,7 +51,8 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
 - List-mode words with time tags, gating tags, counter snapshots and counted
   drops under backpressure.
 - A clock gate per unit, operand isolation, single-port memories behind one
-  wrapper.
+  wrapper with a clock gate per macro row, table entries packed into macro
+  words behind one shared table memory module.
 
 The specification is `doc/interface.rst`. The design review findings and their
 tests are in `doc/design_review.rst`.
@@ -64,21 +65,32 @@ The test command, which CI runs through `.ci/run`, is
 make lint test elab mutants coverage formal
 ```
 
+`.ci/run` installs from Debian whichever of the open tools it uses is missing
+(make, gawk, coreutils, python3 with NumPy, g++, Verilator with
+verilator_coverage, Yosys with yosys-abc and yosys-smtbmc). slang, SymbiYosys,
+eqy, Bitwuzla and Yosys with its read_slang command have no Debian package, so
+they must already be installed. The run stops before any check and lists what
+is missing when a tool cannot be found or installed.
+
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 106 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 126 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
 | `formal` | SymbiYosys proofs of `formal/` |
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
+| `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power, then `gls` once those pass (outside CI, 16 minutes with four layouts at once) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI) |
 
-The tools that run each step, and their versions, are listed in
-`tools/README.rst`. The RTL files are listed in `rtl/brg_top.f` (synthesis)
-and `rtl/brg_sim.f` (simulation models and bound checkers added).
+Tests that fail against the RTL and stay in the suite are named in
+`dv/known_failures.list`, each with its reason; the list is empty. The tools
+that run each step, and their versions, are listed in `tools/README.rst`. The
+RTL files are listed in `rtl/brg_top.f` (synthesis) and `rtl/brg_sim.f`
+(simulation models and bound checkers added).
 
 ## Measured results
 
@@ -88,40 +100,95 @@ Each figure below names the make target that measured it.
 |---|---|---|---|
 | Reference kernel service (symmetric, 32 taps, N = 2) | at most 48 clocks per trigger | 42.7 clocks back to back | `test` (pe_back_to_back) |
 | Pulse engine core enable duty at 10% load | under 20% | 6.0% at top level, 6.8% in the unit testbench | `test` (top_power_10pct, pe_duty) |
+| Pulse engine core enable duty, idle run | (none) | 0 of 29,730 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
-| Coincidence latency from the later trigger | within 8 us | at most 4.90 us | `test` (top_rated_load) |
-| Photopeak energy against the double-precision model | within 0.25% | at most 0.025% | `test` (accuracy check) |
+| Rated load over 2 ms | as above | 8,020 triggers, 6,720 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
+| Coincidence latency from the later trigger | within 8 us | at most 4.90 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms | `test` (top_rated_load), `test-long` (top_rated_load_long, top_import_silent_long) |
+| Photopeak energy against the double-precision model | within 0.25% | at most 0.030% | `test` (accuracy check) |
 | Crystal identity | equal except within one map bin of a boundary | 0 misses | `test` (accuracy check) |
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
 | Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 35.5% of triples over two sector pairs share a single (a property of the partitioning) | `test` (top_four_instances) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.4% of branch points, 26 of 26 cover points | `coverage` |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.5% of branch points, 35 of 35 cover points | `coverage` |
 | Mutants | every mutant killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | Formal proofs | proved, bounded depth stated | 12 of 12 pass: FIFO unbounded, sorter depth 10 to 12, merge 12 to 24, window 20 to 40 | `formal` |
-| Protocol models | no error, no deadlock | both pass (117 s and 159 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 247,231 cells, 60,345 flops, met by the layout estimate with 16 ps to spare | `synth` |
-| Idle power under 25% of rated-load power | report_power after layout | not measured | `pnr` (not built) |
+| Protocol models | no error, no deadlock | both pass (104 s and 139 s) | `model` |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 251,850 cells, 61,184 flops, 37 clock gates, 42 macros (nine 2048 x 39, thirty-three 256 x 32), 290 ps to spare | `synth` (the same script, run by `gls`) |
+| Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 72 ps (WC), worst hold slack 10.5 ps (BC) | `pnr` |
+| Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
+| Idle power against rated-load power | under 25% | 53.9% (15.9 mW idle, 29.5 mW rated load, WC), missed; 76.4% before the macro rows were clock gated | `pnr` |
+
+The layout table of each unit (cells, macros, slack at each corner, DRC,
+unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
+section 5.
+
+## Release 1.0
+
+This revision is release 1.0 of the block, and the VERSION register reads
+0x00000100. Every unit and feature of the specification is built. The release
+passes `make lint test elab mutants coverage formal` through `.ci/run`, and
+`make pnr`, `make gls`, `make synth`, `make test-long` and `make model` were
+run on it with the figures above. One target is missed after two attempts:
+idle power is 53.9% of rated-load power against the 25% required (see the
+known issues). The known issues below hold no data corruption and no hang.
 
 ## Known issues
 
-- Place and route (`make pnr`), equivalence of the routed netlist, the gate-level
-  run from unknown state and the idle power figure are not built yet, so the
-  power target stated for layout is not measured.
-- The synthesis figure is a pre-layout estimate. The latest path runs from
-  `rst_n` through the reset mask of `s_imp_tready`, which has 16 ps to spare.
-- The matcher takes only the first hit after removing too-old ones. A TDC that
-  sent one block's words out of time order would turn good hits into orphans.
-- PE_BUSY counts every clock in which the core gate enable is high, including
-  clocks forced open by CG_FORCE or a clear CG_ENABLE.
-- Clearing DELAYED_EN while a delayed group is open drops that group's members
-  without counting them.
-- A beat accepted on an import in the clock before RUN changes is handled by the
-  new RUN value, so it can count as an import single instead of a discard, or
-  the reverse.
+- Idle power is 53.9% of rated-load power in `make pnr`, against the 25%
+  required. The first run gave 76.4%, and clock gating each macro row in the
+  RAM wrapper brought it to 53.9%. What remains in the idle run is work at the
+  sample rate that the specification keeps running: the sample-store writes
+  and the macro leakage of the pulse engine, the ingest and the free-running
+  time base and counters (about 13 mW of 15.9 mW). `doc/verification.rst`,
+  section 5.5, gives the figure of each unit.
+- The layouts are of single units. No layout of brg_top as a whole was built,
+  so the paths between units are timed only against the unit budgets (35% of
+  the period on each side) and the few glue cells of brg_top are not placed.
+  DRC is the router's own check; no sign-off DRC deck beyond the flow's and no
+  LVS were run.
+- brg_xchg has about 70,700 cells after synthesis, past the 40,000-cell guide
+  for layout, and was laid out whole at full size, because its layout takes
+  under 20 minutes. No unit is laid out at a reduced size.
+- Where the RTL reference holds an unknown value (adc_ingest, pulse engine,
+  coinc, lm, csr, xchg), the equivalence of the routed netlist takes it as
+  don't care, which is a weaker claim at those points.
+- The power figures replay each unit's ports for 10 us of each test from the
+  reset state, not from the state the test had reached, and the activity inside
+  the macros comes only from their Liberty models.
+- The gate-level run checks at the ports only, because the bound checkers name
+  RTL signals that the netlist does not keep. Synthesis turned 572 register bits
+  into constants, and such a register cannot show an unknown value there.
+- A reset that falls between the read and the write-back of a packed table
+  write (position map, coefficients, histogram bins) loses that write. The same
+  reset ends the APB access, so software repeats it.
+- Loading COEF and POSMAP takes two more clocks per access than before the
+  packing, about 182 us more for a full position map.
+- Forwarding of one histogram word to the next update is reached only by the
+  energy unit's own testbench. From the ports, two updates of one word are at
+  least one pulse-engine service apart.
+- Activity dumps (`+VCD`) come from the simulator. Verilator ignores the dump
+  scope and `$dumpoff`.
+- The matcher takes only the first hit after removing too-old ones, so the TDC
+  must send each block's words in time order, as the specification states.
+  Otherwise good hits end as orphans, which are counted.
+- A single drained from an import FIFO at a stop counts in IMPORT_SINGLES and
+  again in IMPORT_DISCARD, as the specification states; loss accounting must
+  take IMPORT_DISCARD as the loss of those singles.
+- PE_BUSY counts clocks in which the core gate is forced open by CG_FORCE or a
+  clear CG_ENABLE, as the specification states.
+- The block model's merge stage does not follow the merge clock by clock, so
+  the exchange testbench leaves a few beats near a stale mark open and checks
+  IMPORT_ORDER within a range there. The list-mode tag placement is checked by
+  testbench rules rather than by the model. The pulse-engine stage does not
+  model the four-in-flight start limit and checks the stale rule at both ends of
+  the interval in which a start can fall.
 - The two Murphi models run at small sizes (three inputs, one single per
   sender, FIFOs of two). The formal proofs of the sorter, merge and window
   comparator are bounded, and the merge proof covers four of nine inputs.
-- The unit testbenches of the pulse engine, exchange, coincidence and register
-  units check against models written by the units' designers. Only the
-  top-level model is independent of the RTL.
-- Mutants M22 and M30 are waived with reasons in `dv/mutants/waivers.tsv`.
+- Mutants M22 and M30 are waived with reasons in `dv/mutants/waivers.tsv`. M28
+  left the table because its line is gone, and M31 was drawn in its place as a
+  control row, so the table holds 16 control and 14 data rows.
+- The RTL is about 10,300 lines plus 2,800 lines of bound checkers, below
+  the customer's guide of 16,000 to 19,000 lines, with every listed feature
+  built.
