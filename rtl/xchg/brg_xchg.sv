@@ -263,12 +263,25 @@ module brg_xchg
                       inc_import_discard, inc_import_order, inc_import_stale};
   assign holding = export_busy || local_queue_busy || local_leaf_busy || |import_busy || merged_valid;
 
+  // The behind deadlines take a wide compare with the ungated time, too slow
+  // for the gate enable in the same clock, so they open the gate a clock
+  // later from a flop on the ungated clock.
+  logic behind_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind_due_q <= 1'b0;
+    end else begin
+      behind_due_q <= |import_behind_due;
+    end
+  end
+
   // The gate stays open a few clocks after the last activity, so that a new
   // frontier passes both tree levels and its watermark leaves.
   logic raw_activity;
 
   assign raw_activity = sorted.valid || |(s_imp_tvalid & s_imp_tready) || holding || counting
-      || |import_wait_due || |import_behind_due || |import_change || cmd.time_load;
+      || |import_wait_due || behind_due_q || |import_change || cmd.time_load;
   assign activity = raw_activity || settle != '0;
 
   always_ff @(posedge gclk) begin

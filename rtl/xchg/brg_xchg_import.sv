@@ -221,7 +221,7 @@ module brg_xchg_import
     end
   end
 
-  assign behind_due = behind_armed && starved && frontier_valid
+  assign behind_due = behind_armed && active && !stale && starved && frontier_valid
       && coarse_lt(behind_deadline, now);
 
   assign caught_up = frontier_valid && !behind && (!merge_time_valid || time_le(
