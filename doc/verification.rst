@@ -430,18 +430,23 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on the netlist of ``make synth`` (247,231 cells)
-are listed below.
+The results of ``make gls`` on this revision, whose synthesis gives 252,895
+cells, are listed below.
 
 ===============================  ==============================================
 Figure                           Result
 ===============================  ==============================================
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
-clocks checked after reset       169,405, every control output known
-synthesis with timing            147 s to 216 s
-simulation                       41 s to 135 s
+clocks checked after reset       239,069, every control output known
+synthesis with timing            105 s
+simulation                       83 s
 ===============================  ==============================================
+
+An earlier revision of the exchange failed this run. Once an import's first
+beat arrived, ``s_imp_tready`` went unknown, because a new deadline register
+still held its power-up value and the unknown reached the unit's clock gate.
+The register is now used only a clock after the frontier it follows is valid.
 
 The checker was also tried on faults planted in copies of the netlist. The
 ``irq`` register made to hold its own value failed a_known_in_reset and
@@ -545,9 +550,13 @@ of idle to rated-load power must be under 25%.
 The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
-cells left out. Slack is in ps at 360 MHz, and area is that of the die. All
+cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
 rows come from one run of ``make pnr`` over the eleven units, which took 16
-minutes on eight cores with four layouts at once (``PNR_JOBS=4``).
+minutes on eight cores with four layouts at once (``PNR_JOBS=4``), except the
+brg_xchg row. That run found brg_xchg 65 ps short of setup at WC on its clock
+gate's enable, after a change to its stale deadlines. The deadlines now open
+the gate from a flop one clock later, and ``tools/pnr.sh brg_xchg`` laid the
+unit out again (12 minutes), giving its row below.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
@@ -559,7 +568,7 @@ brg_energy        10,909       3   111.5   452.8    100.7     16.7    0         
 brg_tdc           24,187       1   143.6   398.8     93.2     16.1    0         0     38,413
 brg_match         38,578       1    72.2   944.3     88.0     24.1    0         0     37,918
 brg_sort          23,632       0   106.9   928.9    105.5     25.2    0         0      5,684
-brg_xchg         118,577       0    92.2   432.6     85.7     14.5    0         0     22,418
+brg_xchg         120,596       0    50.1   422.3     84.4     14.0    0         0     22,609
 brg_coinc         47,740       0   143.1   541.1     80.3     13.5    0         0      9,267
 brg_lm            35,745       0   117.8   600.5     84.0     15.5    0         0      7,277
 brg_csr           44,704       0   280.6   672.3     69.1     10.5    0         0      7,465
@@ -579,7 +588,7 @@ to a 256 x 32 one.
 --------------
 
 The power of each unit at WC under the two tests is listed below, in mW, from
-the same run.
+the same runs.
 
 ===============  ======  ===========
 Unit             Idle    Rated load
@@ -591,11 +600,11 @@ brg_energy        0.414        0.471
 brg_tdc           0.184        0.292
 brg_match         0.199        2.414
 brg_sort          0.071        1.459
-brg_xchg          0.686        6.436
+brg_xchg          0.705        6.445
 brg_coinc         0.177        1.922
 brg_lm            0.079        0.119
 brg_csr           1.148        1.151
-total            15.897       29.518
+total            15.916       29.527
 ===============  ======  ===========
 
 Idle power is 53.9% of rated-load power, so the requirement of 25% is missed.

@@ -113,9 +113,9 @@ Each figure below names the make target that measured it.
 | Mutants | every mutant killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | Formal proofs | proved, bounded depth stated | 12 of 12 pass: FIFO unbounded, sorter depth 10 to 12, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass (104 s and 139 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 251,850 cells, 61,184 flops, 37 clock gates, 42 macros (nine 2048 x 39, thirty-three 256 x 32), 290 ps to spare | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 252,895 cells, 61,185 flops, 37 clock gates, 42 macros (nine 2048 x 39, thirty-three 256 x 32), 268 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 72 ps (WC), worst hold slack 10.5 ps (BC) | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 50 ps (WC), worst hold slack 10.5 ps (BC) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 53.9% (15.9 mW idle, 29.5 mW rated load, WC), missed; 76.4% before the macro rows were clock gated | `pnr` |
 
