@@ -128,8 +128,9 @@ section 5.
 This revision is release 1.0 of the block, and the VERSION register reads
 0x00000100. Every unit and feature of the specification is built. The release
 passes `make lint test elab mutants coverage formal` through `.ci/run`, and
-`make pnr`, `make gls`, `make synth`, `make test-long` and `make model` were
-run on it with the figures above. One target is missed after two attempts:
+`make pnr` (with brg_xchg laid out again after its last change), `make gls`
+(which runs the synthesis script of `make synth`), `make test-long` and
+`make model` were run on it with the figures above. One target is missed after two attempts:
 idle power is 53.9% of rated-load power against the 25% required (see the
 known issues). The known issues below hold no data corruption and no hang.
 
