@@ -20,3 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/brg_anger_if.sv" -match "*'data'[0]*"
 // Delayed words are exempt from the tag order, so list mode never reads the
 // open time of a delayed pair.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/brg_coinc_if.sv" -match "*'delayed'[55:0]*"
+
+// The macro tables are indexed by small kind numbers, and a column narrower
+// than its macro leaves the macro's top bits unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/brg_ram_sp.sv" -match "*'kind'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/brg_ram_sp.sv" -match "*'tile_rdata'*"

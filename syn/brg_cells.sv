@@ -20,6 +20,16 @@ module fakeram7_256x32 (
 );
 endmodule
 
+module fakeram7_256x256 (
+  input  logic         clk,
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [7:0]   addr_in,
+  input  logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+endmodule
+
 module fakeram7_2048x39 (
   input  logic        clk,
   input  logic        ce_in,

@@ -14,8 +14,10 @@ export POST_FLOORPLAN_TCL  = $(SYN_DIR)floorplan_done.tcl
 
 # ASAP7 memory macros
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                              $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2

@@ -8,6 +8,7 @@ rtl/common/brg_reg_pkg.sv
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/empty.v
 rtl/sim/ICGx1_ASAP7_75t_R.sv
 rtl/sim/fakeram7_2048x39.sv
+rtl/sim/fakeram7_256x256.sv
 rtl/sim/fakeram7_256x32.sv
 dv/model/brg_model_pkg.sv
 dv/top/brg_tb_if.sv

@@ -2,18 +2,25 @@
 // brg_ram_sp.sv : single-port RAM wrapper, macros or flops
 // =============================================================================
 
-// Read data appears on the clock after a read and holds until the next read.
+// Read data appears on the clock after a read and holds until the next read of
+// the same field. A write stores every field. A read fetches the fields set in
+// read_fields and may leave the others at any value.
+//
 // Arrays of up to FLOP_MAX_BITS bits stay in flops. Larger ones are tiled from
-// 256 x 32 macros when at most 256 deep, otherwise from 2048 x 39 macros.
+// the macro that gives the fewest instances (then the least area), with no
+// field split across two macros and the fields spread evenly over the columns.
 module brg_ram_sp #(
-  parameter int  DEPTH = 256,
-  parameter int  WIDTH = 32,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter int  DEPTH   = 256,
+  parameter int  WIDTH   = 32,
+  parameter int  FIELD_W = WIDTH,
+  localparam int FIELDS  = WIDTH / FIELD_W,
+  localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk,
   input  logic              en,
   input  logic              we,
   input  logic [ADDR_W-1:0] addr,
+  input  logic [FIELDS-1:0] read_fields,
   input  logic [WIDTH-1:0]  wdata,
   output logic [WIDTH-1:0]  rdata
 );
@@ -22,19 +29,62 @@ module brg_ram_sp #(
   // Macro choice
   // ---------------------------------------------------------------------------
   localparam int FLOP_MAX_BITS = 4096;
-  localparam int SMALL_DEPTH   = 256;
-  localparam int SMALL_WIDTH   = 32;
-  localparam int LARGE_DEPTH   = 2048;
-  localparam int LARGE_WIDTH   = 39;
-  localparam bit USE_FLOPS     = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
-  localparam bit USE_SMALL     = !USE_FLOPS && (DEPTH <= SMALL_DEPTH);
-  localparam int TILE_DEPTH    = USE_SMALL ? SMALL_DEPTH : LARGE_DEPTH;
-  localparam int TILE_WIDTH    = USE_SMALL ? SMALL_WIDTH : LARGE_WIDTH;
-  localparam int TILE_ADDR_W   = $clog2(TILE_DEPTH);
-  localparam int ROWS          = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int COLS          = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int ROW_W         = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int PAD_WIDTH     = COLS * TILE_WIDTH;
+  localparam int NUM_KINDS     = 3;
+  localparam int KIND_256X32   = 0;
+  localparam int KIND_256X256  = 1;
+  localparam int KIND_2048X39  = 2;
+
+  localparam int KIND_DEPTH [NUM_KINDS] = '{256, 256, 2048};
+  localparam int KIND_WIDTH [NUM_KINDS] = '{32, 256, 39};
+
+  // whole fields per macro, or the bare width for an array of one field
+  function automatic int kind_fields(int kind);
+    if (FIELDS == 1) begin
+      return 1;
+    end
+    return KIND_WIDTH[kind] / FIELD_W;
+  endfunction
+
+  function automatic int kind_cols(int kind);
+    if (FIELDS == 1) begin
+      return (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
+    end
+    if (kind_fields(kind) == 0) begin
+      return 0;
+    end
+    return (FIELDS + kind_fields(kind) - 1) / kind_fields(kind);
+  endfunction
+
+  function automatic int kind_count(int kind);
+    return ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]) * kind_cols(kind);
+  endfunction
+
+  function automatic int best_kind();
+    int best = -1;
+    for (int kind = 0; kind < NUM_KINDS; kind++) begin
+      if (kind_cols(kind) > 0) begin
+        if (best < 0 || kind_count(kind) < kind_count(best) ||
+            (kind_count(kind) == kind_count(best) &&
+             KIND_DEPTH[kind] * KIND_WIDTH[kind] < KIND_DEPTH[best] * KIND_WIDTH[best])) begin
+          best = kind;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_FLOPS   = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
+  localparam int KIND        = best_kind();
+  localparam int TILE_DEPTH  = KIND_DEPTH[KIND];
+  localparam int TILE_WIDTH  = KIND_WIDTH[KIND];
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int COLS        = kind_cols(KIND);
+  localparam int COL_FIELDS  = (FIELDS == 1) ? 1 : (FIELDS + COLS - 1) / COLS;
+  localparam int COL_BITS    = (FIELDS == 1) ? TILE_WIDTH : COL_FIELDS * FIELD_W;
+  localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int PAD_FIELDS  = COLS * COL_FIELDS;
+  localparam int PAD_WIDTH   = COLS * COL_BITS;
 
   if (USE_FLOPS) begin : g_flops
 
@@ -52,13 +102,21 @@ module brg_ram_sp #(
 
   end else begin : g_macros
 
-    logic [PAD_WIDTH-1:0]             wdata_pad;
-    logic [ROWS-1:0][PAD_WIDTH-1:0]   row_rdata;
-    logic [TILE_ADDR_W-1:0]           tile_addr;
-    logic [ROW_W-1:0]                 row_sel;
+    logic [PAD_WIDTH-1:0]           wdata_pad;
+    logic [ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
+    logic [PAD_FIELDS-1:0]          fields_pad;
+    logic [COLS-1:0]                col_read;
+    logic [TILE_ADDR_W-1:0]         tile_addr;
+    logic [ROW_W-1:0]               row_sel;
 
-    assign wdata_pad = PAD_WIDTH'(wdata);
-    assign tile_addr = TILE_ADDR_W'(addr);
+    assign wdata_pad  = PAD_WIDTH'(wdata);
+    assign fields_pad = PAD_FIELDS'(read_fields);
+    assign tile_addr  = TILE_ADDR_W'(addr);
+
+    // columns that hold a requested field
+    for (genvar col = 0; col < COLS; col++) begin : g_col_read
+      assign col_read[col] = |fields_pad[col*COL_FIELDS+:COL_FIELDS];
+    end
 
     if (ROWS > 1) begin : g_row_sel
       logic [ROW_W-1:0] row_sel_q;
@@ -74,45 +132,60 @@ module brg_ram_sp #(
 
       assign rdata = WIDTH'(row_rdata[row_sel_q]);
     end else begin : g_one_row
-      assign row_sel   = '0;
-      assign rdata     = WIDTH'(row_rdata[0]);
+      assign row_sel = '0;
+      assign rdata   = WIDTH'(row_rdata[0]);
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_ce;
-      logic row_clk;
-
-      assign row_ce = en && (row_sel == ROW_W'(row));
-
-      // A macro draws clock power on every edge, enabled or not, so each row
-      // is clocked only in the clocks that access it. The macros hold no scan
-      // state, so the gate takes no test enable.
-      brg_clock_gate u_row_gate (
-        .clk        (clk),
-        .enable     (row_ce),
-        .test_enable(1'b0),
-        .gclk       (row_clk)
-      );
-
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        if (USE_SMALL) begin : g_small
+        logic                  tile_ce;
+        logic                  tile_clk;
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rdata;
+
+        assign tile_ce    = en && (row_sel == ROW_W'(row)) && (we || col_read[col]);
+        assign tile_wdata = TILE_WIDTH'(wdata_pad[col*COL_BITS+:COL_BITS]);
+        assign row_rdata[row][col*COL_BITS+:COL_BITS] = COL_BITS'(tile_rdata);
+
+        // A macro draws clock power on every edge, enabled or not, so each
+        // macro is clocked only in the clocks that access it. The macros hold
+        // no scan state, so the gate takes no test enable.
+        brg_clock_gate u_tile_gate (
+          .clk        (clk),
+          .enable     (tile_ce),
+          .test_enable(1'b0),
+          .gclk       (tile_clk)
+        );
+
+        if (KIND == KIND_256X32) begin : g_256x32
           fakeram7_256x32 u_ram (
-            .clk     (row_clk),
-            .ce_in   (row_ce),
+            .clk     (tile_clk),
+            .ce_in   (tile_ce),
             .we_in   (we),
             .addr_in (tile_addr),
-            .wd_in   (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+            .wd_in   (tile_wdata),
+            .rd_out  (tile_rdata)
           );
-        end else begin : g_large
+        end else if (KIND == KIND_256X256) begin : g_256x256
+          fakeram7_256x256 u_ram (
+            .clk     (tile_clk),
+            .ce_in   (tile_ce),
+            .we_in   (we),
+            .addr_in (tile_addr),
+            .wd_in   (tile_wdata),
+            .rd_out  (tile_rdata)
+          );
+        end else if (KIND == KIND_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_ram (
-            .clk     (row_clk),
-            .ce_in   (row_ce),
+            .clk     (tile_clk),
+            .ce_in   (tile_ce),
             .we_in   (we),
             .addr_in (tile_addr),
-            .wd_in   (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+            .wd_in   (tile_wdata),
+            .rd_out  (tile_rdata)
           );
+        end else begin : g_no_macro
+          $error("brg_ram_sp: no macro holds a %0d-bit field", FIELD_W);
         end
       end
     end

@@ -160,6 +160,7 @@ module brg_tbl_ram
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
+      .read_fields(1'b1),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );

@@ -226,6 +226,7 @@ module brg_energy_hist
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
+      .read_fields(1'b1),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );

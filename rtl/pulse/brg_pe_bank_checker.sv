@@ -6,8 +6,8 @@ module brg_pe_bank_checker
   import brg_pkg::*;
 (
     input logic                        clk,
-    input logic [ NUM_BLOCKS-1:0][1:0] bank_write,
-    input logic [ NUM_BLOCKS-1:0][1:0] bank_read,
+    input logic [               1:0] bank_write,
+    input logic [               1:0] bank_read,
     input logic                        even_read,
     input logic                        odd_read,
     input logic [BANK_ADDR_W-1:0]      even_addr,
@@ -21,12 +21,10 @@ module brg_pe_bank_checker
   // ---------------------------------------------------------------------------
   // One access per bank and clock
   // ---------------------------------------------------------------------------
-  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
-    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      a_no_read_on_write :
-      assert property (!(bank_write[block][bank] && bank_read[block][bank]))
-      else $error("block %0d bank %0d read and written in one clock", block, bank);
-    end
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_no_read_on_write :
+    assert property (!(bank_write[bank] && bank_read[bank]))
+    else $error("bank %0d read and written in one clock", bank);
   end
 
   // ---------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_pe_store.sv : even and odd sample banks per block
+// brg_pe_store.sv : even and odd sample banks, blocks side by side
 // =============================================================================
 
 module brg_pe_store
@@ -26,43 +26,51 @@ module brg_pe_store
   localparam int NUM_BANKS = 2;
   localparam int BANK_EVEN = 0;
   localparam int BANK_ODD = 1;
+  localparam int BANK_W = NUM_BLOCKS * STORE_WORD_W;
 
-  logic [ NUM_BLOCKS-1:0][NUM_BANKS-1:0]                   bank_write;
-  logic [ NUM_BLOCKS-1:0][NUM_BANKS-1:0]                   bank_read;
-  logic [ NUM_BLOCKS-1:0][NUM_BANKS-1:0][ BANK_ADDR_W-1:0] bank_addr;
-  logic [ NUM_BLOCKS-1:0][NUM_BANKS-1:0][STORE_WORD_W-1:0] bank_rdata;
-  logic [    BLOCK_W-1:0]                                  even_block_q;
-  logic [    BLOCK_W-1:0]                                  odd_block_q;
-  logic [BANK_ADDR_W-1:0]                                  write_addr;
-  logic                                                    write_odd;
+  logic [  NUM_BANKS-1:0]                   bank_write;
+  logic [  NUM_BANKS-1:0]                   bank_read;
+  logic [  NUM_BANKS-1:0][ BANK_ADDR_W-1:0] bank_addr;
+  logic [  NUM_BANKS-1:0][      BANK_W-1:0] bank_rdata;
+  logic [ NUM_BLOCKS-1:0]                   block_fields;
+  logic [ NUM_BLOCKS-1:0][STORE_WORD_W-1:0] even_words;
+  logic [ NUM_BLOCKS-1:0][STORE_WORD_W-1:0] odd_words;
+  logic [    BLOCK_W-1:0]                   even_block_q;
+  logic [    BLOCK_W-1:0]                   odd_block_q;
+  logic [BANK_ADDR_W-1:0]                   write_addr;
+  logic                                     write_odd;
 
-  assign write_addr = store_index[BANK_ADDR_W:1];
-  assign write_odd  = store_index[0];
+  assign write_addr   = store_index[BANK_ADDR_W:1];
+  assign write_odd    = store_index[0];
+  assign block_fields = NUM_BLOCKS'(1) << read_block;
 
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
-    assign bank_write[block][BANK_EVEN] = store_we && !write_odd;
-    assign bank_write[block][BANK_ODD]  = store_we && write_odd;
-    assign bank_read[block][BANK_EVEN]  = even_read && (read_block == BLOCK_W'(block));
-    assign bank_read[block][BANK_ODD]   = odd_read && (read_block == BLOCK_W'(block));
-    assign bank_addr[block][BANK_EVEN]  = bank_write[block][BANK_EVEN] ? write_addr : even_addr;
-    assign bank_addr[block][BANK_ODD]   = bank_write[block][BANK_ODD] ? write_addr : odd_addr;
+  // One write stores the eight block words of a sample index. A read fetches
+  // only the field of the block being served, so the wrapper clocks only the
+  // macro that holds it.
+  assign bank_write[BANK_EVEN] = store_we && !write_odd;
+  assign bank_write[BANK_ODD]  = store_we && write_odd;
+  assign bank_read[BANK_EVEN]  = even_read;
+  assign bank_read[BANK_ODD]   = odd_read;
+  assign bank_addr[BANK_EVEN]  = bank_write[BANK_EVEN] ? write_addr : even_addr;
+  assign bank_addr[BANK_ODD]   = bank_write[BANK_ODD] ? write_addr : odd_addr;
 
-    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-      brg_ram_sp #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(STORE_WORD_W)
-      ) u_bank (
-          .clk  (clk),
-          .en   (bank_write[block][bank] || bank_read[block][bank]),
-          .we   (bank_write[block][bank]),
-          .addr (bank_addr[block][bank]),
-          .wdata(store_word[block]),
-          .rdata(bank_rdata[block][bank])
-      );
-    end
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    brg_ram_sp #(
+        .DEPTH  (BANK_DEPTH),
+        .WIDTH  (BANK_W),
+        .FIELD_W(STORE_WORD_W)
+    ) u_bank (
+        .clk        (clk),
+        .en         (bank_write[bank] || bank_read[bank]),
+        .we         (bank_write[bank]),
+        .addr       (bank_addr[bank]),
+        .read_fields(block_fields),
+        .wdata      (store_word),
+        .rdata      (bank_rdata[bank])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -77,7 +85,9 @@ module brg_pe_store
     end
   end
 
-  assign even_data = bank_rdata[even_block_q][BANK_EVEN];
-  assign odd_data  = bank_rdata[odd_block_q][BANK_ODD];
+  assign even_words = bank_rdata[BANK_EVEN];
+  assign odd_words  = bank_rdata[BANK_ODD];
+  assign even_data  = even_words[even_block_q];
+  assign odd_data   = odd_words[odd_block_q];
 
 endmodule
