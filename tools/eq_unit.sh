@@ -23,12 +23,14 @@ libs=(
   "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   "$lib"/fakeram7_256x32.lib
+  "$lib"/fakeram7_256x256.lib
   "$lib"/fakeram7_2048x39.lib
 )
 
 (cd "$root" && gatesyn ref --top "$unit" \
    --lib "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-   --lib "$lib"/fakeram7_256x32.lib --lib "$lib"/fakeram7_2048x39.lib \
+   --lib "$lib"/fakeram7_256x32.lib --lib "$lib"/fakeram7_256x256.lib \
+   --lib "$lib"/fakeram7_2048x39.lib \
    -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
    -f rtl/brg_top.f) > "$work/ref.log" 2>&1 || {
   echo "$unit: reference not written, see $work/ref.log"

@@ -26,7 +26,7 @@ wc_libs=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_RVT_SS_nldm_2*.lib.gz
 bc_libs=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_RVT_FF_nldm_2*.lib.gz
          "$lib"/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib
          "$lib"/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz)
-macro_libs=("$lib"/fakeram7_256x32.lib "$lib"/fakeram7_2048x39.lib)
+macro_libs=("$lib"/fakeram7_256x32.lib "$lib"/fakeram7_256x256.lib "$lib"/fakeram7_2048x39.lib)
 
 # hierarchical synthesis and unit netlists
 mkdir -p "$build"
@@ -41,7 +41,7 @@ printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} tools/pnr_unit.sh {}
 
 # sign-off timing and wiring of each routed unit, one run for each corner
 export TECH_LEF=$platform/lef/asap7_tech_1x_201209.lef
-export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_2048x39.lef"
+export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_256x256.lef $platform/lef/fakeram7_2048x39.lef"
 export WC_LIBS="${wc_libs[*]} ${macro_libs[*]}"
 export BC_LIBS="${bc_libs[*]} ${macro_libs[*]}"
 rm -rf "$build/signoff"

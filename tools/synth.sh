@@ -19,6 +19,7 @@ slow_libs=(
   "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   "$lib"/fakeram7_256x32.lib
+  "$lib"/fakeram7_256x256.lib
   "$lib"/fakeram7_2048x39.lib
 )
 lib_args=()
