@@ -653,9 +653,13 @@ decisions have reached the queue.
 ----------------
 
 The sample store holds the last 512 words of each block in an even and an odd
-bank of 256 x 48 (index bit 0 selects the bank, bits [8:1] the address). The
-engine never reads and writes one bank in one clock, and stalls for one clock
-on each store write to a bank that it would read. The memory-based FIR, its
+bank (index bit 0 selects the bank, bits [8:1] the address). The eight blocks
+share each bank word, 384 bits wide, with block b's 48-bit word in bits
+48b+47 to 48b, so one write per strobe stores all eight blocks. A bank is
+built from two 256 x 256 macros, blocks 0 to 3 in the first and 4 to 7 in the
+second, and a read clocks only the macro that holds the block being served.
+The engine never reads and writes one bank in one clock, and stalls for one
+clock on each store write to a bank that it would read. The memory-based FIR, its
 address generator walking the window from both ends and the pre-adder follow
 the filter accelerator reference (sections 4.2.1 and 4.2.2). The two
 single-port banks take the place of its dual-port sample memory (section 4.3),
