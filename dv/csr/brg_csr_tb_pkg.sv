@@ -27,6 +27,10 @@ package brg_csr_tb_pkg;
 
   localparam int APB_WAIT_LIMIT = 32;
 
+  // Counters above DELAY_FLUSH are not built and read zero, and brg_top ties
+  // their increments to zero, so the drivers leave them at zero as well.
+  localparam int NUM_BUILT_CNT = CNT_DELAY_FLUSH + 1;
+
   // pins in one clock, as sampled at its closing edge
   typedef struct {
     logic                                  rst_n;
@@ -354,7 +358,7 @@ package brg_csr_tb_pkg;
       forever begin
         @(posedge bus.clk);
         amounts = '0;
-        for (int i = 0; i < NUM_CNT; i++) begin
+        for (int i = 0; i < NUM_BUILT_CNT; i++) begin
           if (inc_mode == 2) amounts[i] = cnt_inc_t'($urandom_range(1, 31));
           else if (inc_mode == 1 && $urandom_range(0, 99) < inc_density) begin
             amounts[i] = cnt_inc_t'($urandom_range(1, 31));
@@ -692,7 +696,8 @@ package brg_csr_tb_pkg;
       for (int i = 0; i < NUM_CNT; i++) env.read(REG_COUNTER + 16'(4 * i), data);
 
       // clear and increment in one clock
-      for (int i = 0; i < NUM_CNT; i++) pattern[i] = cnt_inc_t'(1 + (i % 31));
+      pattern = '0;
+      for (int i = 0; i < NUM_BUILT_CNT; i++) pattern[i] = cnt_inc_t'(1 + (i % 31));
       env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
       env.inc_mode = 3;
       env.bus.cnt_inc <= pattern;

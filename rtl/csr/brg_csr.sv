@@ -78,8 +78,9 @@ module brg_csr
   // ---------------------------------------------------------------------------
   assign cg_open = {NUM_UNITS{!rst_n || !cg_enable}} | cg_force;
 
-  // The time base, counters, commands and interrupts stay on clk. Only the
-  // register file, table window and counter shadow sit behind this gate.
+  // The time base, commands and interrupts stay on clk, and the counters have
+  // gates of their own. The register file, table window and counter shadow
+  // sit behind this gate.
   assign gate_enable = psel || apb_busy || snap_latch || cg_open[U_CSR];
 
   brg_clock_gate u_gate (
@@ -168,7 +169,7 @@ module brg_csr
   );
 
   // ---------------------------------------------------------------------------
-  // Always-on state
+  // Commands, time base and counters
   // ---------------------------------------------------------------------------
   brg_csr_events u_events (
       .clk          (clk),
@@ -206,17 +207,20 @@ module brg_csr
   );
 
   brg_csr_counters u_counters (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (counter_clear),
-      .cnt_inc (cnt_inc),
-      .counters(counters)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cg_open   (cg_open[U_CSR]),
+      .test_cg_en(test_cg_en),
+      .clear     (counter_clear),
+      .cnt_inc   (cnt_inc),
+      .counters  (counters)
   );
 
   brg_csr_snapshot u_snapshot (
       .clk       (clk),
       .gated_clk (gated_clk),
-      .counters  (counters),
+      .rst_n     (rst_n),
+      .counters  (counters[CNT_DELAY_FLUSH:0]),
       .snap_latch(snap_latch),
       .snap_index(snap_index),
       .snap_value(snap_value)

@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_csr_counters.sv : event counters fed by increment amounts
+// brg_csr_counters.sv : event counters behind per-group clock gates
 // =============================================================================
 
 module brg_csr_counters
@@ -7,22 +7,80 @@ module brg_csr_counters
 (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              cg_open,
+    input  logic                              test_cg_en,
     input  logic                              clear,
+    // Increments of the reserved indices are tied to zero in brg_top.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cnt_inc_t [NUM_CNT-1:0]            cnt_inc,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [NUM_CNT-1:0][CNT_W-1:0] counters
 );
 
-  // A clear restarts the counter from this clock's increment.
-  for (genvar i = 0; i < NUM_CNT; i++) begin : g_counter
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        counters[i] <= '0;
-      end else if (clear) begin
-        counters[i] <= CNT_W'(cnt_inc[i]);
-      end else if (cnt_inc[i] != '0) begin
-        counters[i] <= counters[i] + CNT_W'(cnt_inc[i]);
+  // ---------------------------------------------------------------------------
+  // Groups
+  // ---------------------------------------------------------------------------
+  // Counters are grouped by the unit that feeds them, so that PE_BUSY, which
+  // counts in about half the clocks at rated load, clocks no other counter.
+  // Reads and snapshots take the counters as they stand and need no edge.
+  localparam int NUM_USED = CNT_DELAY_FLUSH + 1;
+  localparam int NUM_GROUPS = 9;
+  localparam int GROUP_FIRST[NUM_GROUPS+1] = '{
+      CNT_TRIGGERS,
+      CNT_STALE,
+      CNT_PE_BUSY,
+      CNT_SUM_ZERO,
+      CNT_TDC_HITS,
+      CNT_SORT_LATE,
+      CNT_EXPORT_SINGLES,
+      CNT_P_PAIRS,
+      CNT_LM_WORDS,
+      NUM_USED
+  };
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam int FIRST = GROUP_FIRST[g];
+    localparam int LAST = GROUP_FIRST[g+1] - 1;
+
+    logic                           gclk;
+    logic                           counting;
+    logic [LAST-FIRST:0][CNT_W-1:0] value;
+
+    always_comb begin
+      counting = 1'b0;
+      for (int i = FIRST; i <= LAST; i++) begin
+        counting = counting || (cnt_inc[i] != '0);
       end
     end
+
+    brg_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (counting || clear || cg_open),
+        .test_enable(test_cg_en),
+        .gclk       (gclk)
+    );
+
+    // A clear restarts the counter from this clock's increment.
+    for (genvar i = 0; i <= LAST - FIRST; i++) begin : g_counter
+      always_ff @(posedge gclk) begin
+        if (!rst_n) begin
+          value[i] <= '0;
+        end else if (clear) begin
+          value[i] <= CNT_W'(cnt_inc[FIRST+i]);
+        end else if (cnt_inc[FIRST+i] != '0) begin
+          value[i] <= value[i] + CNT_W'(cnt_inc[FIRST+i]);
+        end
+      end
+    end
+
+    assign counters[LAST:FIRST] = value;
   end
+
+  // ---------------------------------------------------------------------------
+  // Reserved indices
+  // ---------------------------------------------------------------------------
+  // No unit drives an increment above DELAY_FLUSH, so no counter is built there
+  // and those indices read zero.
+  assign counters[NUM_CNT-1:NUM_USED] = '0;
 
 endmodule
