@@ -52,6 +52,10 @@ module brg_csr_events
   logic [NUM_IMPORTS-1:0] import_stale_q;
   logic                   lm_drop;
   logic [    NUM_IRQ-1:0] irq_set;
+  logic [    NUM_IRQ-1:0] irq_status_next;
+  logic                   irq_next;
+  logic [            5:0] command_q;
+  logic [            5:0] command_next;
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -66,23 +70,24 @@ module brg_csr_events
   assign pass_accept = pass_request && idle;
   assign cmd_ignored = pass_request && !idle;
 
+  assign command_next = {
+    cmd_request[CMD_SNAPSHOT],
+    cmd_request[CMD_FLOOD_CLEAR] && idle,
+    cmd_request[CMD_SPEC_CLEAR] && idle,
+    cmd_request[CMD_CD_BUILD] && idle,
+    cmd_request[CMD_CD_CLEAR] && idle,
+    cmd_request[CMD_CNT_CLEAR]
+  };
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      snapshot      <= 1'b0;
-      flood_clear   <= 1'b0;
-      spec_clear    <= 1'b0;
-      cd_build      <= 1'b0;
-      cd_clear      <= 1'b0;
-      counter_clear <= 1'b0;
-    end else begin
-      snapshot      <= cmd_request[CMD_SNAPSHOT];
-      flood_clear   <= cmd_request[CMD_FLOOD_CLEAR] && idle;
-      spec_clear    <= cmd_request[CMD_SPEC_CLEAR] && idle;
-      cd_build      <= cmd_request[CMD_CD_BUILD] && idle;
-      cd_clear      <= cmd_request[CMD_CD_CLEAR] && idle;
-      counter_clear <= cmd_request[CMD_CNT_CLEAR];
+      command_q <= '0;
+    end else if (command_q != command_next) begin
+      command_q <= command_next;
     end
   end
+
+  assign {snapshot, flood_clear, spec_clear, cd_build, cd_clear, counter_clear} = command_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,10 +104,16 @@ module brg_csr_events
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cd_done_q      <= 1'b0;
+      cd_done_q <= 1'b0;
+    end else if (cd_done_q != cd_done) begin
+      cd_done_q <= cd_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       import_stale_q <= '0;
-    end else begin
-      cd_done_q      <= cd_done;
+    end else if (import_stale_q != import_stale) begin
       import_stale_q <= import_stale;
     end
   end
@@ -127,13 +138,22 @@ module brg_csr_events
   // Status and line
   // ---------------------------------------------------------------------------
   // A set and a clear of one bit in the same clock leave it set.
+  assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
+  assign irq_next        = |(irq_status & irq_mask);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-      irq        <= 1'b0;
-    end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
-      irq        <= |(irq_status & irq_mask);
+    end else if (irq_status != irq_status_next) begin
+      irq_status <= irq_status_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else if (irq != irq_next) begin
+      irq <= irq_next;
     end
   end
 

@@ -24,7 +24,9 @@ module brg_csr_timebase
   // Load requests
   // ---------------------------------------------------------------------------
   // Sampled through reset as well, so a level held across reset is no edge
-  // and an edge in the first clock after reset is seen.
+  // and an edge in the first clock after reset is seen. It has no reset, so it
+  // loads in every clock, because an enable taken from its own unknown start
+  // value would keep it unknown.
   always_ff @(posedge clk) begin
     sync_q <= time_sync;
   end
@@ -36,7 +38,7 @@ module brg_csr_timebase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       time_load <= 1'b0;
-    end else begin
+    end else if (time_load != (request && idle)) begin
       time_load <= request && idle;
     end
   end
