@@ -39,11 +39,14 @@ module brg_lm
   // ---------------------------------------------------------------------------
   localparam int OUT_DEPTH = 64;
   localparam int STAGE_DEPTH = 4;
-  localparam int PROMPT_W = LM_W + COARSE_W;
+  localparam int PAYLOAD_W = LM_W - 2;
+  localparam int PROMPT_W = PAYLOAD_W + COARSE_W;
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int SEQ_W = 8;
   localparam int SETTLE_CLOCKS = 3;
+  localparam int ORDER_SETTLE = 2;
+  localparam int ORDER_SETTLE_W = 2;
 
   typedef enum logic [1:0] {
     SNAP_IDLE  = 2'd0,
@@ -62,9 +65,10 @@ module brg_lm
     SRC_SNAPSHOT = 3'd6
   } source_e;
 
+  // Stage entries leave out the kind, which the output mux adds.
   typedef struct packed {
-    logic [LM_W-1:0] word;
-    coarse_t         coarse;
+    logic [PAYLOAD_W-1:0] payload;
+    coarse_t              coarse;
   } prompt_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -92,7 +96,9 @@ module brg_lm
       gate_prev   <= 1'b0;
       gate_settle <= '0;
     end else begin
-      gate_prev <= gate_sync;
+      if (gate_prev != gate_sync) begin
+        gate_prev <= gate_sync;
+      end
       if (gate_settle != 2'(SETTLE_CLOCKS)) begin
         gate_settle <= gate_settle + 1'b1;
       end
@@ -121,7 +127,7 @@ module brg_lm
   logic prompt_in_valid;
   pair_t prompt_in;
   logic delayed_in_valid;
-  logic [LM_W-1:0] delayed_word;
+  logic [PAYLOAD_W-1:0] delayed_payload;
   logic wm_valid;
   time_t wm;
 
@@ -142,8 +148,7 @@ module brg_lm
       prompt_in <= pairs.prompt;
     end
     if (pairs.delayed_valid) begin
-      delayed_word <= pair_word(
-          LM_DELAYED,
+      delayed_payload <= pair_payload(
           pairs.delayed.crystal_a,
           pairs.delayed.crystal_b,
           pairs.delayed.tof,
@@ -164,14 +169,11 @@ module brg_lm
     return (shifted > ENERGY_W'({LM_ENERGY_W{1'b1}})) ? '1 : shifted[LM_ENERGY_W-1:0];
   endfunction
 
-  function automatic logic [LM_W-1:0] pair_word(
-      input logic [1:0] kind, input logic [CRYSTAL_W-1:0] crystal_a,
-      input logic [CRYSTAL_W-1:0] crystal_b, input logic [TOF_W-1:0] tof,
-      input logic [ENERGY_W-1:0] energy_a, input logic [ENERGY_W-1:0] energy_b,
-      input logic [3:0] shift);
-    return {
-      kind, crystal_a, crystal_b, tof, lm_energy(energy_a, shift), lm_energy(energy_b, shift)
-    };
+  function automatic logic [PAYLOAD_W-1:0] pair_payload(
+      input logic [CRYSTAL_W-1:0] crystal_a, input logic [CRYSTAL_W-1:0] crystal_b,
+      input logic [TOF_W-1:0] tof, input logic [ENERGY_W-1:0] energy_a,
+      input logic [ENERGY_W-1:0] energy_b, input logic [3:0] shift);
+    return {crystal_a, crystal_b, tof, lm_energy(energy_a, shift), lm_energy(energy_b, shift)};
   endfunction
 
   logic                              prompt_full;
@@ -183,13 +185,12 @@ module brg_lm
   logic                              delayed_full;
   logic                              delayed_empty;
   logic                              delayed_pop;
-  logic          [         LM_W-1:0] delayed_head;
+  logic          [    PAYLOAD_W-1:0] delayed_head;
   logic          [STAGE_COUNT_W-1:0] delayed_count;
   logic                              prompt_stage_drop;
   logic                              delayed_stage_drop;
 
-  assign prompt_push_entry.word = pair_word(
-      LM_PROMPT,
+  assign prompt_push_entry.payload = pair_payload(
       prompt_in.crystal_a,
       prompt_in.crystal_b,
       prompt_in.tof,
@@ -219,18 +220,18 @@ module brg_lm
 
   brg_fifo #(
       .DEPTH(STAGE_DEPTH),
-      .WIDTH(LM_W)
+      .WIDTH(PAYLOAD_W)
   ) u_delayed_stage (
-      .clk(gclk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push(delayed_in_valid && !delayed_full),
-      .push_data(delayed_word),
-      .full(delayed_full),
-      .pop(delayed_pop),
-      .pop_data(delayed_head),
-      .empty(delayed_empty),
-      .count(delayed_count)
+      .clk      (gclk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (delayed_in_valid && !delayed_full),
+      .push_data(delayed_payload),
+      .full     (delayed_full),
+      .pop      (delayed_pop),
+      .pop_data (delayed_head),
+      .empty    (delayed_empty),
+      .count    (delayed_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -319,6 +320,7 @@ module brg_lm
   logic take_time;
   logic take_gate;
   logic order_taken;
+  logic [ORDER_SETTLE_W-1:0] order_settle;
 
   always_ff @(posedge gclk) begin
     if (!rst_n || cmd.time_load) begin
@@ -463,10 +465,10 @@ module brg_lm
   always_comb begin
     unique case (source)
       SRC_DROP:     out_word = {LM_TAG, TAG_DROP, 26'd0, drop_count};
-      SRC_PROMPT:   out_word = prompt_head.word;
+      SRC_PROMPT:   out_word = {LM_PROMPT, prompt_head.payload};
       SRC_TIME:     out_word = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
       SRC_GATE:     out_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
-      SRC_DELAYED:  out_word = delayed_head;
+      SRC_DELAYED:  out_word = {LM_DELAYED, delayed_head};
       SRC_SNAPSHOT: out_word = {LM_SNAPSHOT, snap_index, snap_sequence, 16'd0, snap_value};
       default:      out_word = '0;
     endcase
@@ -522,45 +524,84 @@ module brg_lm
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
+  // At most two events of a kind fall in one clock, so the increments are
+  // held at their own width and widened at the ports.
+  logic       words_q;
+  logic [1:0] drop_prompt_q;
+  logic [1:0] drop_delayed_q;
+  logic [1:0] drop_tag_q;
+  logic       drop_snapshot_q;
+  logic       time_tags_q;
+  logic       gate_tags_q;
+  logic       snapshots_q;
+
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      inc_words         <= '0;
-      inc_drop_prompt   <= '0;
-      inc_drop_delayed  <= '0;
-      inc_drop_tag      <= '0;
-      inc_drop_snapshot <= '0;
-      inc_time_tags     <= '0;
-      inc_gate_tags     <= '0;
-      inc_snapshots     <= '0;
+      words_q         <= 1'b0;
+      drop_prompt_q   <= '0;
+      drop_delayed_q  <= '0;
+      drop_tag_q      <= '0;
+      drop_snapshot_q <= 1'b0;
+      time_tags_q     <= 1'b0;
+      gate_tags_q     <= 1'b0;
+      snapshots_q     <= 1'b0;
     end else begin
-      inc_words <= cnt_inc_t'(out_push);
-      inc_drop_prompt <= cnt_inc_t'(prompt_stage_drop) + cnt_inc_t'(word_drop && prompt_pop);
-      inc_drop_delayed <= cnt_inc_t'(delayed_stage_drop) + cnt_inc_t'(word_drop && delayed_pop);
-      inc_drop_tag      <= cnt_inc_t'(gate_tag_drop)
-                         + cnt_inc_t'(word_drop && (time_written || gate_written));
-      inc_drop_snapshot <= cnt_inc_t'(word_drop && snap_taken);
-      inc_time_tags <= cnt_inc_t'(tag_due);
-      inc_gate_tags <= cnt_inc_t'(gate_event);
-      inc_snapshots <= cnt_inc_t'(snap_latch);
+      words_q         <= out_push;
+      drop_prompt_q   <= 2'(prompt_stage_drop) + 2'(word_drop && prompt_pop);
+      drop_delayed_q  <= 2'(delayed_stage_drop) + 2'(word_drop && delayed_pop);
+      drop_tag_q      <= 2'(gate_tag_drop) + 2'(word_drop && (time_written || gate_written));
+      drop_snapshot_q <= word_drop && snap_taken;
+      time_tags_q     <= tag_due;
+      gate_tags_q     <= gate_event;
+      snapshots_q     <= snap_latch;
     end
   end
+
+  assign inc_words         = cnt_inc_t'(words_q);
+  assign inc_drop_prompt   = cnt_inc_t'(drop_prompt_q);
+  assign inc_drop_delayed  = cnt_inc_t'(drop_delayed_q);
+  assign inc_drop_tag      = cnt_inc_t'(drop_tag_q);
+  assign inc_drop_snapshot = cnt_inc_t'(drop_snapshot_q);
+  assign inc_time_tags     = cnt_inc_t'(time_tags_q);
+  assign inc_gate_tags     = cnt_inc_t'(gate_tags_q);
+  assign inc_snapshots     = cnt_inc_t'(snapshots_q);
 
   // ---------------------------------------------------------------------------
   // Activity and idle
   // ---------------------------------------------------------------------------
   logic counting;
   logic words_held;
+  logic tag_held;
+  logic wm_moved;
 
-  assign counting = (inc_words != '0) || (inc_drop_prompt != '0) || (inc_drop_delayed != '0)
-                  || (inc_drop_tag != '0) || (inc_drop_snapshot != '0)
-                  || (inc_time_tags != '0) || (inc_gate_tags != '0) || (inc_snapshots != '0);
+  assign counting = words_q || (drop_prompt_q != '0) || (drop_delayed_q != '0)
+                  || (drop_tag_q != '0) || drop_snapshot_q || time_tags_q || gate_tags_q
+                  || snapshots_q;
 
   assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
                     || (snap_state != SNAP_IDLE) || snap_request;
 
+  // A held tag waits for the prompt watermark, which at idle moves once per
+  // sorter watermark. The gate opens when it moves and for ORDER_SETTLE clocks
+  // after any change to the order inputs, so the registered compares and
+  // flags settle before it closes again.
+  assign tag_held = time_held || gate_held;
+  assign wm_moved = pairs.wm_valid && (!wm_valid || (pairs.wm != wm));
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n || cmd.time_load) begin
+      order_settle <= '0;
+    end else if (wm_moved || tag_due || gate_event || order_taken) begin
+      order_settle <= ORDER_SETTLE_W'(ORDER_SETTLE);
+    end else if (order_settle != '0) begin
+      order_settle <= order_settle - 1'b1;
+    end
+  end
+
   assign activity = pairs.prompt_valid || pairs.delayed_valid || words_held || counting
-                  || time_held || gate_held || gate_event || tag_due || tag_arm
+                  || (tag_held && (wm_moved || (order_settle != '0)))
+                  || gate_event || tag_due || tag_arm
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load
                   || (tag_armed && !cfg.tag_enable) || (snap_armed && !cfg.snap_periodic)
                   || (pairs.wm_valid && !wm_valid);
