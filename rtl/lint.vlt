@@ -21,6 +21,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/brg_anger_if.sv" -match "*'data'[0]*"
 // open time of a delayed pair.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/brg_coinc_if.sv" -match "*'delayed'[55:0]*"
 
+// Tags carry coarse times, so list mode reads only the coarse part of the
+// prompt watermark.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/brg_coinc_if.sv" -match "*'wm'[11:0]*"
+
 // The macro tables are indexed by small kind numbers, and a column narrower
 // than its macro leaves the macro's top bits unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/brg_ram_sp.sv" -match "*'kind'*"

@@ -129,7 +129,7 @@ module brg_lm
   logic delayed_in_valid;
   logic [PAYLOAD_W-1:0] delayed_payload;
   logic wm_valid;
-  time_t wm;
+  coarse_t wm_coarse;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -158,7 +158,7 @@ module brg_lm
       );
     end
     if (pairs.wm_valid) begin
-      wm <= pairs.wm;
+      wm_coarse <= pairs.wm[TIME_W-1:FRAC_W];
     end
   end
 
@@ -340,8 +340,8 @@ module brg_lm
     prompt_before_time <= coarse_lt(prompt_head.coarse, tag_deadline);
     prompt_before_gate <= coarse_lt(prompt_head.coarse, gate_time);
     time_before_gate   <= !coarse_lt(gate_time, tag_deadline);
-    time_reached       <= wm_valid && time_le(coarse_to_time(tag_deadline), wm);
-    gate_reached       <= wm_valid && time_le(coarse_to_time(gate_time), wm);
+    time_reached       <= wm_valid && !coarse_lt(wm_coarse, tag_deadline);
+    gate_reached       <= wm_valid && !coarse_lt(wm_coarse, gate_time);
   end
 
   assign take_prompt = order_fresh && order_prompt
@@ -583,11 +583,11 @@ module brg_lm
                     || (snap_state != SNAP_IDLE) || snap_request;
 
   // A held tag waits for the prompt watermark, which at idle moves once per
-  // sorter watermark. The gate opens when it moves and for ORDER_SETTLE clocks
-  // after any change to the order inputs, so the registered compares and
-  // flags settle before it closes again.
+  // sorter watermark. The gate opens when its coarse part moves and for
+  // ORDER_SETTLE clocks after any change to the order inputs, so the
+  // registered compares and flags settle before it closes again.
   assign tag_held = time_held || gate_held;
-  assign wm_moved = pairs.wm_valid && (!wm_valid || (pairs.wm != wm));
+  assign wm_moved = pairs.wm_valid && (!wm_valid || (pairs.wm[TIME_W-1:FRAC_W] != wm_coarse));
 
   always_ff @(posedge gclk) begin
     if (!rst_n || cmd.time_load) begin
