@@ -35,12 +35,18 @@ module brg_sort
   logic                in_valid;
   single_t             in_single;
 
+  coarse_t             release_coarse;
   time_t               release_time;
   logic                release_time_valid;
 
   coarse_t             wm_deadline;
   logic                wm_deadline_valid;
   logic                wm_deadline_due;
+  logic                wm_start;
+  logic                wm_arm;
+  logic                wm_live;
+  logic                run_q;
+  logic                run_rise;
   logic                wm_request;
   time_t               wm_candidate;
   logic                wm_candidate_valid;
@@ -64,7 +70,7 @@ module brg_sort
 
   assign active = singles.valid || in_valid || entry_valid[0] || out_valid
       || late_q || early_q || wm_request || wm_candidate_valid || wm_deadline_due
-      || !wm_deadline_valid || !release_time_valid || cmd.time_load;
+      || wm_start || !release_time_valid || (cfg.run != run_q) || cmd.time_load;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -240,21 +246,46 @@ module brg_sort
     end else begin
       release_time_valid <= 1'b1;
     end
-    release_time <= coarse_to_time(now - COARSE_W'(cfg.sort_latency));
+    release_coarse <= now - COARSE_W'(cfg.sort_latency);
   end
+
+  assign release_time = coarse_to_time(release_coarse);
+
+  // The deadline is armed in the clock after reset or a time load, when a
+  // single leaves, and when it falls due while watermarks may still go out.
+  // Stopped and drained, a due deadline lapses instead, and the next RUN rise
+  // arms it again.
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= cfg.run;
+    end
+  end
+
+  assign run_rise = cfg.run && !run_q;
+  assign wm_live = cfg.run || draining;
+  assign wm_arm   = wm_start || (run_rise && !wm_deadline_valid) || release_now
+                 || (wm_deadline_due && wm_live);
 
   always_ff @(posedge gclk) begin
     if (!rst_n || cmd.time_load) begin
+      wm_start          <= 1'b1;
       wm_deadline_valid <= 1'b0;
       wm_request        <= 1'b0;
     end else begin
-      wm_deadline_valid <= 1'b1;
-      wm_request        <= wm_deadline_due;
+      wm_start <= 1'b0;
+      if (wm_arm) begin
+        wm_deadline_valid <= 1'b1;
+      end else if (wm_deadline_due) begin
+        wm_deadline_valid <= 1'b0;
+      end
+      wm_request <= wm_deadline_due;
     end
   end
 
   always_ff @(posedge gclk) begin
-    if (!wm_deadline_valid || wm_deadline_due || release_now) begin
+    if (wm_arm) begin
       wm_deadline <= now + COARSE_W'(cfg.wm_interval);
     end
   end
