@@ -519,7 +519,10 @@ not advance TBL_ADDR. ``pprot`` is ignored.
 Each counter is 32 bits, wraps at 2^32 and is read at COUNTER[i]. A unit adds
 an amount of 0 to 31 in one clock. CMD.CNT_CLEAR zeroes every counter, and a
 clear and an increment in one clock leave the counter at the increment. The
-counters are listed below. Indices 51 to 63 read as zero.
+counters are listed below. Indices 51 to 63 read as zero. The counters sit
+behind clock gates by group. A group's gate opens only in a clock with an
+increment to one of its counters or a clear, and reset, CG_ENABLE clear or the
+CG_FORCE bit of brg_csr hold it open.
 
 =====  =====================  ==================================================================
 Index  Name                   Counts
@@ -844,7 +847,9 @@ time load clear the last beat.
 While RUN is clear, watermarks go on until one has passed the time of the last
 released single by 1056 periods (``(2^10 + 32) << 12``), and then the sorter
 sends none, so the block can settle to STATUS.IDLE. The limit covers the
-widest delayed window (DELAY_OFFSET plus WINDOW) with a margin.
+widest delayed window (DELAY_OFFSET plus WINDOW) with a margin. When RUN
+rises after the watermarks have stopped, the WM_INTERVAL count starts at the
+rise.
 
 8.8 Exchange and merge
 ----------------------
