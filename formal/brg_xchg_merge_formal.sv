@@ -62,6 +62,7 @@ module brg_xchg_merge_formal
     logic [1:0] unused_discarded;
     logic [1:0] unused_order_drops;
     logic       unused_busy;
+    logic       unused_moved;
 
     always_comb begin
       fifo_beat[i].wm             = fifo_wm[i];
@@ -88,6 +89,7 @@ module brg_xchg_merge_formal
         .frontier_time   (frontier_time[i]),
         .discarded       (unused_discarded),
         .order_drops     (unused_order_drops),
+        .moved           (unused_moved),
         .busy            (unused_busy)
     );
 
@@ -112,7 +114,7 @@ module brg_xchg_merge_formal
   // ---------------------------------------------------------------------------
   logic   merged_valid;
   mbeat_t merged_beat;
-  time_t  unused_stale_time;
+  coarse_t unused_stale_time;
   logic   unused_stale_time_valid;
   logic [16:0] unused_stale_offset;
 

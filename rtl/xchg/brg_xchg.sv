@@ -53,6 +53,8 @@ module brg_xchg
   brg_xchg_export u_export (
       .clk           (gclk),
       .rst_n         (rst_n),
+      .cg_open       (cg_open),
+      .test_cg_en    (test_cg_en),
       .time_load     (cmd.time_load),
       .sector_id     (cfg.sector_id),
       .beat_valid    (sorted.valid),
@@ -81,6 +83,7 @@ module brg_xchg
   logic      [             1:0] unused_local_discarded;
   logic      [             1:0] unused_local_order_drops;
   logic                         unused_local_queued;
+  logic                         unused_local_moved;
   frontier_t [MERGE_INPUTS-1:0] entry;
   logic      [MERGE_INPUTS-1:0] take;
   time_t                        merge_time;
@@ -92,6 +95,8 @@ module brg_xchg
   ) u_local_queue (
       .clk           (gclk),
       .rst_n         (rst_n),
+      .cg_open       (cg_open),
+      .test_cg_en    (test_cg_en),
       .time_load     (cmd.time_load),
       .beat_valid    (sorted.valid),
       .beat          (sorted.data),
@@ -121,6 +126,7 @@ module brg_xchg
       .frontier_time   (local_frontier_time),
       .discarded       (unused_local_discarded),
       .order_drops     (unused_local_order_drops),
+      .moved           (unused_local_moved),
       .busy            (local_leaf_busy)
   );
 
@@ -136,13 +142,14 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  time_t                        stale_time;
+  coarse_t                      stale_time;
   logic                         stale_time_valid;
   logic  [NUM_IMPORTS-1:0]      import_change;
   logic  [NUM_IMPORTS-1:0]      import_stale_rise;
   logic  [NUM_IMPORTS-1:0]      import_single;
   logic  [NUM_IMPORTS-1:0]      import_wait_due;
   logic  [NUM_IMPORTS-1:0]      import_behind_due;
+  logic  [NUM_IMPORTS-1:0]      import_arming;
   logic  [             16:0]    stale_offset;
   logic  [NUM_IMPORTS-1:0]      import_busy;
   logic  [NUM_IMPORTS-1:0][1:0] import_discarded;
@@ -154,6 +161,8 @@ module brg_xchg
     ) u_import (
         .clk              (gclk),
         .rst_n            (rst_n),
+        .cg_open          (cg_open),
+        .test_cg_en       (test_cg_en),
         .time_load        (cmd.time_load),
         .run              (cfg.run),
         .link_enable      (cfg.imports[i].enable),
@@ -179,6 +188,7 @@ module brg_xchg
         .order_errors     (import_order_errors[i]),
         .wait_due         (import_wait_due[i]),
         .behind_due       (import_behind_due[i]),
+        .arming           (import_arming[i]),
         .busy             (import_busy[i])
     );
   end
@@ -233,25 +243,41 @@ module brg_xchg
     end
   end
 
+  // Each register is as wide as its largest increment: one from the export
+  // and local FIFOs, eight from the import sums of one-bit strobes.
+  localparam int IMPORT_SUM_W = $clog2(NUM_IMPORTS + 1);
+
+  logic                    export_single_q;
+  logic                    export_drop_q;
+  logic                    local_ovf_q;
+  logic [IMPORT_SUM_W-1:0] import_single_q;
+  logic [IMPORT_SUM_W-1:0] import_stale_q;
+
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      inc_export_singles <= '0;
-      inc_export_drop    <= '0;
-      inc_local_ovf      <= '0;
-      inc_import_singles <= '0;
+      export_single_q    <= 1'b0;
+      export_drop_q      <= 1'b0;
+      local_ovf_q        <= 1'b0;
+      import_single_q    <= '0;
+      import_stale_q     <= '0;
       inc_import_discard <= '0;
       inc_import_order   <= '0;
-      inc_import_stale   <= '0;
     end else begin
-      inc_export_singles <= cnt_inc_t'(export_single_queued);
-      inc_export_drop    <= cnt_inc_t'(export_single_dropped);
-      inc_local_ovf      <= cnt_inc_t'(local_overflow);
-      inc_import_singles <= import_single_sum;
+      export_single_q    <= export_single_queued;
+      export_drop_q      <= export_single_dropped;
+      local_ovf_q        <= local_overflow;
+      import_single_q    <= IMPORT_SUM_W'(import_single_sum);
+      import_stale_q     <= IMPORT_SUM_W'(import_stale_sum);
       inc_import_discard <= import_discard_sum;
       inc_import_order   <= import_order_sum;
-      inc_import_stale   <= import_stale_sum;
     end
   end
+
+  assign inc_export_singles = cnt_inc_t'(export_single_q);
+  assign inc_export_drop    = cnt_inc_t'(export_drop_q);
+  assign inc_local_ovf      = cnt_inc_t'(local_ovf_q);
+  assign inc_import_singles = cnt_inc_t'(import_single_q);
+  assign inc_import_stale   = cnt_inc_t'(import_stale_q);
 
   // ---------------------------------------------------------------------------
   // Clock gate and status
@@ -259,8 +285,8 @@ module brg_xchg
   logic counting;
   logic holding;
 
-  assign counting = |{inc_export_singles, inc_export_drop, inc_local_ovf, inc_import_singles,
-                      inc_import_discard, inc_import_order, inc_import_stale};
+  assign counting = |{export_single_q, export_drop_q, local_ovf_q, import_single_q,
+                      inc_import_discard, inc_import_order, import_stale_q};
   assign holding = export_busy || local_queue_busy || local_leaf_busy || |import_busy || merged_valid;
 
   // The behind deadlines take a wide compare with the ungated time, too slow
@@ -281,7 +307,7 @@ module brg_xchg
   logic raw_activity;
 
   assign raw_activity = sorted.valid || |(s_imp_tvalid & s_imp_tready) || holding || counting
-      || |import_wait_due || behind_due_q || |import_change || cmd.time_load;
+      || |import_wait_due || behind_due_q || |import_arming || |import_change || cmd.time_load;
   assign activity = raw_activity || settle != '0;
 
   always_ff @(posedge gclk) begin

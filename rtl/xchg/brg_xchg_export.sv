@@ -7,6 +7,8 @@ module brg_xchg_export
 (
     input logic                clk,
     input logic                rst_n,
+    input logic                cg_open,
+    input logic                test_cg_en,
     input logic                time_load,
     input logic [SECTOR_W-1:0] sector_id,
 
@@ -36,6 +38,8 @@ module brg_xchg_export
   ) u_queue (
       .clk           (clk),
       .rst_n         (rst_n),
+      .cg_open       (cg_open),
+      .test_cg_en    (test_cg_en),
       .time_load     (time_load),
       .beat_valid    (beat_valid),
       .beat          (beat),
@@ -64,19 +68,36 @@ module brg_xchg_export
     end
   end
 
+  // Only the fields are held. The other link bits are zero by the beat format.
+  logic [           1:0] link_type;
+  logic [  SECTOR_W-1:0] link_sector;
+  logic [ CRYSTAL_W-1:0] link_crystal;
+  logic [  ENERGY_W-1:0] link_energy;
+  time_t                 link_time;
+
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      m_tdata                            <= '0;
-      m_tdata[LINK_SECTOR_LSB+:SECTOR_W] <= sector_id;
-      m_tdata[LINK_TIME_LSB+:TIME_W]     <= queue_head.single.ts;
+      link_sector <= sector_id;
+      link_time   <= queue_head.single.ts;
       if (queue_head.wm) begin
-        m_tdata[LINK_TYPE_LSB+:2] <= LINK_WATERMARK;
+        link_type    <= LINK_WATERMARK;
+        link_crystal <= '0;
+        link_energy  <= '0;
       end else begin
-        m_tdata[LINK_TYPE_LSB+:2]            <= LINK_SINGLE;
-        m_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] <= queue_head.single.crystal;
-        m_tdata[LINK_ENERGY_LSB+:ENERGY_W]   <= queue_head.single.energy;
+        link_type    <= LINK_SINGLE;
+        link_crystal <= queue_head.single.crystal;
+        link_energy  <= queue_head.single.energy;
       end
     end
+  end
+
+  always_comb begin
+    m_tdata                              = '0;
+    m_tdata[LINK_TYPE_LSB+:2]            = link_type;
+    m_tdata[LINK_SECTOR_LSB+:SECTOR_W]   = link_sector;
+    m_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] = link_crystal;
+    m_tdata[LINK_ENERGY_LSB+:ENERGY_W]   = link_energy;
+    m_tdata[LINK_TIME_LSB+:TIME_W]       = link_time;
   end
 
   assign busy = queue_busy || link_valid;

@@ -10,13 +10,15 @@ module brg_xchg_import
 ) (
     input logic           clk,
     input logic           rst_n,
+    input logic           cg_open,
+    input logic           test_cg_en,
     input logic           time_load,
     input logic           run,
     input logic           link_enable,
     input logic           link_owned,
     input coarse_t        now,
     input logic    [15:0] stale_limit,
-    input time_t          stale_time,
+    input coarse_t        stale_time,
     input logic           stale_time_valid,
     input logic    [16:0] stale_offset,
     input time_t          merge_time,
@@ -38,6 +40,7 @@ module brg_xchg_import
     output logic [1:0] order_errors,
     output logic       wait_due,
     output logic       behind_due,
+    output logic       arming,
     output logic       busy
 );
 
@@ -65,6 +68,7 @@ module brg_xchg_import
   logic    [        1:0] leaf_discarded;
   logic    [        1:0] leaf_order_drops;
   logic                  leaf_busy;
+  logic                  frontier_moved;
 
   coarse_t               wait_deadline;
   logic                  wait_valid;
@@ -127,11 +131,22 @@ module brg_xchg_import
   // ---------------------------------------------------------------------------
   // FIFO and leaf
   // ---------------------------------------------------------------------------
+  // The FIFO holds most of the import's flops, so it has its own gate that
+  // opens only for a push, a pop or reset.
+  logic fifo_clk;
+
+  brg_clock_gate u_fifo_gate (
+      .clk        (clk),
+      .enable     (fifo_push || fifo_pop || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (fifo_clk)
+  );
+
   brg_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(beat_t))
   ) u_fifo (
-      .clk      (clk),
+      .clk      (fifo_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (fifo_push),
@@ -161,6 +176,7 @@ module brg_xchg_import
       .frontier_time   (frontier_time),
       .discarded       (leaf_discarded),
       .order_drops     (leaf_order_drops),
+      .moved           (frontier_moved),
       .busy            (leaf_busy)
   );
 
@@ -172,7 +188,8 @@ module brg_xchg_import
   // Stale detection
   // ---------------------------------------------------------------------------
   // The wait for a first beat is armed on the first active clock after reset,
-  // RUN, the enable or a time load, with now already showing the new time.
+  // RUN, the enable or a time load, with now already showing the new time,
+  // and in no other clock.
   always_ff @(posedge clk) begin
     if (!rst_n || time_load || !active) begin
       wait_valid <= 1'b0;
@@ -182,7 +199,7 @@ module brg_xchg_import
   end
 
   always_ff @(posedge clk) begin
-    if (!wait_valid) begin
+    if (active && !wait_valid) begin
       wait_deadline <= now + COARSE_W'(stale_limit);
     end
   end
@@ -197,29 +214,41 @@ module brg_xchg_import
   assign starved = !head_valid && fifo_empty && !in_valid;
   assign wait_due = wait_valid && !frontier_valid && coarse_lt(wait_deadline, now);
   assign behind = starved && frontier_valid && stale_time_valid && time_lt(
-      frontier_time, stale_time
+      frontier_time, coarse_to_time(stale_time)
   );
   // The gate can be shut when a starved input falls behind, and stale_time
   // then stands still. A deadline against the ungated now reopens it, and the
   // mark itself still comes from behind.
-  // The deadline is armed a clock after the frontier becomes valid, so that
-  // it never holds a value from before the first beat.
+  // The deadline is armed only in the clock after the leaf moves its
+  // frontier, when the new frontier shows. Reset, a time load and a stop
+  // disarm it, and leave no frontier to arm until the next beat.
   coarse_t behind_deadline;
   logic    behind_armed;
+  logic    moved_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      behind_armed <= 1'b0;
+      moved_q <= 1'b0;
     end else begin
+      moved_q <= frontier_moved;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load || !active) begin
+      behind_armed <= 1'b0;
+    end else if (moved_q) begin
       behind_armed <= frontier_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (frontier_valid) begin
+    if (moved_q) begin
       behind_deadline <= frontier_time[TIME_W-1:FRAC_W] + COARSE_W'(stale_offset);
     end
   end
+
+  assign arming = moved_q;
 
   assign behind_due = behind_armed && active && !stale && starved && frontier_valid
       && coarse_lt(behind_deadline, now);

@@ -25,6 +25,7 @@ module brg_xchg_leaf
     output time_t         frontier_time,
     output logic    [1:0] discarded,
     output logic    [1:0] order_drops,
+    output logic          moved,
     output logic          busy
 );
 
@@ -117,6 +118,7 @@ module brg_xchg_leaf
   assign frontier_time  = head_valid ? slot[0].ts : last_time;
   assign discarded      = discard ? 2'(fetch) + 2'(count != '0) : 2'd0;
   assign order_drops    = 2'(fetch && !discard && fetch_bad) + 2'(head_drop);
+  assign moved          = fetch_keep || remove;
   assign busy           = count != '0;
 
 endmodule

@@ -22,7 +22,7 @@ module brg_xchg_merge
     output mbeat_t merged_beat,
     output time_t  merge_time,
     output logic   merge_time_valid,
-    output time_t       stale_time,
+    output coarse_t     stale_time,
     output logic        stale_time_valid,
     output logic [16:0] stale_offset
 );
@@ -30,11 +30,12 @@ module brg_xchg_merge
   // ---------------------------------------------------------------------------
   // Stale threshold
   // ---------------------------------------------------------------------------
-  // now - L - STALE_LIMIT in two registered steps, one add each.
+  // now - L - STALE_LIMIT in two registered steps, one add each. The bound
+  // is a whole period, so it is held without fraction bits.
 
   always_ff @(posedge clk) begin
     stale_offset <= 17'(sort_latency) + 17'(stale_limit);
-    stale_time   <= coarse_to_time(now - COARSE_W'(stale_offset));
+    stale_time   <= now - COARSE_W'(stale_offset);
   end
 
   always_ff @(posedge clk) begin

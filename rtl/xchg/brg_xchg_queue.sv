@@ -9,6 +9,8 @@ module brg_xchg_queue
 ) (
     input logic clk,
     input logic rst_n,
+    input logic cg_open,
+    input logic test_cg_en,
     input logic time_load,
 
     input logic  beat_valid,
@@ -85,11 +87,22 @@ module brg_xchg_queue
   // ---------------------------------------------------------------------------
   // FIFO
   // ---------------------------------------------------------------------------
+  // The unit gate opens for every import beat, so the FIFO has its own gate
+  // that opens only for a push, a pop or reset.
+  logic fifo_clk;
+
+  brg_clock_gate u_fifo_gate (
+      .clk        (clk),
+      .enable     (fifo_push || pop || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (fifo_clk)
+  );
+
   brg_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(beat_t))
   ) u_fifo (
-      .clk      (clk),
+      .clk      (fifo_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (fifo_push),
