@@ -101,7 +101,7 @@ module brg_anger
   // registers, so every multiplier input holds still for other records.
   head_t               head      [1:LATENCY-1];
   logic  [LATENCY-1:1] work;
-  logic  [LATENCY-1:1] zero;
+  logic  [LATENCY-1:3] zero;
   logic                event_ok;
   logic  [ PAIR_W-1:0] sum_ab_s1;
   logic  [ PAIR_W-1:0] sum_cd_s1;
@@ -121,7 +121,7 @@ module brg_anger
     end else begin
       valid <= {valid[LATENCY-1:1], events.valid};
       work  <= {work[LATENCY-2:1], events.valid && event_ok};
-      zero  <= {zero[LATENCY-2:1], 1'b0};
+      zero  <= {zero[LATENCY-2:3], 1'b0};
       if (valid[2] && work[2] && (sum_s2 == '0)) begin
         work[3] <= 1'b0;
         zero[3] <= 1'b1;
@@ -172,7 +172,7 @@ module brg_anger
   sum_t               mant_s3;
   sum_t               mant_s4;
   logic [RECIP_W-1:0] seed;
-  logic [RECIP_W-1:0] seed_s4;
+  logic [RECIP_W-2:0] seed_s4;
   logic [SCALE_W-1:0] shift_s4;
   sum_t               sum_q    [3:LATENCY-1];
   num_t               num_x_q  [        3:7];
@@ -186,6 +186,12 @@ module brg_anger
     end
   end
 
+  // Every seed lies between 32800 and 65408, so its top bit is always set
+  // and is not registered.
+  logic unused_seed_top;
+
+  assign unused_seed_top = seed[RECIP_W-1];
+
   brg_recip_seed u_recip_seed (
       .index(mant_s3[ANGER_SUM_W-2-:RECIP_SEED_W]),
       .seed (seed)
@@ -194,7 +200,7 @@ module brg_anger
   always_ff @(posedge gclk) begin
     if (valid[3] && work[3]) begin
       mant_s4  <= mant_s3;
-      seed_s4  <= seed;
+      seed_s4  <= seed[RECIP_W-2:0];
       shift_s4 <= SCALE_W'(RATIO_SHIFT) - SCALE_W'(lz_s3);
     end
   end
@@ -206,13 +212,13 @@ module brg_anger
   logic [              ERR_W-1:0] err_s6;
   logic [STEP_PROD_W-RECIP_W-1:0] step_prod;
   logic [            RECIP_W-1:0] recip_s7;
-  logic [            RECIP_W-1:0] seed_q    [5:6];
+  logic [            RECIP_W-2:0] seed_q    [5:6];
 
-  assign step_prod = (STEP_PROD_W - RECIP_W)'((STEP_PROD_W'(seed_q[6]) * STEP_PROD_W'(err_s6)) >> RECIP_W);
+  assign step_prod = (STEP_PROD_W - RECIP_W)'((STEP_PROD_W'({1'b1, seed_q[6]}) * STEP_PROD_W'(err_s6)) >> RECIP_W);
 
   always_ff @(posedge gclk) begin
     if (valid[4] && work[4]) begin
-      prod_s5 <= ERR_W'((MANT_PROD_W'(mant_s4) * MANT_PROD_W'(seed_s4)) >> (MANT_PROD_W - ERR_W));
+      prod_s5 <= ERR_W'((MANT_PROD_W'(mant_s4) * MANT_PROD_W'({1'b1, seed_s4})) >> (MANT_PROD_W - ERR_W));
       seed_q[5] <= seed_s4;
       shift_q[5] <= shift_s4;
     end

@@ -251,16 +251,53 @@ module brg_coinc_window
     end
   end
 
+  // The pair, elsewhere and overflow outcomes count one at most, so they are
+  // registered as one bit and only the member counts take the full width.
+  logic     pairs_q;
+  logic     elsewhere_q;
+  logic     overflow_local_q;
+  logic     overflow_import_q;
+  cnt_inc_t multiple_local_q;
+  cnt_inc_t multiple_import_q;
+  cnt_inc_t unpaired_local_q;
+  cnt_inc_t unpaired_import_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      s3_valid <= 1'b0;
-      s3_emit  <= 1'b0;
-      inc      <= '0;
+      s3_valid          <= 1'b0;
+      s3_emit           <= 1'b0;
+      pairs_q           <= 1'b0;
+      elsewhere_q       <= 1'b0;
+      overflow_local_q  <= 1'b0;
+      overflow_import_q <= 1'b0;
+      multiple_local_q  <= '0;
+      multiple_import_q <= '0;
+      unpaired_local_q  <= '0;
+      unpaired_import_q <= '0;
     end else begin
-      s3_valid <= s2_valid;
-      s3_emit  <= closes && held_valid && held_owned;
-      inc      <= outcome;
+      s3_valid          <= s2_valid;
+      s3_emit           <= closes && held_valid && held_owned;
+      pairs_q           <= outcome[COINC_CNT_PAIRS][0];
+      elsewhere_q       <= outcome[COINC_CNT_ELSEWHERE][0];
+      overflow_local_q  <= outcome[COINC_CNT_OVF_LOCAL][0];
+      overflow_import_q <= outcome[COINC_CNT_OVF_IMPORT][0];
+      multiple_local_q  <= outcome[COINC_CNT_MULT_LOCAL];
+      multiple_import_q <= outcome[COINC_CNT_MULT_IMPORT];
+      unpaired_local_q  <= outcome[COINC_CNT_UNP_LOCAL];
+      unpaired_import_q <= outcome[COINC_CNT_UNP_IMPORT];
     end
+  end
+
+  always_comb begin
+    inc                        = '0;
+    inc[COINC_CNT_PAIRS]       = cnt_inc_t'(pairs_q);
+    inc[COINC_CNT_ELSEWHERE]   = cnt_inc_t'(elsewhere_q);
+    inc[COINC_CNT_MULT_LOCAL]  = multiple_local_q;
+    inc[COINC_CNT_MULT_IMPORT] = multiple_import_q;
+    inc[COINC_CNT_UNP_LOCAL]   = unpaired_local_q;
+    inc[COINC_CNT_UNP_IMPORT]  = unpaired_import_q;
+    inc[COINC_CNT_OVF_LOCAL]   = cnt_inc_t'(overflow_local_q);
+    inc[COINC_CNT_OVF_IMPORT]  = cnt_inc_t'(overflow_import_q);
   end
 
   // stream watermark, held down to the open time

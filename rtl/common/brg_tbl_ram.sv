@@ -73,21 +73,32 @@ module brg_tbl_ram
   logic                  table_we_q;
   logic [    ADDR_W-1:0] table_addr_q;
   entry_t                table_wdata_q;
-  logic [TBL_DATA_W-1:0] table_rdata_q;
+  entry_t                table_rdata_q;
   logic [    WORD_W-1:0] ram_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_access  <= 1'b0;
       stage_capture <= 1'b0;
-      stage_write   <= 1'b0;
       table_ack     <= 1'b0;
     end else begin
       stage_access  <= table_req;
       stage_capture <= stage_access;
-      stage_write   <= stage_capture && table_we_q && (PACK > 1);
       table_ack     <= stage_capture;
     end
+  end
+
+  // Only a packed table writes back, so an unpacked one has no write stage.
+  if (PACK > 1) begin : g_write_stage
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_write <= 1'b0;
+      end else begin
+        stage_write <= stage_capture && table_we_q;
+      end
+    end
+  end else begin : g_no_write_stage
+    assign stage_write = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -98,18 +109,19 @@ module brg_tbl_ram
     end
   end
 
-  // read-back
+  // read-back, held at the entry width and extended to the data register
   always_ff @(posedge clk) begin
     if (stage_capture) begin
-      if (SIGNED) begin
-        table_rdata_q <= TBL_DATA_W'($signed(pick(ram_rdata, lane_of(table_addr_q))));
-      end else begin
-        table_rdata_q <= TBL_DATA_W'(pick(ram_rdata, lane_of(table_addr_q)));
-      end
+      table_rdata_q <= pick(ram_rdata, lane_of(table_addr_q));
     end
   end
 
-  assign table_rdata = table_rdata_q;
+  if (SIGNED) begin : g_signed_rdata
+    assign table_rdata = TBL_DATA_W'($signed(table_rdata_q));
+  end else begin : g_unsigned_rdata
+    assign table_rdata = TBL_DATA_W'(table_rdata_q);
+  end
+
   assign table_busy  = stage_access || stage_capture || stage_write || table_ack;
 
   // ---------------------------------------------------------------------------

@@ -437,7 +437,6 @@ module brg_match
       removed_q      <= '0;
       push_out_q     <= '0;
       inc_tdc_orphan <= '0;
-      inc_adc_orphan <= '0;
     end else begin
       join_orphans_q <= stage_valid[ST_JOIN] ? old_run : '0;
       adc_orphan_q <= stage_valid[ST_JOIN] && event_ok && !matched;
@@ -448,12 +447,24 @@ module brg_match
       )) + cnt_inc_t'($countones(
           push_out_q
       ));
-      inc_adc_orphan <= cnt_inc_t'(adc_orphan_q);
     end
   end
 
+  // An ADC orphan is one record, so its strobe is registered as one bit.
+  logic adc_orphan_strobe;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      adc_orphan_strobe <= 1'b0;
+    end else begin
+      adc_orphan_strobe <= adc_orphan_q;
+    end
+  end
+
+  assign inc_adc_orphan = cnt_inc_t'(adc_orphan_strobe);
+
   assign count_pending = (join_orphans_q != '0) || adc_orphan_q || (|removed_q) ||
-                         (|push_out_q) || (inc_tdc_orphan != '0) || (inc_adc_orphan != '0);
+                         (|push_out_q) || (inc_tdc_orphan != '0) || adc_orphan_strobe;
 
   assign idle = !(|stage_valid || single_valid_q || hit_valid || fifo_busy || (|purge_valid) ||
                   count_pending || table_busy);
