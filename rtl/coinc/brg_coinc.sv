@@ -84,6 +84,8 @@ module brg_coinc
   brg_coinc_delay u_delay (
       .clk         (gclk),
       .rst_n       (rst_n),
+      .cg_open     (cg_open),
+      .test_cg_en  (test_cg_en),
       .clear       (cmd.time_load),
       .enable      (delayed_run),
       .delay_offset(cfg.delay_offset),

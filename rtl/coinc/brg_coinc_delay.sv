@@ -7,6 +7,8 @@ module brg_coinc_delay
 (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic                        cg_open,
+    input  logic                        test_cg_en,
     input  logic                        clear,
     input  logic                        enable,
     input  logic     [     DELAY_W-1:0] delay_offset,
@@ -85,11 +87,31 @@ module brg_coinc_delay
   assign local_in.crystal = in_beat.single.crystal;
   assign local_in.energy  = in_beat.single.energy;
 
+  // The unit gate opens for every merged beat, so each FIFO has its own gate
+  // that opens only for a push, a pop, reset or a flush of a non-empty FIFO.
+  // The flush is held while the path is off, and an empty FIFO needs none.
+  logic local_clk;
+  logic import_clk;
+
+  brg_clock_gate u_local_gate (
+      .clk        (clk),
+      .enable     (local_push || local_pop || (flush && !local_empty) || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (local_clk)
+  );
+
+  brg_clock_gate u_import_gate (
+      .clk        (clk),
+      .enable     (import_push || import_pop || (flush && !import_empty) || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (import_clk)
+  );
+
   brg_fifo #(
       .DEPTH(LOCAL_DEPTH),
       .WIDTH(LOCAL_W)
   ) u_local_fifo (
-      .clk      (clk),
+      .clk      (local_clk),
       .rst_n    (rst_n),
       .flush    (flush),
       .push     (local_push && !local_full),
@@ -105,7 +127,7 @@ module brg_coinc_delay
       .DEPTH(IMPORT_DEPTH),
       .WIDTH(IMPORT_W)
   ) u_import_fifo (
-      .clk      (clk),
+      .clk      (import_clk),
       .rst_n    (rst_n),
       .flush    (flush),
       .push     (import_push && !import_full),
@@ -117,13 +139,18 @@ module brg_coinc_delay
       .count    (import_count)
   );
 
+  // one drop at most per clock
+  logic drop_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      inc_drop <= '0;
+      drop_q <= 1'b0;
     end else begin
-      inc_drop <= cnt_inc_t'((local_push && local_full) || (import_push && import_full));
+      drop_q <= (local_push && local_full) || (import_push && import_full);
     end
   end
+
+  assign inc_drop = cnt_inc_t'(drop_q);
 
   // ---------------------------------------------------------------------------
   // Frontiers of the two inputs
@@ -254,7 +281,7 @@ module brg_coinc_delay
   assign held = DELAY_HELD_W'(in_valid && !in_beat.wm) + DELAY_HELD_W'(local_count)
               + DELAY_HELD_W'(import_count) + DELAY_HELD_W'(out_valid && !out_beat.wm);
 
-  assign busy = in_valid || pending || select_valid || out_valid || (inc_drop != '0)
+  assign busy = in_valid || pending || select_valid || out_valid || drop_q
               || (local_count != '0) || (import_count != '0);
 
 endmodule
