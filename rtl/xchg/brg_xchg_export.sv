@@ -69,10 +69,10 @@ module brg_xchg_export
   end
 
   // Only the fields are held. The other link bits are zero by the beat format.
-  logic [           1:0] link_type;
-  logic [  SECTOR_W-1:0] link_sector;
-  logic [ CRYSTAL_W-1:0] link_crystal;
-  logic [  ENERGY_W-1:0] link_energy;
+  logic  [          1:0] link_type;
+  logic  [ SECTOR_W-1:0] link_sector;
+  logic  [CRYSTAL_W-1:0] link_crystal;
+  logic  [ ENERGY_W-1:0] link_energy;
   time_t                 link_time;
 
   always_ff @(posedge clk) begin
