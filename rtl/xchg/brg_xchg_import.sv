@@ -248,7 +248,9 @@ module brg_xchg_import
     end
   end
 
-  assign arming = moved_q;
+  // A stop must reach this state even for an import already out of the tree,
+  // which shows no membership change, so the gate opens until it is cleared.
+  assign arming = moved_q || (!active && (stale || wait_valid || behind_armed || frontier_valid));
 
   assign behind_due = behind_armed && active && !stale && starved && frontier_valid
       && coarse_lt(behind_deadline, now);
