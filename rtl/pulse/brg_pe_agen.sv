@@ -83,16 +83,16 @@ module brg_pe_agen
   // ---------------------------------------------------------------------------
   // Step decode
   // ---------------------------------------------------------------------------
-  logic     [STORE_IDX_W-1:0] port0;
-  logic     [STORE_IDX_W-1:0] port1;
-  logic                       port0_read;
-  logic                       port1_read;
-  op_desc_t                   op0;
-  op_desc_t                   op1;
-  capture_e                   capture;
-  logic                       output_end;
-  logic                       final_output;
-  logic                       carry_now;
+  logic          [STORE_IDX_W-1:0] port0;
+  logic          [STORE_IDX_W-1:0] port1;
+  logic                            port0_read;
+  logic                            port1_read;
+  op_desc_t                        op0;
+  pair_op_desc_t                   op1;
+  capture_e                        capture;
+  logic                            output_end;
+  logic                            final_output;
+  logic                            carry_now;
 
   assign final_output = (out_idx == outputs - 1'b1);
   assign carry_now    = carry_use && (tap == '0);
@@ -112,7 +112,7 @@ module brg_pe_agen
         port0_read    = 1'b1;
         output_end    = (tap == len_m1);
         op0.valid     = 1'b1;
-        op0.a_src     = SRC_CUR0;
+        op0.a_src     = A_CUR0;
         op0.b_src     = SRC_ZERO;
         op0.tap       = tap;
         op0.first     = (tap == '0);
@@ -125,7 +125,7 @@ module brg_pe_agen
         port1_read    = !carry_now;
         output_end    = (tap == half - 1'b1);
         op0.valid     = 1'b1;
-        op0.a_src     = SRC_CUR0;
+        op0.a_src     = A_CUR0;
         op0.b_src     = carry_now ? SRC_CARRY : SRC_CUR1;
         op0.tap       = tap;
         op0.first     = (tap == '0);
@@ -150,13 +150,11 @@ module brg_pe_agen
         port0_read = !carry_now;
         port1_read = 1'b1;
         op0.valid  = 1'b1;
-        op0.a_src  = SRC_PREV0;
+        op0.a_src  = A_PREV0;
         op0.b_src  = carry_now ? SRC_CARRY : SRC_CUR0;
         op0.tap    = tap;
         op0.first  = (tap == '0);
         op1.valid  = 1'b1;
-        op1.a_src  = SRC_PREV1;
-        op1.b_src  = SRC_CUR1;
         op1.tap    = tap + 1'b1;
         if (tap == '0) begin
           capture = CAPTURE_PORT1;
@@ -168,7 +166,7 @@ module brg_pe_agen
         port0_read    = !negate;
         output_end    = 1'b1;
         op0.valid     = 1'b1;
-        op0.a_src     = negate ? SRC_ZERO : SRC_CUR0;
+        op0.a_src     = negate ? A_ZERO : A_CUR0;
         op0.b_src     = SRC_ZERO;
         op0.tap       = half;
         op0.first     = (half == '0);
@@ -182,7 +180,7 @@ module brg_pe_agen
         port0_read = 1'b1;
         port1_read = !negate || (half == TAP_W'(1));
         op0.valid  = 1'b1;
-        op0.a_src  = negate ? SRC_ZERO : SRC_CUR1;
+        op0.a_src  = negate ? A_ZERO : A_CUR1;
         op0.b_src  = SRC_ZERO;
         op0.tap    = half;
         op0.first  = (half == TAP_W'(1));
@@ -199,7 +197,7 @@ module brg_pe_agen
         port0_read    = !(carry_use && (half == TAP_W'(1)));
         output_end    = 1'b1;
         op0.valid     = 1'b1;
-        op0.a_src     = SRC_PREV0;
+        op0.a_src     = A_PREV0;
         op0.b_src     = (carry_use && (half == TAP_W'(1))) ? SRC_CARRY : SRC_CUR0;
         op0.tap       = half - 1'b1;
         op0.last      = 1'b1;

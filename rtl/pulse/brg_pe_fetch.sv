@@ -68,12 +68,11 @@ module brg_pe_fetch
   function automatic logic [STORE_WORD_W-1:0] pick(
       input operand_src_e source, input logic [STORE_WORD_W-1:0] word0,
       input logic [STORE_WORD_W-1:0] word1, input logic [STORE_WORD_W-1:0] older0,
-      input logic [STORE_WORD_W-1:0] older1, input logic [STORE_WORD_W-1:0] carried);
+      input logic [STORE_WORD_W-1:0] carried);
     case (source)
       SRC_CUR0:  return word0;
       SRC_CUR1:  return word1;
       SRC_PREV0: return older0;
-      SRC_PREV1: return older1;
       SRC_CARRY: return carried;
       default:   return '0;
     endcase
@@ -82,12 +81,11 @@ module brg_pe_fetch
   function automatic mac_op_t resolve(
       input op_desc_t op, input logic negate, input logic [SLOT_W-1:0] kernel,
       input logic [STORE_WORD_W-1:0] word0, input logic [STORE_WORD_W-1:0] word1,
-      input logic [STORE_WORD_W-1:0] older0, input logic [STORE_WORD_W-1:0] older1,
-      input logic [STORE_WORD_W-1:0] carried);
+      input logic [STORE_WORD_W-1:0] older0, input logic [STORE_WORD_W-1:0] carried);
     mac_op_t result;
     result.valid     = op.valid;
-    result.a_word    = pick(op.a_src, word0, word1, older0, older1, carried);
-    result.b_word    = pick(op.b_src, word0, word1, older0, older1, carried);
+    result.a_word    = pick(operand_src_e'({1'b0, op.a_src}), word0, word1, older0, carried);
+    result.b_word    = pick(op.b_src, word0, word1, older0, carried);
     result.negate    = negate;
     result.kernel    = kernel;
     result.tap       = op.tap;
@@ -108,8 +106,17 @@ module brg_pe_fetch
   mac_op_t deferred;
   mac_op_t deferred_next;
 
-  assign op0 = resolve(r_step.op0, r_step.negate, r_step.kernel, cur0, cur1, prev0, prev1, carry);
-  assign op1 = resolve(r_step.op1, r_step.negate, r_step.kernel, cur0, cur1, prev0, prev1, carry);
+  assign op0 = resolve(r_step.op0, r_step.negate, r_step.kernel, cur0, cur1, prev0, carry);
+
+  assign op1.valid = r_step.op1.valid;
+  assign op1.a_word = prev1;
+  assign op1.b_word = cur1;
+  assign op1.negate = r_step.negate;
+  assign op1.kernel = r_step.kernel;
+  assign op1.tap = r_step.op1.tap;
+  assign op1.first = 1'b0;
+  assign op1.last = 1'b0;
+  assign op1.final_out = 1'b0;
 
   always_comb begin
     issue         = '0;

@@ -34,9 +34,18 @@ package brg_pe_pkg;
     SRC_CUR0  = 3'd1,
     SRC_CUR1  = 3'd2,
     SRC_PREV0 = 3'd3,
-    SRC_PREV1 = 3'd4,
-    SRC_CARRY = 3'd5
+    SRC_CARRY = 3'd4
   } operand_src_e;
+
+  // The first operand of a step's first operation is never the carried
+  // sample, so it is held in two bits. The codes equal those of operand_src_e,
+  // because the operand stage widens it with a zero.
+  typedef enum logic [1:0] {
+    A_ZERO  = 2'd0,
+    A_CUR0  = 2'd1,
+    A_CUR1  = 2'd2,
+    A_PREV0 = 2'd3
+  } a_source_e;
 
   typedef enum logic [1:0] {
     CAPTURE_NONE  = 2'd0,
@@ -45,16 +54,23 @@ package brg_pe_pkg;
     CAPTURE_PREV1 = 2'd3
   } capture_e;
 
-  // one MAC operation as the address generator describes it
+  // first MAC operation of a step as the address generator describes it
   typedef struct packed {
     logic             valid;
-    operand_src_e     a_src;
+    a_source_e        a_src;
     operand_src_e     b_src;
     logic [TAP_W-1:0] tap;
     logic             first;
     logic             last;
     logic             final_out;
   } op_desc_t;
+
+  // Second operation of an odd-length pair step. It is always the older port 1
+  // word times the current port 1 word, and never starts or ends an output.
+  typedef struct packed {
+    logic             valid;
+    logic [TAP_W-1:0] tap;
+  } pair_op_desc_t;
 
   // one read step, up to one even and one odd word
   typedef struct packed {
@@ -63,7 +79,7 @@ package brg_pe_pkg;
     logic              port0_odd;
     capture_e          capture;
     op_desc_t          op0;
-    op_desc_t          op1;
+    pair_op_desc_t     op1;
   } step_desc_t;
 
   // one MAC operation with its samples resolved
