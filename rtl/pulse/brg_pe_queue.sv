@@ -8,6 +8,8 @@ module brg_pe_queue
 (
     input logic                                        clk,
     input logic                                        rst_n,
+    input logic                                        cg_open,
+    input logic                                        test_cg_en,
     input logic                                        reject_both,
     input logic         [PILEUP_LEN_W-1:0]             pileup_len,
     input logic         [  NUM_BLOCKS-1:0][SLOT_W-1:0] block_kernel,
@@ -68,9 +70,38 @@ module brg_pe_queue
   assign head_pileup = entry_pileup[head];
 
   // ---------------------------------------------------------------------------
+  // Clock gates
+  // ---------------------------------------------------------------------------
+  // The queue clock runs only for a trigger, a head evaluation and a pop, so
+  // a head that waits for its window holds its stage registers unclocked. The
+  // write clock runs only for the store writes that the start check tracks.
+  logic queue_clk;
+  logic write_clk;
+  logic queue_enable;
+  logic write_enable;
+  logic eval_load;
+
+  assign queue_enable = !rst_n || cg_open || trig_valid || eval_load || pop;
+  assign write_enable = !rst_n || cg_open || store_we;
+
+  brg_clock_gate u_queue_gate (
+      .clk        (clk),
+      .enable     (queue_enable),
+      .test_enable(test_cg_en),
+      .gclk       (queue_clk)
+  );
+
+  brg_clock_gate u_write_gate (
+      .clk        (clk),
+      .enable     (write_enable),
+      .test_enable(test_cg_en),
+      .gclk       (write_clk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Pointers and occupancy
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!rst_n) begin
       head  <= '0;
       tail  <= '0;
@@ -89,13 +120,13 @@ module brg_pe_queue
   // ---------------------------------------------------------------------------
   // Entries and pile-up flags
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (push) begin
       entry[tail] <= trig;
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!rst_n) begin
       entry_pileup <= '0;
     end else begin
@@ -110,7 +141,7 @@ module brg_pe_queue
 
   // Most recent entry per block, for reject-both. A dropped trigger clears it
   // because the entry in the queue is then no longer the one just before.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!rst_n) begin
       last_valid <= '0;
     end else begin
@@ -134,7 +165,7 @@ module brg_pe_queue
   logic [SAMPLE_IDX_W-1:0] written_index;
   logic [      FILL_W-1:0] fill;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge write_clk) begin
     if (!rst_n) begin
       written_index <= '0;
       fill          <= '0;
@@ -153,14 +184,13 @@ module brg_pe_queue
   // one add, and a pop or an empty queue restarts the count.
   logic [EVAL_CNT_W-1:0] eval_count;
   logic                  eval_done;
-  logic                  eval_load;
   logic [    SLOT_W-1:0] head_kernel;
 
   assign head_kernel = block_kernel[entry[head].block];
   assign eval_done   = (eval_count == EVAL_CNT_W'(EVAL_STAGES));
   assign eval_load   = !empty && !eval_done;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!rst_n || pop || empty) begin
       eval_count <= '0;
     end else if (!eval_done) begin
@@ -178,7 +208,7 @@ module brg_pe_queue
   logic         [   OUT_CNT_W-1:0] e1_outputs;
   logic         [         TAP_W:0] e1_steps_per_output;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (eval_load) begin
       e1_index   <= entry[head].index;
       e1_block   <= entry[head].block;
@@ -216,7 +246,7 @@ module brg_pe_queue
     endcase
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (eval_load) begin
       e2_newest       <= STORE_IDX_W'(e1_index + SAMPLE_IDX_W'(e1_offset));
       e2_ready_index  <= e1_index + SAMPLE_IDX_W'(e1_offset) + SAMPLE_IDX_W'(e1_outputs) - 1'b1;
@@ -232,33 +262,43 @@ module brg_pe_queue
   end
 
   // stage 3, worst-case stalls, ceil(steps / 3) as ((steps + 2) * 171) >> 9
+  // A third of an 8-bit step count fits in 7 bits.
   localparam int THIRD_PROD_W = STEPS_W + 8;
+  localparam int THIRD_W = STEPS_W - 1;
   logic [THIRD_PROD_W-1:0] e2_third_product;
-  logic [     STEPS_W-1:0] e3_third;
+  logic [     THIRD_W-1:0] e3_third;
   logic [     STEPS_W-1:0] e3_steps;
   logic [     STEPS_W-1:0] e2_steps_round;
 
   assign e2_steps_round   = e2_steps + STEPS_W'(2);
   assign e2_third_product = THIRD_PROD_W'(e2_steps_round) * THIRD_PROD_W'(171);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (eval_load) begin
-      e3_third <= STEPS_W'(e2_third_product >> 9);
+      e3_third <= THIRD_W'(e2_third_product >> 9);
       e3_steps <= e2_steps;
     end
   end
 
   // stage 4, oldest age allowed at start
-  logic [SAMPLE_IDX_W-1:0] e4_age_limit;
+  // The quarters stay under 128 (at most 96 for 8-bit steps), so the limit
+  // lies in 384 .. 511 and only its low 7 bits are held.
+  localparam int AGE_LIMIT_W = 7;
+  localparam logic [SAMPLE_IDX_W-1:0] AGE_LIMIT_BASE = SAMPLE_IDX_W'(STORE_DEPTH - (1 << AGE_LIMIT_W));
+
+  logic [ AGE_LIMIT_W-1:0] e4_age_limit;
+  logic [SAMPLE_IDX_W-1:0] age_limit;
   logic [       STEPS_W:0] e3_quarters;
 
   assign e3_quarters = ((STEPS_W + 1)'(e3_steps) + (STEPS_W + 1)'(e3_third) + (STEPS_W + 1)'(4)) >> 2;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge queue_clk) begin
     if (eval_load) begin
-      e4_age_limit <= STALE_BASE - SAMPLE_IDX_W'(e3_quarters);
+      e4_age_limit <= AGE_LIMIT_W'(STALE_BASE - SAMPLE_IDX_W'(e3_quarters));
     end
   end
+
+  assign age_limit = AGE_LIMIT_BASE | SAMPLE_IDX_W'(e4_age_limit);
 
   // ---------------------------------------------------------------------------
   // Start decision
@@ -279,7 +319,7 @@ module brg_pe_queue
 
   // A window reaching back before the first write since reset is stale as
   // well, because those words hold no samples.
-  assign stale = (oldest_age >= e4_age_limit) || (oldest_age >= SAMPLE_IDX_W'(fill));
+  assign stale = (oldest_age >= age_limit) || (oldest_age >= SAMPLE_IDX_W'(fill));
 
   assign pop_pileup = !empty && head_pileup && retire_room;
   assign pop_stale = !empty && !head_pileup && window_ready && stale && retire_room;

@@ -5,7 +5,10 @@
 module brg_pe_queue_checker
   import brg_pkg::*;
   import brg_pe_pkg::*;
-(
+#(
+    parameter int THIRD_W     = STEPS_W,
+    parameter int AGE_LIMIT_W = SAMPLE_IDX_W
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic [QUEUE_COUNT_W-1:0] count,
@@ -81,9 +84,23 @@ module brg_pe_queue_checker
   assert property ((start || pop_stale) |-> !decided_ahead[SAMPLE_IDX_W-1])
   else $error("start before pile-up decisions reached the queue");
 
+  // ---------------------------------------------------------------------------
+  // Held bits of the age limit
+  // ---------------------------------------------------------------------------
+  // The largest quarters value that the stage registers can hold must leave
+  // the limit above 512 - 2^AGE_LIMIT_W, where its upper bits are constant.
+  localparam int QUARTERS_MAX = ((1 << STEPS_W) - 1 + (1 << THIRD_W) - 1 + 4) >> 2;
+
+  if (QUARTERS_MAX >= (1 << AGE_LIMIT_W)) begin : g_age_limit_bits
+    $error("age limit needs more than %0d bits for a margin of %0d", AGE_LIMIT_W, QUARTERS_MAX);
+  end
+
 endmodule
 
-bind brg_pe_queue brg_pe_queue_checker u_queue_checker (
+bind brg_pe_queue brg_pe_queue_checker #(
+    .THIRD_W    (THIRD_W),
+    .AGE_LIMIT_W(AGE_LIMIT_W)
+) u_queue_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .count        (count),

@@ -8,6 +8,8 @@ module brg_pe_retire
 (
     input logic clk,
     input logic rst_n,
+    input logic cg_open,
+    input logic test_cg_en,
 
     // records in queue order
     input  logic       retire_push,
@@ -40,11 +42,29 @@ module brg_pe_retire
   localparam int RESULT_W = $bits(lane_energy_t);
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  // Open for a push or a pop of any queue and for the clock after a release,
+  // which clears the event strobe and the increments.
+  logic retire_clk;
+  logic retire_enable;
+  logic retire_pop;
+
+  assign retire_enable = !rst_n || cg_open || retire_push || start || context_pop || result_push
+                         || retire_pop || event_valid;
+
+  brg_clock_gate u_retire_gate (
+      .clk        (clk),
+      .enable     (retire_enable),
+      .test_enable(test_cg_en),
+      .gclk       (retire_clk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
   logic                              retire_full;
   logic                              retire_empty;
-  logic                              retire_pop;
   pe_retire_t                        retire_head;
   logic                              context_empty;
   logic                              result_empty;
@@ -65,7 +85,7 @@ module brg_pe_retire
       .DEPTH(RETIRE_DEPTH),
       .WIDTH(RETIRE_W)
   ) u_retire_fifo (
-      .clk      (clk),
+      .clk      (retire_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (retire_push),
@@ -81,7 +101,7 @@ module brg_pe_retire
       .DEPTH(INFLIGHT_MAX),
       .WIDTH(CONTEXT_W)
   ) u_context_fifo (
-      .clk      (clk),
+      .clk      (retire_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (start),
@@ -97,7 +117,7 @@ module brg_pe_retire
       .DEPTH(INFLIGHT_MAX),
       .WIDTH(RESULT_W)
   ) u_result_fifo (
-      .clk      (clk),
+      .clk      (retire_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (result_push),
@@ -125,7 +145,7 @@ module brg_pe_retire
   assign retire_room   = !retire_full;
   assign inflight_room = (inflight != INFLIGHT_W'(INFLIGHT_MAX));
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge retire_clk) begin
     if (!rst_n) begin
       inflight <= '0;
     end else begin
@@ -136,21 +156,29 @@ module brg_pe_retire
   // ---------------------------------------------------------------------------
   // Event output
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  logic stale_q;
+  logic pileup_q;
+  logic events_q;
+
+  always_ff @(posedge retire_clk) begin
     if (!rst_n) begin
       event_valid <= 1'b0;
-      inc_stale   <= '0;
-      inc_pileup  <= '0;
-      inc_events  <= '0;
+      stale_q     <= 1'b0;
+      pileup_q    <= 1'b0;
+      events_q    <= 1'b0;
     end else begin
       event_valid <= retire_pop;
-      inc_stale   <= cnt_inc_t'(release_other && (retire_head.status == EV_STALE));
-      inc_pileup  <= cnt_inc_t'(release_other && (retire_head.status == EV_PILEUP));
-      inc_events  <= cnt_inc_t'(release_ok);
+      stale_q     <= release_other && (retire_head.status == EV_STALE);
+      pileup_q    <= release_other && (retire_head.status == EV_PILEUP);
+      events_q    <= release_ok;
     end
   end
 
-  always_ff @(posedge clk) begin
+  assign inc_stale  = cnt_inc_t'(stale_q);
+  assign inc_pileup = cnt_inc_t'(pileup_q);
+  assign inc_events = cnt_inc_t'(events_q);
+
+  always_ff @(posedge retire_clk) begin
     if (retire_pop) begin
       event_data.status <= retire_head.status;
       event_data.block  <= retire_head.block;

@@ -7,6 +7,7 @@ module brg_pe_store
   import brg_pe_pkg::*;
 (
     input logic clk,
+    input logic core_clk,
 
     // ingest writes, every block at one index
     input logic                                     store_we,
@@ -76,7 +77,9 @@ module brg_pe_store
   // ---------------------------------------------------------------------------
   // Read data of the block last read
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  // Reads come only from the address generator, so the core clock is running
+  // whenever these load.
+  always_ff @(posedge core_clk) begin
     if (even_read) begin
       even_block_q <= read_block;
     end

@@ -48,13 +48,17 @@ module brg_pulse_eng
 
   // PE_BUSY takes the enable one clock late from a flop, so that the counter
   // input is not a combinational path from the unit's request pins.
+  logic busy_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inc_busy <= '0;
-    end else begin
-      inc_busy <= cnt_inc_t'(core_enable);
+      busy_q <= 1'b0;
+    end else if (busy_q != core_enable) begin
+      busy_q <= core_enable;
     end
   end
+
+  assign inc_busy = cnt_inc_t'(busy_q);
 
   brg_clock_gate u_core_gate (
       .clk        (clk),
@@ -168,6 +172,7 @@ module brg_pulse_eng
 
   brg_pe_store u_store (
       .clk        (clk),
+      .core_clk   (gclk),
       .store_we   (ingest.store_we),
       .store_index(ingest.store_index[STORE_IDX_W-1:0]),
       .store_word (ingest.store_word),
@@ -195,6 +200,8 @@ module brg_pulse_eng
   brg_pe_queue u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cg_open      (cg_open),
+      .test_cg_en   (test_cg_en),
       .reject_both  (cfg.reject_both),
       .pileup_len   (cfg.pileup_len),
       .block_kernel (cfg.block_kernel),
@@ -301,6 +308,8 @@ module brg_pulse_eng
   brg_pe_retire u_retire (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cg_open      (cg_open),
+      .test_cg_en   (test_cg_en),
       .retire_push  (retire_push),
       .retire_data  (retire_data),
       .retire_room  (retire_room),
