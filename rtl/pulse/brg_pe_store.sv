@@ -50,13 +50,15 @@ module brg_pe_store
   // ---------------------------------------------------------------------------
   // One write stores the eight block words of a sample index. A read fetches
   // only the field of the block being served, so the wrapper clocks only the
-  // macro that holds it.
+  // macro that holds it. The address follows the read request, so between
+  // triggers it holds the last write address instead of returning to the
+  // address generator's after every write.
   assign bank_write[BANK_EVEN] = store_we && !write_odd;
   assign bank_write[BANK_ODD]  = store_we && write_odd;
   assign bank_read[BANK_EVEN]  = even_read;
   assign bank_read[BANK_ODD]   = odd_read;
-  assign bank_addr[BANK_EVEN]  = bank_write[BANK_EVEN] ? write_addr : even_addr;
-  assign bank_addr[BANK_ODD]   = bank_write[BANK_ODD] ? write_addr : odd_addr;
+  assign bank_addr[BANK_EVEN]  = bank_read[BANK_EVEN] ? even_addr : write_addr;
+  assign bank_addr[BANK_ODD]   = bank_read[BANK_ODD] ? odd_addr : write_addr;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     brg_ram_sp #(
