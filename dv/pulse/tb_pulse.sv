@@ -228,6 +228,29 @@ module tb_pulse;
   end
 
   // ---------------------------------------------------------------------------
+  // Gated clock edges
+  // ---------------------------------------------------------------------------
+  longint core_edges = 0;
+  longint queue_edges = 0;
+  longint retire_edges = 0;
+  longint write_edges = 0;
+  longint macro_edges = 0;
+  longint store_writes = 0;
+
+  always @(posedge dut.gclk) core_edges++;
+  always @(posedge dut.u_queue.queue_clk) queue_edges++;
+  always @(posedge dut.u_retire.retire_clk) retire_edges++;
+  always @(posedge dut.u_queue.write_clk) write_edges++;
+  always @(posedge dut.u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].tile_clk) macro_edges++;
+  always @(posedge dut.u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].tile_clk) macro_edges++;
+  always @(posedge dut.u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].tile_clk) macro_edges++;
+  always @(posedge dut.u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].tile_clk) macro_edges++;
+
+  always @(posedge clk) begin
+    if (ingest.store_we) store_writes++;
+  end
+
+  // ---------------------------------------------------------------------------
   // Table access
   // ---------------------------------------------------------------------------
   task automatic table_access(input bit write, input logic [TBL_SEL_W-1:0] sel,
@@ -641,6 +664,50 @@ module tb_pulse;
     if (duty >= 20.0) board.fail("core gate enable duty at 10% load is 20% or more");
   endtask
 
+  // Strobes without triggers clock only the write tracking and the two macros
+  // of the written bank. A trigger after the quiet run must still be served.
+  task automatic test_idle();
+    localparam int QUIET_SAMPLES = 2000;
+    longint core_start;
+    longint queue_start;
+    longint retire_start;
+    longint write_start;
+    longint macro_start;
+    longint writes_start;
+    longint writes;
+    gap_min = 4;
+    gap_max = 4;
+    load_kernel(0, make_kernel(KERNEL_SYMMETRIC, 32, 2, 8));
+    strobes_on = 1;
+    wait_samples(8);
+
+    core_start   = core_edges;
+    queue_start  = queue_edges;
+    retire_start = retire_edges;
+    write_start  = write_edges;
+    macro_start  = macro_edges;
+    writes_start = store_writes;
+    wait_samples(QUIET_SAMPLES);
+    writes = store_writes - writes_start;
+    $display("idle: %0d store writes, gated clock edges core %0d queue %0d retire %0d write %0d macro %0d",
+             writes, core_edges - core_start, queue_edges - queue_start,
+             retire_edges - retire_start, write_edges - write_start, macro_edges - macro_start);
+    if (core_edges != core_start || queue_edges != queue_start || retire_edges != retire_start) begin
+      board.fail("core, queue or retire clock ran without a trigger");
+    end
+    if (write_edges - write_start != writes) begin
+      board.fail($sformatf("%0d write clock edges for %0d store writes", write_edges - write_start,
+                           writes));
+    end
+    if (macro_edges - macro_start != 2 * writes) begin
+      board.fail($sformatf("%0d macro clock edges for %0d store writes", macro_edges - macro_start,
+                           writes));
+    end
+
+    request(next_sample + 2, 0);
+    wait_samples(100);
+  endtask
+
   // equal four-lane sums on different outputs, the earliest must win
   task automatic test_tie();
     pe_kernel unit;
@@ -736,6 +803,7 @@ module tb_pulse;
       "random":         test_random();
       "tie":            test_tie();
       "reject_dropped": test_reject_dropped();
+      "idle":           test_idle();
       default:          $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
