@@ -665,7 +665,8 @@ module tb_pulse;
   endtask
 
   // Strobes without triggers clock only the write tracking and the two macros
-  // of the written bank. A trigger after the quiet run must still be served.
+  // of the written bank. A trigger after the quiet run must still be served,
+  // and with cg_open every gate runs in every clock.
   task automatic test_idle();
     localparam int QUIET_SAMPLES = 2000;
     longint core_start;
@@ -675,6 +676,8 @@ module tb_pulse;
     longint macro_start;
     longint writes_start;
     longint writes;
+    longint cycle_start;
+    longint clocks_open;
     gap_min = 4;
     gap_max = 4;
     load_kernel(0, make_kernel(KERNEL_SYMMETRIC, 32, 2, 8));
@@ -704,6 +707,28 @@ module tb_pulse;
                            writes));
     end
 
+    request(next_sample + 2, 0);
+    wait_samples(100);
+
+    // gates held open
+    @(negedge clk);
+    cg_open      = 1'b1;
+    core_start   = core_edges;
+    queue_start  = queue_edges;
+    retire_start = retire_edges;
+    write_start  = write_edges;
+    cycle_start  = cycle;
+    request(next_sample + 2, 0);
+    wait_samples(100);
+    @(negedge clk);
+    cg_open     = 1'b0;
+    clocks_open = cycle - cycle_start;
+    if (core_edges - core_start != clocks_open || queue_edges - queue_start != clocks_open
+        || retire_edges - retire_start != clocks_open || write_edges - write_start != clocks_open) begin
+      board.fail($sformatf("with cg_open over %0d clocks: core %0d queue %0d retire %0d write %0d edges",
+                           clocks_open, core_edges - core_start, queue_edges - queue_start,
+                           retire_edges - retire_start, write_edges - write_start));
+    end
     request(next_sample + 2, 0);
     wait_samples(100);
   endtask
