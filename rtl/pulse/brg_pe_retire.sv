@@ -44,7 +44,7 @@ module brg_pe_retire
   // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
-  // Open for a push or a pop of any queue and for the clock after a release,
+  // Open for a push or a pop of any FIFO and for the clock after a release,
   // which clears the event strobe and the increments.
   logic retire_clk;
   logic retire_enable;
