@@ -7,6 +7,7 @@ module brg_pe_store
   import brg_pe_pkg::*;
 (
     input logic clk,
+    input logic core_clk,
 
     // ingest writes, every block at one index
     input logic                                     store_we,
@@ -49,13 +50,15 @@ module brg_pe_store
   // ---------------------------------------------------------------------------
   // One write stores the eight block words of a sample index. A read fetches
   // only the field of the block being served, so the wrapper clocks only the
-  // macro that holds it.
+  // macro that holds it. The address follows the read request, so between
+  // triggers it holds the last write address instead of returning to the
+  // address generator's after every write.
   assign bank_write[BANK_EVEN] = store_we && !write_odd;
   assign bank_write[BANK_ODD]  = store_we && write_odd;
   assign bank_read[BANK_EVEN]  = even_read;
   assign bank_read[BANK_ODD]   = odd_read;
-  assign bank_addr[BANK_EVEN]  = bank_write[BANK_EVEN] ? write_addr : even_addr;
-  assign bank_addr[BANK_ODD]   = bank_write[BANK_ODD] ? write_addr : odd_addr;
+  assign bank_addr[BANK_EVEN]  = bank_read[BANK_EVEN] ? even_addr : write_addr;
+  assign bank_addr[BANK_ODD]   = bank_read[BANK_ODD] ? odd_addr : write_addr;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     brg_ram_sp #(
@@ -76,7 +79,9 @@ module brg_pe_store
   // ---------------------------------------------------------------------------
   // Read data of the block last read
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  // Reads come only from the address generator, so the core clock is running
+  // whenever these load.
+  always_ff @(posedge core_clk) begin
     if (even_read) begin
       even_block_q <= read_block;
     end
