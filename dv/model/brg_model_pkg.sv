@@ -454,6 +454,11 @@ package brg_model_pkg;
   // ---------------------------------------------------------------------------
   // Pulse engine: pile-up policy, kernel, peak, baseline correction
   // ---------------------------------------------------------------------------
+  // Start of an ok record, in strobes after its store write, and the clocks added to a
+  // worst-case service, for the latest start the model allows
+  localparam int START_SLACK        = 2;
+  localparam int START_SLACK_CLOCKS = 8;
+
   class brg_pulse_model;
     brg_model_cfg    cfg;
     brg_ingest_model ingest;
@@ -462,6 +467,21 @@ package brg_model_pkg;
     m_event_t        out_q[$];
     int              pileups;
     int              events;
+
+    // earliest and latest store index at which the engine can next start
+    longint          free_lo;
+    longint          free_hi;
+    int              stale_records;
+    int              stale_open;
+    int              open_ids[$];
+    int              stale_ids[$];
+
+    // store index bounds of the start of one record, measured by a test
+    bit              hint_valid;
+    int              hint_block;
+    longint          hint_index;
+    longint          hint_lo;
+    longint          hint_hi;
 
     function new(brg_model_cfg cfg, brg_ingest_model ingest);
       this.cfg    = cfg;
@@ -472,8 +492,15 @@ package brg_model_pkg;
       queue.delete();
       status_q.delete();
       out_q.delete();
-      pileups = 0;
-      events  = 0;
+      pileups       = 0;
+      events        = 0;
+      free_lo       = -1;
+      free_hi       = -1;
+      stale_records = 0;
+      stale_open    = 0;
+      open_ids.delete();
+      stale_ids.delete();
+      hint_valid = 0;
     endfunction
 
     function void push(m_trig_t trig);
@@ -505,10 +532,81 @@ package brg_model_pkg;
       return need;
     endfunction
 
+    // MAC steps of one trigger and its worst-case service in clocks
+    function int steps(int slot);
+      int count;
+      if (cfg.kernel_folded(slot)) count = cfg.kernel_nout(slot) * ((cfg.kernel_len(slot) + 1) / 2);
+      else count = cfg.kernel_nout(slot) * cfg.kernel_len(slot);
+      return (count < 5) ? 5 : count;
+    endfunction
+
+    function int service(int slot);
+      return steps(slot) + (steps(slot) + 2) / 3;
+    endfunction
+
+    function longint window_first(m_trig_t trig);
+      int slot;
+      slot = cfg.block_kernel[trig.block];
+      return trig.index + cfg.kernel_offset(slot) - cfg.kernel_len(slot) + 1;
+    endfunction
+
+    function longint window_last(m_trig_t trig);
+      int slot;
+      slot = cfg.block_kernel[trig.block];
+      return trig.index + cfg.kernel_offset(slot) + cfg.kernel_nout(slot) - 1;
+    endfunction
+
+    // stale rule for a start with the store written through index written, the first
+    // index written since reset being 0
+    function bit window_lost(m_trig_t trig, longint written);
+      int slot;
+      slot = cfg.block_kernel[trig.block];
+      if (window_first(trig) < 0) return 1;
+      return written - window_first(trig) + (service(slot) + 4) / 4 + 1 >= STORE_DEPTH;
+    endfunction
+
+    // The start of a record behind others is known only between the earliest start (its
+    // own readiness, or the previous start plus its MAC steps) and the latest (readiness
+    // or the previous latest start plus a worst-case service, each with slack). A record
+    // is stale when the rule holds at both ends and ok when it holds at neither. Between,
+    // the outcome is open and counted, so that a test can refuse such stimulus.
+    function ev_status_e start_status(m_trig_t trig, ev_status_e status);
+      longint need;
+      longint lo;
+      longint hi;
+      int     slot;
+      if (status != EV_OK) begin
+        if (free_hi >= 0) free_hi++;
+        return status;
+      end
+      slot = cfg.block_kernel[trig.block];
+      need = ready_index(trig);
+      lo   = (free_lo > need) ? free_lo : need;
+      hi   = (free_hi > need + START_SLACK) ? free_hi : need + START_SLACK;
+      if (hint_valid && trig.block == hint_block && trig.index == hint_index) begin
+        if (hint_lo > lo) lo = hint_lo;
+        if (hint_hi < hi) hi = hint_hi;
+      end
+      if (window_lost(trig, lo)) begin
+        stale_records++;
+        stale_ids.push_back(trig.id);
+        free_lo = lo;
+        free_hi = hi + 1;
+        return EV_STALE;
+      end
+      if (window_lost(trig, hi)) begin
+        stale_open++;
+        open_ids.push_back(trig.id);
+      end
+      free_lo = lo + steps(slot) / 4;
+      free_hi = hi + (service(slot) + START_SLACK_CLOCKS + 3) / 4;
+      return EV_OK;
+    endfunction
+
     function void step(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0 && ingest.index >= ready_index(queue[0])) begin
-        ev       = compute(queue[0], status_q[0]);
+        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
         ev.ready = coarse;
         out_q.push_back(ev);
         void'(queue.pop_front());
@@ -520,7 +618,7 @@ package brg_model_pkg;
     function void flush(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0) begin
-        ev       = compute(queue[0], status_q[0]);
+        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
         ev.ready = coarse;
         out_q.push_back(ev);
         void'(queue.pop_front());
@@ -628,27 +726,6 @@ package brg_model_pkg;
       if (!any_written) first_written = index;
       any_written  = 1;
       last_written = index;
-    endfunction
-
-    // worst-case service of a slot in clocks
-    function int service(int slot);
-      int steps;
-      if (cfg.kernel_folded(slot)) steps = cfg.kernel_nout(slot) * ((cfg.kernel_len(slot) + 1) / 2);
-      else steps = cfg.kernel_nout(slot) * cfg.kernel_len(slot);
-      if (steps < 5) steps = 5;
-      return steps + (steps + 2) / 3;
-    endfunction
-
-    function longint window_first(m_trig_t trig);
-      int slot;
-      slot = cfg.block_kernel[trig.block];
-      return trig.index + cfg.kernel_offset(slot) - cfg.kernel_len(slot) + 1;
-    endfunction
-
-    function longint window_last(m_trig_t trig);
-      int slot;
-      slot = cfg.block_kernel[trig.block];
-      return trig.index + cfg.kernel_offset(slot) + cfg.kernel_nout(slot) - 1;
     endfunction
 
     // start conditions other than the four-in-flight limit

@@ -38,6 +38,7 @@ package brg_tb_env_pkg;
     int                expect_import_stale;
     bit [31:0]         ctrl_extra;
     longint unsigned   run_start;
+    longint unsigned   run_start_now;
     longint unsigned   run_cycles;
     bit [31:0]         counters[NUM_CNT];
     string             vector_file;
@@ -303,7 +304,7 @@ package brg_tb_env_pkg;
     endfunction
 
     task load_kernel(int slot, int taps, int offset, int shift,
-                     kernel_type_e kind = KERNEL_SYMMETRIC);
+                     kernel_type_e kind = KERNEL_SYMMETRIC, nout_e nout = NOUT_2);
       int coef[$];
       int desc[$];
       int sumh;
@@ -323,7 +324,7 @@ package brg_tb_env_pkg;
         end
       end
       desc.push_back((int'(kind) << DESC_TYPE_LSB) | ((taps - 1) << DESC_LEN_LSB) |
-                     (offset << DESC_OFFSET_LSB) | (int'(NOUT_2) << DESC_NOUT_LSB) |
+                     (offset << DESC_OFFSET_LSB) | (int'(nout) << DESC_NOUT_LSB) |
                      (shift << DESC_SHIFT_LSB));
       desc.push_back(sumh & 32'h3f_ffff);
       table_write(TBL_COEF, slot * 32, coef);
@@ -388,7 +389,8 @@ package brg_tb_env_pkg;
       reg_write(REG_CTRL, ctrl);
       foreach (imp[i]) imp[i].enable = run && knobs.import_enable[i];
       if (run) begin
-        run_start = vif.cycle;
+        run_start     = vif.cycle;
+        run_start_now = apb.last_now;
       end else begin
         run_cycles = vif.cycle - run_start;
       end
@@ -475,9 +477,13 @@ package brg_tb_env_pkg;
           check_counter(CNT_D_PAIRS + i, model.delayed.count[i], $sformatf("D_%0d", i));
         end
       end
+      check_counter(CNT_STALE, model.pulse.stale_records, "STALE");
+      if (model.pulse.stale_open > 0) begin
+        fail($sformatf("stimulus leaves the stale outcome of %0d records open, first trigger %0d",
+                       model.pulse.stale_open, model.pulse.open_ids[0]));
+      end
       if (!allow_losses) begin
         check_counter(CNT_QUEUE_OVF, 0, "QUEUE_OVF");
-        check_counter(CNT_STALE, 0, "STALE");
         check_counter(CNT_SORT_LATE, 0, "SORT_LATE");
         check_counter(CNT_LOCAL_OVF, 0, "LOCAL_OVF");
       end

@@ -710,6 +710,7 @@ package brg_tb_pkg;
     vif_t             vif;
     int               ready_percent;
     bit [LINK_W-1:0]  beats[$];
+    longint unsigned  nows[$];
 
     function new(vif_t vif);
       this.vif      = vif;
@@ -721,6 +722,7 @@ package brg_tb_pkg;
         @(posedge vif.clk);
         if (vif.rst_n === 1'b1 && vif.m_exp_tvalid === 1'b1 && vif.m_exp_tready === 1'b1) begin
           beats.push_back(vif.m_exp_tdata);
+          nows.push_back(vif.now);
         end
         vif.m_exp_tready <= ($urandom_range(0, 99) < ready_percent);
       end
