@@ -147,6 +147,13 @@ package brg_tb_tests_pkg;
         "delayed_clear_burst": test_delayed_clear_burst();
         "hist_halves":       test_hist_halves();
         "table_neighbours":  test_table_neighbours();
+        "store_shared_words": test_store_shared_words();
+        "stale_store_wrap":  test_stale_store_wrap();
+        "stale_service_limit": test_stale_service_limit();
+        "stale_after_reset": test_stale_after_reset();
+        "slow_rise_reject_both": test_slow_rise_reject_both();
+        "pedestal_from_reset": test_pedestal_from_reset();
+        "idle_time_load":    test_idle_time_load();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -477,6 +484,7 @@ package brg_tb_tests_pkg;
       env.lm.words.delete();
       env.lm.nows.delete();
       env.exp.beats.delete();
+      env.exp.nows.delete();
       env.imp[0].sent_any = 0;
 
       // reset ends between edges so that the first clock carries both accesses
@@ -1523,7 +1531,7 @@ package brg_tb_tests_pkg;
 
     // RUN set with clock gating, lane noise alone and watermarks alone on every import
     task test_idle();
-      localparam int IDLE_US      = 60;
+      localparam int IDLE_US      = 100;
       localparam int TAG_PERIODS  = 3600;
       localparam int MIN_TAGS     = 5;
       longint unsigned t0;
@@ -2548,6 +2556,600 @@ package brg_tb_tests_pkg;
                reached, rounds);
       env.reg_write(REG_CTRL, ctrl);
       env.drain_and_check();
+    endtask
+
+    // ---- sample store shared by blocks, stale rule, idle deadlines -----------------
+
+    // Store index that the next forced strobe of every block takes. The model counts a
+    // strobe at the edge after it is driven, so the count is read two edges after.
+    task align_forced(output longint base);
+      do @(posedge vif.clk); while (vif.cycle % 4 != 1);
+      base = env.model.ingest.index + 1;
+    endtask
+
+    // a forced pulse whose trigger falls on strobe index, with a TDC hit and a partner
+    function void pulse_at(int block, longint base, longint index);
+      int sums[$] = '{0, 600, 900, 700, 450, 280, 170, 100, 60, 30, 10, 0};
+      longint pad;
+      pad = index - 1 - base - longint'(env.scanner.forced[block].size());
+      if (pad < 0) begin
+        env.fail($sformatf("block %0d: strobe %0d is already forced", block, index));
+        return;
+      end
+      repeat (pad) env.scanner.forced[block].push_back(level(0));
+      force_sums(block, sums, 120);
+    endfunction
+
+    // reset with the lanes quiet; registers return to their reset values, tables stay
+    task restart_quiet();
+      env.adc.enable = 0;
+      foreach (env.imp[i]) env.imp[i].enable = 0;
+      repeat (8) @(posedge vif.clk);
+      env.reset();
+      env.lm.words.delete();
+      env.lm.nows.delete();
+      env.exp.beats.delete();
+      env.exp.nows.delete();
+      foreach (env.imp[i]) env.imp[i].sent_any = 0;
+      repeat (4) @(posedge vif.clk);
+      env.configure();
+    endtask
+
+    // trigger of the model with the given id
+    function m_trig_t fired_id(int id);
+      foreach (env.model.ingest.fired[i]) if (env.model.ingest.fired[i].id == id) return env.model.ingest.fired[i];
+      env.fail($sformatf("model: no trigger with id %0d", id));
+      return env.model.ingest.fired[0];
+    endfunction
+
+    // Photon pairs on blocks 1 and 2 (one macro word) and on blocks 2 and 6 (two macros),
+    // zero to five strobes apart, so that each service meets store writes of both parities.
+    task test_store_shared_words();
+      localparam int GROUPS  = 48;
+      localparam int SPACING = 220;
+      int pairs[2][2] = '{'{1, 2}, '{2, 6}};
+      int seen[2][2][2];
+      longint unsigned t;
+      longint unsigned t_second;
+      int p;
+      int a;
+      int b;
+      int delta;
+      m_trig_t first;
+      m_trig_t second;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.load_kernel(5, 32, KERNEL_OFFSET, KERNEL_SHIFT, KERNEL_GENERAL);
+      env.reg_write(REG_BLOCK_KERNEL, {4'(KERNEL_SLOT), 4'd5, {6{4'(KERNEL_SLOT)}}});
+      env.set_run(1);
+      t = vif.now + 400;
+      for (int g = 0; g < GROUPS; g++) begin
+        p        = g % 2;
+        t_second = t + 4 * ((g / 2) % 6) + ((g / 12) % 2);
+        photon(pairs[p][0], (37 * g + 11) % 256, 480.0 + 2.0 * g, t, (613 * g) % 4096);
+        photon(pairs[p][1], (53 * g + 90) % 256, 520.0 - 2.0 * g, t_second, (1301 * g) % 4096);
+        remote(0, t + 1, 300, 505.0);
+        remote(0, t_second + 1, 900, 505.0);
+        t += SPACING + (g % 3);
+      end
+      while (coarse_diff(vif.now, t + 1000) < 0) @(posedge vif.clk);
+      env.drain_and_check();
+
+      // trigger pairs by index parity of the first and parity of the distance
+      foreach (seen[i, j, k]) seen[i][j][k] = 0;
+      for (int i = 0; i + 1 < env.model.ingest.fired.size(); i++) begin
+        first  = env.model.ingest.fired[i];
+        second = env.model.ingest.fired[i+1];
+        delta  = int'(second.index - first.index);
+        if (delta > 6) continue;
+        for (int q = 0; q < 2; q++) begin
+          a = pairs[q][0];
+          b = pairs[q][1];
+          if ((first.block == a && second.block == b) || (first.block == b && second.block == a)) begin
+            seen[q][first.index % 2][delta % 2]++;
+          end
+        end
+      end
+      foreach (seen[q, i, j]) begin
+        $display("blocks %0d and %0d: %0d trigger pairs from an %s index, %s distance", pairs[q][0],
+                 pairs[q][1], seen[q][i][j], i ? "odd" : "even", j ? "odd" : "even");
+        if (seen[q][i][j] == 0) env.fail("a parity case of the trigger pairs was not reached");
+      end
+      if (env.model.local_q.size() < 2 * GROUPS - 4) begin
+        env.fail($sformatf("model: %0d singles from %0d photons", env.model.local_q.size(), 2 * GROUPS));
+      end
+    endtask
+
+    // Eight blocks trigger on two adjacent strobes whose windows straddle the 512-sample
+    // wrap of the store. PILEUP_LEN 255 holds every record for 254 strobes, then the
+    // engine serves them back to back with the general kernel (32 taps, N = 4), so the
+    // last two in the queue find their windows gone. The first four blocks of the queue
+    // alternate between the two macros of a bank from one round to the next.
+    localparam int SLOT_OLD   = 5;
+    localparam int SLOT_YOUNG = 7;
+    localparam int SLOT_LIMIT = 6;
+
+    task setup_chain();
+      env.load_kernel(SLOT_OLD, MAX_TAPS, 0, KERNEL_SHIFT, KERNEL_GENERAL, NOUT_4);
+      env.load_kernel(SLOT_YOUNG, MAX_TAPS, 48, KERNEL_SHIFT, KERNEL_GENERAL, NOUT_4);
+      env.reg_write(REG_PILEUP_LEN, 32'd255);
+      env.reg_write(REG_SORT_LATENCY, 32'd6000);
+      env.reg_write(REG_HIT_TIMEOUT, 32'd30000);
+    endtask
+
+    task test_stale_store_wrap();
+      longint base;
+      longint n;
+      int first_group;
+      int stale_blocks[$];
+      int expected_stale;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      setup_chain();
+      env.reg_write(REG_BLOCK_KERNEL, {4'(SLOT_OLD), 4'(SLOT_OLD), 4'(SLOT_YOUNG), 4'(SLOT_OLD),
+                                       4'(SLOT_OLD), 4'(SLOT_OLD), 4'(SLOT_YOUNG), 4'(SLOT_OLD)});
+      env.set_run(1);
+      repeat (400) @(posedge vif.clk);
+      expected_stale = 0;
+      for (int round = 0; round < 2; round++) begin
+        first_group = (round == 0) ? 0 : 4;
+
+        // windows n - 31 to n + 3 around a multiple of 512
+        align_forced(base);
+        n = ((base + 40) / 512 + 1) * 512 + 16;
+        for (int k = 0; k < 4; k++) pulse_at(first_group + k, base, n);
+        for (int k = 0; k < 4; k++) pulse_at((first_group + 4 + k) % 8, base, n + 1);
+        $display("round %0d: blocks %0d to %0d trigger at index %0d, the others at %0d", round,
+                 first_group, first_group + 3, n, n + 1);
+        while (env.model.ingest.index < n + 254 + 8 * 48) @(posedge vif.clk);
+        repeat (2000) @(posedge vif.clk);
+        expected_stale += 2;
+      end
+      repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+      env.drain_and_check();
+
+      foreach (env.model.pulse.stale_ids[i]) stale_blocks.push_back(fired_id(env.model.pulse.stale_ids[i]).block);
+      $display("stale records of blocks %p, model", stale_blocks);
+      if (stale_blocks != '{6, 7, 2, 3}) env.fail("model: the last two records of each round are not the stale ones");
+      if (env.model.local_q.size() == 0) env.fail("model: no single from the records that straddle the wrap");
+    endtask
+
+    // A record behind six general kernels (32 taps, N = 4) starts with its window whole
+    // but too old to survive its own service. The worst-case service of the specification
+    // cannot place a start that closely, so the chain is measured first through PE_BUSY,
+    // which counts the core gate from each start to its result: one record alone gives
+    // its service plus the result latency, where the service is at least its 128 steps,
+    // and the chain gives the sum of the services plus that latency.
+    task test_stale_service_limit();
+      localparam int CHAIN   = 6;
+      localparam int TARGET  = 6;
+      localparam int STEPS   = 128;
+      localparam int AIM_AGE = 490;
+      longint base;
+      longint n;
+      bit [31:0] busy_before;
+      bit [31:0] busy_after;
+      longint single_clocks;
+      longint chain_clocks;
+      longint lo;
+      longint hi;
+      int offset;
+      m_trig_t stale_one;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      setup_chain();
+      env.load_kernel(SLOT_LIMIT, MAX_TAPS, 0, KERNEL_SHIFT, KERNEL_GENERAL, NOUT_4);
+      env.reg_write(REG_BLOCK_KERNEL, {4'(KERNEL_SLOT), 4'(SLOT_LIMIT), 4'(SLOT_YOUNG), {5{4'(SLOT_OLD)}}});
+      env.set_run(1);
+      repeat (400) @(posedge vif.clk);
+
+      // one record alone, then the chain
+      for (int round = 0; round < 2; round++) begin
+        env.apb.read_counter(CNT_PE_BUSY, busy_before);
+        align_forced(base);
+        n = base + 8;
+        for (int b = 0; b < ((round == 0) ? 1 : CHAIN); b++) pulse_at(b, base, n);
+        while (env.model.ingest.index < n + 254 + CHAIN * 48 + 40) @(posedge vif.clk);
+        env.apb.read_counter(CNT_PE_BUSY, busy_after);
+        if (round == 0) single_clocks = longint'(busy_after - busy_before);
+        else chain_clocks = longint'(busy_after - busy_before);
+      end
+
+      // the singles and their partners leave the sorter and the merge before the stop
+      repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+
+      // The first start comes within two strobes of index n + 254 and the target's start
+      // lies between the chain less the latency and the whole chain. Its window starts at
+      // n + offset - 31.
+      lo = 254 + (chain_clocks - (single_clocks - STEPS)) / 4 - 1;
+      hi = 254 + 2 + (chain_clocks + 3) / 4 + 1;
+      offset = int'((lo + hi) / 2 + 31 - AIM_AGE);
+      $display("PE_BUSY: %0d clocks for one record, %0d for a chain of %0d; target offset %0d, age at start %0d to %0d",
+               single_clocks, chain_clocks, CHAIN, offset, lo + 31 - offset, hi + 31 - offset);
+      if (offset < 0 || offset > 63 || lo + 31 - offset + 44 < STORE_DEPTH || hi + 31 - offset >= STORE_DEPTH) begin
+        env.fail("the measured chain leaves no offset that puts the target between the two limits");
+        offset = (offset < 0) ? 0 : (offset > 63) ? 63 : offset;
+      end
+      stop_and_settle();
+      env.load_kernel(SLOT_LIMIT, MAX_TAPS, offset, KERNEL_SHIFT, KERNEL_GENERAL, NOUT_4);
+      env.set_run(1);
+      repeat (400) @(posedge vif.clk);
+
+      // the same chain with the target behind it
+      align_forced(base);
+      n = base + 8;
+      env.model.pulse.hint_valid = 1;
+      env.model.pulse.hint_block = TARGET;
+      env.model.pulse.hint_index = n;
+      env.model.pulse.hint_lo    = n + lo;
+      env.model.pulse.hint_hi    = n + hi;
+      for (int b = 0; b <= TARGET; b++) pulse_at(b, base, n);
+      while (env.model.ingest.index < n + 254 + (TARGET + 1) * 48 + 40) @(posedge vif.clk);
+      repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+      env.drain_and_check();
+      if (env.model.pulse.stale_ids.size() != 1) begin
+        env.fail($sformatf("model: %0d stale records, the target alone expected",
+                           env.model.pulse.stale_ids.size()));
+      end else begin
+        stale_one = fired_id(env.model.pulse.stale_ids[0]);
+        if (stale_one.block != TARGET) env.fail($sformatf("model: block %0d stale, not the target", stale_one.block));
+      end
+    endtask
+
+    // A trigger four strobes after reset, and triggers whose windows start one strobe
+    // before and exactly at the first store write, with the general kernel (offset 0).
+    task test_stale_after_reset();
+      localparam int EARLY  = 0;
+      localparam int BEFORE = 3;
+      localparam int AT     = 5;
+      longint base;
+      int fresh;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.load_kernel(SLOT_OLD, MAX_TAPS, 0, KERNEL_SHIFT, KERNEL_GENERAL, NOUT_4);
+      foreach (env.scanner.pedestal[l]) env.scanner.pedestal[l] = 2040.0;
+      restart_quiet();
+      env.reg_write(REG_BLOCK_KERNEL, {4'(KERNEL_SLOT), 4'(KERNEL_SLOT), 4'(SLOT_OLD),
+                                       4'(KERNEL_SLOT), 4'(SLOT_OLD), 4'(KERNEL_SLOT),
+                                       4'(KERNEL_SLOT), 4'(SLOT_OLD)});
+      env.set_run(1);
+
+      // forced strobes from the first one after reset
+      base = env.model.ingest.index + 1;
+      if (base != 0) env.fail($sformatf("model: %0d strobes counted before the lanes started", base));
+      pulse_at(EARLY, 0, 4);
+      pulse_at(BEFORE, 0, 30);
+      pulse_at(AT, 0, 31);
+      env.adc.enable = 1;
+      repeat (4 * 400) @(posedge vif.clk);
+      env.drain_and_check();
+
+      if (env.model.pulse.stale_ids.size() != 2 ||
+          fired_id(env.model.pulse.stale_ids[0]).index != 4 ||
+          fired_id(env.model.pulse.stale_ids[1]).index != 30) begin
+        env.fail("model: the triggers at strobes 4 and 30 are not the stale ones");
+      end
+      fresh = 0;
+      foreach (env.model.local_q[i]) if (((env.model.local_q[i].crystal >> 8) & 7) == AT) fresh++;
+      if (fresh != 1) env.fail($sformatf("model: %0d singles from the trigger whose window starts at the first write", fresh));
+    endtask
+
+    // A sum that rises over five strobes under reject-both gives one trigger and keeps its
+    // single. A second photon on a tail still raises a tail trigger, and both go.
+    task test_slow_rise_reject_both();
+      localparam int RAMP = 2;
+      localparam int TAIL = 5;
+      int ramp_photon[$] = '{0, 220, 470, 730, 980, 1180, 1260, 1200, 1010, 830, 670, 540, 430,
+                             340, 270, 210, 160, 120, 90, 60, 40, 20, 0, 0};
+      int tail_photon[$] = '{0, 250, 700, 1000, 1050, 840, 670, 540, 940, 1240, 1260, 1010, 800,
+                             640, 510, 410, 330, 260, 210, 170, 130, 100, 80, 60, 40, 20, 0, 0};
+      int kept;
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.reject_both     = 1;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.reg_write(reg_addr_t'(REG_TRIG_THRESH + 4 * RAMP), 32'd200);
+      env.reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * RAMP), 32'd100);
+      env.reg_write(reg_addr_t'(REG_TRIG_THRESH + 4 * TAIL), 32'd200);
+      env.reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * TAIL), 32'd100);
+      env.reg_write(REG_PILEUP_STEP, 32'd150);
+      repeat (400) @(posedge vif.clk);
+      env.set_run(1);
+
+      force_sums(RAMP, ramp_photon, 200);
+      wait_forced(RAMP);
+      repeat (200) @(posedge vif.clk);
+      expect_counter(CNT_TRIGGERS, 1, "TRIGGERS after the slow rise");
+      expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS after the slow rise");
+
+      force_sums(TAIL, tail_photon, 200);
+      wait_forced(TAIL);
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+      kept = 0;
+      foreach (env.model.local_q[i]) if (((env.model.local_q[i].crystal >> 8) & 7) == RAMP) kept++;
+      $display("slow rise: %0d triggers, %0d tail triggers, %0d pile-up records, %0d single kept",
+               env.model.ingest.triggers, env.model.ingest.tail_triggers, env.model.pulse.pileups, kept);
+      if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 1) begin
+        env.fail("model: not one trigger per photon and one tail trigger");
+      end
+      if (kept != 1) env.fail("model: the slow rise did not keep its single");
+      if (env.model.pulse.pileups != 2) env.fail("model: the tail pair was not rejected as a pair");
+    endtask
+
+    // Block 3 has its pedestal 20 codes above mid-scale on every lane, so from reset its sum
+    // stays at 80, between re-arm (60) and the threshold (120). A photon fires, the block
+    // stays disarmed and frozen until FREEZE_MAX at its reset value lifts the freeze, and a
+    // second photon then fires.
+    task test_pedestal_from_reset();
+      localparam int BLOCK   = 3;
+      localparam int FIRST   = 40;
+      localparam int PROBE   = 500;
+      localparam int SECOND  = 1200;
+      int pulse[$] = '{0, 400, 700, 550, 420, 320, 240, 180, 130, 90, 60, 40, 20, 0};
+      int probe[$] = '{0, 150, 300, 380, 300, 150, 50, 0};
+      longint index;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) env.scanner.pedestal[4*BLOCK+c] = 2068.0;
+      restart_quiet();
+      env.set_run(1);
+
+      // forced strobes of the block from the first one after reset
+      index = 0;
+      repeat (FIRST - 1) begin
+        env.scanner.forced[BLOCK].push_back(level(0));
+        index++;
+      end
+      force_sums(BLOCK, pulse, 120);
+      index += pulse.size();
+      repeat (PROBE - index) env.scanner.forced[BLOCK].push_back(level(0));
+      foreach (probe[i]) env.scanner.forced[BLOCK].push_back(level(probe[i]));
+      index = PROBE + probe.size();
+      repeat (SECOND - index) env.scanner.forced[BLOCK].push_back(level(0));
+      force_sums(BLOCK, pulse, 120);
+      repeat (60) env.scanner.forced[BLOCK].push_back(level(0));
+      env.adc.enable = 1;
+      fork
+        begin
+          repeat (4 * (PROBE + 60)) @(posedge vif.clk);
+          expect_counter(CNT_TRIGGERS, 1, "TRIGGERS with the block frozen");
+          if (env.model.ingest.baseline[4*BLOCK] != 16'h8000) env.fail("model: the baselines moved while frozen");
+        end
+        wait_forced(BLOCK);
+      join
+      repeat (200) @(posedge vif.clk);
+      expect_counter(CNT_TRIGGERS, 2, "TRIGGERS after the freeze lifted");
+      expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS");
+      if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 0) begin
+        env.fail($sformatf("model: %0d triggers, %0d tail triggers", env.model.ingest.triggers,
+                           env.model.ingest.tail_triggers));
+      end
+      repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+      stop_and_settle();
+      check_baselines(BLOCK, "after the freeze lifted");
+    endtask
+
+    // ---- idle with gating, after reset and after a time-base load ----------------------
+    localparam int IDLE_PHASE_US  = 60;
+    localparam int IDLE_TAGS      = 3600;
+    localparam int IDLE_SNAPS     = 7200;
+    localparam int WM_SLACK       = 8;
+    localparam int TAG_LAG        = 4000;
+    localparam int SNAP_SLACK     = 16;
+
+    // watermark spacing of the export beats first to last - 1, taken from one time to another
+    function void check_export_spacing(string phase, int first, int last, longint unsigned from,
+                                       longint unsigned stop_time);
+      longint unsigned previous;
+      longint gap;
+      longint widest;
+      previous = from;
+      widest   = 0;
+      for (int i = first; i < last; i++) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          env.fail($sformatf("%s: export beat %0d is not a watermark", phase, i));
+        end
+        gap = coarse_diff(env.exp.nows[i], previous);
+        if (gap > widest) widest = gap;
+        previous = env.exp.nows[i];
+      end
+      gap = coarse_diff(stop_time, previous);
+      if (gap > widest) widest = gap;
+      $display("%s: %0d export watermarks, widest gap %0d clocks, WM_INTERVAL %0d", phase,
+               last - first, widest, env.mcfg.wm_interval);
+      if (widest > env.mcfg.wm_interval + WM_SLACK) begin
+        env.fail($sformatf("%s: export silent for %0d clocks", phase, widest));
+      end
+    endfunction
+
+    // time tags among list-mode words first to last - 1, due every IDLE_TAGS from t0 and
+    // each written within TAG_LAG of its time
+    function void check_phase_tags(string phase, int first, int last, longint unsigned t0,
+                                   longint unsigned stop_time);
+      int k;
+      longint offset;
+      k = 0;
+      for (int i = first; i < last; i++) begin
+        if (env.lm.words[i][63:62] != LM_TAG || env.lm.words[i][61:58] != TAG_TIME) continue;
+        offset = coarse_diff(longint'(env.lm.words[i][COARSE_W-1:0]), t0);
+        k++;
+        if (offset < k * IDLE_TAGS || offset > k * IDLE_TAGS + 2) begin
+          env.fail($sformatf("%s: time tag %0d at 0x%011h, T0 0x%011h", phase, k,
+                             env.lm.words[i][COARSE_W-1:0], t0));
+        end
+        if (coarse_diff(env.lm.nows[i], t0 + offset) > TAG_LAG) begin
+          env.fail($sformatf("%s: time tag %0d written %0d clocks after its time", phase, k,
+                             coarse_diff(env.lm.nows[i], t0 + offset)));
+        end
+      end
+      $display("%s: %0d time tags from T0 0x%011h", phase, k, t0);
+      if (k < coarse_diff(stop_time, t0) / IDLE_TAGS - 1) env.fail($sformatf("%s: %0d time tags", phase, k));
+    endfunction
+
+    // Periodic snapshots among words first to last - 1, by the arrival of their first word.
+    // The first is checked only against a latest time unless exact is set.
+    function void check_phase_snapshots(string phase, int first, int last, longint unsigned t0,
+                                        longint unsigned stop_time, bit exact);
+      longint unsigned previous;
+      longint gap;
+      int k;
+      previous = t0;
+      k        = 0;
+      for (int i = first; i < last; i++) begin
+        if (env.lm.words[i][63:62] != LM_SNAPSHOT || env.lm.words[i][61:56] != 0) continue;
+        gap = coarse_diff(env.lm.nows[i], previous);
+        k++;
+        if (gap > IDLE_SNAPS + SNAP_SLACK || ((exact || k > 1) && gap < IDLE_SNAPS)) begin
+          env.fail($sformatf("%s: snapshot %0d begins %0d clocks after the %s", phase, k, gap,
+                             (k == 1) ? "start" : "one before"));
+        end
+        previous = env.lm.nows[i];
+      end
+      $display("%s: %0d periodic snapshots", phase, k);
+      if (k < coarse_diff(stop_time, t0) / IDLE_SNAPS - 1 ||
+          coarse_diff(stop_time, previous) > IDLE_SNAPS + SNAP_SLACK + 200) begin
+        env.fail($sformatf("%s: %0d periodic snapshots", phase, k));
+      end
+    endfunction
+
+    task test_idle_time_load();
+      // The export order checker keeps its last beat across a time load, so the preset
+      // lies ahead of the times sent before it.
+      localparam longint unsigned PRESET = 64'h123_4567_89ab;
+      bit [31:0] ctrl_bits;
+      bit [31:0] status;
+      bit [31:0] irq_status;
+      longint unsigned start_a;
+      longint unsigned end_a;
+      longint unsigned start_b;
+      longint unsigned end_b;
+      longint offset_before;
+      int beats_a;
+      int beats_b;
+      int beats_end_a;
+      int beats_end_b;
+      int words_a;
+      int words_load;
+      int words_end;
+      int words;
+      int others;
+      bit done;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = int'(CLOCKS_PER_US);
+      env.bring_up();
+      restart_quiet();
+      env.adc.enable = 1;
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      env.reg_write(REG_TAG_INTERVAL, IDLE_TAGS);
+      env.reg_write(REG_SNAP_INTERVAL, IDLE_SNAPS);
+      ctrl_bits = (32'(1) << CTRL_TAG_EN) | (32'(1) << CTRL_SNAP_PERIODIC);
+      repeat (int'(2 * CLOCKS_PER_US)) @(posedge vif.clk);
+
+      // from reset: RUN, tags and snapshots in one write
+      env.ctrl_extra = ctrl_bits;
+      beats_a = env.exp.beats.size();
+      words_a = env.lm.words.size();
+      env.set_run(1);
+      start_a = env.apb.last_now;
+      repeat (int'(IDLE_PHASE_US * CLOCKS_PER_US)) @(posedge vif.clk);
+      end_a       = vif.now;
+      beats_end_a = env.exp.beats.size();
+
+      // stopped with tags and snapshots still on, the load goes in after a snapshot
+      env.set_run(0);
+      env.reg_write(REG_TIME_PRESET_L, PRESET[31:0]);
+      env.reg_write(REG_TIME_PRESET_H, 32'(PRESET[43:32]));
+      done = 0;
+      for (int attempt = 0; attempt < 3 && !done; attempt++) begin
+        words = env.lm.words.size();
+        while (!(env.lm.words.size() > words && env.lm.words[$][63:62] == LM_SNAPSHOT &&
+                 env.lm.words[$][61:56] == NUM_CNT - 1)) begin
+          @(posedge vif.clk);
+        end
+        env.wait_idle();
+        env.apb.read(REG_STATUS, status);
+        words_load    = env.lm.words.size();
+        offset_before = vif.now_offset;
+        env.reg_write(REG_CMD, 32'(1) << CMD_TIME_LOAD);
+        env.time_loaded(PRESET);
+
+        // the links restart their watermarks from the new time base
+        foreach (env.imp[i]) env.imp[i].sent_any = 0;
+        env.apb.read(REG_IRQ_STATUS, irq_status);
+        if (irq_status[IRQ_TIME_IGNORED]) begin
+          $display("TIME_LOAD ignored, STATUS 0x%08h just before", status);
+          vif.now_offset = offset_before;
+          env.reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_TIME_IGNORED);
+        end else begin
+          done = 1;
+        end
+      end
+      if (!done) begin
+        env.fail("TIME_LOAD ignored three times between snapshots");
+        return;
+      end
+      env.check_time();
+      beats_b = env.exp.beats.size();
+      env.set_run(1);
+      start_b = env.apb.last_now;
+      repeat (int'(IDLE_PHASE_US * CLOCKS_PER_US)) @(posedge vif.clk);
+      end_b       = vif.now;
+      beats_end_b = env.exp.beats.size();
+      words_end   = env.lm.words.size();
+      env.drain_and_check();
+
+      // phase A from the RUN write, phase B with tags from the load and snapshots running on
+      check_export_spacing("after reset", beats_a, beats_end_a, start_a, end_a);
+      check_export_spacing("after the load", beats_b, beats_end_b, start_b, end_b);
+      check_phase_tags("after reset", words_a, words_load, start_a, end_a);
+      check_phase_tags("after the load", words_load, words_end, PRESET, end_b);
+      check_phase_snapshots("after reset", words_a, words_load, start_a, end_a, 1);
+      check_phase_snapshots("after the load", words_load, words_end, PRESET, end_b, 0);
+      others = 0;
+      foreach (env.lm.words[i]) begin
+        if (!(env.lm.words[i][63:62] == LM_SNAPSHOT ||
+              (env.lm.words[i][63:62] == LM_TAG && env.lm.words[i][61:58] == TAG_TIME))) begin
+          others++;
+        end
+      end
+      if (others != 0) env.fail($sformatf("idle: %0d list-mode words other than time tags and snapshots", others));
+      env.scan_list_mode();
+      if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
+        env.fail("idle: triggers on lane noise");
+      end
     endtask
   endclass
 
