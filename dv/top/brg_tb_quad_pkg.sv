@@ -32,8 +32,10 @@ package brg_tb_quad_pkg;
     int         triples;
     int         chip_pairs;
     int         remote_pairs;
+    int         silent;
 
     function new(vif_t vif[CHIP_SECTORS]);
+      silent = -1;
       foreach (vif[k]) begin
         this.vif[k] = vif[k];
         knobs[k]    = new();
@@ -133,6 +135,13 @@ package brg_tb_quad_pkg;
                                $urandom_range(2, 10));
     endfunction
 
+    // a sector other than the silent one and the ones given
+    function int pick_sector(int not_a = -1, int not_b = -1);
+      int k;
+      do k = $urandom_range(0, CHIP_SECTORS - 1); while (k == silent || k == not_a || k == not_b);
+      return k;
+    endfunction
+
     // annihilations across the chip, to other chips, and triples over two sector pairs
     task traffic(int clocks, int mean_gap);
       longint unsigned t;
@@ -143,8 +152,8 @@ package brg_tb_quad_pkg;
       repeat (clocks / mean_gap) begin
         repeat ($urandom_range(mean_gap / 2, 3 * mean_gap / 2)) @(posedge vif[0].clk);
         t = vif[0].now + 300;
-        a = $urandom_range(0, CHIP_SECTORS - 1);
-        b = (a + $urandom_range(1, CHIP_SECTORS - 1)) % CHIP_SECTORS;
+        a = pick_sector();
+        b = pick_sector(a);
         case ($urandom_range(0, 9))
           0, 1, 2, 3: begin
             hit(a, t, $urandom_range(0, 4095));
@@ -160,8 +169,7 @@ package brg_tb_quad_pkg;
             remote_pairs++;
           end
           7, 8: begin
-            c = a;
-            while (c == a || c == b) c = $urandom_range(0, CHIP_SECTORS - 1);
+            c = pick_sector(a, b);
             hit(a, t, $urandom_range(0, 4095));
             hit(b, t + 1, $urandom_range(0, 4095));
             hit(c, t + 2, $urandom_range(0, 4095));
@@ -173,6 +181,17 @@ package brg_tb_quad_pkg;
     endtask
 
     task run_test();
+      string name;
+      if (!$value$plusargs("TEST=%s", name)) name = "four_instances";
+      case (name)
+        "four_instances":     run_chip(100);
+        "four_silent_sector": run_silent(2, 150);
+        default:              $fatal(1, "unknown test %s", name);
+      endcase
+      report();
+    endtask
+
+    task run_chip(int microseconds);
       fork
         env[0].bring_up();
         env[1].bring_up();
@@ -182,7 +201,7 @@ package brg_tb_quad_pkg;
       foreach (env[k]) wire_chip_one_time(k);
       foreach (env[k]) start_links(k);
       foreach (env[k]) env[k].set_run(1);
-      traffic(int'(100 * 360), 90);
+      traffic(int'(microseconds * 360), 90);
       fork
         env[0].drain_and_check();
         env[1].drain_and_check();
@@ -190,8 +209,65 @@ package brg_tb_quad_pkg;
         env[3].drain_and_check();
       join
       check_chip();
-      report();
     endtask
+
+    // One sector sees no photon for the whole run with its gates on, so its export and
+    // the other chips' links into it carry watermarks only. Its peers must never mark it
+    // stale, and their coincidences must not wait for it.
+    localparam int WM_SLACK = 8;
+
+    task run_silent(int sector, int microseconds);
+      longint unsigned last;
+      longint gap;
+      longint widest;
+      int beats;
+      silent = sector;
+      run_chip(microseconds);
+      last   = 0;
+      widest = 0;
+      beats  = 0;
+      foreach (env[sector].exp.beats[i]) begin
+        if (env[sector].exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          fail($sformatf("silent sector exported beat %0d of type %0b", i,
+                         env[sector].exp.beats[i][LINK_TYPE_LSB+:2]));
+        end
+        if (coarse_diff(env[sector].exp.nows[i], env[sector].run_start_now) < 0) continue;
+        if (beats > 0) begin
+          gap = coarse_diff(env[sector].exp.nows[i], last);
+          if (gap > widest) widest = gap;
+        end
+        last = env[sector].exp.nows[i];
+        beats++;
+      end
+      $display("silent sector %0d: %0d export watermarks, widest gap %0d clocks, WM_INTERVAL %0d",
+               sector, beats, widest, env[sector].mcfg.wm_interval);
+      if (widest > env[sector].mcfg.wm_interval + WM_SLACK) fail("the silent sector's export stopped");
+      if (beats < microseconds * 360 / (env[sector].mcfg.wm_interval + WM_SLACK)) begin
+        fail($sformatf("the silent sector exported %0d watermarks in %0d us", beats, microseconds));
+      end
+      for (int k = 0; k < CHIP_SECTORS; k++) begin
+        if (k != sector) check_latency(k);
+      end
+    endtask
+
+    // list-mode word against the later trigger of its pair
+    function void check_latency(int k);
+      longint widest;
+      longint latency;
+      int p;
+      widest = 0;
+      p = 0;
+      foreach (env[k].lm.words[i]) begin
+        if (env[k].lm.words[i][63:62] == LM_PROMPT && p < env[k].model.prompt.pairs.size()) begin
+          latency = coarse_diff(env[k].lm.nows[i], env[k].model.prompt.pairs[p].later);
+          if (latency > widest) widest = latency;
+          p++;
+        end
+      end
+      $display("sector %0d: coincidence latency from the later trigger at most %0d clocks (%.2f us)",
+               4 * k, widest, real'(widest) / 360.0);
+      if (widest > 8 * 360) fail($sformatf("sector %0d: coincidence latency above 8 us", 4 * k));
+    endfunction
 
     // The links of a sector are forked from a task of their own, one level deep. Verilator
     // shares a loop's automatic variable with processes forked inside a nested fork, so
