@@ -283,3 +283,81 @@ the others by working cases through the changed design.
      - None. The same reset cuts the APB access short, so software repeats
        the write.
      - not covered (README known issues)
+
+3 Review of the Power Redesign
+==============================
+
+The changes for idle power (shared store words, clock gates on the sample-rate
+registers of the ingest and on the counters, and the arming of deadlines) were
+worked through in the same way. Findings P1 to P5 are listed below. P3 to P5
+describe failures that the design already guards against, and the table names
+the tests that show the guard at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The first idle estimate counted only the store, the ingest, the counters
+       and leakage. The store change, the ingest gating and the counter gating
+       save about as much at rated load as at idle, which gives about 5.9 mW
+       against 19 mW, or 31%. About 3 mW of idle power had been left out,
+       1.8 mW of it in pulse-engine logic and 0.7 mW in exchange logic.
+     - high
+     - An idle budget of 4.7 mW by part: leakage of 14 macros 1.8 mW, store
+       writes with two macros clocked per strobe 0.5 mW, ingest sample-rate
+       registers and sums 0.6 mW, everything else 1.5 mW. The per-instance
+       power report of the idle run is used to find and cut the idle logic of
+       the pulse engine and the exchange.
+     - make pnr (idle and rated-load power with the per-unit table), and the
+       per-instance idle report with its largest consumers listed in the
+       verification document
+   * - P2
+     - A deadline is loaded only when its frontier moves. After reset or a
+       time-base load, with no pulses, the sorter's watermark deadline, the tag
+       deadline and the snapshot deadline are never armed. No watermark or tag
+       is sent, and the peers never mark the silent import stale.
+     - high
+     - A deadline is armed at reset release, at each time-base load, when RUN
+       rises and at each event that moves it, and in no other clock.
+     - top_idle_time_load (export watermark spacing, time tags and periodic
+       snapshots with gating on, from reset and after a TIME_LOAD),
+       top_four_silent_sector (one sector of four without a
+       photon for 150 us), top_idle (100 us after RUN)
+   * - P3
+     - A pulse whose sum rises over several strobes raises tail triggers on its
+       own rising edge if the step test asks only for a disarmed block. Under
+       reject-both every such single is then lost.
+     - high if unguarded
+     - None needed. A tail trigger needs ``step_ready``, which is set only
+       after a strobe whose rise is at most PILEUP_STEP.
+     - top_slow_rise_reject_both (a rise over five strobes keeps its single, a
+       photon on a tail still rejects both), top_tail_ramp
+   * - P4
+     - If the stale check looked only at the start, a general kernel of 32
+       taps with N = 4 at rated load would start with its oldest sample still
+       stored and read a replaced sample for a later output. After reset, a
+       window that reaches before the first store write would read old words.
+     - high if unguarded
+     - None needed. The age limit is reduced by the strobes that the service
+       takes, and a window that starts before the first store write since
+       reset is stale.
+     - top_stale_service_limit (window whole at start, stale by the service
+       term, start placed from the PE_BUSY figures of the same chain),
+       top_stale_after_reset (triggers four and 30 strobes after reset are
+       stale, one at 31 is not), top_stale_store_wrap, pe_stale
+   * - P5
+     - A baseline that starts below the pedestal holds the sum above re-arm
+       from reset on. The baselines freeze for good and the block never
+       triggers again.
+     - high if unguarded
+     - None needed. Baselines reset to mid-scale, and a freeze is lifted
+       after FREEZE_MAX strobes.
+     - top_pedestal_from_reset (pedestal 20 codes above mid-scale from reset,
+       second trigger after the freeze lifts at the reset value of
+       FREEZE_MAX), top_pedestal_step
