@@ -29,37 +29,80 @@ module brg_adc_ingest
   localparam int STAGE_DIFF = 1;
   localparam int STAGE_PAIR = 2;
   localparam int STAGE_SUM = 3;
+  localparam int STAGE_STATE = 4;
   localparam int NUM_STAGES = 5;
 
   localparam int AGE_W = $clog2(STROBE_PERIOD + 1);
   localparam int LANE_W = $clog2(NUM_LANES);
+  localparam int TRIGGER_COUNT_W = $clog2(NUM_BLOCKS + 1);
+  localparam int OVERFLOW_COUNT_W = $clog2(NUM_BLOCKS);
   localparam logic [ADC_W-1:0] OFFSET_BINARY = 12'h800;
 
-  logic                                  gclk;
-  logic                                  enable;
   logic                                  accept;
   logic                                  strobe_ready;
+  logic                                  strobe_error;
   logic    [       AGE_W-1:0]            strobe_age;
+  logic    [  NUM_STAGES-1:0]            stage_load;
   logic    [  NUM_STAGES-1:0]            stage_valid;
-  logic    [SAMPLE_IDX_W-1:0]            next_index;
   logic    [SAMPLE_IDX_W-1:0]            index_q;
   coarse_t                               coarse_q;
   logic    [   NUM_LANES-1:0][ADC_W-1:0] sample_q;
+  logic    [  NUM_BLOCKS-1:0]            fire;
+  logic    [  NUM_BLOCKS-1:0]            record_load;
   logic    [  NUM_BLOCKS-1:0]            pending_valid;
   logic                                  trig_valid_q;
   logic                                  tbl_ack_q;
 
   // ---------------------------------------------------------------------------
-  // Clock gate
+  // Clock gates
   // ---------------------------------------------------------------------------
-  assign enable = adc_strobe || (|stage_valid) || (|pending_valid) || trig_valid_q ||
-                  tbl.req || tbl_ack_q || cg_open;
+  logic    [  NUM_STAGES-1:0]            stage_clk;
+  logic                                  gclk;
+  logic                                  record_clk;
+  logic                                  decided_clk;
+  logic                                  event_enable;
+  logic                                  decided_enable;
+
+  // stage k loads in the clock after stage k-1, the sample stage on accept
+  assign stage_load = {stage_valid[NUM_STAGES-2:0], accept};
+
+  for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage_gate
+    brg_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (stage_load[stage] || cg_open),
+        .test_enable(test_cg_en),
+        .gclk       (stage_clk[stage])
+    );
+  end
+
+  // Picker, counter strobes and table port. A strobe error opens this gate
+  // too, although nothing here loads on it, because the top-level check
+  // expects every increment of the unit in a clock with this gate open.
+  assign event_enable = (|fire) || (|pending_valid) || trig_valid_q || strobe_error ||
+                        tbl.req || tbl_ack_q || cg_open;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
-      .enable     (enable),
+      .enable     (event_enable),
       .test_enable(test_cg_en),
       .gclk       (gclk)
+  );
+
+  brg_clock_gate u_record_gate (
+      .clk        (clk),
+      .enable     ((|record_load) || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (record_clk)
+  );
+
+  // decided index, one clock after the block state and while records wait
+  assign decided_enable = stage_valid[STAGE_STATE] || (|pending_valid) || trig_valid_q || cg_open;
+
+  brg_clock_gate u_decided_gate (
+      .clk        (clk),
+      .enable     (decided_enable),
+      .test_enable(test_cg_en),
+      .gclk       (decided_clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -67,29 +110,39 @@ module brg_adc_ingest
   // ---------------------------------------------------------------------------
   assign strobe_ready   = strobe_age == AGE_W'(STROBE_PERIOD);
   assign accept         = rst_n && adc_strobe && strobe_ready;
-  assign inc_strobe_err = cnt_inc_t'(rst_n && adc_strobe && !strobe_ready);
+  assign strobe_error   = rst_n && adc_strobe && !strobe_ready;
+  assign inc_strobe_err = cnt_inc_t'(strobe_error);
 
-  always_ff @(posedge gclk) begin
+  // strobe spacing and stage flags, free clock
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       strobe_age  <= AGE_W'(STROBE_PERIOD);
-      next_index  <= '0;
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[NUM_STAGES-2:0], accept};
+      if (stage_load != stage_valid) begin
+        stage_valid <= stage_load;
+      end
       if (accept) begin
         strobe_age <= AGE_W'(1);
-        next_index <= next_index + 1'b1;
       end else if (!strobe_ready) begin
         strobe_age <= strobe_age + 1'b1;
       end
     end
   end
 
-  // Index, time and samples hold until the next accepted strobe, which is
-  // never earlier than the decision stage of this one.
-  always_ff @(posedge gclk) begin
+  // The index resets to all ones, so the first accepted strobe gets index 0.
+  always_ff @(posedge stage_clk[STAGE_SAMPLE]) begin
+    if (!rst_n) begin
+      index_q <= '1;
+    end else if (accept) begin
+      index_q <= index_q + 1'b1;
+    end
+  end
+
+  // Time and samples hold until the next accepted strobe, which is never
+  // earlier than the decision stage of this one.
+  always_ff @(posedge stage_clk[STAGE_SAMPLE]) begin
     if (accept) begin
-      index_q  <= next_index;
       coarse_q <= now;
       sample_q <= adc_data;
     end
@@ -112,13 +165,15 @@ module brg_adc_ingest
   // Block trigger units
   // ---------------------------------------------------------------------------
   baselines_t [NUM_BLOCKS-1:0] baseline;
-  logic       [NUM_BLOCKS-1:0] fire;
   logic       [NUM_BLOCKS-1:0] tail;
   logic       [NUM_BLOCKS-1:0] close;
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     brg_ingest_block u_block (
-        .clk          (gclk),
+        .diff_clk     (stage_clk[STAGE_DIFF]),
+        .pair_clk     (stage_clk[STAGE_PAIR]),
+        .sum_clk      (stage_clk[STAGE_SUM]),
+        .state_clk    (stage_clk[STAGE_STATE]),
         .rst_n        (rst_n),
         .run          (cfg.run),
         .trig_thresh  (cfg.trig_thresh[block]),
@@ -142,11 +197,21 @@ module brg_adc_ingest
   // ---------------------------------------------------------------------------
   // Pending registers and picker
   // ---------------------------------------------------------------------------
-  trig_t [NUM_BLOCKS-1:0] pending;
-  logic  [NUM_BLOCKS-1:0] pick;
-  logic  [NUM_BLOCKS-1:0] overflow;
-  logic  [   BLOCK_W-1:0] pick_block;
-  trig_t                  trig_q;
+
+  // The block number is the register's own position, so it is not stored.
+  typedef struct packed {
+    logic [SAMPLE_IDX_W-1:0] index;
+    coarse_t                 coarse;
+    baselines_t              baseline;
+    logic                    tail;
+    logic                    close;
+  } record_t;
+
+  record_t [NUM_BLOCKS-1:0] pending;
+  logic    [NUM_BLOCKS-1:0] pick;
+  logic    [NUM_BLOCKS-1:0] overflow;
+  logic    [   BLOCK_W-1:0] pick_block;
+  trig_t                    trig_q;
 
   // lowest pending block first
   always_comb begin
@@ -161,23 +226,23 @@ module brg_adc_ingest
     end
   end
 
-  assign overflow = fire & pending_valid & ~pick;
+  assign overflow    = fire & pending_valid & ~pick;
+  assign record_load = fire & ~overflow;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       pending_valid <= '0;
       trig_valid_q  <= 1'b0;
     end else begin
-      pending_valid <= (pending_valid & ~pick) | (fire & ~overflow);
+      pending_valid <= (pending_valid & ~pick) | record_load;
       trig_valid_q  <= |pending_valid;
     end
   end
 
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge record_clk) begin
     for (int block = 0; block < NUM_BLOCKS; block++) begin
-      if (fire[block] && !overflow[block]) begin
+      if (record_load[block]) begin
         pending[block] <= '{
-            block: BLOCK_W'(block),
             index: index_q,
             coarse: coarse_q,
             baseline: baseline[block],
@@ -190,7 +255,14 @@ module brg_adc_ingest
 
   always_ff @(posedge gclk) begin
     if (|pending_valid) begin
-      trig_q <= pending[pick_block];
+      trig_q <= '{
+          block: pick_block,
+          index: pending[pick_block].index,
+          coarse: pending[pick_block].coarse,
+          baseline: pending[pick_block].baseline,
+          tail: pending[pick_block].tail,
+          close: pending[pick_block].close
+      };
     end
   end
 
@@ -203,16 +275,20 @@ module brg_adc_ingest
   logic [SAMPLE_IDX_W-1:0]                   completed_index;
   logic [  NUM_BLOCKS-1:0][SAMPLE_IDX_W-1:0] decided_q;
 
-  // The register delay keeps a record that sits in the picker output out of
-  // the decided range until the queue has taken it.
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge stage_clk[STAGE_STATE]) begin
     if (!rst_n) begin
       completed_index <= '1;
-      decided_q       <= '{default: '1};
+    end else if (stage_valid[STAGE_SUM]) begin
+      completed_index <= index_q;
+    end
+  end
+
+  // The register delay keeps a record that sits in the picker output out of
+  // the decided range until the queue has taken it.
+  always_ff @(posedge decided_clk) begin
+    if (!rst_n) begin
+      decided_q <= '{default: '1};
     end else begin
-      if (stage_valid[STAGE_SUM]) begin
-        completed_index <= index_q;
-      end
       for (int block = 0; block < NUM_BLOCKS; block++) begin
         decided_q[block] <= pending_valid[block] ? pending[block].index - 1'b1 : completed_index;
       end
@@ -224,22 +300,32 @@ module brg_adc_ingest
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
+
+  // The picked block always has room, so at most seven records overflow.
+  logic [ TRIGGER_COUNT_W-1:0] trigger_count;
+  logic [ TRIGGER_COUNT_W-1:0] tail_count;
+  logic [OVERFLOW_COUNT_W-1:0] overflow_count;
+
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      inc_triggers      <= '0;
-      inc_tail_triggers <= '0;
-      inc_pending_ovf   <= '0;
+      trigger_count  <= '0;
+      tail_count     <= '0;
+      overflow_count <= '0;
     end else begin
-      inc_triggers      <= cnt_inc_t'($countones(fire & ~tail));
-      inc_tail_triggers <= cnt_inc_t'($countones(fire & tail));
-      inc_pending_ovf   <= cnt_inc_t'($countones(overflow));
+      trigger_count  <= TRIGGER_COUNT_W'($countones(fire & ~tail));
+      tail_count     <= TRIGGER_COUNT_W'($countones(fire & tail));
+      overflow_count <= OVERFLOW_COUNT_W'($countones(overflow));
     end
   end
+
+  assign inc_triggers      = cnt_inc_t'(trigger_count);
+  assign inc_tail_triggers = cnt_inc_t'(tail_count);
+  assign inc_pending_ovf   = cnt_inc_t'(overflow_count);
 
   // ---------------------------------------------------------------------------
   // Baseline table, read only
   // ---------------------------------------------------------------------------
-  logic [TBL_DATA_W-1:0] tbl_rdata_q;
+  logic [BASELINE_W-1:0] tbl_rdata_q;
   logic [    LANE_W-1:0] tbl_lane;
 
   assign tbl_lane = tbl.addr[LANE_W-1:0];
@@ -254,12 +340,12 @@ module brg_adc_ingest
 
   always_ff @(posedge gclk) begin
     if (tbl.req) begin
-      tbl_rdata_q <= TBL_DATA_W'(baseline[tbl_lane[LANE_W-1:CHANNEL_W]][tbl_lane[CHANNEL_W-1:0]]);
+      tbl_rdata_q <= baseline[tbl_lane[LANE_W-1:CHANNEL_W]][tbl_lane[CHANNEL_W-1:0]];
     end
   end
 
   assign tbl.ack = tbl_ack_q;
-  assign tbl.rdata = tbl_rdata_q;
+  assign tbl.rdata = TBL_DATA_W'(tbl_rdata_q);
 
   assign idle = !(|pending_valid) && !trig_valid_q;
 

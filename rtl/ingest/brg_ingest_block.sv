@@ -5,7 +5,10 @@
 module brg_ingest_block
   import brg_pkg::*;
 (
-    input  logic                                     clk,
+    input  logic                                     diff_clk,
+    input  logic                                     pair_clk,
+    input  logic                                     sum_clk,
+    input  logic                                     state_clk,
     input  logic                                     rst_n,
     input  logic                                     run,
     input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
@@ -47,7 +50,7 @@ module brg_ingest_block
   // ---------------------------------------------------------------------------
 
   // sample minus baseline, per lane
-  always_ff @(posedge clk) begin
+  always_ff @(posedge diff_clk) begin
     if (sample_valid) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         diff[ch] <= $signed({1'b0, sample[ch], {BASE_FRAC_W{1'b0}}}) -
@@ -57,7 +60,7 @@ module brg_ingest_block
   end
 
   // pair sums and tracked baselines
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pair_clk) begin
     if (diff_valid) begin
       pair[0] <= PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
       pair[1] <= PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
@@ -71,7 +74,7 @@ module brg_ingest_block
   // 16 bits signed and the saturation can never act.
   assign total = TOTAL_W'(pair[0]) + TOTAL_W'(pair[1]);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge sum_clk) begin
     if (pair_valid) begin
       sum <= BLOCK_SUM_W'(total >>> BASE_FRAC_W);
     end
@@ -102,7 +105,7 @@ module brg_ingest_block
 
   // The arm and step state tracks the sum even while RUN is low, so that
   // nothing fires on the first strobe after a start in the middle of a pulse.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       armed      <= 1'b1;
       step_armed <= 1'b0;
@@ -120,7 +123,7 @@ module brg_ingest_block
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (sum_valid) begin
       rise_limit <= LIMIT_W'(sum) + LIMIT_W'($signed(pileup_step));
     end
@@ -142,7 +145,7 @@ module brg_ingest_block
   assign limit_hit   = want_freeze && (freeze_count >= freeze_max);
   assign hold        = want_freeze && !limit_hit;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       lifted       <= 1'b0;
       hold_count   <= '0;

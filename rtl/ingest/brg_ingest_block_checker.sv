@@ -78,7 +78,7 @@ module brg_ingest_block_checker
 endmodule
 
 bind brg_ingest_block brg_ingest_block_checker u_block_checker (
-    .clk          (clk),
+    .clk          (state_clk),
     .rst_n        (rst_n),
     .run          (run),
     .freeze_max   (freeze_max),

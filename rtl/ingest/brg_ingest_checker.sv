@@ -75,7 +75,7 @@ module brg_ingest_checker
 endmodule
 
 bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
-    .clk            (gclk),
+    .clk            (clk),
     .rst_n          (rst_n),
     .adc_strobe     (adc_strobe),
     .accept         (accept),
