@@ -39,7 +39,6 @@ module brg_ingest_block
   localparam logic [BASELINE_W-1:0] BASELINE_RESET = 16'h8000;
 
   logic signed [     DIFF_W-1:0] diff       [NUM_CHANNELS];
-  logic        [ BASELINE_W-1:0] candidate  [NUM_CHANNELS];
   logic signed [     PAIR_W-1:0] pair       [           2];
   logic signed [    TOTAL_W-1:0] total;
   logic signed [BLOCK_SUM_W-1:0] sum;
@@ -59,14 +58,11 @@ module brg_ingest_block
     end
   end
 
-  // pair sums and tracked baselines
+  // pair sums
   always_ff @(posedge pair_clk) begin
     if (diff_valid) begin
       pair[0] <= PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
       pair[1] <= PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        candidate[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
-      end
     end
   end
 
@@ -163,9 +159,11 @@ module brg_ingest_block
       end else begin
         hold_count <= '0;
       end
+      // The differences of this strobe are still held here. The next strobe
+      // replaces them one clock after this update at the earliest.
       if (!hold) begin
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-          baseline[ch] <= candidate[ch];
+          baseline[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
         end
       end
     end

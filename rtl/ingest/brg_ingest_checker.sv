@@ -9,6 +9,8 @@ module brg_ingest_checker
     input logic                                          rst_n,
     input logic                                          adc_strobe,
     input logic                                          accept,
+    input logic                                          diff_load,
+    input logic                                          sum_valid,
     input cnt_inc_t                                      inc_strobe_err,
     input logic     [  NUM_BLOCKS-1:0]                   fire,
     input logic     [  NUM_BLOCKS-1:0]                   pending_valid,
@@ -38,6 +40,11 @@ module brg_ingest_checker
 
   a_strobe_not_counted :
   assert property (accept |-> inc_strobe_err == '0);
+
+  // The baseline update reads the differences in the clock of the sum.
+  a_diff_held :
+  assert property (!(diff_load && sum_valid))
+  else $error("differences replaced before the baseline update");
 
   // ---------------------------------------------------------------------------
   // Picker
@@ -79,6 +86,8 @@ bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
     .rst_n          (rst_n),
     .adc_strobe     (adc_strobe),
     .accept         (accept),
+    .diff_load      (stage_valid[STAGE_SAMPLE]),
+    .sum_valid      (stage_valid[STAGE_SUM]),
     .inc_strobe_err (inc_strobe_err),
     .fire           (fire),
     .pending_valid  (pending_valid),
