@@ -90,7 +90,7 @@ module brg_adc_ingest
 
   brg_clock_gate u_record_gate (
       .clk        (clk),
-      .enable     ((|record_load) || cg_open),
+      .enable     ((|fire) || cg_open),
       .test_enable(test_cg_en),
       .gclk       (record_clk)
   );
