@@ -5,7 +5,10 @@
 module brg_ingest_block
   import brg_pkg::*;
 (
-    input  logic                                     clk,
+    input  logic                                     diff_clk,
+    input  logic                                     pair_clk,
+    input  logic                                     sum_clk,
+    input  logic                                     state_clk,
     input  logic                                     rst_n,
     input  logic                                     run,
     input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
@@ -36,7 +39,6 @@ module brg_ingest_block
   localparam logic [BASELINE_W-1:0] BASELINE_RESET = 16'h8000;
 
   logic signed [     DIFF_W-1:0] diff       [NUM_CHANNELS];
-  logic        [ BASELINE_W-1:0] candidate  [NUM_CHANNELS];
   logic signed [     PAIR_W-1:0] pair       [           2];
   logic signed [    TOTAL_W-1:0] total;
   logic signed [BLOCK_SUM_W-1:0] sum;
@@ -47,7 +49,7 @@ module brg_ingest_block
   // ---------------------------------------------------------------------------
 
   // sample minus baseline, per lane
-  always_ff @(posedge clk) begin
+  always_ff @(posedge diff_clk) begin
     if (sample_valid) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         diff[ch] <= $signed({1'b0, sample[ch], {BASE_FRAC_W{1'b0}}}) -
@@ -56,14 +58,11 @@ module brg_ingest_block
     end
   end
 
-  // pair sums and tracked baselines
-  always_ff @(posedge clk) begin
+  // pair sums
+  always_ff @(posedge pair_clk) begin
     if (diff_valid) begin
       pair[0] <= PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
       pair[1] <= PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        candidate[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
-      end
     end
   end
 
@@ -71,7 +70,7 @@ module brg_ingest_block
   // 16 bits signed and the saturation can never act.
   assign total = TOTAL_W'(pair[0]) + TOTAL_W'(pair[1]);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge sum_clk) begin
     if (pair_valid) begin
       sum <= BLOCK_SUM_W'(total >>> BASE_FRAC_W);
     end
@@ -102,7 +101,7 @@ module brg_ingest_block
 
   // The arm and step state tracks the sum even while RUN is low, so that
   // nothing fires on the first strobe after a start in the middle of a pulse.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       armed      <= 1'b1;
       step_armed <= 1'b0;
@@ -120,7 +119,7 @@ module brg_ingest_block
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (sum_valid) begin
       rise_limit <= LIMIT_W'(sum) + LIMIT_W'($signed(pileup_step));
     end
@@ -142,7 +141,7 @@ module brg_ingest_block
   assign limit_hit   = want_freeze && (freeze_count >= freeze_max);
   assign hold        = want_freeze && !limit_hit;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       lifted       <= 1'b0;
       hold_count   <= '0;
@@ -160,9 +159,11 @@ module brg_ingest_block
       end else begin
         hold_count <= '0;
       end
+      // The differences of this strobe are still held here. The next strobe
+      // replaces them one clock after this update at the earliest.
       if (!hold) begin
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-          baseline[ch] <= candidate[ch];
+          baseline[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
         end
       end
     end
