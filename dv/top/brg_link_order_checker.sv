@@ -7,6 +7,7 @@ module brg_link_order_checker
 (
     input logic              clk,
     input logic              rst_n,
+    input logic              time_load,
     input logic              tvalid,
     input logic              tready,
     input logic [LINK_W-1:0] tdata
@@ -21,7 +22,7 @@ module brg_link_order_checker
   assign beat_time = tdata[TIME_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || time_load) begin
       last_valid <= 1'b0;
     end else if (tvalid && tready) begin
       last_valid <= 1'b1;
@@ -32,6 +33,8 @@ module brg_link_order_checker
   default clocking cb @(posedge clk);
   endclocking
 
+  // A time load clears the last beat, so the first beat after a load that
+  // moves time back is not compared with the old time.
   default disable iff (!rst_n); a_known_type :
   assert property (tvalid |-> kind == LINK_SINGLE || kind == LINK_WATERMARK)
   else $error("%m: beat type %b", kind);

@@ -3042,9 +3042,9 @@ package brg_tb_tests_pkg;
     endfunction
 
     task test_idle_time_load();
-      // The export order checker keeps its last beat across a time load, so the preset
-      // lies ahead of the times sent before it.
-      localparam longint unsigned PRESET = 64'h123_4567_89ab;
+      // The preset lies behind the times sent before the load and 10,000 periods
+      // short of the 44-bit wrap, so the idle run after the load crosses the wrap.
+      localparam longint unsigned PRESET = 64'hfff_ffff_d8f0;
       bit [31:0] ctrl_bits;
       bit [31:0] status;
       bit [31:0] irq_status;

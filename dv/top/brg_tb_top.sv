@@ -57,6 +57,7 @@ module brg_tb_top;
   brg_top_port_checker u_top_port_checker (
       .clk         (clk),
       .rst_n       (tb_if.rst_n),
+      .time_sync   (tb_if.time_sync),
       .psel        (tb_if.psel),
       .penable     (tb_if.penable),
       .pwrite      (tb_if.pwrite),

@@ -4,9 +4,11 @@
 
 module brg_top_port_checker
   import brg_pkg::*;
+  import brg_reg_pkg::*;
 (
     input logic                          clk,
     input logic                          rst_n,
+    input logic                          time_sync,
     input logic                          psel,
     input logic                          penable,
     input logic                          pwrite,
@@ -119,17 +121,24 @@ module brg_top_port_checker
   ) u_export (
       .clk   (clk),
       .rst_n (rst_n),
-      .tvalid(m_exp_tvalid),
-      .tready(m_exp_tready),
-      .tdata (m_exp_tdata)
+      .tvalid   (m_exp_tvalid),
+      .tready   (m_exp_tready),
+      .tdata    (m_exp_tdata)
   );
 
+  // time load requests from either source, accepted or not
+  logic time_load;
+
+  assign time_load = time_sync || (apb_done && pwrite && paddr == REG_CMD && pstrb[0] &&
+                                   pwdata[CMD_TIME_LOAD]);
+
   brg_link_order_checker u_export_order (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tvalid(m_exp_tvalid),
-      .tready(m_exp_tready),
-      .tdata (m_exp_tdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_load(time_load),
+      .tvalid   (m_exp_tvalid),
+      .tready   (m_exp_tready),
+      .tdata    (m_exp_tdata)
   );
 
   brg_axis_checker #(
