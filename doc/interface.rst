@@ -1280,17 +1280,43 @@ baselines (to 2048.0). It clears no other table and no data register. The port
 behaviour during reset is given in section 3.9. The block has one reset domain,
 so a reset always applies to the whole block.
 
-Every unit has one clock gate. Its enable is the unit's own activity (a valid
-input, non-empty storage, a table access or command pass, a due timer
-deadline), or the unit's CG_FORCE bit, or CG_ENABLE clear, or reset, or
-``test_cg_en``. Timers compare a stored deadline with the ungated ``now``, so
-an armed timer does not hold a gate open, and a due deadline opens it. The
-ingest and the sample store run on the ungated sample branch. The pulse
-engine's core gate is open only from a trigger's start to its result and for
-table access. PE_BUSY counts every clock in which the core gate enable is
-high, one clock late, including the clocks forced by CG_ENABLE clear or
-CG_FORCE bit 17, so the duty below is measured with CG_ENABLE set and
-CG_FORCE clear.
+Every unit has a clock gate for its core, and storage or register groups with
+their own rate have gates of their own. Each enable is the activity of what
+the gate drives (a valid input, non-empty storage, a table access or command
+pass, a due timer deadline), or the unit's CG_FORCE bit, or CG_ENABLE clear,
+or reset, or ``test_cg_en``. The gates are listed below.
+
+==============  ==============================================================
+Unit            Gates and the clocks in which they open
+==============  ==============================================================
+brg_adc_ingest  one per pipeline stage group (sample, difference, pair, sum,
+                block state), each in the one clock of each strobe in which it
+                loads, and gates for the decided index, the pending records and
+                the picker, which open only for trigger decisions
+brg_pulse_eng   core (trigger start to result, table access), trigger queue
+                (arrival, head check, pop), write tracking (each store write),
+                retire order (record push and pop), and one per store macro
+                (writes clock both macros of a bank, a read only the macro of
+                the block being served)
+brg_xchg        core (beats, a moved frontier, due deadlines, stop), and one
+                for each import FIFO, the local merge FIFO and the export FIFO
+brg_coinc       core, the delay FIFO and the import queue
+brg_csr         register file and table window, and one per counter group,
+                which opens only in a clock with an increment or a clear of one
+                of its counters
+others          one core gate each
+==============  ==============================================================
+
+Only the time base counts on the ungated clock. Every other register on the
+ungated clock loads only in a clock that changes it. Timers compare a stored
+deadline with the ungated ``now``, so an armed timer does not hold a gate open,
+and a due deadline opens it. A deadline is armed at reset release, at each
+time-base load, when RUN rises and at each event that moves it, and in no
+other clock. The pulse engine's core gate is open only from a trigger's start
+to its result and for table access. PE_BUSY counts every clock in which the
+core gate enable is high, one clock late, including the clocks forced by
+CG_ENABLE clear or CG_FORCE bit 17, so the duty below is measured with
+CG_ENABLE set and CG_FORCE clear.
 
 At 10% of rated load the core gate enable must be high in under 20% of clocks.
 It is open about 55 clocks per trigger for the reference kernel, so about 6%
