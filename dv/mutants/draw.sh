@@ -3,7 +3,9 @@
 # draw.sh : draws one-line RTL faults into the mutant table
 # =============================================================================
 # usage: dv/mutants/draw.sh COUNT SEED UNIT...   (appends rows to mutants.tsv)
-# Half of each draw comes from control lines and half from data lines. Each
+# Half of each draw comes from control lines and half from data lines, or all
+# of it from one class when DRAW_CLASS is control or data, so that rows drawn
+# in place of ones that left keep the table's halves. Each
 # line takes the first operator of the fixed list, counted from a place set by
 # its line number, that changes it. These are deliberate test bugs, applied
 # to a copy of the tree only.
@@ -81,6 +83,11 @@ for k in range(len(ops)):
   done < <(printf '%s\n' "$pool" | shuf --random-source=<(rand_src))
 }
 
-emit control $(( (count + 1) / 2 )) "$control"
-emit data $(( count / 2 )) "$data"
+case "${DRAW_CLASS:-}" in
+  control) emit control "$count" "$control" ;;
+  data)    emit data "$count" "$data" ;;
+  '')      emit control $(( (count + 1) / 2 )) "$control"
+           emit data $(( count / 2 )) "$data" ;;
+  *)       echo "DRAW_CLASS must be control or data"; exit 1 ;;
+esac
 echo "table now has $(( $(grep -vc "^#" "$table") - 1 )) rows"
