@@ -154,6 +154,7 @@ package brg_tb_tests_pkg;
         "slow_rise_reject_both": test_slow_rise_reject_both();
         "pedestal_from_reset": test_pedestal_from_reset();
         "idle_time_load":    test_idle_time_load();
+        "gating_modes":      test_gating_modes();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -173,6 +174,25 @@ package brg_tb_tests_pkg;
         remote(0, t + 300 * k + 1, 500, 505.0);
       end
       repeat (3000) @(posedge vif.clk);
+      env.drain_and_check();
+    endtask
+
+    // traffic with every gate open, then with alternate units forced open, then gated
+    task test_gating_modes();
+      localparam int PHASE_US = 40;
+      imports(4, 8'h0f);
+      knobs.local_rate_khz  = 2000;
+      knobs.import_rate_khz = 1000;
+      env.bring_up();
+      env.reg_write(REG_CG_CTRL, 32'd0);
+      env.set_run(1);
+      env.run_traffic(int'(PHASE_US * CLOCKS_PER_US));
+      env.reg_write(REG_CG_CTRL, (32'h555 << CG_FORCE_LSB) | (32'(1) << CG_ENABLE));
+      env.run_traffic(int'(PHASE_US * CLOCKS_PER_US));
+      env.reg_write(REG_CG_CTRL, (32'h2aa << CG_FORCE_LSB) | (32'(1) << CG_ENABLE));
+      env.run_traffic(int'(PHASE_US * CLOCKS_PER_US));
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      env.run_traffic(int'(PHASE_US * CLOCKS_PER_US));
       env.drain_and_check();
     endtask
 
