@@ -13,7 +13,9 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 POWER_LIMIT = 0.25
 SIGNOFF_RE = re.compile(r"^signoff (\S+) (\S+)(?: (\S+))?$")
-POWER_RE = re.compile(r"^power (\S+) ([-+0-9.eE]+)$")
+POWER_RE = re.compile(r"^power (\S+) ([-+0-9.eE]+) (\d+) ([-+0-9.eE]+) ([-+0-9.eE]+)$")
+TESTS = {"idle": "top_idle", "rated": "top_rated_load"}
+DURATION_TOLERANCE = 1e-4
 VERDICT_RE = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
 
 
@@ -70,8 +72,38 @@ def read_power(path):
         match = POWER_RE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: cannot parse {line.strip()!r}")
-        values[match.group(1)] = float(match.group(2))
+        name, watts, cycles, seconds, _ = match.groups()
+        values[name] = (float(watts), int(cycles), float(seconds))
     return values
+
+
+# Each port file starts at time 0, so the window energy is the difference of
+# the file that ends at the window end and the one that ends at its start.
+def window_power(path, window, test):
+    runs = read_power(path)
+    period = window["period_ps"] * 1e-12
+    energy = {}
+    for part in ("start", "end"):
+        name = f"{test}_{part}"
+        if name not in runs:
+            raise ReportError(f"{path}: no power line for {name}")
+        watts, cycles, seconds = runs[name]
+        if cycles != window[test][f"{part}_clock"]:
+            raise ReportError(f"{path}: {name} ran {cycles} clocks, the window file says "
+                              f"{window[test][f'{part}_clock']}")
+        if abs(seconds - cycles * period) > DURATION_TOLERANCE * seconds:
+            raise ReportError(f"{path}: {name} lasted {seconds} s, not {cycles} clocks")
+        energy[part] = watts * cycles * period
+    return (energy["end"] - energy["start"]) / (window["length_clocks"] * period)
+
+
+def read_window(build):
+    path = build / "activity" / "window.json"
+    window = load_json(path)
+    for key in ("period_ps", "offset_clocks", "length_clocks", "idle", "rated"):
+        if key not in window:
+            raise ReportError(f"{path}: no {key}")
+    return window
 
 
 def read_verdict(path):
@@ -84,7 +116,7 @@ def read_verdict(path):
     return word, int(code)
 
 
-def unit_row(build, unit, with_power):
+def unit_row(build, unit, window):
     base = f"asap7/{unit}/base"
     logs = build / "flow" / unit / "logs" / base
     finish_path = logs / "6_report.json"
@@ -123,12 +155,13 @@ def unit_row(build, unit, with_power):
     word, code = read_verdict(build / "eq" / unit / "eq.log")
     row["equivalence"] = "proved" if code == 0 else f"{word.lower()} ({code})"
 
-    if with_power:
-        power = read_power(build / "power" / f"{unit}.log")
-        for test in ("idle", "rated"):
-            if test not in power:
-                raise ReportError(f"{build / 'power' / unit}.log: no power line for {test}")
-            row[f"power_{test}"] = power[test]
+    if window is not None:
+        for test in TESTS:
+            row[f"power_{test}"] = window_power(build / "power" / f"{unit}.log", window, test)
+        top = build / "power" / f"{unit}_idle_top.txt"
+        if not top.is_file():
+            raise ReportError(f"missing {top}")
+        row["idle_top"] = top.read_text()
 
     failures = []
     if row["drc"]:
@@ -155,9 +188,17 @@ def main():
 
     rows = []
     errors = []
-    for unit in args.units:
+    window = None
+    if args.power:
         try:
-            rows.append(unit_row(args.build, unit, args.power))
+            window = read_window(args.build)
+        except ReportError as error:
+            errors.append(str(error))
+    for unit in args.units:
+        if args.power and window is None:
+            break
+        try:
+            rows.append(unit_row(args.build, unit, window))
         except ReportError as error:
             errors.append(str(error))
 
@@ -175,21 +216,42 @@ def main():
 
     status = 0
     if args.power and rows and len(rows) == len(args.units):
+        period_us = window["period_ps"] * 1e-6
+        print()
+        print(f"Power at WC from the routed units, over a window of {window['length_clocks']} "
+              f"clocks ({window['length_clocks'] * period_us:.1f} us).")
+        print("The rated-load window starts at the first list-mode handshake after the clock "
+              f"that sets RUN, {window['offset_clocks']} clocks")
+        print(f"({window['offset_clocks'] * period_us:.2f} us) after it. The idle window starts "
+              "the same number of clocks after its own RUN clock.")
+        print("Each unit replays its input ports from time 0 twice, up to the window start and "
+              "up to its end,")
+        print("and the window power is the difference of the two energies over the window "
+              "length.")
+        for test, name in TESTS.items():
+            part = window[test]
+            print(f"  {name:<16}RUN clock {part['run_clock']:>8}   window clocks "
+                  f"{part['start_clock']:>8} to {part['end_clock']:>8}   "
+                  f"({part['start_clock'] * period_us:.2f} us to "
+                  f"{part['end_clock'] * period_us:.2f} us)")
         idle = sum(row["power_idle"] for row in rows)
         rated = sum(row["power_rated"] for row in rows)
+        print()
+        for row in rows:
+            print(f"{row['unit']:<16}idle {row['power_idle'] * 1e3:8.3f} mW   "
+                  f"rated {row['power_rated'] * 1e3:8.3f} mW")
         if rated <= 0:
             errors.append("rated-load power is not positive")
         else:
             ratio = idle / rated
             verdict = "pass" if ratio < POWER_LIMIT else "FAIL"
-            print()
-            for row in rows:
-                print(f"{row['unit']:<16}idle {row['power_idle'] * 1e3:8.3f} mW   "
-                      f"rated {row['power_rated'] * 1e3:8.3f} mW")
             print(f"\nidle power {idle * 1e3:.3f} mW, rated-load power {rated * 1e3:.3f} mW, "
                   f"ratio {100 * ratio:.1f}% (limit {100 * POWER_LIMIT:.0f}%): {verdict}")
             if ratio >= POWER_LIMIT:
                 status = 1
+        for row in rows:
+            print()
+            print(row["idle_top"].rstrip())
 
     for error in errors:
         print(f"error: {error}", file=sys.stderr)

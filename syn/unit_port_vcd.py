@@ -1,17 +1,29 @@
 #!/usr/bin/env python3
 # =============================================================================
-# unit_port_vcd.py : one unit's input ports from a top-level VCD
+# unit_port_vcd.py : unit input ports from a top-level VCD
 # =============================================================================
+"""Cut the input ports of each unit out of a testbench dump.
 
+Each unit gets two port dumps that start at time 0: one that ends at the
+window start and one that ends at the window end. The first is a byte prefix
+of the second, so that the energy of the window is the difference of the two.
+"""
+
+import argparse
+import json
 import re
 import sys
 from pathlib import Path
 
 INSTANCE_RE = re.compile(r"^\s*(brg_\w+)\s+(u_\w+)\s*\(")
 CONNECT_RE = re.compile(r"^\s*\.(\w+)\s*\(\s*(\w+)\.\w+\s*\)")
-CLOCK_HALF_PS = 1389
-RESET_CYCLES = 16
 INPUT_RE = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
+DESIGN_SCOPE = "brg_tb_top/u_dut"
+TOP_SOURCE = "rtl/top/brg_top.sv"
+
+
+class CutError(Exception):
+    pass
 
 
 # An interface port (events.valid) is found in the scope of the interface
@@ -19,6 +31,7 @@ INPUT_RE = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 def interface_links(top_source, unit):
     links = {}
     inside = False
+    instance = None
     for line in Path(top_source).read_text().splitlines():
         match = INSTANCE_RE.match(line)
         if match:
@@ -31,7 +44,7 @@ def interface_links(top_source, unit):
             match = CONNECT_RE.match(line)
             if match:
                 links[match.group(1)] = match.group(2)
-    raise SystemExit(f"{top_source}: no instance of {unit}")
+    raise CutError(f"{top_source}: no instance of {unit}")
 
 
 def netlist_inputs(netlist, unit):
@@ -46,15 +59,14 @@ def netlist_inputs(netlist, unit):
                 width = int(high) - int(low) + 1 if high is not None else 1
                 inputs.append((name.lstrip("\\"), width))
     if not inputs:
-        raise SystemExit(f"{netlist}: no input ports of {unit}")
+        raise CutError(f"{netlist}: no input ports of {unit}")
     return inputs
 
 
-def read_header(vcd):
+def read_header(handle):
     variables = {}
     scopes = []
     preamble = []
-    handle = open(vcd)
     for line in handle:
         words = line.split()
         if not words:
@@ -68,26 +80,21 @@ def read_header(vcd):
             variables["/".join(scopes + [name])] = (code, width)
         elif words[0] == "$enddefinitions":
             break
-        elif not scopes:
+        elif not scopes and words[0] != "$date":
             preamble.append(line)
-    return handle, preamble, variables
+    return preamble, variables
 
 
-def main():
-    if len(sys.argv) != 6:
-        raise SystemExit("usage: unit_port_vcd.py IN.vcd DESIGN_SCOPE UNIT NETLIST OUT.vcd")
-    vcd, design, unit, netlist, out = sys.argv[1:]
-    instance, links = interface_links("rtl/top/brg_top.sv", unit)
-    handle, preamble, variables = read_header(vcd)
-
+def unit_ports(unit, netlist, variables, vcd):
+    instance, links = interface_links(TOP_SOURCE, unit)
     chosen = []
     missing = []
     for name, width in netlist_inputs(netlist, unit):
         if "." in name:
             port, member = name.split(".", 1)
-            path = f"{design}/{links.get(port, '?')}/{member}"
+            path = f"{DESIGN_SCOPE}/{links.get(port, '?')}/{member}"
         else:
-            path = f"{design}/{instance}/{name}"
+            path = f"{DESIGN_SCOPE}/{instance}/{name}"
         if path not in variables:
             missing.append(f"{name} ({path})")
             continue
@@ -97,64 +104,113 @@ def main():
             continue
         chosen.append((name, code, width))
     if missing:
-        raise SystemExit(f"{vcd}: inputs of {unit} not found: " + ", ".join(missing))
+        raise CutError(f"{vcd}: inputs of {unit} not found: " + ", ".join(missing))
+    if not any(name == "clk" for name, _, _ in chosen):
+        raise CutError(f"{vcd}: {unit} has no clk input")
+    return chosen
 
-    codes = {code for _, code, _ in chosen}
-    clock = next(code for name, code, _ in chosen if name == "clk")
-    reset = next(code for name, code, _ in chosen if name == "rst_n")
 
-    with open(out, "w") as target:
-        target.writelines(line for line in preamble if not line.startswith("$date"))
-        target.write(f"$scope module {unit} $end\n")
+class PortFile:
+    def __init__(self, path, unit, preamble, chosen):
+        self.path = path
+        self.handle = open(path, "w")
+        self.codes = {code for _, code, _ in chosen}
+        self.pending = None
+        self.start_bytes = None
+        self.handle.writelines(preamble)
+        self.handle.write(f"$scope module {unit} $end\n")
         for name, code, width in chosen:
             suffix = f" [{width - 1}:0]" if width > 1 else ""
-            target.write(f"$var wire {width} {code} {name}{suffix} $end\n")
-        target.write("$upscope $end\n$enddefinitions $end\n")
+            self.handle.write(f"$var wire {width} {code} {name}{suffix} $end\n")
+        self.handle.write("$upscope $end\n$enddefinitions $end\n")
 
-        start = None
-        first_values = []
-        in_first = True
-        body = []
+    def change(self, code, line):
+        if code in self.codes:
+            if self.pending is not None:
+                self.handle.write(self.pending)
+                self.pending = None
+            self.handle.write(line)
+
+    def mark(self, line):
+        self.handle.write(line)
+        self.pending = None
+        self.handle.flush()
+        return self.handle.tell()
+
+
+def cut(vcd, window, units, netlists, out_dir, test):
+    start_ps = window["start_ps"]
+    end_ps = window["end_ps"]
+    with open(vcd) as handle:
+        preamble, variables = read_header(handle)
+        files = {}
+        for unit in units:
+            chosen = unit_ports(unit, netlists / unit / f"{unit}.v", variables, vcd)
+            files[unit] = PortFile(out_dir / f"{unit}_{test}_end.vcd", unit, preamble, chosen)
+
+        # Timestamps without a change of the unit's inputs are left out, but
+        # the window start and end are written to every file.
+        reached = None
+        started = False
         for line in handle:
-            # $dumpoff sets every signal to x, which is no activity of the test
-            if line.startswith("$dumpoff"):
+            first = line[0]
+            if first == "#":
+                time = int(line[1:])
+                if time >= start_ps and not started:
+                    if time != start_ps:
+                        raise CutError(f"{vcd}: no value change at the window start {start_ps}")
+                    for part in files.values():
+                        part.start_bytes = part.mark(line)
+                    started = True
+                    continue
+                if time >= end_ps:
+                    reached = time
+                    break
+                for part in files.values():
+                    part.pending = line
+                continue
+            if first in "01xXzZ":
+                code = line[1:].strip()
+            elif first in "bBrR":
+                code = line.split()[1]
+            elif line.startswith("$dumpoff"):
                 break
-            if not line.strip() or line.startswith("$"):
-                continue
-            if line[0] == "#":
-                if start is None:
-                    start = int(line[1:])
-                elif in_first:
-                    in_first = False
-                body.append(line)
-                continue
-            code = line.split()[1] if line[0] in "bBrR" else line[1:].strip()
-            if code not in codes:
-                continue
-            if in_first:
-                first_values.append((code, line))
-            body.append(line)
-        if start is None:
-            raise SystemExit(f"{vcd}: no value section")
-
-        # The dump starts at the RUN edge, long after reset. Reset clocks with
-        # the first input values are put in front, so that a replay of the
-        # netlist starts from the reset state and not from an arbitrary one.
-        begin = start - 2 * RESET_CYCLES * CLOCK_HALF_PS
-        target.write(f"#{begin}\n")
-        for code, line in first_values:
-            if code == clock:
-                target.write(f"1{clock}\n")
-            elif code == reset:
-                target.write(f"0{reset}\n")
             else:
-                target.write(line)
-        for half in range(1, 2 * RESET_CYCLES):
-            target.write(f"#{begin + half * CLOCK_HALF_PS}\n{half % 2 ^ 1}{clock}\n")
-        target.writelines(body)
-    handle.close()
-    print(f"{out}: {len(chosen)} inputs of {unit}")
+                continue
+            for part in files.values():
+                part.change(code, line)
+
+        if reached != end_ps:
+            raise CutError(f"{vcd}: the dump ends before the window end {end_ps}")
+        for unit, part in files.items():
+            part.mark(f"#{end_ps}\n")
+            part.handle.close()
+            with open(part.path, "rb") as whole:
+                prefix = whole.read(part.start_bytes)
+            (out_dir / f"{unit}_{test}_start.vcd").write_bytes(prefix)
+            print(f"{unit} {test}: {part.path} and {unit}_{test}_start.vcd, "
+                  f"{len(part.codes)} input signals")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("vcd", type=Path, help="testbench dump")
+    parser.add_argument("window", type=Path, help="window file of activity_window.py")
+    parser.add_argument("test", choices=("idle", "rated"))
+    parser.add_argument("netlists", type=Path, help="folder with UNIT/UNIT.v")
+    parser.add_argument("out_dir", type=Path)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    try:
+        window = json.loads(args.window.read_text())[args.test]
+        args.out_dir.mkdir(parents=True, exist_ok=True)
+        cut(args.vcd, window, args.units, args.netlists, args.out_dir, args.test)
+    except (CutError, OSError, KeyError, ValueError) as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

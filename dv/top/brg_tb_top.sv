@@ -10,7 +10,7 @@ module brg_tb_top;
   import brg_tb_tests_pkg::*;
 
   localparam longint DEFAULT_WATCHDOG = 4_000_000;
-  localparam longint DEFAULT_VCD_US   = 20;
+  localparam longint DEFAULT_VCD_US   = 100;
 
   logic clk = 1'b0;
 
@@ -105,23 +105,40 @@ module brg_tb_top;
   // ---------------------------------------------------------------------------
   // Activity dump
   // ---------------------------------------------------------------------------
-  // The dump starts at the edge that sets RUN, so the configuration writes and
-  // table loading stay out of the switching activity. This block comes after the
-  // test's, so that the test thread keeps its random seed.
+  // The dump runs from time 0, so that reset, configuration and table loading
+  // are in it, and holds only the scopes in which the unit ports are found.
+  // This block comes after the test's, so that the test thread keeps its random
+  // seed.
   initial begin
     string  vcd_file;
     longint vcd_us;
     if ($value$plusargs("VCD=%s", vcd_file)) begin
       if (!$value$plusargs("VCD_US=%d", vcd_us)) vcd_us = DEFAULT_VCD_US;
-      @(posedge tb_if.run);
-      $display("activity dump of u_dut to %s for %0d us from cycle %0d", vcd_file, vcd_us,
-               tb_if.cycle);
       $dumpfile(vcd_file);
-      $dumpvars(0, u_dut);
-      repeat (vcd_us * longint'(CLOCKS_PER_US)) @(posedge clk);
+      $dumpvars(0, clk, tb_if.run, tb_if.m_lm_tvalid, tb_if.m_lm_tready);
+
+      // unit instances
+      $dumpvars(1, u_dut.u_adc_ingest, u_dut.u_pulse_eng, u_dut.u_anger, u_dut.u_energy,
+                u_dut.u_tdc, u_dut.u_match, u_dut.u_sort, u_dut.u_xchg, u_dut.u_coinc, u_dut.u_lm,
+                u_dut.u_csr);
+
+      // interfaces between the units
+      $dumpvars(1, u_dut.ingest_link, u_dut.event_link, u_dut.anger_link, u_dut.energy_link,
+                u_dut.hit_link, u_dut.single_link, u_dut.sorted_link, u_dut.merged_link,
+                u_dut.coinc_link, u_dut.tbl_ingest, u_dut.tbl_pulse, u_dut.tbl_anger,
+                u_dut.tbl_energy, u_dut.tbl_tdc, u_dut.tbl_match);
+      $display("activity dump of the unit ports to %s", vcd_file);
+
+      @(posedge tb_if.run);
+      $display("activity: RUN set in cycle %0d, dump ends %0d us later", tb_if.cycle, vcd_us);
+      fork
+        repeat (vcd_us * longint'(CLOCKS_PER_US)) @(posedge clk);
+        @(negedge tb_if.run);
+      join_any
+      disable fork;
       $dumpoff;
       $dumpflush;
-      $display("activity dump ended at cycle %0d", tb_if.cycle);
+      $display("activity dump ended at cycle %0d, RUN %0d", tb_if.cycle, tb_if.run);
     end
   end
 
