@@ -4,12 +4,12 @@
 # =============================================================================
 # usage: tools/pnr_activity.sh ; VCDs in build/pnr/activity/
 # The tests top_idle and top_rated_load come from dv/top/tests.list and dump
-# the design instance from the clock that sets RUN (+VCD, +VCD_US).
+# the unit ports from time 0 until +VCD_US after the clock that sets RUN.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=build/pnr/activity
-vcd_us=${PNR_VCD_US:-10}
+vcd_us=${PNR_VCD_US:-80}
 mkdir -p "$out"
 
 run_activity() {
@@ -27,7 +27,7 @@ run_activity() {
     return 1
   fi
   grep -q '^TEST PASSED' "$out/$kind.log" || { echo "$test: no TEST PASSED"; return 1; }
-  grep -q 'activity dump ended' "$out/$kind.log" || { echo "$test: no activity dump"; return 1; }
+  grep -q 'activity dump ended' "$out/$kind.log" || { echo "$test: no end of the activity dump"; return 1; }
   [[ -s $out/$kind.vcd ]] || { echo "$test: empty VCD"; return 1; }
   echo "$test: $out/$kind.vcd"
 }
