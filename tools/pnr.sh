@@ -92,12 +92,15 @@ if [[ $power_status == 0 ]]; then
     "${PNR_WINDOW_US:-50}" "$build/activity/window.json" || power_status=1
 fi
 if [[ $power_status == 0 ]]; then
+  cuts=()
   for test in idle rated; do
     python3 syn/unit_port_vcd.py "$build/activity/$test.vcd" "$build/activity/window.json" \
       "$test" "$build/units" "$build/power" "${units[@]}" > "$build/power/cut_$test.log" 2>&1 &
+    cuts+=($!)
   done
-  wait -n || power_status=1
-  wait -n || power_status=1
+  for cut in "${cuts[@]}"; do
+    wait "$cut" || power_status=1
+  done
   [[ $power_status == 0 ]] || echo "port cut failed, see $build/power/cut_*.log"
   step_done "window and port cut"
 fi
