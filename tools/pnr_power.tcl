@@ -25,6 +25,7 @@ puts [format "period %s" [get_property [get_clocks clk] period]]
 # count and duration are needed to turn the average power into energy.
 foreach {name vcd} $::env(POWER_VCDS) {
   set profile $out/${unit}_$name.profile
+  set begin [clock seconds]
   report_power_profile -input_vcd $vcd -scope $unit -port_nets > $profile
   set handle [open $profile]
   set text [read $handle]
@@ -40,6 +41,7 @@ foreach {name vcd} $::env(POWER_VCDS) {
   report_power
   set total [lindex [sta::design_power [sta::cmd_scene]] 3]
   puts [format "power %s %.9e %d %s %s" $name $total $cycles $seconds $joules]
+  puts [format "replay of %s took %d s" $name [expr {[clock seconds] - $begin}]]
 
   # every instance, for the largest consumers of the idle window
   if {[string match idle_* $name]} {
