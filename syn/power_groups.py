@@ -304,10 +304,10 @@ def window_power(build, unit, test, period_s):
 
 def table(title, rows, total):
     lines = [title, "",
-             f"{'consumer':<56}{'cells':>7}{'total uW':>11}{'leakage uW':>12}{'share':>8}",
-             "-" * 94]
+             f"{'consumer':<72}{'cells':>7}{'total uW':>11}{'leakage uW':>12}{'share':>8}",
+             "-" * 110]
     for label, cells_count, values in rows:
-        lines.append(f"{label[:55]:<56}{cells_count:>7}{values['total'] * 1e6:>11.2f}"
+        lines.append(f"{label[:71]:<72}{cells_count:>7}{values['total'] * 1e6:>11.2f}"
                      f"{values['leakage'] * 1e6:>12.2f}{100 * values['total'] / total:>7.1f}%")
     return lines
 
