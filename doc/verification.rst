@@ -324,13 +324,14 @@ other bin of its word fails at once.
 2.4 Activity dumps
 ------------------
 
-The top testbench writes a VCD file of the design instance ``u_dut`` and its
-whole hierarchy when it is given ``+VCD=<file>``. The dump starts at the edge
-that sets CTRL.RUN and stops after ``+VCD_US=<n>`` microseconds (20 unless
-given). The layout flow takes idle and rated-load switching activity from
-``top_idle`` and ``top_rated_load``, for example::
-
-    +TEST=idle +VCD=build/idle.vcd +VCD_US=20
+The top testbench writes a VCD file of the unit ports when it is given
+``+VCD=<file>``. The dump starts at time 0, so that reset, configuration and
+table loading are in it, and holds the eleven unit instances and the interface
+instances between them at one level, with ``clk``, RUN and the list-mode
+handshake of the testbench. It stops ``+VCD_US=<n>`` microseconds (100 unless
+given) after the clock that sets CTRL.RUN, or earlier when RUN clears. The
+layout flow takes idle and rated-load activity from ``top_idle`` and
+``top_rated_load`` in this way (``tools/README.rst``, section 4).
 
 The test lists do not set the plusarg, so the normal runs write no file.
 Verilator writes the file only from a ``--trace`` build, which the coverage
