@@ -570,11 +570,12 @@ package brg_tb_tests_pkg;
       if (duty >= 0.20) env.fail("pulse engine enable duty at 10% load is 20% or more");
     endtask
 
-    // rated load with eight imports
+    // rated load: 4 M/s of local singles, and 32 M/s of import singles over eight
+    // imports (random singles plus the partners of local photons)
     task test_rated(int microseconds);
       imports(8, 8'hff);
       knobs.local_rate_khz  = 4000;
-      knobs.import_rate_khz = 2000;
+      knobs.import_rate_khz = 3600;
       knobs.pileup_percent  = 2;
       knobs.wm_cadence      = 300;
       env.bring_up();
@@ -585,6 +586,8 @@ package brg_tb_tests_pkg;
       $display("rated load: late %0d, queue overflow %0d, stale %0d, local overflow %0d",
                env.counters[CNT_SORT_LATE], env.counters[CNT_QUEUE_OVF],
                env.counters[CNT_STALE], env.counters[CNT_LOCAL_OVF]);
+      $display("rated load: %0d triggers and %0d import singles in %0d us",
+               env.counters[CNT_TRIGGERS], env.counters[CNT_IMPORT_SINGLES], microseconds);
       if (env.counters[CNT_SORT_LATE] != 0) env.fail("late singles at rated load");
       if (env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
           env.counters[CNT_LOCAL_OVF] != 0) begin
