@@ -43,6 +43,8 @@ module brg_adc_ingest
   logic                                  strobe_error;
   logic    [       AGE_W-1:0]            strobe_age;
   logic    [  NUM_STAGES-1:0]            stage_load;
+  logic    [  NUM_STAGES-1:0]            stage_enable;
+  logic                                  gate_forced;
   logic    [  NUM_STAGES-1:0]            stage_valid;
   logic    [SAMPLE_IDX_W-1:0]            index_q;
   coarse_t                               coarse_q;
@@ -64,7 +66,14 @@ module brg_adc_ingest
   logic                                  decided_enable;
 
   // stage k loads in the clock after stage k-1, the sample stage on accept
-  assign stage_load = {stage_valid[NUM_STAGES-2:0], accept};
+  assign stage_load   = {stage_valid[NUM_STAGES-2:0], accept};
+
+  // Registers behind a working stage gate see an edge only in the clock in
+  // which they load, so their enables are held high and stay still at idle.
+  // A forced gate (CG_ENABLE clear, CG_FORCE, reset or test_cg_en) leaves the
+  // choice to the stage flags.
+  assign gate_forced  = cg_open || test_cg_en;
+  assign stage_enable = gate_forced ? stage_load : '1;
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage_gate
     brg_clock_gate u_gate (
@@ -134,7 +143,7 @@ module brg_adc_ingest
   always_ff @(posedge stage_clk[STAGE_SAMPLE]) begin
     if (!rst_n) begin
       index_q <= '1;
-    end else if (accept) begin
+    end else if (stage_enable[STAGE_SAMPLE]) begin
       index_q <= index_q + 1'b1;
     end
   end
@@ -142,7 +151,7 @@ module brg_adc_ingest
   // Time and samples hold until the next accepted strobe, which is never
   // earlier than the decision stage of this one.
   always_ff @(posedge stage_clk[STAGE_SAMPLE]) begin
-    if (accept) begin
+    if (stage_enable[STAGE_SAMPLE]) begin
       coarse_q <= now;
       sample_q <= adc_data;
     end
@@ -182,9 +191,10 @@ module brg_adc_ingest
         .baseline_hold(cfg.baseline_hold),
         .freeze_max   (cfg.freeze_max),
         .pileup_len   (cfg.pileup_len),
-        .sample_valid (stage_valid[STAGE_SAMPLE]),
-        .diff_valid   (stage_valid[STAGE_DIFF]),
-        .pair_valid   (stage_valid[STAGE_PAIR]),
+        .diff_load    (stage_enable[STAGE_DIFF]),
+        .pair_load    (stage_enable[STAGE_PAIR]),
+        .sum_load     (stage_enable[STAGE_SUM]),
+        .state_load   (stage_enable[STAGE_STATE]),
         .sum_valid    (stage_valid[STAGE_SUM]),
         .sample       (sample_q[block*NUM_CHANNELS+:NUM_CHANNELS]),
         .baseline     (baseline[block]),
@@ -278,7 +288,7 @@ module brg_adc_ingest
   always_ff @(posedge stage_clk[STAGE_STATE]) begin
     if (!rst_n) begin
       completed_index <= '1;
-    end else if (stage_valid[STAGE_SUM]) begin
+    end else if (stage_enable[STAGE_STATE]) begin
       completed_index <= index_q;
     end
   end

@@ -17,9 +17,10 @@ module brg_ingest_block
     input  logic       [             7:0]            baseline_hold,
     input  logic       [            15:0]            freeze_max,
     input  logic       [PILEUP_LEN_W-1:0]            pileup_len,
-    input  logic                                     sample_valid,
-    input  logic                                     diff_valid,
-    input  logic                                     pair_valid,
+    input  logic                                     diff_load,
+    input  logic                                     pair_load,
+    input  logic                                     sum_load,
+    input  logic                                     state_load,
     input  logic                                     sum_valid,
     input  logic       [NUM_CHANNELS-1:0][ADC_W-1:0] sample,
     output baselines_t                               baseline,
@@ -50,7 +51,7 @@ module brg_ingest_block
 
   // sample minus baseline, per lane
   always_ff @(posedge diff_clk) begin
-    if (sample_valid) begin
+    if (diff_load) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         diff[ch] <= $signed({1'b0, sample[ch], {BASE_FRAC_W{1'b0}}}) -
             $signed({1'b0, baseline[ch]});
@@ -60,7 +61,7 @@ module brg_ingest_block
 
   // pair sums
   always_ff @(posedge pair_clk) begin
-    if (diff_valid) begin
+    if (pair_load) begin
       pair[0] <= PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
       pair[1] <= PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
     end
@@ -71,7 +72,7 @@ module brg_ingest_block
   assign total = TOTAL_W'(pair[0]) + TOTAL_W'(pair[1]);
 
   always_ff @(posedge sum_clk) begin
-    if (pair_valid) begin
+    if (sum_load) begin
       sum <= BLOCK_SUM_W'(total >>> BASE_FRAC_W);
     end
   end
@@ -107,7 +108,7 @@ module brg_ingest_block
       step_armed <= 1'b0;
       prev_valid <= 1'b0;
       gap        <= PILEUP_LEN_W'(GAP_MAX);
-    end else if (sum_valid) begin
+    end else if (state_load) begin
       armed      <= armed ? !above_trig : !above_rearm;
       step_armed <= prev_valid && !rise_high && !threshold_hit && !tail_hit;
       prev_valid <= 1'b1;
@@ -120,7 +121,7 @@ module brg_ingest_block
   end
 
   always_ff @(posedge state_clk) begin
-    if (sum_valid) begin
+    if (state_load) begin
       rise_limit <= LIMIT_W'(sum) + LIMIT_W'($signed(pileup_step));
     end
   end
@@ -147,7 +148,7 @@ module brg_ingest_block
       hold_count   <= '0;
       freeze_count <= '0;
       baseline     <= {NUM_CHANNELS{BASELINE_RESET}};
-    end else if (sum_valid) begin
+    end else if (state_load) begin
       lifted       <= run && (limit_hit || (lifted && above_rearm));
       freeze_count <= hold ? freeze_count + 1'b1 : '0;
       if (!run || lifted) begin
