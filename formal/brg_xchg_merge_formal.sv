@@ -117,9 +117,11 @@ module brg_xchg_merge_formal
   coarse_t unused_stale_time;
   logic   unused_stale_time_valid;
   logic [16:0] unused_stale_offset;
+  logic        unused_busy;
 
   brg_xchg_merge u_merge (
       .clk              (clk),
+      .group_clk        ({GROUPS{clk}}),
       .rst_n            (rst_n),
       .time_load        (1'b0),
       .now              ('0),
@@ -134,7 +136,8 @@ module brg_xchg_merge_formal
       .merge_time_valid (merge_time_valid),
       .stale_time       (unused_stale_time),
       .stale_time_valid (unused_stale_time_valid),
-      .stale_offset     (unused_stale_offset)
+      .stale_offset     (unused_stale_offset),
+      .busy             (unused_busy)
   );
 
   // ---------------------------------------------------------------------------

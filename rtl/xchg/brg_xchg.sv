@@ -147,9 +147,8 @@ module brg_xchg
   logic  [NUM_IMPORTS-1:0]      import_change;
   logic  [NUM_IMPORTS-1:0]      import_stale_rise;
   logic  [NUM_IMPORTS-1:0]      import_single;
-  logic  [NUM_IMPORTS-1:0]      import_wait_due;
-  logic  [NUM_IMPORTS-1:0]      import_behind_due;
-  logic  [NUM_IMPORTS-1:0]      import_arming;
+  logic  [NUM_IMPORTS-1:0]      import_open;
+  logic  [NUM_IMPORTS-1:0]      import_entry_change;
   logic  [             16:0]    stale_offset;
   logic  [NUM_IMPORTS-1:0]      import_busy;
   logic  [NUM_IMPORTS-1:0][1:0] import_discarded;
@@ -159,7 +158,7 @@ module brg_xchg
     brg_xchg_import #(
         .INDEX(i)
     ) u_import (
-        .clk              (gclk),
+        .clk              (clk),
         .rst_n            (rst_n),
         .cg_open          (cg_open),
         .test_cg_en       (test_cg_en),
@@ -186,9 +185,8 @@ module brg_xchg
         .single_accepted  (import_single[i]),
         .discarded        (import_discarded[i]),
         .order_errors     (import_order_errors[i]),
-        .wait_due         (import_wait_due[i]),
-        .behind_due       (import_behind_due[i]),
-        .arming           (import_arming[i]),
+        .gate_open        (import_open[i]),
+        .entry_change     (import_entry_change[i]),
         .busy             (import_busy[i])
     );
   end
@@ -196,11 +194,50 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   // Merge tree
   // ---------------------------------------------------------------------------
-  logic   merged_valid;
-  mbeat_t merged_beat;
+  logic                merged_valid;
+  mbeat_t              merged_beat;
+  logic                merge_clk;
+  logic                merge_busy;
+  logic                merge_wake;
+  logic                unit_open_q;
+  logic [MERGE_INPUTS-1:0] input_change;
+  logic [GROUPS-1:0]   group_enable;
+  logic [GROUPS-1:0]   group_clk;
+
+  // Local entry changes only in the clock after the unit gate was open
+  assign input_change = {import_entry_change, unit_open_q};
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_gate
+    assign group_enable[g] = |input_change[g*NODE_INPUTS+:NODE_INPUTS] || !rst_n || cg_open;
+
+    brg_clock_gate u_group_gate (
+        .clk        (clk),
+        .enable     (group_enable[g]),
+        .test_enable(test_cg_en),
+        .gclk       (group_clk[g])
+    );
+  end
+
+  // An emit can follow a snapshot load or the return of level_valid by one
+  // clock, so the wake flop holds the gate open for that clock.
+  always_ff @(posedge merge_clk) begin
+    if (!rst_n) begin
+      merge_wake <= 1'b1;
+    end else begin
+      merge_wake <= |group_enable || merge_busy;
+    end
+  end
+
+  brg_clock_gate u_merge_gate (
+      .clk        (clk),
+      .enable     (|group_enable || merge_busy || merge_wake || cmd.time_load || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (merge_clk)
+  );
 
   brg_xchg_merge u_merge (
-      .clk              (gclk),
+      .clk              (merge_clk),
+      .group_clk        (group_clk),
       .rst_n            (rst_n),
       .time_load        (cmd.time_load),
       .now              (now),
@@ -216,7 +253,8 @@ module brg_xchg
       .merge_time_valid (merge_time_valid),
       .stale_time       (stale_time),
       .stale_time_valid (stale_time_valid),
-      .stale_offset     (stale_offset)
+      .stale_offset     (stale_offset),
+      .busy             (merge_busy)
   );
 
   assign merged.valid = merged_valid;
@@ -255,17 +293,36 @@ module brg_xchg
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      export_single_q    <= 1'b0;
-      export_drop_q      <= 1'b0;
-      local_ovf_q        <= 1'b0;
+      export_single_q <= 1'b0;
+      export_drop_q   <= 1'b0;
+      local_ovf_q     <= 1'b0;
+    end else begin
+      export_single_q <= export_single_queued;
+      export_drop_q   <= export_single_dropped;
+      local_ovf_q     <= local_overflow;
+    end
+  end
+
+  // Import events come only in clocks in which their import gate is open
+  logic import_counting;
+  logic count_clk;
+
+  assign import_counting = |{import_single_q, inc_import_discard, inc_import_order, import_stale_q};
+
+  brg_clock_gate u_count_gate (
+      .clk        (clk),
+      .enable     (|import_open || import_counting || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (count_clk)
+  );
+
+  always_ff @(posedge count_clk) begin
+    if (!rst_n) begin
       import_single_q    <= '0;
       import_stale_q     <= '0;
       inc_import_discard <= '0;
       inc_import_order   <= '0;
     end else begin
-      export_single_q    <= export_single_queued;
-      export_drop_q      <= export_single_dropped;
-      local_ovf_q        <= local_overflow;
       import_single_q    <= IMPORT_SUM_W'(import_single_sum);
       import_stale_q     <= IMPORT_SUM_W'(import_stale_sum);
       inc_import_discard <= import_discard_sum;
@@ -283,32 +340,25 @@ module brg_xchg
   // Clock gate and status
   // ---------------------------------------------------------------------------
   logic counting;
-  logic holding;
+  logic local_busy;
 
-  assign counting = |{export_single_q, export_drop_q, local_ovf_q, import_single_q,
-                      inc_import_discard, inc_import_order, import_stale_q};
-  assign holding = export_busy || local_queue_busy || local_leaf_busy || |import_busy || merged_valid;
+  assign counting   = |{export_single_q, export_drop_q, local_ovf_q};
+  assign local_busy = export_busy || local_queue_busy || local_leaf_busy;
 
-  // The behind deadlines take a wide compare with the ungated time, too slow
-  // for the gate enable in the same clock, so they open the gate a clock
-  // later from a flop on the ungated clock.
-  logic behind_due_q;
+  // The gate stays open a few clocks after the last activity, so that a new
+  // local frontier reaches the merge.
+  logic raw_activity;
+
+  assign raw_activity = sorted.valid || local_busy || counting || cmd.time_load;
+  assign activity = raw_activity || settle != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      behind_due_q <= 1'b0;
+      unit_open_q <= 1'b1;
     end else begin
-      behind_due_q <= |import_behind_due;
+      unit_open_q <= activity || cg_open || test_cg_en;
     end
   end
-
-  // The gate stays open a few clocks after the last activity, so that a new
-  // frontier passes both tree levels and its watermark leaves.
-  logic raw_activity;
-
-  assign raw_activity = sorted.valid || |(s_imp_tvalid & s_imp_tready) || holding || counting
-      || |import_wait_due || behind_due_q || |import_arming || |import_change || cmd.time_load;
-  assign activity = raw_activity || settle != '0;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -327,6 +377,6 @@ module brg_xchg
       .gclk       (gclk)
   );
 
-  assign idle = !holding;
+  assign idle = !local_busy && !(|import_busy) && !merged_valid;
 
 endmodule

@@ -185,14 +185,14 @@ module brg_xchg_checker
   assign waiting = all_ready && !merged_valid && !membership_change && !time_load;
 
   a_progress :
-  assert property (@(posedge gclk) disable iff (!rst_n) waiting ##1 waiting |=> !waiting)
+  assert property (@(posedge clk) disable iff (!rst_n) waiting ##1 waiting |=> !waiting)
   else $error("merge held a beat three clocks with every member ready");
 
 endmodule
 
 bind brg_xchg brg_xchg_checker u_xchg_checker (
     .clk              (clk),
-    .gclk             (gclk),
+    .gclk             (merge_clk),
     .rst_n            (rst_n),
     .time_load        (cmd.time_load),
     .m_exp_tvalid     (m_exp_tvalid),

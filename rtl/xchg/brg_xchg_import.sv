@@ -38,9 +38,8 @@ module brg_xchg_import
     output logic       single_accepted,
     output logic [1:0] discarded,
     output logic [1:0] order_errors,
-    output logic       wait_due,
-    output logic       behind_due,
-    output logic       arming,
+    output logic       gate_open,
+    output logic       entry_change,
     output logic       busy
 );
 
@@ -74,6 +73,13 @@ module brg_xchg_import
   logic                  wait_valid;
   logic                  in_tree;
   logic                  in_tree_q;
+  logic                  owned_q;
+  logic                  wait_due;
+  logic                  behind_due;
+  logic                  behind_due_q;
+  logic                  gate_enable;
+  logic                  open_q;
+  logic                  iclk;
 
   assign active = run && link_enable;
 
@@ -94,7 +100,7 @@ module brg_xchg_import
   assign link_word = s_tdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else begin
@@ -104,7 +110,7 @@ module brg_xchg_import
 
   // A beat is classified by RUN at the edge that accepts it, not by RUN one
   // clock later when it leaves the input register.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (s_tvalid && s_tready) begin
       in_run                 <= run;
       in_type                <= link_word[LINK_TYPE_LSB+:2];
@@ -159,7 +165,7 @@ module brg_xchg_import
   );
 
   brg_xchg_leaf u_leaf (
-      .clk             (clk),
+      .clk             (iclk),
       .rst_n           (rst_n),
       .clear           (time_load),
       .discard         (!active),
@@ -190,7 +196,7 @@ module brg_xchg_import
   // The wait for a first beat is armed on the first active clock after reset,
   // RUN, the enable or a time load, with now already showing the new time,
   // and in no other clock.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n || time_load || !active) begin
       wait_valid <= 1'b0;
     end else begin
@@ -198,7 +204,7 @@ module brg_xchg_import
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (active && !wait_valid) begin
       wait_deadline <= now + COARSE_W'(stale_limit);
     end
@@ -226,7 +232,7 @@ module brg_xchg_import
   logic    behind_armed;
   logic    moved_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n) begin
       moved_q <= 1'b0;
     end else begin
@@ -234,7 +240,7 @@ module brg_xchg_import
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n || time_load || !active) begin
       behind_armed <= 1'b0;
     end else if (moved_q) begin
@@ -242,15 +248,11 @@ module brg_xchg_import
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (moved_q) begin
       behind_deadline <= frontier_time[TIME_W-1:FRAC_W] + COARSE_W'(stale_offset);
     end
   end
-
-  // A stop must reach this state even for an import already out of the tree,
-  // which shows no membership change, so the gate opens until it is cleared.
-  assign arming = moved_q || (!active && (stale || wait_valid || behind_armed || frontier_valid));
 
   assign behind_due = behind_armed && active && !stale && starved && frontier_valid
       && coarse_lt(behind_deadline, now);
@@ -261,7 +263,7 @@ module brg_xchg_import
 
   // A rejoin waits for a clock without an emit. caught_up compares against the
   // merge output time before the emit, which the emitted beat can pass.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n || !active) begin
       stale <= 1'b0;
     end else if (!stale) begin
@@ -271,14 +273,15 @@ module brg_xchg_import
     end
   end
 
-  assign stale_rise = active && !stale && (wait_due || behind);
+  // A rise is counted only in a clock in which the stale register loads it.
+  assign stale_rise = active && !stale && (wait_due || behind) && gate_open;
 
   // ---------------------------------------------------------------------------
   // Merge entry
   // ---------------------------------------------------------------------------
   assign in_tree = active && !stale;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n) begin
       in_tree_q <= 1'b0;
     end else begin
@@ -287,6 +290,10 @@ module brg_xchg_import
   end
 
   assign membership_change = in_tree != in_tree_q;
+
+  always_ff @(posedge iclk) begin
+    owned_q <= link_owned;
+  end
 
   always_comb begin
     entry.single  = head_valid;
@@ -302,5 +309,47 @@ module brg_xchg_import
       entry.rank = RANK_TIME;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Import clock gate
+  // ---------------------------------------------------------------------------
+  // The behind deadline takes a wide compare with the ungated time, too slow
+  // for the gate enable in the same clock, so it opens the gate a clock later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind_due_q <= 1'b0;
+    end else begin
+      behind_due_q <= behind_due;
+    end
+  end
+
+  // A held single keeps the gate open instead of the take, which comes late
+  // in the clock. A stale input with a frontier stays open until it rejoins,
+  // because the rejoin follows the merge output. A stop must reach this state
+  // even for an input already out of the tree.
+  assign gate_enable = (s_tvalid && s_tready) || in_valid || !fifo_empty || head_valid || moved_q
+      || (active && !wait_valid) || wait_due || behind_due_q || (stale && frontier_valid)
+      || membership_change || link_owned != owned_q || time_load
+      || (!active && (stale || wait_valid || behind_armed || frontier_valid)) || !rst_n || cg_open;
+  assign gate_open = gate_enable || test_cg_en;
+
+  brg_clock_gate u_import_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(test_cg_en),
+      .gclk       (iclk)
+  );
+
+  // The entry can differ from the last clock only after the registers loaded
+  // or when membership or ownership changes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b1;
+    end else begin
+      open_q <= gate_open;
+    end
+  end
+
+  assign entry_change = open_q || membership_change || link_owned != owned_q;
 
 endmodule

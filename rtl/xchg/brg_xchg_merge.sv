@@ -6,8 +6,9 @@ module brg_xchg_merge
   import brg_pkg::*;
   import brg_xchg_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
+    input logic              clk,
+    input logic [GROUPS-1:0] group_clk,
+    input logic              rst_n,
     input logic           time_load,
     input coarse_t        now,
     input logic    [15:0] sort_latency,
@@ -24,7 +25,8 @@ module brg_xchg_merge
     output logic   merge_time_valid,
     output coarse_t     stale_time,
     output logic        stale_time_valid,
-    output logic [16:0] stale_offset
+    output logic [16:0] stale_offset,
+    output logic        busy
 );
 
   // ---------------------------------------------------------------------------
@@ -75,8 +77,16 @@ module brg_xchg_merge
     end
   end
 
-  always_ff @(posedge clk) begin
-    group_winner_q <= group_winner;
+  // Each snapshot has its own clock, which runs only when an input of its
+  // group may have changed.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_snapshot
+    frontier_t snapshot;
+
+    always_ff @(posedge group_clk[g]) begin
+      snapshot <= group_winner[g];
+    end
+
+    assign group_winner_q[g] = snapshot;
   end
 
   // ---------------------------------------------------------------------------
@@ -144,5 +154,7 @@ module brg_xchg_merge
       end
     end
   end
+
+  assign busy = merged_valid || !level_valid || !stale_time_valid;
 
 endmodule
