@@ -142,17 +142,17 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  coarse_t                      stale_time;
-  logic                         stale_time_valid;
-  logic  [NUM_IMPORTS-1:0]      import_change;
-  logic  [NUM_IMPORTS-1:0]      import_stale_rise;
-  logic  [NUM_IMPORTS-1:0]      import_single;
-  logic  [NUM_IMPORTS-1:0]      import_open;
-  logic  [NUM_IMPORTS-1:0]      import_entry_change;
-  logic  [             16:0]    stale_offset;
-  logic  [NUM_IMPORTS-1:0]      import_busy;
-  logic  [NUM_IMPORTS-1:0][1:0] import_discarded;
-  logic  [NUM_IMPORTS-1:0][1:0] import_order_errors;
+  coarse_t                        stale_time;
+  logic                           stale_time_valid;
+  logic    [NUM_IMPORTS-1:0]      import_change;
+  logic    [NUM_IMPORTS-1:0]      import_stale_rise;
+  logic    [NUM_IMPORTS-1:0]      import_single;
+  logic    [NUM_IMPORTS-1:0]      import_open;
+  logic    [NUM_IMPORTS-1:0]      import_entry_change;
+  logic    [           16:0]      stale_offset;
+  logic    [NUM_IMPORTS-1:0]      import_busy;
+  logic    [NUM_IMPORTS-1:0][1:0] import_discarded;
+  logic    [NUM_IMPORTS-1:0][1:0] import_order_errors;
 
   for (genvar i = 0; i < NUM_IMPORTS; i++) begin : g_import
     brg_xchg_import #(
@@ -194,15 +194,15 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   // Merge tree
   // ---------------------------------------------------------------------------
-  logic                merged_valid;
-  mbeat_t              merged_beat;
-  logic                merge_clk;
-  logic                merge_busy;
-  logic                merge_wake;
-  logic                unit_open_q;
-  logic [MERGE_INPUTS-1:0] input_change;
-  logic [GROUPS-1:0]   group_enable;
-  logic [GROUPS-1:0]   group_clk;
+  logic                      merged_valid;
+  mbeat_t                    merged_beat;
+  logic                      merge_clk;
+  logic                      merge_busy;
+  logic                      merge_wake;
+  logic                      unit_open_q;
+  logic   [MERGE_INPUTS-1:0] input_change;
+  logic   [      GROUPS-1:0] group_enable;
+  logic   [      GROUPS-1:0] group_clk;
 
   // Local entry changes only in the clock after the unit gate was open
   assign input_change = {import_entry_change, unit_open_q};
@@ -345,8 +345,7 @@ module brg_xchg
   assign counting   = |{export_single_q, export_drop_q, local_ovf_q};
   assign local_busy = export_busy || local_queue_busy || local_leaf_busy;
 
-  // The gate stays open a few clocks after the last activity, so that a new
-  // local frontier reaches the merge.
+  // The gate stays open a few clocks after the last activity
   logic raw_activity;
 
   assign raw_activity = sorted.valid || local_busy || counting || cmd.time_load;

@@ -6,27 +6,27 @@ module brg_xchg_merge
   import brg_pkg::*;
   import brg_xchg_pkg::*;
 (
-    input logic              clk,
-    input logic [GROUPS-1:0] group_clk,
-    input logic              rst_n,
-    input logic           time_load,
-    input coarse_t        now,
-    input logic    [15:0] sort_latency,
-    input logic    [15:0] stale_limit,
+    input logic                 clk,
+    input logic    [GROUPS-1:0] group_clk,
+    input logic                 rst_n,
+    input logic                 time_load,
+    input coarse_t              now,
+    input logic    [      15:0] sort_latency,
+    input logic    [      15:0] stale_limit,
 
     input  frontier_t [MERGE_INPUTS-1:0] entry,
     input  logic                         membership_change,
     output logic      [MERGE_INPUTS-1:0] take,
     output logic                         emitting,
 
-    output logic   merged_valid,
-    output mbeat_t merged_beat,
-    output time_t  merge_time,
-    output logic   merge_time_valid,
-    output coarse_t     stale_time,
-    output logic        stale_time_valid,
-    output logic [16:0] stale_offset,
-    output logic        busy
+    output logic           merged_valid,
+    output mbeat_t         merged_beat,
+    output time_t          merge_time,
+    output logic           merge_time_valid,
+    output coarse_t        stale_time,
+    output logic           stale_time_valid,
+    output logic    [16:0] stale_offset,
+    output logic           busy
 );
 
   // ---------------------------------------------------------------------------
