@@ -348,7 +348,7 @@ module brg_xchg
   // The gate stays open a few clocks after the last activity
   logic raw_activity;
 
-  assign raw_activity = sorted.valid || local_busy || counting || cmd.time_load;
+  assign raw_activity = sorted.valid || local_busy || counting || import_counting || cmd.time_load;
   assign activity = raw_activity || settle != '0;
 
   always_ff @(posedge clk) begin
