@@ -356,7 +356,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000100    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000101    release, major [15:8], minor [7:0]
 0x00A0 + 4b    TRIG_THRESH[b]   RW      0x000000C8    [15:0] signed, b = 0 to 7
 0x00C0 + 4b    REARM_THRESH[b]  RW      0x00000064    [15:0] signed, b = 0 to 7
 0x00E0 + 4i    IMPORT_CFG[i]    RW      0x00000000    import ``i``, i = 0 to 7
@@ -373,7 +373,7 @@ listed field of a register read as zero and are ignored on write. A write of a
 value outside the stated range of WINDOW or DELAY_OFFSET is stored, and the
 behaviour that follows is not specified. CD_LOG2 stores and reads back the
 written value, and the TDC uses it clamped to 12 to 24. VERSION holds the
-release of the design, 1.0.
+release of the design, 1.1.
 
 6.2 Register fields
 -------------------

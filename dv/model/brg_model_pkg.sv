@@ -941,7 +941,7 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0100);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0101);
       add("TRIG_THRESH",   'h00A0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_00C8);
       add("REARM_THRESH",  'h00C0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0064);
       add("IMPORT_CFG",    'h00E0, 8,  ACCESS_RW,    32'h0000_00F3, 32'h0000_0000);

@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0100;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0101;
 
   // ---------------------------------------------------------------------------
   // Addresses
