@@ -22,7 +22,8 @@ module brg_xchg_checker
     input logic      [      MERGE_INPUTS-1:0] take,
     input time_t                              merge_time,
     input logic                               merge_time_valid,
-    input logic                               membership_change
+    input logic                               membership_change,
+    input logic                               merge_enable
 );
 
   default clocking cb @(posedge clk);
@@ -188,6 +189,19 @@ module brg_xchg_checker
   assert property (@(posedge clk) disable iff (!rst_n) waiting ##1 waiting |=> !waiting)
   else $error("merge held a beat three clocks with every member ready");
 
+  // ---------------------------------------------------------------------------
+  // Merge clock gate
+  // ---------------------------------------------------------------------------
+  // The merge registers see an edge only while their gate is enabled, so a
+  // take or an output beat in a closed clock would be lost or repeated.
+  a_take_gate_open :
+  assert property (|take |-> merge_enable)
+  else $error("merge take while the merge gate is closed");
+
+  a_output_gate_open :
+  assert property (merged_valid |-> merge_enable)
+  else $error("merged beat while the merge gate is closed");
+
 endmodule
 
 bind brg_xchg brg_xchg_checker u_xchg_checker (
@@ -207,5 +221,6 @@ bind brg_xchg brg_xchg_checker u_xchg_checker (
     .take             (take),
     .merge_time       (merge_time),
     .merge_time_valid (merge_time_valid),
-    .membership_change(|import_change)
+    .membership_change(|import_change),
+    .merge_enable     (|group_enable || merge_busy || merge_wake || cmd.time_load || !rst_n || cg_open)
 );
