@@ -108,7 +108,8 @@ module brg_tb_top;
   // The dump runs from time 0, so that reset, configuration and table loading
   // are in it, and holds only the scopes in which the unit ports are found.
   // This block comes after the test's, so that the test thread keeps its random
-  // seed.
+  // seed. The netlist run has no unit scopes, so it leaves the block out.
+`ifndef BRG_NETLIST
   initial begin
     string  vcd_file;
     longint vcd_us;
@@ -141,5 +142,6 @@ module brg_tb_top;
       $display("activity dump ended at cycle %0d, RUN %0d", tb_if.cycle, tb_if.run);
     end
   end
+`endif
 
 endmodule
