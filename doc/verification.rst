@@ -431,7 +431,7 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on this revision, whose synthesis gives 252,895
+The results of ``make gls`` on this revision, whose synthesis gives 248,160
 cells, are listed below.
 
 ===============================  ==============================================
@@ -440,9 +440,14 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       239,069, every control output known
-synthesis with timing            105 s
-simulation                       83 s
+simulation                       50 s
 ===============================  ==============================================
+
+The first run on this revision did not compile, because the testbench's
+activity dump named unit scopes that the flat netlist does not have. The
+netlist build now leaves the dump out (``BRG_NETLIST`` in ``dv/top/gls.f``),
+and the figures above come from ``make gls GLS_NETLIST=build/synth/brg_top.v``
+on the netlist that the failed run had synthesized.
 
 An earlier revision of the exchange failed this run. Once an import's first
 beat arrived, ``s_imp_tready`` went unknown, because a new deadline register
@@ -454,9 +459,9 @@ The checker was also tried on faults planted in copies of the netlist. The
 a_known_after_reset, and a run with every cell register started at 0 failed
 a_unknown_at_start.
 
-Synthesis turned 572 register bits into constants, and where no reset sets
-such a bit it chose the power-up value that makes it constant. A register
-removed in this way cannot show X on the netlist. The same checker, added by
+Synthesis turns 4 register bits into constants (section 5.6), and where no
+reset sets such a bit it chooses the power-up value that makes it constant. A
+register removed in this way cannot show X on the netlist. The same checker, added by
 hand to the RTL run of top_smoke, also found every control output known.
 
 The run times were measured on eight cores shared with other runs, and they
@@ -481,8 +486,8 @@ not part of the per-landing CI. The tools of each step are listed in
 ``tools/README.rst``.
 
 The settings are in ``syn/config.mk``. Every unit is laid out at full size,
-brg_xchg included (70,700 cells after synthesis), because its layout took
-about 25 minutes. Units with the 2048 x 39 macro, which is 167 um tall, get a
+brg_xchg included (73,100 cells after synthesis), because its layout takes
+under ten minutes. Units with the 2048 x 39 macro, which is 167 um tall, get a
 lower core utilization so that the macro fits in a square core. The glue logic
 of brg_top itself (14 cells) is not laid out.
 
@@ -539,11 +544,15 @@ x (an index past an array, for example), the equivalence check lets the
 netlist take any value there.
 
 The idle power requirement is checked on the sum of the units. Activity comes
-from top_idle and top_rated_load, which dump the design instance from the clock
-that sets RUN. Each unit's input ports are cut from that dump, 16 clocks of
-reset are put in front so that the replay starts from the reset state, and
-the routed netlist is simulated from them to obtain its power at WC. The ratio
-of idle to rated-load power must be under 25%.
+from top_idle and top_rated_load, each dumped from time 0, so that reset,
+configuration and table loading are in it. Each unit's input ports are cut
+from the dump and replayed through the routed netlist at WC. The power of a
+50 us window (18,000 clocks) is the difference of two replays from time 0, one
+that ends at the window start and one that ends at its end, divided by the
+window length. The rated-load window starts at the first list-mode word after
+the clock that sets RUN, and the idle window starts the same number of clocks
+after the clock that sets RUN in top_idle. The ratio of idle to rated-load
+power must be under 25%. ``tools/README.rst``, section 4, gives the commands.
 
 5.4 Results
 -----------
@@ -552,82 +561,350 @@ The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
-rows come from one run of ``make pnr`` over the eleven units, which took 16
-minutes on eight cores with four layouts at once (``PNR_JOBS=4``), except the
-brg_xchg row. That run found brg_xchg 65 ps short of setup at WC on its clock
-gate's enable, after a change to its stale deadlines. The deadlines now open
-the gate from a flop one clock later, and ``tools/pnr.sh brg_xchg`` laid the
-unit out again (12 minutes), giving its row below.
+rows come from one run of ``make pnr`` over the eleven units, which took 22
+minutes on eight cores with four layouts at once (``PNR_JOBS=4``) while other
+runs shared the machine.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,698       0   228.8   444.5     79.5     10.5    0         0      5,594
-brg_pulse_eng     47,797      33   126.3   477.3     75.0     12.3    0         0     39,922
-brg_anger         12,704       4   231.7   503.0    104.0     20.9    0         0     37,954
-brg_energy        10,909       3   111.5   452.8    100.7     16.7    0         0     45,211
-brg_tdc           24,187       1   143.6   398.8     93.2     16.1    0         0     38,413
-brg_match         38,578       1    72.2   944.3     88.0     24.1    0         0     37,918
-brg_sort          23,632       0   106.9   928.9    105.5     25.2    0         0      5,684
-brg_xchg         120,596       0    50.1   422.3     84.4     14.0    0         0     22,609
-brg_coinc         47,740       0   143.1   541.1     80.3     13.5    0         0      9,267
-brg_lm            35,745       0   117.8   600.5     84.0     15.5    0         0      7,277
-brg_csr           44,704       0   280.6   672.3     69.1     10.5    0         0      7,465
+brg_adc_ingest    28,542       0   236.3   457.0     81.4     11.4    0         0      5,096
+brg_pulse_eng     45,115       5   196.3   505.0     84.2     14.0    0         0     39,753
+brg_anger         12,965       4   256.3   522.4    102.2     17.5    0         0     37,955
+brg_energy        10,941       3   130.7   459.4     95.0     10.6    0         0     45,211
+brg_tdc           24,377       1   107.5   388.7     85.3     12.7    0         0     38,421
+brg_match         38,695       1   126.0   970.3     89.2     23.3    0         0     37,910
+brg_sort          25,451       0    69.0   941.0    111.1     26.9    0         0      5,675
+brg_xchg         121,239       0    68.9   420.6     79.4     12.2    0         0     22,650
+brg_coinc         49,629       0   103.4   512.7     80.3     12.0    0         0      9,265
+brg_lm            36,373       0   110.7   562.9     86.5     16.1    0         0      7,331
+brg_csr           38,696       0   211.4   710.4     64.1     10.1    0         0      6,369
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
-to its RTL. The first full run, before the table memories were packed, missed
-hold at BC by 8.6 ps in brg_pulse_eng on the output ``inc_busy[0]``, which the
-core gate enable drove through gates alone. The layout's repair times the port
-clock with one latency for both corners, so it could not pad that path without
-breaking setup. The strobe is now taken from a flop, and PE_BUSY counts one
-clock later. The packing also took brg_anger from 16 macros to 4 and brg_energy
-from 5 to 3, and the coefficient memory of brg_pulse_eng from a 2048 x 39 macro
-to a 256 x 32 one.
+to its RTL. The power step failed the run on the idle power ratio, as the next
+section shows, and a failed step ends the target before ``make gls``, which
+was then run on its own (section 4.4). The store change took brg_pulse_eng from 33
+macros to 5, so the block holds 14 macros.
 
 5.5 Idle power
 --------------
 
-The power of each unit at WC under the two tests is listed below, in mW, from
-the same runs.
+The power of each unit at WC over the two windows of this revision is listed
+below, in mW. The tests are top_idle (RUN set with clock gating on, lane noise
+alone, every import carrying one watermark a microsecond, time tags on) and
+top_rated_load (4 M/s of local singles with physical pile-up, and 32 M/s of
+import singles over the eight imports). The rated-load window runs from clock
+229,786 to 247,786 of its test, starting 1,842 clocks after the clock that
+sets RUN, at the first list-mode handshake. The idle window runs from clock
+229,792 to 247,792 of top_idle, the same 1,842 clocks after its RUN clock.
+The method is given in section 5.3.
 
 ===============  ======  ===========
 Unit             Idle    Rated load
 ===============  ======  ===========
-brg_adc_ingest    2.452        2.466
-brg_pulse_eng     9.945       12.131
-brg_anger         0.541        0.658
-brg_energy        0.414        0.471
-brg_tdc           0.184        0.292
-brg_match         0.199        2.414
-brg_sort          0.071        1.459
-brg_xchg          0.705        6.445
-brg_coinc         0.177        1.922
-brg_lm            0.079        0.119
-brg_csr           1.148        1.151
-total            15.916       29.527
+brg_adc_ingest    0.673        0.681
+brg_pulse_eng     1.310        3.088
+brg_anger         0.542        0.634
+brg_energy        0.410        0.455
+brg_tdc           0.183        0.267
+brg_match         0.198        2.182
+brg_sort          0.063        1.568
+brg_xchg          0.324        2.240
+brg_coinc         0.122        1.991
+brg_lm            0.081        0.198
+brg_csr           0.166        0.230
+total             4.071       13.535
 ===============  ======  ===========
 
-Idle power is 53.9% of rated-load power, so the requirement of 25% is missed.
-The first run gave 76.4% (44.956 mW idle, 58.839 mW rated), most of it from
-the 32 sample-store macros of brg_pulse_eng, which were clocked on every edge
-although each bank is written once in eight clocks, and which the macro model
-charges 1.345 pJ per edge whatever ``ce_in`` holds. The RAM wrapper now clocks
-each macro row only when it is accessed. What remains in the idle run is work
-at the sample rate, which the specification keeps running:
+Idle power is 30.1% of rated-load power, so the requirement of 25% is missed
+after two attempts. The idle figure is below the plan's idle budget of
+4.7 mW, but the rated-load figure fell with it. The gates that cut idle power
+also cut the clocks of queues, FIFOs and counters at rated load, and rated-load
+power came to 13.5 mW where the plan expected about 19 mW. The attempts are
+listed below.
 
-* the sample-store writes of brg_pulse_eng, one 48-bit word per block on every
-  strobe, and the leakage of its 33 macros from the macro models,
-* brg_adc_ingest (2.5 mW), which takes every strobe for baselines and
-  triggers,
-* brg_csr (1.1 mW), whose time base and counters run on the free clock.
+=============================================  ======  ======  =====
+Revision                                       Idle    Rated   Ratio
+=============================================  ======  ======  =====
+release 1.0 (10 us port replay from reset)     15.916  29.527  53.9%
+attempt 1: shared store words, ingest stage     4.268  14.022  30.4%
+gates, counter, queue, retire and FIFO gates,
+constant registers removed
+attempt 1, rated-load test at the               4.268  13.964  30.6%
+specification's 32 M/s of import singles
+attempt 2: a gate per import and per merge      4.071  13.535  30.1%
+group, ingest stage enables held high while
+the stage gates work
+=============================================  ======  ======  =====
 
-These do not change with the event rate, and they are about 13 mW of the
-15.9 mW idle figure. Below 25% needs less power per store write or macro
-leakage, as real memories may have, or a rated-load figure that counts more
-than the block's own logic.
+The first attempt's rated-load test carried 2 M/s of random singles on each
+import, 19 M/s with the partners of local photons, which is less than the
+specification's rated load of 32 M/s. The test now carries 32 M/s, and the
+rated-load figure barely changed, because at rated load the exchange's gates
+are open for most clocks with either import rate.
 
-5.6 What was not run
+What remains at idle is listed below. The fourteen macros leak 1.80 mW
+(128.9 uW each in the Liberty models), the store writes clock two macros a
+strobe for about 0.51 mW, and the ingest takes 0.67 mW for the lanes, sums,
+baselines and trigger state that are loaded once a strobe. These are 3.0 mW
+of the 4.07 mW. The rest is cell leakage, clock roots above the gates, one
+watermark a microsecond on each import and the export, and the time base.
+Below 25% would need idle power under 3.4 mW at this rated-load figure, which
+is less than the macro leakage and store writes plus the ingest.
+
+The ten largest consumers of each unit in the idle window follow, from the
+per-cell report of the same runs, in uW with their leakage. Registers are
+grouped by the submodule or register they belong to, gates by the register
+group whose inputs they feed ("logic of several groups" where they feed more
+than one), clock buffers by the clock gate above them ("clock tree" above
+every gate), and each macro stands alone.
+
+brg_adc_ingest, 0.673 mW in the idle window:
+
+==============  ========  =========
+Consumer              uW    Leakage
+==============  ========  =========
+sample_q           76.78       7.83
+g_block[5]         46.37       1.89
+g_block[7]         46.16       1.95
+g_block[6]         45.43       1.94
+g_block[2]         45.21       1.91
+g_block[0]         44.97       1.93
+g_block[4]         44.94       1.90
+g_block[1]         44.79       1.91
+g_block[3]         44.71       1.93
+output ports       40.92       6.92
+==============  ========  =========
+
+brg_pulse_eng, 1.310 mW in the idle window:
+
+=================================================  ========  =========
+Consumer                                                 uW    Leakage
+=================================================  ========  =========
+macro u_store.g_bank[1].u_bank, row 0, column 1      257.95     128.91
+macro u_store.g_bank[0].u_bank, row 0, column 1      257.68     128.90
+macro u_store.g_bank[1].u_bank, row 0, column 0      256.21     128.91
+macro u_store.g_bank[0].u_bank, row 0, column 0      255.96     128.90
+macro u_coef_ram, row 0, column 0                    130.71     128.95
+logic of several groups                               67.78       9.31
+u_queue                                               23.25      19.57
+clock tree                                            14.91       0.02
+u_retire                                              10.80      10.80
+u_peak                                                10.24      10.24
+=================================================  ========  =========
+
+brg_anger, 0.542 mW in the idle window:
+
+=================================  ========  =========
+Consumer                                 uW    Leakage
+=================================  ========  =========
+macro u_posmap, row 3, column 0      130.81     128.92
+macro u_posmap, row 2, column 0      130.79     128.93
+macro u_posmap, row 0, column 0      130.35     129.04
+macro u_posmap, row 1, column 0      130.20     128.98
+head                                   4.61       4.61
+logic of several groups                3.54       2.58
+sum_q                                  1.25       1.25
+u_posmap                               1.08       0.73
+num_x_q                                0.71       0.71
+num_y_q                                0.68       0.68
+=================================  ========  =========
+
+brg_energy, 0.409 mW in the idle window:
+
+=========================================  ========  =========
+Consumer                                         uW    Leakage
+=========================================  ========  =========
+macro u_spectra.u_bins, row 0, column 0      131.85     129.04
+macro u_flood.u_bins, row 0, column 0        131.12     129.04
+macro u_gain, row 0, column 0                130.14     129.15
+head                                           2.94       2.94
+match_s1                                       2.41       2.41
+u_flood                                        2.34       2.34
+u_spectra                                      2.18       2.18
+logic of several groups                        2.08       2.08
+output ports                                   0.99       0.98
+clock gate u_clock_gate                        0.67       0.57
+=========================================  ========  =========
+
+brg_tdc, 0.183 mW in the idle window:
+
+===================================  ========  =========
+Consumer                                   uW    Leakage
+===================================  ========  =========
+macro u_fine_ram, row 0, column 0      129.54     128.99
+u_density                               44.10      44.10
+logic of several groups                  3.94       3.94
+clock gate u_clock_gate                  1.63       1.52
+now_q                                    1.18       0.83
+output ports                             0.68       0.68
+word_q                                   0.62       0.62
+density_wdata_q                          0.45       0.45
+hit_q                                    0.32       0.32
+u_fine_ram                               0.31       0.31
+===================================  ========  =========
+
+brg_match, 0.198 mW in the idle window:
+
+===================================  ========  =========
+Consumer                                   uW    Leakage
+===================================  ========  =========
+macro u_skew_ram, row 0, column 0      129.84     129.04
+logic of several groups                  7.84       7.84
+expire_time                              7.73       1.48
+hit_low_stage                            5.07       5.07
+g_fifo[6]                                4.29       4.29
+g_fifo[4]                                4.28       4.28
+g_fifo[5]                                4.28       4.28
+g_fifo[7]                                4.27       4.27
+g_fifo[0]                                4.17       4.17
+g_fifo[1]                                4.02       4.02
+===================================  ========  =========
+
+brg_sort, 0.063 mW in the idle window:
+
+=========================  ========  =========
+Consumer                         uW    Leakage
+=========================  ========  =========
+entry                         34.90      21.91
+clock gate u_clock_gate        8.88       1.37
+logic of several groups        7.18       5.16
+release_coarse                 3.84       0.48
+in_single                      1.63       1.22
+wm_deadline                    1.22       0.58
+entry_due                      1.16       0.74
+out_beat                       0.97       0.54
+drain_until                    0.81       0.55
+last_time                      0.64       0.37
+=========================  ========  =========
+
+brg_xchg, 0.324 mW in the idle window:
+
+=========================  ========  =========
+Consumer                         uW    Leakage
+=========================  ========  =========
+clock tree                    35.64       0.05
+u_local_queue                 30.88      23.21
+logic of several groups       29.43      15.59
+g_import[6]                   20.94      15.97
+g_import[4]                   20.94      15.95
+g_import[7]                   20.00      15.04
+g_import[3]                   19.98      15.03
+g_import[2]                   19.93      14.95
+g_import[0]                   19.80      14.84
+g_import[5]                   19.74      14.81
+=========================  ========  =========
+
+brg_coinc, 0.122 mW in the idle window:
+
+=============================  ========  =========
+Consumer                             uW    Leakage
+=============================  ========  =========
+u_delay                           39.68      34.85
+u_prompt                          26.54      12.43
+u_delayed                         23.59      11.08
+clock gate u_clock_gate           17.27       1.76
+logic of several groups           10.43      10.18
+output ports                       2.32       2.29
+clock gate u_delay                 1.86       1.86
+flush_left                         0.26       0.19
+inc_delay_flush                    0.08       0.04
+fill, tap and row-end cells        0.00       0.00
+=============================  ========  =========
+
+brg_lm, 0.081 mW in the idle window:
+
+=========================  ========  =========
+Consumer                         uW    Leakage
+=========================  ========  =========
+u_out_fifo                    36.90      30.33
+output ports                   7.55       7.25
+clock tree                     7.43       0.02
+clock gate u_clock_gate        6.47       2.32
+logic of several groups        4.16       1.68
+u_prompt_stage                 4.14       3.45
+snap_deadline                  2.71       0.91
+u_delayed_stage                2.42       2.01
+prompt_in                      2.05       1.85
+tag_deadline                   1.16       0.86
+=========================  ========  =========
+
+brg_csr, 0.166 mW in the idle window:
+
+=========================  ========  =========
+Consumer                         uW    Leakage
+=========================  ========  =========
+clock tree                    51.82       0.09
+u_snapshot                    22.92      10.95
+logic of several groups       22.72      20.69
+u_counters                    20.65      20.59
+u_timebase                    17.43       0.42
+output ports                   9.61       7.81
+u_events                       9.52       0.49
+u_regs                         6.53       7.48
+clock gate u_counters          1.93       1.00
+u_apb                          1.20       1.30
+=========================  ========  =========
+
+In every unit the largest consumers are macro leakage, the sample-rate work of
+the ingest and the store, or leakage of the unit's own cells. The dynamic
+power that remains outside them comes from the clock roots above the gates,
+from the watermark beats of the imports and the export, and from the time base.
+
+5.6 Constant registers
+----------------------
+
+Synthesis reports the register bits that it turns into constants, and the
+register record of a flat synthesis names each one. Release 1.0 gave 572 in
+the synthesis note, and at the start of this revision's changes the note gave
+595 while the register record listed 1,142 bits removed as constant (the table
+below counts the record). Each was traced to the RTL. Those that could never change were removed from the text, so that the
+source holds only registers that can change. The bits by unit, before and
+after, are listed below.
+
+===============  ======  =====  ===============================================
+Unit             Before  After  What the constant bits were
+===============  ======  =====  ===============================================
+brg_csr             832      0  counters 51 to 63 and their snapshot shadow,
+                                which no unit increments, now not built and
+                                read as 0
+brg_xchg             65      4  reserved bits of the export beat (now tied
+                                to 0), the fraction of the stale threshold
+                                (always 0), wide counter strobes
+brg_lm               47      0  kind bits of the staged words (fixed by the
+                                stage), wide counter strobes
+brg_adc_ingest       44      0  the block field of each pending record (its
+                                own position), the upper bits of the baseline
+                                read register, wide counter strobes
+brg_coinc            36      0  wide counter strobes
+brg_pulse_eng        34      0  fixed fields of the step's second operation,
+                                bounded bits of the queue's age limit and step
+                                count, wide counter strobes
+brg_anger            29      0  table read-back above the 8-bit entry, the
+                                reciprocal seed's top bit (always set), two
+                                bits of the zero-sum flag pipe
+brg_tdc              21      0  table read-back above the 12-bit entry, a
+                                write-back flag of an unpacked table
+brg_energy           17      0  table read-back above the 16-bit entry, a
+                                write-back flag of an unpacked table
+brg_sort             12      0  the fraction of the release threshold
+                                (always 0)
+brg_match             5      0  wide counter strobe, a write-back flag of an
+                                unpacked table
+total             1,142      4
+===============  ======  =====  ===============================================
+
+A counter strobe carries the shared increment type, wide enough for eight
+blocks at once, and most units count at most one or two events a clock, so
+those strobes are now registered at the width of their largest increment and
+widened at the port. The four bits left are in the first-level snapshot of
+merge group 0 (``g_snapshot[0].snapshot``). That group holds the local input,
+which is never absent, and its winner always comes from inputs 0 to 2, so
+these bits never change. The three groups share one record type, so the bits
+stay in the text and synthesis removes them.
+
+5.7 What was not run
 --------------------
 
 The points below were not run or not checked:
@@ -636,6 +913,8 @@ The points below were not run or not checked:
   brg_top glue logic and the clock tree across units were not timed.
 * DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
   flow's was run, and LVS was not run.
-* The power figures come from a replay of each unit's ports from 10 us of each
-  test after 16 clocks of reset, not from the register state that the test had
-  reached. Activity inside the fake macros is not modelled.
+* The power replays play the unit's input ports through the routed netlist.
+  Activity inside the fake macros comes only from their Liberty models, glitch
+  power is not counted, and the difference of two replays assumes that a
+  replay of the same prefix gives the same activity, which was not checked by
+  replaying one file twice.
