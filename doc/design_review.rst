@@ -316,7 +316,9 @@ the tests that show the guard at the top level.
        the pulse engine and the exchange.
      - make pnr (idle and rated-load power with the per-unit table), and the
        per-instance idle report with its largest consumers listed in the
-       verification document
+       verification document. Idle power came to 4.07 mW, within the budget,
+       but rated-load power fell to 13.5 mW with it, so the ratio of 30.1%
+       misses the requirement.
    * - P2
      - A deadline is loaded only when its frontier moves. After reset or a
        time-base load, with no pulses, the sorter's watermark deadline, the tag
