@@ -14,6 +14,8 @@ import json
 import sys
 from pathlib import Path
 
+from unit_port_vcd import read_header
+
 CLOCK = "brg_tb_top/clk"
 RUN = "brg_tb_top/tb_if/run"
 VALID = "brg_tb_top/tb_if/m_lm_tvalid"
@@ -26,20 +28,8 @@ class WindowError(Exception):
 
 
 def header_codes(handle, path):
-    scopes = []
-    codes = {}
-    for line in handle:
-        words = line.split()
-        if not words:
-            continue
-        if words[0] == "$scope":
-            scopes.append(words[2])
-        elif words[0] == "$upscope":
-            scopes.pop()
-        elif words[0] == "$var":
-            codes["/".join(scopes + [words[4]])] = words[3]
-        elif words[0] == "$enddefinitions":
-            break
+    _, variables = read_header(handle)
+    codes = {name: code for name, (code, _) in variables.items()}
     missing = [name for name in (CLOCK, RUN, VALID, READY) if name not in codes]
     if missing:
         raise WindowError(f"{path}: no signal {', '.join(missing)}")
