@@ -613,6 +613,10 @@ package brg_tb_env_pkg;
           k++;
         end else begin
           missing++;
+          if (missing <= 4) begin
+            $display("export: model single ts 0x%014h crystal 0x%04h energy %0d not seen",
+                     model.local_q[i].ts, model.local_q[i].crystal, model.local_q[i].energy);
+          end
         end
       end
       if (k != seen.size()) begin
