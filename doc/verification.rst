@@ -142,6 +142,15 @@ DELAYED_EN cleared with work held  top_delayed_clear,            cg_delayed_flus
 table entries sharing a word       top_table_neighbours          none
 histogram bins sharing a word      top_hist_halves               cg_hist_word.cp_saturated.low, .high
 idle run of the power target       top_idle                      none
+blocks sharing a store macro       top_store_shared_words        none
+stale record at the store wrap     top_stale_store_wrap          none
+stale at the service-time limit    top_stale_service_limit,      none
+and after reset                    top_stale_after_reset
+slow rise under reject-both        top_slow_rise_reject_both     none
+pedestal above re-arm from reset   top_pedestal_from_reset       none
+idle after reset and a time load   top_idle_time_load            none
+one sector of four silent          top_four_silent_sector        none
+every gate open, units forced      top_gating_modes              none
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its

@@ -33,7 +33,8 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
 - 32 lanes of 12 bits at 90 MS/s, per-lane baselines frozen during pulses,
   block triggers with re-arm, tail pile-up triggers.
 - Pulse engine with a 512-sample store per block in even and odd single-port
-  banks, a 16-entry trigger queue, sixteen kernel slots of up to 32 taps
+  banks, the eight blocks' words sharing each bank word, a 16-entry trigger
+  queue, sixteen kernel slots of up to 32 taps
   (general, symmetric, antisymmetric), a two-ended address generator with a
   pre-adder, four MAC lanes, peak pick over up to four outputs, baseline
   correction, keep-first and reject-both pile-up policies.
@@ -50,9 +51,12 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
   earliest-winner pairing, TOF from timestamp subtraction.
 - List-mode words with time tags, gating tags, counter snapshots and counted
   drops under backpressure.
-- A clock gate per unit, operand isolation, single-port memories behind one
-  wrapper with a clock gate per macro row, table entries packed into macro
-  words behind one shared table memory module.
+- A clock gate per unit and further gates on the sample-rate register groups,
+  queues, FIFOs, imports, merge groups and counter groups, so that only the
+  time base counts on the free clock. Operand isolation, single-port memories
+  behind one wrapper that tiles from the fewest macros and clocks each macro
+  only when it is accessed, and table entries packed into macro words behind
+  one shared table memory module.
 
 The specification is `doc/interface.rst`. The design review findings and their
 tests are in `doc/design_review.rst`.
@@ -75,7 +79,7 @@ is missing when a tool cannot be found or installed.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 126 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 136 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -83,7 +87,7 @@ is missing when a tool cannot be found or installed.
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power, then `gls` once those pass (outside CI, 16 minutes with four layouts at once) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 22 minutes with four layouts at once) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI) |
 
 Tests that fail against the RTL and stay in the suite are named in
@@ -99,67 +103,85 @@ Each figure below names the make target that measured it.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Reference kernel service (symmetric, 32 taps, N = 2) | at most 48 clocks per trigger | 42.7 clocks back to back | `test` (pe_back_to_back) |
-| Pulse engine core enable duty at 10% load | under 20% | 6.0% at top level, 6.8% in the unit testbench | `test` (top_power_10pct, pe_duty) |
-| Pulse engine core enable duty, idle run | (none) | 0 of 29,730 clocks | `test` (top_idle) |
-| Rated load, 500 k singles/s per block, eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
+| Pulse engine core enable duty at 10% load | under 20% | 6.0% at top level, 5.7% in the unit testbench | `test` (top_power_10pct, pe_duty) |
+| Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
+| Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
 | Rated load over 2 ms | as above | 8,020 triggers, 6,720 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
-| Coincidence latency from the later trigger | within 8 us | at most 4.90 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms | `test` (top_rated_load), `test-long` (top_rated_load_long, top_import_silent_long) |
-| Photopeak energy against the double-precision model | within 0.25% | at most 0.030% | `test` (accuracy check) |
+| Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms | `test` (top_rated_load), `test-long` (top_rated_load_long, top_import_silent_long) |
+| Photopeak energy against the double-precision model | within 0.25% | at most 0.025% | `test` (accuracy check) |
 | Crystal identity | equal except within one map bin of a boundary | 0 misses | `test` (accuracy check) |
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
-| Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 35.5% of triples over two sector pairs share a single (a property of the partitioning) | `test` (top_four_instances) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.5% of branch points, 35 of 35 cover points | `coverage` |
-| Mutants | every mutant killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
+| Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 38.2% of triples over two sector pairs share a single (a property of the partitioning) | `test` (top_four_instances) |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.6% of branch points, 35 of 35 cover points | `coverage` |
+| Mutants | every mutant killed, at most two waived | 28 killed, 2 waived | `mutants` |
 | Formal proofs | proved, bounded depth stated | 12 of 12 pass: FIFO unbounded, sorter depth 10 to 12, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass (104 s and 139 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 252,895 cells, 61,185 flops, 37 clock gates, 42 macros (nine 2048 x 39, thirty-three 256 x 32), 268 ps to spare | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 248,160 cells, 60,701 flops, 69 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 360 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 50 ps (WC), worst hold slack 10.5 ps (BC) | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 68.9 ps (WC), worst hold slack 10.1 ps (BC) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 53.9% (15.9 mW idle, 29.5 mW rated load, WC), missed; 76.4% before the macro rows were clock gated | `pnr` |
+| Idle power against rated-load power | under 25% | 30.1% (4.07 mW idle, 13.5 mW rated load, WC, 50 us windows of top_idle and top_rated_load), missed after two attempts; 53.9% in release 1.0 | `pnr` |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
 section 5.
 
-## Release 1.0
+## Release 1.1
 
-This revision is release 1.0 of the block, and the VERSION register reads
-0x00000100. Every unit and feature of the specification is built. The release
-passes `make lint test elab mutants coverage formal` through `.ci/run`, and
-`make pnr` (with brg_xchg laid out again after its last change), `make gls`
-(which runs the synthesis script of `make synth`), `make test-long` and
-`make model` were run on it with the figures above. One target is missed after two attempts:
-idle power is 53.9% of rated-load power against the 25% required (see the
-known issues). The known issues below hold no data corruption and no hang.
+This revision is release 1.1 of the block, and the VERSION register reads
+0x00000101. It keeps every unit and feature of release 1.0 and reworks the
+design for idle power: the eight blocks' sample-store words share macro words
+(14 macros in all instead of 42), the sample-rate registers of the ingest,
+the counters, the trigger queue, the FIFOs, each import and each merge group
+sit behind clock gates that open only when they load, deadlines are armed only
+when they move, and 1,138 constant register bits are gone from the text. The
+release passes `make lint test elab mutants coverage formal` through
+`.ci/run`, and `make pnr`, `make gls` and `make test-long` were run on it with
+the figures above. One target is missed after two attempts: idle power is
+30.1% of rated-load power against the 25% required (see the known issues).
+The known issues below hold no data corruption and no hang.
 
 ## Known issues
 
-- Idle power is 53.9% of rated-load power in `make pnr`, against the 25%
-  required. The first run gave 76.4%, and clock gating each macro row in the
-  RAM wrapper brought it to 53.9%. What remains in the idle run is work at the
-  sample rate that the specification keeps running: the sample-store writes
-  and the macro leakage of the pulse engine, the ingest and the free-running
-  time base and counters (about 13 mW of 15.9 mW). `doc/verification.rst`,
-  section 5.5, gives the figure of each unit.
+- Idle power is 30.1% of rated-load power in `make pnr` (4.07 mW against
+  13.5 mW at WC), against the 25% required, after two attempts (30.6% on the
+  first). The idle figure is within the 4.7 mW budget of the design, but the
+  gates that cut it also cut rated-load power, which came to 13.5 mW where
+  about 19 mW was expected. Of the idle figure, 1.8 mW is the leakage of the
+  14 macros in their Liberty models, 0.5 mW the store writes and 0.7 mW the
+  ingest's sample-rate registers. `doc/verification.rst`, section 5.5, lists
+  the figure of each unit and its ten largest idle consumers.
+- The power figures replay each unit's input ports through its routed netlist.
+  Activity inside the macros comes only from their Liberty models, glitch power
+  is not counted, and the window is the difference of two replays from time 0,
+  which assumes that a replay of the same prefix repeats its activity (not
+  checked by replaying one file twice).
 - The layouts are of single units. No layout of brg_top as a whole was built,
   so the paths between units are timed only against the unit budgets (35% of
   the period on each side) and the few glue cells of brg_top are not placed.
   DRC is the router's own check; no sign-off DRC deck beyond the flow's and no
   LVS were run.
-- brg_xchg has about 70,700 cells after synthesis, past the 40,000-cell guide
+- brg_xchg has about 73,100 cells after synthesis, past the 40,000-cell guide
   for layout, and was laid out whole at full size, because its layout takes
-  under 20 minutes. No unit is laid out at a reduced size.
+  under ten minutes. No unit is laid out at a reduced size.
 - Where the RTL reference holds an unknown value (adc_ingest, pulse engine,
   coinc, lm, csr, xchg), the equivalence of the routed netlist takes it as
   don't care, which is a weaker claim at those points.
-- The power figures replay each unit's ports for 10 us of each test from the
-  reset state, not from the state the test had reached, and the activity inside
-  the macros comes only from their Liberty models.
 - The gate-level run checks at the ports only, because the bound checkers name
-  RTL signals that the netlist does not keep. Synthesis turned 572 register bits
-  into constants, and such a register cannot show an unknown value there.
+  RTL signals that the netlist does not keep.
+- The unit gates are checked by the tests and by a few assertions (the
+  exchange merge takes and emits only with its gate enabled, the queue and
+  retire checkers sample the free clock), not by a proof that each gate is
+  open in every clock in which its registers must load. The list-mode gate
+  relies on its order compares settling within two clocks of a change.
+- The exchange's behind deadline holds the SORT_LATENCY and STALE_LIMIT values
+  of the clock in which the frontier last moved. A change of either while RUN
+  is set delays the clock in which a silent import is marked stale by up to the
+  size of the change.
+- The flop that finds the rising edge of `time_sync` loads in every clock,
+  because it has no reset, and an enable taken from its own value would keep
+  it unknown after power-up.
 - A reset that falls between the read and the write-back of a packed table
   write (position map, coefficients, histogram bins) loses that write. The same
   reset ends the APB access, so software repeats it.
@@ -183,13 +205,16 @@ known issues). The known issues below hold no data corruption and no hang.
   IMPORT_ORDER within a range there. The list-mode tag placement is checked by
   testbench rules rather than by the model. The pulse-engine stage does not
   model the four-in-flight start limit and checks the stale rule at both ends of
-  the interval in which a start can fall.
+  the interval in which a start can fall, and top_stale_service_limit places
+  its record from service times measured at the ports (PE_BUSY).
 - The two Murphi models run at small sizes (three inputs, one single per
   sender, FIFOs of two). The formal proofs of the sorter, merge and window
   comparator are bounded, and the merge proof covers four of nine inputs.
 - Mutants M22 and M30 are waived with reasons in `dv/mutants/waivers.tsv`. M28
-  left the table because its line is gone, and M31 was drawn in its place as a
-  control row, so the table holds 16 control and 14 data rows.
-- The RTL is about 10,300 lines plus 2,800 lines of bound checkers, below
+  left the table because its line is gone, and M23 and M29 left because the
+  store and the ingest baseline stage were rewritten. M31 was drawn as a
+  control row and M32 and M33 as data rows, so the table holds 16 control and
+  14 data rows.
+- The RTL is about 11,100 lines plus 2,800 lines of bound checkers, below
   the customer's guide of 16,000 to 19,000 lines, with every listed feature
   built.
