@@ -1536,13 +1536,12 @@ package brg_model_pkg;
         tdc_orphan++;
       end
 
+      // Only the front hit is a candidate. A block whose TDC words came out of
+      // time order can hold its own hit behind a newer one, which then stays.
       found = -1;
-      for (int i = 0; i < 4 && i < fifo[b].size(); i++) begin
-        r = residual(an, fifo[b][i]);
-        if (r <= cfg.match_tol && r >= -cfg.match_tol) begin
-          found = i;
-          break;
-        end
+      if (fifo[b].size() > 0) begin
+        r = residual(an, fifo[b][0]);
+        if (r <= cfg.match_tol && r >= -cfg.match_tol) found = 0;
       end
 
       if (found < 0) begin
