@@ -106,7 +106,7 @@ Each figure below names the make target that measured it.
 | Pulse engine core enable duty at 10% load | under 20% | 6.0% at top level, 5.7% in the unit testbench | `test` (top_power_10pct, pe_duty) |
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
-| Rated load over 2 ms | as above | 8,020 triggers, 6,720 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
+| Rated load over 2 ms | as above | 7,962 triggers, 6,725 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
 | Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms | `test` (top_rated_load), `test-long` (top_rated_load_long, top_import_silent_long) |
 | Photopeak energy against the double-precision model | within 0.25% | at most 0.025% | `test` (accuracy check) |
 | Crystal identity | equal except within one map bin of a boundary | 0 misses | `test` (accuracy check) |
@@ -194,7 +194,11 @@ The known issues below hold no data corruption and no hang.
   scope and `$dumpoff`.
 - The matcher takes only the first hit after removing too-old ones, so the TDC
   must send each block's words in time order, as the specification states.
-  Otherwise good hits end as orphans, which are counted.
+  Otherwise good hits end as orphans, which are counted. The 2 ms rated-load
+  run met such a pair by chance (two hits of one block 6 periods apart, sent
+  in reverse order), and the model, which had searched four hits, now follows
+  the specification. No directed test or cover point sends a block's words out
+  of order on purpose.
 - A single drained from an import FIFO at a stop counts in IMPORT_SINGLES and
   again in IMPORT_DISCARD, as the specification states; loss accounting must
   take IMPORT_DISCARD as the loss of those singles.
