@@ -116,7 +116,7 @@ Each figure below names the make target that measured it.
 | Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.6% of branch points, 35 of 35 cover points | `coverage` |
 | Mutants | every mutant killed, at most two waived | 28 killed, 2 waived | `mutants` |
 | Formal proofs | proved, bounded depth stated | 12 of 12 pass: FIFO unbounded, sorter depth 10 to 12, merge 12 to 24, window 20 to 40 | `formal` |
-| Protocol models | no error, no deadlock | both pass (104 s and 139 s) | `model` |
+| Protocol models | no error, no deadlock | both pass (87 s and 123 s) | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 248,160 cells, 60,701 flops, 69 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 360 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 68.9 ps (WC), worst hold slack 10.1 ps (BC) | `pnr` |
@@ -137,9 +137,10 @@ the counters, the trigger queue, the FIFOs, each import and each merge group
 sit behind clock gates that open only when they load, deadlines are armed only
 when they move, and 1,138 constant register bits are gone from the text. The
 release passes `make lint test elab mutants coverage formal` through
-`.ci/run`, and `make pnr`, `make gls` and `make test-long` were run on it with
-the figures above. One target is missed after two attempts: idle power is
-30.1% of rated-load power against the 25% required (see the known issues).
+`.ci/run` (10.6 minutes on a clean clone), and `make pnr`, `make gls`,
+`make test-long` and `make model` were run on it with the figures above. One
+target is missed after two attempts: idle power is 30.1% of rated-load power
+against the 25% required (see the known issues).
 The known issues below hold no data corruption and no hang.
 
 ## Known issues
