@@ -1307,8 +1307,10 @@ brg_csr         register file and table window, and one per counter group,
 others          one core gate each
 ==============  ==============================================================
 
-Only the time base counts on the ungated clock. Every other register on the
-ungated clock loads only in a clock that changes it. Timers compare a stored
+Only the time base counts on the ungated clock. The other registers on the
+ungated clock load only in a clock that changes them, except a few one-bit
+flags and edge detectors (the ``time_sync`` edge, the due flags of the
+exchange imports), which take their input in every clock. Timers compare a stored
 deadline with the ungated ``now``, so an armed timer does not hold a gate open,
 and a due deadline opens it. A deadline is armed at reset release, at each
 time-base load, when RUN rises and at each event that moves it, and in no

@@ -180,9 +180,10 @@ The known issues below hold no data corruption and no hang.
   of the clock in which the frontier last moved. A change of either while RUN
   is set delays the clock in which a silent import is marked stale by up to the
   size of the change.
-- The flop that finds the rising edge of `time_sync` loads in every clock,
-  because it has no reset, and an enable taken from its own value would keep
-  it unknown after power-up.
+- A few one-bit flags and edge detectors on the free clock (the `time_sync`
+  edge, the due flags of the exchange imports) take their input in every
+  clock. The `time_sync` edge flop has no reset, and an enable taken from its
+  own value would keep it unknown after power-up.
 - A reset that falls between the read and the write-back of a packed table
   write (position map, coefficients, histogram bins) loses that write. The same
   reset ends the APB access, so software repeats it.
