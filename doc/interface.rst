@@ -66,6 +66,14 @@ A crystal address is 15 bits: sector [14:11], block [10:8] and crystal [7:0],
 the crystal being row-major in the 16 x 16 array of the block. The local sector
 is SECTOR_ID. A local crystal index (11 bits) is ``block * 256 + crystal``.
 
+A block can be a two-layer array for depth of interaction, in which the second
+layer's crystals sit half a pitch from the first layer's. Each layer's light
+pattern then falls at places of its own in the flood map, and the position map
+names the layer as well as the crystal (section 8.3). The layer (0 or 1) is not
+part of the crystal address. It travels beside it, in every single, link beat
+and pair, and a single-layer block reports layer 0. A layered crystal index
+(12 bits) is ``layer * 2048 + block * 256 + crystal``.
+
 2.3 Streams
 -----------
 
@@ -241,6 +249,7 @@ Bits        Field      Meaning
 ==========  =========  ===================================================
 [127:126]   type       01 single, 10 watermark, 00 and 11 invalid
 [123:120]   sector     SECTOR_ID of the sender
+[87]        layer      single only, layer of the crystal
 [86:71]     energy     single only, 16-bit energy E
 [70:56]     crystal    single only, crystal address
 [55:0]      time       timestamp of a single, or time of a watermark
@@ -270,7 +279,8 @@ Bits       Field        Meaning
 -------------------
 
 The kind in bits [63:62] selects the format. A coincidence word (kind 00
-prompt, 01 delayed) is laid out as follows.
+prompt, 01 delayed) has two formats. The standard format is laid out as
+follows.
 
 =========  ===========  ==================================================
 Bits       Field        Meaning
@@ -283,13 +293,33 @@ Bits       Field        Meaning
 [7:0]      energy B     ``min(E_B >> LM_ESHIFT, 255)``
 =========  ===========  ==================================================
 
+The layer format keeps bits [63:16] and gives each energy field's top bit to
+the layer of its crystal, as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[15]       layer A      layer of crystal A
+[14:8]     energy A     ``min(E_A >> (LM_ESHIFT + 1), 127)``
+[7]        layer B      layer of crystal B
+[6:0]      energy B     ``min(E_B >> (LM_ESHIFT + 1), 127)``
+=========  ===========  ==================================================
+
+The format in use is the value of CTRL.LM_DOI at the last rising edge of
+CTRL.RUN, and the standard format from reset until then. Every coincidence
+word and time tag written to the output FIFO from the clock after that edge
+uses it, so the format never changes while RUN stays set. A word of a pair
+that was formed before a stop and is written after the next start takes the
+new format, so software that changes LM_DOI waits for STATUS.IDLE before it
+sets RUN again.
+
 A tag word has kind 10 and a subtype in [61:58]. Its formats are listed below.
 Bits not listed are zero.
 
 =======  ===========  ===================================================
 Subtype  Name         Payload
 =======  ===========  ===================================================
-0        time tag     [43:0] tag time T (coarse)
+0        time tag     [56] format (1 layer, 0 standard), [43:0] tag time T (coarse)
 1        gating tag   [57] edge (1 rising, 0 falling), [43:0] coarse time
 2        drop tag     [31:0] words dropped since the previous drop tag
 =======  ===========  ===================================================
@@ -356,7 +386,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000101    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000102    release, major [15:8], minor [7:0]
 0x00A0 + 4b    TRIG_THRESH[b]   RW      0x000000C8    [15:0] signed, b = 0 to 7
 0x00C0 + 4b    REARM_THRESH[b]  RW      0x00000064    [15:0] signed, b = 0 to 7
 0x00E0 + 4i    IMPORT_CFG[i]    RW      0x00000000    import ``i``, i = 0 to 7
@@ -373,7 +403,7 @@ listed field of a register read as zero and are ignored on write. A write of a
 value outside the stated range of WINDOW or DELAY_OFFSET is stored, and the
 behaviour that follows is not specified. CD_LOG2 stores and reads back the
 written value, and the TDC uses it clamped to 12 to 24. VERSION holds the
-release of the design, 1.1.
+release of the design, 1.2.
 
 6.2 Register fields
 -------------------
@@ -392,6 +422,7 @@ Bit    Field              Function when set
 6      SNAP_PERIODIC      periodic counter snapshots
 7      GATE_RISE          gating tags on rising edges of ``gate_in``
 8      GATE_FALL          gating tags on falling edges of ``gate_in``
+9      LM_DOI             layer format of coincidence words from the next RUN rise (5.2)
 =====  =================  ==========================================================
 
 The fields of STATUS are listed below. After reset STATUS reads 0x07FF0001.
@@ -470,6 +501,7 @@ The fields of SPEC_SEL[i] are listed below.
 Bits     Field      Function
 =======  =========  ===================================================
 [10:0]   CRYSTAL    local crystal index ``block * 256 + crystal``
+11       LAYER      layer of the crystal
 16       EN         spectrum ``i`` counts
 =======  =========  ===================================================
 
@@ -740,15 +772,17 @@ With the four lane values A, B, C and D:
   ``r1 = min((r0 * e) >> 16, 65535)``.
 * ``qx = (NX * r1) >>> (28 - lz)`` (floor), ``ix = clamp(qx + 32, 0, 63)``,
   and likewise ``iy`` from ``NY``.
-* ``crystal = POSMAP[block * 4096 + iy * 64 + ix]``.
+* ``crystal = POSMAP[block * 4096 + iy * 64 + ix][7:0]`` and
+  ``layer = POSMAP[block * 4096 + iy * 64 + ix][8]``.
 
-Non-ok records pass with no arithmetic. Every record leaves the unit 11
-clocks after it enters.
+Non-ok records pass with no arithmetic and with crystal and layer 0. Every
+record leaves the unit 11 clocks after it enters.
 
 8.4 Energy
 ----------
 
-``E = min((S * GAIN[block * 256 + crystal]) >> 14, 65535)``. An ok event
+``E = min((S * GAIN[layer * 2048 + block * 256 + crystal]) >> 14, 65535)``.
+An ok event
 passes when ``E_LOW <= E <= E_HIGH``, and otherwise becomes an
 energy-reject record (ENERGY_REJECT). Every record leaves the unit 5 clocks
 after it enters.
@@ -757,7 +791,8 @@ The flood histogram adds one to bin ``iy * 64 + ix`` for every event of
 FLOOD_BLOCK that was ok before the window and, when FLOOD_WINDOW_ONLY is set,
 passed it. Spectrum ``i`` adds one to bin ``min(E >> SPEC_SHIFT, 127)`` for
 every event (ok or energy reject) whose local crystal index equals
-SPEC_SEL[i].CRYSTAL with SPEC_SEL[i].EN set, the lowest such ``i`` only. Bins
+SPEC_SEL[i].CRYSTAL and whose layer equals SPEC_SEL[i].LAYER, with
+SPEC_SEL[i].EN set, the lowest such ``i`` only. Bins
 saturate at 65535. Each histogram has an 8-entry update FIFO, and an update
 that finds it full is dropped and counted (HIST_DROP). This affects the
 histogram only. Bins ``2k`` and ``2k + 1`` share one memory word. An update
@@ -822,9 +857,9 @@ and MATCH_TOL do not change while RUN is set.
 
 A matched ok event gives a single:
 
-* timestamp ``{th, frac} - sign_extend(SKEW[block * 256 + crystal])`` (56-bit
-  modular),
-* crystal address ``{SECTOR_ID, block, crystal}``,
+* timestamp ``{th, frac} - sign_extend(SKEW[layer * 2048 + block * 256 +
+  crystal])`` (56-bit modular),
+* crystal address ``{SECTOR_ID, block, crystal}`` and its layer,
 * energy E.
 
 8.7 Sorter
@@ -982,7 +1017,8 @@ At close:
 
 For an emitted pair, A is the member with the lower crystal address (the local
 member when the two are equal), ``TOF = (t_A - t_B) >>> 1`` as 16 bits signed,
-and the pair time is ``t_open``. Each comparator writes a pair before the
+and the pair time is ``t_open``. Each member keeps its own layer, a remote
+single the layer its sender put in the link beat. Each comparator writes a pair before the
 watermark that closed its group, and passes list mode its stream watermark,
 held down to ``t_open`` while a group is open. The delayed comparator uses the
 shifted local time for its window and TOF.
@@ -1029,7 +1065,8 @@ holds nothing.
 8.10 List mode
 --------------
 
-A coincidence word is made for every emitted pair. The output FIFO holds 64
+A coincidence word is made for every emitted pair, in the format latched at
+the last RUN rise (section 5.2). The output FIFO holds 64
 words. A word that finds it full is dropped and counted by kind, and one drop
 tag follows as soon as there is room. Drop tags are never dropped.
 
@@ -1074,23 +1111,32 @@ TBL_DATA. The tables are listed below. Writes take the low bits of the data.
 Reads return the entry zero-extended, or sign-extended where the format is
 signed.
 
-====  ========  ===============  ======  =================================  ====================================
-Id    Name      Owner            Size    Address                            Entry
-====  ========  ===============  ======  =================================  ====================================
-0     COEF      brg_pulse_eng    512     ``slot * 32 + tap``                16-bit signed coefficient
-1     DESC      brg_pulse_eng    32      ``slot * 2 + word``                descriptor word (below)
-2     POSMAP    brg_anger        32768   ``block * 4096 + iy * 64 + ix``    8-bit crystal
-3     GAIN      brg_energy       2048    ``block * 256 + crystal``          16-bit unsigned gain, 2.14
-4     SKEW      brg_match        2048    ``block * 256 + crystal``          16-bit signed skew, fraction units
-5     FINE      brg_tdc          1024    ``block * 128 + code``             12-bit fraction
-6     FLOOD     brg_energy       4096    ``iy * 64 + ix``                   16-bit bin
-7     SPECTRA   brg_energy       4096    ``select * 128 + bin``             16-bit bin
-8     CDHIST    brg_tdc          128     ``bin``                            24-bit bin
-9     BASELINE  brg_adc_ingest   32      ``lane``                           16-bit baseline, 12.4, read only
-====  ========  ===============  ======  =================================  ====================================
+====  ========  ==============  =====  ==================================  ==================================
+Id    Name      Owner           Size   Address                             Entry
+====  ========  ==============  =====  ==================================  ==================================
+0     COEF      brg_pulse_eng   512    ``slot * 32 + tap``                 16-bit signed coefficient
+1     DESC      brg_pulse_eng   32     ``slot * 2 + word``                 descriptor word (below)
+2     POSMAP    brg_anger       32768  ``block * 4096 + iy * 64 + ix``     [8] layer, [7:0] crystal
+3     GAIN      brg_energy      4096   ``layer * 2048 + block * 256 + c``  16-bit unsigned gain, 2.14
+4     SKEW      brg_match       4096   ``layer * 2048 + block * 256 + c``  16-bit signed skew, fraction units
+5     FINE      brg_tdc         1024   ``block * 128 + code``              12-bit fraction
+6     FLOOD     brg_energy      4096   ``iy * 64 + ix``                    16-bit bin
+7     SPECTRA   brg_energy      4096   ``select * 128 + bin``              16-bit bin
+8     CDHIST    brg_tdc         128    ``bin``                             24-bit bin
+9     BASELINE  brg_adc_ingest  32     ``lane``                            16-bit baseline, 12.4, read only
+====  ========  ==============  =====  ==================================  ==================================
 
-A write to BASELINE completes without error and is ignored. CDHIST can be
-written as well as read. Ids 10 to 15 are unknown.
+In the GAIN and SKEW addresses, ``c`` is the crystal within the block. A write
+to BASELINE completes without error and is ignored. CDHIST can be
+written as well as read. Ids 10 to 15 are unknown. A block with one layer
+loads bit 8 of its POSMAP entries as zero and needs only the layer 0 halves
+of GAIN and SKEW.
+
+Some entries share one memory word: POSMAP entries ``4k`` to ``4k + 3``, the
+two layers of one crystal in GAIN and in SKEW, COEF entries ``2k`` and
+``2k + 1`` and the two bins of a FLOOD or SPECTRA word. A table write of such
+an entry reads the word and writes it back with the one entry replaced, so the
+other entries of the word keep their values.
 
 The fields of descriptor word 0 are listed below. Word 1 holds SUMH in bits
 [21:0], signed, which software sets to the sum of the ``m`` expanded taps.
@@ -1268,6 +1314,10 @@ hit and event of one block in one clock        the event sees the hit
 import beat accepted at the CTRL.RUN write     classified by RUN before the write
 delayed group closing in clock F               not closed, members counted in DELAY_FLUSH
 DELAYED_EN set while a flush is counted        path restarts when the count is complete
+LM_DOI written while RUN is set                format changes at the next RUN rise
+LM_DOI and RUN set in one write                the run uses the new format
+SORT_LATENCY or STALE_LIMIT written, RUN set   stale marks use the new values from the second clock after
+                                               the access phase
 =============================================  ================================================================
 
 13 Reset, Clocking and Power
@@ -1307,14 +1357,19 @@ brg_csr         register file and table window, and one per counter group,
 others          one core gate each
 ==============  ==============================================================
 
-Only the time base counts on the ungated clock. The other registers on the
-ungated clock load only in a clock that changes them, except a few one-bit
-flags and edge detectors (the ``time_sync`` edge, the due flags of the
-exchange imports), which take their input in every clock. Timers compare a stored
+Only the time base counts on the ungated clock. A register of several bits on
+the ungated clock loads only in a clock that changes it, so that synthesis can
+give it a clock gate. A register of one bit on the ungated clock takes its
+input in every clock. A flop toggles only when its input changes, and one flop
+cannot share a clock gate, so a load enable would add logic and save nothing.
+These one-bit registers are the stage flags of the ingest, the command, status,
+interrupt and time-load flags of the register block, the ``time_sync`` edge and
+the due flags of the exchange imports. Timers compare a stored
 deadline with the ungated ``now``, so an armed timer does not hold a gate open,
 and a due deadline opens it. A deadline is armed at reset release, at each
-time-base load, when RUN rises and at each event that moves it, and in no
-other clock. The pulse engine's core gate is open only from a trigger's start
+time-base load, when RUN rises, at each event that moves it and, for the
+exchange's stale deadlines, at each write of SORT_LATENCY or STALE_LIMIT, and
+in no other clock. The pulse engine's core gate is open only from a trigger's start
 to its result and for table access. PE_BUSY counts every clock in which the
 core gate enable is high, one clock late, including the clocks forced by
 CG_ENABLE clear or CG_FORCE bit 17, so the duty below is measured with

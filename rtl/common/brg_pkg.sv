@@ -16,6 +16,9 @@ package brg_pkg;
   localparam int SECTOR_W       = 4;
   localparam int CRYSTAL_W      = SECTOR_W + BLOCK_W + XTAL_W;
   localparam int LOCAL_XTAL_W   = BLOCK_W + XTAL_W;
+  localparam int NUM_LAYERS     = 2;
+  localparam int LAYER_W        = 1;
+  localparam int LAYER_XTAL_W   = LAYER_W + LOCAL_XTAL_W;
   localparam int NUM_SECTORS    = 16;
   localparam int NUM_UNITS      = 11;
 
@@ -94,6 +97,7 @@ package brg_pkg;
   localparam int ANGER_SUM_W    = 18;
   localparam int MAP_BIN_W      = 6;
   localparam int MAP_BINS       = 64;
+  localparam int MAP_ENTRY_W    = LAYER_W + XTAL_W;
   localparam int GAIN_W         = 16;
   localparam int GAIN_FRAC_W    = 14;
   localparam int ENERGY_W       = 16;
@@ -124,6 +128,7 @@ package brg_pkg;
   // link beat fields
   localparam int LINK_TYPE_LSB    = 126;
   localparam int LINK_SECTOR_LSB  = 120;
+  localparam int LINK_LAYER_BIT   = 87;
   localparam int LINK_ENERGY_LSB  = 71;
   localparam int LINK_CRYSTAL_LSB = 56;
   localparam int LINK_TIME_LSB    = 0;
@@ -138,6 +143,14 @@ package brg_pkg;
   localparam logic [3:0] TAG_TIME    = 4'd0;
   localparam logic [3:0] TAG_GATE    = 4'd1;
   localparam logic [3:0] TAG_DROP    = 4'd2;
+
+  // time tag payload bit: words that follow use the layer format
+  localparam int TAG_FORMAT_BIT      = 56;
+
+  // layer bits of a coincidence word in the layer format
+  localparam int LM_LAYER_A_BIT      = 15;
+  localparam int LM_LAYER_B_BIT      = 7;
+  localparam int LM_DOI_ENERGY_W     = LM_ENERGY_W - 1;
 
   // ---------------------------------------------------------------------------
   // Records between units
@@ -179,6 +192,7 @@ package brg_pkg;
     logic [MAP_BIN_W-1:0]    ix;
     logic [MAP_BIN_W-1:0]    iy;
     logic [XTAL_W-1:0]       crystal;
+    logic                    layer;
     logic                    sum_zero;
   } anger_event_t;
 
@@ -188,6 +202,7 @@ package brg_pkg;
     logic [BLOCK_W-1:0]      block;
     coarse_t                 coarse;
     logic [XTAL_W-1:0]       crystal;
+    logic                    layer;
     logic [ENERGY_W-1:0]     energy;
   } energy_event_t;
 
@@ -201,6 +216,7 @@ package brg_pkg;
   typedef struct packed {
     time_t                   ts;
     logic [CRYSTAL_W-1:0]    crystal;
+    logic                    layer;
     logic [ENERGY_W-1:0]     energy;
   } single_t;
 
@@ -224,6 +240,8 @@ package brg_pkg;
     logic signed [TOF_W-1:0] tof;
     logic [ENERGY_W-1:0]     energy_a;
     logic [ENERGY_W-1:0]     energy_b;
+    logic                    layer_a;
+    logic                    layer_b;
     time_t                   ts;
   } pair_t;
 
@@ -341,8 +359,8 @@ package brg_pkg;
   localparam int TBL_COEF_SIZE     = KERNEL_SLOTS * MAX_TAPS;
   localparam int TBL_DESC_SIZE     = KERNEL_SLOTS * 2;
   localparam int TBL_POSMAP_SIZE   = NUM_BLOCKS * MAP_BINS * MAP_BINS;
-  localparam int TBL_GAIN_SIZE     = NUM_BLOCKS * 256;
-  localparam int TBL_SKEW_SIZE     = NUM_BLOCKS * 256;
+  localparam int TBL_GAIN_SIZE     = NUM_LAYERS * NUM_BLOCKS * 256;
+  localparam int TBL_SKEW_SIZE     = NUM_LAYERS * NUM_BLOCKS * 256;
   localparam int TBL_FINE_SIZE     = NUM_BLOCKS * 128;
   localparam int TBL_FLOOD_SIZE    = MAP_BINS * MAP_BINS;
   localparam int TBL_SPECTRA_SIZE  = SPEC_SELECTS * SPEC_BINS;
@@ -360,6 +378,7 @@ package brg_pkg;
 
   typedef struct packed {
     logic                    enable;
+    logic                    layer;
     logic [LOCAL_XTAL_W-1:0] crystal;
   } spec_sel_t;
 
@@ -374,6 +393,7 @@ package brg_pkg;
     logic                                 snap_periodic;
     logic                                 gate_rise;
     logic                                 gate_fall;
+    logic                                 lm_doi;
     logic [SECTOR_W-1:0]                  sector_id;
     // ingest
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;

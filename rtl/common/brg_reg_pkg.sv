@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0101;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0102;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -73,6 +73,7 @@ package brg_reg_pkg;
   localparam int CTRL_SNAP_PERIODIC     = 6;
   localparam int CTRL_GATE_RISE         = 7;
   localparam int CTRL_GATE_FALL         = 8;
+  localparam int CTRL_LM_DOI            = 9;
 
   // STATUS
   localparam int STATUS_IDLE            = 0;
@@ -116,6 +117,7 @@ package brg_reg_pkg;
   localparam int IMPORT_SECTOR_LSB      = 4;
 
   // SPEC_SEL
+  localparam int SPEC_SEL_LAYER         = 11;
   localparam int SPEC_SEL_EN            = 16;
 
   // descriptor word 0 of a kernel slot
