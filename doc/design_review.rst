@@ -363,3 +363,36 @@ the tests that show the guard at the top level.
      - top_pedestal_from_reset (pedestal 20 codes above mid-scale from reset,
        second trigger after the freeze lifts at the reset value of
        FREEZE_MAX), top_pedestal_step
+
+4 Review of the Later Features
+==============================
+
+The amendment for depth of interaction and inter-crystal scatter recovery was
+worked through in the same way before its design started. A first draft placed
+the recovery in a new unit between the sorter and the exchange, and findings
+L1, L2 and L5 moved it into the sorter's release. Those findings and L3
+concern scatter recovery, which is not yet built, and they join this table
+with it. Finding L4 concerns depth of interaction and is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L4
+     - The layer format was first given as "bit 8 of each energy field",
+       which does not exist in an 8-bit field, so the model and the RTL
+       would pick different bits. A write of LM_DOI while running would
+       also change the word format at an unmarked word.
+     - medium
+     - The layer is the top bit of each energy field (word bits 15 and 7),
+       and bits 6:0 hold ``min(E >> (LM_ESHIFT + 1), 127)``. LM_DOI takes
+       effect only when RUN rises, and each time tag carries the format in
+       use in payload bit 56.
+     - top_doi_format_switch (LM_DOI written while running, words and time
+       tags around a stop and restart in both formats),
+       top_doi_single_layer, top_doi_rated_load
