@@ -347,6 +347,7 @@ module brg_sort
       out_beat.wm             <= 1'b1;
       out_beat.single.ts      <= wm_candidate;
       out_beat.single.crystal <= '0;
+      out_beat.single.layer   <= 1'b0;
       out_beat.single.energy  <= '0;
       last_time               <= wm_candidate;
     end

@@ -72,6 +72,7 @@ module brg_xchg_export
   logic  [          1:0] link_type;
   logic  [ SECTOR_W-1:0] link_sector;
   logic  [CRYSTAL_W-1:0] link_crystal;
+  logic                  link_layer;
   logic  [ ENERGY_W-1:0] link_energy;
   time_t                 link_time;
 
@@ -82,10 +83,12 @@ module brg_xchg_export
       if (queue_head.wm) begin
         link_type    <= LINK_WATERMARK;
         link_crystal <= '0;
+        link_layer   <= 1'b0;
         link_energy  <= '0;
       end else begin
         link_type    <= LINK_SINGLE;
         link_crystal <= queue_head.single.crystal;
+        link_layer   <= queue_head.single.layer;
         link_energy  <= queue_head.single.energy;
       end
     end
@@ -96,6 +99,7 @@ module brg_xchg_export
     m_tdata[LINK_TYPE_LSB+:2]            = link_type;
     m_tdata[LINK_SECTOR_LSB+:SECTOR_W]   = link_sector;
     m_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] = link_crystal;
+    m_tdata[LINK_LAYER_BIT]              = link_layer;
     m_tdata[LINK_ENERGY_LSB+:ENERGY_W]   = link_energy;
     m_tdata[LINK_TIME_LSB+:TIME_W]       = link_time;
   end

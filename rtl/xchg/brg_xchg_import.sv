@@ -117,6 +117,7 @@ module brg_xchg_import
       in_beat.wm             <= link_word[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
       in_beat.single.ts      <= link_word[LINK_TIME_LSB+:TIME_W];
       in_beat.single.crystal <= link_word[LINK_CRYSTAL_LSB+:CRYSTAL_W];
+      in_beat.single.layer   <= link_word[LINK_LAYER_BIT];
       in_beat.single.energy  <= link_word[LINK_ENERGY_LSB+:ENERGY_W];
     end
   end

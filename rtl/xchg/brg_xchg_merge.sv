@@ -150,6 +150,7 @@ module brg_xchg_merge
       merge_time         <= final_winner.head.ts;
       if (emit_watermark) begin
         merged_beat.single.crystal <= '0;
+        merged_beat.single.layer   <= 1'b0;
         merged_beat.single.energy  <= '0;
       end
     end

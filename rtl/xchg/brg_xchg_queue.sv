@@ -59,6 +59,7 @@ module brg_xchg_queue
       fifo_data.wm             = 1'b1;
       fifo_data.single.ts      = wm_time;
       fifo_data.single.crystal = '0;
+      fifo_data.single.layer   = 1'b0;
       fifo_data.single.energy  = '0;
     end
   end
