@@ -85,6 +85,7 @@ module brg_coinc_delay
   assign import_push      = in_valid && !in_beat.wm && (in_beat.origin != '0);
   assign local_in.ts      = shifted_time;
   assign local_in.crystal = in_beat.single.crystal;
+  assign local_in.layer   = in_beat.single.layer;
   assign local_in.energy  = in_beat.single.energy;
 
   // The unit gate opens for every merged beat, so each FIFO has its own gate

@@ -34,6 +34,7 @@ module brg_coinc_window
   typedef struct packed {
     time_t                ts;
     logic [CRYSTAL_W-1:0] crystal;
+    logic                 layer;
     logic [ENERGY_W-1:0]  energy;
   } member_t;
 
@@ -135,6 +136,7 @@ module brg_coinc_window
 
   assign arriving.ts = s2_single.ts;
   assign arriving.crystal = s2_single.crystal;
+  assign arriving.layer = s2_single.layer;
   assign arriving.energy = s2_single.energy;
 
   // valid partners among held members
@@ -349,12 +351,16 @@ module brg_coinc_window
       if (first_is_a) begin
         pair.crystal_a <= s3_first.crystal;
         pair.crystal_b <= s3_second.crystal;
+        pair.layer_a   <= s3_first.layer;
+        pair.layer_b   <= s3_second.layer;
         pair.energy_a  <= s3_first.energy;
         pair.energy_b  <= s3_second.energy;
         pair.tof       <= TOF_W'(delta_first >> 1);
       end else begin
         pair.crystal_a <= s3_second.crystal;
         pair.crystal_b <= s3_first.crystal;
+        pair.layer_a   <= s3_second.layer;
+        pair.layer_b   <= s3_first.layer;
         pair.energy_a  <= s3_second.energy;
         pair.energy_b  <= s3_first.energy;
         pair.tof       <= TOF_W'(delta_second >> 1);
