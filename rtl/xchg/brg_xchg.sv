@@ -140,6 +140,38 @@ module brg_xchg
   end
 
   // ---------------------------------------------------------------------------
+  // Stale limits
+  // ---------------------------------------------------------------------------
+  // The copies of L + STALE_LIMIT and STALE_LIMIT load only when a register
+  // write changes them, so they stay on the ungated clock. The rearm flag
+  // follows in the next clock, when the copies hold the new values.
+  logic        [16:0] offset_next;
+  logic        [16:0] stale_offset;
+  logic        [15:0] stale_limit;
+  logic signed [16:0] limit_step;
+  logic               limits_change;
+  logic               stale_rearm;
+
+  assign offset_next   = 17'(cfg.sort_latency) + 17'(cfg.stale_limit);
+  assign limits_change = offset_next != stale_offset || cfg.stale_limit != stale_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || limits_change) begin
+      stale_offset <= offset_next;
+      stale_limit  <= cfg.stale_limit;
+      limit_step   <= signed'(17'(cfg.stale_limit) - 17'(stale_limit));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_rearm <= 1'b0;
+    end else begin
+      stale_rearm <= limits_change;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
   coarse_t                        stale_time;
@@ -149,7 +181,6 @@ module brg_xchg
   logic    [NUM_IMPORTS-1:0]      import_single;
   logic    [NUM_IMPORTS-1:0]      import_open;
   logic    [NUM_IMPORTS-1:0]      import_entry_change;
-  logic    [           16:0]      stale_offset;
   logic    [NUM_IMPORTS-1:0]      import_busy;
   logic    [NUM_IMPORTS-1:0][1:0] import_discarded;
   logic    [NUM_IMPORTS-1:0][1:0] import_order_errors;
@@ -167,7 +198,9 @@ module brg_xchg
         .link_enable      (cfg.imports[i].enable),
         .link_owned       (cfg.imports[i].owned),
         .now              (now),
-        .stale_limit      (cfg.stale_limit),
+        .stale_limit      (stale_limit),
+        .limit_step       (limit_step),
+        .stale_rearm      (stale_rearm),
         .stale_time       (stale_time),
         .stale_time_valid (stale_time_valid),
         .stale_offset     (stale_offset),
@@ -199,6 +232,7 @@ module brg_xchg
   logic                      merge_clk;
   logic                      merge_busy;
   logic                      merge_wake;
+  logic                      merge_enable;
   logic                      unit_open_q;
   logic   [MERGE_INPUTS-1:0] input_change;
   logic   [      GROUPS-1:0] group_enable;
@@ -228,9 +262,13 @@ module brg_xchg
     end
   end
 
+  // A rearm clock loads the stale bound from the new offset.
+  assign merge_enable = |group_enable || merge_busy || merge_wake || stale_rearm || cmd.time_load
+      || !rst_n || cg_open;
+
   brg_clock_gate u_merge_gate (
       .clk        (clk),
-      .enable     (|group_enable || merge_busy || merge_wake || cmd.time_load || !rst_n || cg_open),
+      .enable     (merge_enable),
       .test_enable(test_cg_en),
       .gclk       (merge_clk)
   );
@@ -241,8 +279,7 @@ module brg_xchg
       .rst_n            (rst_n),
       .time_load        (cmd.time_load),
       .now              (now),
-      .sort_latency     (cfg.sort_latency),
-      .stale_limit      (cfg.stale_limit),
+      .stale_offset     (stale_offset),
       .entry            (entry),
       .membership_change(|import_change),
       .take             (take),
@@ -253,7 +290,6 @@ module brg_xchg
       .merge_time_valid (merge_time_valid),
       .stale_time       (stale_time),
       .stale_time_valid (stale_time_valid),
-      .stale_offset     (stale_offset),
       .busy             (merge_busy)
   );
 

@@ -18,6 +18,8 @@ module brg_xchg_import
     input logic           link_owned,
     input coarse_t        now,
     input logic    [15:0] stale_limit,
+    input logic    [16:0] limit_step,
+    input logic           stale_rearm,
     input coarse_t        stale_time,
     input logic           stale_time_valid,
     input logic    [16:0] stale_offset,
@@ -205,9 +207,17 @@ module brg_xchg_import
     end
   end
 
+  // A changed STALE_LIMIT moves an armed wait by the change. The arming
+  // itself takes the registered limit, so a rearm never adds a change twice.
+  logic rearm_wait;
+
+  assign rearm_wait = stale_rearm && active && wait_valid && !frontier_valid;
+
   always_ff @(posedge iclk) begin
     if (active && !wait_valid) begin
       wait_deadline <= now + COARSE_W'(stale_limit);
+    end else if (rearm_wait) begin
+      wait_deadline <= wait_deadline + COARSE_W'(signed'(limit_step));
     end
   end
 
@@ -226,12 +236,15 @@ module brg_xchg_import
   // The gate can be shut when a starved input falls behind, and stale_time
   // then stands still. A deadline against the ungated now reopens it, and the
   // mark itself still comes from behind.
-  // The deadline is armed only in the clock after the leaf moves its
-  // frontier, when the new frontier shows. Reset, a time load and a stop
-  // disarm it, and leave no frontier to arm until the next beat.
+  // The deadline is armed in the clock after the leaf moves its frontier,
+  // when the new frontier shows, and again in a rearm clock. Reset, a time
+  // load and a stop disarm it, and leave no frontier to arm until the next
+  // beat.
   coarse_t behind_deadline;
   logic    behind_armed;
   logic    moved_q;
+  logic    rearm_behind;
+  logic    rearm_check;
 
   always_ff @(posedge iclk) begin
     if (!rst_n) begin
@@ -249,9 +262,21 @@ module brg_xchg_import
     end
   end
 
+  assign rearm_behind = stale_rearm && behind_armed;
+
   always_ff @(posedge iclk) begin
-    if (moved_q) begin
+    if (moved_q || rearm_behind) begin
       behind_deadline <= frontier_time[TIME_W-1:FRAC_W] + COARSE_W'(stale_offset);
+    end
+  end
+
+  // The rearmed deadline shows a clock late, so the gate stays open one more
+  // clock for behind to see the new stale_time in place of it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rearm_check <= 1'b0;
+    end else begin
+      rearm_check <= rearm_behind && !stale;
     end
   end
 
@@ -330,6 +355,7 @@ module brg_xchg_import
   // even for an input already out of the tree.
   assign gate_enable = (s_tvalid && s_tready) || in_valid || !fifo_empty || head_valid || moved_q
       || (active && !wait_valid) || wait_due || behind_due_q || (stale && frontier_valid)
+      || rearm_wait || rearm_behind || rearm_check
       || membership_change || link_owned != owned_q || time_load
       || (!active && (stale || wait_valid || behind_armed || frontier_valid)) || !rst_n || cg_open;
   assign gate_open = gate_enable || test_cg_en;

@@ -11,8 +11,7 @@ module brg_xchg_merge
     input logic                 rst_n,
     input logic                 time_load,
     input coarse_t              now,
-    input logic    [      15:0] sort_latency,
-    input logic    [      15:0] stale_limit,
+    input logic    [      16:0] stale_offset,
 
     input  frontier_t [MERGE_INPUTS-1:0] entry,
     input  logic                         membership_change,
@@ -25,19 +24,16 @@ module brg_xchg_merge
     output logic           merge_time_valid,
     output coarse_t        stale_time,
     output logic           stale_time_valid,
-    output logic    [16:0] stale_offset,
     output logic           busy
 );
 
   // ---------------------------------------------------------------------------
   // Stale threshold
   // ---------------------------------------------------------------------------
-  // now - L - STALE_LIMIT in two registered steps, one add each. The bound
-  // is a whole period, so it is held without fraction bits.
-
+  // now - L - STALE_LIMIT, from the offset registered by the exchange. The
+  // bound is a whole period, so it is held without fraction bits.
   always_ff @(posedge clk) begin
-    stale_offset <= 17'(sort_latency) + 17'(stale_limit);
-    stale_time   <= now - COARSE_W'(stale_offset);
+    stale_time <= now - COARSE_W'(stale_offset);
   end
 
   always_ff @(posedge clk) begin
