@@ -13,7 +13,8 @@ module brg_coinc_window_formal
     input logic [   FRAC_W-1:0] beat_frac,
     input logic [ ORIGIN_W-1:0] beat_origin,
     input logic                 beat_owned,
-    input logic [CRYSTAL_W-1:0] beat_crystal
+    input logic [CRYSTAL_W-1:0] beat_crystal,
+    input logic                 beat_layer
 );
 
   localparam int COUNT_W = $clog2(GROUP_SIZE + 1);
@@ -64,6 +65,7 @@ module brg_coinc_window_formal
     beat.wm             = beat_wm;
     beat.single.ts      = beat_time;
     beat.single.crystal = beat_crystal;
+    beat.single.layer   = beat_layer && !beat_wm;
     beat.single.energy  = '0;
     beat.origin         = beat_wm ? '0 : beat_origin;
     beat.owned          = beat_owned && !beat_wm && beat_origin != '0;

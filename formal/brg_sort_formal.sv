@@ -13,6 +13,7 @@ module brg_sort_formal
     input logic [ COARSE_W-1:0] in_age,
     input logic [   FRAC_W-1:0] in_frac,
     input logic [CRYSTAL_W-1:0] in_crystal,
+    input logic                 in_layer,
     input logic [ ENERGY_W-1:0] in_energy
 );
 
@@ -75,6 +76,7 @@ module brg_sort_formal
   assign singles.valid        = in_valid;
   assign singles.data.ts      = coarse_to_time(now - in_age) | time_t'(in_frac);
   assign singles.data.crystal = in_crystal;
+  assign singles.data.layer   = in_layer;
   assign singles.data.energy  = in_energy;
 
   brg_sort u_sort (

@@ -12,7 +12,8 @@ module brg_xchg_merge_formal
     input logic [MERGE_INPUTS-1:0]               fifo_wm,
     input logic [MERGE_INPUTS-1:0][         3:0] fifo_step,
     input logic [MERGE_INPUTS-1:0][         1:0] fifo_frac,
-    input logic [MERGE_INPUTS-1:0][ENERGY_W-1:0] fifo_energy
+    input logic [MERGE_INPUTS-1:0][ENERGY_W-1:0] fifo_energy,
+    input logic [MERGE_INPUTS-1:0]               fifo_layer
 );
 
   // Members are the local input, import 0 beside it in the first group, and
@@ -68,6 +69,7 @@ module brg_xchg_merge_formal
       fifo_beat[i].wm             = fifo_wm[i];
       fifo_beat[i].single.ts      = BASE_TIME + time_t'({fifo_step[i], FRAC_W'(fifo_frac[i])});
       fifo_beat[i].single.crystal = CRYSTAL_W'(i);
+      fifo_beat[i].single.layer   = !fifo_wm[i] && fifo_layer[i];
       fifo_beat[i].single.energy  = fifo_wm[i] ? '0 : fifo_energy[i];
     end
 
@@ -116,7 +118,6 @@ module brg_xchg_merge_formal
   mbeat_t merged_beat;
   coarse_t unused_stale_time;
   logic   unused_stale_time_valid;
-  logic [16:0] unused_stale_offset;
   logic        unused_busy;
 
   brg_xchg_merge u_merge (
@@ -125,8 +126,7 @@ module brg_xchg_merge_formal
       .rst_n            (rst_n),
       .time_load        (1'b0),
       .now              ('0),
-      .sort_latency     ('0),
-      .stale_limit      ('0),
+      .stale_offset     ('0),
       .entry            (entry),
       .membership_change(1'b0),
       .take             (take),
@@ -136,7 +136,6 @@ module brg_xchg_merge_formal
       .merge_time_valid (merge_time_valid),
       .stale_time       (unused_stale_time),
       .stale_time_valid (unused_stale_time_valid),
-      .stale_offset     (unused_stale_offset),
       .busy             (unused_busy)
   );
 
