@@ -43,6 +43,7 @@ package brg_model_pkg;
     int              ix;
     int              iy;
     int              crystal;
+    int              layer;
     bit              sum_zero;
     int              energy;
     m_event_t        event_rec;
@@ -62,6 +63,7 @@ package brg_model_pkg;
     int              energy;
     int              origin;
     bit              owned;
+    bit              layer;
     int              trig_id;
     longint unsigned trig_coarse;
   } m_single_t;
@@ -73,6 +75,11 @@ package brg_model_pkg;
     int              tof;
     int              energy_a;
     int              energy_b;
+    bit              layer_a;
+    bit              layer_b;
+    int              raw_energy_a;
+    int              raw_energy_b;
+    bit              layer_format;
     longint unsigned t_open;
     longint unsigned ts_a;
     longint unsigned ts_b;
@@ -133,11 +140,14 @@ package brg_model_pkg;
     int     fan;
     int     delay_offset;
     int     lm_eshift;
+    bit     lm_doi;
+    bit     lm_format;
     int     flood_block;
     bit     flood_window_only;
     int     spec_shift;
     bit     spec_enable[SPEC_SELECTS];
     int     spec_crystal[SPEC_SELECTS];
+    bit     spec_layer[SPEC_SELECTS];
     bit     cd_mode;
     int     cd_block;
     int     cd_log2;
@@ -145,7 +155,7 @@ package brg_model_pkg;
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
     int     sumh[KERNEL_SLOTS];
-    byte unsigned posmap[TBL_POSMAP_SIZE];
+    shortint unsigned posmap[TBL_POSMAP_SIZE];
     int     gain[TBL_GAIN_SIZE];
     int     skew[TBL_SKEW_SIZE];
     int     fine[TBL_FINE_SIZE];
@@ -181,12 +191,15 @@ package brg_model_pkg;
       fan           = int'(RST_FAN);
       delay_offset  = int'(RST_DELAY_OFFSET);
       lm_eshift     = int'(RST_LM_ESHIFT);
+      lm_doi        = 0;
+      lm_format     = 0;
       flood_block       = 0;
       flood_window_only = 0;
       spec_shift        = 0;
       foreach (spec_enable[i]) begin
         spec_enable[i]  = 0;
         spec_crystal[i] = 0;
+        spec_layer[i]   = 0;
       end
       foreach (import_enable[i]) begin
         import_enable[i] = 0;
@@ -270,7 +283,7 @@ package brg_model_pkg;
           if (addr % 2 == 0) desc0[addr / 2] = int'(data[20:0]);
           else sumh[addr / 2] = sext(int'(data[SUMH_W-1:0]), SUMH_W);
         end
-        int'(TBL_POSMAP): posmap[addr] = data[7:0];
+        int'(TBL_POSMAP): posmap[addr] = 16'(data[MAP_ENTRY_W-1:0]);
         int'(TBL_GAIN):   gain[addr] = int'(data[15:0]);
         int'(TBL_SKEW):   skew[addr] = int'(data[15:0]);
         int'(TBL_FINE):   fine[addr] = int'(data[11:0]);
@@ -289,6 +302,22 @@ package brg_model_pkg;
         int'(TBL_FINE):   return 32'(fine[addr]);
         default:          return 32'd0;
       endcase
+    endfunction
+
+    // CTRL fields; a RUN rise latches the list-mode format from LM_DOI
+    function void take_ctrl(bit [31:0] ctrl);
+      if (ctrl[CTRL_RUN] && !run) lm_format = ctrl[CTRL_LM_DOI];
+      run               = ctrl[CTRL_RUN];
+      reject_both       = ctrl[CTRL_REJECT_BOTH];
+      flood_window_only = ctrl[CTRL_FLOOD_WINDOW_ONLY];
+      cd_mode           = ctrl[CTRL_CD_MODE];
+      delayed_enable    = ctrl[CTRL_DELAYED_EN];
+      lm_doi            = ctrl[CTRL_LM_DOI];
+    endfunction
+
+    // layered crystal index of the GAIN and SKEW tables
+    static function int layered_index(int layer, int block, int crystal);
+      return layer * NUM_BLOCKS * 256 + block * 256 + crystal;
     endfunction
 
     // pulse engine fields of the configuration port
@@ -907,7 +936,7 @@ package brg_model_pkg;
 
     function void build_map();
       add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
-      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_01FF, 32'h0000_0000);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_03FF, 32'h0000_0000);
       add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
       add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
       add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
@@ -941,14 +970,14 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0101);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0102);
       add("TRIG_THRESH",   'h00A0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_00C8);
       add("REARM_THRESH",  'h00C0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0064);
       add("IMPORT_CFG",    'h00E0, 8,  ACCESS_RW,    32'h0000_00F3, 32'h0000_0000);
       add("TBL_SEL",       'h0100, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0000);
       add("TBL_ADDR",      'h0104, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("TBL_DATA",      'h0108, 1,  ACCESS_TABLE, 32'hFFFF_FFFF, 32'h0000_0000);
-      add("SPEC_SEL",      'h0180, 32, ACCESS_RW,    32'h0001_07FF, 32'h0000_0000);
+      add("SPEC_SEL",      'h0180, 32, ACCESS_RW,    32'h0001_0FFF, 32'h0000_0000);
       add("COUNTER",       'h0200, 64, ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
     endfunction
 
@@ -1013,7 +1042,7 @@ package brg_model_pkg;
         0:       return 512;
         1:       return 32;
         2:       return 32768;
-        3, 4:    return 2048;
+        3, 4:    return 4096;
         5:       return 1024;
         6, 7:    return 4096;
         8:       return 128;
@@ -1081,6 +1110,7 @@ package brg_model_pkg;
       c.snap_periodic     = ctrl[6];
       c.gate_rise         = ctrl[7];
       c.gate_fall         = ctrl[8];
+      c.lm_doi            = ctrl[9];
       c.sector_id         = reg_value("SECTOR_ID")[3:0];
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];
@@ -1098,6 +1128,7 @@ package brg_model_pkg;
       for (int i = 0; i < SPEC_SELECTS; i++) begin
         entry                 = reg_value("SPEC_SEL", i);
         c.spec_sel[i].enable  = entry[16];
+        c.spec_sel[i].layer   = entry[11];
         c.spec_sel[i].crystal = entry[10:0];
       end
       c.cd_block     = reg_value("CD_BLOCK")[2:0];
@@ -1377,6 +1408,7 @@ package brg_model_pkg;
       an.ix        = 0;
       an.iy        = 0;
       an.crystal   = 0;
+      an.layer     = 0;
       an.sum_zero  = 0;
       an.energy    = 0;
       if (ev.status != EV_OK) return an;
@@ -1403,10 +1435,12 @@ package brg_model_pkg;
         an.ix = map_bin(nx, r1, lz);
         an.iy = map_bin(ny, r1, lz);
       end
-      an.crystal = cfg.posmap[ev.block * 4096 + an.iy * 64 + an.ix];
+      an.crystal = cfg.posmap[ev.block * 4096 + an.iy * 64 + an.ix] & 255;
+      an.layer   = (cfg.posmap[ev.block * 4096 + an.iy * 64 + an.ix] >> XTAL_W) & 1;
 
       // gain and window
-      energy = (s * longint'(cfg.gain[ev.block * 256 + an.crystal])) >> GAIN_FRAC_W;
+      energy = (s * longint'(cfg.gain[cfg.layered_index(an.layer, ev.block, an.crystal)])) >>
+               GAIN_FRAC_W;
       if (energy > 65535) energy = 65535;
       an.energy = int'(energy);
       if (energy < cfg.e_low || energy > cfg.e_high) begin
@@ -1550,8 +1584,10 @@ package brg_model_pkg;
       end
 
       single.ts = ((fifo[b][found].coarse << FRAC_W) + longint'(fifo[b][found].frac) -
-                   longint'(sext(cfg.skew[b * 256 + an.crystal], 16))) & TIME_MASK;
+                   longint'(sext(cfg.skew[cfg.layered_index(an.layer, b, an.crystal)], 16))) &
+                  TIME_MASK;
       single.crystal = (cfg.sector_id << 11) | (b << 8) | an.crystal;
+      single.layer   = an.layer[0];
       single.energy  = an.energy;
       single.origin  = 0;
       single.owned   = 0;
@@ -1635,8 +1671,10 @@ package brg_model_pkg;
         pair.crystal_a = a.crystal;
         pair.crystal_b = b.crystal;
         pair.tof       = int'(diff >>> 1);
-        pair.energy_a  = ((a.energy >> cfg.lm_eshift) > 255) ? 255 : (a.energy >> cfg.lm_eshift);
-        pair.energy_b  = ((b.energy >> cfg.lm_eshift) > 255) ? 255 : (b.energy >> cfg.lm_eshift);
+        pair.layer_a   = a.layer;
+        pair.layer_b   = b.layer;
+        pair.raw_energy_a = a.energy;
+        pair.raw_energy_b = b.energy;
         pair.t_open    = t_open;
         pair.ts_a      = a.ts;
         pair.ts_b      = b.ts;
@@ -1645,8 +1683,7 @@ package brg_model_pkg;
         pair.later     = (a.origin == 0) ? a.trig_coarse : (a.ts >> FRAC_W);
         if (b.origin == 0 && coarse_diff(b.trig_coarse, pair.later) > 0) pair.later = b.trig_coarse;
         if (b.origin != 0 && coarse_diff(b.ts >> FRAC_W, pair.later) > 0) pair.later = b.ts >> FRAC_W;
-        pair.word      = {pair.kind, 15'(pair.crystal_a), 15'(pair.crystal_b), 16'(pair.tof),
-                          8'(pair.energy_a), 8'(pair.energy_b)};
+        format_word(pair, cfg.lm_format, cfg.lm_eshift);
         if (remote.owned) begin
           pairs.push_back(pair);
           count[COINC_CNT_PAIRS]++;
@@ -1663,6 +1700,23 @@ package brg_model_pkg;
         foreach (group[i]) count_member(group[i], COINC_CNT_UNP_LOCAL, COINC_CNT_UNP_IMPORT);
       end
       group.delete();
+    endfunction
+
+    // list-mode word of a pair in one format, with its energy fields
+    static function void format_word(ref m_pair_t pair, input bit layer_format, input int eshift);
+      int limit;
+      int shift;
+      limit = layer_format ? 127 : 255;
+      shift = layer_format ? eshift + 1 : eshift;
+      pair.layer_format = layer_format;
+      pair.energy_a     = ((pair.raw_energy_a >> shift) > limit) ? limit : (pair.raw_energy_a >> shift);
+      pair.energy_b     = ((pair.raw_energy_b >> shift) > limit) ? limit : (pair.raw_energy_b >> shift);
+      pair.word         = {pair.kind, 15'(pair.crystal_a), 15'(pair.crystal_b), 16'(pair.tof),
+                           8'(pair.energy_a), 8'(pair.energy_b)};
+      if (layer_format) begin
+        pair.word[LM_LAYER_A_BIT] = pair.layer_a;
+        pair.word[LM_LAYER_B_BIT] = pair.layer_b;
+      end
     endfunction
 
     // singles in merged order
@@ -2151,6 +2205,7 @@ package brg_model_pkg;
       s.ts          = t;
       s.crystal     = int'(data[LINK_CRYSTAL_LSB+:CRYSTAL_W]);
       s.energy      = int'(data[LINK_ENERGY_LSB+:ENERGY_W]);
+      s.layer       = data[LINK_LAYER_BIT];
       s.origin      = i + 1;
       s.owned       = cfg.import_owned[i];
       s.trig_id     = seq;
@@ -2296,7 +2351,8 @@ package brg_model_pkg;
         if (flood[an.iy * 64 + an.ix] < 65535) flood[an.iy * 64 + an.ix]++;
       end
       foreach (cfg.spec_enable[i]) begin
-        if (cfg.spec_enable[i] && cfg.spec_crystal[i] == an.block * 256 + an.crystal) begin
+        if (cfg.spec_enable[i] && cfg.spec_crystal[i] == an.block * 256 + an.crystal &&
+            cfg.spec_layer[i] == an.layer[0]) begin
           bin = an.energy >> cfg.spec_shift;
           if (bin > SPEC_BINS - 1) bin = SPEC_BINS - 1;
           if (spectra[i * SPEC_BINS + bin] < 65535) spectra[i * SPEC_BINS + bin]++;
@@ -2356,6 +2412,7 @@ package brg_model_pkg;
       s.ts      = t;
       s.crystal = int'(data[LINK_CRYSTAL_LSB+:CRYSTAL_W]);
       s.energy  = int'(data[LINK_ENERGY_LSB+:ENERGY_W]);
+      s.layer   = data[LINK_LAYER_BIT];
       s.origin  = i + 1;
       s.owned   = cfg.import_owned[i];
       s.trig_id = -1;
@@ -2411,15 +2468,16 @@ package brg_model_pkg;
       string line;
       int slot;
       int m;
+      int index;
       m_trig_t trig;
       trig  = an.event_rec.trig;
       slot  = cfg.block_kernel[an.block];
       m     = cfg.kernel_len(slot);
-      line = $sformatf("single %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+      index = cfg.layered_index(an.layer, an.block, an.crystal);
+      line = $sformatf("single %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                        s.trig_id, an.block, an.ix, an.iy, an.crystal, an.sum, an.energy,
-                       cfg.gain[an.block * 256 + an.crystal], s.ts, h.coarse, h.code,
-                       sext(cfg.skew[an.block * 256 + an.crystal], 16), m,
-                       cfg.kernel_shift(slot), cfg.sumh[slot], int'(an.status == EV_OK));
+                       cfg.gain[index], s.ts, h.coarse, h.code, sext(cfg.skew[index], 16), m,
+                       cfg.kernel_shift(slot), cfg.sumh[slot], int'(an.status == EV_OK), an.layer);
       for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", trig.baseline[c])};
       for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", an.event_rec.lane[c])};
       for (int k = 0; k < m; k++) line = {line, $sformatf(" %0d", cfg.tap(slot, k))};

@@ -52,9 +52,9 @@ def kind_is_int(text):
 
 def parse_single(values):
     names = ["id", "block", "ix", "iy", "crystal", "sum", "energy", "gain", "ts",
-             "hit_coarse", "code", "skew", "taps", "shift", "sumh", "ok"]
-    single = dict(zip(names, values[:16]))
-    rest = values[16:]
+             "hit_coarse", "code", "skew", "taps", "shift", "sumh", "ok", "layer"]
+    single = dict(zip(names, values[:17]))
+    rest = values[17:]
     m = single["taps"]
     single["baseline"] = np.array(rest[0:4], dtype=np.float64)
     single["lane"] = np.array(rest[4:8], dtype=np.int64)
@@ -82,10 +82,15 @@ def map_bin(ratio):
     return int(min(max(np.floor(32.0 * (ratio + 1.0)), 0), 63))
 
 
-def near_boundary(posmap, ix, iy, crystal):
+# A map entry holds the layer in bit 8 and the crystal in bits 7:0.
+def map_entry(layer, crystal):
+    return (layer << 8) | crystal
+
+
+def near_boundary(posmap, ix, iy, entry):
     low_x, high_x = max(ix - 1, 0), min(ix + 1, 63)
     low_y, high_y = max(iy - 1, 0), min(iy + 1, 63)
-    return crystal in posmap[low_y:high_y + 1, low_x:high_x + 1]
+    return entry in posmap[low_y:high_y + 1, low_x:high_x + 1]
 
 
 def main(paths):
@@ -100,20 +105,31 @@ def main(paths):
     # energy, position and time of every single
     energy_double = {}
     time_double = {}
-    identity_miss = 0
-    boundary = 0
+    crystal_miss = 0
+    crystal_boundary = 0
+    layer_miss = 0
+    layer_boundary = 0
+    layers_seen = [0, 0]
     time_error = 0.0
     for key, single in singles.items():
         energy, x, y = double_single(single)
         energy_double[key] = energy
         ix, iy = map_bin(x), map_bin(y)
-        if posmap[iy, ix] != single["crystal"]:
-            if near_boundary(posmap, ix, iy, single["crystal"]):
-                boundary += 1
+        entry = map_entry(single["layer"], single["crystal"])
+        layers_seen[single["layer"] & 1] += 1
+        expected = int(posmap[iy, ix])
+        if expected != entry:
+            crystal_wrong = (expected & 255) != single["crystal"]
+            layer_wrong = (expected >> 8) != single["layer"]
+            if near_boundary(posmap, ix, iy, entry):
+                crystal_boundary += crystal_wrong
+                layer_boundary += layer_wrong
             else:
-                identity_miss += 1
-                print(f"crystal {single['crystal']} against {posmap[iy, ix]} "
-                      f"at bins ({ix}, {iy}), single {key[1]}")
+                crystal_miss += crystal_wrong
+                layer_miss += layer_wrong
+                print(f"layer {single['layer']} crystal {single['crystal']} against layer "
+                      f"{expected >> 8} crystal {expected & 255} at bins ({ix}, {iy}), "
+                      f"single {key[1]}")
         fraction = fine.get((key[0], single["block"], single["code"]))
         if fraction is None:
             print(f"no fine value for block {single['block']} code {single['code']}")
@@ -149,10 +165,12 @@ def main(paths):
 
     print(f"singles {len(singles)}, photopeak {photopeak}, pairs {tof_count}")
     print(f"photopeak energy error max {100.0 * energy_error:.4f}% (target 0.25%)")
-    print(f"crystal identity: {identity_miss} misses, {boundary} within one bin of a boundary")
+    print(f"crystal identity: {crystal_miss} misses, {crystal_boundary} within one bin of a boundary")
+    print(f"layer identity: {layer_miss} misses, {layer_boundary} within one bin of a boundary "
+          f"({layers_seen[0]} singles in layer 0, {layers_seen[1]} in layer 1)")
     print(f"timestamp error max {time_error:.3f} LSB, TOF error max {tof_error:.3f} LSB (target 1)")
 
-    failed = (energy_error > ENERGY_TOLERANCE or identity_miss > 0 or
+    failed = (energy_error > ENERGY_TOLERANCE or crystal_miss > 0 or layer_miss > 0 or
               time_error > TIME_TOLERANCE or tof_error > TIME_TOLERANCE or photopeak == 0)
     print("accuracy targets " + ("missed" if failed else "met"))
     return 1 if failed else 0

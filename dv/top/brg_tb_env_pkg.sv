@@ -44,6 +44,10 @@ package brg_tb_env_pkg;
     string             vector_file;
     int                pileups_covered;
 
+    // list-mode format from each RUN rise and reset, by clock
+    longint unsigned   format_cycles[$];
+    bit                format_values[$];
+
     // ---- cover points ---------------------------------------------------------
     covergroup cg_energy_edge with function sample(int edge_kind);
       cp_edge : coverpoint edge_kind {bins low = {1}; bins high = {2};}
@@ -198,6 +202,8 @@ package brg_tb_env_pkg;
       vif.gate_in   <= 1'b0;
       model.reset();
       mcfg.reset_registers();
+      format_cycles.push_back(vif.cycle);
+      format_values.push_back(1'b0);
       @(posedge vif.clk);
       vif.rst_n <= 1'b1;
       vif.now_offset = -longint'(vif.cycle) - 1;
@@ -230,11 +236,11 @@ package brg_tb_env_pkg;
       if (expect_err) return;
       case (addr)
         REG_CTRL: begin
-          mcfg.run            = data[CTRL_RUN];
-          mcfg.reject_both    = data[CTRL_REJECT_BOTH];
-          mcfg.delayed_enable = data[CTRL_DELAYED_EN];
-          mcfg.flood_window_only = data[CTRL_FLOOD_WINDOW_ONLY];
-          mcfg.cd_mode           = data[CTRL_CD_MODE];
+          if (data[CTRL_RUN] && !mcfg.run) begin
+            format_cycles.push_back(vif.cycle);
+            format_values.push_back(data[CTRL_LM_DOI]);
+          end
+          mcfg.take_ctrl(data);
         end
         REG_SECTOR_ID:     mcfg.sector_id     = int'(data[3:0]);
         REG_BASELINE_HOLD: mcfg.baseline_hold = int'(data[7:0]);
@@ -270,6 +276,7 @@ package brg_tb_env_pkg;
           if (addr >= REG_SPEC_SEL && addr < REG_SPEC_SEL + 4 * SPEC_SELECTS) begin
             mcfg.spec_enable[(addr - REG_SPEC_SEL) / 4]  = data[SPEC_SEL_EN];
             mcfg.spec_crystal[(addr - REG_SPEC_SEL) / 4] = int'(data[10:0]);
+            mcfg.spec_layer[(addr - REG_SPEC_SEL) / 4]   = data[SPEC_SEL_LAYER];
           end
           if (addr >= REG_IMPORT_CFG && addr < REG_IMPORT_CFG + 32) begin
             mcfg.import_enable[(addr - REG_IMPORT_CFG) / 4] = data[IMPORT_EN];
@@ -289,7 +296,7 @@ package brg_tb_env_pkg;
             if ((addr + i) % 2 == 0) mcfg.desc0[(addr + i) / 2] = data[i];
             else mcfg.sumh[(addr + i) / 2] = sext(data[i], SUMH_W);
           end
-          TBL_POSMAP: mcfg.posmap[addr+i] = byte'(data[i]);
+          TBL_POSMAP: mcfg.posmap[addr+i] = 16'(data[i] & 9'h1ff);
           TBL_GAIN:   mcfg.gain[addr+i] = data[i] & 16'hffff;
           TBL_SKEW:   mcfg.skew[addr+i] = data[i] & 16'hffff;
           TBL_FINE:   mcfg.fine[addr+i] = data[i] & 12'hfff;
@@ -341,11 +348,19 @@ package brg_tb_env_pkg;
         end
       end
       table_write(TBL_POSMAP, 0, data);
+
+      // a single-layer block needs the layer 0 halves only
       data.delete();
-      foreach (scanner.light_yield[b, c]) data.push_back(scanner.gain_entry(b, c));
+      for (int layer = 0; layer < (knobs.two_layer ? 2 : 1); layer++) begin
+        foreach (scanner.light_yield[b, c]) data.push_back(scanner.gain_entry(b, c, layer));
+      end
       table_write(TBL_GAIN, 0, data);
       data.delete();
-      foreach (scanner.light_yield[b, c]) data.push_back(scanner.skew_entry(b, c) & 16'hffff);
+      for (int layer = 0; layer < (knobs.two_layer ? 2 : 1); layer++) begin
+        foreach (scanner.light_yield[b, c]) begin
+          data.push_back(scanner.skew_entry(b, c, layer) & 16'hffff);
+        end
+      end
       table_write(TBL_SKEW, 0, data);
       data.delete();
       foreach (scanner.fine_real[b, c]) data.push_back(scanner.fine_entry(b, c));
@@ -386,6 +401,7 @@ package brg_tb_env_pkg;
       ctrl[CTRL_RUN]         = run;
       ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
       ctrl[CTRL_DELAYED_EN]  = knobs.delayed_enable;
+      if (knobs.lm_doi) ctrl[CTRL_LM_DOI] = 1'b1;
       reg_write(REG_CTRL, ctrl);
       foreach (imp[i]) imp[i].enable = run && knobs.import_enable[i];
       if (run) begin
@@ -597,7 +613,12 @@ package brg_tb_env_pkg;
           s.ts      = longint'(exp.beats[i][TIME_W-1:0]);
           s.crystal = int'(exp.beats[i][LINK_CRYSTAL_LSB+:CRYSTAL_W]);
           s.energy  = int'(exp.beats[i][LINK_ENERGY_LSB+:ENERGY_W]);
+          s.layer   = exp.beats[i][LINK_LAYER_BIT];
           seen.push_back(s);
+          if (exp.beats[i][LINK_W-3:LINK_LAYER_BIT+1] != 0 ||
+              (!knobs.two_layer && exp.beats[i][LINK_LAYER_BIT])) begin
+            fail($sformatf("export beat %0d: reserved or layer bits set, %032h", i, exp.beats[i]));
+          end
         end else if (exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
           fail($sformatf("export beat %0d has type %0b", i, exp.beats[i][LINK_TYPE_LSB+:2]));
         end
@@ -609,19 +630,20 @@ package brg_tb_env_pkg;
       foreach (model.local_q[i]) begin
         if (k < seen.size() && seen[k].ts == model.local_q[i].ts &&
             seen[k].crystal == model.local_q[i].crystal &&
-            seen[k].energy == model.local_q[i].energy) begin
+            seen[k].energy == model.local_q[i].energy && seen[k].layer == model.local_q[i].layer) begin
           k++;
         end else begin
           missing++;
           if (missing <= 4) begin
-            $display("export: model single ts 0x%014h crystal 0x%04h energy %0d not seen",
-                     model.local_q[i].ts, model.local_q[i].crystal, model.local_q[i].energy);
+            $display("export: model single ts 0x%014h crystal 0x%04h layer %0d energy %0d not seen",
+                     model.local_q[i].ts, model.local_q[i].crystal, model.local_q[i].layer,
+                     model.local_q[i].energy);
           end
         end
       end
       if (k != seen.size()) begin
-        fail($sformatf("export: single %0d (ts 0x%014h crystal 0x%04h) not predicted", k,
-                       seen[k].ts, seen[k].crystal));
+        fail($sformatf("export: single %0d (ts 0x%014h crystal 0x%04h layer %0d) not predicted", k,
+                       seen[k].ts, seen[k].crystal, seen[k].layer));
       end
       if (missing != int'(counters[CNT_EXPORT_DROP])) begin
         fail($sformatf("export: %0d singles missing, EXPORT_DROP reads %0d", missing,
@@ -671,6 +693,23 @@ package brg_tb_env_pkg;
     bit [31:0]       snapshot_values[$][NUM_CNT];
     int              snapshot_sequence[$];
 
+    // format latched at the last RUN rise, or since reset, before a clock
+    function bit format_at(longint unsigned cycle);
+      bit value;
+      value = 0;
+      foreach (format_cycles[k]) if (format_cycles[k] <= cycle) value = format_values[k];
+      return value;
+    endfunction
+
+    // Tests clear the words and nows of the monitor as a whole, so the clocks of the
+    // words still held are the last ones recorded.
+    function bit format_of_word(int index);
+      int k;
+      k = lm.cycles.size() - lm.words.size() + index;
+      if (k < 0) return mcfg.lm_format;
+      return format_at(lm.cycles[k]);
+    endfunction
+
     // splits the list-mode words by kind and checks their reserved fields
     task scan_list_mode();
       bit [63:0] w;
@@ -690,7 +729,11 @@ package brg_tb_env_pkg;
         if (w[63:62] == LM_TAG) begin
           case (w[61:58])
             TAG_TIME: begin
-              if (w[57:44] != 0) fail($sformatf("time tag %016h: reserved bits set", w));
+              if (w[57] || w[55:44] != 0) fail($sformatf("time tag %016h: reserved bits set", w));
+              if (w[TAG_FORMAT_BIT] != format_of_word(i)) begin
+                fail($sformatf("time tag %016h: format bit %0b, format in use %0b", w,
+                               w[TAG_FORMAT_BIT], format_of_word(i)));
+              end
               time_tags.push_back(longint'(w[43:0]));
             end
             TAG_GATE: begin

@@ -57,6 +57,8 @@ package brg_tb_pkg;
     real              noise_sigma;
     real              drift_codes;
     bit               random_init;
+    bit               two_layer;
+    bit               lm_doi;
 
     constraint c_rates {
       local_rate_khz inside {[200 : 1200]};
@@ -80,6 +82,8 @@ package brg_tb_pkg;
       noise_sigma    = 1.5;
       drift_codes    = 3.0;
       random_init    = 0;
+      two_layer      = 0;
+      lm_doi         = 0;
     endfunction
   endclass
 
@@ -201,6 +205,7 @@ package brg_tb_pkg;
     longint unsigned ts;
     int              crystal;
     int              energy;
+    int              layer;
   } remote_t;
 
   // one strobe of a block set by the test, in codes above the pedestal
@@ -211,11 +216,21 @@ package brg_tb_pkg;
     bit partner;
   } forced_t;
 
+  // Two-layer block: LYSO layers of 7 mm each, linear attenuation 0.87 / cm at
+  // 511 keV. Depth of absorption within the 14 mm stack follows the truncated
+  // exponential, so the front layer takes 1 - exp(-0.609), divided by
+  // 1 - exp(-1.218), of the photons (64.8 %).
+  localparam real LYSO_MU_PER_MM  = 0.087;
+  localparam real LAYER_DEPTH_MM  = 7.0;
+  localparam real CRYSTAL_PITCH   = 0.85 / 8.0;
+
   class brg_scanner;
     brg_knobs    knobs;
     real         pedestal[NUM_LANES];
     real         phase[NUM_LANES];
     real         light_yield[NUM_BLOCKS][256];
+    real         back_yield[NUM_BLOCKS][256];
+    int          layer_photons[2];
     real         fine_real[NUM_BLOCKS][128];
     real         drift_period;
     real         tau_rise;
@@ -246,6 +261,15 @@ package brg_tb_pkg;
         phase[l]    = TWO_PI * uniform();
       end
       foreach (light_yield[b, c]) light_yield[b][c] = 0.88 + 0.24 * uniform();
+
+      // The back layer is drawn from no random stream, so that single-layer runs keep
+      // their stimulus. Its light reaches the sensors through the front layer and is
+      // about 15 % lower.
+      foreach (back_yield[b, c]) begin
+        real spread;
+        spread = (b * 256 + c) * 0.6180339887;
+        back_yield[b][c] = 0.72 + 0.2 * (spread - $floor(spread));
+      end
       foreach (fine_real[b, c]) begin
         fine_real[b][c] = 4096.0 * (c + 0.5) / 128.0 + 9.0 * $sin(TWO_PI * c / 128.0 + b);
       end
@@ -267,28 +291,63 @@ package brg_tb_pkg;
       return int'($floor(fine_real[b][c] + 0.5));
     endfunction
 
-    function int gain_entry(int b, int c);
-      return int'($floor(16384.0 * 1.15 / light_yield[b][c] + 0.5));
+    function real yield_of(int b, int c, int layer);
+      return (layer == 0) ? light_yield[b][c] : back_yield[b][c];
     endfunction
 
-    function int skew_entry(int b, int c);
-      return ((b * 37 + c * 11) % 401) - 200;
+    function int gain_entry(int b, int c, int layer = 0);
+      return int'($floor(16384.0 * 1.15 / yield_of(b, c, layer) + 0.5));
+    endfunction
+
+    // the back layer adds 333 fraction units (about 226 ps), its depth in the crystal
+    function int skew_entry(int b, int c, int layer = 0);
+      return ((b * 37 + c * 11 + layer * 333) % 401) - 200;
     endfunction
 
     static function real crystal_position(int index);
       return 0.85 * ((index + 0.5) / 8.0 - 1.0);
     endfunction
 
+    // the back layer sits half a pitch further in x and in y
+    static function real layer_position(int index, int layer);
+      return crystal_position(index) + 0.5 * CRYSTAL_PITCH * layer;
+    endfunction
+
+    static function int clamp_index(int index);
+      if (index < 0) return 0;
+      if (index > 15) return 15;
+      return index;
+    endfunction
+
+    // nearest crystal centre to a map bin, [8] layer and [7:0] crystal
     function int posmap_entry(int ix, int iy);
-      int col;
-      int row;
-      col = int'($floor((((ix + 0.5) / 32.0 - 1.0) / 0.85 + 1.0) * 8.0));
-      row = int'($floor((((iy + 0.5) / 32.0 - 1.0) / 0.85 + 1.0) * 8.0));
-      if (col < 0) col = 0;
-      if (col > 15) col = 15;
-      if (row < 0) row = 0;
-      if (row > 15) row = 15;
-      return row * 16 + col;
+      real u;
+      real v;
+      int col[2];
+      int row[2];
+      real distance[2];
+      u = (ix + 0.5) / 32.0 - 1.0;
+      v = (iy + 0.5) / 32.0 - 1.0;
+      col[0] = clamp_index(int'($floor((u / 0.85 + 1.0) * 8.0)));
+      row[0] = clamp_index(int'($floor((v / 0.85 + 1.0) * 8.0)));
+      if (!knobs.two_layer) return row[0] * 16 + col[0];
+      col[1] = clamp_index(int'($floor((u / 0.85 + 1.0) * 8.0 - 0.5)));
+      row[1] = clamp_index(int'($floor((v / 0.85 + 1.0) * 8.0 - 0.5)));
+      for (int layer = 0; layer < 2; layer++) begin
+        distance[layer] = (u - layer_position(col[layer], layer)) ** 2 +
+                      (v - layer_position(row[layer], layer)) ** 2;
+      end
+      if (distance[1] < distance[0]) return 256 + row[1] * 16 + col[1];
+      return row[0] * 16 + col[0];
+    endfunction
+
+    // layer of a photon from its depth of absorption in the stack
+    function int draw_layer();
+      real total;
+      real depth;
+      total = 1.0 - $exp(-LYSO_MU_PER_MM * 2.0 * LAYER_DEPTH_MM);
+      depth = -$ln(1.0 - uniform() * total) / LYSO_MU_PER_MM;
+      return (depth >= LAYER_DEPTH_MM) ? 1 : 0;
     endfunction
 
     // ---- photons ------------------------------------------------------------
@@ -298,16 +357,16 @@ package brg_tb_pkg;
     endfunction
 
     function void add_local(int b, int crystal, real kev, longint unsigned t_fx,
-                            int tdc_latency);
+                            int tdc_latency, int layer = 0);
       pulse_t p;
       tdc_word_t w;
       real x;
       real y;
       real total;
       int code;
-      x = crystal_position(crystal % 16);
-      y = crystal_position(crystal / 16);
-      total = amp_511 * kev / 511.0 * light_yield[b][crystal] / shape_norm;
+      x = layer_position(crystal % 16, layer);
+      y = layer_position(crystal / 16, layer);
+      total = amp_511 * kev / 511.0 * yield_of(b, crystal, layer) / shape_norm;
       p.t_fx   = t_fx;
       p.amp[0] = total * (1.0 - x) * (1.0 + y) / 4.0;
       p.amp[1] = total * (1.0 + x) * (1.0 + y) / 4.0;
@@ -319,6 +378,7 @@ package brg_tb_pkg;
       w.due  = (t_fx >> FRAC_W) + longint'(tdc_latency);
       tdc_q.push_back(w);
       photons++;
+      layer_photons[layer]++;
     endfunction
 
     function void add_remote(int i, int sector, longint unsigned t_fx, real kev);
@@ -326,7 +386,13 @@ package brg_tb_pkg;
       r.ts      = t_fx & TIME_MASK;
       r.crystal = (sector << 11) | int'($urandom_range(0, 2047));
       r.energy  = int'(kev * 32.0);
+      r.layer   = knobs.two_layer ? draw_layer() : 0;
       remote_q[i].push_back(r);
+    endfunction
+
+    // a photon's layer, drawn only for two-layer blocks to keep other runs' stimulus
+    function int local_layer();
+      return knobs.two_layer ? draw_layer() : 0;
     endfunction
 
     // events from the last call up to coarse time now + lead, in fraction units
@@ -347,11 +413,11 @@ package brg_tb_pkg;
           b     = $urandom_range(0, NUM_BLOCKS - 1);
           crystal = $urandom_range(0, 255);
           add_local(b, crystal, draw_energy_kev(), t_fx,
-                    $urandom_range(2, knobs.tdc_latency_max));
+                    $urandom_range(2, knobs.tdc_latency_max), local_layer());
           if ($urandom_range(0, 99) < knobs.pileup_percent) begin
             add_local(b, $urandom_range(0, 255), draw_energy_kev(),
                       t_fx + longint'(4.0 * 4096.0 * (2.0 + 30.0 * uniform())),
-                      $urandom_range(2, knobs.tdc_latency_max));
+                      $urandom_range(2, knobs.tdc_latency_max), local_layer());
             pileups_made++;
           end
           if (enabled.size() > 0 && $urandom_range(0, 99) < knobs.true_percent) begin
@@ -575,12 +641,14 @@ package brg_tb_pkg;
       silent_until = -1;
     endfunction
 
-    function bit [LINK_W-1:0] beat(bit [1:0] kind, longint unsigned ts, int crystal, int energy);
+    function bit [LINK_W-1:0] beat(bit [1:0] kind, longint unsigned ts, int crystal, int energy,
+                                   int layer = 0);
       bit [LINK_W-1:0] data;
       data = '0;
       data[LINK_TYPE_LSB+:2] = kind;
       data[LINK_SECTOR_LSB+:SECTOR_W] = SECTOR_W'(sector);
       if (kind == LINK_SINGLE) begin
+        data[LINK_LAYER_BIT]              = layer[0];
         data[LINK_ENERGY_LSB+:ENERGY_W]   = ENERGY_W'(energy);
         data[LINK_CRYSTAL_LSB+:CRYSTAL_W] = CRYSTAL_W'(crystal);
       end
@@ -623,13 +691,15 @@ package brg_tb_pkg;
         if (sent_any && disorder_percent > 0 && $urandom_range(0, 99) < disorder_percent) begin
           // a single older than this link's previous beat, counted as an order error
           data = beat(LINK_SINGLE, (last_beat - $urandom_range(1, 8000)) & TIME_MASK,
-                      (sector << 11) | int'($urandom_range(0, 2047)), 12000);
+                      (sector << 11) | int'($urandom_range(0, 2047)), 12000,
+                      scanner.knobs.two_layer ? int'($urandom_range(0, 1)) : 0);
           disorder_sent++;
           disordered = 1;
           return 1;
         end
         data = beat(LINK_SINGLE, scanner.remote_q[index][pick].ts,
-                    scanner.remote_q[index][pick].crystal, scanner.remote_q[index][pick].energy);
+                    scanner.remote_q[index][pick].crystal, scanner.remote_q[index][pick].energy,
+                    scanner.remote_q[index][pick].layer);
         scanner.remote_q[index].delete(pick);
         return 1;
       end
@@ -688,6 +758,7 @@ package brg_tb_pkg;
     int              ready_percent;
     bit [LM_W-1:0]   words[$];
     longint unsigned nows[$];
+    longint unsigned cycles[$];
 
     function new(vif_t vif);
       this.vif      = vif;
@@ -700,6 +771,7 @@ package brg_tb_pkg;
         if (vif.rst_n === 1'b1 && vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
           words.push_back(vif.m_lm_tdata);
           nows.push_back(vif.now);
+          cycles.push_back(vif.cycle);
         end
         vif.m_lm_tready <= ($urandom_range(0, 99) < ready_percent);
       end
