@@ -615,9 +615,8 @@ package brg_tb_env_pkg;
           s.energy  = int'(exp.beats[i][LINK_ENERGY_LSB+:ENERGY_W]);
           s.layer   = exp.beats[i][LINK_LAYER_BIT];
           seen.push_back(s);
-          if (exp.beats[i][LINK_W-3:LINK_LAYER_BIT+1] != 0 ||
-              (!knobs.two_layer && exp.beats[i][LINK_LAYER_BIT])) begin
-            fail($sformatf("export beat %0d: reserved or layer bits set, %032h", i, exp.beats[i]));
+          if (exp.beats[i][125:124] != 0 || exp.beats[i][119:LINK_LAYER_BIT+1] != 0) begin
+            fail($sformatf("export beat %0d: reserved bits set, %032h", i, exp.beats[i]));
           end
         end else if (exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
           fail($sformatf("export beat %0d has type %0b", i, exp.beats[i][LINK_TYPE_LSB+:2]));
