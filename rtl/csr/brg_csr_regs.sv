@@ -48,7 +48,7 @@ module brg_csr_regs
     output coarse_t                 time_preset
 );
 
-  localparam int CTRL_W = CTRL_GATE_FALL + 1;
+  localparam int CTRL_W = CTRL_LM_DOI + 1;
   localparam int PRESET_H_W = COARSE_W - APB_DATA_W;
   localparam int SPEC_XTAL_W = LOCAL_XTAL_W;
   localparam int KERNEL_MAP_W = NUM_BLOCKS * SLOT_W;
@@ -162,6 +162,7 @@ module brg_csr_regs
       read_data[IMPORT_SECTOR_LSB+:SECTOR_W] = import_q[import_index].sector;
     end else if (in_spec) begin
       read_data[SPEC_SEL_EN]     = spec_sel_q[spec_index].enable;
+      read_data[SPEC_SEL_LAYER]  = spec_sel_q[spec_index].layer;
       read_data[SPEC_XTAL_W-1:0] = spec_sel_q[spec_index].crystal;
     end else if (in_counter) begin
       read_data      = counters[counter_index];
@@ -310,6 +311,7 @@ module brg_csr_regs
       end
       if (in_spec) begin
         spec_sel_q[spec_index].enable  <= merged[SPEC_SEL_EN];
+        spec_sel_q[spec_index].layer   <= merged[SPEC_SEL_LAYER];
         spec_sel_q[spec_index].crystal <= merged[SPEC_XTAL_W-1:0];
       end
       unique case (addr)
@@ -377,6 +379,7 @@ module brg_csr_regs
     cfg.snap_periodic     = ctrl_q[CTRL_SNAP_PERIODIC];
     cfg.gate_rise         = ctrl_q[CTRL_GATE_RISE];
     cfg.gate_fall         = ctrl_q[CTRL_GATE_FALL];
+    cfg.lm_doi            = ctrl_q[CTRL_LM_DOI];
     cfg.sector_id         = sector_id_q;
     cfg.trig_thresh       = trig_thresh_q;
     cfg.rearm_thresh      = rearm_thresh_q;
