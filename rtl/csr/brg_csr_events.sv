@@ -105,7 +105,7 @@ module brg_csr_events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cd_done_q <= 1'b0;
-    end else if (cd_done_q != cd_done) begin
+    end else begin
       cd_done_q <= cd_done;
     end
   end
@@ -152,7 +152,7 @@ module brg_csr_events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq <= 1'b0;
-    end else if (irq != irq_next) begin
+    end else begin
       irq <= irq_next;
     end
   end

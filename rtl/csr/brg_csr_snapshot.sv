@@ -40,7 +40,7 @@ module brg_csr_snapshot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latched <= 1'b0;
-    end else if (latched != snap_latch) begin
+    end else begin
       latched <= snap_latch;
     end
   end

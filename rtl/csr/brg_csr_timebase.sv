@@ -38,7 +38,7 @@ module brg_csr_timebase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       time_load <= 1'b0;
-    end else if (time_load != (request && idle)) begin
+    end else begin
       time_load <= request && idle;
     end
   end

@@ -128,9 +128,7 @@ module brg_adc_ingest
       strobe_age  <= AGE_W'(STROBE_PERIOD);
       stage_valid <= '0;
     end else begin
-      if (stage_load != stage_valid) begin
-        stage_valid <= stage_load;
-      end
+      stage_valid <= stage_load;
       if (accept) begin
         strobe_age <= AGE_W'(1);
       end else if (!strobe_ready) begin

@@ -96,9 +96,7 @@ module brg_lm
       gate_prev   <= 1'b0;
       gate_settle <= '0;
     end else begin
-      if (gate_prev != gate_sync) begin
-        gate_prev <= gate_sync;
-      end
+      gate_prev <= gate_sync;
       if (gate_settle != 2'(SETTLE_CLOCKS)) begin
         gate_settle <= gate_settle + 1'b1;
       end
