@@ -40,7 +40,6 @@ module brg_lm
   localparam int OUT_DEPTH = 64;
   localparam int STAGE_DEPTH = 4;
   localparam int PAYLOAD_W = LM_W - 2;
-  localparam int PROMPT_W = PAYLOAD_W + COARSE_W;
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int SEQ_W = 8;
@@ -65,10 +64,17 @@ module brg_lm
     SRC_SNAPSHOT = 3'd6
   } source_e;
 
-  // Stage entries leave out the kind, which the output mux adds.
+  // Stage entries hold the standard payload and the two layers. The output
+  // mux adds the kind and applies the format in use at the FIFO write.
   typedef struct packed {
     logic [PAYLOAD_W-1:0] payload;
-    coarse_t              coarse;
+    logic                 layer_a;
+    logic                 layer_b;
+  } pair_word_t;
+
+  typedef struct packed {
+    pair_word_t word;
+    coarse_t    coarse;
   } prompt_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -120,12 +126,35 @@ module brg_lm
   );
 
   // ---------------------------------------------------------------------------
+  // Word format
+  // ---------------------------------------------------------------------------
+  // Both flops sit behind the unit gate. A change of RUN opens the gate, so
+  // run_q never misses an edge and the format loads with the gate open.
+  logic run_q;
+  logic run_rise;
+  logic layer_format;
+
+  assign run_rise = cfg.run && !run_q;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      run_q        <= 1'b0;
+      layer_format <= 1'b0;
+    end else begin
+      run_q <= cfg.run;
+      if (run_rise) begin
+        layer_format <= cfg.lm_doi;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pair input and staging
   // ---------------------------------------------------------------------------
   logic prompt_in_valid;
   pair_t prompt_in;
   logic delayed_in_valid;
-  logic [PAYLOAD_W-1:0] delayed_payload;
+  pair_word_t delayed_word;
   logic wm_valid;
   coarse_t wm_coarse;
 
@@ -146,12 +175,14 @@ module brg_lm
       prompt_in <= pairs.prompt;
     end
     if (pairs.delayed_valid) begin
-      delayed_payload <= pair_payload(
+      delayed_word <= pair_word(
           pairs.delayed.crystal_a,
           pairs.delayed.crystal_b,
           pairs.delayed.tof,
           pairs.delayed.energy_a,
           pairs.delayed.energy_b,
+          pairs.delayed.layer_a,
+          pairs.delayed.layer_b,
           cfg.lm_eshift
       );
     end
@@ -167,11 +198,33 @@ module brg_lm
     return (shifted > ENERGY_W'({LM_ENERGY_W{1'b1}})) ? '1 : shifted[LM_ENERGY_W-1:0];
   endfunction
 
-  function automatic logic [PAYLOAD_W-1:0] pair_payload(
+  function automatic pair_word_t pair_word(
       input logic [CRYSTAL_W-1:0] crystal_a, input logic [CRYSTAL_W-1:0] crystal_b,
       input logic [TOF_W-1:0] tof, input logic [ENERGY_W-1:0] energy_a,
-      input logic [ENERGY_W-1:0] energy_b, input logic [3:0] shift);
-    return {crystal_a, crystal_b, tof, lm_energy(energy_a, shift), lm_energy(energy_b, shift)};
+      input logic [ENERGY_W-1:0] energy_b, input logic layer_a, input logic layer_b,
+      input logic [3:0] shift);
+    pair_word_t word;
+    word.payload = {
+      crystal_a, crystal_b, tof, lm_energy(energy_a, shift), lm_energy(energy_b, shift)
+    };
+    word.layer_a = layer_a;
+    word.layer_b = layer_b;
+    return word;
+  endfunction
+
+  // min(E >> (s + 1), 127) equals min(E >> s, 255) >> 1, so the layer format
+  // takes the top bits of the standard energy fields and no second shifter.
+  function automatic logic [PAYLOAD_W-1:0] coincidence_payload(input pair_word_t word,
+                                                               input logic layer_fields);
+    logic [PAYLOAD_W-1:0] payload;
+    payload = word.payload;
+    if (layer_fields) begin
+      payload[LM_LAYER_A_BIT] = word.layer_a;
+      payload[LM_LAYER_A_BIT-1-:LM_DOI_ENERGY_W] = word.payload[LM_LAYER_A_BIT-:LM_DOI_ENERGY_W];
+      payload[LM_LAYER_B_BIT] = word.layer_b;
+      payload[LM_LAYER_B_BIT-1-:LM_DOI_ENERGY_W] = word.payload[LM_LAYER_B_BIT-:LM_DOI_ENERGY_W];
+    end
+    return payload;
   endfunction
 
   logic                              prompt_full;
@@ -183,17 +236,19 @@ module brg_lm
   logic                              delayed_full;
   logic                              delayed_empty;
   logic                              delayed_pop;
-  logic          [    PAYLOAD_W-1:0] delayed_head;
+  pair_word_t                        delayed_head;
   logic          [STAGE_COUNT_W-1:0] delayed_count;
   logic                              prompt_stage_drop;
   logic                              delayed_stage_drop;
 
-  assign prompt_push_entry.payload = pair_payload(
+  assign prompt_push_entry.word = pair_word(
       prompt_in.crystal_a,
       prompt_in.crystal_b,
       prompt_in.tof,
       prompt_in.energy_a,
       prompt_in.energy_b,
+      prompt_in.layer_a,
+      prompt_in.layer_b,
       cfg.lm_eshift
   );
   assign prompt_push_entry.coarse = prompt_in.ts[TIME_W-1:FRAC_W];
@@ -202,7 +257,7 @@ module brg_lm
 
   brg_fifo #(
       .DEPTH(STAGE_DEPTH),
-      .WIDTH(PROMPT_W)
+      .WIDTH($bits(prompt_entry_t))
   ) u_prompt_stage (
       .clk      (gclk),
       .rst_n    (rst_n),
@@ -218,13 +273,13 @@ module brg_lm
 
   brg_fifo #(
       .DEPTH(STAGE_DEPTH),
-      .WIDTH(PAYLOAD_W)
+      .WIDTH($bits(pair_word_t))
   ) u_delayed_stage (
       .clk      (gclk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (delayed_in_valid && !delayed_full),
-      .push_data(delayed_payload),
+      .push_data(delayed_word),
       .full     (delayed_full),
       .pop      (delayed_pop),
       .pop_data (delayed_head),
@@ -463,10 +518,13 @@ module brg_lm
   always_comb begin
     unique case (source)
       SRC_DROP:     out_word = {LM_TAG, TAG_DROP, 26'd0, drop_count};
-      SRC_PROMPT:   out_word = {LM_PROMPT, prompt_head.payload};
-      SRC_TIME:     out_word = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
+      SRC_PROMPT:   out_word = {LM_PROMPT, coincidence_payload(prompt_head.word, layer_format)};
+      SRC_TIME: begin
+        out_word                 = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
+        out_word[TAG_FORMAT_BIT] = layer_format;
+      end
       SRC_GATE:     out_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
-      SRC_DELAYED:  out_word = {LM_DELAYED, delayed_head};
+      SRC_DELAYED:  out_word = {LM_DELAYED, coincidence_payload(delayed_head, layer_format)};
       SRC_SNAPSHOT: out_word = {LM_SNAPSHOT, snap_index, snap_sequence, 16'd0, snap_value};
       default:      out_word = '0;
     endcase
@@ -598,6 +656,7 @@ module brg_lm
   end
 
   assign activity = pairs.prompt_valid || pairs.delayed_valid || words_held || counting
+                  || (cfg.run != run_q)
                   || (tag_held && (wm_moved || (order_settle != '0)))
                   || gate_event || tag_due || tag_arm
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load

@@ -9,6 +9,11 @@ module brg_lm_checker
     input logic                 gclk,
     input logic                 rst_n,
     input logic                 time_load,
+    input logic                 run,
+    input logic                 lm_doi,
+    input logic                 layer_format,
+    input logic                 out_push,
+    input logic     [ LM_W-1:0] out_word,
     input logic                 m_lm_tvalid,
     input logic                 m_lm_tready,
     input logic     [ LM_W-1:0] m_lm_tdata,
@@ -54,6 +59,43 @@ module brg_lm_checker
 
   a_latch_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snap_latch |=> !snap_latch);
+
+  // ---------------------------------------------------------------------------
+  // Word format
+  // ---------------------------------------------------------------------------
+  logic run_last;
+  logic format_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_last        <= 1'b0;
+      format_expected <= 1'b0;
+    end else begin
+      run_last <= run;
+      if (run && !run_last) begin
+        format_expected <= lm_doi;
+      end
+    end
+  end
+
+  a_format_at_run_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      layer_format
+  ) |-> $past(
+      run && !run_last
+  ))
+  else $error("word format changed other than in the clock after a RUN rise");
+
+  a_format_value :
+  assert property (@(posedge clk) disable iff (!rst_n) layer_format == format_expected)
+  else $error("word format differs from LM_DOI at the last RUN rise");
+
+  a_tag_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_push && time_written |-> out_word[TAG_FORMAT_BIT] == layer_format)
+  else $error("time tag without the format in use");
 
   // ---------------------------------------------------------------------------
   // Delayed pairs in time order
@@ -177,6 +219,11 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .gclk             (gclk),
     .rst_n            (rst_n),
     .time_load        (cmd.time_load),
+    .run              (cfg.run),
+    .lm_doi           (cfg.lm_doi),
+    .layer_format     (layer_format),
+    .out_push         (out_push),
+    .out_word         (out_word),
     .m_lm_tvalid      (m_lm_tvalid),
     .m_lm_tready      (m_lm_tready),
     .m_lm_tdata       (m_lm_tdata),
