@@ -6,7 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
-#define BRG_VERSION_VALUE           0x00000101u
+#define BRG_VERSION_VALUE           0x00000102u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -82,7 +82,8 @@
 #define BRG_CTRL_SNAP_PERIODIC      6u
 #define BRG_CTRL_GATE_RISE          7u
 #define BRG_CTRL_GATE_FALL          8u
-#define BRG_CTRL_MASK               0x000001FFu
+#define BRG_CTRL_LM_DOI             9u
+#define BRG_CTRL_MASK               0x000003FFu
 
 /* STATUS */
 #define BRG_STATUS_IDLE             0u
@@ -147,6 +148,7 @@
 /* SPEC_SEL, crystal is block x 256 + crystal in block */
 #define BRG_SPEC_SEL_CRYSTAL_LSB    0u
 #define BRG_SPEC_SEL_CRYSTAL_MASK   0x000007FFu
+#define BRG_SPEC_SEL_LAYER          11u
 #define BRG_SPEC_SEL_EN             16u
 
 /* BLOCK_KERNEL, slot of block b */
@@ -219,8 +221,8 @@
 #define BRG_TBL_COEF_SIZE           512u
 #define BRG_TBL_DESC_SIZE           32u
 #define BRG_TBL_POSMAP_SIZE         32768u
-#define BRG_TBL_GAIN_SIZE           2048u
-#define BRG_TBL_SKEW_SIZE           2048u
+#define BRG_TBL_GAIN_SIZE           4096u
+#define BRG_TBL_SKEW_SIZE           4096u
 #define BRG_TBL_FINE_SIZE           1024u
 #define BRG_TBL_FLOOD_SIZE          4096u
 #define BRG_TBL_SPECTRA_SIZE        4096u
@@ -228,15 +230,19 @@
 #define BRG_TBL_BASELINE_SIZE       32u
 
 /* table addresses */
-#define BRG_TBL_COEF_ADDR(slot, tap)      (32u * (slot) + (tap))
-#define BRG_TBL_DESC_ADDR(slot, word)     (2u * (slot) + (word))
-#define BRG_TBL_POSMAP_ADDR(block, iy, ix) (4096u * (block) + 64u * (iy) + (ix))
-#define BRG_TBL_GAIN_ADDR(block, crystal) (256u * (block) + (crystal))
-#define BRG_TBL_SKEW_ADDR(block, crystal) (256u * (block) + (crystal))
-#define BRG_TBL_FINE_ADDR(block, code)    (128u * (block) + (code))
-#define BRG_TBL_FLOOD_ADDR(iy, ix)        (64u * (iy) + (ix))
-#define BRG_TBL_SPECTRA_ADDR(select, bin) (128u * (select) + (bin))
-#define BRG_TBL_BASELINE_ADDR(block, ch)  (4u * (block) + (ch))
+#define BRG_TBL_COEF_ADDR(slot, tap)             (32u * (slot) + (tap))
+#define BRG_TBL_DESC_ADDR(slot, word)            (2u * (slot) + (word))
+#define BRG_TBL_POSMAP_ADDR(block, iy, ix)       (4096u * (block) + 64u * (iy) + (ix))
+#define BRG_TBL_GAIN_ADDR(layer, block, crystal) (2048u * (layer) + 256u * (block) + (crystal))
+#define BRG_TBL_SKEW_ADDR(layer, block, crystal) (2048u * (layer) + 256u * (block) + (crystal))
+#define BRG_TBL_FINE_ADDR(block, code)           (128u * (block) + (code))
+#define BRG_TBL_FLOOD_ADDR(iy, ix)               (64u * (iy) + (ix))
+#define BRG_TBL_SPECTRA_ADDR(select, bin)        (128u * (select) + (bin))
+#define BRG_TBL_BASELINE_ADDR(block, ch)         (4u * (block) + (ch))
+
+/* position map entry */
+#define BRG_POSMAP_CRYSTAL_MASK     0x000000FFu
+#define BRG_POSMAP_LAYER            8u
 
 /* kernel descriptor, word 0 */
 #define BRG_DESC_TYPE_LSB           0u
@@ -314,6 +320,7 @@
 #define BRG_LINK_TYPE_WATERMARK     2u
 #define BRG_LINK_SECTOR_LSB         120u
 #define BRG_LINK_SECTOR_WIDTH       4u
+#define BRG_LINK_LAYER_BIT          87u
 #define BRG_LINK_ENERGY_LSB         71u
 #define BRG_LINK_ENERGY_WIDTH       16u
 #define BRG_LINK_CRYSTAL_LSB        56u
@@ -344,12 +351,20 @@
 #define BRG_LM_ENERGY_B_LSB         0u
 #define BRG_LM_ENERGY_WIDTH         8u
 
+/* coincidence word, layer format (CTRL.LM_DOI at the last RUN rise) */
+#define BRG_LM_LAYER_A_BIT          15u
+#define BRG_LM_DOI_ENERGY_A_LSB     8u
+#define BRG_LM_LAYER_B_BIT          7u
+#define BRG_LM_DOI_ENERGY_B_LSB     0u
+#define BRG_LM_DOI_ENERGY_WIDTH     7u
+
 /* tag word */
 #define BRG_LM_TAG_SUBTYPE_LSB      58u
 #define BRG_LM_TAG_TIME             0u
 #define BRG_LM_TAG_GATE             1u
 #define BRG_LM_TAG_DROP             2u
 #define BRG_LM_TAG_EDGE             57u
+#define BRG_LM_TAG_FORMAT           56u
 #define BRG_LM_TAG_TIME_WIDTH       44u
 #define BRG_LM_TAG_DROP_WIDTH       32u
 
