@@ -40,13 +40,16 @@ module tb_anger;
   // ---------------------------------------------------------------------------
   // Testbench state
   // ---------------------------------------------------------------------------
-  string        test_name;
-  int           errors;
-  longint       cycle;
-  byte unsigned map_ref   [int];
-  pe_event_t    sent      [$];
-  int           records;
-  int           looked_up;
+  typedef logic [MAP_ENTRY_W-1:0] entry_t;
+
+  string     test_name;
+  int        errors;
+  longint    cycle;
+  entry_t    map_ref      [int];
+  pe_event_t sent         [$];
+  int        records;
+  int        looked_up;
+  int        second_layer;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -92,10 +95,14 @@ module tb_anger;
     rdata = tbl.rdata;
   endtask
 
-  task automatic map_write(input int addr, input byte unsigned entry);
+  function automatic entry_t random_entry();
+    return entry_t'($urandom);
+  endfunction
+
+  task automatic map_write(input int addr, input entry_t entry);
     logic [31:0] unused;
     // upper data bits are not part of the entry
-    table_access(1, addr, {24'($urandom), entry}, unused);
+    table_access(1, addr, {23'($urandom), entry}, unused);
     map_ref[addr] = entry;
   endtask
 
@@ -103,7 +110,7 @@ module tb_anger;
     logic [31:0] rdata;
     table_access(0, addr, $urandom, rdata);
     if (rdata !== 32'(map_ref[addr])) begin
-      fail($sformatf("map address %0d read 0x%08h, expected 0x%02h", addr, rdata, map_ref[addr]));
+      fail($sformatf("map address %0d read 0x%08h, expected 0x%03h", addr, rdata, map_ref[addr]));
     end
   endtask
 
@@ -135,15 +142,18 @@ module tb_anger;
            ));
     end
     if (record.status != EV_OK) begin
-      if (record.crystal != '0) fail("non-ok record carries a crystal");
+      if (record.crystal != '0 || record.layer != 1'b0) fail("non-ok record carries a crystal");
       return;
     end
     addr = int'(record.block) * BLOCK_SIZE + int'(record.iy) * MAP_BINS + int'(record.ix);
     if (map_ref.exists(addr)) begin
       looked_up++;
-      if (record.crystal != XTAL_W'(map_ref[addr])) begin
+      if (map_ref[addr][MAP_ENTRY_W-1]) second_layer++;
+      if (record.crystal !== map_ref[addr][XTAL_W-1:0]
+          || record.layer !== map_ref[addr][MAP_ENTRY_W-1]) begin
         fail($sformatf(
-             "crystal 0x%02h at map address %0d, expected 0x%02h",
+             "layer %0d crystal 0x%02h at map address %0d, expected entry 0x%03h",
+             record.layer,
              record.crystal,
              addr,
              map_ref[addr]
@@ -190,18 +200,46 @@ module tb_anger;
     addrs.push_back(0);
     addrs.push_back(TBL_POSMAP_SIZE - 1);
     addrs.shuffle();
-    foreach (addrs[i]) map_write(addrs[i], byte'($urandom));
+    foreach (addrs[i]) map_write(addrs[i], random_entry());
     // rewrite some entries beside entries already read
     for (int i = 0; i < addrs.size(); i += 3) begin
       map_check(addrs[i]);
-      map_write(addrs[i], byte'($urandom));
+      map_write(addrs[i], random_entry());
     end
+    test_layer_lanes(addrs);
     addrs.shuffle();
     foreach (addrs[i]) map_check(addrs[i]);
     apply_reset();
     addrs.shuffle();
     foreach (addrs[i]) map_check(addrs[i]);
     $display("table: %0d entries written and read back", map_ref.size());
+  endtask
+
+  // Lane patterns whose entries differ in the layer bit alone or in every
+  // bit, so an entry that spills into its neighbour or loses bit 8 shows up.
+  task automatic test_layer_lanes(ref int addrs[$]);
+    entry_t patterns[4][4] = '{
+        '{9'h1FF, 9'h000, 9'h1FF, 9'h000},
+        '{9'h000, 9'h1FF, 9'h000, 9'h1FF},
+        '{9'h100, 9'h0FF, 9'h100, 9'h0FF},
+        '{9'h155, 9'h0AA, 9'h1AA, 9'h055}
+    };
+    int base;
+    int lane;
+    for (int word = 0; word < 8; word++) begin
+      base = 4 * $urandom_range(TBL_POSMAP_SIZE / 4 - 1);
+      foreach (patterns[p]) begin
+        for (int l = 0; l < 4; l++) map_write(base + l, patterns[p][l]);
+        for (int l = 0; l < 4; l++) map_check(base + l);
+      end
+      // one lane set to the layer bit alone, the others read unchanged
+      lane = $urandom_range(3);
+      map_write(base + lane, 9'h100);
+      for (int l = 0; l < 4; l++) begin
+        map_check(base + l);
+        addrs.push_back(base + l);
+      end
+    end
   endtask
 
   // fills two blocks of the map, then sends events at full rate with table
@@ -212,7 +250,7 @@ module tb_anger;
     blocks[1] = (blocks[0] + 1 + $urandom_range(NUM_BLOCKS - 2)) % NUM_BLOCKS;
     foreach (blocks[b]) begin
       for (int addr = 0; addr < BLOCK_SIZE; addr++) begin
-        map_write(blocks[b] * BLOCK_SIZE + addr, byte'($urandom));
+        map_write(blocks[b] * BLOCK_SIZE + addr, random_entry());
       end
     end
     for (int burst = 0; burst < 40; burst++) begin
@@ -221,11 +259,13 @@ module tb_anger;
       end
       drain();
       map_write(blocks[$urandom_range(1)] * BLOCK_SIZE + $urandom_range(BLOCK_SIZE - 1),
-                byte'($urandom));
+                random_entry());
       map_check(blocks[$urandom_range(1)] * BLOCK_SIZE + $urandom_range(BLOCK_SIZE - 1));
     end
-    $display("lookup: %0d records, %0d crystals checked", records, looked_up);
+    $display("lookup: %0d records, %0d crystals checked, %0d of them in layer 1", records,
+             looked_up, second_layer);
     if (looked_up < 5000) fail($sformatf("only %0d crystals checked", looked_up));
+    if (second_layer < looked_up / 4) fail($sformatf("only %0d layer 1 entries", second_layer));
   endtask
 
   task automatic apply_reset();
@@ -243,12 +283,13 @@ module tb_anger;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n     = 1'b0;
-    errors    = 0;
-    records   = 0;
-    looked_up = 0;
-    cycle     = 0;
-    cfg       = '0;
+    rst_n        = 1'b0;
+    errors       = 0;
+    records      = 0;
+    looked_up    = 0;
+    second_layer = 0;
+    cycle        = 0;
+    cfg          = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "table";
     apply_reset();
     case (test_name)

@@ -291,12 +291,12 @@ module brg_anger
   // ---------------------------------------------------------------------------
   localparam int POSMAP_PACK = 4;
 
-  logic                 lookup;
-  logic                 table_write;
-  logic [   XTAL_W-1:0] map_entry;
-  logic [MAP_BIN_W-1:0] bin_x_s10;
-  logic [MAP_BIN_W-1:0] bin_y_s10;
-  logic                 posmap_s10;
+  logic                   lookup;
+  logic                   table_write;
+  logic [MAP_ENTRY_W-1:0] map_entry;
+  logic [  MAP_BIN_W-1:0] bin_x_s10;
+  logic [  MAP_BIN_W-1:0] bin_y_s10;
+  logic                   posmap_s10;
 
   assign lookup = valid[9] && head[9].status == EV_OK;
   assign table_write = tbl.we && (tbl.sel == TBL_POSMAP)
@@ -304,7 +304,7 @@ module brg_anger
 
   brg_tbl_ram #(
       .DEPTH(TBL_POSMAP_SIZE),
-      .WIDTH(XTAL_W),
+      .WIDTH(MAP_ENTRY_W),
       .PACK (POSMAP_PACK)
   ) u_posmap (
       .clk        (gclk),
@@ -317,7 +317,7 @@ module brg_anger
       .table_req  (tbl.req),
       .table_we   (table_write),
       .table_addr (tbl.addr[POSMAP_W-1:0]),
-      .table_wdata(tbl.wdata[XTAL_W-1:0]),
+      .table_wdata(tbl.wdata[MAP_ENTRY_W-1:0]),
       .table_ack  (tbl.ack),
       .table_rdata(tbl.rdata),
       .table_busy (table_busy)
@@ -346,7 +346,8 @@ module brg_anger
           sum: work[LATENCY-1] ? sum_q[LATENCY-1] : '0,
           ix: bin_x_s10,
           iy: bin_y_s10,
-          crystal: posmap_s10 ? map_entry : '0,
+          crystal: posmap_s10 ? map_entry[XTAL_W-1:0] : '0,
+          layer: posmap_s10 && map_entry[XTAL_W],
           sum_zero: zero[LATENCY-1]
       };
     end

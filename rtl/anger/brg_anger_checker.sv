@@ -77,7 +77,7 @@ module brg_anger_checker
   assert property (
     out_valid && (out_data.status != EV_OK) |->
         (out_data.sum == '0) && (out_data.ix == '0) && (out_data.iy == '0)
-        && (out_data.crystal == '0) && !out_data.sum_zero
+        && (out_data.crystal == '0) && !out_data.layer && !out_data.sum_zero
   )
   else $error("non-ok record carries arithmetic");
 
@@ -122,17 +122,18 @@ module brg_anger_checker
   // unknown values after power-up and keeps them through a reset.
   localparam int MAP_SIZE = TBL_POSMAP_SIZE;
 
-  logic [XTAL_W-1:0] ref_map       [int];
-  logic              read_expected;
-  logic [XTAL_W-1:0] read_entry;
-  logic              lookup_ok;
-  int                map_key;
+  logic [MAP_ENTRY_W-1:0] ref_map       [int];
+  logic                   read_expected;
+  logic [MAP_ENTRY_W-1:0] read_entry;
+  logic                   lookup_ok;
+  logic [MAP_ENTRY_W-1:0] looked_up;
+  int                     map_key;
 
   function automatic logic map_known(input int key);
     return ref_map.exists(key);
   endfunction
 
-  function automatic logic [XTAL_W-1:0] map_entry(input int key);
+  function automatic logic [MAP_ENTRY_W-1:0] map_entry(input int key);
     return ref_map.exists(key) ? ref_map[key] : '0;
   endfunction
 
@@ -140,7 +141,7 @@ module brg_anger_checker
   // table access, when no lookup is checked.
   always @(posedge clk) begin
     if (tbl_req && (tbl_sel == TBL_POSMAP) && (int'(tbl_addr) < MAP_SIZE) && tbl_we) begin
-      ref_map[int'(tbl_addr)] = tbl_wdata[XTAL_W-1:0];
+      ref_map[int'(tbl_addr)] = tbl_wdata[MAP_ENTRY_W-1:0];
     end
   end
 
@@ -153,14 +154,15 @@ module brg_anger_checker
 
   assign lookup_ok = out_valid && (out_data.status == EV_OK);
   assign map_key   = int'({out_data.block, out_data.iy, out_data.ix});
+  assign looked_up = {out_data.layer, out_data.crystal};
 
   a_table_read :
   assert property (tbl_ack && read_expected |-> tbl_rdata == TBL_DATA_W'(read_entry))
   else $error("table read returned 0x%0h, entry written was 0x%0h", tbl_rdata, read_entry);
 
   a_lookup_entry :
-  assert property (lookup_ok && map_known(map_key) |-> out_data.crystal == map_entry(map_key))
-  else $error("crystal 0x%0h at map address %0d", out_data.crystal, map_key);
+  assert property (lookup_ok && map_known(map_key) |-> looked_up == map_entry(map_key))
+  else $error("entry 0x%0h at map address %0d", looked_up, map_key);
 
 endmodule
 
