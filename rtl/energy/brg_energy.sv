@@ -40,6 +40,7 @@ module brg_energy
     logic [BLOCK_W-1:0]   block;
     coarse_t              coarse;
     logic [XTAL_W-1:0]    crystal;
+    logic                 layer;
     logic [MAP_BIN_W-1:0] ix;
     logic [MAP_BIN_W-1:0] iy;
   } head_t;
@@ -98,6 +99,7 @@ module brg_energy
           block: positions.data.block,
           coarse: positions.data.coarse,
           crystal: positions.data.crystal,
+          layer: positions.data.layer,
           ix: positions.data.ix,
           iy: positions.data.iy
       };
@@ -112,31 +114,37 @@ module brg_energy
   // ---------------------------------------------------------------------------
   // Gain lookup
   // ---------------------------------------------------------------------------
-  logic                  gain_lookup;
-  logic                  gain_req;
-  logic                  gain_ack;
-  logic [    GAIN_W-1:0] gain_rdata;
-  logic [TBL_DATA_W-1:0] gain_table_rdata;
+  // The layer is moved to the bottom of the RAM address, so the two layers of
+  // one crystal share a word and one macro holds the whole table.
+  localparam int GAIN_PACK = NUM_LAYERS;
 
-  assign gain_lookup = positions.valid && event_ok;
-  assign gain_req    = tbl.req && (tbl.sel == TBL_GAIN);
+  logic                   gain_lookup;
+  logic                   gain_req;
+  logic                   gain_ack;
+  logic [     GAIN_W-1:0] gain_rdata;
+  logic [ TBL_DATA_W-1:0] gain_table_rdata;
+  logic [GAIN_ADDR_W-1:0] gain_table_addr;
+
+  assign gain_lookup     = positions.valid && event_ok;
+  assign gain_req        = tbl.req && (tbl.sel == TBL_GAIN);
+  assign gain_table_addr = {tbl.addr[LOCAL_XTAL_W-1:0], tbl.addr[LOCAL_XTAL_W+:LAYER_W]};
 
   brg_tbl_ram #(
       .DEPTH (TBL_GAIN_SIZE),
       .WIDTH (GAIN_W),
-      .PACK  (1),
+      .PACK  (GAIN_PACK),
       .SIGNED(1'b0)
   ) u_gain (
       .clk        (gclk),
       .rst_n      (rst_n),
       .data_en    (gain_lookup),
       .data_we    (1'b0),
-      .data_addr  ({positions.data.block, positions.data.crystal}),
+      .data_addr  ({positions.data.block, positions.data.crystal, positions.data.layer}),
       .data_wdata ('0),
       .data_rdata (gain_rdata),
       .table_req  (gain_req),
       .table_we   (tbl.we),
-      .table_addr (GAIN_ADDR_W'(tbl.addr)),
+      .table_addr (gain_table_addr),
       .table_wdata(tbl.wdata[GAIN_W-1:0]),
       .table_ack  (gain_ack),
       .table_rdata(gain_table_rdata),
@@ -181,7 +189,8 @@ module brg_energy
     if (gain_lookup) begin
       for (int i = 0; i < SPEC_SELECTS; i++) begin
         match_s1[i] <= cfg.spec_sel[i].enable
-            && (cfg.spec_sel[i].crystal == {positions.data.block, positions.data.crystal});
+            && (cfg.spec_sel[i].crystal == {positions.data.block, positions.data.crystal})
+            && (cfg.spec_sel[i].layer == positions.data.layer);
       end
     end
   end
@@ -227,6 +236,7 @@ module brg_energy
           block: head[LATENCY-1].block,
           coarse: head[LATENCY-1].coarse,
           crystal: head[LATENCY-1].crystal,
+          layer: head[LATENCY-1].layer,
           energy: work[LATENCY-1] ? energy_s4 : '0
       };
       flood_addr_q <= {head[LATENCY-1].iy, head[LATENCY-1].ix};

@@ -7,17 +7,22 @@ module brg_energy_checker
 #(
     parameter int LATENCY = 5
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic          [ENERGY_W-1:0] e_low,
-    input logic          [ENERGY_W-1:0] e_high,
-    input logic                         in_valid,
-    input anger_event_t                 in_data,
-    input logic                         out_valid,
-    input energy_event_t                out_data,
-    input cnt_inc_t                     inc_energy_reject,
-    input logic                         tbl_req,
-    input logic                         tbl_ack
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic          [  ENERGY_W-1:0] e_low,
+    input logic          [  ENERGY_W-1:0] e_high,
+    input logic                           in_valid,
+    input anger_event_t                   in_data,
+    input logic                           out_valid,
+    input energy_event_t                  out_data,
+    input cnt_inc_t                       inc_energy_reject,
+    input logic                           tbl_req,
+    input logic                           tbl_we,
+    input logic          [ TBL_SEL_W-1:0] tbl_sel,
+    input logic          [TBL_ADDR_W-1:0] tbl_addr,
+    input logic          [TBL_DATA_W-1:0] tbl_wdata,
+    input logic                           tbl_ack,
+    input logic          [TBL_DATA_W-1:0] tbl_rdata
 );
 
   localparam int TABLE_LATENCY = 3;
@@ -57,8 +62,9 @@ module brg_energy_checker
     out_valid |-> (out_data.block == sent_data[LATENCY-1].block)
         && (out_data.coarse == sent_data[LATENCY-1].coarse)
         && (out_data.crystal == sent_data[LATENCY-1].crystal)
+        && (out_data.layer == sent_data[LATENCY-1].layer)
   )
-  else $error("block, coarse or crystal changed in the pipeline");
+  else $error("block, coarse, crystal or layer changed in the pipeline");
 
   // ---------------------------------------------------------------------------
   // Window
@@ -89,6 +95,62 @@ module brg_energy_checker
   assert property (tbl_req |-> ##TABLE_LATENCY tbl_ack)
   else $error("table request not acknowledged after %0d clocks", TABLE_LATENCY);
 
+  // ---------------------------------------------------------------------------
+  // Reference gains
+  // ---------------------------------------------------------------------------
+  // Entries are tracked from their first table write, because the gain table
+  // holds unknown values after power-up and keeps them through a reset.
+  localparam int PRODUCT_W = ANGER_SUM_W + GAIN_W;
+
+  typedef logic [GAIN_W-1:0] gain_t;
+
+  gain_t                 ref_gain         [int];
+  logic                  read_expected;
+  gain_t                 read_gain;
+  logic                  gain_checked;
+  int                    gain_key;
+  logic  [PRODUCT_W-1:0] expected_product;
+  logic  [ ENERGY_W-1:0] expected_energy;
+
+  function automatic logic gain_known(input int key);
+    return ref_gain.exists(key);
+  endfunction
+
+  function automatic gain_t gain_entry(input int key);
+    return ref_gain.exists(key) ? ref_gain[key] : '0;
+  endfunction
+
+  // An associative array takes no nonblocking write. Writes come only during a
+  // table access, when no record is checked.
+  always @(posedge clk) begin
+    if (tbl_req && (tbl_sel == TBL_GAIN) && (int'(tbl_addr) < TBL_GAIN_SIZE) && tbl_we) begin
+      ref_gain[int'(tbl_addr)] = tbl_wdata[GAIN_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tbl_req) begin
+      read_expected <= !tbl_we && (tbl_sel == TBL_GAIN) && gain_known(int'(tbl_addr));
+      read_gain     <= gain_entry(int'(tbl_addr));
+    end
+  end
+
+  assign gain_key = int'({
+    sent_data[LATENCY-1].layer, sent_data[LATENCY-1].block, sent_data[LATENCY-1].crystal
+  });
+  assign gain_checked = out_valid && (sent_data[LATENCY-1].status == EV_OK) && gain_known(gain_key);
+  assign expected_product = PRODUCT_W'(sent_data[LATENCY-1].sum) * PRODUCT_W'(gain_entry(gain_key));
+  assign expected_energy = (expected_product[PRODUCT_W-1:GAIN_FRAC_W+ENERGY_W] != '0) ? '1
+      : expected_product[GAIN_FRAC_W+:ENERGY_W];
+
+  a_table_read :
+  assert property (tbl_ack && read_expected |-> tbl_rdata == TBL_DATA_W'(read_gain))
+  else $error("gain read returned 0x%0h, entry written was 0x%0h", tbl_rdata, read_gain);
+
+  a_energy_gain :
+  assert property (gain_checked |-> out_data.energy == expected_energy)
+  else $error("energy 0x%0h, expected 0x%0h", out_data.energy, expected_energy);
+
 endmodule
 
 bind brg_energy brg_energy_checker #(
@@ -104,5 +166,10 @@ bind brg_energy brg_energy_checker #(
     .out_data         (energies.data),
     .inc_energy_reject(inc_energy_reject),
     .tbl_req          (tbl.req),
-    .tbl_ack          (tbl.ack)
+    .tbl_we           (tbl.we),
+    .tbl_sel          (tbl.sel),
+    .tbl_addr         (tbl.addr),
+    .tbl_wdata        (tbl.wdata),
+    .tbl_ack          (tbl.ack),
+    .tbl_rdata        (tbl.rdata)
 );
