@@ -28,7 +28,7 @@ module brg_match
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int SLOT_SEL_W = $clog2(FIFO_DEPTH);
   localparam int HIT_W = COARSE_W + FRAC_W;
-  localparam int SKEW_ADDR_W = BLOCK_W + XTAL_W;
+  localparam int SKEW_ADDR_W = $clog2(TBL_SKEW_SIZE);
   localparam int LOW_W = 32;
   localparam int HIGH_W = TIME_W - LOW_W;
 
@@ -45,6 +45,7 @@ module brg_match
     ev_status_e          status;
     logic [BLOCK_W-1:0]  block;
     logic [XTAL_W-1:0]   crystal;
+    logic                layer;
     logic [ENERGY_W-1:0] energy;
     logic [SKEW_W-1:0]   skew;
   } record_t;
@@ -141,6 +142,7 @@ module brg_match
           status: event_centre.status,
           block: event_centre.block,
           crystal: event_centre.crystal,
+          layer: event_centre.layer,
           energy: event_centre.energy,
           skew: ram_rdata
       };
@@ -155,22 +157,30 @@ module brg_match
   // ---------------------------------------------------------------------------
   // Skew RAM
   // ---------------------------------------------------------------------------
+  // The layer is moved to the bottom of the RAM address, so the two layers of
+  // one crystal share a word and one macro holds the whole table.
+  localparam int SKEW_PACK = NUM_LAYERS;
+
+  logic [SKEW_ADDR_W-1:0] skew_table_addr;
+
+  assign skew_table_addr = {tbl.addr[LOCAL_XTAL_W-1:0], tbl.addr[LOCAL_XTAL_W+:LAYER_W]};
+
   brg_tbl_ram #(
       .DEPTH (TBL_SKEW_SIZE),
       .WIDTH (SKEW_W),
-      .PACK  (1),
+      .PACK  (SKEW_PACK),
       .SIGNED(1'b1)
   ) u_skew_ram (
       .clk        (gclk),
       .rst_n      (rst_n),
       .data_en    (stage_valid[ST_EVENT]),
       .data_we    (1'b0),
-      .data_addr  ({event_in.block, event_in.crystal}),
+      .data_addr  ({event_in.block, event_in.crystal, event_in.layer}),
       .data_wdata ('0),
       .data_rdata (ram_rdata),
       .table_req  (tbl.req),
       .table_we   (tbl.we),
-      .table_addr (tbl.addr[SKEW_ADDR_W-1:0]),
+      .table_addr (skew_table_addr),
       .table_wdata(tbl.wdata[SKEW_W-1:0]),
       .table_ack  (tbl.ack),
       .table_rdata(tbl.rdata),
@@ -364,6 +374,7 @@ module brg_match
   logic    [       HIT_W-1:0] hit_low_stage;
   logic    [      SKEW_W-1:0] skew_low_stage;
   logic    [LOCAL_XTAL_W-1:0] xtal_low_stage;
+  logic                       layer_low_stage;
   logic    [    ENERGY_W-1:0] energy_low_stage;
   logic    [         LOW_W:0] low_diff;
   logic                       single_high;
@@ -372,6 +383,7 @@ module brg_match
   logic                       skew_negative;
   logic    [      HIGH_W-1:0] hit_high;
   logic    [LOCAL_XTAL_W-1:0] xtal_high_stage;
+  logic                       layer_high_stage;
   logic    [    ENERGY_W-1:0] energy_high_stage;
   single_t                    single_q;
 
@@ -381,6 +393,7 @@ module brg_match
       hit_low_stage    <= join_entries[match_slot];
       skew_low_stage   <= join_record.skew;
       xtal_low_stage   <= {join_record.block, join_record.crystal};
+      layer_low_stage  <= join_record.layer;
       energy_low_stage <= join_record.energy;
     end
   end
@@ -396,6 +409,7 @@ module brg_match
       skew_negative     <= skew_low_stage[SKEW_W-1];
       hit_high          <= hit_low_stage[TIME_W-1:LOW_W];
       xtal_high_stage   <= xtal_low_stage;
+      layer_high_stage  <= layer_low_stage;
       energy_high_stage <= energy_low_stage;
     end
   end
@@ -404,6 +418,7 @@ module brg_match
     if (stage_valid[ST_TS_HIGH]) begin
       single_q.ts      <= {hit_high + HIGH_W'(skew_negative) - HIGH_W'(borrow), ts_low};
       single_q.crystal <= {cfg.sector_id, xtal_high_stage};
+      single_q.layer   <= layer_high_stage;
       single_q.energy  <= energy_high_stage;
     end
   end
