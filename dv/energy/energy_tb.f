@@ -1,0 +1,1 @@
+dv/energy/tb_energy.sv

@@ -1,0 +1,416 @@
+// =============================================================================
+// tb_energy.sv : gain table, energy and spectrum select testbench
+// =============================================================================
+
+module tb_energy;
+  import brg_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+  localparam int LATENCY = 5;
+  localparam int LAYER_SIZE = NUM_BLOCKS * 256;
+  localparam int CLEAR_CLOCKS = TBL_SPECTRA_SIZE / 2;
+  localparam int WATCHDOG = 2_000_000;
+
+  logic     clk = 1'b0;
+  logic     rst_n;
+  cfg_t     cfg;
+  cmd_t     cmd;
+  cnt_inc_t inc_energy_reject;
+  cnt_inc_t inc_hist_drop;
+  logic     idle;
+
+  brg_anger_if positions ();
+  brg_energy_if energies ();
+  brg_tbl_if tbl ();
+
+  always #5 clk = ~clk;
+
+  brg_energy dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cg_open          (1'b0),
+      .test_cg_en       (1'b0),
+      .cfg              (cfg),
+      .cmd              (cmd),
+      .positions        (positions.dst),
+      .energies         (energies.src),
+      .tbl              (tbl.unit),
+      .inc_energy_reject(inc_energy_reject),
+      .inc_hist_drop    (inc_hist_drop),
+      .idle             (idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+  typedef logic [GAIN_W-1:0] gain_t;
+
+  string         test_name;
+  int            errors;
+  longint        cycle;
+  gain_t         gain_ref     [int];
+  energy_event_t expected     [               $];
+  int            spectrum_ref [TBL_SPECTRA_SIZE];
+  int            records;
+  int            checked;
+  int            second_layer;
+  int            selected;
+  int            drops;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at %0d clocks", cycle);
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) drops += int'(inc_hist_drop);
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("error at clock %0d: %s", cycle, text);
+  endfunction
+
+  task automatic clocks(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table access
+  // ---------------------------------------------------------------------------
+  task automatic table_access(input bit write, input logic [TBL_SEL_W-1:0] sel, input int addr,
+                              input logic [31:0] data, output logic [31:0] rdata);
+    int waited = 0;
+    @(negedge clk);
+    if (!idle) fail("table access while the unit is busy");
+    tbl.req   = 1'b1;
+    tbl.we    = write;
+    tbl.sel   = sel;
+    tbl.addr  = TBL_ADDR_W'(addr);
+    tbl.wdata = data;
+    @(negedge clk);
+    tbl.req = 1'b0;
+    while (!tbl.ack) begin
+      waited++;
+      if (waited > TBL_MAX_LATENCY) begin
+        fail($sformatf("no table ack for table %0d address %0d", sel, addr));
+        return;
+      end
+      @(negedge clk);
+    end
+    rdata = tbl.rdata;
+  endtask
+
+  function automatic int gain_addr(input int layer, input int block, input int crystal);
+    return layer * LAYER_SIZE + block * 256 + crystal;
+  endfunction
+
+  task automatic gain_write(input int addr, input gain_t gain);
+    logic [31:0] unused;
+    // upper data bits are not part of the entry
+    table_access(1, TBL_GAIN, addr, {16'($urandom), gain}, unused);
+    gain_ref[addr] = gain;
+  endtask
+
+  task automatic gain_check(input int addr);
+    logic [31:0] rdata;
+    table_access(0, TBL_GAIN, addr, $urandom, rdata);
+    if (rdata !== 32'(gain_ref[addr])) begin
+      fail($sformatf("gain address %0d read 0x%08h, expected 0x%04h", addr, rdata, gain_ref[addr]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) begin
+    if (rst_n && energies.valid) begin
+      check_record(energies.data);
+    end
+  end
+
+  function automatic void check_record(input energy_event_t record);
+    energy_event_t want;
+    if (expected.size() == 0) begin
+      fail("energy record with no position sent");
+      return;
+    end
+    want = expected.pop_front();
+    records++;
+    if (record !== want) begin
+      fail($sformatf(
+           "status %0d block %0d layer %0d crystal %0d energy %0d, expected %0d %0d %0d %0d %0d",
+           record.status,
+           record.block,
+           record.layer,
+           record.crystal,
+           record.energy,
+           want.status,
+           want.block,
+           want.layer,
+           want.crystal,
+           want.energy
+           ));
+    end
+  endfunction
+
+  // lowest enabled select with this crystal and layer, or -1
+  function automatic int spectrum_select(input int block, input int crystal, input int layer);
+    for (int i = 0; i < SPEC_SELECTS; i++) begin
+      if (cfg.spec_sel[i].enable && int'(cfg.spec_sel[i].crystal) == block * 256 + crystal
+          && int'(cfg.spec_sel[i].layer) == layer) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int spectrum_bin(input longint energy);
+    longint bin;
+    bin = energy >> cfg.spec_shift;
+    return (bin > SPEC_BINS - 1) ? SPEC_BINS - 1 : int'(bin);
+  endfunction
+
+  task automatic send_event(input int block, input int crystal, input int layer, input bit ok);
+    anger_event_t  event_data;
+    energy_event_t want;
+    gain_t         gain;
+    longint        energy;
+    int            select;
+    event_data = '0;
+    event_data.status = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
+    event_data.block = BLOCK_W'(block);
+    event_data.coarse = coarse_t'({$urandom, $urandom});
+    if (ok) begin
+      // mostly within the window, some large enough to saturate
+      event_data.sum     = ANGER_SUM_W'(($urandom_range(7) == 0) ? $urandom : $urandom_range(4095));
+      event_data.ix      = MAP_BIN_W'($urandom);
+      event_data.iy      = MAP_BIN_W'($urandom);
+      event_data.crystal = XTAL_W'(crystal);
+      event_data.layer   = 1'(layer);
+    end
+    want         = '0;
+    want.status  = event_data.status;
+    want.block   = event_data.block;
+    want.coarse  = event_data.coarse;
+    want.crystal = event_data.crystal;
+    want.layer   = event_data.layer;
+    if (ok) begin
+      gain   = gain_ref[gain_addr(layer, block, crystal)];
+      energy = (longint'(event_data.sum) * longint'(gain)) >> GAIN_FRAC_W;
+      if (energy > 65535) energy = 65535;
+      want.energy = ENERGY_W'(energy);
+      if (energy < longint'(cfg.e_low) || energy > longint'(cfg.e_high)) want.status = EV_ENERGY;
+      checked++;
+      if (layer != 0) second_layer++;
+      select = spectrum_select(block, crystal, layer);
+      if (select >= 0) begin
+        spectrum_ref[select*SPEC_BINS+spectrum_bin(energy)]++;
+        selected++;
+      end
+    end
+    @(negedge clk);
+    positions.valid = 1'b1;
+    positions.data  = event_data;
+    expected.push_back(want);
+  endtask
+
+  task automatic pause();
+    @(negedge clk);
+    positions.valid = 1'b0;
+  endtask
+
+  task automatic drain();
+    pause();
+    while (!idle) @(negedge clk);
+    clocks(2);
+    if (expected.size() != 0) fail($sformatf("%0d records never left", expected.size()));
+  endtask
+
+  task automatic histograms_clear();
+    @(negedge clk);
+    cmd.flood_clear = 1'b1;
+    cmd.spec_clear  = 1'b1;
+    @(negedge clk);
+    cmd.flood_clear = 1'b0;
+    cmd.spec_clear  = 1'b0;
+    clocks(CLEAR_CLOCKS);
+    while (!idle) @(negedge clk);
+    foreach (spectrum_ref[i]) spectrum_ref[i] = 0;
+  endtask
+
+  task automatic spectra_check();
+    logic [31:0] rdata;
+    for (int addr = 0; addr < TBL_SPECTRA_SIZE; addr++) begin
+      table_access(0, TBL_SPECTRA, addr, $urandom, rdata);
+      if (rdata !== 32'(spectrum_ref[addr])) begin
+        fail($sformatf(
+             "spectrum %0d bin %0d read %0d, expected %0d",
+             addr / SPEC_BINS,
+             addr % SPEC_BINS,
+             rdata,
+             spectrum_ref[addr]
+             ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // writes both layers of a few crystals in shuffled order, reads them back,
+  // then again after a reset
+  task automatic test_gain();
+    int addrs[$];
+    int base;
+    for (int word = 0; word < 96; word++) begin
+      base = $urandom_range(LAYER_SIZE - 1);
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        if ($urandom_range(3) != 0) addrs.push_back(layer * LAYER_SIZE + base);
+      end
+    end
+    addrs.push_back(0);
+    addrs.push_back(LAYER_SIZE - 1);
+    addrs.push_back(LAYER_SIZE);
+    addrs.push_back(TBL_GAIN_SIZE - 1);
+    addrs.shuffle();
+    foreach (addrs[i]) gain_write(addrs[i], gain_t'($urandom));
+    // rewrite some entries beside entries already read
+    for (int i = 0; i < addrs.size(); i += 3) begin
+      gain_check(addrs[i]);
+      gain_write(addrs[i], gain_t'($urandom));
+    end
+    // one layer of a crystal rewritten, the other read unchanged
+    for (int crystal = 0; crystal < 16; crystal++) begin
+      base = $urandom_range(LAYER_SIZE - 1);
+      gain_write(base, 16'hFFFF);
+      gain_write(LAYER_SIZE + base, 16'h0000);
+      gain_check(base);
+      gain_check(LAYER_SIZE + base);
+      gain_write($urandom_range(1) * LAYER_SIZE + base, 16'h5AA5);
+      gain_check(base);
+      gain_check(LAYER_SIZE + base);
+      addrs.push_back(base);
+      addrs.push_back(LAYER_SIZE + base);
+    end
+    addrs.shuffle();
+    foreach (addrs[i]) gain_check(addrs[i]);
+    apply_reset();
+    addrs.shuffle();
+    foreach (addrs[i]) gain_check(addrs[i]);
+    $display("gain: %0d entries written and read back", gain_ref.size());
+  endtask
+
+  // Two blocks get different gains in their two layers. Events come at full
+  // rate with a random layer, then the spectrum selects are checked with
+  // selects that share a crystal but not its layer.
+  task automatic test_lookup();
+    int blocks  [2];
+    int block;
+    int crystal;
+    blocks[0] = $urandom_range(NUM_BLOCKS - 1);
+    blocks[1] = (blocks[0] + 1 + $urandom_range(NUM_BLOCKS - 2)) % NUM_BLOCKS;
+    foreach (blocks[b]) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        for (int c = 0; c < 256; c++) begin
+          gain_write(gain_addr(layer, blocks[b], c), gain_t'($urandom_range(4096, 40000)));
+        end
+      end
+    end
+    histograms_clear();
+    cfg.e_low  = ENERGY_W'($urandom_range(200, 600));
+    cfg.e_high = ENERGY_W'($urandom_range(2000, 6000));
+    for (int burst = 0; burst < 40; burst++) begin
+      for (int count = 0; count < 200; count++) begin
+        send_event(blocks[$urandom_range(1)], $urandom_range(255), $urandom_range(1),
+                   $urandom_range(9) != 0);
+      end
+      drain();
+      gain_write(gain_addr($urandom_range(1), blocks[$urandom_range(1)], $urandom_range(255)),
+                 gain_t'($urandom));
+    end
+    $display("lookup: %0d records, %0d energies checked, %0d of them in layer 1", records, checked,
+             second_layer);
+    if (checked < 5000) fail($sformatf("only %0d energies checked", checked));
+    if (second_layer < checked / 4) fail($sformatf("only %0d layer 1 events", second_layer));
+
+    // spectrum selects, some on both layers of one crystal
+    cfg.spec_shift = 4'd5;
+    for (int i = 0; i < SPEC_SELECTS; i++) begin
+      if (i % 4 == 1) begin
+        cfg.spec_sel[i]       = cfg.spec_sel[i-1];
+        cfg.spec_sel[i].layer = !cfg.spec_sel[i-1].layer;
+      end else if (i % 8 == 2) begin
+        cfg.spec_sel[i] = cfg.spec_sel[i-2];
+      end else begin
+        block                   = blocks[$urandom_range(1)];
+        cfg.spec_sel[i].crystal = LOCAL_XTAL_W'(block * 256 + $urandom_range(15));
+        cfg.spec_sel[i].layer   = 1'($urandom_range(1));
+      end
+      cfg.spec_sel[i].enable = (i % 8 != 7);
+    end
+    histograms_clear();
+    selected = 0;
+    drops    = 0;
+    for (int count = 0; count < 3000; count++) begin
+      block   = blocks[$urandom_range(1)];
+      crystal = $urandom_range(15);
+      send_event(block, crystal, $urandom_range(1), 1'b1);
+      // spaced so that the update FIFO never fills
+      pause();
+      pause();
+    end
+    drain();
+    if (drops != 0) fail($sformatf("%0d histogram updates dropped", drops));
+    spectra_check();
+    $display("spectra: %0d events counted in a select", selected);
+    if (selected < 500) fail($sformatf("only %0d events in a select", selected));
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n           = 1'b0;
+    positions.valid = 1'b0;
+    tbl.req         = 1'b0;
+    cmd             = '0;
+    expected.delete();
+    clocks(4);
+    rst_n = 1'b1;
+    clocks(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n        = 1'b0;
+    errors       = 0;
+    records      = 0;
+    checked      = 0;
+    second_layer = 0;
+    selected     = 0;
+    drops        = 0;
+    cycle        = 0;
+    cfg          = '0;
+    cfg.e_high   = '1;
+    cmd          = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "gain";
+    apply_reset();
+    case (test_name)
+      "gain":   test_gain();
+      "lookup": test_lookup();
+      default:  $fatal(1, "unknown test %s", test_name);
+    endcase
+    drain();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
