@@ -10,6 +10,9 @@ module brg_xchg_checker
     input logic                               gclk,
     input logic                               rst_n,
     input logic                               time_load,
+    input logic                               sorted_valid,
+    input beat_t                              sorted_beat,
+    input logic                               export_single_queued,
     input logic                               m_exp_tvalid,
     input logic                               m_exp_tready,
     input logic      [            LINK_W-1:0] m_exp_tdata,
@@ -75,6 +78,72 @@ module brg_xchg_checker
       export_last, m_exp_tdata[LINK_TIME_LSB+:TIME_W]
   ))
   else $error("export went back in time");
+
+  // ---------------------------------------------------------------------------
+  // Exported singles
+  // ---------------------------------------------------------------------------
+  // Every single that the export queue takes leaves on the link in sorter
+  // order, with the layer of the sorter's single in LINK_LAYER_BIT.
+  localparam int SHADOW_DEPTH = 16;
+  localparam int SHADOW_PTR_W = $clog2(SHADOW_DEPTH);
+
+  single_t [SHADOW_DEPTH-1:0] shadow;
+  logic    [SHADOW_PTR_W-1:0] shadow_head;
+  logic    [SHADOW_PTR_W-1:0] shadow_tail;
+  logic    [  SHADOW_PTR_W:0] shadow_count;
+  logic                       export_single;
+  single_t                    export_expected;
+
+  assign export_single   = m_exp_tvalid && m_exp_tready
+      && m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_SINGLE;
+  assign export_expected = shadow[shadow_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_head  <= '0;
+      shadow_tail  <= '0;
+      shadow_count <= '0;
+    end else begin
+      if (sorted_valid && export_single_queued) begin
+        shadow[shadow_tail] <= sorted_beat.single;
+        shadow_tail         <= shadow_tail + 1'b1;
+      end
+      if (export_single && shadow_count != '0) begin
+        shadow_head <= shadow_head + 1'b1;
+      end
+      shadow_count <= shadow_count + (SHADOW_PTR_W + 1)'(sorted_valid && export_single_queued)
+          - (SHADOW_PTR_W + 1)'(export_single && shadow_count != '0);
+    end
+  end
+
+  a_export_single_queued :
+  assert property (disable iff (!rst_n) export_single |-> shadow_count != '0)
+  else $error("export single that the export queue never took");
+
+  a_export_layer :
+  assert property (
+    disable iff (!rst_n)
+    export_single && shadow_count != '0
+      |-> m_exp_tdata[LINK_LAYER_BIT] == export_expected.layer)
+  else $error("export single of crystal %0h with layer %0b, the sorter gave %0b",
+              $sampled(export_expected.crystal), $sampled(m_exp_tdata[LINK_LAYER_BIT]),
+              $sampled(export_expected.layer));
+
+  a_export_fields :
+  assert property (
+    disable iff (!rst_n)
+    export_single && shadow_count != '0
+      |-> m_exp_tdata[LINK_TIME_LSB+:TIME_W] == export_expected.ts
+      && m_exp_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] == export_expected.crystal
+      && m_exp_tdata[LINK_ENERGY_LSB+:ENERGY_W] == export_expected.energy)
+  else $error("export single at %0h is not the next single that the sorter queued",
+              $sampled(m_exp_tdata[LINK_TIME_LSB+:TIME_W]));
+
+  a_export_watermark_layer :
+  assert property (
+    disable iff (!rst_n)
+    m_exp_tvalid && m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_WATERMARK |-> !m_exp_tdata[LINK_LAYER_BIT])
+  else $error("export watermark with the layer bit set");
 
   // ---------------------------------------------------------------------------
   // Import links
@@ -205,22 +274,25 @@ module brg_xchg_checker
 endmodule
 
 bind brg_xchg brg_xchg_checker u_xchg_checker (
-    .clk              (clk),
-    .gclk             (merge_clk),
-    .rst_n            (rst_n),
-    .time_load        (cmd.time_load),
-    .m_exp_tvalid     (m_exp_tvalid),
-    .m_exp_tready     (m_exp_tready),
-    .m_exp_tdata      (m_exp_tdata),
-    .s_imp_tvalid     (s_imp_tvalid),
-    .s_imp_tready     (s_imp_tready),
-    .s_imp_tdata      (s_imp_tdata),
-    .merged_valid     (merged_valid),
-    .merged_beat      (merged_beat),
-    .entry            (entry),
-    .take             (take),
-    .merge_time       (merge_time),
-    .merge_time_valid (merge_time_valid),
-    .membership_change(|import_change),
-    .merge_enable     (|group_enable || merge_busy || merge_wake || cmd.time_load || !rst_n || cg_open)
+    .clk                 (clk),
+    .gclk                (merge_clk),
+    .rst_n               (rst_n),
+    .time_load           (cmd.time_load),
+    .sorted_valid        (sorted.valid),
+    .sorted_beat         (sorted.data),
+    .export_single_queued(export_single_queued),
+    .m_exp_tvalid        (m_exp_tvalid),
+    .m_exp_tready        (m_exp_tready),
+    .m_exp_tdata         (m_exp_tdata),
+    .s_imp_tvalid        (s_imp_tvalid),
+    .s_imp_tready        (s_imp_tready),
+    .s_imp_tdata         (s_imp_tdata),
+    .merged_valid        (merged_valid),
+    .merged_beat         (merged_beat),
+    .entry               (entry),
+    .take                (take),
+    .merge_time          (merge_time),
+    .merge_time_valid    (merge_time_valid),
+    .membership_change   (|import_change),
+    .merge_enable        (merge_enable)
 );
