@@ -17,7 +17,12 @@ module brg_coinc_checker
     input time_t                            wm,
     input logic  [$clog2(GROUP_SIZE+1)-1:0] count,
     input logic                             held_valid,
-    input logic                             group_open
+    input logic                             group_open,
+    input logic                             opens,
+    input logic                             joins,
+    input logic                             closes,
+    input single_t                          arriving,
+    input logic                             arriving_local
 );
 
   default clocking cb @(posedge clk);
@@ -95,20 +100,76 @@ module brg_coinc_checker
   assert property (wm_valid && $past(wm_valid) |-> time_le($past(wm), wm))
   else $error("comparator watermark went back");
 
+  // ---------------------------------------------------------------------------
+  // Pair members
+  // ---------------------------------------------------------------------------
+  // The checker keeps whole singles of the group, so a pair must name two of
+  // them with their crystal, energy and layer, in crystal order.
+  localparam int COUNT_W = $clog2(GROUP_SIZE + 1);
+
+  single_t [GROUP_SIZE-1:0] shadow;
+  logic    [GROUP_SIZE-1:0] shadow_local;
+  single_t [GROUP_SIZE-1:0] closed;
+  logic    [GROUP_SIZE-1:0] closed_local;
+  logic    [   COUNT_W-1:0] closed_count;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      if ((opens && i == 0) || (joins && COUNT_W'(i) == count)) begin
+        shadow[i]       <= arriving;
+        shadow_local[i] <= arriving_local;
+      end
+    end
+    if (closes) begin
+      closed       <= shadow;
+      closed_local <= shadow_local;
+      closed_count <= count;
+    end
+  end
+
+  logic [GROUP_SIZE-1:0] match_a;
+  logic [GROUP_SIZE-1:0] match_b;
+
+  always_comb begin
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      match_a[i] = COUNT_W'(i) < closed_count && closed[i].crystal == pair.crystal_a
+                && closed[i].energy == pair.energy_a && closed[i].layer == pair.layer_a;
+      match_b[i] = COUNT_W'(i) < closed_count && closed[i].crystal == pair.crystal_b
+                && closed[i].energy == pair.energy_b && closed[i].layer == pair.layer_b;
+    end
+  end
+
+  a_pair_members :
+  assert property (pair_valid |-> match_a != '0 && match_b != '0)
+  else $error("pair %0h layer %0d and %0h layer %0d are not members of the closed group",
+              pair.crystal_a, pair.layer_a, pair.crystal_b, pair.layer_b);
+
+  a_pair_crystal_order :
+  assert property (pair_valid |-> pair.crystal_a < pair.crystal_b
+                                  || (pair.crystal_a == pair.crystal_b
+                                      && (match_a & closed_local) != '0
+                                      && (match_b & ~closed_local) != '0))
+  else $error("pair member A %0h is not the lower crystal or the local one", pair.crystal_a);
+
 endmodule
 
 bind brg_coinc_window brg_coinc_checker u_coinc_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .beat_valid(beat_valid),
-    .beat      (beat),
-    .sector_id (sector_id),
-    .pair_valid(pair_valid),
-    .pair      (pair),
-    .wm_valid  (wm_valid),
-    .wm        (wm),
-    .count     (count),
-    .held_valid(held_valid),
-    .group_open(group_open)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (clear),
+    .beat_valid    (beat_valid),
+    .beat          (beat),
+    .sector_id     (sector_id),
+    .pair_valid    (pair_valid),
+    .pair          (pair),
+    .wm_valid      (wm_valid),
+    .wm            (wm),
+    .count         (count),
+    .held_valid    (held_valid),
+    .group_open    (group_open),
+    .opens         (opens),
+    .joins         (joins),
+    .closes        (closes),
+    .arriving      (s2_single),
+    .arriving_local(s2_local)
 );
