@@ -155,6 +155,38 @@ module brg_coinc_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Pairs at the comparator outputs
+  // ---------------------------------------------------------------------------
+  pair_t prompt_seen [$];
+  pair_t delayed_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && pairs.prompt_valid) prompt_seen.push_back(pairs.prompt);
+    if (rst_n && pairs.delayed_valid) delayed_seen.push_back(pairs.delayed);
+  end
+
+  function automatic void compare_pairs(string path, m_pair_t expected[$], pair_t observed[$]);
+    int shown;
+    shown = 0;
+    if (observed.size() != expected.size()) begin
+      scoreboard.fail($sformatf("%s pairs: %0d observed, model %0d", path, observed.size(),
+                                expected.size()));
+    end
+    foreach (observed[i]) begin
+      if (i >= expected.size()) break;
+      if (!same_pair(expected[i], observed[i]) && shown < 5) begin
+        shown++;
+        scoreboard.fail($sformatf({"%s pair %0d: %0h layer %0d and %0h layer %0d tof %0d, ",
+                                   "model %0h layer %0d and %0h layer %0d tof %0d"}, path, i,
+                                  observed[i].crystal_a, observed[i].layer_a,
+                                  observed[i].crystal_b, observed[i].layer_b, observed[i].tof,
+                                  expected[i].crystal_a, expected[i].layer_a,
+                                  expected[i].crystal_b, expected[i].layer_b, expected[i].tof));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Ports in reset and drop accounting cases
   // ---------------------------------------------------------------------------
   int reset_port_errors;
@@ -187,6 +219,7 @@ module brg_coinc_tb;
     beat.wm             = is_mark;
     beat.single.ts      = ts;
     beat.single.crystal = is_mark ? '0 : single.crystal;
+    beat.single.layer   = is_mark ? 1'b0 : single.layer;
     beat.single.energy  = is_mark ? '0 : single.energy;
     beat.origin         = is_mark ? '0 : ORIGIN_W'(single.origin);
     beat.owned          = is_mark ? 1'b0 : single.owned;
@@ -237,6 +270,7 @@ module brg_coinc_tb;
     tb_single_t single;
     single.ts     = ts;
     single.origin = origin;
+    single.layer  = 1'($urandom);
     if (origin == 0) begin
       single.crystal = {cfg.sector_id, 11'($urandom)};
       single.owned   = 0;
@@ -383,6 +417,8 @@ module brg_coinc_tb;
     model_pairs(prompt_model.pairs, scoreboard.prompt_expected);
     model_pairs(delayed_model.pairs, scoreboard.delayed_expected);
     scoreboard.check();
+    compare_pairs("prompt", prompt_model.pairs, prompt_seen);
+    if (delayed_checked) compare_pairs("delayed", delayed_model.pairs, delayed_seen);
 
     foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
     for (int i = 0; i < COINC_NUM_CNT; i++) begin
@@ -522,6 +558,8 @@ module brg_coinc_tb;
     random_stream(250, t + 40 * 4096, 6, next);
     beat_seen = 0;
     scoreboard.words.delete();
+    prompt_seen.delete();
+    delayed_seen.delete();
     scoreboard.gate_times.delete();
     scoreboard.gate_rising.delete();
     foreach (counter[i]) counter_start[i] = counter[i];

@@ -13,6 +13,7 @@ package brg_coinc_tb_pkg;
   typedef struct {
     time_t                ts;
     logic [CRYSTAL_W-1:0] crystal;
+    logic                 layer;
     logic [ENERGY_W-1:0]  energy;
     int                   origin;
     bit                   owned;
@@ -43,6 +44,7 @@ package brg_coinc_tb_pkg;
     m_single_t record;
     record.ts          = longint'(single.ts);
     record.crystal     = int'(single.crystal);
+    record.layer       = single.layer;
     record.energy      = int'(single.energy);
     record.origin      = single.origin;
     record.owned       = single.owned;
@@ -54,6 +56,16 @@ package brg_coinc_tb_pkg;
   function automatic void model_pairs(m_pair_t pairs[$], output tb_pair_t expected[$]);
     expected.delete();
     foreach (pairs[i]) expected.push_back('{pairs[i].word, time_t'(pairs[i].t_open)});
+  endfunction
+
+  // A comparator pair against the model, in every field of the pair record.
+  function automatic bit same_pair(m_pair_t expected, pair_t observed);
+    return observed.crystal_a === CRYSTAL_W'(expected.crystal_a)
+        && observed.crystal_b === CRYSTAL_W'(expected.crystal_b)
+        && observed.layer_a === expected.layer_a && observed.layer_b === expected.layer_b
+        && observed.energy_a === ENERGY_W'(expected.raw_energy_a)
+        && observed.energy_b === ENERGY_W'(expected.raw_energy_b)
+        && observed.tof === TOF_W'(expected.tof) && observed.ts === time_t'(expected.t_open);
   endfunction
 
   // ---------------------------------------------------------------------------
