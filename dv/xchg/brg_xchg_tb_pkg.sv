@@ -15,11 +15,20 @@ package brg_xchg_tb_pkg;
   localparam key_t FRAC_ONE = 64'd4096;
   localparam int   EQUAL_INPUTS[4] = '{0, 3, 3, 7};
 
+  // A stale mark shows two clocks after the first clock whose time meets the
+  // rule, one for the registered bound and one for the mark.
+  localparam int   MARK_DELAY = 2;
+
+  // stale limit rewrites: watermark clock and age below now - L per import
+  localparam int   REWRITE_SEND[2] = '{100, 500};
+  localparam int   REWRITE_AGE[2] = '{300, 100};
+
   typedef struct {
     key_t            key;
     int              origin;
     int              seq;
     logic [14:0]     crystal;
+    logic            layer;
     logic [15:0]     energy;
     bit              owned;
     longint unsigned cycle;
@@ -34,6 +43,7 @@ package brg_xchg_tb_pkg;
 
   function automatic logic [LINK_W-1:0] link_beat(input logic [1:0] kind, input key_t key,
                                                    input logic [14:0] crystal,
+                                                   input logic layer,
                                                    input logic [15:0] energy,
                                                    input logic [3:0] sector);
     logic [LINK_W-1:0] data;
@@ -43,10 +53,33 @@ package brg_xchg_tb_pkg;
     data[LINK_TIME_LSB+:TIME_W]          = key[TIME_W-1:0];
     if (kind == LINK_SINGLE) begin
       data[LINK_CRYSTAL_LSB+:CRYSTAL_W] = crystal;
+      data[LINK_LAYER_BIT]              = layer;
       data[LINK_ENERGY_LSB+:ENERGY_W]   = energy;
     end
     return data;
   endfunction
+
+  // ===========================================================================
+  // Layers
+  // ===========================================================================
+  // Layers come from a generator of their own, so that the rest of the
+  // stimulus of each seed is drawn as it was without them.
+  class layer_source;
+    rand bit value;
+
+    static layer_source generator;
+
+    static function bit next();
+      string state;
+      if (generator == null) begin
+        state     = process::self().get_randstate();
+        generator = new();
+        process::self().set_randstate(state);
+      end
+      if (!generator.randomize()) $fatal(1, "layer randomization failed");
+      return generator.value;
+    endfunction
+  endclass
 
   // ===========================================================================
   // Link item
@@ -57,6 +90,7 @@ package brg_xchg_tb_pkg;
     bit                expect_drop;
     key_t              key;
     logic [14:0]       crystal;
+    logic              layer;
     logic [15:0]       energy;
 
     function new(logic [1:0] kind, key_t key, int sector, bit expect_drop);
@@ -64,8 +98,9 @@ package brg_xchg_tb_pkg;
       this.single      = kind == LINK_SINGLE;
       this.expect_drop = expect_drop;
       this.crystal     = {4'(sector), 11'($urandom)};
+      this.layer       = layer_source::next();
       this.energy      = 16'($urandom);
-      this.data        = link_beat(kind, key, crystal, energy, 4'(sector));
+      this.data        = link_beat(kind, key, crystal, layer, energy, 4'(sector));
     endfunction
   endclass
 
@@ -232,6 +267,10 @@ package brg_xchg_tb_pkg;
     key_t                  reload_preset;
     bit                    expect_local_ovf;
     logic [NUM_IMPORTS-1:0] stale_wanted;
+    longint unsigned       rewrite_at;
+    int                    rewrite_latency;
+    int                    rewrite_limit;
+    key_t                  rewrite_frontier [2];
 
     // state
     longint unsigned       cycle;
@@ -338,6 +377,7 @@ package brg_xchg_tb_pkg;
       live_run_edge          = 1'b0;
       expect_local_ovf       = 1'b0;
       stale_wanted           = '0;
+      rewrite_at             = 0;
 
       source.rate_per_mille  = 20;
       source.jitter          = longint'(sort_latency - 20);
@@ -484,6 +524,26 @@ package brg_xchg_tb_pkg;
           source.rate_per_mille  = 0;
           export_hold            = 1'b1;
           foreach (remote[i]) remote[i].enabled = 1'b0;
+        end
+        "stale_rewrite_limit": begin
+          // Import 0 is behind the lowered limit at the write, import 1 only later.
+          stale_limit            = 2000;
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0011);
+          rewrite_at             = START_CYCLE + 600;
+          rewrite_latency        = sort_latency;
+          rewrite_limit          = 600;
+          stale_wanted           = 8'b0000_0011;
+        end
+        "stale_rewrite_latency": begin
+          // Both imports would fall behind the old bound before the new one.
+          stale_limit            = 1000;
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0011);
+          rewrite_at             = START_CYCLE + 600;
+          rewrite_latency        = sort_latency + 500;
+          rewrite_limit          = stale_limit;
+          stale_wanted           = 8'b0000_0011;
         end
         "merge_silent": begin
           directed_imports(8'b0000_1000);
@@ -642,6 +702,14 @@ package brg_xchg_tb_pkg;
         "export_coalesce": begin
           export_round(now_coarse);
         end
+        "stale_rewrite_limit", "stale_rewrite_latency": begin
+          foreach (REWRITE_SEND[i]) begin
+            if (cycle == START_CYCLE + REWRITE_SEND[i]) begin
+              rewrite_frontier[i] = (now_coarse - key_t'(sort_latency + REWRITE_AGE[i])) * FRAC_ONE;
+              send(i, LINK_WATERMARK, rewrite_frontier[i]);
+            end
+          end
+        end
         "merge_silent": begin
           if (cycle == START_CYCLE + 3000) begin
             remote[6].enabled = 1'b1;
@@ -772,13 +840,19 @@ package brg_xchg_tb_pkg;
       else $display("TEST FAILED: %0d errors", errors);
     endtask
 
+    // The exchange sees a register write in the clock after its access phase,
+    // and the stale rule takes the new values from the clock after that.
     function void drive_config();
       cfg_t config_word;
+      bit   written;
+      bit   in_force;
+      written                  = rewrite_at != 0 && cycle >= rewrite_at;
+      in_force                 = rewrite_at != 0 && cycle > rewrite_at;
       config_word              = '0;
       config_word.sector_id    = 4'd1;
-      config_word.sort_latency = 16'(sort_latency);
+      config_word.sort_latency = 16'(written ? rewrite_latency : sort_latency);
       config_word.wm_interval  = 16'(wm_interval);
-      config_word.stale_limit  = 16'(stale_limit);
+      config_word.stale_limit  = 16'(written ? rewrite_limit : stale_limit);
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         config_word.imports[i].enable = remote[i].enabled;
         config_word.imports[i].owned  = remote[i].owned;
@@ -789,9 +863,9 @@ package brg_xchg_tb_pkg;
 
       model_cfg.run          = run_now;
       model_cfg.sector_id    = 1;
-      model_cfg.sort_latency = sort_latency;
+      model_cfg.sort_latency = in_force ? rewrite_latency : sort_latency;
       model_cfg.wm_interval  = wm_interval;
-      model_cfg.stale_limit  = stale_limit;
+      model_cfg.stale_limit  = in_force ? rewrite_limit : stale_limit;
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         model_cfg.import_enable[i] = remote[i].enabled;
         model_cfg.import_owned[i]  = remote[i].owned;
@@ -854,6 +928,7 @@ package brg_xchg_tb_pkg;
         arrival.origin  = 0;
         arrival.seq     = local_in.size();
         arrival.crystal = {4'd1, 11'($urandom)};
+        arrival.layer   = layer_source::next();
         arrival.energy  = 16'($urandom);
         arrival.owned   = 1'b0;
         arrival.cycle   = cycle;
@@ -862,6 +937,7 @@ package brg_xchg_tb_pkg;
         vif.single_valid         = 1'b1;
         vif.single_data.ts       = key[TIME_W-1:0];
         vif.single_data.crystal  = arrival.crystal;
+        vif.single_data.layer    = arrival.layer;
         vif.single_data.energy   = arrival.energy;
       end
 
@@ -891,6 +967,7 @@ package brg_xchg_tb_pkg;
       record.key     = key_t'(single.ts);
       record.origin  = origin;
       record.crystal = single.crystal;
+      record.layer   = single.layer;
       record.energy  = single.energy;
       record.owned   = owned;
       record.cycle   = cycle;
@@ -983,6 +1060,7 @@ package brg_xchg_tb_pkg;
           && vif.mon.m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
         single.ts      = vif.mon.m_exp_tdata[LINK_TIME_LSB+:TIME_W];
         single.crystal = vif.mon.m_exp_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W];
+        single.layer   = vif.mon.m_exp_tdata[LINK_LAYER_BIT];
         single.energy  = vif.mon.m_exp_tdata[LINK_ENERGY_LSB+:ENERGY_W];
         export_out.push_back(from_single(single, 0, 1'b0));
       end
@@ -1129,7 +1207,8 @@ package brg_xchg_tb_pkg;
 
     function bit same(record_t expected, record_t observed, bit with_origin);
       return expected.key[TIME_W-1:0] == observed.key[TIME_W-1:0]
-          && expected.crystal == observed.crystal && expected.energy == observed.energy
+          && expected.crystal == observed.crystal && expected.layer === observed.layer
+          && expected.energy == observed.energy
           && (!with_origin || (expected.origin == observed.origin
                                && expected.owned == observed.owned));
     endfunction
@@ -1145,9 +1224,10 @@ package brg_xchg_tb_pkg;
       for (int n = 0; n < expected.size() && n < observed.size(); n++) begin
         if (!same(expected[n], observed[n], with_origin) && shown < 5) begin
           shown++;
-          fail($sformatf("%s single %0d: expected time %0h origin %0d, observed %0h origin %0d",
-                         stream, n, expected[n].key[TIME_W-1:0], expected[n].origin,
-                         observed[n].key[TIME_W-1:0], observed[n].origin));
+          fail($sformatf({"%s single %0d: expected time %0h origin %0d layer %b, ",
+                          "observed %0h origin %0d layer %b"}, stream, n,
+                         expected[n].key[TIME_W-1:0], expected[n].origin, expected[n].layer,
+                         observed[n].key[TIME_W-1:0], observed[n].origin, observed[n].layer));
         end
       end
     endfunction
@@ -1174,6 +1254,7 @@ package brg_xchg_tb_pkg;
       record.origin  = single.origin;
       record.seq     = single.trig_id;
       record.crystal = 15'(single.crystal);
+      record.layer   = single.layer;
       record.energy  = 16'(single.energy);
       record.owned   = single.owned;
       return record;
@@ -1183,6 +1264,7 @@ package brg_xchg_tb_pkg;
       m_single_t single;
       single.ts          = longint'(record.key[TIME_W-1:0]);
       single.crystal     = int'(record.crystal);
+      single.layer       = record.layer;
       single.energy      = int'(record.energy);
       single.origin      = record.origin;
       single.owned       = record.owned;
@@ -1198,6 +1280,49 @@ package brg_xchg_tb_pkg;
       if (rise == 0) fail($sformatf("import %0d never marked stale", index));
       else $display("import %0d marked stale %0d clocks after %s (limit %0d)", index,
                     rise - from_cycle, reason, stale_limit);
+    endfunction
+
+    // First clock from the write on whose time puts the import's frontier
+    // below the stale bound of the values in force. The old values must not
+    // have done so before the write.
+    function longint unsigned rewrite_due(int index);
+      key_t bound;
+      bound = (now_at(rewrite_at) - key_t'(sort_latency + stale_limit)) * FRAC_ONE;
+      if (rewrite_frontier[index] < bound) begin
+        fail($sformatf("import %0d behind the old bound before the write", index));
+      end
+      for (longint unsigned at = rewrite_at + 1; at < traffic_end + drain; at++) begin
+        bound = (now_at(at) - key_t'(rewrite_latency + rewrite_limit)) * FRAC_ONE;
+        if (rewrite_frontier[index] < bound) return at;
+      end
+      return 0;
+    endfunction
+
+    // Without gating every mark comes MARK_DELAY clocks after its due clock.
+    // With gating, a mark due at the write is held to that too, and a later
+    // one may wait for the merge gate to refresh the bound, up to the spread
+    // that the model allows.
+    function void check_rewrite();
+      longint unsigned due;
+      longint unsigned rise;
+      bit              exact;
+      foreach (REWRITE_SEND[i]) begin
+        due   = rewrite_due(i);
+        rise  = stale_rise_cycle[i];
+        exact = !gate || due == rewrite_at + 1;
+        $display("import %0d: write at clock %0d, due at %0d, marked stale at %0d", i,
+                 rewrite_at, due, rise);
+        if (due == 0 || rise == 0) begin
+          fail($sformatf("import %0d: no due clock or no stale mark", i));
+        end else if (exact && rise != due + MARK_DELAY) begin
+          fail($sformatf("import %0d marked stale at clock %0d, expected %0d", i, rise,
+                         due + MARK_DELAY));
+        end else if (!exact && (rise < due + merge_model.mark_first
+                                || rise > due + merge_model.mark_last)) begin
+          fail($sformatf("import %0d marked stale at clock %0d, expected %0d to %0d", i, rise,
+                         due + merge_model.mark_first, due + merge_model.mark_last));
+        end
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1266,6 +1391,9 @@ package brg_xchg_tb_pkg;
         end
         "merge_run_old": begin
           if (counted("import_order") < 4) fail("old import beats not dropped");
+        end
+        "stale_rewrite_limit", "stale_rewrite_latency": begin
+          check_rewrite();
         end
         default: begin
         end
