@@ -5,24 +5,24 @@
 module brg_coinc_checker
   import brg_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             clear,
-    input logic                             beat_valid,
-    input mbeat_t                           beat,
-    input logic  [            SECTOR_W-1:0] sector_id,
-    input logic                             pair_valid,
-    input pair_t                            pair,
-    input logic                             wm_valid,
-    input time_t                            wm,
-    input logic  [$clog2(GROUP_SIZE+1)-1:0] count,
-    input logic                             held_valid,
-    input logic                             group_open,
-    input logic                             opens,
-    input logic                             joins,
-    input logic                             closes,
-    input single_t                          arriving,
-    input logic                             arriving_local
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               clear,
+    input logic                               beat_valid,
+    input mbeat_t                             beat,
+    input logic    [            SECTOR_W-1:0] sector_id,
+    input logic                               pair_valid,
+    input pair_t                              pair,
+    input logic                               wm_valid,
+    input time_t                              wm,
+    input logic    [$clog2(GROUP_SIZE+1)-1:0] count,
+    input logic                               held_valid,
+    input logic                               group_open,
+    input logic                               opens,
+    input logic                               joins,
+    input logic                               closes,
+    input single_t                            arriving,
+    input logic                               arriving_local
 );
 
   default clocking cb @(posedge clk);

@@ -18,13 +18,13 @@ module brg_xchg_merge
     output logic      [MERGE_INPUTS-1:0] take,
     output logic                         emitting,
 
-    output logic           merged_valid,
-    output mbeat_t         merged_beat,
-    output time_t          merge_time,
-    output logic           merge_time_valid,
-    output coarse_t        stale_time,
-    output logic           stale_time_valid,
-    output logic           busy
+    output logic    merged_valid,
+    output mbeat_t  merged_beat,
+    output time_t   merge_time,
+    output logic    merge_time_valid,
+    output coarse_t stale_time,
+    output logic    stale_time_valid,
+    output logic    busy
 );
 
   // ---------------------------------------------------------------------------
