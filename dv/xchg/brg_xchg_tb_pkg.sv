@@ -545,6 +545,16 @@ package brg_xchg_tb_pkg;
           rewrite_limit          = stale_limit;
           stale_wanted           = 8'b0000_0011;
         end
+        "stale_rewrite_wait": begin
+          // Import 2 never sends, and the lowered limit has passed at the write.
+          stale_limit            = 2000;
+          source.rate_per_mille  = 0;
+          directed_imports(8'b0000_0100);
+          rewrite_at             = START_CYCLE + 600;
+          rewrite_latency        = sort_latency;
+          rewrite_limit          = 300;
+          stale_wanted           = 8'b0000_0100;
+        end
         "merge_silent": begin
           directed_imports(8'b0000_1000);
           latency_bound          = longint'(sort_latency + stale_limit) + 100;
@@ -1394,6 +1404,15 @@ package brg_xchg_tb_pkg;
         end
         "stale_rewrite_limit", "stale_rewrite_latency": begin
           check_rewrite();
+        end
+        "stale_rewrite_wait": begin
+          // The rule holds from the clock after the write, and the model
+          // checks the spread of the mark after it.
+          report_mark(2, rewrite_at, "the write");
+          if (stale_rise_cycle[2] > rewrite_at + 1 + longint'(merge_model.mark_last)) begin
+            fail($sformatf("import 2 marked stale at clock %0d, write at %0d", stale_rise_cycle[2],
+                           rewrite_at));
+          end
         end
         default: begin
         end
