@@ -186,6 +186,13 @@ package brg_tb_quad_pkg;
       case (name)
         "four_instances":     run_chip(100);
         "four_silent_sector": run_silent(2, 150);
+        "four_instances_doi": begin
+          foreach (knobs[k]) begin
+            knobs[k].two_layer = 1;
+            knobs[k].lm_doi    = 1;
+          end
+          run_chip(100);
+        end
         default:              $fatal(1, "unknown test %s", name);
       endcase
       report();

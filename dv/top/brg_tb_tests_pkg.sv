@@ -45,9 +45,30 @@ package brg_tb_tests_pkg;
     brg_knobs knobs;
     vif_t     vif;
 
+    // ---- cover points ---------------------------------------------------------
+    covergroup cg_layer_path with function sample(int path);
+      cp_path : coverpoint path {
+        bins local_prompt   = {0};
+        bins import_prompt  = {1};
+        bins layer_time_tag = {2};
+        bins layer_delayed  = {3};
+      }
+    endgroup
+
+    covergroup cg_tdc_order with function sample(int order_case);
+      cp_case : coverpoint order_case {
+        bins later_in_window  = {0};
+        bins later_outside    = {1};
+        bins older_behind     = {2};
+        bins old_then_reverse = {3};
+      }
+    endgroup
+
     function new(vif_t vif);
       this.vif = vif;
       knobs    = new();
+      cg_layer_path = new();
+      cg_tdc_order  = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -155,6 +176,14 @@ package brg_tb_tests_pkg;
         "pedestal_from_reset": test_pedestal_from_reset();
         "idle_time_load":    test_idle_time_load();
         "gating_modes":      test_gating_modes();
+        "doi_rated_load":    test_doi_rated(200);
+        "doi_format_switch": test_doi_format_switch();
+        "doi_tables":        test_doi_tables();
+        "doi_spectra":       test_doi_spectra();
+        "doi_import_layer":  test_doi_import_layer();
+        "doi_single_layer":  test_doi_single_layer();
+        "tdc_out_of_order":  test_tdc_out_of_order();
+        "stale_limit_write": test_stale_limit_write();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -3173,6 +3202,728 @@ package brg_tb_tests_pkg;
       if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
         env.fail("idle: triggers on lane noise");
       end
+    endtask
+
+    // ---- depth of interaction ------------------------------------------------------
+
+    // layer bit of the local or the import member of a word in the layer format
+    function bit member_layer(bit [63:0] w, bit local_member);
+      bit a_local;
+      a_local = (int'(w[61:58]) == env.mcfg.sector_id);
+      if (a_local == local_member) return w[LM_LAYER_A_BIT];
+      return w[LM_LAYER_B_BIT];
+    endfunction
+
+    function void cover_layers();
+      bit [63:0] w;
+      foreach (env.lm.words[i]) begin
+        w = env.lm.words[i];
+        if (w[63:62] == LM_TAG && w[61:58] == TAG_TIME && w[TAG_FORMAT_BIT]) cg_layer_path.sample(2);
+        if (!env.format_of_word(i)) continue;
+        if (w[63:62] == LM_DELAYED && (w[LM_LAYER_A_BIT] || w[LM_LAYER_B_BIT])) cg_layer_path.sample(3);
+        if (w[63:62] == LM_PROMPT && member_layer(w, 1)) cg_layer_path.sample(0);
+        if (w[63:62] == LM_PROMPT && member_layer(w, 0)) cg_layer_path.sample(1);
+      end
+    endfunction
+
+    // prompt words of each member origin and layer
+    function void count_layers(string name, output int counts[2][2]);
+      counts = '{'{0, 0}, '{0, 0}};
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] != LM_PROMPT || !env.format_of_word(i)) continue;
+        counts[1][member_layer(env.lm.words[i], 1)]++;
+        counts[0][member_layer(env.lm.words[i], 0)]++;
+      end
+      $display("%s: local members of layer 0 and 1: %0d, %0d; import members: %0d, %0d", name,
+               counts[1][0], counts[1][1], counts[0][0], counts[0][1]);
+    endfunction
+
+    // rated load with two-layer maps in every block and the layer format
+    task test_doi_rated(int microseconds);
+      int counts[2][2];
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 4000;
+      knobs.import_rate_khz = 3600;
+      knobs.pileup_percent  = 2;
+      knobs.wm_cadence      = 300;
+      knobs.two_layer       = 1;
+      knobs.lm_doi          = 1;
+      env.bring_up();
+      env.set_run(1);
+      env.run_traffic(int'(microseconds * CLOCKS_PER_US));
+      env.allow_losses = 1;
+      env.drain_and_check();
+      $display("rated load, two layers: late %0d, queue overflow %0d, stale %0d, local overflow %0d",
+               env.counters[CNT_SORT_LATE], env.counters[CNT_QUEUE_OVF],
+               env.counters[CNT_STALE], env.counters[CNT_LOCAL_OVF]);
+      $display("rated load, two layers: %0d triggers, %0d import singles, photons by layer %0d, %0d",
+               env.counters[CNT_TRIGGERS], env.counters[CNT_IMPORT_SINGLES],
+               env.scanner.layer_photons[0], env.scanner.layer_photons[1]);
+      if (env.counters[CNT_SORT_LATE] != 0) env.fail("late singles at rated load");
+      if (env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
+          env.counters[CNT_LOCAL_OVF] != 0) begin
+        env.fail("losses beyond counted pile-up rejects at rated load");
+      end
+      count_layers("rated load", counts);
+      foreach (counts[origin, layer]) begin
+        if (counts[origin][layer] == 0) begin
+          env.fail($sformatf("no prompt word with an %s member of layer %0d",
+                             origin ? "local" : "import", layer));
+        end
+      end
+      measure_latency();
+      cover_layers();
+    endtask
+
+    // Words of one run against the model's pairs in the format of that run. The model
+    // formats every pair with the format of the last RUN rise, so each is formatted again.
+    function void compare_run_words(int run_index, int first, int last, bit layer_format,
+                                    ref int pair);
+      m_pair_t   expected;
+      bit [63:0] w;
+      int        words;
+      int        tags;
+      words = 0;
+      tags  = 0;
+      for (int i = first; i < last; i++) begin
+        w = env.lm.words[i];
+        if (w[63:62] == LM_TAG && w[61:58] == TAG_TIME) begin
+          tags++;
+          if (w[TAG_FORMAT_BIT] != layer_format || w[57] || w[55:44] != 0) begin
+            env.fail($sformatf("run %0d: time tag %016h, format in use %0b", run_index, w,
+                               layer_format));
+          end
+        end
+        if (w[63:62] != LM_PROMPT) continue;
+        words++;
+        if (pair >= env.model.prompt.pairs.size()) begin
+          env.fail($sformatf("run %0d: prompt word %016h not predicted", run_index, w));
+          continue;
+        end
+        expected = env.model.prompt.pairs[pair];
+        brg_coinc_model::format_word(expected, layer_format, env.mcfg.lm_eshift);
+        if (w != expected.word) begin
+          env.fail($sformatf("run %0d: prompt word %0d is %016h, expected %016h", run_index, pair,
+                             w, expected.word));
+        end
+        pair++;
+      end
+      $display("run %0d: %0d prompt words and %0d time tags in the %s format", run_index, words,
+               tags, layer_format ? "layer" : "standard");
+      if (words == 0) env.fail($sformatf("run %0d: no prompt word", run_index));
+      if (tags == 0) env.fail($sformatf("run %0d: no time tag", run_index));
+    endfunction
+
+    task read_ctrl_format(bit expected, string when);
+      bit [31:0] ctrl;
+      env.apb.read(REG_CTRL, ctrl);
+      if (ctrl[CTRL_LM_DOI] != expected) begin
+        env.fail($sformatf("CTRL 0x%08h %s: LM_DOI not as written", ctrl, when));
+      end
+    endtask
+
+    // LM_DOI written while RUN is set waits for the next RUN rise
+    task test_doi_format_switch();
+      localparam int INTERVAL = 2500;
+      localparam int HALF_US  = 25;
+      bit formats[3] = '{0, 1, 0};
+      int first[4];
+      int pair;
+
+      imports(2, 8'h03);
+      knobs.two_layer      = 1;
+      knobs.delayed_enable = 0;
+      knobs.local_rate_khz = 1000;
+      knobs.true_percent   = 60;
+      env.bring_up();
+      env.reg_write(REG_TAG_INTERVAL, INTERVAL);
+      env.ctrl_extra = 32'(1) << CTRL_TAG_EN;
+
+      // standard run, LM_DOI set halfway
+      first[0] = env.lm.words.size();
+      env.set_run(1);
+      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
+      knobs.lm_doi = 1;
+      env.set_run(1);
+      read_ctrl_format(1, "after the write while running");
+      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      stop_and_settle();
+
+      // layer run from RUN and LM_DOI in one write, LM_DOI cleared halfway
+      first[1] = env.lm.words.size();
+      env.set_run(1);
+      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
+      knobs.lm_doi = 0;
+      env.set_run(1);
+      read_ctrl_format(0, "after the clear while running");
+      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      stop_and_settle();
+
+      // standard again
+      first[2] = env.lm.words.size();
+      env.set_run(1);
+      env.run_traffic(int'(2 * HALF_US * CLOCKS_PER_US));
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      first[3] = env.lm.words.size();
+
+      env.model.finish(vif.now);
+      env.read_counters();
+      env.compare_export();
+      env.check_tags();
+      pair = 0;
+      for (int r = 0; r < 3; r++) compare_run_words(r + 1, first[r], first[r + 1], formats[r], pair);
+      if (pair != env.model.prompt.pairs.size()) begin
+        env.fail($sformatf("%0d prompt words, %0d predicted", pair, env.model.prompt.pairs.size()));
+      end
+      for (int i = 0; i < COINC_NUM_CNT; i++) begin
+        env.check_counter(CNT_P_PAIRS + i, env.model.prompt.count[i], $sformatf("P_%0d", i));
+      end
+      env.check_counter(CNT_SINGLES, env.model.match.singles, "SINGLES");
+      env.check_counter(CNT_TDC_ORPHAN, env.model.match.tdc_orphan, "TDC_ORPHAN");
+      env.check_counter(CNT_ADC_ORPHAN, env.model.match.adc_orphan, "ADC_ORPHAN");
+      env.check_counter(CNT_SORT_LATE, 0, "SORT_LATE");
+      cover_layers();
+      env.set_run(0);
+      env.wait_idle();
+    endtask
+
+    // ---- layered tables ------------------------------------------------------------
+
+    function int signed_entry(int value);
+      return sext(value & 16'hffff, 16);
+    endfunction
+
+    // one entry written alone, then the whole neighbourhood read back
+    task write_one(bit [3:0] sel, int addr, int value);
+      int one[$];
+      one = '{value};
+      env.apb.table_write(sel, addr, one);
+    endtask
+
+    task check_entries(string name, bit [3:0] sel, int addrs[$], ref int expected[int]);
+      int observed[$];
+      foreach (addrs[k]) begin
+        env.apb.table_read(sel, addrs[k], 1, observed);
+        if (observed[0] != expected[addrs[k]]) begin
+          env.fail($sformatf("%s[%0d] reads 0x%0h, expected 0x%0h", name, addrs[k], observed[0],
+                             expected[addrs[k]]));
+        end
+      end
+    endtask
+
+    // GAIN or SKEW: each layer's half of a crystal written alone keeps the other half
+    task check_layer_halves(string name, bit [3:0] sel, bit signed_read);
+      int crystals[10] = '{0, 1, 2, 255, 256, 1023, 1024, 1535, 2046, 2047};
+      int expected[int];
+      int data[$];
+      int pair[$];
+      int order[$];
+      int value;
+
+      // every entry, random, both layers
+      data.delete();
+      for (int a = 0; a < 2 * NUM_BLOCKS * 256; a++) begin
+        value = int'($urandom_range(0, 65535));
+        data.push_back(value);
+        expected[a] = signed_read ? signed_entry(value) : value;
+      end
+      env.apb.table_write(sel, 0, data);
+      data.delete();
+      for (int a = 0; a < 2 * NUM_BLOCKS * 256; a++) data.push_back(expected[a]);
+      compare_table(name, sel, 0, 2 * NUM_BLOCKS * 256, data);
+
+      // single entries of one layer, in scrambled order, with the upper data bits set
+      foreach (crystals[k]) begin
+        order.push_back(crystals[k]);
+        order.push_back(NUM_BLOCKS * 256 + crystals[k]);
+      end
+      order.shuffle();
+      foreach (order[k]) begin
+        value = int'($urandom_range(0, 65535));
+        write_one(sel, order[k], value | 32'h5a5a_0000);
+        expected[order[k]] = signed_read ? signed_entry(value) : value;
+        pair = '{order[k] % (NUM_BLOCKS * 256), NUM_BLOCKS * 256 + order[k] % (NUM_BLOCKS * 256)};
+        check_entries(name, sel, pair, expected);
+      end
+
+      // the whole table once more
+      data.delete();
+      for (int a = 0; a < 2 * NUM_BLOCKS * 256; a++) data.push_back(expected[a]);
+      compare_table(name, sel, 0, 2 * NUM_BLOCKS * 256, data);
+    endtask
+
+    task check_refused(string name, bit [3:0] sel, int addr);
+      bit [31:0] value;
+      env.apb.write(REG_TBL_SEL, 32'(sel));
+      env.apb.write(REG_TBL_ADDR, 32'(addr));
+      env.apb.write(REG_TBL_DATA, 32'h1ff, 1);
+      env.apb.read(REG_TBL_DATA, value, 1);
+      env.apb.read(REG_TBL_ADDR, value);
+      if (value != 32'(addr)) begin
+        env.fail($sformatf("%s: refused access at %0d moved TBL_ADDR to %0d", name, addr, value));
+      end
+    endtask
+
+    // layered GAIN and SKEW halves, 9-bit map entries in words of four, table ends
+    task test_doi_tables();
+      int words[6] = '{0, 1, 1023, 4096, 6000, TBL_POSMAP_SIZE / 4 - 1};
+      int expected[int];
+      int data[$];
+      int entries[$];
+      int order[$];
+      int value;
+
+      imports(1, 8'h01);
+      knobs.two_layer = 1;
+      env.bring_up();
+      env.wait_idle();
+
+      check_layer_halves("GAIN", TBL_GAIN, 0);
+      check_layer_halves("SKEW", TBL_SKEW, 1);
+
+      // the map filled with random 9-bit entries, written with upper bits set
+      data.delete();
+      for (int a = 0; a < TBL_POSMAP_SIZE; a++) begin
+        value = int'($urandom_range(0, 511));
+        data.push_back(value | (int'($urandom_range(1, 127)) << 9));
+        expected[a] = value;
+      end
+      env.apb.table_write(TBL_POSMAP, 0, data);
+
+      // each entry of a word alone, with bit 8 set and clear in turn, then the word back
+      foreach (words[k]) begin
+        order.delete();
+        for (int j = 0; j < 4; j++) order.push_back(4 * words[k] + j);
+        order.shuffle();
+        for (int pass = 0; pass < 2; pass++) begin
+          foreach (order[j]) begin
+            value = ((pass + j) % 2 == 0) ? (256 | ((words[k] * 7 + j * 61) & 255))
+                                          : ((words[k] * 5 + j * 29) & 255);
+            write_one(TBL_POSMAP, order[j], value);
+            expected[order[j]] = value;
+            entries.delete();
+            for (int e = 0; e < 4; e++) entries.push_back(4 * words[k] + e);
+            check_entries("POSMAP", TBL_POSMAP, entries, expected);
+          end
+        end
+      end
+      data.delete();
+      for (int a = 0; a < TBL_POSMAP_SIZE; a++) data.push_back(expected[a]);
+      compare_table("POSMAP", TBL_POSMAP, 0, TBL_POSMAP_SIZE, data);
+
+      // the first address past each table is refused
+      check_refused("GAIN", TBL_GAIN, 2 * NUM_BLOCKS * 256);
+      check_refused("SKEW", TBL_SKEW, 2 * NUM_BLOCKS * 256);
+      check_refused("POSMAP", TBL_POSMAP, TBL_POSMAP_SIZE);
+      if (env.apb.table_refusals > 0) begin
+        env.fail($sformatf("%0d table accesses refused with RUN clear", env.apb.table_refusals));
+      end
+    endtask
+
+    // ---- spectra of both layers ------------------------------------------------------
+
+    task test_doi_spectra();
+      localparam int BLOCK   = 6;
+      localparam int CRYSTAL = 119;
+      localparam int OTHER   = 40;
+      int selects[4];
+      int expected[$];
+      int missing;
+      int totals[4];
+      longint unsigned t;
+
+      imports(1, 8'h01);
+      knobs.two_layer      = 1;
+      knobs.lm_doi         = 1;
+      knobs.pileup_percent = 0;
+      knobs.local_rate_khz = 0;
+      knobs.import_rate_khz = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+
+      // one crystal in both layers, a crystal hit in layer 0 only under its layer 1
+      // select, and the same crystal's layer 0 last, where the layer 1 select takes nothing
+      selects[0] = (1 << SPEC_SEL_EN) | (0 << SPEC_SEL_LAYER) | (BLOCK * 256 + CRYSTAL);
+      selects[1] = (1 << SPEC_SEL_EN) | (1 << SPEC_SEL_LAYER) | (BLOCK * 256 + CRYSTAL);
+      selects[2] = (1 << SPEC_SEL_EN) | (1 << SPEC_SEL_LAYER) | (BLOCK * 256 + OTHER);
+      selects[3] = (1 << SPEC_SEL_EN) | (0 << SPEC_SEL_LAYER) | (BLOCK * 256 + OTHER);
+      foreach (selects[i]) env.reg_write(reg_addr_t'(REG_SPEC_SEL + 4 * i), 32'(selects[i]));
+      env.reg_write(REG_SPEC_SHIFT, 32'd7);
+      env.wait_idle();
+      env.reg_write(REG_CMD, 32'(1) << CMD_SPEC_CLEAR);
+      env.wait_idle();
+      env.model.clear_spectra();
+
+      env.set_run(1);
+      t = vif.now + 200;
+      for (int k = 0; k < 48; k++) begin
+        case (k % 3)
+          0: env.scanner.add_local(BLOCK, CRYSTAL, real'($urandom_range(200, 700)),
+                                   (t << FRAC_W) + 100 * k, 4, 0);
+          1: env.scanner.add_local(BLOCK, CRYSTAL, real'($urandom_range(200, 700)),
+                                   (t << FRAC_W) + 100 * k, 4, 1);
+          default: env.scanner.add_local(BLOCK, OTHER, real'($urandom_range(200, 700)),
+                                         (t << FRAC_W) + 100 * k, 4, 0);
+        endcase
+        remote(0, t + 1, 500, 505.0);
+        t += 300;
+      end
+      while (coarse_diff(vif.now, t + 2000) < 0) @(posedge vif.clk);
+      env.drain_and_check();
+
+      missing = 0;
+      expected.delete();
+      for (int a = 0; a < 4 * SPEC_BINS; a++) expected.push_back(env.model.spectra[a]);
+      compare_histogram("SPECTRA", TBL_SPECTRA, 0, 4 * SPEC_BINS, expected, missing);
+      if (missing != int'(env.counters[CNT_HIST_DROP])) begin
+        env.fail($sformatf("spectra short by %0d counts, HIST_DROP %0d", missing,
+                           env.counters[CNT_HIST_DROP]));
+      end
+      foreach (totals[i]) begin
+        totals[i] = 0;
+        for (int a = 0; a < SPEC_BINS; a++) totals[i] += env.model.spectra[i * SPEC_BINS + a];
+      end
+      $display("spectra: crystal %0d layer 0 %0d counts, layer 1 %0d, crystal %0d layer 1 %0d, layer 0 %0d",
+               CRYSTAL, totals[0], totals[1], OTHER, totals[2], totals[3]);
+      if (totals[0] != 16 || totals[1] != 16 || totals[3] != 16) begin
+        env.fail("model: the directed photons did not give 16 events per select");
+      end
+      expected.delete();
+      env.apb.table_read(TBL_SPECTRA, 2 * SPEC_BINS, SPEC_BINS, expected);
+      foreach (expected[a]) begin
+        if (expected[a] != 0) env.fail($sformatf("layer 1 spectrum of crystal %0d: bin %0d holds %0d",
+                                                 OTHER, a, expected[a]));
+      end
+    endtask
+
+    // ---- import singles with a layer -------------------------------------------------
+
+    task test_doi_import_layer();
+      localparam int PAIRS = 24;
+      int sent_layer[$];
+      int pair;
+      longint unsigned t;
+
+      imports(2, 8'h03);
+      knobs.two_layer       = 1;
+      knobs.lm_doi          = 1;
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.set_run(1);
+
+      // each local photon with one partner, whose layer follows a fixed pattern
+      t = vif.now + 300;
+      for (int k = 0; k < PAIRS; k++) begin
+        env.scanner.add_local(k % NUM_BLOCKS, 20 + 9 * k, 511.0, (t << FRAC_W) + 64 * k, 4,
+                              (k / 2) % 2);
+        remote(k % 2, t + 1, 700, 505.0);
+        env.scanner.remote_q[k % 2][$].layer = ((k % 3) == 0) ? 0 : 1;
+        sent_layer.push_back(((k % 3) == 0) ? 0 : 1);
+        t += 400;
+      end
+      while (coarse_diff(vif.now, t + 2500) < 0) @(posedge vif.clk);
+      env.drain_and_check();
+
+      pair = 0;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] != LM_PROMPT) continue;
+        if (pair < PAIRS && member_layer(env.lm.words[i], 0) != sent_layer[pair][0]) begin
+          env.fail($sformatf("prompt word %016h: import member layer %0b, sent %0d",
+                             env.lm.words[i], member_layer(env.lm.words[i], 0), sent_layer[pair]));
+        end
+        pair++;
+      end
+      if (pair != PAIRS) env.fail($sformatf("%0d prompt words for %0d directed pairs", pair, PAIRS));
+      cover_layers();
+    endtask
+
+    // ---- single-layer maps give the words of release 1.1 -----------------------------
+
+    task test_doi_single_layer();
+      bit [31:0] version;
+      int layered;
+      imports(2, 8'h03);
+      knobs.two_layer = 0;
+      knobs.lm_doi    = 0;
+      env.bring_up();
+      env.apb.read(REG_VERSION, version);
+      if (version != 32'h0000_0102) env.fail($sformatf("VERSION reads 0x%08h", version));
+      env.set_run(1);
+      env.run_traffic(int'(120 * CLOCKS_PER_US));
+      env.drain_and_check();
+
+      // every word in the standard format, built from the pair fields alone
+      layered = 0;
+      foreach (env.model.prompt.pairs[p]) begin
+        if (env.model.prompt.pairs[p].layer_a || env.model.prompt.pairs[p].layer_b) layered++;
+        if (env.model.prompt.pairs[p].word !=
+            {LM_PROMPT, 15'(env.model.prompt.pairs[p].crystal_a),
+             15'(env.model.prompt.pairs[p].crystal_b), 16'(env.model.prompt.pairs[p].tof),
+             8'(min_energy(env.model.prompt.pairs[p].raw_energy_a)),
+             8'(min_energy(env.model.prompt.pairs[p].raw_energy_b))}) begin
+          env.fail($sformatf("model: prompt pair %0d word %016h not in the standard format", p,
+                             env.model.prompt.pairs[p].word));
+        end
+      end
+      foreach (env.model.local_q[i]) if (env.model.local_q[i].layer != 0) layered++;
+      if (layered > 0) env.fail($sformatf("%0d pairs or singles of layer 1 with single-layer maps", layered));
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_LAYER_BIT]) env.fail($sformatf("export beat %0d has layer 1", i));
+      end
+      if (env.model.prompt.pairs.size() == 0) env.fail("no prompt pairs predicted");
+    endtask
+
+    function int min_energy(int energy);
+      return ((energy >> env.mcfg.lm_eshift) > 255) ? 255 : (energy >> env.mcfg.lm_eshift);
+    endfunction
+
+    // ---- TDC words of one block out of time order ---------------------------------------
+
+    function void tdc_word(int block, longint unsigned coarse, int code, longint unsigned due);
+      tdc_word_t w;
+      w.word = {3'(block), 7'(code), 22'(coarse)};
+      w.due  = due;
+      env.scanner.tdc_q.push_back(w);
+    endfunction
+
+    // Each case is one photon on a block of its own, its TDC word taken away and words
+    // sent in the order given. Only the front hit is a candidate, after the too-old hits
+    // that the record sees are removed.
+    task test_tdc_out_of_order();
+      localparam int SPACING = 3000;
+      int blocks[5]         = '{1, 2, 3, 4, 5};
+      int expected_tdc[5]   = '{1, 2, 1, 3, 0};
+      int expected_adc[5]   = '{0, 1, 0, 0, 0};
+      int matched_offset[5] = '{3, 0, 0, 3, 0};
+      int matched_code[5]   = '{64, 0, 0, 64, 0};
+      int crystal;
+      int found;
+      int tdc_total;
+      int adc_total;
+      longint unsigned t[5];
+      longint unsigned base;
+      longint unsigned expected_ts;
+      m_single_t s;
+
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      env.set_run(1);
+
+      base = vif.now + 400;
+      foreach (blocks[c]) begin
+        t[c] = base + c * SPACING;
+        photon(blocks[c], 70 + c, 511.0, t[c], 0);
+        void'(env.scanner.tdc_q.pop_back());
+        case (c)
+          // a hit three periods later, sent first, is in the window and is taken
+          0: begin
+            tdc_word(blocks[c], t[c] + 3, 64, t[c] + 3);
+            tdc_word(blocks[c], t[c], 0, t[c] + 5);
+          end
+          // a hit twenty periods later, sent first, is outside the window and blocks
+          1: begin
+            tdc_word(blocks[c], t[c] + 20, 64, t[c] + 3);
+            tdc_word(blocks[c], t[c], 0, t[c] + 5);
+          end
+          // a too-old hit sent after the photon's own stays behind it
+          2: begin
+            tdc_word(blocks[c], t[c], 0, t[c] + 3);
+            tdc_word(blocks[c], t[c] - 20, 32, t[c] + 5);
+          end
+          // two too-old hits are removed, then the reversed pair of case 0
+          3: begin
+            tdc_word(blocks[c], t[c] - 30, 16, t[c] + 2);
+            tdc_word(blocks[c], t[c] - 20, 32, t[c] + 3);
+            tdc_word(blocks[c], t[c] + 3, 64, t[c] + 4);
+            tdc_word(blocks[c], t[c], 0, t[c] + 5);
+          end
+          default: tdc_word(blocks[c], t[c], 0, t[c] + 4);
+        endcase
+      end
+      while (coarse_diff(vif.now, t[4] + 4000) < 0) @(posedge vif.clk);
+      env.drain_and_check();
+
+      // counts and single times from the rule, against the counters
+      tdc_total = 0;
+      adc_total = 0;
+      foreach (blocks[c]) begin
+        tdc_total += expected_tdc[c];
+        adc_total += expected_adc[c];
+      end
+      env.check_counter(CNT_TDC_ORPHAN, tdc_total, "TDC_ORPHAN");
+      env.check_counter(CNT_ADC_ORPHAN, adc_total, "ADC_ORPHAN");
+      env.check_counter(CNT_SINGLES, 4, "SINGLES");
+      foreach (blocks[c]) begin
+        if (expected_adc[c] > 0) continue;
+        found = 0;
+        foreach (env.exp.beats[i]) begin
+          if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+          if (int'(env.exp.beats[i][LINK_CRYSTAL_LSB+8+:3]) != blocks[c]) continue;
+          crystal = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:8]);
+          expected_ts = (((t[c] + matched_offset[c]) << FRAC_W) +
+                         longint'(env.mcfg.fine[blocks[c] * 128 + matched_code[c]]) -
+                         longint'(sext(env.mcfg.skew[blocks[c] * 256 + crystal], 16))) & TIME_MASK;
+          if (longint'(env.exp.beats[i][TIME_W-1:0]) != expected_ts) begin
+            env.fail($sformatf("case %0d: single at 0x%014h, expected 0x%014h", c,
+                               env.exp.beats[i][TIME_W-1:0], expected_ts));
+          end
+          found++;
+        end
+        if (found != 1) env.fail($sformatf("case %0d: %0d exported singles of block %0d", c, found,
+                                           blocks[c]));
+      end
+      if (env.errors == 0) foreach (blocks[c]) if (c < 4) cg_tdc_order.sample(c);
+    endtask
+
+    // ---- stale marks after STALE_LIMIT and SORT_LATENCY writes ------------------------
+
+    // Clock from which the silent import's frontier is behind. A read returns STATUS as it
+    // stood in its access clock or the one before, so the offset comes from TIME_NOW_L.
+    int read_offset;
+
+    task measure_read_offset();
+      bit [31:0] value;
+      int offset;
+      for (int k = 0; k < 4; k++) begin
+        env.apb.read(REG_TIME_NOW_L, value);
+        offset = int'(env.apb.last_now[31:0] - value);
+        if (offset < 0 || offset > 1 || (k > 0 && offset != read_offset)) begin
+          env.fail($sformatf("TIME_NOW_L read %0d clocks behind its access clock", offset));
+        end
+        read_offset = offset;
+      end
+    endtask
+
+    task poll_stale(string name, longint unsigned mark, int read_phase);
+      bit [31:0] status;
+      longint unsigned sampled;
+      int offset;
+      int reads;
+      int set_reads;
+      offset = read_offset;
+
+      // reads sample clock mark + read_phase and every second clock around it
+      while (coarse_diff(vif.now + 2 - offset, mark - 16) < 0 ||
+             ((vif.now + 2 - offset - mark - read_phase) & 1) != 0) begin
+        @(posedge vif.clk);
+      end
+      reads = 0;
+      set_reads = 0;
+      while (coarse_diff(vif.now + 2 - offset, mark + 16) <= 0) begin
+        env.apb.read(REG_STATUS, status);
+        sampled = env.apb.last_now - offset;
+        reads++;
+        if (status[STATUS_IMPORT_STALE+1]) set_reads++;
+        if (status[STATUS_IMPORT_STALE+1] != (coarse_diff(sampled, mark) > 0)) begin
+          env.fail($sformatf("%s: STATUS 0x%08h in clock 0x%011h, frontier behind from 0x%011h",
+                             name, status, sampled, mark));
+        end
+      end
+      $display("%s: mark due at 0x%011h, %0d of %0d reads show it", name, mark, set_reads, reads);
+    endtask
+
+    // import 1 silent from now; the frontier is the time of its last beat
+    task silence_import(output longint unsigned frontier);
+      env.imp[1].silent_from  = longint'(vif.cycle);
+      env.imp[1].silent_until = longint'(vif.cycle) + 64'd100000000;
+      repeat (200) @(posedge vif.clk);
+      env.scanner.remote_q[1].delete();
+      frontier = env.imp[1].last_beat;
+    endtask
+
+    task resume_import();
+      bit [31:0] status;
+      env.imp[1].link_delay = 600;
+      env.scanner.remote_q[1].delete();
+      env.imp[1].silent_until = longint'(vif.cycle);
+      wait_stale(8'h00, 6000, 0, status);
+      repeat (1000) @(posedge vif.clk);
+    endtask
+
+    task expect_stale_count(int count);
+      bit [31:0] value;
+      env.apb.read_counter(CNT_IMPORT_STALE, value);
+      if (value != 32'(count)) env.fail($sformatf("IMPORT_STALE reads %0d, expected %0d", value, count));
+    endtask
+
+    // first clock whose deadline (now - L - STALE_LIMIT) << 12 passes the frontier
+    function longint unsigned stale_clock(longint unsigned frontier, int latency, int limit);
+      return ((frontier >> FRAC_W) + longint'(latency) + longint'(limit) + 1) & COARSE_MASK;
+    endfunction
+
+    task test_stale_limit_write();
+      localparam int FAR_LIMIT = 20000;
+      longint unsigned frontier;
+      longint unsigned mark;
+      longint unsigned written;
+      bit [31:0] status;
+      int limit;
+      int latency;
+
+      imports(2, 8'h03);
+      knobs.local_rate_khz  = 500;
+      knobs.import_rate_khz = 300;
+      knobs.link_delay      = 1300;
+      knobs.wm_cadence      = 128;
+      env.bring_up();
+      env.expect_import_stale = 3;
+      env.reg_write(REG_STALE_LIMIT, FAR_LIMIT);
+      measure_read_offset();
+      env.set_run(1);
+      env.scanner.start_at(vif.now + 64);
+      env.traffic_on = 1;
+      repeat (int'(20 * CLOCKS_PER_US)) @(posedge vif.clk);
+
+      // STALE_LIMIT lowered so that the mark falls 600 clocks ahead
+      silence_import(frontier);
+      latency = env.mcfg.sort_latency;
+      limit = int'(coarse_diff(vif.now + 600, frontier >> FRAC_W)) - latency - 1;
+      env.reg_write(REG_STALE_LIMIT, 32'(limit));
+      mark = stale_clock(frontier, latency, limit);
+      $display("frontier 0x%014h, STALE_LIMIT %0d written at 0x%011h", frontier, limit,
+               env.apb.last_now);
+      poll_stale("STALE_LIMIT lowered", mark, 0);
+      expect_stale_count(1);
+      resume_import();
+
+      // SORT_LATENCY raised by 400 puts off a mark that STALE_LIMIT 2000 would give sooner
+      env.reg_write(REG_STALE_LIMIT, 32'd2000);
+      repeat (2000) @(posedge vif.clk);
+      silence_import(frontier);
+      latency = env.mcfg.sort_latency + 400;
+      env.reg_write(REG_SORT_LATENCY, 32'(latency));
+      mark = stale_clock(frontier, latency, 2000);
+      $display("frontier 0x%014h, SORT_LATENCY %0d written at 0x%011h", frontier, latency,
+               env.apb.last_now);
+      poll_stale("SORT_LATENCY raised", mark, 1);
+      expect_stale_count(2);
+      resume_import();
+
+      // a STALE_LIMIT whose deadline has already passed marks in the second clock after
+      // the access phase
+      repeat (2000) @(posedge vif.clk);
+      silence_import(frontier);
+      while (coarse_diff(vif.now, stale_clock(frontier, latency, 0) + 200) < 0) @(posedge vif.clk);
+      env.reg_write(REG_STALE_LIMIT, 32'd100);
+      written = env.apb.last_now;
+      mark = written + 2;
+      if (coarse_diff(stale_clock(frontier, latency, 100), mark) > 0) begin
+        env.fail("stimulus: the lowered limit does not put the deadline in the past");
+      end
+      poll_stale("STALE_LIMIT below the lag", mark, read_offset);
+      expect_stale_count(3);
+      resume_import();
+
+      env.traffic_on = 0;
+      env.drain_and_check();
     endtask
   endclass
 

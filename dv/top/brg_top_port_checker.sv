@@ -77,6 +77,9 @@ module brg_top_port_checker
   cover property (lm_beat && m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_GATE);
   c_lm_drop_tag :
   cover property (lm_beat && m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_DROP);
+  c_lm_layer_time_tag :
+  cover property (lm_beat && m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_TIME &&
+                  m_lm_tdata[TAG_FORMAT_BIT]);
   c_lm_snapshot :
   cover property (lm_beat && m_lm_tdata[63:62] == LM_SNAPSHOT);
   c_lm_stall :
