@@ -3758,16 +3758,25 @@ package brg_tb_tests_pkg;
         tdc_total += expected_tdc[c];
         adc_total += expected_adc[c];
       end
+      foreach (blocks[c]) begin
+        $display("case %0d: block %0d photon at 0x%011h, %0d TDC and %0d ADC orphans expected", c,
+                 blocks[c], t[c], expected_tdc[c], expected_adc[c]);
+      end
       env.check_counter(CNT_TDC_ORPHAN, tdc_total, "TDC_ORPHAN");
       env.check_counter(CNT_ADC_ORPHAN, adc_total, "ADC_ORPHAN");
       env.check_counter(CNT_SINGLES, 4, "SINGLES");
       foreach (blocks[c]) begin
-        if (expected_adc[c] > 0) continue;
         found = 0;
         foreach (env.exp.beats[i]) begin
           if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
           if (int'(env.exp.beats[i][LINK_CRYSTAL_LSB+8+:3]) != blocks[c]) continue;
           crystal = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:8]);
+          found++;
+          if (expected_adc[c] > 0) begin
+            env.fail($sformatf("case %0d: single at 0x%014h, none expected", c,
+                               env.exp.beats[i][TIME_W-1:0]));
+            continue;
+          end
           expected_ts = (((t[c] + matched_offset[c]) << FRAC_W) +
                          longint'(env.mcfg.fine[blocks[c] * 128 + matched_code[c]]) -
                          longint'(sext(env.mcfg.skew[blocks[c] * 256 + crystal], 16))) & TIME_MASK;
@@ -3775,9 +3784,8 @@ package brg_tb_tests_pkg;
             env.fail($sformatf("case %0d: single at 0x%014h, expected 0x%014h", c,
                                env.exp.beats[i][TIME_W-1:0], expected_ts));
           end
-          found++;
         end
-        if (found != 1) env.fail($sformatf("case %0d: %0d exported singles of block %0d", c, found,
+        if (found != 1 - expected_adc[c]) env.fail($sformatf("case %0d: %0d exported singles of block %0d", c, found,
                                            blocks[c]));
       end
       if (env.errors == 0) foreach (blocks[c]) if (c < 4) cg_tdc_order.sample(c);
