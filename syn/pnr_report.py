@@ -16,6 +16,8 @@ SIGNOFF_RE = re.compile(r"^signoff (\S+) (\S+)(?: (\S+))?$")
 POWER_RE = re.compile(r"^power (\S+) ([-+0-9.eE]+) (\d+) ([-+0-9.eE]+) ([-+0-9.eE]+)$")
 TESTS = {"idle": "top_idle", "rated": "top_rated_load"}
 DURATION_TOLERANCE = 1e-4
+REPEAT_TOLERANCE = 1e-6
+GROUP_RE = re.compile(r"^(.+?)\s+(\d+)\s+([-0-9.]+)\s+([-0-9.]+)\s+([-0-9.]+)%$")
 VERDICT_RE = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
 
 
@@ -79,12 +81,12 @@ def read_power(path):
 
 # Each port file starts at time 0, so the window energy is the difference of
 # the file that ends at the window end and the one that ends at its start.
-def window_power(path, window, test):
+def window_power(path, window, test, prefix=""):
     runs = read_power(path)
     period = window["period_ps"] * 1e-12
     energy = {}
     for part in ("start", "end"):
-        name = f"{test}_{part}"
+        name = f"{prefix}{test}_{part}"
         if name not in runs:
             raise ReportError(f"{path}: no power line for {name}")
         watts, cycles, seconds = runs[name]
@@ -104,6 +106,69 @@ def read_window(build):
         if key not in window:
             raise ReportError(f"{path}: no {key}")
     return window
+
+
+def read_groups(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    groups = {}
+    lines = path.read_text().splitlines()
+    if "Groups" not in lines:
+        raise ReportError(f"{path}: no group table")
+    for line in lines[lines.index("Groups") + 4:]:
+        if not line.strip():
+            break
+        match = GROUP_RE.match(line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse {line!r}")
+        groups[match.group(1).strip()] = float(match.group(3))
+    if not groups:
+        raise ReportError(f"{path}: empty group table")
+    return groups
+
+
+# A replay played a second time, after the unit's other replays, must give the
+# same total, or the difference of two prefixes is not the window's energy.
+def repeat_lines(build, unit, window):
+    path = build / "power" / f"{unit}.log"
+    runs = read_power(path)
+    names = [name.removeprefix("repeat_") for name in runs if name.startswith("repeat_")]
+    if not names:
+        raise ReportError(f"{path}: no repeated replay")
+    lines = []
+    failures = []
+    for name in names:
+        if name not in runs:
+            raise ReportError(f"{path}: {name} was repeated but has no first replay")
+        first, first_cycles, _ = runs[name]
+        again, again_cycles, _ = runs[f"repeat_{name}"]
+        if first_cycles != again_cycles:
+            failures.append(f"{name} played {first_cycles} and {again_cycles} clocks")
+        change = abs(again - first) / abs(first) if first else float("inf")
+        if change > REPEAT_TOLERANCE:
+            failures.append(f"{name} changed by {change:.1e}")
+        lines.append(f"  {name:<14}{first:>16.9e} W{again:>16.9e} W   "
+                     f"change {change:.1e} of the total")
+    for test in TESTS:
+        if f"{test}_start" in names and f"{test}_end" in names:
+            first = window_power(path, window, test)
+            again = window_power(path, window, test, "repeat_")
+            change = abs(again - first) / abs(first) if first else float("inf")
+            if change > REPEAT_TOLERANCE:
+                failures.append(f"{test} window changed by {change:.1e}")
+            lines.append(f"  {test + ' window':<14}{first * 1e3:>14.6f} mW{again * 1e3:>14.6f} mW   "
+                         f"change {change:.1e}")
+    if "idle_start" in names and "idle_end" in names:
+        first = read_groups(build / "power" / f"{unit}_idle_top.txt")
+        again = read_groups(build / "power" / f"{unit}_repeat_idle_top.txt")
+        if first.keys() != again.keys():
+            failures.append("the ten largest idle groups differ")
+        else:
+            largest = max(abs(again[label] - first[label]) for label in first)
+            lines.append(f"  idle groups   largest change {largest:.2f} uW over the ten largest")
+            if largest > 0:
+                failures.append(f"an idle group changed by {largest:.2f} uW")
+    return lines, failures
 
 
 def read_verdict(path):
@@ -184,6 +249,8 @@ def main():
     parser.add_argument("build", type=Path, help="build/pnr folder")
     parser.add_argument("units", nargs="+")
     parser.add_argument("--power", action="store_true", help="require power lines")
+    parser.add_argument("--repeat", metavar="UNIT",
+                        help="unit whose log holds replays played twice (with --power)")
     args = parser.parse_args()
 
     rows = []
@@ -249,6 +316,18 @@ def main():
                   f"ratio {100 * ratio:.1f}% (limit {100 * POWER_LIMIT:.0f}%): {verdict}")
             if ratio >= POWER_LIMIT:
                 status = 1
+        if args.repeat:
+            try:
+                lines, failures = repeat_lines(args.build, args.repeat, window)
+                print(f"\nReplays of {args.repeat} played again after its others "
+                      f"(tolerance {REPEAT_TOLERANCE:.0e} of the total):")
+                print("\n".join(lines))
+                print("repeated replays: " + ("pass" if not failures else
+                                              "FAIL: " + ", ".join(failures)))
+                if failures:
+                    status = 1
+            except ReportError as error:
+                errors.append(str(error))
         for row in rows:
             print()
             print(row["idle_top"].rstrip())

@@ -316,7 +316,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=Path, help="build/pnr folder")
     parser.add_argument("unit")
-    parser.add_argument("--test", default="idle")
+    parser.add_argument("--test", default="idle", help="idle, or repeat_idle for the replays "
+                        "played a second time")
     parser.add_argument("--libs", nargs="+", required=True, help="Liberty files")
     args = parser.parse_args()
 
@@ -357,7 +358,7 @@ def main():
         print(f"error: {unit}: window power is not positive", file=sys.stderr)
         return 1
 
-    part = window[args.test]
+    part = window[args.test.removeprefix("repeat_")]
     heading = (f"{unit}, {args.test} window: clocks {part['start_clock']} to "
                f"{part['end_clock']} of the test, {total * 1e3:.4f} mW at WC")
     largest_groups = sorted(sums.items(), key=lambda item: -item[1]["total"])[:TOP]
