@@ -10,7 +10,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=build/pnr/activity
 vcd_us=${PNR_VCD_US:-80}
-mkdir -p "$out"
+# top_rated_load writes its vectors to build/tests, which only the test runner makes
+mkdir -p "$out" build/tests
 
 run_activity() {
   local test=$1 kind=$2 line name lists top seed extra args
