@@ -19,6 +19,12 @@ if [[ ${1:-} == --power-only ]]; then
 fi
 units=("$@")
 [[ $# -gt 0 ]] || units=("${all_units[@]}")
+
+# replays played twice by one unit, compared by pnr_report.py
+repeat_unit=${PNR_REPEAT_UNIT:-brg_match}
+[[ " ${units[*]} " == *" $repeat_unit "* ]] || repeat_unit=${units[0]}
+repeat_parts=${PNR_REPEAT:-idle_start}
+export repeat_unit repeat_parts
 start=$(date +%s)
 step_start=$start
 
@@ -111,6 +117,11 @@ power() {
       vcds+="${test}_$part $root/build/pnr/power/${unit}_${test}_$part.vcd "
     done
   done
+  if [[ $unit == "$repeat_unit" ]]; then
+    for part in $repeat_parts; do
+      vcds+="repeat_$part $root/build/pnr/power/${unit}_$part.vcd "
+    done
+  fi
   UNIT=$unit UNIT_RESULTS=$root/build/pnr/flow/$unit/results/asap7/$unit/base POWER_VCDS=$vcds \
     POWER_OUT=$root/build/pnr/power laypnr -exit tools/pnr_power.tcl \
     > "$root/build/pnr/power/$unit.log" 2>&1 \
@@ -118,6 +129,12 @@ power() {
   python3 syn/power_groups.py "$root/build/pnr" "$unit" --libs $WC_LIBS \
     > "$root/build/pnr/power/${unit}_groups.log" 2>&1 \
     || { echo "$unit: power groups failed, see build/pnr/power/${unit}_groups.log"; return 1; }
+  if [[ $unit == "$repeat_unit" && " $repeat_parts " == *" idle_start "* \
+        && " $repeat_parts " == *" idle_end "* ]]; then
+    python3 syn/power_groups.py "$root/build/pnr" "$unit" --test repeat_idle --libs $WC_LIBS \
+      > "$root/build/pnr/power/${unit}_repeat_groups.log" 2>&1 \
+      || { echo "$unit: power groups of the repeated replays failed"; return 1; }
+  fi
 }
 export -f power
 if [[ $power_status == 0 ]]; then
@@ -134,6 +151,6 @@ fi
 echo
 status=0
 [[ $power_status == 0 ]] || status=1
-python3 syn/pnr_report.py --power "$build" "${units[@]}" || status=1
+python3 syn/pnr_report.py --power --repeat "$repeat_unit" "$build" "${units[@]}" || status=1
 echo "make pnr took $(( ($(date +%s) - start) / 60 )) minutes"
 exit $status

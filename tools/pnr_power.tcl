@@ -44,7 +44,9 @@ foreach {name vcd} $::env(POWER_VCDS) {
   puts [format "replay of %s took %d s" $name [expr {[clock seconds] - $begin}]]
 
   # every instance, for the largest consumers of the idle window
-  if {[string match idle_* $name]} {
+  if {[string match idle_* $name] || [string match repeat_idle_* $name]} {
+    set begin [clock seconds]
     report_power -instances [get_cells *] -format json -digits 6 > $out/${unit}_${name}_instances.json
+    puts [format "instances of %s took %d s" $name [expr {[clock seconds] - $begin}]]
   }
 }
