@@ -563,6 +563,17 @@ the clock that sets RUN, and the idle window starts the same number of clocks
 after the clock that sets RUN in top_idle. The ratio of idle to rated-load
 power must be under 25%. ``tools/README.rst``, section 4, gives the commands.
 
+The difference is the window's energy only if a replay of the same prefix
+repeats its activity. Each of the four port files of brg_match was replayed a
+second time after the first four, by ``PNR_REPEAT="idle_start idle_end
+rated_start rated_end" tools/pnr.sh --power-only brg_match``, and every file
+gave the same power to ten digits, both in that run and in a second run
+(0.2869637254 mW for the idle start, 0.4392146735 mW for the rated end), so the
+window figures stayed at 0.197967 mW idle and 2.182296 mW rated and the ten
+largest idle groups did not change. Every ``make pnr`` replays the idle start
+file of brg_match twice and fails when the two totals differ by more than one
+part in a million.
+
 5.4 Results
 -----------
 
