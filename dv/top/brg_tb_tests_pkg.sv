@@ -3729,9 +3729,11 @@ package brg_tb_tests_pkg;
             tdc_word(blocks[c], t[c], 0, t[c] + 5);
           end
           // a hit twenty periods later, sent first, is outside the window and blocks
+          // and is sent once it has happened, since a coarse count ahead of now is a
+          // hit 2^22 periods in the past
           1: begin
-            tdc_word(blocks[c], t[c] + 20, 64, t[c] + 3);
-            tdc_word(blocks[c], t[c], 0, t[c] + 5);
+            tdc_word(blocks[c], t[c] + 20, 64, t[c] + 21);
+            tdc_word(blocks[c], t[c], 0, t[c] + 23);
           end
           // a too-old hit sent after the photon's own stays behind it
           2: begin
