@@ -958,7 +958,8 @@ Membership changes as follows for each enabled import:
   and no beat in its leaf, FIFO or input register) and its frontier is valid
   and below ``(now - L - STALE_LIMIT) << 12``, or when its frontier is invalid
   and ``since_start`` exceeds STALE_LIMIT. Marking sets STATUS.IMPORT_STALE[i]
-  and counts IMPORT_STALE once.
+  and counts IMPORT_STALE once. STATUS shows the mark one to six clocks after
+  the first clock in which the condition holds.
 * In a clock without an emit, a stale import rejoins when its frontier is
   valid, not behind as defined above, and not below ``M``. No emit moves ``M``
   in that clock, so a rejoined input never brings the merge output back. The
@@ -1317,7 +1318,8 @@ DELAYED_EN set while a flush is counted        path restarts when the count is c
 LM_DOI written while RUN is set                format changes at the next RUN rise
 LM_DOI and RUN set in one write                the run uses the new format
 SORT_LATENCY or STALE_LIMIT written, RUN set   stale marks use the new values from the second clock after
-                                               the access phase
+                                               the access phase, and from the third for an import whose
+                                               frontier is invalid
 =============================================  ================================================================
 
 13 Reset, Clocking and Power
@@ -1364,8 +1366,8 @@ input in every clock. A flop toggles only when its input changes, and one flop
 cannot share a clock gate, so a load enable would add logic and save nothing.
 These one-bit registers are the stage flags of the ingest, the CD_DONE edge,
 interrupt, time-load and snapshot-latch flags of the register block, the
-``time_sync`` edge, the ``gate_in`` synchronizer and edge of list mode, and the
-due flags of the exchange imports. Timers compare a stored
+``time_sync`` edge, the ``gate_in`` synchronizer and edge of list mode, the
+rearm flag of the exchange, and the due and rearm-check flags of its imports. Timers compare a stored
 deadline with the ungated ``now``, so an armed timer does not hold a gate open,
 and a due deadline opens it. A deadline is armed at reset release, at each
 time-base load, when RUN rises, at each event that moves it and, for the

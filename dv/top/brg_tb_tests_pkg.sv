@@ -3812,6 +3812,10 @@ package brg_tb_tests_pkg;
       end
     endtask
 
+    // the mark shows one to six clocks after its condition first holds
+    localparam int MARK_FIRST = 1;
+    localparam int MARK_LAST  = 6;
+
     task poll_stale(string name, longint unsigned mark, int read_phase);
       bit [31:0] status;
       longint unsigned sampled;
@@ -3832,7 +3836,8 @@ package brg_tb_tests_pkg;
         sampled = env.apb.last_now - offset;
         reads++;
         if (status[STATUS_IMPORT_STALE+1]) set_reads++;
-        if (status[STATUS_IMPORT_STALE+1] != (coarse_diff(sampled, mark) > 0)) begin
+        if (status[STATUS_IMPORT_STALE+1] ? coarse_diff(sampled, mark) < MARK_FIRST
+                                          : coarse_diff(sampled, mark) > MARK_LAST) begin
           env.fail($sformatf("%s: STATUS 0x%08h in clock 0x%011h, frontier behind from 0x%011h",
                              name, status, sampled, mark));
         end
