@@ -1709,8 +1709,10 @@ package brg_model_pkg;
       limit = layer_format ? 127 : 255;
       shift = layer_format ? eshift + 1 : eshift;
       pair.layer_format = layer_format;
-      pair.energy_a     = ((pair.raw_energy_a >> shift) > limit) ? limit : (pair.raw_energy_a >> shift);
-      pair.energy_b     = ((pair.raw_energy_b >> shift) > limit) ? limit : (pair.raw_energy_b >> shift);
+      pair.energy_a     = pair.raw_energy_a >> shift;
+      pair.energy_b     = pair.raw_energy_b >> shift;
+      if (pair.energy_a > limit) pair.energy_a = limit;
+      if (pair.energy_b > limit) pair.energy_b = limit;
       pair.word         = {pair.kind, 15'(pair.crystal_a), 15'(pair.crystal_b), 16'(pair.tof),
                            8'(pair.energy_a), 8'(pair.energy_b)};
       if (layer_format) begin

@@ -165,7 +165,8 @@ def main(paths):
 
     print(f"singles {len(singles)}, photopeak {photopeak}, pairs {tof_count}")
     print(f"photopeak energy error max {100.0 * energy_error:.4f}% (target 0.25%)")
-    print(f"crystal identity: {crystal_miss} misses, {crystal_boundary} within one bin of a boundary")
+    print(f"crystal identity: {crystal_miss} misses, "
+          f"{crystal_boundary} within one bin of a boundary")
     print(f"layer identity: {layer_miss} misses, {layer_boundary} within one bin of a boundary "
           f"({layers_seen[0]} singles in layer 0, {layers_seen[1]} in layer 1)")
     print(f"timestamp error max {time_error:.3f} LSB, TOF error max {tof_error:.3f} LSB (target 1)")

@@ -628,8 +628,8 @@ package brg_tb_env_pkg;
       missing = 0;
       foreach (model.local_q[i]) begin
         if (k < seen.size() && seen[k].ts == model.local_q[i].ts &&
-            seen[k].crystal == model.local_q[i].crystal &&
-            seen[k].energy == model.local_q[i].energy && seen[k].layer == model.local_q[i].layer) begin
+            seen[k].crystal == model.local_q[i].crystal && seen[k].layer == model.local_q[i].layer &&
+            seen[k].energy == model.local_q[i].energy) begin
           k++;
         end else begin
           missing++;

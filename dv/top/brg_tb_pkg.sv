@@ -299,7 +299,7 @@ package brg_tb_pkg;
       return int'($floor(16384.0 * 1.15 / yield_of(b, c, layer) + 0.5));
     endfunction
 
-    // the back layer adds 333 fraction units (about 226 ps), its depth in the crystal
+    // skews differ between layers, so a mixed-up layer moves the timestamp
     function int skew_entry(int b, int c, int layer = 0);
       return ((b * 37 + c * 11 + layer * 333) % 401) - 200;
     endfunction
@@ -335,7 +335,7 @@ package brg_tb_pkg;
       row[1] = clamp_index(int'($floor((v / 0.85 + 1.0) * 8.0 - 0.5)));
       for (int layer = 0; layer < 2; layer++) begin
         distance[layer] = (u - layer_position(col[layer], layer)) ** 2 +
-                      (v - layer_position(row[layer], layer)) ** 2;
+                          (v - layer_position(row[layer], layer)) ** 2;
       end
       if (distance[1] < distance[0]) return 256 + row[1] * 16 + col[1];
       return row[0] * 16 + col[0];
