@@ -151,6 +151,20 @@ pedestal above re-arm from reset   top_pedestal_from_reset       none
 idle after reset and a time load   top_idle_time_load            none
 one sector of four silent          top_four_silent_sector        none
 every gate open, units forced      top_gating_modes              none
+two-layer blocks at rated load     top_doi_rated_load            cg_layer_path.cp_path.local_prompt,
+                                                                 .import_prompt, .layer_delayed
+layer format from the RUN rise     top_doi_format_switch         cg_layer_path.cp_path.layer_time_tag,
+                                                                 c_lm_layer_time_tag
+layered tables sharing a word      top_doi_tables                none
+spectra of one crystal by layer    top_doi_spectra               none
+layers of import singles           top_doi_import_layer,         cg_layer_path.cp_path.import_prompt
+                                   top_four_instances_doi
+single-layer maps, standard words  top_doi_single_layer          none
+TDC words out of time order        top_tdc_out_of_order          cg_tdc_order.cp_case.later_in_window,
+                                                                 .later_outside, .older_behind,
+                                                                 .old_then_reverse
+stale limits written while         top_stale_limit_write         none
+running
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -182,6 +196,24 @@ The RUN-edge and delayed-clear tests rest on the following points:
   singles counted there plus DELAY_DROP and DELAY_FLUSH must equal the singles
   that entered the delayed path. The log reports how many clears found
   singles that the comparator had not yet taken.
+
+The depth-of-interaction tests rest on the following points:
+
+* The model formats every pair with the format latched at the last RUN rise
+  before its run ends, not at the clock in which the word enters the output
+  FIFO. ``top_doi_format_switch`` therefore waits for STATUS.IDLE before each
+  restart, so that no word of one run is written after the next RUN rise, and
+  formats each run's pairs with the format of that run. A word held across a
+  RUN rise is not predicted by the model.
+* The scanner places a photon's layer by its depth in two 7 mm LYSO layers
+  (0.87 per cm at 511 keV), which puts about 65% of photons in the front
+  layer. The back layer's crystals sit half a pitch off in x and y and give
+  about 15% less light. The two layers have different gains and skews, so a
+  layer taken wrongly shows in the energy or the timestamp as well as in the
+  layer bit.
+* ``top_tdc_out_of_order`` sends each block's words in a directed order, each
+  word at or after its own hit time, since a coarse count ahead of ``now`` is
+  taken as a hit 2^22 periods in the past (section 8.5 of the specification).
 
 2.2 Closure
 -----------
@@ -670,8 +702,10 @@ strobe for about 0.51 mW, and the ingest takes 0.67 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.0 mW
 of the 4.07 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
-Below 25% would need idle power under 3.4 mW at this rated-load figure, which
-is less than the macro leakage and store writes plus the ingest.
+Below 25% would need idle power under 3.4 mW at this rated-load figure. The
+macro leakage, the store writes and the ingest already take 3.0 mW of that,
+so everything else (cell leakage, clock roots, watermark beats and the time
+base) would have to fit in 0.4 mW, where it takes 1.1 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
 per-cell report of the same runs, in uW with their leakage. Registers are
