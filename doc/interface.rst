@@ -1350,8 +1350,10 @@ brg_pulse_eng   core (trigger start to result, table access), trigger queue
                 retire order (record push and pop), and one per store macro
                 (writes clock both macros of a bank, a read only the macro of
                 the block being served)
-brg_xchg        core (beats, a moved frontier, due deadlines, stop), and one
-                for each import FIFO, the local merge FIFO and the export FIFO
+brg_xchg        core (beats, a moved frontier, due deadlines, stop), one for
+                each import FIFO, the local merge FIFO and the export FIFO,
+                and one for the copies of the stale limits (a write that
+                changes SORT_LATENCY or STALE_LIMIT)
 brg_coinc       core, the delay FIFO and the import queue
 brg_csr         register file and table window, and one per counter group,
                 which opens only in a clock with an increment or a clear of one

@@ -143,19 +143,27 @@ module brg_xchg
   // Stale limits
   // ---------------------------------------------------------------------------
   // The copies of L + STALE_LIMIT and STALE_LIMIT load only when a register
-  // write changes them, so they stay on the ungated clock. The rearm flag
-  // follows in the next clock, when the copies hold the new values.
+  // write changes them, behind a gate of their own that opens only then. The
+  // rearm flag follows in the next clock, when the copies hold the new values.
   logic        [16:0] offset_next;
   logic        [16:0] stale_offset;
   logic        [15:0] stale_limit;
   logic signed [16:0] limit_step;
   logic               limits_change;
+  logic               limits_clk;
   logic               stale_rearm;
 
   assign offset_next   = 17'(cfg.sort_latency) + 17'(cfg.stale_limit);
   assign limits_change = offset_next != stale_offset || cfg.stale_limit != stale_limit;
 
-  always_ff @(posedge clk) begin
+  brg_clock_gate u_limits_gate (
+      .clk        (clk),
+      .enable     (limits_change || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (limits_clk)
+  );
+
+  always_ff @(posedge limits_clk) begin
     if (!rst_n || limits_change) begin
       stale_offset <= offset_next;
       stale_limit  <= cfg.stale_limit;
