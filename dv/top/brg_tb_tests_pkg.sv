@@ -177,6 +177,7 @@ package brg_tb_tests_pkg;
         "idle_time_load":    test_idle_time_load();
         "gating_modes":      test_gating_modes();
         "doi_rated_load":    test_doi_rated(200);
+        "doi_rated_load_long": test_doi_rated(2000);
         "doi_format_switch": test_doi_format_switch();
         "doi_tables":        test_doi_tables();
         "doi_spectra":       test_doi_spectra();

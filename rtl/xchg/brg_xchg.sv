@@ -144,7 +144,8 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   // The copies of L + STALE_LIMIT and STALE_LIMIT load only when a register
   // write changes them, behind a gate of their own that opens only then. The
-  // rearm flag follows in the next clock, when the copies hold the new values.
+  // rearm flag follows in the next clock, when the copies hold the new values,
+  // and the gate stays open one more clock to clear it.
   logic        [16:0] offset_next;
   logic        [16:0] stale_offset;
   logic        [15:0] stale_limit;
@@ -158,7 +159,7 @@ module brg_xchg
 
   brg_clock_gate u_limits_gate (
       .clk        (clk),
-      .enable     (limits_change || !rst_n || cg_open),
+      .enable     (limits_change || stale_rearm || !rst_n || cg_open),
       .test_enable(test_cg_en),
       .gclk       (limits_clk)
   );
@@ -171,7 +172,7 @@ module brg_xchg
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge limits_clk) begin
     if (!rst_n) begin
       stale_rearm <= 1'b0;
     end else begin

@@ -272,7 +272,7 @@ module brg_xchg_import
 
   // The rearmed deadline shows a clock late, so the gate stays open one more
   // clock for behind to see the new stale_time in place of it.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge iclk) begin
     if (!rst_n) begin
       rearm_check <= 1'b0;
     end else begin
