@@ -68,8 +68,11 @@ if [[ $power_only == 0 ]]; then
   export TECH_LEF=$platform/lef/asap7_tech_1x_201209.lef
   export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_256x256.lef $platform/lef/fakeram7_2048x39.lef"
   export BC_LIBS="${bc_libs[*]} ${macro_libs[*]}"
-  rm -rf "$build/signoff"
+  # only the named units' logs go, so a later report still finds the others
   mkdir -p "$build/signoff"
+  for unit in "${units[@]}"; do
+    rm -f "$build/signoff/${unit}_"*
+  done
   signoff() {
     local unit=$1 corner=$2 libs
     [[ $corner == WC ]] && libs=$WC_LIBS || libs=$BC_LIBS
