@@ -472,7 +472,7 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on this revision, whose synthesis gives 248,160
+The results of ``make gls`` on this revision, whose synthesis gives 255,297
 cells, are listed below.
 
 ===============================  ==============================================
@@ -481,14 +481,11 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       239,069, every control output known
-simulation                       50 s
+synthesis and simulation         92 s and 64 s
 ===============================  ==============================================
 
-The first run on this revision did not compile, because the testbench's
-activity dump named unit scopes that the flat netlist does not have. The
-netlist build now leaves the dump out (``BRG_NETLIST`` in ``dv/top/gls.f``),
-and the figures above come from ``make gls GLS_NETLIST=build/synth/brg_top.v``
-on the netlist that the failed run had synthesized.
+``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
+so ``make gls`` was run on its own after it.
 
 An earlier revision of the exchange failed this run. Once an import's first
 beat arrived, ``s_imp_tready`` went unknown, because a new deadline register
@@ -596,15 +593,16 @@ after the clock that sets RUN in top_idle. The ratio of idle to rated-load
 power must be under 25%. ``tools/README.rst``, section 4, gives the commands.
 
 The difference is the window's energy only if a replay of the same prefix
-repeats its activity. Each of the four port files of brg_match was replayed a
-second time after the first four, by ``PNR_REPEAT="idle_start idle_end
+repeats its activity. On the layout of release 1.1, each of the four port
+files of brg_match was replayed a second time after the first four, by ``PNR_REPEAT="idle_start idle_end
 rated_start rated_end" tools/pnr.sh --power-only brg_match``, and every file
 gave the same power to ten digits, both in that run and in a second run
 (0.2869637254 mW for the idle start, 0.4392146735 mW for the rated end), so the
 window figures stayed at 0.197967 mW idle and 2.182296 mW rated and the ten
 largest idle groups did not change. Every ``make pnr`` replays the idle start
 file of brg_match twice and fails when the two totals differ by more than one
-part in a million.
+part in a million. In the run of this revision both totals were
+0.2986302936 mW.
 
 5.4 Results
 -----------
@@ -613,31 +611,37 @@ The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
-rows come from one run of ``make pnr`` over the eleven units, which took 22
-minutes on eight cores with four layouts at once (``PNR_JOBS=4``) while other
-runs shared the machine.
+rows come from one run of ``make pnr`` over the eleven units, which took 27
+minutes on eight cores with three layouts at once while other runs shared the
+machine. brg_xchg was then laid out again by ``tools/pnr.sh brg_xchg`` (10
+minutes), after its stale limit registers were moved behind a gate of their
+own, and the other units' sign-off timing was repeated on their layouts,
+because that run had removed their sign-off logs (the flow now removes only
+the logs of the units it runs).
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    28,542       0   236.3   457.0     81.4     11.4    0         0      5,096
-brg_pulse_eng     45,115       5   196.3   505.0     84.2     14.0    0         0     39,753
-brg_anger         12,965       4   256.3   522.4    102.2     17.5    0         0     37,955
-brg_energy        10,941       3   130.7   459.4     95.0     10.6    0         0     45,211
-brg_tdc           24,377       1   107.5   388.7     85.3     12.7    0         0     38,421
-brg_match         38,695       1   126.0   970.3     89.2     23.3    0         0     37,910
-brg_sort          25,451       0    69.0   941.0    111.1     26.9    0         0      5,675
-brg_xchg         121,239       0    68.9   420.6     79.4     12.2    0         0     22,650
-brg_coinc         49,629       0   103.4   512.7     80.3     12.0    0         0      9,265
-brg_lm            36,373       0   110.7   562.9     86.5     16.1    0         0      7,331
-brg_csr           38,696       0   211.4   710.4     64.1     10.1    0         0      6,369
+brg_adc_ingest    28,398       0   237.5   458.7     78.1     10.3    0         0      5,099
+brg_pulse_eng     47,210       5   150.9   483.9     76.8      8.2    0         0     39,739
+brg_anger         13,170       4   396.4   595.1    100.8     11.6    0         0     37,985
+brg_energy        10,950       3   173.2   491.8     95.5     20.9    0         0     45,319
+brg_tdc           24,604       1   111.5   388.6     83.8     10.2    0         0     38,422
+brg_match         38,206       1    62.7   932.8     95.0     20.1    0         0     37,908
+brg_sort          26,101       0    27.6   908.0    105.7     24.3    0         0      5,752
+brg_xchg         123,461       0    99.1   406.6     74.5     12.5    0         0     23,168
+brg_coinc         50,062       0    91.9   565.8     70.2     10.1    0         0      9,345
+brg_lm            36,211       0   112.6   580.5     77.2     10.2    0         0      7,341
+brg_csr           39,398       0   189.4   687.3     84.0     12.0    0         0      6,451
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The power step failed the run on the idle power ratio, as the next
 section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). The store change took brg_pulse_eng from 33
-macros to 5, so the block holds 14 macros.
+was then run on its own (section 4.4). Depth of interaction adds no macro. The
+position maps keep four 2048 x 39 macros with 9-bit entries, and GAIN and SKEW
+keep one each with both layers of a crystal in one word, so the block holds 14
+macros.
 
 5.5 Idle power
 --------------
@@ -652,25 +656,37 @@ sets RUN, at the first list-mode handshake. The idle window runs from clock
 229,792 to 247,792 of top_idle, the same 1,842 clocks after its RUN clock.
 The method is given in section 5.3.
 
-===============  ======  ===========
-Unit             Idle    Rated load
-===============  ======  ===========
-brg_adc_ingest    0.673        0.681
-brg_pulse_eng     1.310        3.088
-brg_anger         0.542        0.634
-brg_energy        0.410        0.455
-brg_tdc           0.183        0.267
-brg_match         0.198        2.182
-brg_sort          0.063        1.568
-brg_xchg          0.324        2.240
-brg_coinc         0.122        1.991
-brg_lm            0.081        0.198
-brg_csr           0.166        0.230
-total             4.071       13.535
-===============  ======  ===========
+===============  ======  ===========  ==============
+Unit             Idle    Rated load   Idle, rel. 1.1
+===============  ======  ===========  ==============
+brg_adc_ingest    0.680        0.688           0.673
+brg_pulse_eng     1.360        3.131           1.310
+brg_anger         0.546        0.643           0.542
+brg_energy        0.414        0.460           0.410
+brg_tdc           0.185        0.269           0.183
+brg_match         0.200        2.202           0.198
+brg_sort          0.065        1.581           0.063
+brg_xchg          0.335        2.231           0.324
+brg_coinc         0.121        1.993           0.122
+brg_lm            0.078        0.194           0.081
+brg_csr           0.161        0.225           0.166
+total             4.143       13.617           4.071
+===============  ======  ===========  ==============
 
-Idle power is 30.1% of rated-load power, so the requirement of 25% is missed
-after two attempts. The idle figure is below the plan's idle budget of
+Idle power is 30.4% of rated-load power, so the requirement of 25% is still
+missed, as it was after the two attempts below (30.1% in release 1.1). Idle
+power grew by 0.072 mW (1.8%) from release 1.1. Of that, 0.050 mW is in
+brg_pulse_eng, whose RTL did not change. Its configuration port grew by 33 bits
+(LM_DOI and the SPEC_SEL layers), and its synthesized netlist differs from
+that of release 1.1 in far more than the port, which was checked by
+synthesizing both revisions and comparing the netlists. The clock tree of its
+layout came to 34 uW where release 1.1 had 15 uW. This is the spread of
+synthesis and layout between two netlists of the same logic, and no second
+layout of one netlist was made to measure it further. The exchange grew by
+0.011 mW with the clock gate and the registers of its stale limits. Its first
+layout of this revision put these registers on the free clock and drew
+0.380 mW, so they were moved behind a gate of their own. The other units moved
+by 5 uW or less. The idle figure is below the plan's idle budget of
 4.7 mW, but the rated-load figure fell with it. The gates that cut idle power
 also cut the clocks of queues, FIFOs and counters at rated load, and rated-load
 power came to 13.5 mW where the plan expected about 19 mW. The attempts are
@@ -688,6 +704,8 @@ specification's 32 M/s of import singles
 attempt 2: a gate per import and per merge      4.071  13.535  30.1%
 group, ingest stage enables held high while
 the stage gates work
+release 1.2: depth of interaction, stale        4.143  13.617  30.4%
+limits behind a gate of their own
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -696,16 +714,15 @@ specification's rated load of 32 M/s. The test now carries 32 M/s, and the
 rated-load figure barely changed, because at rated load the exchange's gates
 are open for most clocks with either import rate.
 
-What remains at idle is listed below. The fourteen macros leak 1.80 mW
-(128.9 uW each in the Liberty models), the store writes clock two macros a
-strobe for about 0.51 mW, and the ingest takes 0.67 mW for the lanes, sums,
+What remains at idle is listed below. The fourteen macros leak 1.81 mW
+(about 129 uW each in the Liberty models), the store writes clock two macros a
+strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.0 mW
-of the 4.07 mW. The rest is cell leakage, clock roots above the gates, one
+of the 4.14 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
-Below 25% would need idle power under 3.4 mW at this rated-load figure. The
-macro leakage, the store writes and the ingest already take 3.0 mW of that,
-so everything else (cell leakage, clock roots, watermark beats and the time
-base) would have to fit in 0.4 mW, where it takes 1.1 mW now.
+Below 25% would need idle power under 3.4 mW at this rated-load figure, so
+everything besides those 3.0 mW would have to fit in 0.4 mW, where it takes
+1.1 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
 per-cell report of the same runs, in uW with their leakage. Registers are
@@ -714,197 +731,192 @@ group whose inputs they feed ("logic of several groups" where they feed more
 than one), clock buffers by the clock gate above them ("clock tree" above
 every gate), and each macro stands alone.
 
-brg_adc_ingest, 0.673 mW in the idle window:
+brg_adc_ingest, 0.680 mW in the idle window:
 
-==============  ========  =========
-Consumer              uW    Leakage
-==============  ========  =========
-sample_q           76.78       7.83
-g_block[5]         46.37       1.89
-g_block[7]         46.16       1.95
-g_block[6]         45.43       1.94
-g_block[2]         45.21       1.91
-g_block[0]         44.97       1.93
-g_block[4]         44.94       1.90
-g_block[1]         44.79       1.91
-g_block[3]         44.71       1.93
-output ports       40.92       6.92
-==============  ========  =========
+============  ========  =========
+Consumer            uW    Leakage
+============  ========  =========
+sample_q         80.02       8.37
+g_block[1]       46.30       2.01
+g_block[7]       46.20       1.94
+g_block[4]       45.20       1.88
+g_block[5]       45.15       1.89
+g_block[0]       45.12       1.91
+g_block[3]       44.94       1.91
+g_block[6]       44.89       1.90
+g_block[2]       44.68       1.89
+output ports     42.00       8.70
+============  ========  =========
 
-brg_pulse_eng, 1.310 mW in the idle window:
+brg_pulse_eng, 1.360 mW in the idle window:
 
-=================================================  ========  =========
-Consumer                                                 uW    Leakage
-=================================================  ========  =========
-macro u_store.g_bank[1].u_bank, row 0, column 1      257.95     128.91
-macro u_store.g_bank[0].u_bank, row 0, column 1      257.68     128.90
-macro u_store.g_bank[1].u_bank, row 0, column 0      256.21     128.91
-macro u_store.g_bank[0].u_bank, row 0, column 0      255.96     128.90
-macro u_coef_ram, row 0, column 0                    130.71     128.95
-logic of several groups                               67.78       9.31
-u_queue                                               23.25      19.57
-clock tree                                            14.91       0.02
-u_retire                                              10.80      10.80
-u_peak                                                10.24      10.24
-=================================================  ========  =========
+===============================================  ========  =========
+Consumer                                               uW    Leakage
+===============================================  ========  =========
+macro u_store.g_bank[0].u_bank, row 0, column 1    262.70     129.60
+macro u_store.g_bank[1].u_bank, row 0, column 0    262.12     129.58
+macro u_store.g_bank[1].u_bank, row 0, column 1    261.67     128.94
+macro u_store.g_bank[0].u_bank, row 0, column 0    260.22     128.91
+macro u_coef_ram.u_ram, row 0, column 0            130.93     128.95
+logic of several groups                             77.44       9.37
+clock tree                                          34.24       0.06
+u_queue                                             29.95      25.82
+u_peak                                               8.14       8.14
+u_retire                                             8.10       8.10
+===============================================  ========  =========
 
-brg_anger, 0.542 mW in the idle window:
+brg_anger, 0.546 mW in the idle window:
 
-=================================  ========  =========
-Consumer                                 uW    Leakage
-=================================  ========  =========
-macro u_posmap, row 3, column 0      130.81     128.92
-macro u_posmap, row 2, column 0      130.79     128.93
-macro u_posmap, row 0, column 0      130.35     129.04
-macro u_posmap, row 1, column 0      130.20     128.98
-head                                   4.61       4.61
-logic of several groups                3.54       2.58
-sum_q                                  1.25       1.25
-u_posmap                               1.08       0.73
-num_x_q                                0.71       0.71
-num_y_q                                0.68       0.68
-=================================  ========  =========
+=====================================  ========  =========
+Consumer                                     uW    Leakage
+=====================================  ========  =========
+macro u_posmap.u_ram, row 0, column 0    131.48     128.90
+macro u_posmap.u_ram, row 2, column 0    131.16     128.91
+macro u_posmap.u_ram, row 3, column 0    131.03     128.91
+macro u_posmap.u_ram, row 1, column 0    130.78     128.90
+logic of several groups                    5.16       2.84
+head                                       4.40       4.40
+sum_q                                      1.26       1.26
+u_posmap                                   1.21       0.82
+clock gate u_clock_gate                    0.90       0.73
+result                                     0.72       0.69
+=====================================  ========  =========
 
-brg_energy, 0.409 mW in the idle window:
+brg_energy, 0.414 mW in the idle window:
 
-=========================================  ========  =========
-Consumer                                         uW    Leakage
-=========================================  ========  =========
-macro u_spectra.u_bins, row 0, column 0      131.85     129.04
-macro u_flood.u_bins, row 0, column 0        131.12     129.04
-macro u_gain, row 0, column 0                130.14     129.15
-head                                           2.94       2.94
-match_s1                                       2.41       2.41
-u_flood                                        2.34       2.34
-u_spectra                                      2.18       2.18
-logic of several groups                        2.08       2.08
-output ports                                   0.99       0.98
-clock gate u_clock_gate                        0.67       0.57
-=========================================  ========  =========
+=======================================  ========  =========
+Consumer                                       uW    Leakage
+=======================================  ========  =========
+macro u_gain.u_ram, row 0, column 0        133.50     129.02
+macro u_flood.u_bins, row 0, column 0      132.73     129.02
+macro u_spectra.u_bins, row 0, column 0    130.41     129.00
+head                                         3.06       3.06
+match_s1                                     2.82       2.82
+logic of several groups                      2.66       2.66
+u_flood                                      2.14       2.14
+u_spectra                                    2.08       2.08
+clock gate u_clock_gate                      0.66       0.56
+u_gain                                       0.60       0.59
+=======================================  ========  =========
 
-brg_tdc, 0.183 mW in the idle window:
+brg_tdc, 0.185 mW in the idle window:
 
-===================================  ========  =========
-Consumer                                   uW    Leakage
-===================================  ========  =========
-macro u_fine_ram, row 0, column 0      129.54     128.99
-u_density                               44.10      44.10
-logic of several groups                  3.94       3.94
-clock gate u_clock_gate                  1.63       1.52
-now_q                                    1.18       0.83
-output ports                             0.68       0.68
-word_q                                   0.62       0.62
-density_wdata_q                          0.45       0.45
-hit_q                                    0.32       0.32
-u_fine_ram                               0.31       0.31
-===================================  ========  =========
+=======================================  ========  =========
+Consumer                                       uW    Leakage
+=======================================  ========  =========
+macro u_fine_ram.u_ram, row 0, column 0    131.05     128.97
+u_density                                   43.82      43.82
+logic of several groups                      4.24       4.24
+clock gate u_clock_gate                      1.64       1.53
+now_q                                        1.20       0.83
+word_q                                       0.61       0.61
+output ports                                 0.50       0.50
+density_wdata_q                              0.44       0.44
+hit_q                                        0.31       0.31
+extend_coarse                                0.30       0.30
+=======================================  ========  =========
 
-brg_match, 0.198 mW in the idle window:
+brg_match, 0.200 mW in the idle window:
 
-===================================  ========  =========
-Consumer                                   uW    Leakage
-===================================  ========  =========
-macro u_skew_ram, row 0, column 0      129.84     129.04
-logic of several groups                  7.84       7.84
-expire_time                              7.73       1.48
-hit_low_stage                            5.07       5.07
-g_fifo[6]                                4.29       4.29
-g_fifo[4]                                4.28       4.28
-g_fifo[5]                                4.28       4.28
-g_fifo[7]                                4.27       4.27
-g_fifo[0]                                4.17       4.17
-g_fifo[1]                                4.02       4.02
-===================================  ========  =========
+=======================================  ========  =========
+Consumer                                       uW    Leakage
+=======================================  ========  =========
+macro u_skew_ram.u_ram, row 0, column 0    131.83     128.92
+logic of several groups                      8.02       8.01
+expire_time                                  7.21       1.49
+hit_low_stage                                5.02       5.02
+g_fifo[6]                                    4.35       4.35
+g_fifo[7]                                    4.30       4.30
+g_fifo[5]                                    4.27       4.27
+g_fifo[2]                                    4.23       4.23
+g_fifo[4]                                    4.23       4.23
+g_fifo[1]                                    4.23       4.23
+=======================================  ========  =========
 
-brg_sort, 0.063 mW in the idle window:
+brg_sort, 0.065 mW in the idle window:
 
-=========================  ========  =========
-Consumer                         uW    Leakage
-=========================  ========  =========
-entry                         34.90      21.91
-clock gate u_clock_gate        8.88       1.37
-logic of several groups        7.18       5.16
-release_coarse                 3.84       0.48
-in_single                      1.63       1.22
-wm_deadline                    1.22       0.58
-entry_due                      1.16       0.74
-out_beat                       0.97       0.54
-drain_until                    0.81       0.55
-last_time                      0.64       0.37
-=========================  ========  =========
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+entry                       35.46      22.32
+clock gate u_clock_gate      8.90       1.37
+logic of several groups      7.53       5.58
+release_coarse               4.45       0.51
+in_single                    1.67       1.26
+wm_deadline                  1.18       0.58
+entry_due                    1.14       0.69
+out_beat                     0.97       0.54
+drain_until                  0.81       0.54
+output ports                 0.76       0.72
+=======================  ========  =========
 
-brg_xchg, 0.324 mW in the idle window:
+brg_xchg, 0.335 mW in the idle window:
 
-=========================  ========  =========
-Consumer                         uW    Leakage
-=========================  ========  =========
-clock tree                    35.64       0.05
-u_local_queue                 30.88      23.21
-logic of several groups       29.43      15.59
-g_import[6]                   20.94      15.97
-g_import[4]                   20.94      15.95
-g_import[7]                   20.00      15.04
-g_import[3]                   19.98      15.03
-g_import[2]                   19.93      14.95
-g_import[0]                   19.80      14.84
-g_import[5]                   19.74      14.81
-=========================  ========  =========
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+clock tree                  43.56       0.07
+u_local_queue               31.01      23.29
+logic of several groups     28.71      15.59
+g_import[5]                 21.14      16.10
+g_import[1]                 20.79      15.75
+g_import[2]                 20.75      15.71
+g_import[4]                 20.66      15.62
+g_import[3]                 20.64      15.59
+g_import[0]                 20.58      15.55
+g_import[7]                 20.32      15.31
+=======================  ========  =========
 
-brg_coinc, 0.122 mW in the idle window:
+brg_coinc, 0.121 mW in the idle window:
 
-=============================  ========  =========
-Consumer                             uW    Leakage
-=============================  ========  =========
-u_delay                           39.68      34.85
-u_prompt                          26.54      12.43
-u_delayed                         23.59      11.08
-clock gate u_clock_gate           17.27       1.76
-logic of several groups           10.43      10.18
-output ports                       2.32       2.29
-clock gate u_delay                 1.86       1.86
-flush_left                         0.26       0.19
-inc_delay_flush                    0.08       0.04
-fill, tap and row-end cells        0.00       0.00
-=============================  ========  =========
+===========================  ========  =========
+Consumer                           uW    Leakage
+===========================  ========  =========
+u_delay                         40.40      35.51
+u_prompt                        26.81      12.49
+u_delayed                       23.63      10.95
+clock gate u_clock_gate         16.84       1.64
+logic of several groups          9.72       9.48
+clock gate u_delay               1.83       1.83
+output ports                     1.73       1.71
+flush_left                       0.23       0.17
+inc_delay_flush                  0.11       0.07
+fill, tap and row-end cells      0.00       0.00
+===========================  ========  =========
 
-brg_lm, 0.081 mW in the idle window:
+brg_lm, 0.078 mW in the idle window:
 
-=========================  ========  =========
-Consumer                         uW    Leakage
-=========================  ========  =========
-u_out_fifo                    36.90      30.33
-output ports                   7.55       7.25
-clock tree                     7.43       0.02
-clock gate u_clock_gate        6.47       2.32
-logic of several groups        4.16       1.68
-u_prompt_stage                 4.14       3.45
-snap_deadline                  2.71       0.91
-u_delayed_stage                2.42       2.01
-prompt_in                      2.05       1.85
-tag_deadline                   1.16       0.86
-=========================  ========  =========
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+u_out_fifo                  36.63      30.06
+output ports                 7.27       6.98
+clock tree                   6.75       0.02
+clock gate u_clock_gate      6.35       2.26
+u_prompt_stage               4.26       3.57
+logic of several groups      3.67       1.65
+u_delayed_stage              2.46       2.05
+snap_deadline                2.19       0.87
+prompt_in                    1.95       1.76
+delayed_word                 1.17       1.07
+=======================  ========  =========
 
-brg_csr, 0.166 mW in the idle window:
+brg_csr, 0.161 mW in the idle window:
 
-=========================  ========  =========
-Consumer                         uW    Leakage
-=========================  ========  =========
-clock tree                    51.82       0.09
-u_snapshot                    22.92      10.95
-logic of several groups       22.72      20.69
-u_counters                    20.65      20.59
-u_timebase                    17.43       0.42
-output ports                   9.61       7.81
-u_events                       9.52       0.49
-u_regs                         6.53       7.48
-clock gate u_counters          1.93       1.00
-u_apb                          1.20       1.30
-=========================  ========  =========
-
-In every unit the largest consumers are macro leakage, the sample-rate work of
-the ingest and the store, or leakage of the unit's own cells. The dynamic
-power that remains outside them comes from the clock roots above the gates,
-from the watermark beats of the imports and the export, and from the time base.
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+clock tree                  46.91       0.07
+u_snapshot                  22.86      10.89
+logic of several groups     22.75      22.27
+u_counters                  22.21      22.15
+u_timebase                  17.47       0.37
+u_events                     9.60       0.58
+output ports                 8.16       5.48
+u_regs                       6.47       7.42
+clock gate u_counters        1.97       1.04
+u_apb                        1.19       1.28
+=======================  ========  =========
 
 5.6 Constant registers
 ----------------------
@@ -969,6 +981,5 @@ The points below were not run or not checked:
   flow's was run, and LVS was not run.
 * The power replays play the unit's input ports through the routed netlist.
   Activity inside the fake macros comes only from their Liberty models, glitch
-  power is not counted, and the difference of two replays assumes that a
-  replay of the same prefix gives the same activity, which was not checked by
-  replaying one file twice.
+  power is not counted. That a replay of one prefix repeats its power is
+  checked on brg_match only (section 5.3).

@@ -41,9 +41,15 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
 - Anger ratios through a seeded Newton-Raphson reciprocal, a 64 x 64 position
   map per block, per-crystal gain, energy window, flood histogram and 32 crystal
   spectra.
+- Depth of interaction for two-layer staggered blocks: the position map names
+  the layer as well as the crystal, gain, skew and spectra are kept per crystal
+  and layer, and the layer travels with every single, link beat and pair. A
+  second list-mode word format (CTRL.LM_DOI, latched when RUN rises) carries
+  both layers, and time tags say which format follows.
 - TDC coarse extension to 44 bits, per-block fine tables, code-density
   histogram and table build.
-- Event-to-hit matching with orphan counts on both sides, per-crystal skew.
+- Event-to-hit matching with orphan counts on both sides, skew per crystal and
+  layer.
 - 32-entry timestamp-ordered sorter with watermark release, AXI4-Stream singles
   export and eight imports, ownership table, nine-input tournament merge with
   stale detection.
