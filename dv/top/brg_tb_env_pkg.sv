@@ -517,6 +517,9 @@ package brg_tb_env_pkg;
                     counters[CNT_SORT_LATE] + counters[CNT_LOCAL_OVF]);
       $display("loss accounting: triggers %0d, coincidence outcomes %0d, losses %0d",
                triggers, local_outcomes, losses);
+      $display("losses: queue %0d, stale %0d, pile-up %0d, energy %0d, ADC orphan %0d, late %0d",
+               counters[CNT_QUEUE_OVF], counters[CNT_STALE], counters[CNT_PILEUP],
+               counters[CNT_ENERGY_REJECT], counters[CNT_ADC_ORPHAN], counters[CNT_SORT_LATE]);
       if (triggers != int'(counters[CNT_QUEUE_OVF] + counters[CNT_STALE] + counters[CNT_PILEUP] +
                            counters[CNT_PE_EVENTS])) begin
         fail($sformatf("TRIGGERS + TAIL_TRIGGERS %0d, QUEUE_OVF + STALE + PILEUP + PE_EVENTS %0d",
