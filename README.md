@@ -85,7 +85,7 @@ is missing when a tool cannot be found or installed.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 136 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 152 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -93,7 +93,7 @@ is missing when a tool cannot be found or installed.
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 22 minutes with four layouts at once) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 27 minutes with three layouts at once) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI) |
 
 Tests that fail against the RTL and stay in the suite are named in
@@ -113,63 +113,73 @@ Each figure below names the make target that measured it.
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
 | Rated load over 2 ms | as above | 7,962 triggers, 6,725 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
-| Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms | `test` (top_rated_load), `test-long` (top_rated_load_long, top_import_silent_long) |
-| Photopeak energy against the double-precision model | within 0.25% | at most 0.025% | `test` (accuracy check) |
-| Crystal identity | equal except within one map bin of a boundary | 0 misses | `test` (accuracy check) |
+| Rated load with two-layer blocks and the layer format, 200 us and 2 ms | as above | late 0, queue overflow 0, stale 0, local merge overflow 0 in both; 8,000 triggers in 2 ms, 65% of photons in the front layer | `test` (top_doi_rated_load), `test-long` (top_doi_rated_load_long) |
+| Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms; with two layers 5.03 us (200 us) and 4.28 us (2 ms) | `test` (top_rated_load, top_doi_rated_load), `test-long` (top_rated_load_long, top_import_silent_long, top_doi_rated_load_long) |
+| Photopeak energy against the double-precision model | within 0.25% | at most 0.027% | `test` (accuracy check) |
+| Crystal and layer identity | equal except within one map bin of a boundary | 0 crystal and 0 layer misses (1,420 singles, 258 of them in layer 1) | `test` (accuracy check) |
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
-| Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 38.2% of triples over two sector pairs share a single (a property of the partitioning) | `test` (top_four_instances) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.6% of branch points, 35 of 35 cover points | `coverage` |
+| Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 38.2% of triples over two sector pairs share a single (a property of the partitioning), 33.3% with two-layer maps | `test` (top_four_instances, top_four_instances_doi) |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.8% of line points, 99.6% of branch points, 44 of 44 cover points | `coverage` |
 | Mutants | every mutant killed, at most two waived | 28 killed, 2 waived | `mutants` |
 | Formal proofs | proved, bounded depth stated | 12 of 12 pass: FIFO unbounded, sorter depth 10 to 12, merge 12 to 24, window 20 to 40 | `formal` |
-| Protocol models | no error, no deadlock | both pass (87 s and 123 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 248,160 cells, 60,701 flops, 69 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 360 ps to spare | `synth` (the same script, run by `gls`) |
+| Protocol models | no error, no deadlock | both pass (83 s and 111 s) | `model` |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 255,297 cells, 61,215 flops, 70 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 341 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 68.9 ps (WC), worst hold slack 10.1 ps (BC) | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 27.6 ps (WC), worst hold slack 8.2 ps (BC) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.1% (4.07 mW idle, 13.5 mW rated load, WC, 50 us windows of top_idle and top_rated_load), missed after two attempts; 53.9% in release 1.0 | `pnr` |
+| Idle power against rated-load power | under 25% | 30.4% (4.14 mW idle, 13.6 mW rated load, WC, 50 us windows of top_idle and top_rated_load), missed after two attempts; 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
 section 5.
 
-## Release 1.1
+## Release 1.2
 
-This revision is release 1.1 of the block, and the VERSION register reads
-0x00000101. It keeps every unit and feature of release 1.0 and reworks the
-design for idle power: the eight blocks' sample-store words share macro words
-(14 macros in all instead of 42), the sample-rate registers of the ingest,
-the counters, the trigger queue, the FIFOs, each import and each merge group
-sit behind clock gates that open only when they load, deadlines are armed only
-when they move, and 1,138 constant register bits are gone from the text. The
-release passes `make lint test elab mutants coverage formal` through
-`.ci/run` (10.6 minutes on a clean clone), and `make pnr`, `make gls`,
-`make test-long` and `make model` were run on it with the figures above. One
-target is missed after two attempts: idle power is 30.1% of rated-load power
-against the 25% required (see the known issues).
-The known issues below hold no data corruption and no hang.
+This revision is release 1.2 of the block, and the VERSION register reads
+0x00000102. It adds depth of interaction for two-layer staggered blocks to
+every unit and feature of release 1.1: 9-bit position map entries that name
+the layer, gain and skew per crystal and layer (both layers of a crystal in
+one macro word), a layer bit in each spectrum select, the layer in every
+single, in link beat bit 87 and in both members of a pair, and the layer
+format of coincidence words with its flag in every time tag. No macro was
+added, so the block still holds 14. With single-layer maps and LM_DOI clear
+the list-mode words are those of release 1.1 (top_doi_single_layer). The
+release also re-arms the exchange's stale deadlines when SORT_LATENCY or
+STALE_LIMIT is written while running, and gives the one-bit registers on the
+free clock plain loads. It passes `make lint test elab mutants coverage
+formal`, and `make pnr`, `make gls`, `make test-long` and `make model` were
+run on it with the figures above. The idle power target stays missed (see
+the known issues), and the known issues below hold no data corruption and no
+hang.
 
 ## Known issues
 
-- Idle power is 30.1% of rated-load power in `make pnr` (4.07 mW against
-  13.5 mW at WC), against the 25% required, after two attempts (30.6% on the
-  first). The idle figure is within the 4.7 mW budget of the design, but the
-  gates that cut it also cut rated-load power, which came to 13.5 mW where
-  about 19 mW was expected. Of the idle figure, 1.8 mW is the leakage of the
-  14 macros in their Liberty models, 0.5 mW the store writes and 0.7 mW the
-  ingest's sample-rate registers. `doc/verification.rst`, section 5.5, lists
-  the figure of each unit and its ten largest idle consumers.
+- Idle power is 30.4% of rated-load power in `make pnr` (4.14 mW against
+  13.6 mW at WC), against the 25% required. It was missed after two attempts
+  in release 1.1 (30.1% at best). The idle figure is within the 4.7 mW budget
+  of the design, but the gates that cut it also cut rated-load power, which
+  came to 13.6 mW where about 19 mW was expected. Of the idle figure, 1.8 mW
+  is the leakage of the 14 macros in their Liberty models, 0.5 mW the store
+  writes and 0.7 mW the ingest's sample-rate registers.
+- Idle power grew by 0.072 mW (1.8%) from release 1.1. A replay repeats its
+  power exactly, so the growth comes from the netlists and their layouts.
+  0.050 mW of it is in brg_pulse_eng, whose
+  RTL did not change but whose synthesized netlist did, because its
+  configuration port grew by 33 bits. 0.011 mW is in brg_xchg, from the gate
+  and registers of its stale limits. `doc/verification.rst`, section 5.5,
+  lists the figure of each unit and its ten largest idle consumers.
 - The power figures replay each unit's input ports through its routed netlist.
-  Activity inside the macros comes only from their Liberty models, glitch power
-  is not counted, and the window is the difference of two replays from time 0,
-  which assumes that a replay of the same prefix repeats its activity (not
-  checked by replaying one file twice).
+  Activity inside the macros comes only from their Liberty models, and glitch
+  power is not counted. The window is the difference of two replays from time
+  0. Every `make pnr` replays one prefix of brg_match twice and requires equal
+  totals, so the method is checked on that unit only.
 - The layouts are of single units. No layout of brg_top as a whole was built,
   so the paths between units are timed only against the unit budgets (35% of
   the period on each side) and the few glue cells of brg_top are not placed.
   DRC is the router's own check; no sign-off DRC deck beyond the flow's and no
   LVS were run.
-- brg_xchg has about 73,100 cells after synthesis, past the 40,000-cell guide
+- brg_xchg has about 123,000 cells after layout, past the 40,000-cell guide
   for layout, and was laid out whole at full size, because its layout takes
   under ten minutes. No unit is laid out at a reduced size.
 - Where the RTL reference holds an unknown value (adc_ingest, pulse engine,
@@ -182,19 +192,14 @@ The known issues below hold no data corruption and no hang.
   retire checkers sample the free clock), not by a proof that each gate is
   open in every clock in which its registers must load. The list-mode gate
   relies on its order compares settling within two clocks of a change.
-- The exchange's behind deadline holds the SORT_LATENCY and STALE_LIMIT values
-  of the clock in which the frontier last moved. A change of either while RUN
-  is set delays the clock in which a silent import is marked stale by up to the
-  size of the change.
-- A few one-bit flags and edge detectors on the free clock (the `time_sync`
-  edge, the due flags of the exchange imports) take their input in every
-  clock. The `time_sync` edge flop has no reset, and an enable taken from its
-  own value would keep it unknown after power-up.
+- An import whose frontier is still invalid takes a new STALE_LIMIT one clock
+  later than the other stale marks (the third clock after the access phase
+  instead of the second), as the specification states.
 - A reset that falls between the read and the write-back of a packed table
-  write (position map, coefficients, histogram bins) loses that write. The same
-  reset ends the APB access, so software repeats it.
-- Loading COEF and POSMAP takes two more clocks per access than before the
-  packing, about 182 us more for a full position map.
+  write (position map, coefficients, gains, skews, histogram bins) loses that
+  write. The same reset ends the APB access, so software repeats it.
+- Loading COEF, POSMAP, GAIN and SKEW takes two more clocks per access than an
+  unpacked table, about 182 us more for a full position map.
 - Forwarding of one histogram word to the next update is reached only by the
   energy unit's own testbench. From the ports, two updates of one word are at
   least one pulse-engine service apart.
@@ -202,11 +207,7 @@ The known issues below hold no data corruption and no hang.
   scope and `$dumpoff`.
 - The matcher takes only the first hit after removing too-old ones, so the TDC
   must send each block's words in time order, as the specification states.
-  Otherwise good hits end as orphans, which are counted. The 2 ms rated-load
-  run met such a pair by chance (two hits of one block 6 periods apart, sent
-  in reverse order), and the model, which had searched four hits, now follows
-  the specification. No directed test or cover point sends a block's words out
-  of order on purpose.
+  Otherwise good hits end as orphans, which are counted (top_tdc_out_of_order).
 - A single drained from an import FIFO at a stop counts in IMPORT_SINGLES and
   again in IMPORT_DISCARD, as the specification states; loss accounting must
   take IMPORT_DISCARD as the loss of those singles.
@@ -218,7 +219,10 @@ The known issues below hold no data corruption and no hang.
   testbench rules rather than by the model. The pulse-engine stage does not
   model the four-in-flight start limit and checks the stale rule at both ends of
   the interval in which a start can fall, and top_stale_service_limit places
-  its record from service times measured at the ports (PE_BUSY).
+  its record from service times measured at the ports (PE_BUSY). The model
+  formats a run's pairs with the format latched at that run's RUN rise, not
+  at the clock of each FIFO write, so a word held across a RUN rise is not
+  predicted, and top_doi_format_switch restarts only after STATUS.IDLE.
 - The two Murphi models run at small sizes (three inputs, one single per
   sender, FIFOs of two). The formal proofs of the sorter, merge and window
   comparator are bounded, and the merge proof covers four of nine inputs.
@@ -227,6 +231,11 @@ The known issues below hold no data corruption and no hang.
   store and the ingest baseline stage were rewritten. M31 was drawn as a
   control row and M32 and M33 as data rows, so the table holds 16 control and
   14 data rows.
-- The RTL is about 11,100 lines plus 2,800 lines of bound checkers, below
-  the customer's guide of 16,000 to 19,000 lines, with every listed feature
+- The 2 ms rated-load run rejects 30% of its triggers as pile-up at seed 103
+  and 16% at seed 101, with one layer or two. The cause in the scanner's
+  stimulus was not looked for, and the RTL agrees with the model at both.
+- Of the later features, inter-crystal scatter recovery, per-crystal live
+  time, list-mode compression and singles-rate randoms estimation are not
   built.
+- The RTL is about 11,400 lines plus 3,100 lines of bound checkers, below
+  the customer's guide of 16,000 to 19,000 lines.
