@@ -602,7 +602,8 @@ package brg_tb_tests_pkg;
 
     // rated load: 4 M/s of local singles, and 32 M/s of import singles over eight
     // imports (random singles plus the partners of local photons)
-    task test_rated(int microseconds);
+    // rated load with the knobs set so far, checked for late singles and losses
+    task rated_run(int microseconds, string label);
       imports(8, 8'hff);
       knobs.local_rate_khz  = 4000;
       knobs.import_rate_khz = 3600;
@@ -613,16 +614,20 @@ package brg_tb_tests_pkg;
       env.run_traffic(int'(microseconds * CLOCKS_PER_US));
       env.allow_losses = 1;
       env.drain_and_check();
-      $display("rated load: late %0d, queue overflow %0d, stale %0d, local overflow %0d",
+      $display("%s: late %0d, queue overflow %0d, stale %0d, local overflow %0d", label,
                env.counters[CNT_SORT_LATE], env.counters[CNT_QUEUE_OVF],
                env.counters[CNT_STALE], env.counters[CNT_LOCAL_OVF]);
-      $display("rated load: %0d triggers and %0d import singles in %0d us",
-               env.counters[CNT_TRIGGERS], env.counters[CNT_IMPORT_SINGLES], microseconds);
       if (env.counters[CNT_SORT_LATE] != 0) env.fail("late singles at rated load");
       if (env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
           env.counters[CNT_LOCAL_OVF] != 0) begin
         env.fail("losses beyond counted pile-up rejects at rated load");
       end
+    endtask
+
+    task test_rated(int microseconds);
+      rated_run(microseconds, "rated load");
+      $display("rated load: %0d triggers and %0d import singles in %0d us",
+               env.counters[CNT_TRIGGERS], env.counters[CNT_IMPORT_SINGLES], microseconds);
       measure_latency();
     endtask
 
@@ -3242,29 +3247,12 @@ package brg_tb_tests_pkg;
     // rated load with two-layer maps in every block and the layer format
     task test_doi_rated(int microseconds);
       int counts[2][2];
-      imports(8, 8'hff);
-      knobs.local_rate_khz  = 4000;
-      knobs.import_rate_khz = 3600;
-      knobs.pileup_percent  = 2;
-      knobs.wm_cadence      = 300;
-      knobs.two_layer       = 1;
-      knobs.lm_doi          = 1;
-      env.bring_up();
-      env.set_run(1);
-      env.run_traffic(int'(microseconds * CLOCKS_PER_US));
-      env.allow_losses = 1;
-      env.drain_and_check();
-      $display("rated load, two layers: late %0d, queue overflow %0d, stale %0d, local overflow %0d",
-               env.counters[CNT_SORT_LATE], env.counters[CNT_QUEUE_OVF],
-               env.counters[CNT_STALE], env.counters[CNT_LOCAL_OVF]);
+      knobs.two_layer = 1;
+      knobs.lm_doi    = 1;
+      rated_run(microseconds, "rated load, two layers");
       $display("rated load, two layers: %0d triggers, %0d import singles, photons by layer %0d, %0d",
                env.counters[CNT_TRIGGERS], env.counters[CNT_IMPORT_SINGLES],
                env.scanner.layer_photons[0], env.scanner.layer_photons[1]);
-      if (env.counters[CNT_SORT_LATE] != 0) env.fail("late singles at rated load");
-      if (env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
-          env.counters[CNT_LOCAL_OVF] != 0) begin
-        env.fail("losses beyond counted pile-up rejects at rated load");
-      end
       count_layers("rated load", counts);
       foreach (counts[origin, layer]) begin
         if (counts[origin][layer] == 0) begin
