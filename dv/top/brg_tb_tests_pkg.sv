@@ -3312,6 +3312,18 @@ package brg_tb_tests_pkg;
     endtask
 
     // LM_DOI written while RUN is set waits for the next RUN rise
+    // one run with LM_DOI written halfway, then stopped and settled
+    task run_with_doi_write(bit lm_doi, int half_us, string when);
+      env.set_run(1);
+      env.run_traffic(int'(half_us * CLOCKS_PER_US));
+      knobs.lm_doi = lm_doi;
+      env.set_run(1);
+      read_ctrl_format(lm_doi, when);
+      env.run_traffic(int'(half_us * CLOCKS_PER_US));
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      stop_and_settle();
+    endtask
+
     task test_doi_format_switch();
       localparam int INTERVAL = 2500;
       localparam int HALF_US  = 25;
@@ -3330,25 +3342,11 @@ package brg_tb_tests_pkg;
 
       // standard run, LM_DOI set halfway
       first[0] = env.lm.words.size();
-      env.set_run(1);
-      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
-      knobs.lm_doi = 1;
-      env.set_run(1);
-      read_ctrl_format(1, "after the write while running");
-      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
-      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
-      stop_and_settle();
+      run_with_doi_write(1, HALF_US, "after the write while running");
 
       // layer run from RUN and LM_DOI in one write, LM_DOI cleared halfway
       first[1] = env.lm.words.size();
-      env.set_run(1);
-      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
-      knobs.lm_doi = 0;
-      env.set_run(1);
-      read_ctrl_format(0, "after the clear while running");
-      env.run_traffic(int'(HALF_US * CLOCKS_PER_US));
-      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
-      stop_and_settle();
+      run_with_doi_write(0, HALF_US, "after the clear while running");
 
       // standard again
       first[2] = env.lm.words.size();
