@@ -386,7 +386,10 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000102    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000103    release, major [15:8], minor [7:0]
+0x0090         ICS_E_LOW        RW      0x00000000    [15:0] lower energy limit of a partial
+0x0094         ICS_WINDOW       RW      0x00000001    [2:0] recovery window, periods, 1 to 4
+0x0098 + 4k    ICS_ADJ[k]       RW      0x00000000    block adjacency rows ``4k`` to ``4k + 3``, k = 0, 1
 0x00A0 + 4b    TRIG_THRESH[b]   RW      0x000000C8    [15:0] signed, b = 0 to 7
 0x00C0 + 4b    REARM_THRESH[b]  RW      0x00000064    [15:0] signed, b = 0 to 7
 0x00E0 + 4i    IMPORT_CFG[i]    RW      0x00000000    import ``i``, i = 0 to 7
@@ -400,10 +403,10 @@ Address        Name             Access  Reset         Content
 A register write takes effect at the rising edge that ends its access phase,
 and the units see the new value from the following clock. Bits above the
 listed field of a register read as zero and are ignored on write. A write of a
-value outside the stated range of WINDOW or DELAY_OFFSET is stored, and the
-behaviour that follows is not specified. CD_LOG2 stores and reads back the
+value outside the stated range of WINDOW, DELAY_OFFSET or ICS_WINDOW is
+stored, and the behaviour that follows is not specified. CD_LOG2 stores and reads back the
 written value, and the TDC uses it clamped to 12 to 24. VERSION holds the
-release of the design, 1.2.
+release of the design, 1.3.
 
 6.2 Register fields
 -------------------
@@ -423,6 +426,7 @@ Bit    Field              Function when set
 7      GATE_RISE          gating tags on rising edges of ``gate_in``
 8      GATE_FALL          gating tags on falling edges of ``gate_in``
 9      LM_DOI             layer format of coincidence words from the next RUN rise (5.2)
+10     ICS_EN             events with ICS_E_LOW <= E < E_LOW become partials (8.7.1)
 =====  =================  ==========================================================
 
 The fields of STATUS are listed below. After reset STATUS reads 0x07FF0001.
@@ -505,6 +509,22 @@ Bits     Field      Function
 16       EN         spectrum ``i`` counts
 =======  =========  ===================================================
 
+ICS_ADJ[0] and ICS_ADJ[1] hold an 8 x 8 matrix of the sector's blocks, one
+byte per row. Bit ``8 * (r mod 4) + c`` of ICS_ADJ[r div 4] marks block ``c``
+as adjacent to block ``r``. Blocks ``a`` and ``b`` are adjacent when ``a`` and
+``b`` differ and bit ``(a, b)`` or bit ``(b, a)`` is set, so the matrix acts as
+its symmetric closure and its diagonal is ignored. The registers read back as
+written. Blocks of other sectors are never adjacent.
+
+=======  =========  ===================================================
+Bits     Field      Function
+=======  =========  ===================================================
+[7:0]    ROW0       ICS_ADJ[0]: blocks adjacent to block 0; ICS_ADJ[1]: to block 4
+[15:8]   ROW1       blocks adjacent to block 1 (ICS_ADJ[1]: block 5)
+[23:16]  ROW2       blocks adjacent to block 2 (ICS_ADJ[1]: block 6)
+[31:24]  ROW3       blocks adjacent to block 3 (ICS_ADJ[1]: block 7)
+=======  =========  ===================================================
+
 Reading TIME_NOW_L latches ``now[43:32]``, which the next TIME_NOW_H read
 returns.
 
@@ -551,7 +571,7 @@ not advance TBL_ADDR. ``pprot`` is ignored.
 Each counter is 32 bits, wraps at 2^32 and is read at COUNTER[i]. A unit adds
 an amount of 0 to 31 in one clock. CMD.CNT_CLEAR zeroes every counter, and a
 clear and an increment in one clock leave the counter at the increment. The
-counters are listed below. Indices 51 to 63 read as zero. The counters sit
+counters are listed below. Indices 53 to 63 read as zero. The counters sit
 behind clock gates by group. A group's gate opens only in a clock with an
 increment to one of its counters or a clear, and reset, CG_ENABLE clear or the
 CG_FORCE bit of brg_csr hold it open.
@@ -574,7 +594,7 @@ Index  Name                   Counts
 12     TDC_DISCARD            TDC words discarded while RUN is clear
 13     TDC_ORPHAN             hits removed without a match
 14     ADC_ORPHAN             ok events without a matching hit
-15     SINGLES                singles leaving the matcher
+15     SINGLES                singles and partials leaving the matcher
 16     SORT_LATE              singles dropped by the sorter as late
 17     SORT_EARLY             releases forced by a full sorter
 18     EXPORT_SINGLES         singles written to the export FIFO
@@ -603,6 +623,8 @@ Index  Name                   Counts
 48     GATE_TAGS              enabled gating edges, including those dropped for a held tag
 49     SNAPSHOTS              snapshots latched
 50     DELAY_FLUSH            singles discarded from the delayed path when DELAYED_EN clears
+51     ICS_RECOVERED          recovered singles, each joined from two partials (8.7.1)
+52     ICS_UNPAIRED           partials released by the sorter without a partner (8.7.1)
 =====  =====================  ==================================================================
 
 8 Processing
@@ -783,13 +805,17 @@ record leaves the unit 11 clocks after it enters.
 
 ``E = min((S * GAIN[layer * 2048 + block * 256 + crystal]) >> 14, 65535)``.
 An ok event
-passes when ``E_LOW <= E <= E_HIGH``, and otherwise becomes an
-energy-reject record (ENERGY_REJECT). Every record leaves the unit 5 clocks
-after it enters.
+passes when ``E_LOW <= E <= E_HIGH``. While CTRL.ICS_EN is set, an ok event
+with ``ICS_E_LOW <= E < E_LOW`` passes as well, marked as a partial (section
+8.7.1). Every other ok event becomes an energy-reject record (ENERGY_REJECT),
+including ``E < ICS_E_LOW`` and ``E > E_HIGH``. ICS_EN is sampled in the clock
+in which the record's energy is classified, so a change acts on the records
+classified from the next clock. Every record leaves the unit 5 clocks after it
+enters.
 
 The flood histogram adds one to bin ``iy * 64 + ix`` for every event of
 FLOOD_BLOCK that was ok before the window and, when FLOOD_WINDOW_ONLY is set,
-passed it. Spectrum ``i`` adds one to bin ``min(E >> SPEC_SHIFT, 127)`` for
+passed it as a full event; a partial counts as outside the window. Spectrum ``i`` adds one to bin ``min(E >> SPEC_SHIFT, 127)`` for
 every event (ok or energy reject) whose local crystal index equals
 SPEC_SEL[i].CRYSTAL and whose layer equals SPEC_SEL[i].LAYER, with
 SPEC_SEL[i].EN set, the lowest such ``i`` only. Bins
@@ -841,6 +867,9 @@ the join:
 3. otherwise no hit is consumed, and an ok record is an ADC orphan
    (ADC_ORPHAN).
 
+A partial is an ok record: it is matched, timestamped and counted in SINGLES
+like a full event, and it reaches the sorter with its partial flag.
+
 Only the front hit is a candidate. A non-ok record consumes a hit in the same
 way and is then dropped with no further count. The hits of a block leave the
 TDC in time order when its TDC words arrive in time order, and for such
@@ -889,6 +918,81 @@ sends none, so the block can settle to STATUS.IDLE. The limit covers the
 widest delayed window (DELAY_OFFSET plus WINDOW) with a margin. When RUN
 rises after the watermarks have stopped, the WM_INTERVAL count starts at the
 rise.
+
+8.7.1 Scatter recovery
+^^^^^^^^^^^^^^^^^^^^^^
+
+A photon that scatters in one block and is absorbed in an adjacent block gives
+two events below the energy window whose energies add to the photopeak. With
+CTRL.ICS_EN set, such events enter the sorter as partials (section 8.4), and
+the sorter joins two of them into one recovered single at its release. The
+partial flag travels from brg_energy through brg_match into the sorter and
+never leaves it: no link beat, merged beat or list-mode word carries it.
+
+Every entry of the sorter is a single or a partial. The rule below is applied
+in each clock in which the sorter releases an entry that is a partial, whether
+it is due or released early from a full buffer. Call that entry the opener,
+at time ``t1`` with energy ``E1``, and the entry after it in the buffer the
+candidate, at ``t2`` with ``E2``. The two are joined when all of these hold:
+
+* the candidate exists and is a partial,
+* their blocks (crystal address bits [10:8]) are adjacent in ICS_ADJ
+  (section 6.2), which excludes two partials of one block,
+* ``t2 - t1 <= ICS_WINDOW * 4096``, the 56-bit difference at full fraction
+  resolution (``t2`` is never below ``t1``, as the buffer is in time order),
+* ``E_LOW <= E1 + E2 <= E_HIGH``, the sum taken on 17 bits.
+
+A joined pair leaves as one recovered single in the release clock: time
+``t1``, energy ``E1 + E2``, and the crystal address and layer of the partial
+with the larger energy, the opener's on equal energies. Both entries leave the
+buffer, and ICS_RECOVERED counts one. From then on the recovered single is an
+ordinary single. Otherwise the opener is dropped and counted in ICS_UNPAIRED,
+and the candidate stays to be handled by its own rule when its turn comes. The
+candidate is never joined with the entry before the opener. Three partials in
+a row are therefore decided pairwise from the oldest: the first two join if
+they can, and the third is then the opener of its own release.
+
+Every release puts one beat out, so partials never silence the stream. A
+dropped opener is replaced by a watermark at ``t1`` when ``t1`` is later than
+the last beat or there is no valid last beat, and otherwise by no beat. The
+WM_INTERVAL count restarts whenever a beat leaves, as before. A recovered
+single leaves at ``t1``, which is at or after the last beat, so the output
+stays in order.
+
+The pair check of the two oldest entries is registered. It is reloaded only in
+the clock after the two oldest entries change (an insert at place 0 or 1, or a
+release), and it is valid from the clock after that. A due partial at the head
+waits while the check is not valid, so it is released one to three clocks after
+the first clock in which it is due, and one clock later for each further change
+of the two oldest entries while it waits. A head that is a single never waits.
+Nothing in the join loads while the buffer is empty.
+
+A release forced by a full buffer (SORT_EARLY) cannot wait. In two cases of it
+the pair check is not ready, and the partial that leaves is dropped as
+unpaired (ICS_UNPAIRED) with the watermark rule above: when the arriving single
+is older than every held entry and is itself a partial, and when the held head
+is a partial whose two oldest entries changed in the previous clock, which
+needs singles arriving on consecutive clocks at a full buffer. A full buffer
+is an overload that SORT_EARLY counts, and the recovery makes no promise under
+it.
+
+The sorter treats each entry by its own flag, whatever ICS_EN says. ICS_EN
+acts only on the marking in brg_energy, so clearing it while running lets the
+partials already in flight end as recovered or unpaired, and no partial ever
+leaves as an ordinary single. ICS_E_LOW, ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH
+are read by the check when it is reloaded; software changes them only while
+RUN is clear.
+
+A partner reaches the sorter before its opener is due when SORT_LATENCY
+exceeds the latency from trigger to sorter (section 10.3) by at least
+ICS_WINDOW periods, which is the rule for running with ICS_EN set. A partner
+that arrives after its opener was released is not late, because it is not
+older than the opener's beat, and it becomes an opener of its own.
+
+Reset clears the sorter, and partials in it end with no count, as do all
+counters. A time-base load is accepted only while STATUS.IDLE is set, when the
+sorter is empty, so no partial is in flight. While RUN is clear the sorter
+releases its entries by the same rule.
 
 8.8 Exchange and merge
 ----------------------
@@ -1227,7 +1331,7 @@ QUEUE_OVF, and their hits end as TDC orphans.
 ------------
 
 The latency from a trigger to the sorter must stay within L (1024 periods by
-default). It is the window (up to ``offset + N - 1`` samples, 128 clocks for
+default), and with ICS_EN set within L - ICS_WINDOW (section 8.7.1). It is the window (up to ``offset + N - 1`` samples, 128 clocks for
 32 samples), the queue wait (up to 15 services, 645 clocks for the reference
 kernel) and the service and unit pipelines (under 100 clocks), about 870
 clocks. At offset 63 the total approaches 1,010 clocks, so L must be raised
@@ -1248,18 +1352,25 @@ target.
 
 Every local trigger ends in exactly one outcome: a member of a prompt pair, a
 member of a pair formed elsewhere, a multiple, unpaired, or one loss counter.
-Once STATUS.IDLE is set after traffic, and with no counter clear in between,
-the counters therefore satisfy:
+A partial (section 8.7.1) is a local trigger. It ends as a loss before the
+sorter (ADC_ORPHAN or SORT_LATE) like any single, and once in the sorter as a
+member of a recovered single or in ICS_UNPAIRED. A recovered single holds two
+triggers: one ends with the single's own outcome, and ICS_RECOVERED accounts
+for the other. Once STATUS.IDLE is set after traffic, and with no counter
+clear in between, the counters therefore satisfy:
 
 ``TRIGGERS + TAIL_TRIGGERS = QUEUE_OVF + STALE + PILEUP + ENERGY_REJECT +
-ADC_ORPHAN + SORT_LATE + LOCAL_OVF + P_PAIRS + P_ELSEWHERE + P_MULT_LOCAL +
-P_UNPAIRED_LOCAL + P_OVF_LOCAL``
+ADC_ORPHAN + SORT_LATE + ICS_UNPAIRED + ICS_RECOVERED + LOCAL_OVF + P_PAIRS +
+P_ELSEWHERE + P_MULT_LOCAL + P_UNPAIRED_LOCAL + P_OVF_LOCAL``
 
 Every prompt pair and every pair formed elsewhere holds exactly one local
 member. Two partial identities hold at every idle point:
 
 * ``TRIGGERS + TAIL_TRIGGERS = QUEUE_OVF + STALE + PILEUP + PE_EVENTS``
 * ``PE_EVENTS = ENERGY_REJECT + ADC_ORPHAN + SINGLES``
+
+With ICS_EN clear, ICS_RECOVERED and ICS_UNPAIRED stay zero, except for
+partials that were in flight when it was cleared.
 
 Every accepted hit ends matched or as a TDC orphan. Every single counted in
 IMPORT_SINGLES ends as a prompt outcome by import origin or in IMPORT_ORDER
@@ -1300,6 +1411,13 @@ histogram bin updated back to back             both updates count (bin + 2), by 
 two bins of one word updated back to back      both bins count, by forwarding of the word
 event matching several SPEC_SEL entries        lowest select only
 equal timestamps in the sorter                 arrival order
+partial and candidate at equal times           joined if the rule holds; the crystal of the larger energy,
+                                               the opener's (first arrived) on equal energies
+candidate exactly ICS_WINDOW periods later     inside the recovery window, joined if the rest holds
+partial sum exactly E_LOW or E_HIGH            inside the window, joined if the rest holds
+energy exactly ICS_E_LOW                       partial (ICS_EN set)
+partial head, two oldest entries changing      the head waits one clock after each change
+ICS_EN cleared with partials in flight         they end recovered or unpaired, none as a single
 single older than a beat released that clock   late, dropped
 equal timestamps on two merge inputs           lower input index first, local first
 watermark and single at equal time, merge      lower input first, the single waits for it
@@ -1355,6 +1473,9 @@ brg_xchg        core (beats, a moved frontier, due deadlines, stop), one for
                 and one for the copies of the stale limits (a write that
                 changes SORT_LATENCY or STALE_LIMIT)
 brg_coinc       core, the delay FIFO and the import queue
+brg_sort        core (singles, held entries, beats, due deadlines); the
+                registered pair check of scatter recovery loads only in the
+                clock after the two oldest entries change
 brg_csr         register file and table window, and one per counter group,
                 which opens only in a clock with an increment or a clear of one
                 of its counters

@@ -119,6 +119,7 @@ package brg_pkg;
   localparam int LM_ENERGY_W    = 8;
   localparam int WINDOW_W       = 5;
   localparam int DELAY_W        = 10;
+  localparam int ICS_WINDOW_W   = 3;
   localparam int GROUP_SIZE     = 16;
 
   // link beat type [127:126]
@@ -204,6 +205,8 @@ package brg_pkg;
     logic [XTAL_W-1:0]       crystal;
     logic                    layer;
     logic [ENERGY_W-1:0]     energy;
+    // scatter recovery: an ok event with ICS_E_LOW <= E < E_LOW
+    logic                    partial;
   } energy_event_t;
 
   // extended TDC hit
@@ -321,6 +324,10 @@ package brg_pkg;
   localparam int CNT_GATE_TAGS          = 48;
   localparam int CNT_SNAPSHOTS          = 49;
   localparam int CNT_DELAY_FLUSH        = 50;
+  localparam int CNT_ICS_RECOVERED      = 51;
+  localparam int CNT_ICS_UNPAIRED       = 52;
+  // counters above the last one used are not built and read zero
+  localparam int NUM_CNT_USED           = CNT_ICS_UNPAIRED + 1;
 
   // comparator counter block, prompt at CNT_P_PAIRS, delayed at CNT_D_PAIRS
   localparam int COINC_CNT_PAIRS        = 0;
@@ -394,6 +401,7 @@ package brg_pkg;
     logic                                 gate_rise;
     logic                                 gate_fall;
     logic                                 lm_doi;
+    logic                                 ics_enable;
     logic [SECTOR_W-1:0]                  sector_id;
     // ingest
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;
@@ -407,6 +415,7 @@ package brg_pkg;
     // energy
     logic [ENERGY_W-1:0]                  e_low;
     logic [ENERGY_W-1:0]                  e_high;
+    logic [ENERGY_W-1:0]                  ics_e_low;
     logic [BLOCK_W-1:0]                   flood_block;
     logic [3:0]                           spec_shift;
     spec_sel_t [SPEC_SELECTS-1:0]         spec_sel;
@@ -421,6 +430,9 @@ package brg_pkg;
     logic [15:0]                          sort_latency;
     logic [15:0]                          wm_interval;
     logic [15:0]                          stale_limit;
+    // scatter recovery: window in periods, adjacency row r = blocks adjacent to r
+    logic [ICS_WINDOW_W-1:0]              ics_window;
+    logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ics_adj;
     import_cfg_t [NUM_IMPORTS-1:0]        imports;
     // coincidence
     logic [WINDOW_W-1:0]                  window;

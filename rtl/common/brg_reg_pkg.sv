@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0102;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0103;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -51,6 +51,9 @@ package brg_reg_pkg;
   localparam reg_addr_t REG_TAG_INTERVAL  = 16'h0084;
   localparam reg_addr_t REG_SNAP_INTERVAL = 16'h0088;
   localparam reg_addr_t REG_VERSION       = 16'h008C;
+  localparam reg_addr_t REG_ICS_E_LOW     = 16'h0090;
+  localparam reg_addr_t REG_ICS_WINDOW    = 16'h0094;
+  localparam reg_addr_t REG_ICS_ADJ       = 16'h0098;
   localparam reg_addr_t REG_TRIG_THRESH   = 16'h00A0;
   localparam reg_addr_t REG_REARM_THRESH  = 16'h00C0;
   localparam reg_addr_t REG_IMPORT_CFG    = 16'h00E0;
@@ -74,6 +77,7 @@ package brg_reg_pkg;
   localparam int CTRL_GATE_RISE         = 7;
   localparam int CTRL_GATE_FALL         = 8;
   localparam int CTRL_LM_DOI            = 9;
+  localparam int CTRL_ICS_EN            = 10;
 
   // STATUS
   localparam int STATUS_IDLE            = 0;
@@ -142,6 +146,7 @@ package brg_reg_pkg;
   localparam logic [31:0] RST_SORT_LATENCY  = 32'd1024;
   localparam logic [31:0] RST_WM_INTERVAL   = 32'd256;
   localparam logic [31:0] RST_STALE_LIMIT   = 32'd1024;
+  localparam logic [31:0] RST_ICS_WINDOW    = 32'd1;
   localparam logic [31:0] RST_WINDOW        = 32'd4;
   localparam logic [31:0] RST_FAN           = 32'h0000_FFFE;
   localparam logic [31:0] RST_DELAY_OFFSET  = 32'd512;

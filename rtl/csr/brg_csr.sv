@@ -220,7 +220,7 @@ module brg_csr
       .clk       (clk),
       .gated_clk (gated_clk),
       .rst_n     (rst_n),
-      .counters  (counters[CNT_DELAY_FLUSH:0]),
+      .counters  (counters[NUM_CNT_USED-1:0]),
       .snap_latch(snap_latch),
       .snap_index(snap_index),
       .snap_value(snap_value)

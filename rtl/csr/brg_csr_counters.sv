@@ -23,8 +23,8 @@ module brg_csr_counters
   // Counters are grouped by the unit that feeds them, so that PE_BUSY, which
   // counts in about half the clocks at rated load, clocks no other counter.
   // Reads and snapshots take the counters as they stand and need no edge.
-  localparam int NUM_USED = CNT_DELAY_FLUSH + 1;
-  localparam int NUM_GROUPS = 9;
+  localparam int NUM_USED = NUM_CNT_USED;
+  localparam int NUM_GROUPS = 10;
   localparam int GROUP_FIRST[NUM_GROUPS+1] = '{
       CNT_TRIGGERS,
       CNT_STALE,
@@ -35,6 +35,7 @@ module brg_csr_counters
       CNT_EXPORT_SINGLES,
       CNT_P_PAIRS,
       CNT_LM_WORDS,
+      CNT_ICS_RECOVERED,
       NUM_USED
   };
 
@@ -79,7 +80,7 @@ module brg_csr_counters
   // ---------------------------------------------------------------------------
   // Reserved indices
   // ---------------------------------------------------------------------------
-  // No unit drives an increment above DELAY_FLUSH, so no counter is built there
+  // No unit drives an increment above ICS_UNPAIRED, so no counter is built there
   // and those indices read zero.
   assign counters[NUM_CNT-1:NUM_USED] = '0;
 

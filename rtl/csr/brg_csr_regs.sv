@@ -48,7 +48,7 @@ module brg_csr_regs
     output coarse_t                 time_preset
 );
 
-  localparam int CTRL_W = CTRL_LM_DOI + 1;
+  localparam int CTRL_W = CTRL_ICS_EN + 1;
   localparam int PRESET_H_W = COARSE_W - APB_DATA_W;
   localparam int SPEC_XTAL_W = LOCAL_XTAL_W;
   localparam int KERNEL_MAP_W = NUM_BLOCKS * SLOT_W;
@@ -87,6 +87,9 @@ module brg_csr_regs
   logic        [            15:0]                  sort_latency_q;
   logic        [            15:0]                  wm_interval_q;
   logic        [            15:0]                  stale_limit_q;
+  logic        [    ENERGY_W-1:0]                  ics_e_low_q;
+  logic        [ICS_WINDOW_W-1:0]                  ics_window_q;
+  logic        [             1:0][APB_DATA_W-1:0]  ics_adj_q;
   logic        [    WINDOW_W-1:0]                  window_q;
   logic        [ NUM_SECTORS-1:0]                  fan_q;
   logic        [     DELAY_W-1:0]                  delay_offset_q;
@@ -219,6 +222,10 @@ module brg_csr_regs
         REG_LM_ESHIFT:     read_data = APB_DATA_W'(lm_eshift_q);
         REG_TAG_INTERVAL:  read_data = tag_interval_q;
         REG_SNAP_INTERVAL: read_data = snap_interval_q;
+        REG_ICS_E_LOW:     read_data = APB_DATA_W'(ics_e_low_q);
+        REG_ICS_WINDOW:    read_data = APB_DATA_W'(ics_window_q);
+        REG_ICS_ADJ:       read_data = ics_adj_q[0];
+        REG_ICS_ADJ + 4:   read_data = ics_adj_q[1];
         REG_VERSION: begin
           read_data      = BRG_VERSION_VALUE;
           addr_read_only = 1'b1;
@@ -289,6 +296,9 @@ module brg_csr_regs
       lm_eshift_q     <= RST_LM_ESHIFT[3:0];
       tag_interval_q  <= '0;
       snap_interval_q <= '0;
+      ics_e_low_q     <= '0;
+      ics_window_q    <= RST_ICS_WINDOW[ICS_WINDOW_W-1:0];
+      ics_adj_q       <= '0;
       tbl_sel_q       <= '0;
       tbl_addr_q      <= '0;
       for (int b = 0; b < NUM_BLOCKS; b++) begin
@@ -347,6 +357,10 @@ module brg_csr_regs
         REG_LM_ESHIFT:     lm_eshift_q <= merged[3:0];
         REG_TAG_INTERVAL:  tag_interval_q <= merged;
         REG_SNAP_INTERVAL: snap_interval_q <= merged;
+        REG_ICS_E_LOW:     ics_e_low_q <= merged[ENERGY_W-1:0];
+        REG_ICS_WINDOW:    ics_window_q <= merged[ICS_WINDOW_W-1:0];
+        REG_ICS_ADJ:       ics_adj_q[0] <= merged;
+        REG_ICS_ADJ + 4:   ics_adj_q[1] <= merged;
         REG_TBL_SEL:       tbl_sel_q <= merged[TBL_SEL_W-1:0];
         REG_TBL_ADDR:      tbl_addr_q <= merged[TBL_ADDR_W-1:0];
         default: begin
@@ -380,6 +394,7 @@ module brg_csr_regs
     cfg.gate_rise         = ctrl_q[CTRL_GATE_RISE];
     cfg.gate_fall         = ctrl_q[CTRL_GATE_FALL];
     cfg.lm_doi            = ctrl_q[CTRL_LM_DOI];
+    cfg.ics_enable        = ctrl_q[CTRL_ICS_EN];
     cfg.sector_id         = sector_id_q;
     cfg.trig_thresh       = trig_thresh_q;
     cfg.rearm_thresh      = rearm_thresh_q;
@@ -401,6 +416,9 @@ module brg_csr_regs
     cfg.sort_latency      = sort_latency_q;
     cfg.wm_interval       = wm_interval_q;
     cfg.stale_limit       = stale_limit_q;
+    cfg.ics_e_low         = ics_e_low_q;
+    cfg.ics_window        = ics_window_q;
+    cfg.ics_adj           = ics_adj_q;
     cfg.imports           = import_q;
     cfg.window            = window_q;
     cfg.fan               = fan_q;

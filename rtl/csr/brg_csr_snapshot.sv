@@ -5,7 +5,7 @@
 module brg_csr_snapshot
   import brg_pkg::*;
 #(
-    localparam int NUM_USED = CNT_DELAY_FLUSH + 1
+    localparam int NUM_USED = NUM_CNT_USED
 ) (
     input  logic                            clk,
     input  logic                            gated_clk,

@@ -221,6 +221,7 @@ module brg_energy
   // ---------------------------------------------------------------------------
   energy_event_t                   result;
   logic                            in_window;
+  logic                            in_partial;
   logic                            reject_q;
   logic                            flood_update_q;
   logic                            spec_update_q;
@@ -229,15 +230,21 @@ module brg_energy
 
   assign in_window = (energy_s4 >= cfg.e_low) && (energy_s4 <= cfg.e_high);
 
+  // Scatter recovery: below the window but at or above ICS_E_LOW, the event
+  // goes on as a partial, which only the sorter can join or drop.
+  assign in_partial = cfg.ics_enable && (energy_s4 >= cfg.ics_e_low) && (energy_s4 < cfg.e_low);
+
   always_ff @(posedge gclk) begin
     if (valid[LATENCY-1]) begin
       result <= '{
-          status: (work[LATENCY-1] && !in_window) ? EV_ENERGY : head[LATENCY-1].status,
+          status: (work[LATENCY-1] && !in_window && !in_partial) ? EV_ENERGY
+                                                                  : head[LATENCY-1].status,
           block: head[LATENCY-1].block,
           coarse: head[LATENCY-1].coarse,
           crystal: head[LATENCY-1].crystal,
           layer: head[LATENCY-1].layer,
-          energy: work[LATENCY-1] ? energy_s4 : '0
+          energy: work[LATENCY-1] ? energy_s4 : '0,
+          partial: work[LATENCY-1] && in_partial
       };
       flood_addr_q <= {head[LATENCY-1].iy, head[LATENCY-1].ix};
       spec_addr_q <= {spec_index_q[LATENCY-1], spectrum_bin(energy_s4, cfg.spec_shift)};
@@ -250,7 +257,7 @@ module brg_energy
       flood_update_q <= 1'b0;
       spec_update_q  <= 1'b0;
     end else begin
-      reject_q <= valid[LATENCY-1] && work[LATENCY-1] && !in_window;
+      reject_q <= valid[LATENCY-1] && work[LATENCY-1] && !in_window && !in_partial;
       flood_update_q <= valid[LATENCY-1] && work[LATENCY-1]
           && (head[LATENCY-1].block == cfg.flood_block) && (in_window || !cfg.flood_window_only);
       spec_update_q <= valid[LATENCY-1] && work[LATENCY-1] && spec_hit_q[LATENCY-1];

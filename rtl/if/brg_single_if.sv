@@ -7,14 +7,18 @@ interface brg_single_if;
 
   logic valid;
   single_t  data;
+  // scatter recovery: the single is a partial, which never leaves the sorter
+  logic partial;
 
   modport src (
     output valid,
-    output data
+    output data,
+    output partial
   );
 
   modport dst (
     input  valid,
-    input  data
+    input  data,
+    input  partial
   );
 endinterface

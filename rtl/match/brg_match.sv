@@ -47,6 +47,7 @@ module brg_match
     logic [XTAL_W-1:0]   crystal;
     logic                layer;
     logic [ENERGY_W-1:0] energy;
+    logic                partial;
     logic [SKEW_W-1:0]   skew;
   } record_t;
 
@@ -144,6 +145,7 @@ module brg_match
           crystal: event_centre.crystal,
           layer: event_centre.layer,
           energy: event_centre.energy,
+          partial: event_centre.partial,
           skew: ram_rdata
       };
       bound_old <= bound_old_next;
@@ -376,6 +378,9 @@ module brg_match
   logic    [LOCAL_XTAL_W-1:0] xtal_low_stage;
   logic                       layer_low_stage;
   logic    [    ENERGY_W-1:0] energy_low_stage;
+  logic                       partial_low_stage;
+  logic                       partial_high_stage;
+  logic                       partial_q;
   logic    [         LOW_W:0] low_diff;
   logic                       single_high;
   logic    [       LOW_W-1:0] ts_low;
@@ -395,6 +400,7 @@ module brg_match
       xtal_low_stage   <= {join_record.block, join_record.crystal};
       layer_low_stage  <= join_record.layer;
       energy_low_stage <= join_record.energy;
+      partial_low_stage <= join_record.partial;
     end
   end
 
@@ -411,6 +417,7 @@ module brg_match
       xtal_high_stage   <= xtal_low_stage;
       layer_high_stage  <= layer_low_stage;
       energy_high_stage <= energy_low_stage;
+      partial_high_stage <= partial_low_stage;
     end
   end
 
@@ -420,6 +427,7 @@ module brg_match
       single_q.crystal <= {cfg.sector_id, xtal_high_stage};
       single_q.layer   <= layer_high_stage;
       single_q.energy  <= energy_high_stage;
+      partial_q        <= partial_high_stage;
     end
   end
 
@@ -433,6 +441,7 @@ module brg_match
 
   assign singles.valid = single_valid_q;
   assign singles.data  = single_q;
+  assign singles.partial = partial_q;
   assign inc_singles   = cnt_inc_t'(single_valid_q);
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,9 @@ module brg_sort
            brg_beat_if.src   sorted,
     output cnt_inc_t         inc_sort_late,
     output cnt_inc_t         inc_sort_early,
+    // scatter recovery outcomes (section 8.7.1)
+    output cnt_inc_t         inc_ics_recovered,
+    output cnt_inc_t         inc_ics_unpaired,
     output logic             idle
 );
 

@@ -108,6 +108,8 @@ module brg_top
   cnt_inc_t inc_singles;
   cnt_inc_t inc_sort_late;
   cnt_inc_t inc_sort_early;
+  cnt_inc_t inc_ics_recovered;
+  cnt_inc_t inc_ics_unpaired;
   cnt_inc_t inc_export_singles;
   cnt_inc_t inc_export_drop;
   cnt_inc_t inc_local_ovf;
@@ -171,6 +173,8 @@ module brg_top
     cnt_inc[CNT_GATE_TAGS]         = inc_gate_tags;
     cnt_inc[CNT_SNAPSHOTS]         = inc_snapshots;
     cnt_inc[CNT_DELAY_FLUSH]       = inc_delay_flush;
+    cnt_inc[CNT_ICS_RECOVERED]     = inc_ics_recovered;
+    cnt_inc[CNT_ICS_UNPAIRED]      = inc_ics_unpaired;
   end
 
   // ---------------------------------------------------------------------------
@@ -289,6 +293,8 @@ module brg_top
     .sorted         (sorted_link.src),
     .inc_sort_late  (inc_sort_late),
     .inc_sort_early (inc_sort_early),
+    .inc_ics_recovered (inc_ics_recovered),
+    .inc_ics_unpaired  (inc_ics_unpaired),
     .idle           (unit_idle[U_SORT])
   );
 
