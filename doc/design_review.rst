@@ -370,9 +370,10 @@ the tests that show the guard at the top level.
 The amendment for depth of interaction and inter-crystal scatter recovery was
 worked through in the same way before its design started. A first draft placed
 the recovery in a new unit between the sorter and the exchange, and findings
-L1, L2 and L5 moved it into the sorter's release. Those findings and L3
-concern scatter recovery, which is not yet built, and they join this table
-with it. Finding L4 concerns depth of interaction and is listed below.
+L1, L2 and L5 moved it into the sorter's release. Findings L1, L2, L3 and L5
+concern scatter recovery and L4 concerns depth of interaction. The review of
+the later work numbered them S1 to S5, and they are renamed here because S1 to
+S6 are taken in section 1. They are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +384,52 @@ with it. Finding L4 concerns depth of interaction and is listed below.
      - Severity
      - Fix
      - Covered by
+   * - L1
+     - A train of unpaired partials from one block, one every 200 clocks
+       and nothing else: with a recovery stage behind the sorter, every
+       partial restarts the sorter's watermark interval and is then
+       dropped, so neither the export nor the local merge sees a beat while
+       the train lasts. Coincidences stop and the peers may mark the sector
+       stale.
+     - high
+     - Every release puts one beat out. A dropped partial is replaced by a
+       watermark at its time when that is later than the last beat, and the
+       watermark interval restarts only when a beat leaves.
+     - top_ics_unpaired_train (export beat spacing against WM_INTERVAL,
+       coincidence latency within 8 us), the sorter checker's output order
+       assertion
+   * - L2
+     - ICS_WINDOW = 1 with the opener at 1000.5 periods and the partner at
+       1000.6: a close timer armed at the window end plus SORT_LATENCY fires
+       before the partner leaves the sorter, so no pair is ever recovered at
+       that setting.
+     - high
+     - The join is made at the sorter's release between the two oldest
+       entries, with no timer. SORT_LATENCY must exceed the latency to the
+       sorter by ICS_WINDOW periods, so the partner is in the buffer when
+       the opener is released.
+     - top_ics_windows (every ICS_WINDOW from 1 to 4, equal times, the
+       window end, both members due in one clock), top_ics_rated_load, the
+       join proof in formal/brg_sort.sby
+   * - L3
+     - ICS_EN cleared while running with partials in the sorter: a stage
+       that passes beats through while the enable is clear lets them leave
+       as singles below E_LOW, which are exported and paired, and a held
+       opener gets no outcome.
+     - medium
+     - The sorter treats each entry by its partial flag whatever ICS_EN
+       says. ICS_EN acts only on the marking in brg_energy.
+     - top_ics_enable_clear (no single below E_LOW on the export or in list
+       mode, every partial recovered or unpaired, the counts balance)
+   * - L5
+     - A recovery stage in the stream loads its stage register on every idle
+       watermark, even with recovery off, against the rule that a later
+       feature adds no register that loads at idle.
+     - low
+     - No stage is added. The pair check in the sorter is reloaded only in
+       the clock after the two oldest entries change.
+     - top_ics_idle_gate (the sorter's gate-enable count in the idle run is
+       the same with ICS_EN set and clear)
    * - L4
      - The layer format was first given as "bit 8 of each energy field",
        which does not exist in an 8-bit field, so the model and the RTL
