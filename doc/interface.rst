@@ -900,7 +900,8 @@ SORT_LATENCY, the oldest entry is due when its time is at or below
 ``(now - L) << 12``, and it is released one or two clocks after the first
 clock in which it is due. When the buffer holds 32 entries and a single
 arrives, the oldest of the held entries and the new one is released in that
-clock and counted (SORT_EARLY) unless it was due anyway.
+clock and counted (SORT_EARLY) unless it had been due for two clocks, when its
+own release would have come in that clock anyway.
 
 A single older than the last beat the sorter has emitted, including a beat
 emitted in the same clock, is late, dropped and counted (SORT_LATE). A single
@@ -909,8 +910,12 @@ equal to the last beat is not late.
 When no beat has left for WM_INTERVAL clocks, the sorter emits the watermark
 ``max(last, min((now - L) << 12, oldest held))``, or without a valid last beat
 ``min((now - L) << 12, oldest held)``, but only when it is later than the last
-beat. The oldest held term is omitted when the buffer is empty. Reset and a
-time load clear the last beat.
+beat. Otherwise none is sent and the count starts again. The oldest held term
+is omitted when the buffer is empty. The watermark leaves two clocks after the
+count runs out, also when a single has left in between. Reset and a time load
+clear the last beat, and a time load starts the count. While RUN is clear
+after a time load no watermark is sent, and the count runs on from the load
+when RUN rises.
 
 While RUN is clear, watermarks go on until one has passed the time of the last
 released single by 1056 periods (``(2^10 + 32) << 12``), and then the sorter
@@ -967,8 +972,10 @@ the first clock in which it is due, and one clock later for each further change
 of the two oldest entries while it waits. A head that is a single never waits.
 Nothing in the join loads while the buffer is empty.
 
-A release forced by a full buffer (SORT_EARLY) cannot wait. In two cases of it
-the pair check is not ready, and the partial that leaves is dropped as
+In a release forced by a full buffer (SORT_EARLY) the candidate is the entry
+behind the opener among the entries held before that clock. The arriving single
+is never the candidate, even when its time lies between them. Such a release
+cannot wait, and in two cases of it the pair check is not ready, and the partial that leaves is dropped as
 unpaired (ICS_UNPAIRED) with the watermark rule above: when the arriving single
 is older than every held entry and is itself a partial, and when the held head
 is a partial whose two oldest entries changed in the previous clock, which
@@ -979,9 +986,9 @@ it.
 The sorter treats each entry by its own flag, whatever ICS_EN says. ICS_EN
 acts only on the marking in brg_energy, so clearing it while running lets the
 partials already in flight end as recovered or unpaired, and no partial ever
-leaves as an ordinary single. ICS_E_LOW, ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH
-are read by the check when it is reloaded; software changes them only while
-RUN is clear.
+leaves as an ordinary single. ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH are read
+by the check when it is reloaded, and software changes them only while RUN is
+clear.
 
 A partner reaches the sorter before its opener is due when SORT_LATENCY
 exceeds the latency from trigger to sorter (section 10.3) by at least
