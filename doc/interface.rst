@@ -975,13 +975,13 @@ Nothing in the join loads while the buffer is empty.
 In a release forced by a full buffer (SORT_EARLY) the candidate is the entry
 behind the opener among the entries held before that clock. The arriving single
 is never the candidate, even when its time lies between them. Such a release
-cannot wait, and in two cases of it the pair check is not ready, and the partial that leaves is dropped as
-unpaired (ICS_UNPAIRED) with the watermark rule above: when the arriving single
-is older than every held entry and is itself a partial, and when the held head
-is a partial whose two oldest entries changed in the previous clock, which
-needs singles arriving on consecutive clocks at a full buffer. A full buffer
-is an overload that SORT_EARLY counts, and the recovery makes no promise under
-it.
+cannot wait. In two cases of it the pair check is not ready, and the partial
+that leaves is dropped as unpaired (ICS_UNPAIRED) with the watermark rule
+above: when the arriving single is older than every held entry and is itself a
+partial, and when the held head is a partial whose two oldest entries changed
+in the previous clock, which needs singles arriving on consecutive clocks at a
+full buffer. A full buffer is an overload that SORT_EARLY counts, and the
+recovery makes no promise under it.
 
 The sorter treats each entry by its own flag, whatever ICS_EN says. ICS_EN
 acts only on the marking in brg_energy, so clearing it while running lets the
