@@ -937,8 +937,10 @@ never leaves it: no link beat, merged beat or list-mode word carries it.
 Every entry of the sorter is a single or a partial. The rule below is applied
 in each clock in which the sorter releases an entry that is a partial, whether
 it is due or released early from a full buffer. Call that entry the opener,
-at time ``t1`` with energy ``E1``, and the entry after it in the buffer the
-candidate, at ``t2`` with ``E2``. The two are joined when all of these hold:
+at time ``t1`` with energy ``E1``, and the entry behind it among the entries
+held at the start of the release clock the candidate, at ``t2`` with ``E2``. A
+single arriving in that clock is never the candidate, even when its time lies
+between them. The two are joined when all of these hold:
 
 * the candidate exists and is a partial,
 * their blocks (crystal address bits [10:8]) are adjacent in ICS_ADJ
@@ -960,7 +962,9 @@ they can, and the third is then the opener of its own release.
 Every release puts one beat out, so partials never silence the stream. A
 dropped opener is replaced by a watermark at ``t1`` when ``t1`` is later than
 the last beat or there is no valid last beat, and otherwise by no beat. The
-WM_INTERVAL count restarts whenever a beat leaves, as before. A recovered
+WM_INTERVAL count restarts whenever a beat leaves, as before. A watermark that
+falls due in a clock with a release is not sent, also when that release is a
+partial dropped without a beat. A recovered
 single leaves at ``t1``, which is at or after the last beat, so the output
 stays in order.
 
@@ -972,10 +976,7 @@ the first clock in which it is due, and one clock later for each further change
 of the two oldest entries while it waits. A head that is a single never waits.
 Nothing in the join loads while the buffer is empty.
 
-In a release forced by a full buffer (SORT_EARLY) the candidate is the entry
-behind the opener among the entries held before that clock. The arriving single
-is never the candidate, even when its time lies between them. Such a release
-cannot wait. In two cases of it the pair check is not ready, and the partial
+A release forced by a full buffer (SORT_EARLY) cannot wait. In two cases of it the pair check is not ready, and the partial
 that leaves is dropped as unpaired (ICS_UNPAIRED) with the watermark rule
 above: when the arriving single is older than every held entry and is itself a
 partial, and when the held head is a partial whose two oldest entries changed
@@ -993,8 +994,9 @@ clear.
 A partner reaches the sorter before its opener is due when SORT_LATENCY
 exceeds the latency from trigger to sorter (section 10.3) by at least
 ICS_WINDOW periods, which is the rule for running with ICS_EN set. A partner
-that arrives after its opener was released is not late, because it is not
-older than the opener's beat, and it becomes an opener of its own.
+that arrives after its opener was released is handled as any other entry: it
+is late when it is older than the last beat, and otherwise it becomes an
+opener of its own.
 
 Reset clears the sorter, and partials in it end with no count, as do all
 counters. A time-base load is accepted only while STATUS.IDLE is set, when the
