@@ -18,9 +18,10 @@ module brg_xchg_tb;
   brg_beat_if    sorted_link ();
   brg_merge_if   merged_link ();
 
-  assign single_link.valid = tb.single_valid;
-  assign single_link.data  = tb.single_data;
+  assign single_link.valid   = tb.single_valid;
+  assign single_link.data    = tb.single_data;
   assign single_link.partial = 1'b0;
+
   assign tb.sorted_valid   = sorted_link.valid;
   assign tb.sorted_data    = sorted_link.data;
   assign tb.merged_valid   = merged_link.valid;
