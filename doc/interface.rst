@@ -995,8 +995,8 @@ A partner reaches the sorter before its opener is due when SORT_LATENCY
 exceeds, by at least ICS_WINDOW periods, the time from a single's timestamp to
 its arrival at the sorter. That time is the latency of section 10.3 plus
 MATCH_OFFSET, MATCH_TOL and the largest SKEW, since the timestamp is the hit
-the hit's time, and keeping within it is the rule for running with ICS_EN set. A partner
-that arrives after its opener was released is handled as any other entry: it
+time less SKEW. Keeping within it is the rule for running with ICS_EN set. A
+partner that arrives after its opener was released is handled as any other entry: it
 is late when it is older than the last beat, and otherwise it becomes an
 opener of its own.
 
