@@ -806,7 +806,7 @@ record leaves the unit 11 clocks after it enters.
 ``E = min((S * GAIN[layer * 2048 + block * 256 + crystal]) >> 14, 65535)``.
 An ok event
 passes when ``E_LOW <= E <= E_HIGH``. While CTRL.ICS_EN is set, an ok event
-with ``ICS_E_LOW <= E < E_LOW`` passes as well, marked as a partial (section
+with ``ICS_E_LOW <= E < E_LOW`` and ``E <= E_HIGH`` passes as well, marked as a partial (section
 8.7.1). Every other ok event becomes an energy-reject record (ENERGY_REJECT),
 including ``E < ICS_E_LOW`` and ``E > E_HIGH``. ICS_EN is sampled in the clock
 in which the record's energy is classified, so a change acts on the records
@@ -959,7 +959,8 @@ candidate is never joined with the entry before the opener. Three partials in
 a row are therefore decided pairwise from the oldest: the first two join if
 they can, and the third is then the opener of its own release.
 
-Every release puts one beat out, so partials never silence the stream. A
+Every release puts a beat out unless the stream already stands at the released
+time, so partials never silence the stream. A
 dropped opener is replaced by a watermark at ``t1`` when ``t1`` is later than
 the last beat or there is no valid last beat, and otherwise by no beat. The
 WM_INTERVAL count restarts whenever a beat leaves, as before. A watermark that
@@ -988,8 +989,8 @@ The sorter treats each entry by its own flag, whatever ICS_EN says. ICS_EN
 acts only on the marking in brg_energy, so clearing it while running lets the
 partials already in flight end as recovered or unpaired, and no partial ever
 leaves as an ordinary single. ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH are read
-by the check when it is reloaded, and software changes them only while RUN is
-clear.
+by the check when it is reloaded, and software changes them only while
+STATUS.IDLE is set.
 
 A partner reaches the sorter before its opener is due when SORT_LATENCY
 exceeds, by at least ICS_WINDOW periods, the time from a single's timestamp to
