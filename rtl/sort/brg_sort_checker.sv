@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_sort_checker.sv : order and occupancy checks for brg_sort
+// brg_sort_checker.sv : order, occupancy and recovery checks for brg_sort
 // =============================================================================
 
 module brg_sort_checker
@@ -22,7 +22,18 @@ module brg_sort_checker
     input logic              next_valid,
     input single_t           next_single,
     input single_t           in_single,
-    input single_t           entry      [DEPTH]
+    input single_t           entry      [DEPTH],
+    input cfg_t              cfg,
+    input logic              in_partial,
+    input logic  [DEPTH-1:0] entry_partial,
+    input logic  [DEPTH-1:0] entry_due,
+    input logic              passthrough,
+    input logic              head_changed,
+    input logic              check_valid,
+    input logic              join_now,
+    input logic              drop,
+    input cnt_inc_t          inc_ics_recovered,
+    input cnt_inc_t          inc_ics_unpaired
 );
 
   default clocking cb @(posedge clk);
@@ -94,11 +105,198 @@ module brg_sort_checker
   else $error("release threshold valid in the clock after a time load");
 
   // ---------------------------------------------------------------------------
+  // Scatter recovery reference
+  // ---------------------------------------------------------------------------
+  // The pair rule is worked out here from the two oldest entries, apart from
+  // the registered check in the sorter. The limits are those of the clock in
+  // which the sorter reloads its check, because software may change them
+  // while RUN is clear and partials drain.
+  logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] check_adj;
+  logic [ICS_WINDOW_W-1:0]               check_window;
+  logic [ENERGY_W-1:0]                   check_e_low;
+  logic [ENERGY_W-1:0]                   check_e_high;
+  logic [BLOCK_W-1:0] opener_block;
+  logic [BLOCK_W-1:0] candidate_block;
+  time_t              pair_gap;
+  logic [ENERGY_W:0]  pair_sum;
+  logic               partner;
+  logic               opener_partial;
+  time_t              opener_ts;
+  logic               ref_last_valid;
+  time_t              ref_last;
+  logic               drop_after_last;
+  single_t            joined;
+  logic               out_joined;
+  logic               out_dropped;
+  logic               after_load;
+
+  assign opener_block    = entry[0].crystal[LOCAL_XTAL_W-1:XTAL_W];
+  assign candidate_block = entry[1].crystal[LOCAL_XTAL_W-1:XTAL_W];
+  assign pair_gap        = entry[1].ts - entry[0].ts;
+  assign pair_sum        = (ENERGY_W + 1)'(entry[0].energy) + (ENERGY_W + 1)'(entry[1].energy);
+
+  always_ff @(posedge clk) begin
+    if (head_changed) begin
+      check_adj    <= cfg.ics_adj;
+      check_window <= cfg.ics_window;
+      check_e_low  <= cfg.e_low;
+      check_e_high <= cfg.e_high;
+    end
+  end
+
+  assign partner = entry_valid[1] && entry_partial[1] && opener_block != candidate_block
+      && (check_adj[opener_block][candidate_block] || check_adj[candidate_block][opener_block])
+      && pair_gap <= (time_t'(check_window) << FRAC_W)
+      && pair_sum >= (ENERGY_W + 1)'(check_e_low) && pair_sum <= (ENERGY_W + 1)'(check_e_high);
+
+  assign opener_partial = release_now && (passthrough ? in_partial : entry_partial[0]);
+  assign opener_ts      = passthrough ? in_single.ts : entry[0].ts;
+
+  // the beat leaving in this clock is already part of the sorter's last beat
+  assign ref_last_valid  = last_seen_valid || out_valid;
+  assign ref_last        = out_valid ? out_beat.single.ts : last_seen;
+  assign drop_after_last = !ref_last_valid || time_lt(ref_last, opener_ts);
+
+  always_comb begin
+    joined        = entry[0];
+    joined.energy = pair_sum[ENERGY_W-1:0];
+    if (entry[1].energy > entry[0].energy) begin
+      joined.crystal = entry[1].crystal;
+      joined.layer   = entry[1].layer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_joined  <= 1'b0;
+      out_dropped <= 1'b0;
+      after_load  <= 1'b0;
+    end else begin
+      out_joined  <= join_now;
+      out_dropped <= drop;
+      after_load  <= time_load;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scatter recovery outcomes
+  // ---------------------------------------------------------------------------
+  a_ics_join_pair :
+  assert property (join_now |-> release_now && !passthrough && entry_valid[0] && entry_partial[0]
+                   && check_valid && partner)
+  else $error("sorter joined entries that are not a recovery pair");
+
+  a_ics_join_when_partner :
+  assert property (release_now && !passthrough && entry_valid[0] && entry_partial[0] && check_valid
+                   && partner |-> join_now)
+  else $error("partial opener with a partner in the window was not joined");
+
+  a_ics_join_output :
+  assert property (join_now |=> out_valid && !out_beat.wm && out_beat.single == $past(joined))
+  else $error("recovered single differs from its pair");
+
+  a_ics_partial_not_single :
+  assert property (opener_partial && !join_now |=> !out_valid || out_beat.wm)
+  else $error("a partial left the sorter as a single");
+
+  a_ics_drop_beat :
+  assert property (drop |=> out_valid == $past(drop_after_last)
+                   && (!out_valid || (out_beat.wm && out_beat.single.ts == $past(opener_ts))))
+  else $error("unpaired partial left the wrong beat");
+
+  a_ics_drop_is_partial :
+  assert property (drop |-> opener_partial)
+  else $error("unpaired count without a partial release");
+
+  a_ics_partial_waits :
+  assert property (entry_valid[0] && entry_partial[0] && !check_valid
+                   && !(in_valid && entry_valid[DEPTH-1]) |-> !release_now)
+  else $error("partial head released before its check was valid");
+
+  a_ics_single_head_due :
+  assert property (entry_valid[0] && entry_due[0] && !entry_partial[0] |-> release_now)
+  else $error("due single held at the head");
+
+  a_ics_counts :
+  assert property (inc_ics_recovered == cnt_inc_t'(out_joined)
+                   && inc_ics_unpaired == cnt_inc_t'(out_dropped))
+  else $error("recovery counts differ from the outcomes");
+
+  // Every partial that enters is late, a member of a recovered single,
+  // unpaired or still held. Partials held at a time load end uncounted, as at
+  // a reset, so the books restart after it.
+  logic [15:0] partials_in;
+  logic [15:0] partials_late;
+  logic [15:0] partials_joined;
+  logic [15:0] partials_unpaired;
+  logic [15:0] partials_held;
+
+  always_comb begin
+    partials_held = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      partials_held += 16'(entry_valid[i] && entry_partial[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      partials_in       <= '0;
+      partials_late     <= '0;
+      partials_joined   <= '0;
+      partials_unpaired <= '0;
+    end else begin
+      partials_in       <= partials_in + 16'(in_valid && in_partial);
+      partials_late     <= partials_late + 16'(in_valid && in_partial && late);
+      if (!after_load) begin
+        partials_joined   <= partials_joined + 16'(inc_ics_recovered) * 16'd2;
+        partials_unpaired <= partials_unpaired + 16'(inc_ics_unpaired);
+      end
+    end
+  end
+
+  a_ics_partial_outcome :
+  assert property (!after_load |-> partials_in == partials_late + partials_held
+                   + partials_joined + 16'(inc_ics_recovered) * 16'd2
+                   + partials_unpaired + 16'(inc_ics_unpaired))
+  else $error("partials in %0d, late %0d, joined %0d, unpaired %0d, held %0d", partials_in,
+              partials_late, partials_joined + 16'(inc_ics_recovered) * 16'd2,
+              partials_unpaired + 16'(inc_ics_unpaired), partials_held);
+
+  // ---------------------------------------------------------------------------
+  // Scatter recovery cases
+  // ---------------------------------------------------------------------------
+  c_ics_join_equal_time :
+  cover property (join_now && entry[0].ts == entry[1].ts);
+
+  c_ics_join_window_end :
+  cover property (join_now && pair_gap == (time_t'(check_window) << FRAC_W));
+
+  c_ics_join_both_due :
+  cover property (join_now && entry_due[0] && entry_due[1]);
+
+  c_ics_join_new_head :
+  cover property (join_now && insert && time_lt(in_single.ts, entry[1].ts));
+
+  c_ics_unpaired_watermark :
+  cover property (drop && drop_after_last);
+
+  c_ics_unpaired_silent :
+  cover property (drop && !drop_after_last);
+
+  c_ics_wait_reload :
+  cover property (entry_valid[0] && entry_partial[0] && entry_due[0] && !check_valid && !release_now);
+
+  c_ics_early_partial :
+  cover property (early && opener_partial);
+
+  // ---------------------------------------------------------------------------
   // Tracked single
   // ---------------------------------------------------------------------------
-  // A single is tracked from the input register until it leaves as a beat or
-  // as late. Only a single with no identical copy held is picked, and tracking
-  // stops when an identical single arrives, because copies cannot be told apart.
+  // A single is tracked from the input register until it leaves as a beat, as
+  // late, joined or unpaired. Only a single with no identical copy held is
+  // picked, and tracking stops when an identical single arrives, because
+  // copies cannot be told apart. A recovered single on the output is not a
+  // copy of either member.
   logic       tracked_held;
   logic       tracked_gone;
   single_t    tracked;
@@ -107,11 +305,12 @@ module brg_sort_checker
   logic [5:0] input_copies;
   logic       tracked_late;
   logic       tracked_out;
+  logic       tracked_taken;
+  logic       in_taken;
   logic       pick;
 
   always_comb begin
-    tracked_copies = 6'(in_valid && in_single == tracked)
-        + 6'(out_valid && !out_beat.wm && out_beat.single == tracked);
+    tracked_copies = 6'(in_valid && in_single == tracked) + 6'(tracked_out);
     input_copies = 6'(in_valid) + 6'(out_valid && !out_beat.wm && out_beat.single == in_single);
     for (int i = 0; i < DEPTH; i++) begin
       tracked_copies += 6'(entry_valid[i] && entry[i] == tracked);
@@ -119,8 +318,12 @@ module brg_sort_checker
     end
   end
 
-  assign tracked_late = in_valid && in_single == tracked && late;
-  assign tracked_out  = out_valid && !out_beat.wm && out_beat.single == tracked;
+  assign tracked_late  = in_valid && in_single == tracked && late;
+  assign tracked_out   = out_valid && !out_beat.wm && !out_joined && out_beat.single == tracked;
+  assign in_taken      = drop && passthrough;
+  assign tracked_taken = (in_taken && in_single == tracked)
+      || (drop && !passthrough && entry[0] == tracked)
+      || (join_now && (entry[0] == tracked || entry[1] == tracked));
   assign pick = in_valid && !tracked_held && pick_phase == '0 && input_copies == 6'd1
       && !(next_valid && next_single == in_single);
 
@@ -136,9 +339,9 @@ module brg_sort_checker
         tracked_gone <= 1'b0;
       end else if (pick) begin
         tracked      <= in_single;
-        tracked_held <= !late;
-        tracked_gone <= late;
-      end else if (tracked_held && (tracked_late || tracked_out)) begin
+        tracked_held <= !late && !in_taken;
+        tracked_gone <= late || in_taken;
+      end else if (tracked_held && (tracked_late || tracked_out || tracked_taken)) begin
         tracked_held <= 1'b0;
         tracked_gone <= 1'b1;
       end
@@ -170,5 +373,16 @@ bind brg_sort brg_sort_checker #(
     .next_valid        (singles.valid),
     .next_single       (singles.data),
     .in_single         (in_single),
-    .entry             (entry)
+    .entry             (entry),
+    .cfg               (cfg),
+    .in_partial        (in_partial),
+    .entry_partial     (entry_partial),
+    .entry_due         (entry_due),
+    .passthrough       (passthrough),
+    .head_changed      (head_changed),
+    .check_valid       (check_valid),
+    .join_now          (join_now),
+    .drop              (drop),
+    .inc_ics_recovered (inc_ics_recovered),
+    .inc_ics_unpaired  (inc_ics_unpaired)
 );

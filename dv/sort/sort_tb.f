@@ -1,0 +1,1 @@
+dv/sort/tb_sort.sv
