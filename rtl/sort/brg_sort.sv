@@ -171,7 +171,7 @@ module brg_sort
   assign passthrough = release_full && after_new[0];
   assign insert = in_valid && !late && !passthrough;
   assign shift_down = release_now && !passthrough;
-  assign head_write = shift_down || (insert && place[1]);
+  assign head_write = shift_down || (insert && (place[0] || place[1]));
   assign early = release_now && !(passthrough ? in_due : entry_due[0]);
 
   // ---------------------------------------------------------------------------

@@ -30,6 +30,7 @@ module brg_sort_checker
     input logic              passthrough,
     input logic              head_changed,
     input logic              check_valid,
+    input logic              pair_join,
     input logic              join_now,
     input logic              drop,
     input cnt_inc_t          inc_ics_recovered,
@@ -181,6 +182,11 @@ module brg_sort_checker
   // ---------------------------------------------------------------------------
   // Scatter recovery outcomes
   // ---------------------------------------------------------------------------
+  a_ics_check_holds :
+  assert property (check_valid ? entry_valid[0] && pair_join == (entry_partial[0] && partner)
+                   : !pair_join)
+  else $error("valid pair check differs from the two oldest entries");
+
   a_ics_join_pair :
   assert property (join_now |-> release_now && !passthrough && entry_valid[0] && entry_partial[0]
                    && check_valid && partner)
@@ -381,6 +387,7 @@ bind brg_sort brg_sort_checker #(
     .passthrough       (passthrough),
     .head_changed      (head_changed),
     .check_valid       (check_valid),
+    .pair_join         (pair_join),
     .join_now          (join_now),
     .drop              (drop),
     .inc_ics_recovered (inc_ics_recovered),
