@@ -63,8 +63,8 @@ module brg_sort
   logic                head_changed;
   logic                check_valid;
   logic                pair_join;
-  logic [ENERGY_W-1:0] joined_energy;
-  logic [CRYSTAL_W-1:0] joined_crystal;
+  logic    [ENERGY_W-1:0] joined_energy;
+  logic    [CRYSTAL_W-1:0] joined_crystal;
   logic                joined_layer;
 
   time_t               last_time;
