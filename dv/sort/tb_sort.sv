@@ -140,12 +140,12 @@ module tb_sort;
   // one single or partial in the next clock
   task automatic send(input time_t ts, input logic [CRYSTAL_W-1:0] crystal,
                       input logic [ENERGY_W-1:0] energy, input logic partial);
-    singles.valid                = 1'b1;
-    singles.partial              = partial;
-    singles.data.ts              = ts;
-    singles.data.crystal         = crystal;
-    singles.data.layer           = 1'b0;
-    singles.data.energy          = energy;
+    singles.valid        = 1'b1;
+    singles.partial      = partial;
+    singles.data.ts      = ts;
+    singles.data.crystal = crystal;
+    singles.data.layer   = 1'b0;
+    singles.data.energy  = energy;
     if (partial) sent_partials++;
     else sent_singles++;
     @(negedge clk);
@@ -155,15 +155,15 @@ module tb_sort;
 
   task automatic start(input int latency, input int window, input int interval = 16'hFFFF);
     @(negedge clk);
-    rst_n                = 1'b0;
-    cfg                  = '0;
-    cfg.run              = 1'b1;
-    cfg.ics_enable       = 1'b1;
-    cfg.sort_latency     = 16'(latency);
-    cfg.wm_interval      = 16'(interval);
-    cfg.ics_window       = ICS_WINDOW_W'(window);
-    cfg.e_low            = E_LOW;
-    cfg.e_high           = E_HIGH;
+    rst_n            = 1'b0;
+    cfg              = '0;
+    cfg.run          = 1'b1;
+    cfg.ics_enable   = 1'b1;
+    cfg.sort_latency = 16'(latency);
+    cfg.wm_interval  = 16'(interval);
+    cfg.ics_window   = ICS_WINDOW_W'(window);
+    cfg.e_low        = E_LOW;
+    cfg.e_high       = E_HIGH;
     // blocks in a row, each adjacent to the next, named from the lower row
     for (int b = 0; b < NUM_BLOCKS - 1; b++) cfg.ics_adj[b][b+1] = 1'b1;
     singles.valid   = 1'b0;
@@ -473,12 +473,12 @@ module tb_sort;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n          = 1'b0;
-    errors         = 0;
-    cycle          = 0;
-    now            = '1 - coarse_t'(3000);
-    cfg            = '0;
-    cmd            = '0;
+    rst_n           = 1'b0;
+    errors          = 0;
+    cycle           = 0;
+    now             = '1 - coarse_t'(3000);
+    cfg             = '0;
+    cmd             = '0;
     singles.valid   = 1'b0;
     singles.partial = 1'b0;
     singles.data    = '0;
