@@ -361,6 +361,25 @@ module tb_sort;
       expected.push_back(single_beat(t + 256 * (16 - i), crystal_of(5, i), 16'd450));
     end
     finish("head_waits", 0, 1, 0);
+
+    // RUN clear: held partials are still joined or dropped by the rule
+    start(16, 1);
+    t = at(now + 2, 0);
+    send(t, crystal_of(0, 3), 16'd220, 1'b1);
+    send(t + 4096, crystal_of(1, 3), 16'd230, 1'b1);
+    send(t + 3 * 4096, crystal_of(1, 4), 16'd230, 1'b1);
+    cfg.run = 1'b0;
+    expected.push_back(single_beat(t, crystal_of(1, 3), 16'd450));
+    expected.push_back(mark(t + 3 * 4096));
+    finish("run_clear", 1, 1, 0);
+
+    // a reset drops held partials with no count
+    start(16, 1);
+    t = at(now + 2, 0);
+    send(t, crystal_of(0, 3), 16'd220, 1'b1);
+    send(t + 4096, crystal_of(1, 3), 16'd230, 1'b1);
+    start(16, 1);
+    finish("reset_held", 0, 0, 0);
   endtask
 
   // ---------------------------------------------------------------------------
