@@ -46,6 +46,7 @@ package brg_model_pkg;
     int              layer;
     bit              sum_zero;
     int              energy;
+    bit              partial;
     m_event_t        event_rec;
   } m_anger_t;
 
@@ -66,6 +67,9 @@ package brg_model_pkg;
     bit              layer;
     int              trig_id;
     longint unsigned trig_coarse;
+    bit              partial;
+    bit              recovered;
+    int              partner_id;
   } m_single_t;
 
   typedef struct {
@@ -151,6 +155,10 @@ package brg_model_pkg;
     bit     cd_mode;
     int     cd_block;
     int     cd_log2;
+    bit     ics_enable;
+    int     ics_e_low;
+    int     ics_window;
+    bit [63:0] ics_adj;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -209,6 +217,20 @@ package brg_model_pkg;
       cd_mode  = 0;
       cd_block = 0;
       cd_log2  = int'(RST_CD_LOG2);
+      ics_enable = 0;
+      ics_e_low  = 0;
+      ics_window = int'(RST_ICS_WINDOW);
+      ics_adj    = '0;
+    endfunction
+
+    // ICS_ADJ as its symmetric closure, diagonal ignored; row r in bits [8r+7:8r]
+    function bit adjacent(int a, int b);
+      if (a == b) return 0;
+      return ics_adj[8*a+b] || ics_adj[8*b+a];
+    endfunction
+
+    function bit partial_band(int energy);
+      return ics_enable && energy >= ics_e_low && energy < e_low;
     endfunction
 
     // CD_LOG2 as the TDC uses it
@@ -313,6 +335,7 @@ package brg_model_pkg;
       cd_mode           = ctrl[CTRL_CD_MODE];
       delayed_enable    = ctrl[CTRL_DELAYED_EN];
       lm_doi            = ctrl[CTRL_LM_DOI];
+      ics_enable        = ctrl[CTRL_ICS_EN];
     endfunction
 
     // layered crystal index of the GAIN and SKEW tables
@@ -936,7 +959,7 @@ package brg_model_pkg;
 
     function void build_map();
       add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
-      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_03FF, 32'h0000_0000);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_07FF, 32'h0000_0000);
       add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
       add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
       add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
@@ -970,7 +993,10 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0102);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0103);
+      add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
+      add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
+      add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("TRIG_THRESH",   'h00A0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_00C8);
       add("REARM_THRESH",  'h00C0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0064);
       add("IMPORT_CFG",    'h00E0, 8,  ACCESS_RW,    32'h0000_00F3, 32'h0000_0000);
@@ -1111,6 +1137,7 @@ package brg_model_pkg;
       c.gate_rise         = ctrl[7];
       c.gate_fall         = ctrl[8];
       c.lm_doi            = ctrl[9];
+      c.ics_enable        = ctrl[10];
       c.sector_id         = reg_value("SECTOR_ID")[3:0];
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];
@@ -1123,6 +1150,7 @@ package brg_model_pkg;
       c.pileup_len    = reg_value("PILEUP_LEN")[7:0];
       c.e_low         = reg_value("E_LOW")[15:0];
       c.e_high        = reg_value("E_HIGH")[15:0];
+      c.ics_e_low     = reg_value("ICS_E_LOW")[15:0];
       c.flood_block   = reg_value("FLOOD_BLOCK")[2:0];
       c.spec_shift    = reg_value("SPEC_SHIFT")[3:0];
       for (int i = 0; i < SPEC_SELECTS; i++) begin
@@ -1139,6 +1167,8 @@ package brg_model_pkg;
       c.sort_latency = reg_value("SORT_LATENCY")[15:0];
       c.wm_interval  = reg_value("WM_INTERVAL")[15:0];
       c.stale_limit  = reg_value("STALE_LIMIT")[15:0];
+      c.ics_window   = reg_value("ICS_WINDOW")[ICS_WINDOW_W-1:0];
+      c.ics_adj      = {reg_value("ICS_ADJ", 1), reg_value("ICS_ADJ", 0)};
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         entry               = reg_value("IMPORT_CFG", i);
         c.imports[i].enable = entry[0];
@@ -1411,6 +1441,7 @@ package brg_model_pkg;
       an.layer     = 0;
       an.sum_zero  = 0;
       an.energy    = 0;
+      an.partial   = 0;
       if (ev.status != EV_OK) return an;
 
       // ratios
@@ -1443,7 +1474,9 @@ package brg_model_pkg;
                GAIN_FRAC_W;
       if (energy > 65535) energy = 65535;
       an.energy = int'(energy);
-      if (energy < cfg.e_low || energy > cfg.e_high) begin
+      if (cfg.partial_band(an.energy)) begin
+        an.partial = 1;
+      end else if (energy < cfg.e_low || energy > cfg.e_high) begin
         an.status = EV_ENERGY;
         energy_reject++;
       end
@@ -1525,6 +1558,7 @@ package brg_model_pkg;
     int           tdc_orphan;
     int           adc_orphan;
     int           singles;
+    int           partials;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -1535,6 +1569,7 @@ package brg_model_pkg;
       tdc_orphan = 0;
       adc_orphan = 0;
       singles    = 0;
+      partials   = 0;
     endfunction
 
     // hits are pushed in arrival order; a full FIFO loses its oldest
@@ -1593,10 +1628,14 @@ package brg_model_pkg;
       single.owned   = 0;
       single.trig_id = an.event_rec.trig.id;
       single.trig_coarse = an.coarse;
+      single.partial     = an.partial;
+      single.recovered   = 0;
+      single.partner_id  = -1;
       last_hit = fifo[b][found];
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
       singles++;
+      if (an.partial) partials++;
       return 1;
     endfunction
 
@@ -2297,6 +2336,19 @@ package brg_model_pkg;
     int              delayed_fifo_flush;
     int              delayed_entered;
 
+    // scatter recovery at the sorter's release
+    int              ics_recovered;
+    int              ics_unpaired;
+    m_single_t       partials_q[$];
+    m_single_t       unpaired_q[$];
+    longint unsigned band_ready[$];
+
+    // Where the outcome depends on clock detail that the specification leaves to the
+    // design, the reasons are kept and the sorter output is not predicted. Events whose
+    // class (partial or energy reject) is open are counted in class_open.
+    string           unknown[$];
+    int              class_open;
+
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
       ingest   = new(cfg);
@@ -2332,6 +2384,13 @@ package brg_model_pkg;
       delay_flush        = 0;
       delayed_fifo_flush = 0;
       delayed_entered    = 0;
+      ics_recovered      = 0;
+      ics_unpaired       = 0;
+      class_open         = 0;
+      partials_q.delete();
+      unpaired_q.delete();
+      band_ready.delete();
+      unknown.delete();
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
       clear_spectra();
@@ -2349,7 +2408,8 @@ package brg_model_pkg;
     function void count_histograms(m_anger_t an);
       int bin;
       if (an.status != EV_OK && an.status != EV_ENERGY) return;
-      if (an.block == cfg.flood_block && (an.status == EV_OK || !cfg.flood_window_only)) begin
+      if (an.block == cfg.flood_block &&
+          ((an.status == EV_OK && !an.partial) || !cfg.flood_window_only)) begin
         if (flood[an.iy * 64 + an.ix] < 65535) flood[an.iy * 64 + an.ix]++;
       end
       foreach (cfg.spec_enable[i]) begin
@@ -2368,6 +2428,88 @@ package brg_model_pkg;
       an = anger.compute(ev);
       count_histograms(an);
       anger_q.push_back(an);
+      if ((an.status == EV_OK || an.status == EV_ENERGY) && an.energy >= cfg.ics_e_low &&
+          an.energy < cfg.e_low) begin
+        band_ready.push_back(ev.ready);
+      end
+    endfunction
+
+    // ---- scatter recovery -------------------------------------------------------
+    function void cannot_predict(string reason);
+      foreach (unknown[i]) if (unknown[i] == reason) return;
+      unknown.push_back(reason);
+    endfunction
+
+    function bit sorter_known();
+      return unknown.size() == 0;
+    endfunction
+
+    // The block classifies an event between the model's ready time and the sorter, at
+    // most about L clocks later, so an event in the partial band that was ready within
+    // that span before an ICS_EN write may take either class.
+    function void ics_enable_written(longint unsigned now);
+      int in_flight;
+      in_flight = 0;
+      while (band_ready.size() > 0 &&
+             coarse_diff(now, band_ready[0]) > longint'(cfg.sort_latency) + 64) begin
+        void'(band_ready.pop_front());
+      end
+      foreach (band_ready[i]) if (coarse_diff(now, band_ready[i]) >= 0) in_flight++;
+      if (in_flight == 0) return;
+      class_open += in_flight;
+      cannot_predict($sformatf("ICS_EN written at 0x%011h with %0d events of the partial band in flight",
+                               now, in_flight));
+    endfunction
+
+    function bit joinable(m_single_t opener, m_single_t candidate);
+      int sum;
+      sum = opener.energy + candidate.energy;
+      return candidate.partial && cfg.adjacent((opener.crystal >> 8) & 7, (candidate.crystal >> 8) & 7) &&
+             time_diff(candidate.ts, opener.ts) <= longint'(cfg.ics_window) * 4096 &&
+             sum >= cfg.e_low && sum <= cfg.e_high;
+    endfunction
+
+    // Partials leave the sorter in time order, each deciding with the entry after it:
+    // joined into one recovered single at the opener's time, or dropped as unpaired.
+    // This holds while every partner reaches the sorter before its opener is due.
+    function void join_partials();
+      m_single_t out[$];
+      m_single_t joined;
+      m_single_t other;
+      int i;
+      i = 0;
+      while (i < local_q.size()) begin
+        if (!local_q[i].partial) begin
+          out.push_back(local_q[i]);
+          i++;
+          continue;
+        end
+        partials_q.push_back(local_q[i]);
+        if (cfg.ics_window < 1 || cfg.ics_window > 4) begin
+          cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", cfg.ics_window));
+        end
+        if (i + 1 < local_q.size() && joinable(local_q[i], local_q[i+1])) begin
+          joined = local_q[i];
+          other  = local_q[i+1];
+          partials_q.push_back(other);
+          joined.energy     = joined.energy + other.energy;
+          if (other.energy > joined.energy - other.energy) begin
+            joined.crystal = other.crystal;
+            joined.layer   = other.layer;
+          end
+          joined.partial    = 0;
+          joined.recovered  = 1;
+          joined.partner_id = other.trig_id;
+          out.push_back(joined);
+          ics_recovered++;
+          i += 2;
+        end else begin
+          unpaired_q.push_back(local_q[i]);
+          ics_unpaired++;
+          i++;
+        end
+      end
+      local_q = out;
     endfunction
 
     // stimulus as the block accepts it
@@ -2543,6 +2685,7 @@ package brg_model_pkg;
       m_single_t stream[$];
       join_all(end_now);
       sort_stable(local_q);
+      join_partials();
       merged(stream, 0);
       foreach (stream[i]) prompt.accept(stream[i]);
       prompt.close_group();

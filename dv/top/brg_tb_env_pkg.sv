@@ -234,14 +234,20 @@ package brg_tb_env_pkg;
     task reg_write(reg_addr_t addr, bit [31:0] data, bit expect_err = 0);
       apb.write(addr, data, expect_err);
       if (expect_err) return;
+      recovery_write_check(addr);
       case (addr)
         REG_CTRL: begin
           if (data[CTRL_RUN] && !mcfg.run) begin
             format_cycles.push_back(vif.cycle);
             format_values.push_back(data[CTRL_LM_DOI]);
           end
+          if (data[CTRL_ICS_EN] != mcfg.ics_enable) model.ics_enable_written(apb.last_now);
           mcfg.take_ctrl(data);
         end
+        REG_ICS_E_LOW:     mcfg.ics_e_low     = int'(data[15:0]);
+        REG_ICS_WINDOW:    mcfg.ics_window    = int'(data[ICS_WINDOW_W-1:0]);
+        REG_ICS_ADJ:       mcfg.ics_adj[31:0]  = data;
+        REG_ICS_ADJ + 4:   mcfg.ics_adj[63:32] = data;
         REG_SECTOR_ID:     mcfg.sector_id     = int'(data[3:0]);
         REG_BASELINE_HOLD: mcfg.baseline_hold = int'(data[7:0]);
         REG_PILEUP_STEP:   mcfg.pileup_step   = int'(data[15:0]);
@@ -286,6 +292,17 @@ package brg_tb_env_pkg;
         end
       endcase
     endtask
+
+    // The pair check reads these registers when it reloads, so a write while RUN is set
+    // with partials about leaves the joins open.
+    function void recovery_write_check(reg_addr_t addr);
+      if (!mcfg.run || (model.match.partials == 0 && !mcfg.ics_enable)) return;
+      if (addr inside {REG_E_LOW, REG_E_HIGH, REG_ICS_E_LOW, REG_ICS_WINDOW, REG_ICS_ADJ,
+                       REG_ICS_ADJ + 4}) begin
+        model.cannot_predict($sformatf("register 0x%04h written while RUN is set with recovery on",
+                                       addr));
+      end
+    endfunction
 
     task table_write(bit [3:0] sel, int addr, int data[$]);
       apb.table_write(sel, addr, data);
@@ -377,8 +394,9 @@ package brg_tb_env_pkg;
       reg_write(REG_PILEUP_LEN, 32'd32);
       reg_write(REG_MATCH_OFFSET, 32'd4);
       reg_write(REG_MATCH_TOL, 32'd8);
-      reg_write(REG_E_LOW, 32'd1000);
-      reg_write(REG_E_HIGH, 32'd40000);
+      reg_write(REG_E_LOW, 32'(knobs.e_low));
+      reg_write(REG_E_HIGH, 32'(knobs.e_high));
+      if (knobs.recovery_configured()) write_recovery();
       reg_write(REG_WINDOW, 32'(knobs.window));
       reg_write(REG_FAN, 32'h0000_ff00 | 32'h0000_00fe);
       reg_write(REG_LM_ESHIFT, 32'd8);
@@ -394,15 +412,66 @@ package brg_tb_env_pkg;
       end
     endtask
 
-    task set_run(bit run);
+    // ---- scatter recovery --------------------------------------------------------
+    // ICS registers from the knobs. Runs without recovery skip these writes, which keeps
+    // the clocks of their stimulus.
+    task write_recovery();
+      reg_write(REG_ICS_E_LOW, 32'(knobs.ics_e_low));
+      reg_write(REG_ICS_WINDOW, 32'(knobs.ics_window));
+      reg_write(REG_ICS_ADJ, adjacency_word(knobs.ics_adjacency, 0));
+      reg_write(reg_addr_t'(REG_ICS_ADJ + 4), adjacency_word(knobs.ics_adjacency, 1));
+    endtask
+
+    // registers and knobs of the recovery together; CTRL.ICS_EN follows at once
+    task set_recovery(bit enable, int ics_e_low, int ics_window = 1,
+                      bit [63:0] adjacency = adjacency_rows(BLOCKS_ROW));
+      knobs.ics_enable    = enable;
+      knobs.ics_e_low     = ics_e_low;
+      knobs.ics_window    = ics_window;
+      knobs.ics_adjacency = adjacency;
+      write_recovery();
+      reg_write(REG_CTRL, ctrl_value(mcfg.run));
+    endtask
+
+    task set_ics_enable(bit enable);
+      knobs.ics_enable = enable;
+      reg_write(REG_CTRL, ctrl_value(mcfg.run));
+    endtask
+
+    // A deposit of energy E in one block with its TDC hit. The energy reached lies within
+    // about 1 % of the request; a test that needs an exact energy reads the model's.
+    function void place_partial(int block, int crystal, int energy, longint unsigned coarse,
+                                int phase = 0, int tdc_latency = 4, int layer = 0);
+      scanner.add_partial(block, crystal, energy, (coarse << FRAC_W) + longint'(phase),
+                          tdc_latency, layer);
+    endfunction
+
+    // two deposits of one photon in two blocks, at one time unless other_phase is given
+    function void place_scatter(int block, int crystal, int energy, int other, int other_crystal,
+                                int other_energy, longint unsigned coarse, int phase = 0,
+                                int other_phase = -1, int other_latency = 4);
+      longint unsigned t_fx;
+      t_fx = (coarse << FRAC_W) + longint'(phase);
+      scanner.add_scatter_pair(block, crystal, real'(energy) / ENERGY_PER_KEV, other,
+                               other_crystal, real'(other_energy) / ENERGY_PER_KEV, t_fx,
+                               (other_phase < 0) ? t_fx :
+                               (coarse << FRAC_W) + longint'(other_phase), 4, other_latency);
+    endfunction
+
+    function bit [31:0] ctrl_value(bit run);
       bit [31:0] ctrl;
-      cover_pileups();
       ctrl = ctrl_extra;
       ctrl[CTRL_RUN]         = run;
       ctrl[CTRL_REJECT_BOTH] = knobs.reject_both;
       ctrl[CTRL_DELAYED_EN]  = knobs.delayed_enable;
       if (knobs.lm_doi) ctrl[CTRL_LM_DOI] = 1'b1;
-      reg_write(REG_CTRL, ctrl);
+      if (knobs.ics_enable) ctrl[CTRL_ICS_EN] = 1'b1;
+      return ctrl;
+    endfunction
+
+    task set_run(bit run);
+      cover_pileups();
+      reg_write(REG_CTRL, ctrl_value(run));
       foreach (imp[i]) imp[i].enable = run && knobs.import_enable[i];
       if (run) begin
         run_start     = vif.cycle;
@@ -463,15 +532,31 @@ package brg_tb_env_pkg;
       int local_outcomes;
       int triggers;
       int losses;
+      bit sorter_known;
       model.finish(vif.now);
       read_counters();
       cover_pileups();
       cover_counters();
       cover_prediction();
-      compare_prompt();
-      if (knobs.delayed_enable) compare_delayed();
-      if (check_export) compare_export();
-      check_tags();
+
+      // A full sorter releases a partial whose pair check may not be ready.
+      if (counters[CNT_SORT_EARLY] != 0 && model.partials_q.size() > 0) begin
+        model.cannot_predict($sformatf("SORT_EARLY %0d with partials in the sorter",
+                                       counters[CNT_SORT_EARLY]));
+      end
+      sorter_known = model.sorter_known();
+      foreach (model.unknown[i]) begin
+        $display("model: sorter output not predicted: %s", model.unknown[i]);
+      end
+      if (sorter_known) begin
+        compare_prompt();
+        if (knobs.delayed_enable) compare_delayed();
+        if (check_export) compare_export();
+        check_tags();
+      end else begin
+        $display("model: export, list-mode words and coincidence counts not compared");
+      end
+      if (check_export) check_no_partials();
 
       // counters the model predicts
       check_counter(CNT_TRIGGERS, model.ingest.triggers, "TRIGGERS");
@@ -479,20 +564,27 @@ package brg_tb_env_pkg;
       check_counter(CNT_PILEUP, model.pulse.pileups, "PILEUP");
       check_counter(CNT_PE_EVENTS, model.pulse.events, "PE_EVENTS");
       check_counter(CNT_SUM_ZERO, model.anger.sum_zero, "SUM_ZERO");
-      check_counter(CNT_ENERGY_REJECT, model.anger.energy_reject, "ENERGY_REJECT");
       check_counter(CNT_TDC_HITS, model.tdc.hits, "TDC_HITS");
       check_counter(CNT_TDC_DISCARD, model.tdc.discards, "TDC_DISCARD");
-      check_counter(CNT_TDC_ORPHAN, model.match.tdc_orphan, "TDC_ORPHAN");
-      check_counter(CNT_ADC_ORPHAN, model.match.adc_orphan, "ADC_ORPHAN");
-      check_counter(CNT_SINGLES, model.match.singles, "SINGLES");
+      if (model.class_open == 0) begin
+        check_counter(CNT_ENERGY_REJECT, model.anger.energy_reject, "ENERGY_REJECT");
+        check_counter(CNT_TDC_ORPHAN, model.match.tdc_orphan, "TDC_ORPHAN");
+        check_counter(CNT_ADC_ORPHAN, model.match.adc_orphan, "ADC_ORPHAN");
+        check_counter(CNT_SINGLES, model.match.singles, "SINGLES");
+      end
       check_counter(CNT_IMPORT_SINGLES, model.import_singles, "IMPORT_SINGLES");
       check_counter(CNT_IMPORT_ORDER, model.import_order, "IMPORT_ORDER");
-      for (int i = 0; i < COINC_NUM_CNT; i++) begin
-        check_counter(CNT_P_PAIRS + i, model.prompt.count[i], $sformatf("P_%0d", i));
-        if (knobs.delayed_enable) begin
-          check_counter(CNT_D_PAIRS + i, model.delayed.count[i], $sformatf("D_%0d", i));
+      if (sorter_known) begin
+        for (int i = 0; i < COINC_NUM_CNT; i++) begin
+          check_counter(CNT_P_PAIRS + i, model.prompt.count[i], $sformatf("P_%0d", i));
+          if (knobs.delayed_enable) begin
+            check_counter(CNT_D_PAIRS + i, model.delayed.count[i], $sformatf("D_%0d", i));
+          end
         end
+        check_counter(CNT_ICS_RECOVERED, model.ics_recovered, "ICS_RECOVERED");
+        check_counter(CNT_ICS_UNPAIRED, model.ics_unpaired, "ICS_UNPAIRED");
       end
+      check_partial_balance();
       check_counter(CNT_STALE, model.pulse.stale_records, "STALE");
       if (model.pulse.stale_open > 0) begin
         fail($sformatf("stimulus leaves the stale outcome of %0d records open, first trigger %0d",
@@ -514,12 +606,17 @@ package brg_tb_env_pkg;
                             counters[CNT_P_OVF_LOCAL]);
       losses = int'(counters[CNT_QUEUE_OVF] + counters[CNT_STALE] + counters[CNT_PILEUP] +
                     counters[CNT_ENERGY_REJECT] + counters[CNT_ADC_ORPHAN] +
-                    counters[CNT_SORT_LATE] + counters[CNT_LOCAL_OVF]);
+                    counters[CNT_SORT_LATE] + counters[CNT_ICS_UNPAIRED] +
+                    counters[CNT_ICS_RECOVERED] + counters[CNT_LOCAL_OVF]);
       $display("loss accounting: triggers %0d, coincidence outcomes %0d, losses %0d",
                triggers, local_outcomes, losses);
       $display("losses: queue %0d, stale %0d, pile-up %0d, energy %0d, ADC orphan %0d, late %0d",
                counters[CNT_QUEUE_OVF], counters[CNT_STALE], counters[CNT_PILEUP],
                counters[CNT_ENERGY_REJECT], counters[CNT_ADC_ORPHAN], counters[CNT_SORT_LATE]);
+      $display("scatter recovery: recovered %0d (model %0d), unpaired %0d (model %0d), %0d partials matched",
+               counters[CNT_ICS_RECOVERED], model.ics_recovered, counters[CNT_ICS_UNPAIRED],
+               model.ics_unpaired, model.match.partials);
+      if (scanner.scatters_made > 0) report_scatter();
       if (triggers != int'(counters[CNT_QUEUE_OVF] + counters[CNT_STALE] + counters[CNT_PILEUP] +
                            counters[CNT_PE_EVENTS])) begin
         fail($sformatf("TRIGGERS + TAIL_TRIGGERS %0d, QUEUE_OVF + STALE + PILEUP + PE_EVENTS %0d",
@@ -541,6 +638,57 @@ package brg_tb_env_pkg;
                scanner.photons);
       write_vectors();
     endtask
+
+    // Partials in the sorter end recovered, two to a single, or unpaired. Late partials
+    // count in SORT_LATE with the singles, so only a bound holds when any single was late.
+    task check_partial_balance();
+      int ended;
+      ended = 2 * int'(counters[CNT_ICS_RECOVERED]) + int'(counters[CNT_ICS_UNPAIRED]);
+      if (model.class_open > 0) return;
+      if (ended > model.match.partials ||
+          ended < model.match.partials - int'(counters[CNT_SORT_LATE])) begin
+        fail($sformatf("2 x ICS_RECOVERED + ICS_UNPAIRED %0d, %0d partials matched, SORT_LATE %0d",
+                       ended, model.match.partials, counters[CNT_SORT_LATE]));
+      end
+    endtask
+
+    // no exported single is a partial as it entered the sorter
+    task check_no_partials();
+      int leaks;
+      bit [LINK_W-1:0] b;
+      leaks = 0;
+      foreach (exp.beats[i]) begin
+        b = exp.beats[i];
+        if (b[LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+        foreach (model.partials_q[k]) begin
+          if (longint'(b[TIME_W-1:0]) == model.partials_q[k].ts &&
+              int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]) == model.partials_q[k].crystal &&
+              int'(b[LINK_ENERGY_LSB+:ENERGY_W]) == model.partials_q[k].energy) begin
+            if (leaks < 4) begin
+              fail($sformatf("export: partial ts 0x%014h crystal 0x%04h energy %0d left as a single",
+                             model.partials_q[k].ts, model.partials_q[k].crystal,
+                             model.partials_q[k].energy));
+            end
+            leaks++;
+            break;
+          end
+        end
+      end
+      if (leaks > 4) fail($sformatf("export: %0d partials left as singles", leaks));
+    endtask
+
+    // expected recovery of the scanner's scatter photons against the counters
+    function void report_scatter();
+      scatter_expect_t x;
+      x = scanner.scatter_expectation(mcfg.e_low, mcfg.e_high,
+                                      mcfg.ics_enable ? mcfg.ics_e_low : 65536, mcfg.ics_window,
+                                      mcfg.ics_adj);
+      $display("scatter: %0d photons, %0d with both deposits partial, %0d of them recoverable, %0d full first, %0d full second, %0d below ICS_E_LOW",
+               x.photons, x.both_partial, x.recoverable, x.first_full, x.second_full,
+               x.below_floor);
+      $display("scatter: expected recovered fraction %.4f, expected joins in the stream %0d, ICS_RECOVERED %0d",
+               x.fraction, x.expected_joins, counters[CNT_ICS_RECOVERED]);
+    endfunction
 
     task compare_prompt();
       bit [63:0] seen[$];

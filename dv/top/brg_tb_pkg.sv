@@ -34,6 +34,40 @@ package brg_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Block geometry of the sector
+  // ---------------------------------------------------------------------------
+  // BLOCKS_ROW: the eight blocks sit in one row around the ring, block b between
+  // b - 1 and b + 1, and blocks 0 and 7 border other sectors.
+  // BLOCKS_TWO_RINGS: two axial rings of four, blocks 0 to 3 and 4 to 7, each block
+  // next to its neighbours in the ring and to the block beside it in the other ring.
+  typedef enum int {
+    BLOCKS_ROW,
+    BLOCKS_TWO_RINGS
+  } block_layout_e;
+
+  // adjacency rows, row r in bits [8r+7:8r]; ICS_ADJ[0] takes bits [31:0], ICS_ADJ[1] [63:32]
+  function automatic bit [63:0] adjacency_rows(block_layout_e layout);
+    bit [63:0] rows;
+    rows = '0;
+    for (int r = 0; r < NUM_BLOCKS; r++) begin
+      for (int c = 0; c < NUM_BLOCKS; c++) begin
+        case (layout)
+          BLOCKS_ROW: rows[8*r+c] = (c == r - 1) || (c == r + 1);
+          BLOCKS_TWO_RINGS: begin
+            rows[8*r+c] = (r / 4 == c / 4 && (c == r - 1 || c == r + 1)) || (c == (r + 4) % 8);
+          end
+          default: ;
+        endcase
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic bit [31:0] adjacency_word(bit [63:0] rows, int k);
+    return rows[32*k+:32];
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Test knobs
   // ---------------------------------------------------------------------------
   class brg_knobs;
@@ -60,6 +94,17 @@ package brg_tb_pkg;
     bit               two_layer;
     bit               lm_doi;
 
+    // Energy window, inter-block scatter and its recovery. None of these is rand,
+    // so that the solver gives every existing test the knob values it had.
+    int               e_low;
+    int               e_high;
+    int               scatter_percent;
+    bit               ics_enable;
+    int               ics_e_low;
+    int               ics_window;
+    block_layout_e    block_layout;
+    bit [63:0]        ics_adjacency;
+
     constraint c_rates {
       local_rate_khz inside {[200 : 1200]};
       true_percent inside {[30 : 70]};
@@ -84,6 +129,27 @@ package brg_tb_pkg;
       random_init    = 0;
       two_layer      = 0;
       lm_doi         = 0;
+      e_low          = 1000;
+      e_high         = 40000;
+      scatter_percent = 0;
+      ics_enable     = 0;
+      ics_e_low      = 0;
+      ics_window     = int'(RST_ICS_WINDOW);
+      block_layout   = BLOCKS_ROW;
+      ics_adjacency  = '0;
+    endfunction
+
+    // recovery on, with the adjacency of the chosen layout
+    function void recovery(int ics_e_low, int ics_window = 1);
+      this.ics_enable    = 1;
+      this.ics_e_low     = ics_e_low;
+      this.ics_window    = ics_window;
+      this.ics_adjacency = adjacency_rows(block_layout);
+    endfunction
+
+    // ICS registers away from their reset values
+    function bit recovery_configured();
+      return ics_e_low != 0 || ics_window != int'(RST_ICS_WINDOW) || ics_adjacency != '0;
     endfunction
   endclass
 
@@ -208,6 +274,29 @@ package brg_tb_pkg;
     int              layer;
   } remote_t;
 
+  // one local deposit as the scanner made it; scatter is the photon's number for
+  // the two deposits of an inter-block scatter and -1 otherwise
+  typedef struct {
+    longint unsigned t_fx;
+    int              block;
+    int              crystal;
+    int              layer;
+    real             kev;
+    int              scatter;
+  } deposit_t;
+
+  // scatter photons against the recovery settings, from the deposited energies
+  typedef struct {
+    int  photons;
+    int  both_partial;
+    int  recoverable;
+    int  first_full;
+    int  second_full;
+    int  below_floor;
+    int  expected_joins;
+    real fraction;
+  } scatter_expect_t;
+
   // one strobe of a block set by the test, in codes above the pedestal
   typedef struct {
     int excess[NUM_CHANNELS];
@@ -223,6 +312,10 @@ package brg_tb_pkg;
   localparam real LYSO_MU_PER_MM  = 0.087;
   localparam real LAYER_DEPTH_MM  = 7.0;
   localparam real CRYSTAL_PITCH   = 0.85 / 8.0;
+
+  // Energy E per keV of a deposit with the tables that the environment loads,
+  // measured on 511 keV pulses (E = 10176 to 10287).
+  localparam real ENERGY_PER_KEV  = 20.0;
 
   class brg_scanner;
     brg_knobs    knobs;
@@ -247,6 +340,8 @@ package brg_tb_pkg;
     int          pairs_made;
     int          pileups_made;
     bit          noise_on;
+    deposit_t    deposits[$];
+    int          scatters_made;
 
     function new(brg_knobs knobs);
       real peak;
@@ -358,6 +453,14 @@ package brg_tb_pkg;
 
     function void add_local(int b, int crystal, real kev, longint unsigned t_fx,
                             int tdc_latency, int layer = 0);
+      add_deposit(b, crystal, kev, t_fx, tdc_latency, layer, -1);
+      photons++;
+      layer_photons[layer]++;
+    endfunction
+
+    // a pulse in one block with its own TDC hit
+    function void add_deposit(int b, int crystal, real kev, longint unsigned t_fx,
+                              int tdc_latency, int layer, int scatter);
       pulse_t p;
       tdc_word_t w;
       real x;
@@ -377,8 +480,146 @@ package brg_tb_pkg;
       w.word = {3'(b), 7'(code), 22'(t_fx >> FRAC_W)};
       w.due  = (t_fx >> FRAC_W) + longint'(tdc_latency);
       tdc_q.push_back(w);
+      deposits.push_back('{t_fx, b, crystal, layer, kev, scatter});
+    endfunction
+
+    // ---- inter-block scatter ---------------------------------------------------
+    // Scattering angle from the Klein-Nishina cross-section by rejection, returned as
+    // the energy that the scattered photon carries on.
+    function real scattered_kev(real kev);
+      real ratio;
+      real cosine;
+      real p;
+      real weight;
+      ratio = kev / 511.0;
+      forever begin
+        cosine = 2.0 * uniform() - 1.0;
+        p      = 1.0 / (1.0 + ratio * (1.0 - cosine));
+        weight = p * p * (p + 1.0 / p - (1.0 - cosine * cosine));
+        if (2.0 * uniform() <= weight) return kev * p;
+      end
+    endfunction
+
+    function int neighbour_of(int b);
+      int others[$];
+      for (int c = 0; c < NUM_BLOCKS; c++) begin
+        if (c != b && adjacency_rows(knobs.block_layout)[8*b+c]) begin
+          others.push_back(c);
+        end
+      end
+      return others[$urandom_range(0, others.size() - 1)];
+    endfunction
+
+    // The second deposit lies near the edge that the two blocks share: a side edge
+    // within a row or ring, the axial edge between the two rings.
+    function int edge_crystal(int b, int crystal, int other);
+      int near;
+      near = (other > b) ? $urandom_range(0, 2) : $urandom_range(13, 15);
+      if (knobs.block_layout == BLOCKS_TWO_RINGS && other % 4 == b % 4) begin
+        return near * 16 + crystal % 16;
+      end
+      return (crystal / 16) * 16 + near;
+    endfunction
+
+    // A photon of energy kev leaves a Compton deposit in block b and the rest in an
+    // adjacent block, both at the same time and each with its own TDC hit.
+    function void add_scatter(int b, int crystal, real kev, longint unsigned t_fx, int layer = 0);
+      real rest;
+      int  other;
+      int  other_crystal;
+      rest          = scattered_kev(kev);
+      other         = neighbour_of(b);
+      other_crystal = edge_crystal(b, crystal, other);
+      add_scatter_pair(b, crystal, kev - rest, other, other_crystal, rest, t_fx, t_fx,
+                       $urandom_range(2, knobs.tdc_latency_max),
+                       $urandom_range(2, knobs.tdc_latency_max), layer, local_layer());
+    endfunction
+
+    // two deposits of one photon, placed as the test chooses
+    function void add_scatter_pair(int b, int crystal, real kev, int other, int other_crystal,
+                                   real other_kev, longint unsigned t_fx,
+                                   longint unsigned other_t_fx, int tdc_latency = 4,
+                                   int other_latency = 4, int layer = 0, int other_layer = 0);
+      add_deposit(b, crystal, kev, t_fx, tdc_latency, layer, scatters_made);
+      add_deposit(other, other_crystal, other_kev, other_t_fx, other_latency, other_layer,
+                  scatters_made);
+      scatters_made++;
       photons++;
       layer_photons[layer]++;
+    endfunction
+
+    // a deposit of a chosen energy E, at the scale the loaded tables give
+    function void add_partial(int b, int crystal, int energy, longint unsigned t_fx,
+                              int tdc_latency = 4, int layer = 0);
+      add_local(b, crystal, real'(energy) / ENERGY_PER_KEV, t_fx, tdc_latency, layer);
+    endfunction
+
+    // ---- expected recovery ---------------------------------------------------------
+    function int energy_of(real kev);
+      return int'($floor(kev * ENERGY_PER_KEV + 0.5));
+    endfunction
+
+    function bit in_partial_band(real kev, int e_low, int ics_e_low);
+      return energy_of(kev) >= ics_e_low && energy_of(kev) < e_low;
+    endfunction
+
+    // The fraction counts scatter photons whose deposits both fall in the partial band
+    // and sum into the energy window. The join count applies the sorter's rule to every
+    // deposit made, in time order, so it includes chance joins of unrelated partials.
+    // Both use the nominal energy scale and ignore noise, pile-up and trigger losses.
+    function scatter_expect_t scatter_expectation(int e_low, int e_high, int ics_e_low,
+                                                  int ics_window, bit [63:0] adjacency);
+      scatter_expect_t x;
+      deposit_t        first[int];
+      deposit_t        order[$];
+      int              sum;
+      int              i;
+      x = '{default: 0};
+      x.photons = scatters_made;
+      foreach (deposits[k]) begin
+        if (deposits[k].scatter < 0) continue;
+        if (!first.exists(deposits[k].scatter)) begin
+          first[deposits[k].scatter] = deposits[k];
+          continue;
+        end
+        sum = energy_of(first[deposits[k].scatter].kev) + energy_of(deposits[k].kev);
+        if (energy_of(first[deposits[k].scatter].kev) >= e_low) x.first_full++;
+        else if (energy_of(deposits[k].kev) >= e_low) x.second_full++;
+        else if (!in_partial_band(first[deposits[k].scatter].kev, e_low, ics_e_low) ||
+                 !in_partial_band(deposits[k].kev, e_low, ics_e_low)) x.below_floor++;
+        else begin
+          x.both_partial++;
+          if (sum >= e_low && sum <= e_high) x.recoverable++;
+        end
+      end
+      if (x.photons > 0) x.fraction = real'(x.recoverable) / real'(x.photons);
+
+      // energy rejects never reach the sorter
+      foreach (deposits[k]) begin
+        if (in_partial_band(deposits[k].kev, e_low, ics_e_low) ||
+            (energy_of(deposits[k].kev) >= e_low && energy_of(deposits[k].kev) <= e_high)) begin
+          order.push_back(deposits[k]);
+        end
+      end
+      order.sort(d) with (d.t_fx);
+      i = 0;
+      while (i < order.size()) begin
+        if (in_partial_band(order[i].kev, e_low, ics_e_low) && i + 1 < order.size() &&
+            in_partial_band(order[i+1].kev, e_low, ics_e_low) &&
+            order[i].block != order[i+1].block &&
+            (adjacency[8*order[i].block+order[i+1].block] ||
+             adjacency[8*order[i+1].block+order[i].block]) &&
+            order[i+1].t_fx - order[i].t_fx <= longint'(ics_window) * 4096) begin
+          sum = energy_of(order[i].kev) + energy_of(order[i+1].kev);
+          if (sum >= e_low && sum <= e_high) begin
+            x.expected_joins++;
+            i += 2;
+            continue;
+          end
+        end
+        i++;
+      end
+      return x;
     endfunction
 
     function void add_remote(int i, int sector, longint unsigned t_fx, real kev);
@@ -412,8 +653,13 @@ package brg_tb_pkg;
           t_fx  = longint'(t * 4096.0);
           b     = $urandom_range(0, NUM_BLOCKS - 1);
           crystal = $urandom_range(0, 255);
-          add_local(b, crystal, draw_energy_kev(), t_fx,
-                    $urandom_range(2, knobs.tdc_latency_max), local_layer());
+          // the draw for a scatter is made only with scatter on, to keep other runs' stimulus
+          if (knobs.scatter_percent > 0 && $urandom_range(0, 99) < knobs.scatter_percent) begin
+            add_scatter(b, crystal, draw_energy_kev(), t_fx, local_layer());
+          end else begin
+            add_local(b, crystal, draw_energy_kev(), t_fx,
+                      $urandom_range(2, knobs.tdc_latency_max), local_layer());
+          end
           if ($urandom_range(0, 99) < knobs.pileup_percent) begin
             add_local(b, $urandom_range(0, 255), draw_energy_kev(),
                       t_fx + longint'(4.0 * 4096.0 * (2.0 + 30.0 * uniform())),
