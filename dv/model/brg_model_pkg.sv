@@ -1823,14 +1823,55 @@ package brg_model_pkg;
   localparam int SORT_DEPTH   = 32;
   localparam int EXPORT_DEPTH = 8;
 
+  // Clocks after the first due clock within which the release of a partial head can
+  // still wait for its pair check
+  localparam int ICS_RELEASE_SPREAD = 3;
+
+  // scatter recovery: the opener and the entry after it
+  function automatic bit ics_joinable(brg_model_cfg cfg, m_single_t opener, m_single_t candidate);
+    int sum;
+    sum = opener.energy + candidate.energy;
+    return candidate.partial &&
+           cfg.adjacent((opener.crystal >> 8) & 7, (candidate.crystal >> 8) & 7) &&
+           time_diff(candidate.ts, opener.ts) <= longint'(cfg.ics_window) * 4096 &&
+           sum >= cfg.e_low && sum <= cfg.e_high;
+  endfunction
+
+  // the recovered single: opener's time, summed energy, crystal and layer of the larger
+  // deposit (the opener's on a tie); the time comes from the opener's trigger
+  function automatic m_single_t ics_join(m_single_t opener, m_single_t candidate);
+    m_single_t joined;
+    joined        = opener;
+    joined.energy = opener.energy + candidate.energy;
+    if (candidate.energy > opener.energy) begin
+      joined.crystal = candidate.crystal;
+      joined.layer   = candidate.layer;
+    end
+    joined.partial    = 0;
+    joined.recovered  = 1;
+    joined.partner_id = candidate.trig_id;
+    return joined;
+  endfunction
+
   class brg_sort_model;
     brg_model_cfg    cfg;
     m_single_t       held[$];
     m_single_t       released[$];
+    m_single_t       unpaired[$];
     longint unsigned last;
     bit              last_valid;
     int              late;
     int              early;
+    int              ics_recovered;
+    int              ics_unpaired;
+
+    // partial releases whose outcome depends on clock detail, and the now of the
+    // last insert at place 0 or 1
+    int              ics_unknown;
+    bit              front_valid;
+    longint unsigned front_now;
+    bit              due_release_valid;
+    longint unsigned due_release_now;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -1840,9 +1881,15 @@ package brg_model_pkg;
     function void reset();
       held.delete();
       released.delete();
-      last_valid = 0;
-      late       = 0;
-      early      = 0;
+      unpaired.delete();
+      last_valid    = 0;
+      late          = 0;
+      early         = 0;
+      ics_recovered = 0;
+      ics_unpaired  = 0;
+      ics_unknown   = 0;
+      front_valid   = 0;
+      due_release_valid = 0;
     endfunction
 
     function void time_load();
@@ -1853,10 +1900,29 @@ package brg_model_pkg;
       return ((now - longint'(cfg.sort_latency)) & COARSE_MASK) << FRAC_W;
     endfunction
 
-    function void release_oldest();
-      last       = held[0].ts;
+    // first now at which an entry is due
+    function longint unsigned due_now(m_single_t s);
+      return ((s.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency);
+    endfunction
+
+    // A released partial joins the entry after it or is dropped, and in both cases the
+    // beat that leaves (recovered single or watermark) is at its time.
+    function void release_oldest(bit pair_check_ready = 1);
+      m_single_t head;
+      head = held.pop_front();
+      if (head.partial) begin
+        if (pair_check_ready && held.size() > 0 && ics_joinable(cfg, head, held[0])) begin
+          released.push_back(ics_join(head, held.pop_front()));
+          ics_recovered++;
+        end else begin
+          unpaired.push_back(head);
+          ics_unpaired++;
+        end
+      end else begin
+        released.push_back(head);
+      end
+      if (!last_valid || time_diff(head.ts, last) > 0) last = head.ts;
       last_valid = 1;
-      released.push_back(held.pop_front());
     endfunction
 
     // a watermark as it left the sorter, up to the clock of the next arrival
@@ -1865,13 +1931,22 @@ package brg_model_pkg;
       last_valid = 1;
     endfunction
 
-    // Every due entry leaves before the next arrival, which is exact while
-    // singles arrive later than the due time by more than the release delay.
+    // Every due entry leaves before the next arrival, which is exact while singles
+    // arrive later than the due time by more than the release delay. A due partial
+    // head whose release may still be waiting for its pair check when a single
+    // arrives is counted in ics_unknown.
     function void arrive(m_single_t s, longint unsigned now);
       longint unsigned due;
       int place;
+      bit ready;
       due = due_time(now);
-      while (held.size() > 0 && time_diff(held[0].ts, due) <= 0) release_oldest();
+      while (held.size() > 0 && time_diff(held[0].ts, due) <= 0) begin
+        if (held[0].partial &&
+            coarse_diff(now, due_now(held[0])) <= ICS_RELEASE_SPREAD + 2) ics_unknown++;
+        due_release_valid = 1;
+        due_release_now   = due_now(held[0]);
+        release_oldest();
+      end
       if (last_valid && time_diff(s.ts, last) < 0) begin
         late++;
         return;
@@ -1886,9 +1961,24 @@ package brg_model_pkg;
       end
       held.insert(place, s);
 
+      // A forced release cannot wait: an arriving partial older than every held entry,
+      // and a partial head whose two oldest entries changed in the previous clock, leave
+      // unpaired. A due release of an earlier clock may also have changed them, which
+      // the model does not time.
       if (held.size() > SORT_DEPTH) begin
         if (time_diff(held[0].ts, due) > 0) early++;
-        release_oldest();
+        ready = 1;
+        if (held[0].partial) begin
+          if (place == 0) ready = 0;
+          else if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
+          else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
+                   coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
+        end
+        release_oldest(ready);
+      end
+      if (place <= 1) begin
+        front_valid = 1;
+        front_now   = now;
       end
     endfunction
 
@@ -2461,21 +2551,11 @@ package brg_model_pkg;
                                now, in_flight));
     endfunction
 
-    function bit joinable(m_single_t opener, m_single_t candidate);
-      int sum;
-      sum = opener.energy + candidate.energy;
-      return candidate.partial && cfg.adjacent((opener.crystal >> 8) & 7, (candidate.crystal >> 8) & 7) &&
-             time_diff(candidate.ts, opener.ts) <= longint'(cfg.ics_window) * 4096 &&
-             sum >= cfg.e_low && sum <= cfg.e_high;
-    endfunction
-
     // Partials leave the sorter in time order, each deciding with the entry after it:
     // joined into one recovered single at the opener's time, or dropped as unpaired.
     // This holds while every partner reaches the sorter before its opener is due.
     function void join_partials();
       m_single_t out[$];
-      m_single_t joined;
-      m_single_t other;
       int i;
       i = 0;
       while (i < local_q.size()) begin
@@ -2488,19 +2568,9 @@ package brg_model_pkg;
         if (cfg.ics_window < 1 || cfg.ics_window > 4) begin
           cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", cfg.ics_window));
         end
-        if (i + 1 < local_q.size() && joinable(local_q[i], local_q[i+1])) begin
-          joined = local_q[i];
-          other  = local_q[i+1];
-          partials_q.push_back(other);
-          joined.energy     = joined.energy + other.energy;
-          if (other.energy > joined.energy - other.energy) begin
-            joined.crystal = other.crystal;
-            joined.layer   = other.layer;
-          end
-          joined.partial    = 0;
-          joined.recovered  = 1;
-          joined.partner_id = other.trig_id;
-          out.push_back(joined);
+        if (i + 1 < local_q.size() && ics_joinable(cfg, local_q[i], local_q[i+1])) begin
+          partials_q.push_back(local_q[i+1]);
+          out.push_back(ics_join(local_q[i], local_q[i+1]));
           ics_recovered++;
           i += 2;
         end else begin

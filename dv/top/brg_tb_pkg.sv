@@ -67,6 +67,11 @@ package brg_tb_pkg;
     return rows[32*k+:32];
   endfunction
 
+  // adjacency as the sorter reads it: symmetric, diagonal ignored
+  function automatic bit blocks_adjacent(bit [63:0] rows, int a, int b);
+    return a != b && (rows[8*a+b] || rows[8*b+a]);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test knobs
   // ---------------------------------------------------------------------------
@@ -313,9 +318,11 @@ package brg_tb_pkg;
   localparam real LAYER_DEPTH_MM  = 7.0;
   localparam real CRYSTAL_PITCH   = 0.85 / 8.0;
 
-  // Energy E per keV of a deposit with the tables that the environment loads,
-  // measured on 511 keV pulses (E = 10176 to 10287).
-  localparam real ENERGY_PER_KEV  = 20.0;
+  // Energy E per keV of a deposit with the tables that the environment loads, measured
+  // on pulses of 60 to 600 keV (18.9 to 20.8 by photon phase and energy). Deposits
+  // below about 50 keV do not reach the trigger threshold.
+  localparam real ENERGY_PER_KEV  = 19.5;
+  localparam real TRIGGER_KEV     = 50.0;
 
   class brg_scanner;
     brg_knobs    knobs;
@@ -503,7 +510,7 @@ package brg_tb_pkg;
     function int neighbour_of(int b);
       int others[$];
       for (int c = 0; c < NUM_BLOCKS; c++) begin
-        if (c != b && adjacency_rows(knobs.block_layout)[8*b+c]) begin
+        if (blocks_adjacent(adjacency_rows(knobs.block_layout), b, c)) begin
           others.push_back(c);
         end
       end
@@ -560,7 +567,7 @@ package brg_tb_pkg;
     endfunction
 
     function bit in_partial_band(real kev, int e_low, int ics_e_low);
-      return energy_of(kev) >= ics_e_low && energy_of(kev) < e_low;
+      return kev >= TRIGGER_KEV && energy_of(kev) >= ics_e_low && energy_of(kev) < e_low;
     endfunction
 
     // The fraction counts scatter photons whose deposits both fall in the partial band
@@ -589,7 +596,10 @@ package brg_tb_pkg;
                  !in_partial_band(deposits[k].kev, e_low, ics_e_low)) x.below_floor++;
         else begin
           x.both_partial++;
-          if (sum >= e_low && sum <= e_high) x.recoverable++;
+          if (sum >= e_low && sum <= e_high &&
+              blocks_adjacent(adjacency, first[deposits[k].scatter].block, deposits[k].block)) begin
+            x.recoverable++;
+          end
         end
       end
       if (x.photons > 0) x.fraction = real'(x.recoverable) / real'(x.photons);
@@ -606,9 +616,7 @@ package brg_tb_pkg;
       while (i < order.size()) begin
         if (in_partial_band(order[i].kev, e_low, ics_e_low) && i + 1 < order.size() &&
             in_partial_band(order[i+1].kev, e_low, ics_e_low) &&
-            order[i].block != order[i+1].block &&
-            (adjacency[8*order[i].block+order[i+1].block] ||
-             adjacency[8*order[i+1].block+order[i].block]) &&
+            blocks_adjacent(adjacency, order[i].block, order[i+1].block) &&
             order[i+1].t_fx - order[i].t_fx <= longint'(ics_window) * 4096) begin
           sum = energy_of(order[i].kev) + energy_of(order[i+1].kev);
           if (sum >= e_low && sum <= e_high) begin
