@@ -11,6 +11,11 @@ module brg_energy_checker
     input logic                           rst_n,
     input logic          [  ENERGY_W-1:0] e_low,
     input logic          [  ENERGY_W-1:0] e_high,
+    input logic                           ics_enable,
+    input logic          [  ENERGY_W-1:0] ics_e_low,
+    input logic                           flood_window_only,
+    input logic          [   BLOCK_W-1:0] flood_block,
+    input logic                           flood_update,
     input logic                           in_valid,
     input anger_event_t                   in_data,
     input logic                           out_valid,
@@ -69,20 +74,93 @@ module brg_energy_checker
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
+  // The limits and ICS_EN are taken in the clock of the classification, one
+  // clock before the record leaves.
+  logic [ENERGY_W-1:0] e_low_q;
+  logic [ENERGY_W-1:0] e_high_q;
+  logic [ENERGY_W-1:0] ics_e_low_q;
+  logic                ics_enable_q;
+  logic                flood_window_only_q;
+  logic [ BLOCK_W-1:0] flood_block_q;
+  logic                full_event;
+  logic                partial_event;
+  logic                was_ok;
+
+  always_ff @(posedge clk) begin
+    e_low_q             <= e_low;
+    e_high_q            <= e_high;
+    ics_e_low_q         <= ics_e_low;
+    ics_enable_q        <= ics_enable;
+    flood_window_only_q <= flood_window_only;
+    flood_block_q       <= flood_block;
+  end
+
+  assign was_ok = sent_data[LATENCY-1].status == EV_OK;
+  assign full_event = (out_data.energy >= e_low_q) && (out_data.energy <= e_high_q);
+  assign partial_event = ics_enable_q && (out_data.energy >= ics_e_low_q)
+      && (out_data.energy < e_low_q);
+
   a_status :
   assert property (
-    out_valid |-> (sent_data[LATENCY-1].status == EV_OK) ?
+    out_valid |-> was_ok ?
         (out_data.status inside {EV_OK, EV_ENERGY}) :
-        ((out_data.status == sent_data[LATENCY-1].status) && (out_data.energy == '0))
+        ((out_data.status == sent_data[LATENCY-1].status) && (out_data.energy == '0)
+            && !out_data.partial)
   )
   else $error("status changed other than by the window");
 
   a_window :
   assert property (
-    out_valid && (out_data.status == EV_OK) |->
-        (out_data.energy >= e_low) && (out_data.energy <= e_high)
+    out_valid && (out_data.status == EV_OK) && !out_data.partial |-> full_event
   )
-  else $error("ok record outside the energy window");
+  else $error("full event outside the energy window");
+
+  a_partial :
+  assert property (
+    out_valid && out_data.partial |-> (out_data.status == EV_OK) && partial_event
+  )
+  else $error("partial with energy %0d outside ICS_E_LOW to E_LOW or with ICS_EN clear",
+              out_data.energy);
+
+  a_reject :
+  assert property (
+    out_valid && was_ok && (out_data.status == EV_ENERGY) |-> !full_event && !partial_event
+  )
+  else $error("energy %0d rejected inside a window", out_data.energy);
+
+  a_pass :
+  assert property (
+    out_valid && was_ok && (out_data.status == EV_OK) |-> (out_data.partial == !full_event)
+  )
+  else $error("energy %0d passed with the wrong partial flag", out_data.energy);
+
+  // A partial is outside the window for a flood histogram that counts only
+  // the window.
+  a_flood_partial :
+  assert property (
+    out_valid && out_data.partial && flood_window_only_q |-> !flood_update
+  )
+  else $error("partial counted in a window-only flood histogram");
+
+  a_flood_count :
+  assert property (
+    out_valid && was_ok |-> flood_update == ((out_data.block == flood_block_q)
+        && (!flood_window_only_q || ((out_data.status == EV_OK) && !out_data.partial)))
+  )
+  else $error("flood histogram update differs from the rule");
+
+  c_energy_partial :
+  cover property (out_valid && out_data.partial);
+  c_energy_partial_at_ics_e_low :
+  cover property (out_valid && out_data.partial && (out_data.energy == ics_e_low_q));
+  c_energy_partial_below_e_low :
+  cover property (out_valid && out_data.partial && (out_data.energy == e_low_q - 1'b1));
+  c_energy_reject_below_ics_e_low :
+  cover property (out_valid && was_ok && ics_enable_q && (out_data.status == EV_ENERGY)
+      && (out_data.energy < ics_e_low_q));
+  c_energy_partial_flood_outside :
+  cover property (out_valid && out_data.partial && flood_window_only_q
+      && (out_data.block == flood_block_q));
 
   a_reject_count :
   assert property (
@@ -160,6 +238,11 @@ bind brg_energy brg_energy_checker #(
     .rst_n            (rst_n),
     .e_low            (cfg.e_low),
     .e_high           (cfg.e_high),
+    .ics_enable       (cfg.ics_enable),
+    .ics_e_low        (cfg.ics_e_low),
+    .flood_window_only(cfg.flood_window_only),
+    .flood_block      (cfg.flood_block),
+    .flood_update     (flood_update_q),
     .in_valid         (positions.valid),
     .in_data          (positions.data),
     .out_valid        (energies.valid),

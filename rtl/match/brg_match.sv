@@ -394,12 +394,12 @@ module brg_match
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_JOIN]) begin
-      single_low       <= event_ok && matched;
-      hit_low_stage    <= join_entries[match_slot];
-      skew_low_stage   <= join_record.skew;
-      xtal_low_stage   <= {join_record.block, join_record.crystal};
-      layer_low_stage  <= join_record.layer;
-      energy_low_stage <= join_record.energy;
+      single_low        <= event_ok && matched;
+      hit_low_stage     <= join_entries[match_slot];
+      skew_low_stage    <= join_record.skew;
+      xtal_low_stage    <= {join_record.block, join_record.crystal};
+      layer_low_stage   <= join_record.layer;
+      energy_low_stage  <= join_record.energy;
       partial_low_stage <= join_record.partial;
     end
   end
@@ -409,14 +409,14 @@ module brg_match
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_TS_LOW]) begin
-      single_high       <= single_low;
-      ts_low            <= low_diff[LOW_W-1:0];
-      borrow            <= low_diff[LOW_W];
-      skew_negative     <= skew_low_stage[SKEW_W-1];
-      hit_high          <= hit_low_stage[TIME_W-1:LOW_W];
-      xtal_high_stage   <= xtal_low_stage;
-      layer_high_stage  <= layer_low_stage;
-      energy_high_stage <= energy_low_stage;
+      single_high        <= single_low;
+      ts_low             <= low_diff[LOW_W-1:0];
+      borrow             <= low_diff[LOW_W];
+      skew_negative      <= skew_low_stage[SKEW_W-1];
+      hit_high           <= hit_low_stage[TIME_W-1:LOW_W];
+      xtal_high_stage    <= xtal_low_stage;
+      layer_high_stage   <= layer_low_stage;
+      energy_high_stage  <= energy_low_stage;
       partial_high_stage <= partial_low_stage;
     end
   end
@@ -439,10 +439,10 @@ module brg_match
     end
   end
 
-  assign singles.valid = single_valid_q;
-  assign singles.data  = single_q;
+  assign singles.valid   = single_valid_q;
+  assign singles.data    = single_q;
   assign singles.partial = partial_q;
-  assign inc_singles   = cnt_inc_t'(single_valid_q);
+  assign inc_singles     = cnt_inc_t'(single_valid_q);
 
   // ---------------------------------------------------------------------------
   // Orphan counts

@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_match_checker.sv : hit FIFO occupancy and removal checks
+// brg_match_checker.sv : hit FIFO, removal and output record checks
 // =============================================================================
 
 module brg_match_checker
@@ -87,4 +87,96 @@ bind brg_match_fifo brg_match_checker #(
     .push_out   (push_out),
     .count      (count),
     .shift      (shift)
+);
+
+// -----------------------------------------------------------------------------
+// Output record
+// -----------------------------------------------------------------------------
+
+module brg_match_single_checker
+  import brg_pkg::*;
+#(
+    parameter int LATENCY = 7
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   in_valid,
+    input energy_event_t          in_data,
+    input logic                   out_valid,
+    input single_t                out_data,
+    input logic                   out_partial,
+    input cnt_inc_t               inc_adc_orphan,
+    input cnt_inc_t               inc_singles
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Delay line
+  // ---------------------------------------------------------------------------
+  logic          [LATENCY-1:0] sent;
+  energy_event_t               sent_data[LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent <= '0;
+    end else begin
+      sent <= {sent[LATENCY-2:0], in_valid};
+    end
+    sent_data[0] <= in_data;
+    for (int s = 1; s < LATENCY; s++) begin
+      sent_data[s] <= sent_data[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record kept
+  // ---------------------------------------------------------------------------
+  a_single_from_ok :
+  assert property (out_valid |-> sent[LATENCY-1] && (sent_data[LATENCY-1].status == EV_OK))
+  else $error("single without an ok record %0d clocks before", LATENCY);
+
+  a_single_fields :
+  assert property (
+    out_valid |-> (out_data.crystal[LOCAL_XTAL_W-1:0] == {sent_data[LATENCY-1].block,
+                                                         sent_data[LATENCY-1].crystal})
+        && (out_data.layer == sent_data[LATENCY-1].layer)
+        && (out_data.energy == sent_data[LATENCY-1].energy)
+        && (out_partial == sent_data[LATENCY-1].partial)
+  )
+  else $error("crystal, layer, energy or partial flag changed in the matcher");
+
+  a_singles_count :
+  assert property (inc_singles == cnt_inc_t'(out_valid))
+  else $error("single not counted once");
+
+  // An ok record, partial or full, leaves as a single or is counted as an
+  // ADC orphan one clock earlier.
+  a_ok_outcome :
+  assert property (
+    sent[LATENCY-1] && (sent_data[LATENCY-1].status == EV_OK) |->
+        out_valid != $past(inc_adc_orphan != '0)
+  )
+  else $error("ok record neither a single nor an ADC orphan");
+
+  c_match_partial_single :
+  cover property (out_valid && out_partial);
+  c_match_partial_orphan :
+  cover property (sent[LATENCY-1] && sent_data[LATENCY-1].partial && !out_valid);
+
+endmodule
+
+bind brg_match brg_match_single_checker u_match_single_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (energies.valid),
+    .in_data       (energies.data),
+    .out_valid     (singles.valid),
+    .out_data      (singles.data),
+    .out_partial   (singles.partial),
+    .inc_adc_orphan(inc_adc_orphan),
+    .inc_singles   (inc_singles)
 );

@@ -282,20 +282,20 @@ module brg_top
   // Singles back end
   // ---------------------------------------------------------------------------
   brg_sort u_sort (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cg_open        (cg_open[U_SORT]),
-    .test_cg_en     (test_cg_en),
-    .cfg            (cfg),
-    .cmd            (cmd),
-    .now            (now),
-    .singles        (single_link.dst),
-    .sorted         (sorted_link.src),
-    .inc_sort_late  (inc_sort_late),
-    .inc_sort_early (inc_sort_early),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cg_open           (cg_open[U_SORT]),
+    .test_cg_en        (test_cg_en),
+    .cfg               (cfg),
+    .cmd               (cmd),
+    .now               (now),
+    .singles           (single_link.dst),
+    .sorted            (sorted_link.src),
+    .inc_sort_late     (inc_sort_late),
+    .inc_sort_early    (inc_sort_early),
     .inc_ics_recovered (inc_ics_recovered),
     .inc_ics_unpaired  (inc_ics_unpaired),
-    .idle           (unit_idle[U_SORT])
+    .idle              (unit_idle[U_SORT])
   );
 
   brg_xchg u_xchg (
