@@ -6,7 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
-#define BRG_VERSION_VALUE           0x00000102u
+#define BRG_VERSION_VALUE           0x00000103u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -47,6 +47,9 @@
 #define BRG_REG_TAG_INTERVAL        0x0084u
 #define BRG_REG_SNAP_INTERVAL       0x0088u
 #define BRG_REG_VERSION             0x008Cu
+#define BRG_REG_ICS_E_LOW           0x0090u
+#define BRG_REG_ICS_WINDOW          0x0094u
+#define BRG_REG_ICS_ADJ             0x0098u
 #define BRG_REG_TRIG_THRESH         0x00A0u
 #define BRG_REG_REARM_THRESH        0x00C0u
 #define BRG_REG_IMPORT_CFG          0x00E0u
@@ -62,12 +65,14 @@
 #define BRG_NUM_SPEC_SEL            32u
 #define BRG_NUM_COUNTERS            64u
 #define BRG_NUM_UNITS               11u
+#define BRG_NUM_ICS_ADJ             2u
 
 #define BRG_REG_TRIG_THRESH_N(b)    (BRG_REG_TRIG_THRESH + 4u * (b))
 #define BRG_REG_REARM_THRESH_N(b)   (BRG_REG_REARM_THRESH + 4u * (b))
 #define BRG_REG_IMPORT_CFG_N(i)     (BRG_REG_IMPORT_CFG + 4u * (i))
 #define BRG_REG_SPEC_SEL_N(i)       (BRG_REG_SPEC_SEL + 4u * (i))
 #define BRG_REG_COUNTER_N(i)        (BRG_REG_COUNTER + 4u * (i))
+#define BRG_REG_ICS_ADJ_N(k)        (BRG_REG_ICS_ADJ + 4u * (k))
 
 /* ---------------------------------------------------------------------------
  * Fields
@@ -83,7 +88,8 @@
 #define BRG_CTRL_GATE_RISE          7u
 #define BRG_CTRL_GATE_FALL          8u
 #define BRG_CTRL_LM_DOI             9u
-#define BRG_CTRL_MASK               0x000003FFu
+#define BRG_CTRL_ICS_EN             10u
+#define BRG_CTRL_MASK               0x000007FFu
 
 /* STATUS */
 #define BRG_STATUS_IDLE             0u
@@ -151,6 +157,12 @@
 #define BRG_SPEC_SEL_LAYER          11u
 #define BRG_SPEC_SEL_EN             16u
 
+/* ICS_ADJ, one byte per block row r: bit c marks block c adjacent to r */
+#define BRG_ICS_ADJ_REG(r)          (BRG_REG_ICS_ADJ + 4u * ((r) / 4u))
+#define BRG_ICS_ADJ_ROW_LSB(r)      (8u * ((r) % 4u))
+#define BRG_ICS_ADJ_ROW_MASK(r)     (0xFFu << BRG_ICS_ADJ_ROW_LSB(r))
+#define BRG_ICS_ADJ_BIT(r, c)       (1u << (BRG_ICS_ADJ_ROW_LSB(r) + (c)))
+
 /* BLOCK_KERNEL, slot of block b */
 #define BRG_BLOCK_KERNEL_LSB(b)     (4u * (b))
 #define BRG_BLOCK_KERNEL_MASK(b)    (0xFu << BRG_BLOCK_KERNEL_LSB(b))
@@ -178,6 +190,8 @@
 #define BRG_FAN_MASK                0x0000FFFFu
 #define BRG_DELAY_OFFSET_MASK       0x000003FFu
 #define BRG_LM_ESHIFT_MASK          0x0000000Fu
+#define BRG_ICS_E_LOW_MASK          0x0000FFFFu
+#define BRG_ICS_WINDOW_MASK         0x00000007u
 #define BRG_THRESH_MASK             0x0000FFFFu
 #define BRG_TBL_SEL_MASK            0x0000000Fu
 #define BRG_TBL_ADDR_MASK           0x0000FFFFu
@@ -201,6 +215,7 @@
 #define BRG_RST_FAN                 0x0000FFFEu
 #define BRG_RST_DELAY_OFFSET        512u
 #define BRG_RST_LM_ESHIFT           8u
+#define BRG_RST_ICS_WINDOW          1u
 #define BRG_RST_TRIG_THRESH         200u
 #define BRG_RST_REARM_THRESH        100u
 
@@ -311,6 +326,8 @@
 #define BRG_CNT_GATE_TAGS           48u
 #define BRG_CNT_SNAPSHOTS           49u
 #define BRG_CNT_DELAY_FLUSH         50u
+#define BRG_CNT_ICS_RECOVERED       51u
+#define BRG_CNT_ICS_UNPAIRED        52u
 
 /* ---------------------------------------------------------------------------
  * Link beat, 128 bits

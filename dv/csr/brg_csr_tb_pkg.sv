@@ -27,9 +27,9 @@ package brg_csr_tb_pkg;
 
   localparam int APB_WAIT_LIMIT = 32;
 
-  // Counters above DELAY_FLUSH are not built and read zero, and brg_top ties
+  // Counters above ICS_UNPAIRED are not built and read zero, and brg_top ties
   // their increments to zero, so the drivers leave them at zero as well.
-  localparam int NUM_BUILT_CNT = CNT_DELAY_FLUSH + 1;
+  localparam int NUM_BUILT_CNT = NUM_CNT_USED;
 
   // pins in one clock, as sampled at its closing edge
   typedef struct {
@@ -82,6 +82,22 @@ package brg_csr_tb_pkg;
 
   function automatic logic [31:0] field_mask(input int width, input int lsb);
     return 32'(((64'd1 << width) - 1) << lsb);
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int lane = 0; lane < 4; lane++) mask[lane*8+:8] = {8{strobe[lane]}};
+    return mask;
+  endfunction
+
+  // ICS_ADJ word that holds bit (row, column) of the configuration matrix
+  function automatic int ics_adj_bit(input int row, input int column);
+    logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] matrix;
+    logic [1:0][31:0]                      words;
+    matrix              = '0;
+    matrix[row][column] = 1'b1;
+    words               = matrix;
+    return int'(words[row/4]);
   endfunction
 
   // ===========================================================================
@@ -479,6 +495,8 @@ package brg_csr_tb_pkg;
         "reset":    test_reset();
         "random":   test_random();
         "header":   test_header();
+        "ics_regs": test_ics_regs();
+        "ics_counters": test_ics_counters();
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
@@ -1101,6 +1119,230 @@ package brg_csr_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Scatter recovery registers
+    // -------------------------------------------------------------------------
+    task ics_expect(input logic [15:0] addr, input logic [31:0] want, input string what);
+      logic [31:0] data;
+      env.read(addr, data);
+      env.check(data == want, $sformatf("%s: 0x%0h reads 0x%0h, expected 0x%0h", what, addr,
+                                        data, want));
+    endtask
+
+    task ics_reset_values(input string what);
+      ics_expect(REG_ICS_E_LOW, 0, what);
+      ics_expect(REG_ICS_WINDOW, RST_ICS_WINDOW, what);
+      ics_expect(entry(REG_ICS_ADJ, 0), 0, what);
+      ics_expect(entry(REG_ICS_ADJ, 1), 0, what);
+      ics_expect(REG_CTRL, 0, what);
+      env.check(env.bus.cfg.ics_e_low == '0 && env.bus.cfg.ics_window == ICS_WINDOW_W'(RST_ICS_WINDOW)
+                && env.bus.cfg.ics_adj == '0 && !env.bus.cfg.ics_enable,
+                $sformatf("%s: scatter recovery configuration not at its reset values", what));
+    endtask
+
+    task test_ics_regs();
+      logic [15:0] address [4];
+      logic [31:0] field   [4];
+      logic [31:0] start;
+      logic [31:0] value;
+      logic [31:0] want;
+      logic [ 3:0] strobe;
+      logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] matrix;
+
+      address = '{REG_ICS_E_LOW, REG_ICS_WINDOW, entry(REG_ICS_ADJ, 0), entry(REG_ICS_ADJ, 1)};
+      field   = '{field_mask(ENERGY_W, 0), field_mask(ICS_WINDOW_W, 0), '1, '1};
+      ics_reset_values("after reset");
+
+      // read-back, bits above each field read zero
+      foreach (address[i]) begin
+        env.write(address[i], '1);
+        ics_expect(address[i], field[i], "all ones");
+        env.write(address[i], '0);
+        ics_expect(address[i], '0, "all zeros");
+        repeat (8) begin
+          value = $urandom();
+          env.write(address[i], value);
+          ics_expect(address[i], value & field[i], "read-back");
+        end
+      end
+
+      // ICS_WINDOW keeps values outside 1 to 4
+      for (int window = 0; window < 8; window++) begin
+        env.write(REG_ICS_WINDOW, window);
+        env.clocks(1);
+        env.check(int'(env.bus.cfg.ics_window) == window, $sformatf(
+                  "ICS_WINDOW %0d not passed on", window));
+        ics_expect(REG_ICS_WINDOW, window, "window value");
+      end
+      env.write(REG_ICS_E_LOW, 32'hABCD_1234);
+      env.clocks(1);
+      env.check(env.bus.cfg.ics_e_low == 16'h1234, "ICS_E_LOW not passed on");
+
+      // byte strobes, every pattern on every register
+      foreach (address[i]) begin
+        for (int pattern = 0; pattern < 16; pattern++) begin
+          strobe = 4'(pattern);
+          start  = $urandom();
+          value  = $urandom();
+          env.write(address[i], start);
+          env.write(address[i], value, strobe);
+          want = ((start & ~strobe_mask(strobe)) | (value & strobe_mask(strobe))) & field[i];
+          ics_expect(address[i], want, $sformatf("strobe %b", strobe));
+        end
+      end
+
+      // adjacency layout: one bit, then one row byte by its own strobe
+      for (int row = 0; row < NUM_BLOCKS; row++) begin
+        for (int column = 0; column < NUM_BLOCKS; column++) begin
+          env.write(entry(REG_ICS_ADJ, 0), 0);
+          env.write(entry(REG_ICS_ADJ, 1), 0);
+          env.write(entry(REG_ICS_ADJ, row / 4), 32'h1 << (8 * (row % 4) + column));
+          env.clocks(1);
+          matrix              = '0;
+          matrix[row][column] = 1'b1;
+          env.check(env.bus.cfg.ics_adj == matrix, $sformatf(
+                    "ICS_ADJ bit of block %0d to block %0d gives matrix 0x%0h", row, column,
+                    env.bus.cfg.ics_adj));
+          env.check(ics_adj_bit(row, column) == 32'h1 << (8 * (row % 4) + column), $sformatf(
+                    "ICS_ADJ layout of block %0d to block %0d", row, column));
+        end
+        env.write(entry(REG_ICS_ADJ, 0), 0);
+        env.write(entry(REG_ICS_ADJ, 1), 0);
+        env.write(entry(REG_ICS_ADJ, row / 4), '1, 4'(1 << (row % 4)));
+        env.clocks(1);
+        matrix      = '0;
+        matrix[row] = '1;
+        env.check(env.bus.cfg.ics_adj == matrix, $sformatf("ICS_ADJ row byte of block %0d", row));
+      end
+
+      // CTRL.ICS_EN alone, then beside the other bits
+      env.write(REG_CTRL, 32'h1 << CTRL_ICS_EN);
+      env.clocks(1);
+      env.check(env.bus.cfg.ics_enable && !env.bus.cfg.run && !env.bus.cfg.lm_doi,
+                "CTRL.ICS_EN not passed on alone");
+      ics_expect(REG_CTRL, 32'h1 << CTRL_ICS_EN, "CTRL.ICS_EN");
+      env.write(REG_CTRL, 0, 4'h1);
+      env.clocks(1);
+      env.check(env.bus.cfg.ics_enable, "CTRL.ICS_EN cleared by a write without its byte");
+      env.write(REG_CTRL, 0, 4'h2);
+      env.clocks(1);
+      env.check(!env.bus.cfg.ics_enable, "CTRL.ICS_EN not cleared by its byte");
+      env.write(REG_CTRL, '1);
+      ics_expect(REG_CTRL, field_mask(CTRL_ICS_EN + 1, 0), "CTRL all ones");
+      env.write(REG_CTRL, ~(32'h1 << CTRL_ICS_EN));
+      env.clocks(1);
+      env.check(!env.bus.cfg.ics_enable && env.bus.cfg.lm_doi, "CTRL.ICS_EN beside LM_DOI");
+      env.write(REG_CTRL, 0);
+
+      // reset returns every field
+      foreach (address[i]) env.write(address[i], '1);
+      env.write(REG_CTRL, 32'h1 << CTRL_ICS_EN);
+      env.reset(3);
+      @(posedge env.bus.clk);
+      ics_reset_values("after a second reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Scatter recovery counters and their snapshot words
+    // -------------------------------------------------------------------------
+    task ics_counter_expect(input longint recovered, input longint unpaired, input string what);
+      logic [31:0] data;
+      env.read(entry(REG_COUNTER, CNT_ICS_RECOVERED), data);
+      env.check(data == 32'(recovered), $sformatf("%s: ICS_RECOVERED %0d, expected %0d", what,
+                                                  data, recovered));
+      env.read(entry(REG_COUNTER, CNT_ICS_UNPAIRED), data);
+      env.check(data == 32'(unpaired), $sformatf("%s: ICS_UNPAIRED %0d, expected %0d", what,
+                                                 data, unpaired));
+    endtask
+
+    task ics_snapshot_expect(input int index, input longint value, input string what);
+      env.bus.snap_index <= CNT_IDX_W'(index);
+      env.clocks(2);
+      env.check(env.bus.snap_value == CNT_W'(value), $sformatf(
+                "%s: snapshot word %0d is %0d, expected %0d", what, index, env.bus.snap_value,
+                value));
+    endtask
+
+    task test_ics_counters();
+      logic     [       31:0] data;
+      longint                 recovered;
+      longint                 unpaired;
+      cnt_inc_t [NUM_CNT-1:0] others;
+      cnt_inc_t               amount;
+
+      env.inc_mode = 3;
+      ics_counter_expect(0, 0, "after reset");
+
+      // increments of 0 to 31 on both, then on one at a time
+      recovered = 0;
+      unpaired  = 0;
+      for (int step = 0; step < 300; step++) begin
+        env.bus.cnt_inc <= '0;
+        amount = cnt_inc_t'($urandom_range(0, 31));
+        if (step % 3 != 2) begin
+          env.bus.cnt_inc[CNT_ICS_RECOVERED] <= amount;
+          recovered += amount;
+        end
+        amount = cnt_inc_t'($urandom_range(0, 31));
+        if (step % 3 != 1) begin
+          env.bus.cnt_inc[CNT_ICS_UNPAIRED] <= amount;
+          unpaired += amount;
+        end
+        @(posedge env.bus.clk);
+      end
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      ics_counter_expect(recovered, unpaired, "after increments");
+
+      // increments of every other counter leave both alone
+      others = '0;
+      for (int i = 0; i < NUM_BUILT_CNT; i++) others[i] = cnt_inc_t'($urandom_range(1, 31));
+      others[CNT_ICS_RECOVERED] = '0;
+      others[CNT_ICS_UNPAIRED]  = '0;
+      env.bus.cnt_inc <= others;
+      env.clocks(20);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      ics_counter_expect(recovered, unpaired, "after other counters counted");
+      for (int i = NUM_CNT_USED; i < NUM_CNT; i++) begin
+        env.read(entry(REG_COUNTER, i), data);
+        env.check(data == 0, $sformatf("reserved counter %0d reads %0d", i, data));
+      end
+
+      // snapshot words hold the values of the latch clock
+      env.bus.snap_latch <= 1'b1;
+      @(posedge env.bus.clk);
+      env.bus.snap_latch <= 1'b0;
+      env.bus.cnt_inc[CNT_ICS_RECOVERED] <= 5'd7;
+      env.bus.cnt_inc[CNT_ICS_UNPAIRED]  <= 5'd9;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      ics_snapshot_expect(CNT_ICS_RECOVERED, recovered, "latched");
+      ics_snapshot_expect(CNT_ICS_UNPAIRED, unpaired, "latched");
+      ics_snapshot_expect(CNT_ICS_UNPAIRED + 1, 0, "reserved");
+      recovered += 7;
+      unpaired  += 9;
+      ics_counter_expect(recovered, unpaired, "after the latch");
+      env.bus.snap_latch <= 1'b1;
+      @(posedge env.bus.clk);
+      env.bus.snap_latch <= 1'b0;
+      ics_snapshot_expect(CNT_ICS_UNPAIRED, unpaired, "second latch");
+      ics_snapshot_expect(CNT_ICS_RECOVERED, recovered, "second latch");
+
+      // clear, then a clear in the clock of an increment
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.clocks(1);
+      ics_counter_expect(0, 0, "after a clear");
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.bus.cnt_inc[CNT_ICS_RECOVERED] <= 5'd31;
+      env.bus.cnt_inc[CNT_ICS_UNPAIRED]  <= 5'd1;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      ics_counter_expect(31, 1, "clear in the clock of an increment");
+      env.inc_mode = 0;
+    endtask
+
+    // -------------------------------------------------------------------------
     // Software header against the packages
     // -------------------------------------------------------------------------
     task header_value(input string symbol, input int expected);
@@ -1156,6 +1398,9 @@ package brg_csr_tb_pkg;
       header_value("BRG_REG_TAG_INTERVAL", int'(REG_TAG_INTERVAL));
       header_value("BRG_REG_SNAP_INTERVAL", int'(REG_SNAP_INTERVAL));
       header_value("BRG_REG_VERSION", int'(REG_VERSION));
+      header_value("BRG_REG_ICS_E_LOW", int'(REG_ICS_E_LOW));
+      header_value("BRG_REG_ICS_WINDOW", int'(REG_ICS_WINDOW));
+      header_value("BRG_REG_ICS_ADJ", int'(REG_ICS_ADJ));
       header_value("BRG_VERSION_MINOR_LSB", VERSION_MINOR_LSB);
       header_value("BRG_VERSION_MAJOR_LSB", VERSION_MAJOR_LSB);
       header_value("BRG_REG_TRIG_THRESH", int'(REG_TRIG_THRESH));
@@ -1171,6 +1416,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_NUM_SPEC_SEL", int'(SPEC_SELECTS));
       header_value("BRG_NUM_COUNTERS", int'(NUM_CNT));
       header_value("BRG_NUM_UNITS", int'(NUM_UNITS));
+      header_value("BRG_NUM_ICS_ADJ", $bits(probe.ics_adj) / 32);
       header_value("BRG_CTRL_RUN", int'(CTRL_RUN));
       header_value("BRG_CTRL_REJECT_BOTH", int'(CTRL_REJECT_BOTH));
       header_value("BRG_CTRL_FLOOD_WINDOW_ONLY", int'(CTRL_FLOOD_WINDOW_ONLY));
@@ -1181,7 +1427,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_CTRL_GATE_RISE", int'(CTRL_GATE_RISE));
       header_value("BRG_CTRL_GATE_FALL", int'(CTRL_GATE_FALL));
       header_value("BRG_CTRL_LM_DOI", int'(CTRL_LM_DOI));
-      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_LM_DOI + 1, 0)));
+      header_value("BRG_CTRL_ICS_EN", int'(CTRL_ICS_EN));
+      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_ICS_EN + 1, 0)));
       header_value("BRG_STATUS_IDLE", int'(STATUS_IDLE));
       header_value("BRG_STATUS_CD_DONE", int'(STATUS_CD_DONE));
       header_value("BRG_STATUS_SNAP_BUSY", int'(STATUS_SNAP_BUSY));
@@ -1251,6 +1498,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_FAN_MASK", int'(field_mask($bits(probe.fan), 0)));
       header_value("BRG_DELAY_OFFSET_MASK", int'(field_mask($bits(probe.delay_offset), 0)));
       header_value("BRG_LM_ESHIFT_MASK", int'(field_mask($bits(probe.lm_eshift), 0)));
+      header_value("BRG_ICS_E_LOW_MASK", int'(field_mask($bits(probe.ics_e_low), 0)));
+      header_value("BRG_ICS_WINDOW_MASK", int'(field_mask($bits(probe.ics_window), 0)));
       header_value("BRG_THRESH_MASK", int'(field_mask($bits(probe.trig_thresh[0]), 0)));
       header_value("BRG_TBL_SEL_MASK", int'(field_mask(TBL_SEL_W, 0)));
       header_value("BRG_TBL_ADDR_MASK", int'(field_mask(TBL_ADDR_W, 0)));
@@ -1270,6 +1519,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_RST_FAN", int'(RST_FAN));
       header_value("BRG_RST_DELAY_OFFSET", int'(RST_DELAY_OFFSET));
       header_value("BRG_RST_LM_ESHIFT", int'(RST_LM_ESHIFT));
+      header_value("BRG_RST_ICS_WINDOW", int'(RST_ICS_WINDOW));
       header_value("BRG_RST_TRIG_THRESH", int'(RST_TRIG_THRESH));
       header_value("BRG_RST_REARM_THRESH", int'(RST_REARM_THRESH));
       header_value("BRG_TBL_COEF", int'(TBL_COEF));
@@ -1356,6 +1606,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_CNT_GATE_TAGS", int'(CNT_GATE_TAGS));
       header_value("BRG_CNT_SNAPSHOTS", int'(CNT_SNAPSHOTS));
       header_value("BRG_CNT_DELAY_FLUSH", int'(CNT_DELAY_FLUSH));
+      header_value("BRG_CNT_ICS_RECOVERED", int'(CNT_ICS_RECOVERED));
+      header_value("BRG_CNT_ICS_UNPAIRED", int'(CNT_ICS_UNPAIRED));
       header_value("BRG_LINK_TYPE_LSB", int'(LINK_TYPE_LSB));
       header_value("BRG_LINK_TYPE_SINGLE", int'(LINK_SINGLE));
       header_value("BRG_LINK_TYPE_WATERMARK", int'(LINK_WATERMARK));
@@ -1404,6 +1656,11 @@ package brg_csr_tb_pkg;
       header_value("BRG_REG_IMPORT_CFG_N(7)", int'(entry(REG_IMPORT_CFG, 7)));
       header_value("BRG_REG_SPEC_SEL_N(31)", int'(entry(REG_SPEC_SEL, 31)));
       header_value("BRG_REG_COUNTER_N(63)", int'(entry(REG_COUNTER, 63)));
+      header_value("BRG_REG_ICS_ADJ_N(1)", int'(entry(REG_ICS_ADJ, 1)));
+      header_value("BRG_ICS_ADJ_REG(7)", int'(entry(REG_ICS_ADJ, 1)));
+      header_value("BRG_ICS_ADJ_ROW_LSB(7)", 24);
+      header_value("BRG_ICS_ADJ_ROW_MASK(6)", int'(field_mask(NUM_BLOCKS, 16)));
+      header_value("BRG_ICS_ADJ_BIT(5, 2)", ics_adj_bit(5, 2));
       header_value("BRG_BLOCK_KERNEL_MASK(7)", int'(field_mask(SLOT_W, 7 * SLOT_W)));
       header_value("BRG_TBL_COEF_ADDR(15, 31)", int'(TBL_COEF_SIZE - 1));
       header_value("BRG_TBL_DESC_ADDR(15, 1)", int'(TBL_DESC_SIZE - 1));
