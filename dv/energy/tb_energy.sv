@@ -47,19 +47,42 @@ module tb_energy;
   // ---------------------------------------------------------------------------
   typedef logic [GAIN_W-1:0] gain_t;
 
+  // record sent, classified when it leaves
+  typedef struct {
+    energy_event_t record;
+    bit            ok;
+    int            flood_bin;
+  } sent_t;
+
+  localparam gain_t UNITY_GAIN = gain_t'(1 << GAIN_FRAC_W);
+
   string         test_name;
   int            errors;
   longint        cycle;
   gain_t         gain_ref     [int];
-  energy_event_t expected     [               $];
+  sent_t         expected     [               $];
   int            spectrum_ref [TBL_SPECTRA_SIZE];
+  int            flood_ref    [TBL_FLOOD_SIZE];
   int            records;
   int            checked;
   int            second_layer;
   int            selected;
   int            drops;
+  int            partials;
+  int            full_events;
+  int            rejects;
+  int            rejects_counted;
+  cfg_t          cfg_classified;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The unit classifies a record one clock before it leaves, with the
+  // configuration of that clock.
+  always @(posedge clk) cfg_classified <= cfg;
+
+  always @(posedge clk) begin
+    if (rst_n) rejects_counted += int'(inc_energy_reject);
+  end
 
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
@@ -136,26 +159,46 @@ module tb_energy;
   end
 
   function automatic void check_record(input energy_event_t record);
+    sent_t         sent;
     energy_event_t want;
+    bit            full;
+    bit            partial;
     if (expected.size() == 0) begin
       fail("energy record with no position sent");
       return;
     end
-    want = expected.pop_front();
+    sent = expected.pop_front();
+    want = sent.record;
     records++;
+    if (sent.ok) begin
+      full    = want.energy >= cfg_classified.e_low && want.energy <= cfg_classified.e_high;
+      partial = cfg_classified.ics_enable && want.energy >= cfg_classified.ics_e_low
+          && want.energy < cfg_classified.e_low;
+      want.partial = partial;
+      if (!full && !partial) want.status = EV_ENERGY;
+      full_events += int'(full);
+      partials    += int'(partial);
+      rejects     += int'(!full && !partial);
+      if (want.block == cfg_classified.flood_block
+          && (!cfg_classified.flood_window_only || full)) begin
+        flood_ref[sent.flood_bin]++;
+      end
+    end
     if (record !== want) begin
       fail($sformatf(
-           "status %0d block %0d layer %0d crystal %0d energy %0d, expected %0d %0d %0d %0d %0d",
+           "status %0d block %0d layer %0d crystal %0d energy %0d partial %0d, expected %0d %0d %0d %0d %0d %0d",
            record.status,
            record.block,
            record.layer,
            record.crystal,
            record.energy,
+           record.partial,
            want.status,
            want.block,
            want.layer,
            want.crystal,
-           want.energy
+           want.energy,
+           want.partial
            ));
     end
   endfunction
@@ -178,35 +221,40 @@ module tb_energy;
   endfunction
 
   task automatic send_event(input int block, input int crystal, input int layer, input bit ok);
-    anger_event_t  event_data;
-    energy_event_t want;
-    gain_t         gain;
-    longint        energy;
-    int            select;
+    // mostly within the window, some large enough to saturate
+    send_sum(block, crystal, layer, ok,
+             ($urandom_range(7) == 0) ? longint'($urandom) : longint'($urandom_range(4095)));
+  endtask
+
+  task automatic send_sum(input int block, input int crystal, input int layer, input bit ok,
+                          input longint sum);
+    anger_event_t event_data;
+    sent_t        sent;
+    gain_t        gain;
+    longint       energy;
+    int           select;
     event_data = '0;
     event_data.status = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
     event_data.block = BLOCK_W'(block);
     event_data.coarse = coarse_t'({$urandom, $urandom});
     if (ok) begin
-      // mostly within the window, some large enough to saturate
-      event_data.sum     = ANGER_SUM_W'(($urandom_range(7) == 0) ? $urandom : $urandom_range(4095));
+      event_data.sum     = ANGER_SUM_W'(sum);
       event_data.ix      = MAP_BIN_W'($urandom);
       event_data.iy      = MAP_BIN_W'($urandom);
       event_data.crystal = XTAL_W'(crystal);
       event_data.layer   = 1'(layer);
     end
-    want         = '0;
-    want.status  = event_data.status;
-    want.block   = event_data.block;
-    want.coarse  = event_data.coarse;
-    want.crystal = event_data.crystal;
-    want.layer   = event_data.layer;
+    sent                = '{record: '0, ok: ok, flood_bin: int'({event_data.iy, event_data.ix})};
+    sent.record.status  = event_data.status;
+    sent.record.block   = event_data.block;
+    sent.record.coarse  = event_data.coarse;
+    sent.record.crystal = event_data.crystal;
+    sent.record.layer   = event_data.layer;
     if (ok) begin
       gain   = gain_ref[gain_addr(layer, block, crystal)];
       energy = (longint'(event_data.sum) * longint'(gain)) >> GAIN_FRAC_W;
       if (energy > 65535) energy = 65535;
-      want.energy = ENERGY_W'(energy);
-      if (energy < longint'(cfg.e_low) || energy > longint'(cfg.e_high)) want.status = EV_ENERGY;
+      sent.record.energy = ENERGY_W'(energy);
       checked++;
       if (layer != 0) second_layer++;
       select = spectrum_select(block, crystal, layer);
@@ -218,7 +266,7 @@ module tb_energy;
     @(negedge clk);
     positions.valid = 1'b1;
     positions.data  = event_data;
-    expected.push_back(want);
+    expected.push_back(sent);
   endtask
 
   task automatic pause();
@@ -243,6 +291,21 @@ module tb_energy;
     clocks(CLEAR_CLOCKS);
     while (!idle) @(negedge clk);
     foreach (spectrum_ref[i]) spectrum_ref[i] = 0;
+    foreach (flood_ref[i]) flood_ref[i] = 0;
+  endtask
+
+  task automatic flood_check();
+    logic [31:0] rdata;
+    int          counted;
+    counted = 0;
+    for (int addr = 0; addr < TBL_FLOOD_SIZE; addr++) begin
+      table_access(0, TBL_FLOOD, addr, $urandom, rdata);
+      counted += flood_ref[addr];
+      if (rdata !== 32'(flood_ref[addr])) begin
+        fail($sformatf("flood bin %0d read %0d, expected %0d", addr, rdata, flood_ref[addr]));
+      end
+    end
+    $display("flood: %0d events counted", counted);
   endtask
 
   task automatic spectra_check();
@@ -373,6 +436,158 @@ module tb_energy;
     if (selected < 500) fail($sformatf("only %0d events in a select", selected));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scatter recovery
+  // ---------------------------------------------------------------------------
+  int ics_blocks[2];
+
+  // Unity gain on crystals 0 to 15 of both layers of two blocks, so that E
+  // equals the Anger sum below 65536.
+  task automatic ics_setup();
+    ics_blocks[0] = $urandom_range(NUM_BLOCKS - 1);
+    ics_blocks[1] = (ics_blocks[0] + 1 + $urandom_range(NUM_BLOCKS - 2)) % NUM_BLOCKS;
+    foreach (ics_blocks[b]) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        for (int c = 0; c < 16; c++) gain_write(gain_addr(layer, ics_blocks[b], c), UNITY_GAIN);
+      end
+    end
+    cfg.e_low      = 16'd1000;
+    cfg.e_high     = 16'd3000;
+    cfg.ics_e_low  = 16'd400;
+    cfg.ics_enable = 1'b0;
+    histograms_clear();
+  endtask
+
+  // one ok event of energy E on a unity-gain crystal, with gaps that keep the
+  // histogram update FIFOs from filling
+  task automatic ics_send(input longint energy, input int gap = 2, input bit ok = 1'b1);
+    send_sum(ics_blocks[$urandom_range(1)], $urandom_range(15), $urandom_range(1), ok, energy);
+    repeat (gap) pause();
+  endtask
+
+  task automatic ics_edge_energies(output longint energies[$]);
+    energies = '{
+        0,
+        longint'(cfg.ics_e_low) - 1,
+        longint'(cfg.ics_e_low),
+        longint'(cfg.ics_e_low) + 1,
+        longint'(cfg.e_low) - 1,
+        longint'(cfg.e_low),
+        longint'(cfg.e_low) + 1,
+        longint'(cfg.e_high) - 1,
+        longint'(cfg.e_high),
+        longint'(cfg.e_high) + 1,
+        65535,
+        65536 + 7
+    };
+    foreach (energies[i]) if (energies[i] < 0) energies[i] = 0;
+  endtask
+
+  task automatic counts_check(input string what);
+    drain();
+    if (rejects_counted != rejects) begin
+      fail($sformatf("%s: ENERGY_REJECT counted %0d, expected %0d", what, rejects_counted,
+                     rejects));
+    end
+    $display("%s: %0d full events, %0d partials, %0d rejects", what, full_events, partials,
+             rejects);
+  endtask
+
+  task automatic counts_clear();
+    full_events     = 0;
+    partials        = 0;
+    rejects         = 0;
+    rejects_counted = 0;
+  endtask
+
+  // every edge of the three limits with ICS_EN clear and set, and with ICS_E_LOW at 0
+  task automatic test_ics_edges();
+    longint energies[$];
+    ics_setup();
+    for (int round = 0; round < 3; round++) begin
+      counts_clear();
+      cfg.ics_enable = (round != 0);
+      if (round == 2) cfg.ics_e_low = '0;
+      ics_edge_energies(energies);
+      repeat (4) begin
+        foreach (energies[i]) ics_send(energies[i], $urandom_range(0, 1));
+        repeat (20) ics_send($urandom_range(0, 4000), 0, $urandom_range(4) != 0);
+      end
+      counts_check($sformatf("ICS_EN %0d, ICS_E_LOW %0d", cfg.ics_enable, cfg.ics_e_low));
+      if (round == 0 && partials != 0) fail("partials with ICS_EN clear");
+      if (round != 0 && partials < 4 * 4) fail($sformatf("only %0d partials", partials));
+    end
+  endtask
+
+  // ICS_E_LOW at and above E_LOW leaves no band for partials
+  task automatic test_ics_above();
+    longint energies[$];
+    int     offsets [3] = '{0, 1, 700};
+    ics_setup();
+    cfg.ics_enable = 1'b1;
+    foreach (offsets[k]) begin
+      counts_clear();
+      cfg.ics_e_low = cfg.e_low + 16'(offsets[k]);
+      ics_edge_energies(energies);
+      foreach (energies[i]) ics_send(energies[i], 1);
+      repeat (60) ics_send($urandom_range(0, 4000), 0);
+      counts_check($sformatf("ICS_E_LOW %0d above E_LOW %0d", cfg.ics_e_low, cfg.e_low));
+      if (partials != 0) fail($sformatf("%0d partials with ICS_E_LOW at or above E_LOW", partials));
+    end
+  endtask
+
+  // The window-only flood histogram takes partials as outside the window, and
+  // spectra count every ok event, partials included.
+  task automatic test_ics_histograms();
+    ics_setup();
+    cfg.flood_block = BLOCK_W'(ics_blocks[0]);
+    cfg.spec_shift  = 4'd5;
+    for (int i = 0; i < SPEC_SELECTS; i++) begin
+      cfg.spec_sel[i].crystal = LOCAL_XTAL_W'(ics_blocks[i%2] * 256 + (i / 2) % 16);
+      cfg.spec_sel[i].layer   = 1'((i / 2) >= 16);
+      cfg.spec_sel[i].enable  = 1'b1;
+    end
+    for (int round = 0; round < 3; round++) begin
+      histograms_clear();
+      counts_clear();
+      selected               = 0;
+      drops                  = 0;
+      cfg.ics_enable         = (round != 2);
+      cfg.flood_window_only  = (round != 1);
+      repeat (1500) ics_send($urandom_range(200, 3500));
+      counts_check($sformatf("FLOOD_WINDOW_ONLY %0d, ICS_EN %0d", cfg.flood_window_only,
+                             cfg.ics_enable));
+      if (drops != 0) fail($sformatf("%0d histogram updates dropped", drops));
+      if (cfg.ics_enable && partials < 100) fail($sformatf("only %0d partials", partials));
+      flood_check();
+      spectra_check();
+      $display("spectra: %0d events counted in a select", selected);
+    end
+  endtask
+
+  // ICS_EN toggles between records at full rate, down to every clock
+  task automatic test_ics_toggle();
+    int hold;
+    ics_setup();
+    counts_clear();
+    fork
+      begin
+        repeat (3000) ics_send($urandom_range(300, 1200), 0, $urandom_range(5) != 0);
+        pause();
+      end
+      begin
+        repeat (1200) begin
+          hold = ($urandom_range(3) == 0) ? $urandom_range(2, 12) : 1;
+          @(negedge clk);
+          cfg.ics_enable = !cfg.ics_enable;
+          repeat (hold - 1) @(negedge clk);
+        end
+      end
+    join
+    counts_check("ICS_EN toggled");
+    if (partials < 300) fail($sformatf("only %0d partials", partials));
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n           = 1'b0;
@@ -397,6 +612,7 @@ module tb_energy;
     selected     = 0;
     drops        = 0;
     cycle        = 0;
+    counts_clear();
     cfg          = '0;
     cfg.e_high   = '1;
     cmd          = '0;
@@ -405,6 +621,10 @@ module tb_energy;
     case (test_name)
       "gain":   test_gain();
       "lookup": test_lookup();
+      "ics_edges": test_ics_edges();
+      "ics_above": test_ics_above();
+      "ics_histograms": test_ics_histograms();
+      "ics_toggle": test_ics_toggle();
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
