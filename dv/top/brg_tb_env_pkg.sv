@@ -682,12 +682,12 @@ package brg_tb_env_pkg;
       scatter_expect_t x;
       x = scanner.scatter_expectation(mcfg.e_low, mcfg.e_high,
                                       mcfg.ics_enable ? mcfg.ics_e_low : 65536, mcfg.ics_window,
-                                      mcfg.ics_adj);
+                                      mcfg.ics_adj, 4 * mcfg.pileup_len, mcfg.reject_both);
       $display("scatter: %0d photons, %0d with both deposits partial, %0d of them recoverable, %0d full first, %0d full second, %0d below ICS_E_LOW",
                x.photons, x.both_partial, x.recoverable, x.first_full, x.second_full,
                x.below_floor);
-      $display("scatter: expected recovered fraction %.4f, expected joins in the stream %0d, ICS_RECOVERED %0d",
-               x.fraction, x.expected_joins, counters[CNT_ICS_RECOVERED]);
+      $display("scatter: expected recovered fraction %.4f, %0d joins in the stream, %0d past pile-up, ICS_RECOVERED %0d",
+               x.fraction, x.expected_joins, x.surviving_joins, counters[CNT_ICS_RECOVERED]);
     endfunction
 
     task compare_prompt();

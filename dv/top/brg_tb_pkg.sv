@@ -300,6 +300,8 @@ package brg_tb_pkg;
     int  below_floor;
     int  expected_joins;
     real fraction;
+    int  surviving_pairs;
+    int  surviving_joins;
   } scatter_expect_t;
 
   // one strobe of a block set by the test, in codes above the pedestal
@@ -573,20 +575,28 @@ package brg_tb_pkg;
     // The fraction counts scatter photons whose deposits both fall in the partial band
     // and sum into the energy window. The join count applies the sorter's rule to every
     // deposit made, in time order, so it includes chance joins of unrelated partials.
-    // Both use the nominal energy scale and ignore noise, pile-up and trigger losses.
+    // Both use the nominal energy scale and ignore noise and trigger losses. Given the
+    // pile-up span in clocks, the surviving counts also leave out every deposit that
+    // follows another of its block within the span, and under reject-both the one
+    // before it as well.
     function scatter_expect_t scatter_expectation(int e_low, int e_high, int ics_e_low,
-                                                  int ics_window, bit [63:0] adjacency);
+                                                  int ics_window, bit [63:0] adjacency,
+                                                  int pileup_clocks = 0, bit reject_both = 0);
       scatter_expect_t x;
       deposit_t        first[int];
+      int              first_index[int];
       deposit_t        order[$];
+      bit              lost[$];
+      bit              survives[$];
       int              sum;
-      int              i;
       x = '{default: 0};
       x.photons = scatters_made;
+      pileup_losses(pileup_clocks, reject_both, lost);
       foreach (deposits[k]) begin
         if (deposits[k].scatter < 0) continue;
         if (!first.exists(deposits[k].scatter)) begin
-          first[deposits[k].scatter] = deposits[k];
+          first[deposits[k].scatter]       = deposits[k];
+          first_index[deposits[k].scatter] = k;
           continue;
         end
         sum = energy_of(first[deposits[k].scatter].kev) + energy_of(deposits[k].kev);
@@ -599,6 +609,7 @@ package brg_tb_pkg;
           if (sum >= e_low && sum <= e_high &&
               blocks_adjacent(adjacency, first[deposits[k].scatter].block, deposits[k].block)) begin
             x.recoverable++;
+            if (!lost[k] && !lost[first_index[deposits[k].scatter]]) x.surviving_pairs++;
           end
         end
       end
@@ -609,9 +620,23 @@ package brg_tb_pkg;
         if (in_partial_band(deposits[k].kev, e_low, ics_e_low) ||
             (energy_of(deposits[k].kev) >= e_low && energy_of(deposits[k].kev) <= e_high)) begin
           order.push_back(deposits[k]);
+          survives.push_back(!lost[k]);
         end
       end
+      x.expected_joins = joins_in(order, e_low, e_high, ics_e_low, ics_window, adjacency);
+      for (int k = order.size() - 1; k >= 0; k--) if (!survives[k]) order.delete(k);
+      x.surviving_joins = joins_in(order, e_low, e_high, ics_e_low, ics_window, adjacency);
+      return x;
+    endfunction
+
+    // the sorter's pairwise rule over deposits, oldest first
+    function int joins_in(deposit_t order[$], int e_low, int e_high, int ics_e_low,
+                          int ics_window, bit [63:0] adjacency);
+      int i;
+      int sum;
+      int joins;
       order.sort(d) with (d.t_fx);
+      joins = 0;
       i = 0;
       while (i < order.size()) begin
         if (in_partial_band(order[i].kev, e_low, ics_e_low) && i + 1 < order.size() &&
@@ -620,14 +645,38 @@ package brg_tb_pkg;
             order[i+1].t_fx - order[i].t_fx <= longint'(ics_window) * 4096) begin
           sum = energy_of(order[i].kev) + energy_of(order[i+1].kev);
           if (sum >= e_low && sum <= e_high) begin
-            x.expected_joins++;
+            joins++;
             i += 2;
             continue;
           end
         end
         i++;
       end
-      return x;
+      return joins;
+    endfunction
+
+    // deposits that a pile-up decision removes, by index into deposits
+    function void pileup_losses(int pileup_clocks, bit reject_both, output bit lost[$]);
+      longint unsigned last_t[NUM_BLOCKS];
+      int              last_k[NUM_BLOCKS];
+      int              order[$];
+      int              b;
+      lost.delete();
+      foreach (deposits[k]) lost.push_back(0);
+      if (pileup_clocks <= 0) return;
+      foreach (deposits[k]) if (deposits[k].kev >= TRIGGER_KEV) order.push_back(k);
+      order.sort(k) with (deposits[k].t_fx);
+      foreach (last_k[n]) last_k[n] = -1;
+      foreach (order[n]) begin
+        b = deposits[order[n]].block;
+        if (last_k[b] >= 0 &&
+            deposits[order[n]].t_fx - last_t[b] < longint'(pileup_clocks) << FRAC_W) begin
+          lost[order[n]] = 1;
+          if (reject_both) lost[last_k[b]] = 1;
+        end
+        last_k[b] = order[n];
+        last_t[b] = deposits[order[n]].t_fx;
+      end
     endfunction
 
     function void add_remote(int i, int sector, longint unsigned t_fx, real kev);
