@@ -31,6 +31,7 @@ package brg_model_pkg;
     int              lane[NUM_CHANNELS];
     int              peak;
     longint unsigned ready;
+    int              settle;
     string           window;
     m_trig_t         trig;
   } m_event_t;
@@ -511,6 +512,10 @@ package brg_model_pkg;
   localparam int START_SLACK        = 2;
   localparam int START_SLACK_CLOCKS = 8;
 
+  // Clocks from the latest start of a record to its energy class, covering the result
+  // pipeline, the Anger and energy steps and a stall per store write, with margin
+  localparam int CLASS_MARGIN       = 64;
+
   class brg_pulse_model;
     brg_model_cfg    cfg;
     brg_ingest_model ingest;
@@ -523,6 +528,7 @@ package brg_model_pkg;
     // earliest and latest store index at which the engine can next start
     longint          free_lo;
     longint          free_hi;
+    longint          start_lag;
     int              stale_records;
     int              stale_open;
     int              open_ids[$];
@@ -627,6 +633,7 @@ package brg_model_pkg;
       longint lo;
       longint hi;
       int     slot;
+      start_lag = 0;
       if (status != EV_OK) begin
         if (free_hi >= 0) free_hi++;
         return status;
@@ -650,16 +657,23 @@ package brg_model_pkg;
         stale_open++;
         open_ids.push_back(trig.id);
       end
+      start_lag = hi - need;
       free_lo = lo + steps(slot) / 4;
       free_hi = hi + (service(slot) + START_SLACK_CLOCKS + 3) / 4;
       return EV_OK;
     endfunction
 
+    // clocks from ready to the latest energy class of the record that just started
+    function int settle_clocks(m_trig_t trig);
+      return 4 * int'(start_lag) + service(cfg.block_kernel[trig.block]) + CLASS_MARGIN;
+    endfunction
+
     function void step(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0 && ingest.index >= ready_index(queue[0])) begin
-        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
-        ev.ready = coarse;
+        ev        = compute(queue[0], start_status(queue[0], status_q[0]));
+        ev.ready  = coarse;
+        ev.settle = settle_clocks(queue[0]);
         out_q.push_back(ev);
         void'(queue.pop_front());
         void'(status_q.pop_front());
@@ -670,8 +684,9 @@ package brg_model_pkg;
     function void flush(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0) begin
-        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
-        ev.ready = coarse;
+        ev        = compute(queue[0], start_status(queue[0], status_q[0]));
+        ev.ready  = coarse;
+        ev.settle = settle_clocks(queue[0]);
         out_q.push_back(ev);
         void'(queue.pop_front());
         void'(status_q.pop_front());
@@ -2432,6 +2447,7 @@ package brg_model_pkg;
     m_single_t       partials_q[$];
     m_single_t       unpaired_q[$];
     longint unsigned band_ready[$];
+    longint unsigned band_settled[$];
 
     // Where the outcome depends on clock detail that the specification leaves to the
     // design, the reasons are kept and the sorter output is not predicted. Events whose
@@ -2480,6 +2496,7 @@ package brg_model_pkg;
       partials_q.delete();
       unpaired_q.delete();
       band_ready.delete();
+      band_settled.delete();
       unknown.delete();
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
@@ -2521,6 +2538,7 @@ package brg_model_pkg;
       if ((an.status == EV_OK || an.status == EV_ENERGY) && an.energy >= cfg.ics_e_low &&
           an.energy < cfg.e_low) begin
         band_ready.push_back(ev.ready);
+        band_settled.push_back((ev.ready + longint'(ev.settle)) & COARSE_MASK);
       end
     endfunction
 
@@ -2534,17 +2552,21 @@ package brg_model_pkg;
       return unknown.size() == 0;
     endfunction
 
-    // The block classifies an event between the model's ready time and the sorter, at
-    // most about L clocks later, so an event in the partial band that was ready within
-    // that span before an ICS_EN write may take either class.
+    // The block classifies an event after the model's ready time and before the
+    // latest start the pulse model allows plus its service and pipelines. An event in
+    // the partial band whose class may fall on either side of an ICS_EN write can take
+    // either class.
     function void ics_enable_written(longint unsigned now);
       int in_flight;
       in_flight = 0;
-      while (band_ready.size() > 0 &&
-             coarse_diff(now, band_ready[0]) > longint'(cfg.sort_latency) + 64) begin
-        void'(band_ready.pop_front());
+      for (int i = band_ready.size() - 1; i >= 0; i--) begin
+        if (coarse_diff(band_settled[i], now) < 0) begin
+          band_ready.delete(i);
+          band_settled.delete(i);
+        end else if (coarse_diff(band_ready[i], now) <= 1) begin
+          in_flight++;
+        end
       end
-      foreach (band_ready[i]) if (coarse_diff(now, band_ready[i]) >= 0) in_flight++;
       if (in_flight == 0) return;
       class_open += in_flight;
       cannot_predict($sformatf("ICS_EN written at 0x%011h with %0d events of the partial band in flight",

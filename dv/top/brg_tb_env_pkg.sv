@@ -655,19 +655,22 @@ package brg_tb_env_pkg;
     // no exported single is a partial as it entered the sorter
     task check_no_partials();
       int leaks;
+      int at_time[longint unsigned][$];
+      longint unsigned t;
       bit [LINK_W-1:0] b;
       leaks = 0;
+      foreach (model.partials_q[k]) at_time[model.partials_q[k].ts].push_back(k);
       foreach (exp.beats[i]) begin
         b = exp.beats[i];
-        if (b[LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
-        foreach (model.partials_q[k]) begin
-          if (longint'(b[TIME_W-1:0]) == model.partials_q[k].ts &&
-              int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]) == model.partials_q[k].crystal &&
-              int'(b[LINK_ENERGY_LSB+:ENERGY_W]) == model.partials_q[k].energy) begin
+        t = longint'(b[TIME_W-1:0]);
+        if (b[LINK_TYPE_LSB+:2] != LINK_SINGLE || !at_time.exists(t)) continue;
+        foreach (at_time[t][n]) begin
+          if (int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]) == model.partials_q[at_time[t][n]].crystal &&
+              int'(b[LINK_ENERGY_LSB+:ENERGY_W]) == model.partials_q[at_time[t][n]].energy) begin
             if (leaks < 4) begin
               fail($sformatf("export: partial ts 0x%014h crystal 0x%04h energy %0d left as a single",
-                             model.partials_q[k].ts, model.partials_q[k].crystal,
-                             model.partials_q[k].energy));
+                             t, int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]),
+                             int'(b[LINK_ENERGY_LSB+:ENERGY_W])));
             end
             leaks++;
             break;
