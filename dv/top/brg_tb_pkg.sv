@@ -134,14 +134,14 @@ package brg_tb_pkg;
       random_init    = 0;
       two_layer      = 0;
       lm_doi         = 0;
-      e_low          = 1000;
-      e_high         = 40000;
+      e_low           = 1000;
+      e_high          = 40000;
       scatter_percent = 0;
-      ics_enable     = 0;
-      ics_e_low      = 0;
-      ics_window     = int'(RST_ICS_WINDOW);
-      block_layout   = BLOCKS_ROW;
-      ics_adjacency  = '0;
+      ics_enable      = 0;
+      ics_e_low       = 0;
+      ics_window      = int'(RST_ICS_WINDOW);
+      block_layout    = BLOCKS_ROW;
+      ics_adjacency   = '0;
     endfunction
 
     // recovery on, with the adjacency of the chosen layout
