@@ -1979,13 +1979,15 @@ package brg_model_pkg;
       // A forced release cannot wait: an arriving partial older than every held entry,
       // and a partial head whose two oldest entries changed in the previous clock, leave
       // unpaired. A due release of an earlier clock may also have changed them, which
-      // the model does not time.
+      // the model does not time, and an arrival just behind the opener may or may not be
+      // its candidate. Both count in ics_unknown.
       if (held.size() > SORT_DEPTH) begin
         if (time_diff(held[0].ts, due) > 0) early++;
         ready = 1;
         if (held[0].partial) begin
           if (place == 0) ready = 0;
           else if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
+          else if (place == 1) ics_unknown++;
           else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
                    coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
         end
