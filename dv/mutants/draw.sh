@@ -5,7 +5,8 @@
 # usage: dv/mutants/draw.sh COUNT SEED UNIT...   (appends rows to mutants.tsv)
 # Half of each draw comes from control lines and half from data lines, or all
 # of it from one class when DRAW_CLASS is control or data, so that rows drawn
-# in place of ones that left keep the table's halves. Each
+# in place of ones that left keep the table's halves. DRAW_SINCE=COMMIT keeps
+# only lines added or changed since that commit, to draw over one feature. Each
 # line takes the first operator of the fixed list, counted from a place set by
 # its line number, that changes it. These are deliberate test bugs, applied
 # to a copy of the tree only.
@@ -49,7 +50,25 @@ candidates() {
 control_re='(if \(|else|case|valid|ready|full|empty|state|enable|_en\b|busy|stall|count|ptr|armed|pending|stale|idle)'
 rand_src() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null; }
 
+# line numbers of the working tree that differ from COMMIT, one file:line a row
+changed_lines() {
+  local file
+  for unit in "$@"; do
+    for file in rtl/"$unit"/*.sv; do
+      git diff -U0 -w "$DRAW_SINCE" -- "$file" \
+        | sed -nE 's/^@@ -[0-9,]+ \+([0-9]+)(,([0-9]+))? @@.*/\1 \3/p' \
+        | awk -v f="$file" '{n = ($2 == "") ? 1 : $2; for (i = 0; i < n; i++) print f ":" $1 + i}'
+    done
+  done
+}
+
 all=$(candidates "$@")
+if [ -n "${DRAW_SINCE:-}" ]; then
+  git rev-parse --verify -q "$DRAW_SINCE^{commit}" > /dev/null \
+    || { echo "DRAW_SINCE names no commit: $DRAW_SINCE"; exit 1; }
+  all=$(printf '%s\n' "$all" | awk -F: 'NR == FNR {keep[$1 ":" $2]; next} ($1 ":" $2) in keep' \
+    <(changed_lines "$@") - || true)
+fi
 control=$(printf '%s\n' "$all" | grep -E "$control_re" || true)
 data=$(printf '%s\n' "$all" | grep -vE "$control_re" || true)
 

@@ -3,6 +3,7 @@
 # run.sh : applies each mutant to a copy and runs its test
 # =============================================================================
 # usage: dv/mutants/run.sh [ID...]   (all rows whose test is named when no ID)
+# JOBS sets how many mutants run at once, every core unless given.
 # A mutant is killed when its test fails at run time, the cycle watchdog
 # included. A build error is no kill and is reported as such. A row whose test
 # is "equivalent" is proved equal to the original by dv/mutants/prove.sh, and
@@ -54,7 +55,7 @@ one() {
 export -f one
 export root work
 
-printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$(nproc)" -I{} bash -c 'one "$1"' _ {} | sort > "$work/results.txt"
+printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "${JOBS:-$(nproc)}" -I{} bash -c 'one "$1"' _ {} | sort > "$work/results.txt"
 
 waivers=dv/mutants/waivers.tsv
 status=0
