@@ -71,6 +71,8 @@ package brg_model_pkg;
     bit              partial;
     bit              recovered;
     int              partner_id;
+    longint unsigned arrive_lo;
+    longint unsigned arrive_hi;
   } m_single_t;
 
   typedef struct {
@@ -515,6 +517,9 @@ package brg_model_pkg;
   // Clocks from the latest start of a record to its energy class, covering the result
   // pipeline, the Anger and energy steps and a stall per store write, with margin
   localparam int CLASS_MARGIN       = 64;
+
+  // clocks from the energy class to the sorter's input, with margin
+  localparam int MATCH_MARGIN       = 16;
 
   class brg_pulse_model;
     brg_model_cfg    cfg;
@@ -1646,6 +1651,9 @@ package brg_model_pkg;
       single.partial     = an.partial;
       single.recovered   = 0;
       single.partner_id  = -1;
+      single.arrive_lo   = an.event_rec.ready;
+      single.arrive_hi   = (an.event_rec.ready + longint'(an.event_rec.settle) + MATCH_MARGIN) &
+                           COARSE_MASK;
       last_hit = fifo[b][found];
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
@@ -2575,6 +2583,19 @@ package brg_model_pkg;
                                now, in_flight));
     endfunction
 
+    // The opener is released one to three clocks after it is due, and the entry after
+    // it is held by then when it reached the sorter before the opener was due. One that
+    // came later, as a partner past the latency rule of 8.7.1 does, is no candidate.
+    function bit candidate_held(m_single_t opener, m_single_t candidate);
+      longint unsigned due;
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      if (coarse_diff(candidate.arrive_hi, due) <= 0) return 1;
+      if (coarse_diff(candidate.arrive_lo, due) > ICS_RELEASE_SPREAD) return 0;
+      cannot_predict($sformatf("entry at 0x%014h reaches the sorter about the release of the partial at 0x%014h",
+                               candidate.ts, opener.ts));
+      return 1;
+    endfunction
+
     // Partials leave the sorter in time order, each deciding with the entry after it:
     // joined into one recovered single at the opener's time, or dropped as unpaired.
     // This holds while every partner reaches the sorter before its opener is due.
@@ -2592,7 +2613,8 @@ package brg_model_pkg;
         if (cfg.ics_window < 1 || cfg.ics_window > 4) begin
           cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", cfg.ics_window));
         end
-        if (i + 1 < local_q.size() && ics_joinable(cfg, local_q[i], local_q[i+1])) begin
+        if (i + 1 < local_q.size() && candidate_held(local_q[i], local_q[i+1]) &&
+            ics_joinable(cfg, local_q[i], local_q[i+1])) begin
           partials_q.push_back(local_q[i+1]);
           out.push_back(ics_join(local_q[i], local_q[i+1]));
           ics_recovered++;
