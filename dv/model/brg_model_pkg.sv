@@ -48,6 +48,7 @@ package brg_model_pkg;
     bit              sum_zero;
     int              energy;
     bit              partial;
+    int              epoch;
     m_event_t        event_rec;
   } m_anger_t;
 
@@ -73,6 +74,7 @@ package brg_model_pkg;
     int              partner_id;
     longint unsigned arrive_lo;
     longint unsigned arrive_hi;
+    int              epoch;
   } m_single_t;
 
   typedef struct {
@@ -1651,6 +1653,7 @@ package brg_model_pkg;
       single.partial     = an.partial;
       single.recovered   = 0;
       single.partner_id  = -1;
+      single.epoch       = an.epoch;
       single.arrive_lo   = an.event_rec.ready;
       single.arrive_hi   = (an.event_rec.ready + longint'(an.event_rec.settle) + MATCH_MARGIN) &
                            COARSE_MASK;
@@ -1850,14 +1853,29 @@ package brg_model_pkg;
   // still wait for its pair check
   localparam int ICS_RELEASE_SPREAD = 3;
 
+  // registers that the pair check reads when it reloads
+  typedef struct {
+    int              e_low;
+    int              e_high;
+    int              ics_window;
+    bit [63:0]       ics_adj;
+  } m_check_t;
+
+  function automatic m_check_t check_values(brg_model_cfg cfg);
+    return '{cfg.e_low, cfg.e_high, cfg.ics_window, cfg.ics_adj};
+  endfunction
+
   // scatter recovery: the opener and the entry after it
-  function automatic bit ics_joinable(brg_model_cfg cfg, m_single_t opener, m_single_t candidate);
+  function automatic bit ics_joinable(m_check_t c, m_single_t opener, m_single_t candidate);
     int sum;
+    int a;
+    int b;
     sum = opener.energy + candidate.energy;
-    return candidate.partial &&
-           cfg.adjacent((opener.crystal >> 8) & 7, (candidate.crystal >> 8) & 7) &&
-           time_diff(candidate.ts, opener.ts) <= longint'(cfg.ics_window) * 4096 &&
-           sum >= cfg.e_low && sum <= cfg.e_high;
+    a   = (opener.crystal >> 8) & 7;
+    b   = (candidate.crystal >> 8) & 7;
+    return candidate.partial && a != b && (c.ics_adj[8*a+b] || c.ics_adj[8*b+a]) &&
+           time_diff(candidate.ts, opener.ts) <= longint'(c.ics_window) * 4096 &&
+           sum >= c.e_low && sum <= c.e_high;
   endfunction
 
   // the recovered single: opener's time, summed energy, crystal and layer of the larger
@@ -1934,7 +1952,7 @@ package brg_model_pkg;
       m_single_t head;
       head = held.pop_front();
       if (head.partial) begin
-        if (pair_check_ready && held.size() > 0 && ics_joinable(cfg, head, held[0])) begin
+        if (pair_check_ready && held.size() > 0 && ics_joinable(check_values(cfg), head, held[0])) begin
           released.push_back(ics_join(head, held.pop_front()));
           ics_recovered++;
         end else begin
@@ -2459,6 +2477,13 @@ package brg_model_pkg;
     longint unsigned band_ready[$];
     longint unsigned band_settled[$];
 
+    // pair check values after each write of its registers, with the clock and the
+    // time-base domain (a time load starts a new one) of the write
+    m_check_t        checks[$];
+    longint unsigned check_now[$];
+    int              check_domain[$];
+    int              domain;
+
     // Where the outcome depends on clock detail that the specification leaves to the
     // design, the reasons are kept and the sorter output is not predicted. Events whose
     // class (partial or energy reject) is open are counted in class_open.
@@ -2507,6 +2532,10 @@ package brg_model_pkg;
       unpaired_q.delete();
       band_ready.delete();
       band_settled.delete();
+      checks.delete();
+      check_now.delete();
+      check_domain.delete();
+      domain = 0;
       unknown.delete();
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
@@ -2543,6 +2572,7 @@ package brg_model_pkg;
     function void to_energy(m_event_t ev);
       m_anger_t an;
       an = anger.compute(ev);
+      an.epoch = checks.size();
       count_histograms(an);
       anger_q.push_back(an);
       if ((an.status == EV_OK || an.status == EV_ENERGY) && an.energy >= cfg.ics_e_low &&
@@ -2556,6 +2586,34 @@ package brg_model_pkg;
     function void cannot_predict(string reason);
       foreach (unknown[i]) if (unknown[i] == reason) return;
       unknown.push_back(reason);
+    endfunction
+
+    // E_LOW, E_HIGH, ICS_WINDOW or ICS_ADJ written, or their reset values taken
+    function void check_registers_written(longint unsigned now);
+      checks.push_back(check_values(cfg));
+      check_now.push_back(now);
+      check_domain.push_back(domain);
+    endfunction
+
+    function void time_loaded();
+      domain++;
+    endfunction
+
+    // Values the opener's release reads: those in force when it was classified, unless
+    // a write falls between then and the release, which leaves the join open.
+    function m_check_t check_for(m_single_t opener);
+      longint unsigned due;
+      if (opener.epoch == 0) return check_values(cfg);
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      for (int k = opener.epoch; k < checks.size(); k++) begin
+        if (check_domain[k] != check_domain[opener.epoch - 1]) break;
+        if (coarse_diff(check_now[k], due) <= ICS_RELEASE_SPREAD + 2) begin
+          cannot_predict($sformatf("pair check register written at 0x%011h with the partial at 0x%014h in flight",
+                                   check_now[k], opener.ts));
+          break;
+        end
+      end
+      return checks[opener.epoch - 1];
     endfunction
 
     function bit sorter_known();
@@ -2610,11 +2668,11 @@ package brg_model_pkg;
           continue;
         end
         partials_q.push_back(local_q[i]);
-        if (cfg.ics_window < 1 || cfg.ics_window > 4) begin
-          cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", cfg.ics_window));
+        if (check_for(local_q[i]).ics_window < 1 || check_for(local_q[i]).ics_window > 4) begin
+          cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", check_for(local_q[i]).ics_window));
         end
         if (i + 1 < local_q.size() && candidate_held(local_q[i], local_q[i+1]) &&
-            ics_joinable(cfg, local_q[i], local_q[i+1])) begin
+            ics_joinable(check_for(local_q[i]), local_q[i], local_q[i+1])) begin
           partials_q.push_back(local_q[i+1]);
           out.push_back(ics_join(local_q[i], local_q[i+1]));
           ics_recovered++;

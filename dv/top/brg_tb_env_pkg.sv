@@ -202,6 +202,7 @@ package brg_tb_env_pkg;
       vif.gate_in   <= 1'b0;
       model.reset();
       mcfg.reset_registers();
+      model.check_registers_written(0);
       format_cycles.push_back(vif.cycle);
       format_values.push_back(1'b0);
       @(posedge vif.clk);
@@ -227,6 +228,7 @@ package brg_tb_env_pkg;
     // a load shows the preset two clocks after the access phase just ended
     function void time_loaded(longint unsigned preset);
       vif.now_offset = longint'(preset) - longint'(vif.cycle) - 2;
+      model.time_loaded();
       foreach (model.import_seen[i]) model.import_seen[i] = 0;
     endfunction
 
@@ -291,6 +293,9 @@ package brg_tb_env_pkg;
           end
         end
       endcase
+      if (addr inside {REG_E_LOW, REG_E_HIGH, REG_ICS_WINDOW, REG_ICS_ADJ, REG_ICS_ADJ + 4}) begin
+        model.check_registers_written(apb.last_now);
+      end
     endtask
 
     // The pair check reads these registers when it reloads, so a write while RUN is set
