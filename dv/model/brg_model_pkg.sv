@@ -1979,6 +1979,7 @@ package brg_model_pkg;
     function void arrive(m_single_t s, longint unsigned now);
       longint unsigned due;
       int place;
+      int removed;
       bit ready;
       due = due_time(now);
       while (held.size() > 0 && time_diff(held[0].ts, due) <= 0) begin
@@ -2000,24 +2001,31 @@ package brg_model_pkg;
           break;
         end
       end
-      held.insert(place, s);
 
-      // A forced release cannot wait: an arriving partial older than every held entry,
-      // and a partial head whose two oldest entries changed in the previous clock, leave
-      // unpaired. A due release of an earlier clock may also have changed them, which
-      // the model does not time, and an arrival just behind the opener may or may not be
-      // its candidate. Both count in ics_unknown.
-      if (held.size() > SORT_DEPTH) begin
-        if (time_diff(held[0].ts, due) > 0) early++;
-        ready = 1;
-        if (held[0].partial) begin
-          if (place == 0) ready = 0;
-          else if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
-          else if (place == 1) ics_unknown++;
-          else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
-                   coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
+      // A forced release takes its candidate from the entries held before the arrival,
+      // and cannot wait: an arriving partial older than every held entry, and a partial
+      // head whose two oldest entries changed in the previous clock, leave unpaired. A
+      // due release of an earlier clock may also have changed them, which the model
+      // does not time, so such a release counts in ics_unknown.
+      if (held.size() == SORT_DEPTH) begin
+        if (time_diff((place == 0) ? s.ts : held[0].ts, due) > 0) early++;
+        if (place == 0) begin
+          held.push_front(s);
+          release_oldest(0);
+        end else begin
+          ready = 1;
+          if (held[0].partial) begin
+            if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
+            else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
+                     coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
+          end
+          removed = held.size();
+          release_oldest(ready);
+          removed -= held.size();
+          held.insert((place > removed) ? place - removed : 0, s);
         end
-        release_oldest(ready);
+      end else begin
+        held.insert(place, s);
       end
       if (place <= 1) begin
         front_valid = 1;
