@@ -163,6 +163,7 @@ package brg_model_pkg;
     bit     ics_enable;
     int     ics_e_low;
     int     ics_window;
+    // ICS_ADJ rows, row r in bits [8r+7:8r]
     bit [63:0] ics_adj;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
@@ -226,12 +227,6 @@ package brg_model_pkg;
       ics_e_low  = 0;
       ics_window = int'(RST_ICS_WINDOW);
       ics_adj    = '0;
-    endfunction
-
-    // ICS_ADJ as its symmetric closure, diagonal ignored; row r in bits [8r+7:8r]
-    function bit adjacent(int a, int b);
-      if (a == b) return 0;
-      return ics_adj[8*a+b] || ics_adj[8*b+a];
     endfunction
 
     function bit partial_band(int energy);
@@ -1873,6 +1868,7 @@ package brg_model_pkg;
     sum = opener.energy + candidate.energy;
     a   = (opener.crystal >> 8) & 7;
     b   = (candidate.crystal >> 8) & 7;
+    // adjacency is the symmetric closure of the rows, diagonal ignored
     return candidate.partial && a != b && (c.ics_adj[8*a+b] || c.ics_adj[8*b+a]) &&
            time_diff(candidate.ts, opener.ts) <= longint'(c.ics_window) * 4096 &&
            sum >= c.e_low && sum <= c.e_high;
