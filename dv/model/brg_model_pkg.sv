@@ -31,6 +31,7 @@ package brg_model_pkg;
     int              lane[NUM_CHANNELS];
     int              peak;
     longint unsigned ready;
+    int              settle;
     string           window;
     m_trig_t         trig;
   } m_event_t;
@@ -46,6 +47,8 @@ package brg_model_pkg;
     int              layer;
     bit              sum_zero;
     int              energy;
+    bit              partial;
+    int              epoch;
     m_event_t        event_rec;
   } m_anger_t;
 
@@ -66,6 +69,12 @@ package brg_model_pkg;
     bit              layer;
     int              trig_id;
     longint unsigned trig_coarse;
+    bit              partial;
+    bit              recovered;
+    int              partner_id;
+    longint unsigned arrive_lo;
+    longint unsigned arrive_hi;
+    int              epoch;
   } m_single_t;
 
   typedef struct {
@@ -151,6 +160,11 @@ package brg_model_pkg;
     bit     cd_mode;
     int     cd_block;
     int     cd_log2;
+    bit     ics_enable;
+    int     ics_e_low;
+    int     ics_window;
+    // ICS_ADJ rows, row r in bits [8r+7:8r]
+    bit [63:0] ics_adj;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -209,6 +223,14 @@ package brg_model_pkg;
       cd_mode  = 0;
       cd_block = 0;
       cd_log2  = int'(RST_CD_LOG2);
+      ics_enable = 0;
+      ics_e_low  = 0;
+      ics_window = int'(RST_ICS_WINDOW);
+      ics_adj    = '0;
+    endfunction
+
+    function bit partial_band(int energy);
+      return ics_enable && energy >= ics_e_low && energy < e_low;
     endfunction
 
     // CD_LOG2 as the TDC uses it
@@ -313,6 +335,7 @@ package brg_model_pkg;
       cd_mode           = ctrl[CTRL_CD_MODE];
       delayed_enable    = ctrl[CTRL_DELAYED_EN];
       lm_doi            = ctrl[CTRL_LM_DOI];
+      ics_enable        = ctrl[CTRL_ICS_EN];
     endfunction
 
     // layered crystal index of the GAIN and SKEW tables
@@ -488,6 +511,13 @@ package brg_model_pkg;
   localparam int START_SLACK        = 2;
   localparam int START_SLACK_CLOCKS = 8;
 
+  // Clocks from the latest start of a record to its energy class, covering the result
+  // pipeline, the Anger and energy steps and a stall per store write, with margin
+  localparam int CLASS_MARGIN       = 64;
+
+  // clocks from the energy class to the sorter's input, with margin
+  localparam int MATCH_MARGIN       = 16;
+
   class brg_pulse_model;
     brg_model_cfg    cfg;
     brg_ingest_model ingest;
@@ -500,6 +530,7 @@ package brg_model_pkg;
     // earliest and latest store index at which the engine can next start
     longint          free_lo;
     longint          free_hi;
+    longint          start_lag;
     int              stale_records;
     int              stale_open;
     int              open_ids[$];
@@ -604,6 +635,7 @@ package brg_model_pkg;
       longint lo;
       longint hi;
       int     slot;
+      start_lag = 0;
       if (status != EV_OK) begin
         if (free_hi >= 0) free_hi++;
         return status;
@@ -627,16 +659,23 @@ package brg_model_pkg;
         stale_open++;
         open_ids.push_back(trig.id);
       end
+      start_lag = hi - need;
       free_lo = lo + steps(slot) / 4;
       free_hi = hi + (service(slot) + START_SLACK_CLOCKS + 3) / 4;
       return EV_OK;
     endfunction
 
+    // clocks from ready to the latest energy class of the record that just started
+    function int settle_clocks(m_trig_t trig);
+      return 4 * int'(start_lag) + service(cfg.block_kernel[trig.block]) + CLASS_MARGIN;
+    endfunction
+
     function void step(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0 && ingest.index >= ready_index(queue[0])) begin
-        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
-        ev.ready = coarse;
+        ev        = compute(queue[0], start_status(queue[0], status_q[0]));
+        ev.ready  = coarse;
+        ev.settle = settle_clocks(queue[0]);
         out_q.push_back(ev);
         void'(queue.pop_front());
         void'(status_q.pop_front());
@@ -647,8 +686,9 @@ package brg_model_pkg;
     function void flush(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0) begin
-        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
-        ev.ready = coarse;
+        ev        = compute(queue[0], start_status(queue[0], status_q[0]));
+        ev.ready  = coarse;
+        ev.settle = settle_clocks(queue[0]);
         out_q.push_back(ev);
         void'(queue.pop_front());
         void'(status_q.pop_front());
@@ -936,7 +976,7 @@ package brg_model_pkg;
 
     function void build_map();
       add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
-      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_03FF, 32'h0000_0000);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_07FF, 32'h0000_0000);
       add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
       add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
       add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
@@ -970,7 +1010,10 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0102);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0103);
+      add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
+      add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
+      add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("TRIG_THRESH",   'h00A0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_00C8);
       add("REARM_THRESH",  'h00C0, 8,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0064);
       add("IMPORT_CFG",    'h00E0, 8,  ACCESS_RW,    32'h0000_00F3, 32'h0000_0000);
@@ -1111,6 +1154,7 @@ package brg_model_pkg;
       c.gate_rise         = ctrl[7];
       c.gate_fall         = ctrl[8];
       c.lm_doi            = ctrl[9];
+      c.ics_enable        = ctrl[10];
       c.sector_id         = reg_value("SECTOR_ID")[3:0];
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];
@@ -1123,6 +1167,7 @@ package brg_model_pkg;
       c.pileup_len    = reg_value("PILEUP_LEN")[7:0];
       c.e_low         = reg_value("E_LOW")[15:0];
       c.e_high        = reg_value("E_HIGH")[15:0];
+      c.ics_e_low     = reg_value("ICS_E_LOW")[15:0];
       c.flood_block   = reg_value("FLOOD_BLOCK")[2:0];
       c.spec_shift    = reg_value("SPEC_SHIFT")[3:0];
       for (int i = 0; i < SPEC_SELECTS; i++) begin
@@ -1139,6 +1184,8 @@ package brg_model_pkg;
       c.sort_latency = reg_value("SORT_LATENCY")[15:0];
       c.wm_interval  = reg_value("WM_INTERVAL")[15:0];
       c.stale_limit  = reg_value("STALE_LIMIT")[15:0];
+      c.ics_window   = reg_value("ICS_WINDOW")[ICS_WINDOW_W-1:0];
+      c.ics_adj      = {reg_value("ICS_ADJ", 1), reg_value("ICS_ADJ", 0)};
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         entry               = reg_value("IMPORT_CFG", i);
         c.imports[i].enable = entry[0];
@@ -1411,6 +1458,7 @@ package brg_model_pkg;
       an.layer     = 0;
       an.sum_zero  = 0;
       an.energy    = 0;
+      an.partial   = 0;
       if (ev.status != EV_OK) return an;
 
       // ratios
@@ -1443,7 +1491,9 @@ package brg_model_pkg;
                GAIN_FRAC_W;
       if (energy > 65535) energy = 65535;
       an.energy = int'(energy);
-      if (energy < cfg.e_low || energy > cfg.e_high) begin
+      if (cfg.partial_band(an.energy)) begin
+        an.partial = 1;
+      end else if (energy < cfg.e_low || energy > cfg.e_high) begin
         an.status = EV_ENERGY;
         energy_reject++;
       end
@@ -1525,6 +1575,7 @@ package brg_model_pkg;
     int           tdc_orphan;
     int           adc_orphan;
     int           singles;
+    int           partials;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -1535,6 +1586,7 @@ package brg_model_pkg;
       tdc_orphan = 0;
       adc_orphan = 0;
       singles    = 0;
+      partials   = 0;
     endfunction
 
     // hits are pushed in arrival order; a full FIFO loses its oldest
@@ -1593,10 +1645,18 @@ package brg_model_pkg;
       single.owned   = 0;
       single.trig_id = an.event_rec.trig.id;
       single.trig_coarse = an.coarse;
+      single.partial     = an.partial;
+      single.recovered   = 0;
+      single.partner_id  = -1;
+      single.epoch       = an.epoch;
+      single.arrive_lo   = an.event_rec.ready;
+      single.arrive_hi   = (an.event_rec.ready + longint'(an.event_rec.settle) + MATCH_MARGIN) &
+                           COARSE_MASK;
       last_hit = fifo[b][found];
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
       singles++;
+      if (an.partial) partials++;
       return 1;
     endfunction
 
@@ -1784,14 +1844,71 @@ package brg_model_pkg;
   localparam int SORT_DEPTH   = 32;
   localparam int EXPORT_DEPTH = 8;
 
+  // Clocks after the first due clock within which the release of a partial head can
+  // still wait for its pair check
+  localparam int ICS_RELEASE_SPREAD = 3;
+
+  // registers that the pair check reads when it reloads
+  typedef struct {
+    int              e_low;
+    int              e_high;
+    int              ics_window;
+    bit [63:0]       ics_adj;
+  } m_check_t;
+
+  function automatic m_check_t check_values(brg_model_cfg cfg);
+    return '{cfg.e_low, cfg.e_high, cfg.ics_window, cfg.ics_adj};
+  endfunction
+
+  // scatter recovery: the opener and the entry after it
+  function automatic bit ics_joinable(m_check_t c, m_single_t opener, m_single_t candidate);
+    int sum;
+    int a;
+    int b;
+    sum = opener.energy + candidate.energy;
+    a   = (opener.crystal >> 8) & 7;
+    b   = (candidate.crystal >> 8) & 7;
+    // adjacency is the symmetric closure of the rows, diagonal ignored
+    return candidate.partial && a != b && (c.ics_adj[8*a+b] || c.ics_adj[8*b+a]) &&
+           time_diff(candidate.ts, opener.ts) <= longint'(c.ics_window) * 4096 &&
+           sum >= c.e_low && sum <= c.e_high;
+  endfunction
+
+  // the recovered single: opener's time, summed energy, crystal and layer of the larger
+  // deposit (the opener's on a tie); the time comes from the opener's trigger
+  function automatic m_single_t ics_join(m_single_t opener, m_single_t candidate);
+    m_single_t joined;
+    joined        = opener;
+    joined.energy = opener.energy + candidate.energy;
+    if (candidate.energy > opener.energy) begin
+      joined.crystal = candidate.crystal;
+      joined.layer   = candidate.layer;
+    end
+    joined.partial    = 0;
+    joined.recovered  = 1;
+    joined.partner_id = candidate.trig_id;
+    return joined;
+  endfunction
+
   class brg_sort_model;
     brg_model_cfg    cfg;
     m_single_t       held[$];
     m_single_t       released[$];
+    m_single_t       unpaired[$];
     longint unsigned last;
     bit              last_valid;
     int              late;
     int              early;
+    int              ics_recovered;
+    int              ics_unpaired;
+
+    // partial releases whose outcome depends on clock detail, and the now of the
+    // last insert at place 0 or 1
+    int              ics_unknown;
+    bit              front_valid;
+    longint unsigned front_now;
+    bit              due_release_valid;
+    longint unsigned due_release_now;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -1801,9 +1918,15 @@ package brg_model_pkg;
     function void reset();
       held.delete();
       released.delete();
-      last_valid = 0;
-      late       = 0;
-      early      = 0;
+      unpaired.delete();
+      last_valid    = 0;
+      late          = 0;
+      early         = 0;
+      ics_recovered = 0;
+      ics_unpaired  = 0;
+      ics_unknown   = 0;
+      front_valid   = 0;
+      due_release_valid = 0;
     endfunction
 
     function void time_load();
@@ -1814,10 +1937,29 @@ package brg_model_pkg;
       return ((now - longint'(cfg.sort_latency)) & COARSE_MASK) << FRAC_W;
     endfunction
 
-    function void release_oldest();
-      last       = held[0].ts;
+    // first now at which an entry is due
+    function longint unsigned due_now(m_single_t s);
+      return ((s.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency);
+    endfunction
+
+    // A released partial joins the entry after it or is dropped, and in both cases the
+    // beat that leaves (recovered single or watermark) is at its time.
+    function void release_oldest(bit pair_check_ready = 1);
+      m_single_t head;
+      head = held.pop_front();
+      if (head.partial) begin
+        if (pair_check_ready && held.size() > 0 && ics_joinable(check_values(cfg), head, held[0])) begin
+          released.push_back(ics_join(head, held.pop_front()));
+          ics_recovered++;
+        end else begin
+          unpaired.push_back(head);
+          ics_unpaired++;
+        end
+      end else begin
+        released.push_back(head);
+      end
+      if (!last_valid || time_diff(head.ts, last) > 0) last = head.ts;
       last_valid = 1;
-      released.push_back(held.pop_front());
     endfunction
 
     // a watermark as it left the sorter, up to the clock of the next arrival
@@ -1826,13 +1968,23 @@ package brg_model_pkg;
       last_valid = 1;
     endfunction
 
-    // Every due entry leaves before the next arrival, which is exact while
-    // singles arrive later than the due time by more than the release delay.
+    // Every due entry leaves before the next arrival, which is exact while singles
+    // arrive later than the due time by more than the release delay. A due partial
+    // head whose release may still be waiting for its pair check when a single
+    // arrives is counted in ics_unknown.
     function void arrive(m_single_t s, longint unsigned now);
       longint unsigned due;
       int place;
+      int removed;
+      bit ready;
       due = due_time(now);
-      while (held.size() > 0 && time_diff(held[0].ts, due) <= 0) release_oldest();
+      while (held.size() > 0 && time_diff(held[0].ts, due) <= 0) begin
+        if (held[0].partial &&
+            coarse_diff(now, due_now(held[0])) <= ICS_RELEASE_SPREAD + 2) ics_unknown++;
+        due_release_valid = 1;
+        due_release_now   = due_now(held[0]);
+        release_oldest();
+      end
       if (last_valid && time_diff(s.ts, last) < 0) begin
         late++;
         return;
@@ -1845,11 +1997,35 @@ package brg_model_pkg;
           break;
         end
       end
-      held.insert(place, s);
 
-      if (held.size() > SORT_DEPTH) begin
-        if (time_diff(held[0].ts, due) > 0) early++;
-        release_oldest();
+      // A forced release takes its candidate from the entries held before the arrival,
+      // and cannot wait: an arriving partial older than every held entry, and a partial
+      // head whose two oldest entries changed in the previous clock, leave unpaired. A
+      // due release of an earlier clock may also have changed them, which the model
+      // does not time, so such a release counts in ics_unknown.
+      if (held.size() == SORT_DEPTH) begin
+        if (time_diff((place == 0) ? s.ts : held[0].ts, due) > 0) early++;
+        if (place == 0) begin
+          held.push_front(s);
+          release_oldest(0);
+        end else begin
+          ready = 1;
+          if (held[0].partial) begin
+            if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
+            else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
+                     coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
+          end
+          removed = held.size();
+          release_oldest(ready);
+          removed -= held.size();
+          held.insert((place > removed) ? place - removed : 0, s);
+        end
+      end else begin
+        held.insert(place, s);
+      end
+      if (place <= 1) begin
+        front_valid = 1;
+        front_now   = now;
       end
     endfunction
 
@@ -2297,6 +2473,27 @@ package brg_model_pkg;
     int              delayed_fifo_flush;
     int              delayed_entered;
 
+    // scatter recovery at the sorter's release
+    int              ics_recovered;
+    int              ics_unpaired;
+    m_single_t       partials_q[$];
+    m_single_t       unpaired_q[$];
+    longint unsigned band_ready[$];
+    longint unsigned band_settled[$];
+
+    // pair check values after each write of its registers, with the clock and the
+    // time-base domain (a time load starts a new one) of the write
+    m_check_t        checks[$];
+    longint unsigned check_now[$];
+    int              check_domain[$];
+    int              domain;
+
+    // Where the outcome depends on clock detail that the specification leaves to the
+    // design, the reasons are kept and the sorter output is not predicted. Events whose
+    // class (partial or energy reject) is open are counted in class_open.
+    string           unknown[$];
+    int              class_open;
+
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
       ingest   = new(cfg);
@@ -2332,6 +2529,18 @@ package brg_model_pkg;
       delay_flush        = 0;
       delayed_fifo_flush = 0;
       delayed_entered    = 0;
+      ics_recovered      = 0;
+      ics_unpaired       = 0;
+      class_open         = 0;
+      partials_q.delete();
+      unpaired_q.delete();
+      band_ready.delete();
+      band_settled.delete();
+      checks.delete();
+      check_now.delete();
+      check_domain.delete();
+      domain = 0;
+      unknown.delete();
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
       clear_spectra();
@@ -2349,7 +2558,8 @@ package brg_model_pkg;
     function void count_histograms(m_anger_t an);
       int bin;
       if (an.status != EV_OK && an.status != EV_ENERGY) return;
-      if (an.block == cfg.flood_block && (an.status == EV_OK || !cfg.flood_window_only)) begin
+      if (an.block == cfg.flood_block &&
+          ((an.status == EV_OK && !an.partial) || !cfg.flood_window_only)) begin
         if (flood[an.iy * 64 + an.ix] < 65535) flood[an.iy * 64 + an.ix]++;
       end
       foreach (cfg.spec_enable[i]) begin
@@ -2366,8 +2576,118 @@ package brg_model_pkg;
     function void to_energy(m_event_t ev);
       m_anger_t an;
       an = anger.compute(ev);
+      an.epoch = checks.size();
       count_histograms(an);
       anger_q.push_back(an);
+      if ((an.status == EV_OK || an.status == EV_ENERGY) && an.energy >= cfg.ics_e_low &&
+          an.energy < cfg.e_low) begin
+        band_ready.push_back(ev.ready);
+        band_settled.push_back((ev.ready + longint'(ev.settle)) & COARSE_MASK);
+      end
+    endfunction
+
+    // ---- scatter recovery -------------------------------------------------------
+    function void cannot_predict(string reason);
+      foreach (unknown[i]) if (unknown[i] == reason) return;
+      unknown.push_back(reason);
+    endfunction
+
+    // E_LOW, E_HIGH, ICS_WINDOW or ICS_ADJ written, or their reset values taken
+    function void check_registers_written(longint unsigned now);
+      checks.push_back(check_values(cfg));
+      check_now.push_back(now);
+      check_domain.push_back(domain);
+    endfunction
+
+    function void time_loaded();
+      domain++;
+    endfunction
+
+    // Values the opener's release reads: those in force when it was classified, unless
+    // a write falls between then and the release, which leaves the join open.
+    function m_check_t check_for(m_single_t opener);
+      longint unsigned due;
+      if (opener.epoch == 0) return check_values(cfg);
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      for (int k = opener.epoch; k < checks.size(); k++) begin
+        if (check_domain[k] != check_domain[opener.epoch - 1]) break;
+        if (coarse_diff(check_now[k], due) <= ICS_RELEASE_SPREAD + 2) begin
+          cannot_predict($sformatf("pair check register written at 0x%011h with the partial at 0x%014h in flight",
+                                   check_now[k], opener.ts));
+          break;
+        end
+      end
+      return checks[opener.epoch - 1];
+    endfunction
+
+    function bit sorter_known();
+      return unknown.size() == 0;
+    endfunction
+
+    // The block classifies an event after the model's ready time and before the
+    // latest start the pulse model allows plus its service and pipelines. An event in
+    // the partial band whose class may fall on either side of an ICS_EN write can take
+    // either class.
+    function void ics_enable_written(longint unsigned now);
+      int in_flight;
+      in_flight = 0;
+      for (int i = band_ready.size() - 1; i >= 0; i--) begin
+        if (coarse_diff(band_settled[i], now) < 0) begin
+          band_ready.delete(i);
+          band_settled.delete(i);
+        end else if (coarse_diff(band_ready[i], now) <= 1) begin
+          in_flight++;
+        end
+      end
+      if (in_flight == 0) return;
+      class_open += in_flight;
+      cannot_predict($sformatf("ICS_EN written at 0x%011h with %0d events of the partial band in flight",
+                               now, in_flight));
+    endfunction
+
+    // The opener is released one to three clocks after it is due, and the entry after
+    // it is held by then when it reached the sorter before the opener was due. One that
+    // came later, as a partner past the latency rule of 8.7.1 does, is no candidate.
+    function bit candidate_held(m_single_t opener, m_single_t candidate);
+      longint unsigned due;
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      if (coarse_diff(candidate.arrive_hi, due) <= 0) return 1;
+      if (coarse_diff(candidate.arrive_lo, due) > ICS_RELEASE_SPREAD) return 0;
+      cannot_predict($sformatf("entry at 0x%014h reaches the sorter about the release of the partial at 0x%014h",
+                               candidate.ts, opener.ts));
+      return 1;
+    endfunction
+
+    // Partials leave the sorter in time order, each deciding with the entry after it:
+    // joined into one recovered single at the opener's time, or dropped as unpaired.
+    // This holds while every partner reaches the sorter before its opener is due.
+    function void join_partials();
+      m_single_t out[$];
+      int i;
+      i = 0;
+      while (i < local_q.size()) begin
+        if (!local_q[i].partial) begin
+          out.push_back(local_q[i]);
+          i++;
+          continue;
+        end
+        partials_q.push_back(local_q[i]);
+        if (check_for(local_q[i]).ics_window < 1 || check_for(local_q[i]).ics_window > 4) begin
+          cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", check_for(local_q[i]).ics_window));
+        end
+        if (i + 1 < local_q.size() && candidate_held(local_q[i], local_q[i+1]) &&
+            ics_joinable(check_for(local_q[i]), local_q[i], local_q[i+1])) begin
+          partials_q.push_back(local_q[i+1]);
+          out.push_back(ics_join(local_q[i], local_q[i+1]));
+          ics_recovered++;
+          i += 2;
+        end else begin
+          unpaired_q.push_back(local_q[i]);
+          ics_unpaired++;
+          i++;
+        end
+      end
+      local_q = out;
     endfunction
 
     // stimulus as the block accepts it
@@ -2543,6 +2863,7 @@ package brg_model_pkg;
       m_single_t stream[$];
       join_all(end_now);
       sort_stable(local_q);
+      join_partials();
       merged(stream, 0);
       foreach (stream[i]) prompt.accept(stream[i]);
       prompt.close_group();
