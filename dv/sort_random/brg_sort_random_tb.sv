@@ -1,0 +1,274 @@
+// =============================================================================
+// brg_sort_random_tb.sv : constrained-random testbench of the sorter
+// =============================================================================
+
+module brg_sort_random_tb;
+  import brg_pkg::*;
+  import brg_sort_random_pkg::*;
+
+  localparam int START_SAMPLE = 10;
+  localparam int LOAD_SAMPLE  = 6;
+  localparam int RESET_CLOCKS = 4;
+
+  logic clk = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic     rst_n = 1'b0;
+  logic     cg_open = 1'b1;
+  cfg_t     cfg;
+  cmd_t     cmd;
+  coarse_t  now;
+  cnt_inc_t inc_sort_late;
+  cnt_inc_t inc_sort_early;
+  cnt_inc_t inc_ics_recovered;
+  cnt_inc_t inc_ics_unpaired;
+  logic     idle;
+
+  brg_single_if singles ();
+  brg_beat_if   sorted ();
+
+  brg_sort u_sort (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cg_open          (cg_open),
+      .test_cg_en       (1'b0),
+      .cfg              (cfg),
+      .cmd              (cmd),
+      .now              (now),
+      .singles          (singles.dst),
+      .sorted           (sorted.src),
+      .inc_sort_late    (inc_sort_late),
+      .inc_sort_early   (inc_sort_early),
+      .inc_ics_recovered(inc_ics_recovered),
+      .inc_ics_unpaired (inc_ics_unpaired),
+      .idle             (idle)
+  );
+
+  clocking mon @(posedge clk);
+    input rst_n, now, cfg, cmd;
+    input in_valid = singles.valid, in_data = singles.data, in_partial = singles.partial;
+    input out_valid = sorted.valid, out_data = sorted.data;
+    input inc_sort_late, inc_sort_early, inc_ics_recovered, inc_ics_unpaired, idle;
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  // ---------------------------------------------------------------------------
+  string         test_name;
+  int            cycles;
+  bit            gate;
+  longint        run_fall;
+  longint        last_sample;
+  sort_settings  settings;
+  sort_stimulus  stimulus;
+  sort_reference reference;
+
+  function automatic void choose_common();
+    int window;
+    settings             = new();
+    settings.latency     = $urandom_range(300, 48);
+    settings.wm_interval = $urandom_range(100, 8);
+    settings.e_low       = $urandom_range(500, 300);
+    settings.e_high      = $urandom_range(2 * settings.e_low - 20, settings.e_low + 50);
+    settings.ics_e_low   = $urandom_range(settings.e_low / 2, 40);
+    settings.sector      = SECTOR_W'($urandom);
+    if (!$value$plusargs("WINDOW=%d", window)) window = $urandom_range(4, 1);
+    settings.window = window;
+    foreach (settings.adjacency[r, c]) settings.adjacency[r][c] = $urandom_range(9) < 3;
+
+    stimulus                = new(settings);
+    stimulus.start          = START_SAMPLE;
+    stimulus.stop           = START_SAMPLE + cycles;
+    stimulus.load_sample    = LOAD_SAMPLE;
+    stimulus.preset         = coarse_t'({$urandom, $urandom});
+    stimulus.rate           = 15000 / settings.latency;
+    stimulus.lag_min        = 0;
+    stimulus.lag_max        = settings.latency - 24;
+    stimulus.late_share     = 10;
+    stimulus.equal_share    = 30;
+    stimulus.at_last_share  = 20;
+  endfunction
+
+  function automatic void configure();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "mix";
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    gate = $test$plusargs("GATE");
+    choose_common();
+
+    case (test_name)
+      "singles": begin
+        stimulus.rate           = 18000 / settings.latency;
+        stimulus.late_share     = 15;
+        stimulus.equal_share    = 40;
+        stimulus.burst_every    = 3000;
+        stimulus.burst_length   = 40;
+      end
+      "mix": begin
+        stimulus.partial_share  = 450;
+        stimulus.lone_share     = 150;
+        stimulus.triple_share   = 80;
+        stimulus.edge_share     = 100;
+        stimulus.burst_every    = 4000;
+        stimulus.burst_length   = 36;
+        stimulus.burst_partials = 2;
+      end
+      "full": begin
+        settings.latency        = $urandom_range(400, 300);
+        stimulus.lag_max        = settings.latency - 24;
+        stimulus.rate           = 40;
+        stimulus.partial_share  = 500;
+        stimulus.lone_share     = 200;
+        stimulus.triple_share   = 100;
+        stimulus.burst_every    = 500;
+        stimulus.burst_length   = 40;
+        stimulus.burst_partials = 4;
+        stimulus.at_last_share  = 60;
+      end
+      "edges": begin
+        stimulus.rate           = 250;
+        stimulus.partial_share  = 600;
+        stimulus.lone_share     = 100;
+        stimulus.triple_share   = 150;
+        stimulus.edge_share     = 600;
+        stimulus.equal_share    = 150;
+        stimulus.at_last_share  = 60;
+      end
+      "wrap": begin
+        stimulus.partial_share  = 450;
+        stimulus.lone_share     = 150;
+        stimulus.triple_share   = 80;
+        stimulus.edge_share     = 100;
+        stimulus.burst_every    = 2000;
+        stimulus.burst_length   = 36;
+        stimulus.burst_partials = 2;
+        // now passes 2^44 a third of the way into the traffic
+        stimulus.preset = coarse_t'(-(cycles / 3 + START_SAMPLE - LOAD_SAMPLE));
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    stimulus.build();
+
+    run_fall    = stimulus.stop + settings.latency + 100;
+    last_sample = run_fall + settings.latency + 1056 + 4 * settings.wm_interval + 400;
+    $display("test %s: L %0d, WM_INTERVAL %0d, ICS_WINDOW %0d, E_LOW %0d, E_HIGH %0d, preset %h, %0d arrivals planned%s",
+             test_name, settings.latency, settings.wm_interval, settings.window, settings.e_low,
+             settings.e_high, stimulus.preset, stimulus.plan.size(), gate ? ", clock gating on" : "");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver
+  // ---------------------------------------------------------------------------
+  function automatic void drive(longint sample);
+    cfg_t   word;
+    entry_t entry;
+    bit     send;
+
+    rst_n   = sample >= RESET_CLOCKS;
+    cg_open = !rst_n || !gate;
+    now     = stimulus.now_of(sample);
+    cmd     = '0;
+    cmd.time_load = sample == LOAD_SAMPLE;
+
+    word              = '0;
+    word.run          = sample >= START_SAMPLE && sample < run_fall;
+    word.ics_enable   = 1'($urandom);
+    word.sector_id    = settings.sector;
+    word.e_low        = ENERGY_W'(settings.e_low);
+    word.e_high       = ENERGY_W'(settings.e_high);
+    word.ics_e_low    = ENERGY_W'(settings.ics_e_low);
+    word.sort_latency = 16'(settings.latency);
+    word.wm_interval  = 16'(settings.wm_interval);
+    word.stale_limit  = 16'h0400;
+    word.ics_window   = ICS_WINDOW_W'(settings.window);
+    word.ics_adj      = settings.adjacency;
+    word.window       = 5'd4;
+    cfg               = word;
+
+    // planned arrival, or a copy of the beat now on the output
+    send = 0;
+    if (stimulus.plan.exists(sample)) begin
+      entry = stimulus.plan[sample];
+      send  = 1;
+    end else if (sample >= START_SAMPLE && sample < stimulus.stop && sorted.valid
+                 && $urandom_range(999) < stimulus.at_last_share) begin
+      entry         = '{default: '0};
+      entry.ts      = sorted.data.single.ts - ($urandom_range(3) == 0 ? 1 : 0);
+      entry.crystal = stimulus.crystal($urandom_range(NUM_BLOCKS - 1));
+      entry.layer   = 1'($urandom);
+      entry.partial = stimulus.partial_share > 0 && $urandom_range(1);
+      entry.energy  = ENERGY_W'(entry.partial ? stimulus.partial_energy() : settings.e_low);
+      send          = 1;
+    end
+    singles.valid   = send && rst_n;
+    singles.data    = send ? single_t'({entry.ts, entry.crystal, entry.layer, entry.energy}) : 'x;
+    singles.partial = send ? entry.partial : 1'bx;
+  endfunction
+
+  function automatic observed_t collect(longint sample);
+    observed_t seen;
+    seen.sample      = sample;
+    seen.rst_n       = mon.rst_n;
+    seen.now         = mon.now;
+    seen.run         = mon.cfg.run;
+    seen.time_load   = mon.cmd.time_load;
+    seen.in_valid    = mon.in_valid === 1'b1;
+    seen.in_data     = mon.in_data;
+    seen.in_partial  = mon.in_partial === 1'b1;
+    seen.out_valid   = mon.out_valid === 1'b1;
+    seen.out_data    = mon.out_data;
+    seen.count[CNT_LATE]     = int'(mon.inc_sort_late);
+    seen.count[CNT_EARLY]    = int'(mon.inc_sort_early);
+    seen.count[CNT_RECOVER]  = int'(mon.inc_ics_recovered);
+    seen.count[CNT_UNPAIRED] = int'(mon.inc_ics_unpaired);
+    seen.idle        = mon.idle === 1'b1;
+    return seen;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  int x_reports;
+
+  initial begin
+    observed_t seen;
+
+    configure();
+    reference = new(settings);
+    if (!$value$plusargs("TRACE_FROM=%d", reference.trace_from)) reference.trace_from = -1;
+    if (!$value$plusargs("TRACE_TO=%d", reference.trace_to)) reference.trace_to = -1;
+    x_reports = 0;
+    for (longint sample = 0; sample <= last_sample; sample++) begin
+      @(negedge clk);
+      drive(sample);
+      @(mon);
+      seen = collect(sample);
+      if (mon.rst_n === 1'b1 && ($isunknown(mon.out_valid) || $isunknown({mon.inc_sort_late,
+          mon.inc_sort_early, mon.inc_ics_recovered, mon.inc_ics_unpaired, mon.idle})
+          || (mon.out_valid === 1'b1 && $isunknown(mon.out_data)))) begin
+        if (x_reports++ < 5) reference.fail(sample, $sformatf(
+            "unknown value on an output: valid %b, counts %b %b %b %b, idle %b", mon.out_valid,
+            mon.inc_sort_late, mon.inc_sort_early, mon.inc_ics_recovered, mon.inc_ics_unpaired, mon.idle));
+      end
+      reference.observe(seen);
+    end
+    reference.finish(last_sample);
+    reference.report(last_sample);
+    if (reference.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", reference.errors);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    #1;
+    repeat (last_sample + 2000) @(posedge clk);
+    $fatal(1, "watchdog: %0d clocks", last_sample + 2000);
+  end
+
+endmodule
