@@ -150,6 +150,7 @@ package brg_sort_random_pkg;
     int              next_available[NUM_COUNTS];
     longint          expected_total[NUM_COUNTS];
     longint          observed_total[NUM_COUNTS];
+    int              counted_late[NUM_COUNTS];
 
     // tallies
     int              singles_sent;
@@ -164,6 +165,14 @@ package brg_sort_random_pkg;
     int              watermarks;
     int              full_unready;
     int              edge_joins;
+    int              zero_gap_joins;
+    int              equal_energy_joins;
+    int              forced_joins;
+    int              arrival_skipped;
+    int              unready_arrival;
+    int              unready_change;
+    int              stops;
+    int              restarts;
     int              join_wait_max;
     int              release_delay[int];
 
@@ -214,6 +223,7 @@ package brg_sort_random_pkg;
       else if (next_available[counter] > 0) begin
         next_available[counter]--;
         ahead[counter]++;
+        counted_late[counter]++;
       end else fail(sample, $sformatf("%s not counted for %s", COUNT_NAME[counter], what));
     endfunction
 
@@ -338,6 +348,10 @@ package brg_sort_random_pkg;
             expect_count(CNT_RECOVER, sample, entry_text(head));
             set_outcome(sample, held[places[p]], OUTCOME_RECOVERED);
             if (held[places[p]].ts - head.ts == time_t'(settings.window) * 4096) edge_joins++;
+            if (held[places[p]].ts == head.ts) zero_gap_joins++;
+            if (held[places[p]].energy == head.energy) equal_energy_joins++;
+            if (full) forced_joins++;
+            if (places[p] == 2) arrival_skipped++;
             held.delete(places[p]);
             remove_head(sample, OUTCOME_RECOVERED);
             joins++;
@@ -367,7 +381,11 @@ package brg_sort_random_pkg;
       entry_t head;
       head = held[0];
       check_release(sample, full, entry_text(head));
-      if (full && forced_unready(sample, full)) full_unready++;
+      if (full && forced_unready(sample, full)) begin
+        full_unready++;
+        if (head.arrival == sample) unready_arrival++;
+        else unready_change++;
+      end
       expect_count(CNT_UNPAIRED, sample, entry_text(head));
       remove_head(sample, OUTCOME_UNPAIRED);
       unpaired++;
@@ -443,8 +461,10 @@ package brg_sort_random_pkg;
         stop_maybe   = 0;
         stop_sure    = 0;
       end else if (!run && single_valid) begin
+        // "passed by 1056 periods" may or may not include equality
         if (time_distance(beat.single.ts, last_single) > RUN_STOP_GAP) stop_sure = 1;
         else if (time_distance(beat.single.ts, last_single) == RUN_STOP_GAP) stop_maybe = 1;
+        if (stop_sure || stop_maybe) stops++;
       end
     endfunction
 
@@ -576,7 +596,8 @@ package brg_sort_random_pkg;
         done = 1;
       end
       if (!done && held.size() > 0 && held[0].partial && last_valid && time_le(held[0].ts, last)
-          && may_drop(sample, full) && unpaired_ready() > 0) begin
+          && may_drop(sample, full)
+          && (available[CNT_UNPAIRED] > 0 || (full && unpaired_ready() > 0))) begin
         dropped   = held[0].ts;
         drop_seen = 1;
         drop_head(sample, full, 1);
@@ -605,7 +626,10 @@ package brg_sort_random_pkg;
 
       // RUN rise restarts the watermark count when watermarks had stopped
       if (run && !run_before) begin
-        if (stop_sure || stop_maybe) last_beat_at = sample;
+        if (stop_sure || stop_maybe) begin
+          last_beat_at = sample;
+          restarts++;
+        end
         stop_sure  = 0;
         stop_maybe = 0;
       end
@@ -668,11 +692,16 @@ package brg_sort_random_pkg;
       $display("sent: %0d singles, %0d partials", singles_sent, partials_sent);
       $display("released %0d, late %0d (%0d partials), forced %0d, joined %0d, unpaired %0d (%0d without a beat, %0d with the check not ready)",
                released, late, late_partials, forced, joins, unpaired, unpaired_silent, full_unready);
-      $display("watermarks %0d, joins at the window end %0d, longest wait of a due partial head %0d clocks",
-               watermarks, edge_joins, join_wait_max);
+      $display("watermarks %0d, longest wait of a due partial head %0d clocks", watermarks, join_wait_max);
+      $display("joins: %0d at the window end, %0d at equal times, %0d of equal energies, %0d forced, %0d past an arrival at place 1",
+               edge_joins, zero_gap_joins, equal_energy_joins, forced_joins, arrival_skipped);
+      $display("forced drops with the check not ready: %0d for the arrival, %0d for a change",
+               unready_arrival, unready_change);
+      $display("watermark stops with RUN clear %0d, restarts %0d", stops, restarts);
       foreach (release_delay[d]) $display("release %0d clocks after due: %0d", d, release_delay[d]);
       for (int c = 0; c < NUM_COUNTS; c++) begin
-        $display("%-14s expected %0d, counted %0d", COUNT_NAME[c], expected_total[c], observed_total[c]);
+        $display("%-14s expected %0d, counted %0d, %0d of them a clock later", COUNT_NAME[c],
+                 expected_total[c], observed_total[c], counted_late[c]);
         if (expected_total[c] != observed_total[c]) begin
           fail(sample, $sformatf("%s counted %0d, expected %0d", COUNT_NAME[c], observed_total[c],
                                  expected_total[c]));
@@ -721,6 +750,10 @@ package brg_sort_random_pkg;
     int           lag_min;
     int           lag_max;
     int           partner_spread;
+
+    // quiet stretch without arrivals
+    longint       pause_from;
+    longint       pause_to;
 
     // bursts that fill the buffer
     int           burst_every;
@@ -880,6 +913,7 @@ package brg_sort_random_pkg;
       int     lag;
       int     pick;
       for (longint sample = start; sample < stop; sample++) begin
+        if (sample >= pause_from - 20 && sample < pause_to) continue;
         if (burst_every > 0 && (sample - start) % burst_every == burst_every / 2) burst(sample);
         if ($urandom_range(999) >= rate) continue;
         lag  = $urandom_range(lag_max, lag_min);

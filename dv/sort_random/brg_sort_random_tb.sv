@@ -62,6 +62,8 @@ module brg_sort_random_tb;
   int            cycles;
   bit            gate;
   longint        run_fall;
+  longint        run_low_from;
+  longint        run_low_to;
   longint        last_sample;
   sort_settings  settings;
   sort_stimulus  stimulus;
@@ -129,7 +131,7 @@ module brg_sort_random_tb;
         stimulus.at_last_share  = 60;
       end
       "edges": begin
-        stimulus.rate           = 250;
+        stimulus.rate           = 7000 / settings.latency;
         stimulus.partial_share  = 600;
         stimulus.lone_share     = 100;
         stimulus.triple_share   = 150;
@@ -150,6 +152,14 @@ module brg_sort_random_tb;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+
+    // RUN clears in a quiet stretch long enough for the watermarks to stop
+    if (test_name == "singles" || test_name == "mix") begin
+      stimulus.pause_from = START_SAMPLE + cycles / 2;
+      stimulus.pause_to   = stimulus.pause_from + 2 * settings.latency + 1400 + 4 * settings.wm_interval;
+      run_low_from        = stimulus.pause_from + settings.latency + 100;
+      run_low_to          = stimulus.pause_to - 10;
+    end
     stimulus.build();
 
     run_fall    = stimulus.stop + settings.latency + 100;
@@ -174,7 +184,8 @@ module brg_sort_random_tb;
     cmd.time_load = sample == LOAD_SAMPLE;
 
     word              = '0;
-    word.run          = sample >= START_SAMPLE && sample < run_fall;
+    word.run          = sample >= START_SAMPLE && sample < run_fall
+                        && !(sample >= run_low_from && sample < run_low_to);
     word.ics_enable   = 1'($urandom);
     word.sector_id    = settings.sector;
     word.e_low        = ENERGY_W'(settings.e_low);
@@ -229,9 +240,51 @@ module brg_sort_random_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cases each test must reach
+  // ---------------------------------------------------------------------------
+  function automatic void require(bit reached, string what);
+    if (!reached) reference.fail(last_sample, $sformatf("test did not reach: %s", what));
+  endfunction
+
+  function automatic void require_cases();
+    require(reference.released > 100, "released singles");
+    require(reference.watermarks > 0, "periodic watermarks");
+    if (test_name != "edges") require(reference.forced > 0, "releases forced by a full buffer");
+    require(reference.late > 0, "late singles");
+    require(reference.stops > 0, "watermarks stopping with RUN clear");
+    case (test_name)
+      "singles": begin
+        require(reference.partials_sent == 0, "singles only");
+        require(reference.restarts > 0, "RUN rising after the watermarks stopped");
+      end
+      "mix", "wrap": begin
+        require(reference.joins > 0, "joins");
+        require(reference.unpaired - reference.unpaired_silent > 0, "unpaired drops with a watermark");
+        require(reference.unpaired_silent > 0, "unpaired drops without a beat");
+        require(reference.late_partials > 0, "late partials");
+      end
+      "full": begin
+        require(reference.forced_joins > 0, "joins in forced releases");
+        require(reference.unready_arrival > 0, "forced release of an arriving partial");
+        require(reference.unready_change > 0, "forced release of a partial head that just changed");
+      end
+      "edges": begin
+        require(reference.edge_joins > 0, "joins at exactly ICS_WINDOW periods");
+        require(reference.zero_gap_joins > 0, "joins at equal times");
+        require(reference.equal_energy_joins > 0, "joins of equal energies");
+      end
+      default: begin
+      end
+    endcase
+    if (test_name == "mix") require(reference.restarts > 0, "RUN rising after the watermarks stopped");
+    if (test_name == "wrap") require(wrapped, "now passing 2^44");
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   int x_reports;
+  bit wrapped;
 
   initial begin
     observed_t seen;
@@ -246,6 +299,7 @@ module brg_sort_random_tb;
       drive(sample);
       @(mon);
       seen = collect(sample);
+      if (sample > START_SAMPLE && seen.now == '0) wrapped = 1;
       if (mon.rst_n === 1'b1 && ($isunknown(mon.out_valid) || $isunknown({mon.inc_sort_late,
           mon.inc_sort_early, mon.inc_ics_recovered, mon.inc_ics_unpaired, mon.idle})
           || (mon.out_valid === 1'b1 && $isunknown(mon.out_data)))) begin
@@ -257,6 +311,7 @@ module brg_sort_random_tb;
     end
     reference.finish(last_sample);
     reference.report(last_sample);
+    require_cases();
     if (reference.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", reference.errors);
     $finish;
