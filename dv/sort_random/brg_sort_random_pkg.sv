@@ -173,6 +173,7 @@ package brg_sort_random_pkg;
     int              unready_change;
     int              stops;
     int              restarts;
+    int              loads;
     int              join_wait_max;
     int              release_delay[int];
 
@@ -652,10 +653,15 @@ package brg_sort_random_pkg;
       end
       watch_liveness(sample, run);
 
+      // A time load arms the watermark count afresh and ends a stop, so the
+      // count runs from the load even when RUN rises later.
       if (clock_seen.time_load) begin
         last_valid   = 0;
         single_valid = 0;
         last_beat_at = sample;
+        stop_sure    = 0;
+        stop_maybe   = 0;
+        loads++;
       end
 
       // counts without an event
@@ -737,6 +743,8 @@ package brg_sort_random_pkg;
     longint       stop;
     longint       load_sample;
     coarse_t      preset;
+    longint       reload_sample;
+    coarse_t      reload;
 
     // mix, in per mille of clocks or of events
     int           rate;
@@ -766,6 +774,7 @@ package brg_sort_random_pkg;
     endfunction
 
     function coarse_t now_of(longint sample);
+      if (reload_sample > 0 && sample > reload_sample) return reload + coarse_t'(sample - reload_sample - 1);
       if (sample > load_sample) return preset + coarse_t'(sample - load_sample - 1);
       return coarse_t'(5000 + sample);
     endfunction

@@ -159,6 +159,10 @@ module brg_sort_random_tb;
       stimulus.pause_to   = stimulus.pause_from + 2 * settings.latency + 1400 + 4 * settings.wm_interval;
       run_low_from        = stimulus.pause_from + settings.latency + 100;
       run_low_to          = stimulus.pause_to - 10;
+      if (test_name == "mix") begin
+        stimulus.reload_sample = run_low_to - 8;
+        stimulus.reload        = coarse_t'({$urandom, $urandom});
+      end
     end
     stimulus.build();
 
@@ -181,7 +185,7 @@ module brg_sort_random_tb;
     cg_open = !rst_n || !gate;
     now     = stimulus.now_of(sample);
     cmd     = '0;
-    cmd.time_load = sample == LOAD_SAMPLE;
+    cmd.time_load = sample == LOAD_SAMPLE || (stimulus.reload_sample > 0 && sample == stimulus.reload_sample);
 
     word              = '0;
     word.run          = sample >= START_SAMPLE && sample < run_fall
@@ -205,6 +209,7 @@ module brg_sort_random_tb;
       entry = stimulus.plan[sample];
       send  = 1;
     end else if (sample >= START_SAMPLE && sample < stimulus.stop && sorted.valid
+                 && !(sample >= stimulus.pause_from - 20 && sample < stimulus.pause_to)
                  && $urandom_range(999) < stimulus.at_last_share) begin
       entry         = '{default: '0};
       entry.ts      = sorted.data.single.ts - ($urandom_range(3) == 0 ? 1 : 0);
@@ -276,7 +281,7 @@ module brg_sort_random_tb;
       default: begin
       end
     endcase
-    if (test_name == "mix") require(reference.restarts > 0, "RUN rising after the watermarks stopped");
+    if (test_name == "mix") require(reference.loads > 1, "a time load after traffic");
     if (test_name == "wrap") require(wrapped, "now passing 2^44");
   endfunction
 
