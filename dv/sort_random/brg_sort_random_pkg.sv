@@ -49,7 +49,8 @@ package brg_sort_random_pkg;
     OUTCOME_RELEASED,
     OUTCOME_LATE,
     OUTCOME_RECOVERED,
-    OUTCOME_UNPAIRED
+    OUTCOME_UNPAIRED,
+    OUTCOME_RESET
   } outcome_e;
 
   function automatic longint time_distance(time_t a, time_t b);
@@ -169,11 +170,14 @@ package brg_sort_random_pkg;
     int              equal_energy_joins;
     int              forced_joins;
     int              arrival_skipped;
+    int              arrival_behind;
+    int              arrival_joined;
     int              unready_arrival;
     int              unready_change;
     int              stops;
     int              restarts;
     int              loads;
+    int              reset_partials;
     int              join_wait_max;
     int              release_delay[int];
 
@@ -338,6 +342,7 @@ package brg_sort_random_pkg;
       end
 
       matched = 0;
+      if (full && held.size() > 2 && held[1].arrival == sample) arrival_behind++;
       if (!must_drop_only(sample, full)) begin
         candidates(sample, places);
         foreach (places[p]) begin
@@ -353,6 +358,7 @@ package brg_sort_random_pkg;
             if (held[places[p]].energy == head.energy) equal_energy_joins++;
             if (full) forced_joins++;
             if (places[p] == 2) arrival_skipped++;
+            if (places[p] == 1 && held[1].arrival == sample) arrival_joined++;
             held.delete(places[p]);
             remove_head(sample, OUTCOME_RECOVERED);
             joins++;
@@ -381,6 +387,7 @@ package brg_sort_random_pkg;
     function void drop_head(longint sample, bit full, bit silent);
       entry_t head;
       head = held[0];
+      if (full && held.size() > 2 && held[1].arrival == sample) arrival_behind++;
       check_release(sample, full, entry_text(head));
       if (full && forced_unready(sample, full)) begin
         full_unready++;
@@ -531,7 +538,10 @@ package brg_sort_random_pkg;
       if (now_at.exists(sample - 8)) now_at.delete(sample - 8);
       foreach (output_seen.count[c]) observed_total[c] += output_seen.count[c];
       if (!clock_seen.rst_n) begin
-        foreach (held[n]) set_outcome(sample, held[n], OUTCOME_RELEASED);
+        foreach (held[n]) begin
+          set_outcome(sample, held[n], OUTCOME_RESET);
+          if (held[n].partial) reset_partials++;
+        end
         reset();
         last_beat_at = sample;
         run_before   = run;
@@ -703,6 +713,8 @@ package brg_sort_random_pkg;
                edge_joins, zero_gap_joins, equal_energy_joins, forced_joins, arrival_skipped);
       $display("forced drops with the check not ready: %0d for the arrival, %0d for a change",
                unready_arrival, unready_change);
+      $display("forced releases of a partial head with the arrival behind it: %0d, joined with the arrival %0d, past it %0d",
+               arrival_behind, arrival_joined, arrival_skipped);
       $display("watermark stops with RUN clear %0d, restarts %0d", stops, restarts);
       foreach (release_delay[d]) $display("release %0d clocks after due: %0d", d, release_delay[d]);
       for (int c = 0; c < NUM_COUNTS; c++) begin
@@ -723,10 +735,11 @@ package brg_sort_random_pkg;
         end
       end
       if (open != 0) fail(sample, $sformatf("%0d arrivals without an outcome", open));
-      if (partials_sent != late_partials + 2 * observed_total[CNT_RECOVER] + observed_total[CNT_UNPAIRED]) begin
-        fail(sample, $sformatf("partials: %0d sent, %0d late + 2 x %0d recovered + %0d unpaired",
+      if (partials_sent != late_partials + 2 * observed_total[CNT_RECOVER] + observed_total[CNT_UNPAIRED]
+                           + reset_partials) begin
+        fail(sample, $sformatf("partials: %0d sent, %0d late + 2 x %0d recovered + %0d unpaired + %0d reset",
                                partials_sent, late_partials, observed_total[CNT_RECOVER],
-                               observed_total[CNT_UNPAIRED]));
+                               observed_total[CNT_UNPAIRED], reset_partials));
       end
     endfunction
   endclass
@@ -755,6 +768,7 @@ package brg_sort_random_pkg;
     int           equal_share;
     int           edge_share;
     int           at_last_share;
+    int           behind_head_share;
     int           lag_min;
     int           lag_max;
     int           partner_spread;

@@ -63,6 +63,7 @@ module brg_sort_random_tb;
   bit            gate;
   longint        run_fall;
   longint        run_low_from;
+  longint        reset_at;
   longint        run_low_to;
   longint        last_sample;
   sort_settings  settings;
@@ -129,6 +130,7 @@ module brg_sort_random_tb;
         stimulus.burst_length   = 40;
         stimulus.burst_partials = 4;
         stimulus.at_last_share  = 60;
+        stimulus.behind_head_share = 300;
       end
       "edges": begin
         stimulus.rate           = 7000 / settings.latency;
@@ -138,6 +140,20 @@ module brg_sort_random_tb;
         stimulus.edge_share     = 600;
         stimulus.equal_share    = 150;
         stimulus.at_last_share  = 60;
+      end
+      "reset": begin
+        stimulus.partial_share  = 450;
+        stimulus.lone_share     = 150;
+        stimulus.triple_share   = 80;
+        stimulus.edge_share     = 100;
+        stimulus.burst_every    = 4000;
+        stimulus.burst_length   = 36;
+        stimulus.burst_partials = 2;
+        reset_at                = START_SAMPLE + cycles / 2;
+        stimulus.reload_sample  = reset_at + RESET_CLOCKS + 2;
+        stimulus.reload         = coarse_t'({$urandom, $urandom});
+        stimulus.pause_from     = reset_at + 20;
+        stimulus.pause_to       = stimulus.reload_sample + 4;
       end
       "wrap": begin
         stimulus.partial_share  = 450;
@@ -166,6 +182,11 @@ module brg_sort_random_tb;
     end
     stimulus.build();
 
+    // partners planned across the reset would carry times of the old time base
+    if (reset_at > 0) begin
+      for (longint sample = reset_at; sample < stimulus.pause_to; sample++) stimulus.plan.delete(sample);
+    end
+
     run_fall    = stimulus.stop + settings.latency + 100;
     last_sample = run_fall + settings.latency + 1056 + 4 * settings.wm_interval + 400;
     $display("test %s: L %0d, WM_INTERVAL %0d, ICS_WINDOW %0d, E_LOW %0d, E_HIGH %0d, preset %h, %0d arrivals planned%s",
@@ -181,7 +202,7 @@ module brg_sort_random_tb;
     entry_t entry;
     bit     send;
 
-    rst_n   = sample >= RESET_CLOCKS;
+    rst_n   = sample >= RESET_CLOCKS && !(reset_at > 0 && sample >= reset_at && sample < reset_at + RESET_CLOCKS);
     cg_open = !rst_n || !gate;
     now     = stimulus.now_of(sample);
     cmd     = '0;
@@ -203,11 +224,21 @@ module brg_sort_random_tb;
     word.window       = 5'd4;
     cfg               = word;
 
-    // planned arrival, or a copy of the beat now on the output
+    // planned arrival, a partner placed right behind a partial head of a
+    // full buffer, or a copy of the beat now on the output
     send = 0;
     if (stimulus.plan.exists(sample)) begin
       entry = stimulus.plan[sample];
       send  = 1;
+    end else if (sample < stimulus.stop && reference.held.size() >= SORT_DEPTH - 1
+                 && reference.held[0].partial && $urandom_range(999) < stimulus.behind_head_share) begin
+      entry         = '{default: '0};
+      entry.ts      = reference.held[0].ts + time_t'($urandom_range(settings.window * 2048));
+      entry.crystal = stimulus.crystal(stimulus.other_block(reference.held[0].crystal[10:8], 1));
+      entry.layer   = 1'($urandom);
+      entry.partial = 1;
+      entry.energy  = ENERGY_W'(stimulus.partner_energy(reference.held[0].energy, 0));
+      send          = 1;
     end else if (sample >= START_SAMPLE && sample < stimulus.stop && sorted.valid
                  && !(sample >= stimulus.pause_from - 20 && sample < stimulus.pause_to)
                  && $urandom_range(999) < stimulus.at_last_share) begin
@@ -262,7 +293,7 @@ module brg_sort_random_tb;
         require(reference.partials_sent == 0, "singles only");
         require(reference.restarts > 0, "RUN rising after the watermarks stopped");
       end
-      "mix", "wrap": begin
+      "mix", "wrap", "reset": begin
         require(reference.joins > 0, "joins");
         require(reference.unpaired - reference.unpaired_silent > 0, "unpaired drops with a watermark");
         require(reference.unpaired_silent > 0, "unpaired drops without a beat");
@@ -283,6 +314,7 @@ module brg_sort_random_tb;
     endcase
     if (test_name == "mix") require(reference.loads > 1, "a time load after traffic");
     if (test_name == "wrap") require(wrapped, "now passing 2^44");
+    if (test_name == "reset") require(reference.reset_partials > 0, "partials held at a reset");
   endfunction
 
   // ---------------------------------------------------------------------------
