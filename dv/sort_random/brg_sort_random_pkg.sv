@@ -122,6 +122,7 @@ package brg_sort_random_pkg;
 
     entry_t          held[$];
     coarse_t         now_at[longint];
+    time_t           oldest_at[longint];
     outcome_e        outcome[int];
     bit              is_partial[int];
 
@@ -129,6 +130,8 @@ package brg_sort_random_pkg;
     time_t           last;
     longint          last_beat_at;
     longint          previous_beat_at;
+    longint          count_from;
+    bit              load_quiet;
     bit              single_valid;
     time_t           last_single;
     bit              stop_maybe;
@@ -172,6 +175,7 @@ package brg_sort_random_pkg;
     int              arrival_skipped;
     int              arrival_behind;
     int              arrival_joined;
+    int              sum_carries;
     int              unready_arrival;
     int              unready_change;
     int              stops;
@@ -211,6 +215,8 @@ package brg_sort_random_pkg;
       arrival_at    = -100;
       quiet_from    = 0;
       last_beat_at  = 0;
+      count_from    = 0;
+      load_quiet    = 0;
       foreach (ahead[c]) ahead[c] = 0;
     endfunction
 
@@ -385,9 +391,14 @@ package brg_sort_random_pkg;
     endfunction
 
     function void drop_head(longint sample, bit full, bit silent);
-      entry_t head;
+      entry_t      head;
+      logic [16:0] sum;
       head = held[0];
       if (full && held.size() > 2 && held[1].arrival == sample) arrival_behind++;
+      if (held.size() > 1 && held[1].partial) begin
+        sum = {1'b0, head.energy} + {1'b0, held[1].energy};
+        if (sum[16] && sum[15:0] >= 16'(settings.e_low) && sum[15:0] <= 16'(settings.e_high)) sum_carries++;
+      end
       check_release(sample, full, entry_text(head));
       if (full && forced_unready(sample, full)) begin
         full_unready++;
@@ -413,7 +424,7 @@ package brg_sort_random_pkg;
       // The clock in which a watermark shows is not fixed against the clock in
       // which its interval ran out, so two clocks are allowed either way, and a
       // single released in between does not hold it back.
-      if (sample - last_beat_at < settings.wm_interval - 2
+      if (sample - count_from < settings.wm_interval - 2
           && !(sample - last_beat_at <= 3 && last_beat_at - previous_beat_at >= settings.wm_interval - 2)) begin
         fail(sample, $sformatf("watermark %h %0d clocks after the previous beat, interval %0d",
                                ts, sample - last_beat_at, settings.wm_interval));
@@ -443,7 +454,9 @@ package brg_sort_random_pkg;
       if (sample - last_beat_at <= 2 * settings.wm_interval + 3) return;
       if (!now_at.exists(sample - 3)) return;
       value = due_time(now_at[sample - 3] - coarse_t'(settings.wm_interval), settings.latency);
-      if (held.size() > 0 && time_lt(held[0].ts, value)) value = held[0].ts;
+      for (longint s = sample - 3; s <= sample; s++) begin
+        if (oldest_at.exists(s) && time_lt(oldest_at[s], value)) value = oldest_at[s];
+      end
       if (last_valid && !time_lt(last, value)) return;
       fail(sample, $sformatf("no beat for %0d clocks, watermark %h was owed",
                              sample - last_beat_at, value));
@@ -463,6 +476,7 @@ package brg_sort_random_pkg;
       last             = beat.single.ts;
       previous_beat_at = last_beat_at;
       last_beat_at     = sample;
+      count_from       = sample;
       if (!beat.wm) begin
         single_valid = 1;
         last_single  = beat.single.ts;
@@ -544,6 +558,7 @@ package brg_sort_random_pkg;
         end
         reset();
         last_beat_at = sample;
+        count_from   = sample;
         run_before   = run;
         return;
       end
@@ -584,6 +599,10 @@ package brg_sort_random_pkg;
         if (held.size() > 0) $display("trace %0d: head %s", sample, entry_text(held[0]));
       end
 
+      // oldest held at the start of the clock, for the watermark owed
+      if (oldest_at.exists(sample - 8)) oldest_at.delete(sample - 8);
+      if (held.size() > 0) oldest_at[sample] = held[0].ts;
+
       // first clock in which the head is due
       if (held.size() > 0) begin
         if (held[0].id != head_id) begin
@@ -595,6 +614,10 @@ package brg_sort_random_pkg;
       end else head_id = -1;
 
       // release of this clock
+      // An unpaired drop is taken from a count in its own clock. A watermark at
+      // the opener's time with the count a clock later is then read as a
+      // periodic watermark followed by a drop without a beat, which the rules
+      // equally allow.
       done      = 0;
       drop_seen = 0;
       if (beat_valid && !beat.wm) begin
@@ -602,7 +625,8 @@ package brg_sort_random_pkg;
         done = 1;
       end else if (beat_valid && held.size() > 0 && held[0].partial
                    && beat.single.ts == held[0].ts && may_drop(sample, full)
-                   && (!last_valid || time_lt(last, held[0].ts)) && unpaired_ready() > 0) begin
+                   && (!last_valid || time_lt(last, held[0].ts))
+                   && (available[CNT_UNPAIRED] > 0 || (full && unpaired_ready() > 0))) begin
         drop_head(sample, full, 0);
         done = 1;
       end
@@ -639,8 +663,12 @@ package brg_sort_random_pkg;
       if (run && !run_before) begin
         if (stop_sure || stop_maybe) begin
           last_beat_at = sample;
-          restarts++;
+          if (!load_quiet) begin
+            count_from = sample;
+            restarts++;
+          end
         end
+        load_quiet = 0;
         stop_sure  = 0;
         stop_maybe = 0;
       end
@@ -663,14 +691,18 @@ package brg_sort_random_pkg;
       end
       watch_liveness(sample, run);
 
-      // A time load arms the watermark count afresh and ends a stop, so the
-      // count runs from the load even when RUN rises later.
+      // Whether watermarks resume after a time load while RUN is clear, and
+      // whether their count then starts at the load or at the RUN rise, is not
+      // said. Until RUN rises none is owed and any is accepted, and the first
+      // after the rise may count from either.
       if (clock_seen.time_load) begin
-        last_valid   = 0;
-        single_valid = 0;
-        last_beat_at = sample;
-        stop_sure    = 0;
-        stop_maybe   = 0;
+        last_valid    = 0;
+        single_valid  = 0;
+        last_beat_at  = sample;
+        count_from    = sample;
+        stop_sure     = 0;
+        stop_maybe    = !run;
+        load_quiet    = !run;
         loads++;
       end
 
@@ -715,7 +747,8 @@ package brg_sort_random_pkg;
                unready_arrival, unready_change);
       $display("forced releases of a partial head with the arrival behind it: %0d, joined with the arrival %0d, past it %0d",
                arrival_behind, arrival_joined, arrival_skipped);
-      $display("watermark stops with RUN clear %0d, restarts %0d", stops, restarts);
+      $display("watermark stops with RUN clear %0d, restarts %0d, time loads %0d", stops, restarts, loads);
+      $display("unpaired with a 17-bit sum whose low 16 bits fall in the window: %0d", sum_carries);
       foreach (release_delay[d]) $display("release %0d clocks after due: %0d", d, release_delay[d]);
       for (int c = 0; c < NUM_COUNTS; c++) begin
         $display("%-14s expected %0d, counted %0d, %0d of them a clock later", COUNT_NAME[c],
@@ -769,6 +802,8 @@ package brg_sort_random_pkg;
     int           edge_share;
     int           at_last_share;
     int           behind_head_share;
+    // partial energies over the whole range, as the sorter goes by the flag alone
+    bit           wide_energy;
     int           lag_min;
     int           lag_max;
     int           partner_spread;
@@ -808,6 +843,7 @@ package brg_sort_random_pkg;
     endfunction
 
     function int partial_energy();
+      if (wide_energy) return $urandom_range(65535);
       return $urandom_range(settings.e_low - 1, settings.ics_e_low);
     endfunction
 
@@ -874,6 +910,20 @@ package brg_sort_random_pkg;
       high = settings.e_high - first;
       if (low < settings.ics_e_low) low = settings.ics_e_low;
       if (high > settings.e_low - 1) high = settings.e_low - 1;
+      if (wide_energy) begin
+        low  = settings.e_low + 65536 - first;
+        high = settings.e_high + 65536 - first;
+        if (high > 65535) high = 65535;
+        case ($urandom_range(2))
+          0: if (low <= high) return $urandom_range(high, low);
+          1: if (first <= settings.e_high) begin
+            low = settings.e_low > first ? settings.e_low - first : 0;
+            return $urandom_range(settings.e_high - first, low);
+          end
+          default: ;
+        endcase
+        return $urandom_range(65535);
+      end
       if ($urandom_range(9) < 7 && low <= high) return $urandom_range(high, low);
       return partial_energy();
     endfunction
@@ -952,6 +1002,9 @@ package brg_sort_random_pkg;
           single(sample, lag);
         end
       end
+
+      // An overloaded plan spills past the traffic, which the drain must not see.
+      foreach (plan[sample]) if (sample >= stop + 64) plan.delete(sample);
     endfunction
   endclass
 

@@ -79,18 +79,32 @@ module brg_sort_random_tb;
     settings.e_high      = $urandom_range(2 * settings.e_low - 20, settings.e_low + 50);
     settings.ics_e_low   = $urandom_range(settings.e_low / 2, 40);
     settings.sector      = SECTOR_W'($urandom);
+    void'($value$plusargs("LATENCY=%d", settings.latency));
+    void'($value$plusargs("WM_INTERVAL=%d", settings.wm_interval));
+
+    // energies near the top of the range, where a sum of two partials needs 17 bits
+    if ($test$plusargs("WIDE_ENERGY")) begin
+      settings.e_low     = $urandom_range(40000, 20000);
+      settings.e_high    = $urandom_range(65535, settings.e_low + 5000);
+    end
+    if ($test$plusargs("HIGH_ENERGY")) begin
+      settings.e_low     = $urandom_range(60000, 36000);
+      settings.e_high    = $urandom_range(3) == 0 ? 65535 : $urandom_range(65535, settings.e_low + 1000);
+      settings.ics_e_low = $urandom_range(settings.e_low - 2000, settings.e_low / 2);
+    end
     if (!$value$plusargs("WINDOW=%d", window)) window = $urandom_range(4, 1);
     settings.window = window;
     foreach (settings.adjacency[r, c]) settings.adjacency[r][c] = $urandom_range(9) < 3;
 
     stimulus                = new(settings);
+    stimulus.wide_energy    = $test$plusargs("WIDE_ENERGY");
     stimulus.start          = START_SAMPLE;
     stimulus.stop           = START_SAMPLE + cycles;
     stimulus.load_sample    = LOAD_SAMPLE;
     stimulus.preset         = coarse_t'({$urandom, $urandom});
     stimulus.rate           = 15000 / settings.latency;
     stimulus.lag_min        = 0;
-    stimulus.lag_max        = settings.latency - 24;
+    stimulus.lag_max        = settings.latency > 32 ? settings.latency - 24 : settings.latency / 4;
     stimulus.late_share     = 10;
     stimulus.equal_share    = 30;
     stimulus.at_last_share  = 20;
@@ -315,6 +329,7 @@ module brg_sort_random_tb;
     if (test_name == "mix") require(reference.loads > 1, "a time load after traffic");
     if (test_name == "wrap") require(wrapped, "now passing 2^44");
     if (test_name == "reset") require(reference.reset_partials > 0, "partials held at a reset");
+    if ($test$plusargs("WIDE_ENERGY")) require(reference.sum_carries > 0, "partial sums above 65535");
   endfunction
 
   // ---------------------------------------------------------------------------
