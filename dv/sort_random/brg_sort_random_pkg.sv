@@ -474,7 +474,7 @@ package brg_sort_random_pkg;
       end
       last_valid       = 1;
       last             = beat.single.ts;
-      previous_beat_at = last_beat_at;
+      previous_beat_at = count_from;
       last_beat_at     = sample;
       count_from       = sample;
       if (!beat.wm) begin
