@@ -176,6 +176,8 @@ package brg_sort_random_pkg;
     int              arrival_behind;
     int              arrival_joined;
     int              sum_carries;
+    int              unpaired_first;
+    int              wrap_joins;
     int              unready_arrival;
     int              unready_change;
     int              stops;
@@ -361,6 +363,7 @@ package brg_sort_random_pkg;
             set_outcome(sample, held[places[p]], OUTCOME_RECOVERED);
             if (held[places[p]].ts - head.ts == time_t'(settings.window) * 4096) edge_joins++;
             if (held[places[p]].ts == head.ts) zero_gap_joins++;
+            if (held[places[p]].ts < head.ts) wrap_joins++;
             if (held[places[p]].energy == head.energy) equal_energy_joins++;
             if (full) forced_joins++;
             if (places[p] == 2) arrival_skipped++;
@@ -400,6 +403,7 @@ package brg_sort_random_pkg;
         if (sum[16] && sum[15:0] >= 16'(settings.e_low) && sum[15:0] <= 16'(settings.e_high)) sum_carries++;
       end
       check_release(sample, full, entry_text(head));
+      if (!last_valid) unpaired_first++;
       if (full && forced_unready(sample, full)) begin
         full_unready++;
         if (head.arrival == sample) unready_arrival++;
@@ -749,6 +753,8 @@ package brg_sort_random_pkg;
                arrival_behind, arrival_joined, arrival_skipped);
       $display("watermark stops with RUN clear %0d, restarts %0d, time loads %0d", stops, restarts, loads);
       $display("unpaired with a 17-bit sum whose low 16 bits fall in the window: %0d", sum_carries);
+      $display("unpaired with no valid last beat: %0d, joins across the wrap of time: %0d",
+               unpaired_first, wrap_joins);
       foreach (release_delay[d]) $display("release %0d clocks after due: %0d", d, release_delay[d]);
       for (int c = 0; c < NUM_COUNTS; c++) begin
         $display("%-14s expected %0d, counted %0d, %0d of them a clock later", COUNT_NAME[c],
@@ -953,6 +959,16 @@ package brg_sort_random_pkg;
         at = sample + longint'($urandom_range(partner_spread + 4)) - 4;
         add(at, ts, block, energy, 1);
       end
+    endfunction
+
+    // two partials that join, the second a gap after the first
+    function void joining_pair(longint sample, time_t ts, time_t gap);
+      int block;
+      int energy;
+      block  = $urandom_range(NUM_BLOCKS - 1);
+      energy = settings.e_low / 2 + 1;
+      add(sample, ts, block, energy, 1);
+      add(sample + 1, ts + gap, other_block(block, 1), settings.e_low - energy + 1, 1);
     endfunction
 
     // a few arrivals at one time

@@ -196,8 +196,24 @@ module brg_sort_random_tb;
     end
     stimulus.build();
 
-    // partners planned across the reset would carry times of the old time base
+    // a pair whose times straddle the wrap of the 56-bit time
+    if (test_name == "wrap") begin
+      longint wrap_sample;
+      wrap_sample = stimulus.start;
+      while (stimulus.now_of(wrap_sample) != '0) wrap_sample++;
+      stimulus.joining_pair(wrap_sample + 2, time_t'(-7), time_t'(20));
+    end
+
+    // a lone partial due just after the time load, before any other beat
+    if (test_name == "mix" && stimulus.reload_sample > 0) begin
+      stimulus.scatter(stimulus.reload_sample + 2, settings.latency - 3, 1);
+    end
+
+    // partials held at the reset, and no partner planned across it, as it
+    // would carry a time of the old time base
     if (reset_at > 0) begin
+      stimulus.scatter(reset_at - 12, settings.latency / 2, 1);
+      stimulus.scatter(reset_at - 10, settings.latency / 2, 2);
       for (longint sample = reset_at; sample < stimulus.pause_to; sample++) stimulus.plan.delete(sample);
     end
 
@@ -326,8 +342,14 @@ module brg_sort_random_tb;
       default: begin
       end
     endcase
-    if (test_name == "mix") require(reference.loads > 1, "a time load after traffic");
-    if (test_name == "wrap") require(wrapped, "now passing 2^44");
+    if (test_name == "mix") begin
+      require(reference.loads > 1, "a time load after traffic");
+      if (settings.wm_interval > 8) require(reference.unpaired_first > 0, "an unpaired partial with no valid last beat");
+    end
+    if (test_name == "wrap") begin
+      require(wrapped, "now passing 2^44");
+      require(reference.wrap_joins > 0, "joins across the wrap of time");
+    end
     if (test_name == "reset") require(reference.reset_partials > 0, "partials held at a reset");
     if ($test$plusargs("WIDE_ENERGY")) require(reference.sum_carries > 0, "partial sums above 65535");
   endfunction
