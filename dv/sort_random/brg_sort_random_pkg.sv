@@ -110,9 +110,8 @@ package brg_sort_random_pkg;
   // ===========================================================================
   // Reference model
   // ===========================================================================
-  // The model follows the port stream one clock behind, so that a counter may
-  // show in the clock of its event or in the next. The specification fixes
-  // no clock for an increment, and either is accepted.
+  // The model runs two clocks behind the ports, so that the beat and the
+  // counts of each clock of the unit are in hand when that clock is checked.
   class sort_reference;
     sort_settings    settings;
     int              errors;
@@ -137,7 +136,6 @@ package brg_sort_random_pkg;
     bit              stop_maybe;
     bit              stop_sure;
     bit              run_before;
-    longint          run_rise_at;
 
     int              pair_ids[2];
     longint          change_at;
@@ -178,6 +176,8 @@ package brg_sort_random_pkg;
     int              sum_carries;
     int              unpaired_first;
     int              wrap_joins;
+    int              free_counts;
+    int              free_counted;
     int              unready_arrival;
     int              unready_change;
     int              stops;
@@ -230,6 +230,8 @@ package brg_sort_random_pkg;
     // -------------------------------------------------------------------------
     // Counter events
     // -------------------------------------------------------------------------
+    // The specification fixes no clock for an increment, so a count may show
+    // in the clock after its event or in the one after that.
     function void expect_count(int counter, longint sample, string what);
       expected_total[counter]++;
       if (available[counter] > 0) available[counter]--;
@@ -242,9 +244,11 @@ package brg_sort_random_pkg;
 
     // A count that the specification leaves free is taken only from its own clock.
     function void allow_count(int counter);
+      free_counts++;
       if (available[counter] > 0) begin
         available[counter]--;
         expected_total[counter]++;
+        free_counted++;
       end
     endfunction
 
@@ -755,6 +759,8 @@ package brg_sort_random_pkg;
       $display("unpaired with a 17-bit sum whose low 16 bits fall in the window: %0d", sum_carries);
       $display("unpaired with no valid last beat: %0d, joins across the wrap of time: %0d",
                unpaired_first, wrap_joins);
+      $display("forced releases of an entry due in that clock or the one before: %0d, %0d of them counted",
+               free_counts, free_counted);
       foreach (release_delay[d]) $display("release %0d clocks after due: %0d", d, release_delay[d]);
       for (int c = 0; c < NUM_COUNTS; c++) begin
         $display("%-14s expected %0d, counted %0d, %0d of them a clock later", COUNT_NAME[c],
