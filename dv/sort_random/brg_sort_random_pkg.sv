@@ -269,11 +269,12 @@ package brg_sort_random_pkg;
     // Candidates of the head partial: the entry behind it, and in a forced
     // release the entry behind that when the arrival took place 1, as the
     // specification does not say whether the arrival of the release clock
-    // counts as the entry after the opener.
+    // counts as the entry after the opener. Where both give the same beat,
+    // the held entry is taken, as the registered pair check can only know it.
     function void candidates(longint sample, output int places[$]);
       places.delete();
-      if (held.size() > 1) places.push_back(1);
       if (held.size() > 2 && held[1].arrival == sample) places.push_back(2);
+      if (held.size() > 1) places.push_back(1);
     endfunction
 
     // the two cases of a forced release in which the pair check is not ready
@@ -814,6 +815,8 @@ package brg_sort_random_pkg;
     int           edge_share;
     int           at_last_share;
     int           behind_head_share;
+    int           behind_head_from;
+    int           wait_share;
     // partial energies over the whole range, as the sorter goes by the flag alone
     bit           wide_energy;
     int           lag_min;

@@ -145,6 +145,7 @@ module brg_sort_random_tb;
         stimulus.burst_partials = 4;
         stimulus.at_last_share  = 60;
         stimulus.behind_head_share = 300;
+        stimulus.behind_head_from  = SORT_DEPTH - 1;
       end
       "edges": begin
         stimulus.rate           = 7000 / settings.latency;
@@ -154,6 +155,9 @@ module brg_sort_random_tb;
         stimulus.edge_share     = 600;
         stimulus.equal_share    = 150;
         stimulus.at_last_share  = 60;
+        stimulus.behind_head_share = 80;
+        stimulus.behind_head_from  = 1;
+        stimulus.wait_share        = 600;
       end
       "reset": begin
         stimulus.partial_share  = 450;
@@ -260,7 +264,16 @@ module brg_sort_random_tb;
     if (stimulus.plan.exists(sample)) begin
       entry = stimulus.plan[sample];
       send  = 1;
-    end else if (sample < stimulus.stop && reference.held.size() >= SORT_DEPTH - 1
+    end else if (sample < stimulus.stop && reference.held.size() >= 2 && reference.held[0].partial
+                 && reference.ready_at >= 0 && $urandom_range(999) < stimulus.wait_share) begin
+      // each arrival takes place 1 again, so the due partial head keeps waiting
+      entry         = reference.held[1];
+      entry.ts      = reference.held[0].ts + (reference.held[1].ts - reference.held[0].ts) / 2;
+      entry.crystal = stimulus.crystal(stimulus.other_block(reference.held[0].crystal[10:8], 1));
+      entry.partial = 1;
+      entry.energy  = ENERGY_W'(stimulus.partner_energy(reference.held[0].energy, 0));
+      send          = 1;
+    end else if (sample < stimulus.stop && reference.held.size() >= stimulus.behind_head_from
                  && reference.held[0].partial && $urandom_range(999) < stimulus.behind_head_share) begin
       entry         = '{default: '0};
       entry.ts      = reference.held[0].ts + time_t'($urandom_range(settings.window * 2048));
