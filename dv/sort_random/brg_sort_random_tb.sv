@@ -60,6 +60,7 @@ module brg_sort_random_tb;
   // ---------------------------------------------------------------------------
   string         test_name;
   int            cycles;
+  int            density;
   bit            gate;
   longint        run_fall;
   longint        run_low_from;
@@ -94,7 +95,9 @@ module brg_sort_random_tb;
     end
     if (!$value$plusargs("WINDOW=%d", window)) window = $urandom_range(4, 1);
     settings.window = window;
-    foreach (settings.adjacency[r, c]) settings.adjacency[r][c] = $urandom_range(9) < 3;
+    if (!$value$plusargs("ADJACENCY=%d", density)) density = 300;
+    foreach (settings.adjacency[r, c]) settings.adjacency[r][c] = $urandom_range(999) < density;
+    if (density == 0) settings.adjacency = '0;
 
     stimulus                = new(settings);
     stimulus.wide_energy    = $test$plusargs("WIDE_ENERGY");
@@ -337,7 +340,8 @@ module brg_sort_random_tb;
         require(reference.restarts > 0, "RUN rising after the watermarks stopped");
       end
       "mix", "wrap", "reset": begin
-        require(reference.joins > 0, "joins");
+        if (density == 0) require(reference.joins == 0, "no joins without adjacent blocks");
+        else require(reference.joins > 0, "joins");
         require(reference.unpaired - reference.unpaired_silent > 0, "unpaired drops with a watermark");
         require(reference.unpaired_silent > 0, "unpaired drops without a beat");
         require(reference.late_partials > 0, "late partials");
