@@ -745,17 +745,18 @@ package brg_sort_random_pkg;
     // -------------------------------------------------------------------------
     function void report(longint sample);
       int open;
-      int partial_outcomes;
       $display("sent: %0d singles, %0d partials", singles_sent, partials_sent);
-      $display("released %0d, late %0d (%0d partials), forced %0d, joined %0d, unpaired %0d (%0d without a beat, %0d with the check not ready)",
-               released, late, late_partials, forced, joins, unpaired, unpaired_silent, full_unready);
+      $display("released %0d, late %0d (%0d partials), forced %0d, joined %0d", released, late,
+               late_partials, forced, joins);
+      $display("unpaired %0d, %0d of them without a beat, %0d with the check not ready", unpaired,
+               unpaired_silent, full_unready);
       $display("watermarks %0d, longest wait of a due partial head %0d clocks", watermarks, join_wait_max);
-      $display("joins: %0d at the window end, %0d at equal times, %0d of equal energies, %0d forced, %0d past an arrival at place 1",
-               edge_joins, zero_gap_joins, equal_energy_joins, forced_joins, arrival_skipped);
+      $display("joins: %0d at the window end, %0d at equal times, %0d of equal energies, %0d forced",
+               edge_joins, zero_gap_joins, equal_energy_joins, forced_joins);
       $display("forced drops with the check not ready: %0d for the arrival, %0d for a change",
                unready_arrival, unready_change);
-      $display("forced releases of a partial head with the arrival behind it: %0d, joined with the arrival %0d, past it %0d",
-               arrival_behind, arrival_joined, arrival_skipped);
+      $display("forced releases of a partial head with the arrival behind it: %0d", arrival_behind);
+      $display("  joined with the arrival %0d, past it %0d", arrival_joined, arrival_skipped);
       $display("watermark stops with RUN clear %0d, restarts %0d, time loads %0d", stops, restarts, loads);
       $display("unpaired with a 17-bit sum whose low 16 bits fall in the window: %0d", sum_carries);
       $display("unpaired with no valid last beat: %0d, joins across the wrap of time: %0d",
@@ -773,7 +774,6 @@ package brg_sort_random_pkg;
       end
       if (held.size() != 0) fail(sample, $sformatf("%0d entries still held at the end", held.size()));
       open = 0;
-      partial_outcomes = 0;
       foreach (outcome[id]) begin
         if (outcome[id] == OUTCOME_NONE) open++;
         if (is_partial[id] && outcome[id] == OUTCOME_RELEASED) begin

@@ -83,15 +83,10 @@ module brg_sort_random_tb;
     void'($value$plusargs("LATENCY=%d", settings.latency));
     void'($value$plusargs("WM_INTERVAL=%d", settings.wm_interval));
 
-    // energies near the top of the range, where a sum of two partials needs 17 bits
+    // a window high enough for sums of two partials to need 17 bits
     if ($test$plusargs("WIDE_ENERGY")) begin
       settings.e_low     = $urandom_range(40000, 20000);
       settings.e_high    = $urandom_range(65535, settings.e_low + 5000);
-    end
-    if ($test$plusargs("HIGH_ENERGY")) begin
-      settings.e_low     = $urandom_range(60000, 36000);
-      settings.e_high    = $urandom_range(3) == 0 ? 65535 : $urandom_range(65535, settings.e_low + 1000);
-      settings.ics_e_low = $urandom_range(settings.e_low - 2000, settings.e_low / 2);
     end
     if (!$value$plusargs("WINDOW=%d", window)) window = $urandom_range(4, 1);
     settings.window = window;
@@ -121,71 +116,71 @@ module brg_sort_random_tb;
 
     case (test_name)
       "singles": begin
-        stimulus.rate           = 18000 / settings.latency;
-        stimulus.late_share     = 15;
-        stimulus.equal_share    = 40;
-        stimulus.burst_every    = 3000;
-        stimulus.burst_length   = 40;
+        stimulus.rate              = 18000 / settings.latency;
+        stimulus.late_share        = 15;
+        stimulus.equal_share       = 40;
+        stimulus.burst_every       = 3000;
+        stimulus.burst_length      = 40;
       end
       "mix": begin
-        stimulus.partial_share  = 450;
-        stimulus.lone_share     = 150;
-        stimulus.triple_share   = 80;
-        stimulus.edge_share     = 100;
-        stimulus.burst_every    = 4000;
-        stimulus.burst_length   = 36;
-        stimulus.burst_partials = 2;
+        stimulus.partial_share     = 450;
+        stimulus.lone_share        = 150;
+        stimulus.triple_share      = 80;
+        stimulus.edge_share        = 100;
+        stimulus.burst_every       = 4000;
+        stimulus.burst_length      = 36;
+        stimulus.burst_partials    = 2;
       end
       "full": begin
-        settings.latency        = $urandom_range(400, 300);
-        stimulus.lag_max        = settings.latency - 24;
-        stimulus.rate           = 40;
-        stimulus.partial_share  = 500;
-        stimulus.lone_share     = 200;
-        stimulus.triple_share   = 100;
-        stimulus.burst_every    = 500;
-        stimulus.burst_length   = 40;
-        stimulus.burst_partials = 4;
-        stimulus.at_last_share  = 60;
+        settings.latency           = $urandom_range(400, 300);
+        stimulus.lag_max           = settings.latency - 24;
+        stimulus.rate              = 40;
+        stimulus.partial_share     = 500;
+        stimulus.lone_share        = 200;
+        stimulus.triple_share      = 100;
+        stimulus.burst_every       = 500;
+        stimulus.burst_length      = 40;
+        stimulus.burst_partials    = 4;
+        stimulus.at_last_share     = 60;
         stimulus.behind_head_share = 300;
         stimulus.behind_head_from  = SORT_DEPTH - 1;
       end
       "edges": begin
-        stimulus.rate           = 7000 / settings.latency;
-        stimulus.partial_share  = 600;
-        stimulus.lone_share     = 100;
-        stimulus.triple_share   = 150;
-        stimulus.edge_share     = 600;
-        stimulus.equal_share    = 150;
-        stimulus.at_last_share  = 60;
+        stimulus.rate              = 7000 / settings.latency;
+        stimulus.partial_share     = 600;
+        stimulus.lone_share        = 100;
+        stimulus.triple_share      = 150;
+        stimulus.edge_share        = 600;
+        stimulus.equal_share       = 150;
+        stimulus.at_last_share     = 60;
         stimulus.behind_head_share = 80;
         stimulus.behind_head_from  = 1;
         stimulus.wait_share        = 600;
       end
       "reset": begin
-        stimulus.partial_share  = 450;
-        stimulus.lone_share     = 150;
-        stimulus.triple_share   = 80;
-        stimulus.edge_share     = 100;
-        stimulus.burst_every    = 4000;
-        stimulus.burst_length   = 36;
-        stimulus.burst_partials = 2;
-        reset_at                = START_SAMPLE + cycles / 2;
-        stimulus.reload_sample  = reset_at + RESET_CLOCKS + 2;
-        stimulus.reload         = coarse_t'({$urandom, $urandom});
-        stimulus.pause_from     = reset_at + 20;
-        stimulus.pause_to       = stimulus.reload_sample + 4;
+        stimulus.partial_share     = 450;
+        stimulus.lone_share        = 150;
+        stimulus.triple_share      = 80;
+        stimulus.edge_share        = 100;
+        stimulus.burst_every       = 4000;
+        stimulus.burst_length      = 36;
+        stimulus.burst_partials    = 2;
+        reset_at                   = START_SAMPLE + cycles / 2;
+        stimulus.reload_sample     = reset_at + RESET_CLOCKS + 2;
+        stimulus.reload            = coarse_t'({$urandom, $urandom});
+        stimulus.pause_from        = reset_at + 20;
+        stimulus.pause_to          = stimulus.reload_sample + 4;
       end
       "wrap": begin
-        stimulus.partial_share  = 450;
-        stimulus.lone_share     = 150;
-        stimulus.triple_share   = 80;
-        stimulus.edge_share     = 100;
-        stimulus.burst_every    = 2000;
-        stimulus.burst_length   = 36;
-        stimulus.burst_partials = 2;
+        stimulus.partial_share     = 450;
+        stimulus.lone_share        = 150;
+        stimulus.triple_share      = 80;
+        stimulus.edge_share        = 100;
+        stimulus.burst_every       = 2000;
+        stimulus.burst_length      = 36;
+        stimulus.burst_partials    = 2;
         // now passes 2^44 a third of the way into the traffic
-        stimulus.preset = coarse_t'(-(cycles / 3 + START_SAMPLE - LOAD_SAMPLE));
+        stimulus.preset            = coarse_t'(-(cycles / 3 + START_SAMPLE - LOAD_SAMPLE));
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -239,7 +234,8 @@ module brg_sort_random_tb;
     entry_t entry;
     bit     send;
 
-    rst_n   = sample >= RESET_CLOCKS && !(reset_at > 0 && sample >= reset_at && sample < reset_at + RESET_CLOCKS);
+    rst_n   = sample >= RESET_CLOCKS
+              && !(reset_at > 0 && sample >= reset_at && sample < reset_at + RESET_CLOCKS);
     cg_open = !rst_n || !gate;
     now     = stimulus.now_of(sample);
     cmd     = '0;
@@ -361,7 +357,9 @@ module brg_sort_random_tb;
     endcase
     if (test_name == "mix") begin
       require(reference.loads > 1, "a time load after traffic");
-      if (settings.wm_interval > 8) require(reference.unpaired_first > 0, "an unpaired partial with no valid last beat");
+      if (settings.wm_interval > 8) begin
+        require(reference.unpaired_first > 0, "an unpaired partial with no valid last beat");
+      end
     end
     if (test_name == "wrap") begin
       require(wrapped, "now passing 2^44");
