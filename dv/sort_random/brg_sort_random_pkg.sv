@@ -14,6 +14,7 @@ package brg_sort_random_pkg;
   localparam string  COUNT_NAME[NUM_COUNTS] = '{"SORT_LATE", "SORT_EARLY", "ICS_RECOVERED",
                                                 "ICS_UNPAIRED"};
   localparam longint RUN_STOP_GAP = (1024 + 32) * 4096;
+  localparam longint HISTORY      = 1024;
 
   // ---------------------------------------------------------------------------
   // Records
@@ -135,6 +136,8 @@ package brg_sort_random_pkg;
     time_t           last_single;
     bit              stop_maybe;
     bit              stop_sure;
+    bit              stop_seen;
+    bit              run_now;
     bit              run_before;
 
     int              pair_ids[2];
@@ -438,7 +441,7 @@ package brg_sort_random_pkg;
         fail(sample, $sformatf("watermark %h %0d clocks after the previous beat, interval %0d",
                                ts, sample - last_beat_at, settings.wm_interval));
       end
-      if (stop_sure) fail(sample, $sformatf("watermark %h after watermarks stopped with RUN clear", ts));
+      if (stop_sure && !run_now) fail(sample, $sformatf("watermark %h after watermarks stopped with RUN clear", ts));
       below_oldest = held.size() == 0 || time_le(ts, held[0].ts);
       if (!below_oldest) begin
         fail(sample, $sformatf("watermark %h above the oldest held %s", ts, entry_text(held[0])));
@@ -456,14 +459,17 @@ package brg_sort_random_pkg;
 
     // The specification does not say whether the interval count restarts
     // when a watermark is withheld for not being later than the last beat,
-    // so a second interval is allowed before a watermark is owed.
+    // so a watermark is owed only when one later than the last beat could
+    // have been sent in every clock of a further interval.
     function void watch_liveness(longint sample, bit run);
-      time_t value;
-      if (stop_sure || stop_maybe) return;
+      time_t  value;
+      longint span;
+      if (!run && (stop_sure || stop_maybe)) return;
       if (sample - last_beat_at <= 2 * settings.wm_interval + 3) return;
-      if (!now_at.exists(sample - 3)) return;
-      value = due_time(now_at[sample - 3] - coarse_t'(settings.wm_interval), settings.latency);
-      for (longint s = sample - 3; s <= sample; s++) begin
+      span = settings.wm_interval + 3;
+      if (!now_at.exists(sample - span)) return;
+      value = due_time(now_at[sample - span], settings.latency);
+      for (longint s = sample - span; s <= sample; s++) begin
         if (oldest_at.exists(s) && time_lt(oldest_at[s], value)) value = oldest_at[s];
       end
       if (last_valid && !time_lt(last, value)) return;
@@ -491,11 +497,12 @@ package brg_sort_random_pkg;
         last_single  = beat.single.ts;
         stop_maybe   = 0;
         stop_sure    = 0;
-      end else if (!run && single_valid) begin
-        // "passed by 1056 periods" may or may not include equality
+      end else if (single_valid) begin
+        // The watermark that passes the last single may leave while RUN is
+        // still set, and "passed by 1056 periods" may or may not include
+        // equality.
         if (time_distance(beat.single.ts, last_single) > RUN_STOP_GAP) stop_sure = 1;
         else if (time_distance(beat.single.ts, last_single) == RUN_STOP_GAP) stop_maybe = 1;
-        if (stop_sure || stop_maybe) stops++;
       end
     endfunction
 
@@ -557,8 +564,9 @@ package brg_sort_random_pkg;
       beat        = output_seen.out_data;
       beat_valid  = output_seen.out_valid;
       run         = clock_seen.run;
+      run_now     = run;
       now_at[sample] = clock_seen.now;
-      if (now_at.exists(sample - 8)) now_at.delete(sample - 8);
+      if (now_at.exists(sample - HISTORY)) now_at.delete(sample - HISTORY);
       foreach (output_seen.count[c]) observed_total[c] += output_seen.count[c];
       if (!clock_seen.rst_n) begin
         foreach (held[n]) begin
@@ -609,7 +617,7 @@ package brg_sort_random_pkg;
       end
 
       // oldest held at the start of the clock, for the watermark owed
-      if (oldest_at.exists(sample - 8)) oldest_at.delete(sample - 8);
+      if (oldest_at.exists(sample - HISTORY)) oldest_at.delete(sample - HISTORY);
       if (held.size() > 0) oldest_at[sample] = held[0].ts;
 
       // first clock in which the head is due
@@ -678,10 +686,13 @@ package brg_sort_random_pkg;
           end
         end
         load_quiet = 0;
-        stop_sure  = 0;
-        stop_maybe = 0;
       end
       run_before = run;
+      if (run) stop_seen = 0;
+      else if ((stop_sure || stop_maybe) && !stop_seen) begin
+        stops++;
+        stop_seen = 1;
+      end
 
       // two oldest entries and the head's wait
       ids[0] = held.size() > 0 ? held[0].id : -1;

@@ -65,6 +65,7 @@ module brg_sort_random_tb;
   longint        run_fall;
   longint        run_low_from;
   longint        reset_at;
+  longint        wrap_sample;
   longint        run_low_to;
   longint        last_sample;
   sort_settings  settings;
@@ -196,15 +197,16 @@ module brg_sort_random_tb;
         stimulus.reload        = coarse_t'({$urandom, $urandom});
       end
     end
-    stimulus.build();
-
-    // a pair whose times straddle the wrap of the 56-bit time
     if (test_name == "wrap") begin
-      longint wrap_sample;
       wrap_sample = stimulus.start;
       while (stimulus.now_of(wrap_sample) != '0) wrap_sample++;
-      stimulus.joining_pair(wrap_sample + 2, time_t'(-7), time_t'(20));
+      stimulus.pause_from = wrap_sample - settings.latency;
+      stimulus.pause_to   = wrap_sample + 20;
     end
+    stimulus.build();
+
+    // a pair whose times straddle the wrap of the 56-bit time, alone in its stretch
+    if (test_name == "wrap") stimulus.joining_pair(wrap_sample + 2, time_t'(-7), time_t'(20));
 
     // a lone partial due just after the time load, before any other beat
     if (test_name == "mix" && stimulus.reload_sample > 0) begin
