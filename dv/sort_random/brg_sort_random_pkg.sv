@@ -983,12 +983,16 @@ package brg_sort_random_pkg;
 
     // two partials that join, the second a gap after the first
     function void joining_pair(longint sample, time_t ts, time_t gap);
-      int block;
+      int pairs[$];
+      int choice;
       int energy;
-      block  = $urandom_range(NUM_BLOCKS - 1);
+      for (int a = 0; a < NUM_BLOCKS; a++) begin
+        for (int b = 0; b < NUM_BLOCKS; b++) if (settings.adjacent(a, b)) pairs.push_back(a * NUM_BLOCKS + b);
+      end
+      choice = pairs.size() > 0 ? pairs[$urandom_range(pairs.size() - 1)] : 1;
       energy = settings.e_low / 2 + 1;
-      add(sample, ts, block, energy, 1);
-      add(sample + 1, ts + gap, other_block(block, 1), settings.e_low - energy + 1, 1);
+      add(sample, ts, choice / NUM_BLOCKS, energy, 1);
+      add(sample + 1, ts + gap, choice % NUM_BLOCKS, settings.e_low - energy + 1, 1);
     endfunction
 
     // a few arrivals at one time

@@ -201,7 +201,7 @@ module brg_sort_random_tb;
       wrap_sample = stimulus.start;
       while (stimulus.now_of(wrap_sample) != '0) wrap_sample++;
       stimulus.pause_from = wrap_sample - settings.latency;
-      stimulus.pause_to   = wrap_sample + 20;
+      stimulus.pause_to   = wrap_sample + settings.latency + 20;
     end
     stimulus.build();
 
