@@ -62,6 +62,12 @@ interface brg_tb_if
     end
   end
 
+  // clocks with the sorter's core gate enable high, driven from the testbench top
+  logic           sort_gate_enable;
+  longint         sort_gate_clocks = 0;
+
+  always @(posedge clk) if (sort_gate_enable === 1'b1) sort_gate_clocks <= sort_gate_clocks + 1;
+
   // clock count and time base mirror
   logic    [63:0] cycle = '0;
   longint         now_offset = 0;

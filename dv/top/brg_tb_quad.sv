@@ -53,6 +53,8 @@ module brg_tb_quad;
         .m_lm_tdata  (tb_if[k].m_lm_tdata),
         .irq         (tb_if[k].irq)
     );
+
+    assign tb_if[k].sort_gate_enable = u_dut.u_sort.u_clock_gate.enable;
   end
 
   // ---------------------------------------------------------------------------

@@ -64,11 +64,21 @@ package brg_tb_tests_pkg;
       }
     endgroup
 
+    covergroup cg_ics with function sample(int outcome);
+      cp_outcome : coverpoint outcome {
+        bins recovered        = {0};
+        bins unpaired         = {1};
+        bins opener_watermark = {2};
+        bins recovered_pair   = {3};
+      }
+    endgroup
+
     function new(vif_t vif);
       this.vif = vif;
       knobs    = new();
       cg_layer_path = new();
       cg_tdc_order  = new();
+      cg_ics        = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -129,6 +139,8 @@ package brg_tb_tests_pkg;
       knobs.random_init = $test$plusargs("RANDOM_INIT");
       case (name)
         "smoke":             test_smoke();
+        "ics_unpaired_train": test_ics_unpaired_train();
+        "ics_idle_gate":     test_ics_idle_gate();
         "main_one_import":   test_main(1, 8'h01, 150);
         "main_eight_imports": test_main(8, 8'hff, 150);
         "import_ownership":  test_ownership();
@@ -188,6 +200,195 @@ package brg_tb_tests_pkg;
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
+    endtask
+
+    // ---- scatter recovery, load --------------------------------------------------
+    localparam int        ICS_PARTIAL_LOW = 1000;
+    localparam int        ICS_FULL_LOW    = 6000;
+    localparam real       ICS_TRAIN_KEV   = 200.0;
+    localparam bit [31:0] ICS_RING_LOW    = 32'h1008_0402;
+    localparam bit [31:0] ICS_RING_HIGH   = 32'h0180_4020;
+    localparam int        EXPORT_SLACK    = 8;
+
+    localparam int        ICS_COVER_RECOVERED = 0;
+    localparam int        ICS_COVER_UNPAIRED  = 1;
+    localparam int        ICS_COVER_WATERMARK = 2;
+    localparam int        ICS_COVER_PAIR      = 3;
+
+    // blocks adjacent around a ring, partials from about 53 to 320 keV
+    task ics_registers(int window = 1);
+      env.reg_write(REG_E_LOW, 32'(ICS_FULL_LOW));
+      env.reg_write(REG_ICS_E_LOW, 32'(ICS_PARTIAL_LOW));
+      env.reg_write(REG_ICS_WINDOW, 32'(window));
+      env.reg_write(REG_ICS_ADJ, ICS_RING_LOW);
+      env.reg_write(reg_addr_t'(REG_ICS_ADJ + 4), ICS_RING_HIGH);
+    endtask
+
+    // Widest gap between export beats of any kind while running. The first beat after
+    // the RUN write also waits for the write to reach the sorter, so it is shown apart.
+    function void check_export_gaps(string name, longint unsigned from, longint unsigned stop_time);
+      longint unsigned previous;
+      longint gap;
+      longint widest;
+      longint first;
+      int beats;
+      widest = 0;
+      first  = -1;
+      beats  = 0;
+      foreach (env.exp.nows[i]) begin
+        if (coarse_diff(env.exp.nows[i], from) < 0 || coarse_diff(env.exp.nows[i], stop_time) > 0) continue;
+        if (beats == 0) first = coarse_diff(env.exp.nows[i], from);
+        else begin
+          gap = coarse_diff(env.exp.nows[i], previous);
+          if (gap > widest) widest = gap;
+        end
+        previous = env.exp.nows[i];
+        beats++;
+      end
+      if (beats > 0) begin
+        gap = coarse_diff(stop_time, previous);
+        if (gap > widest) widest = gap;
+      end
+      $display("%s: %0d export beats while running, widest gap %0d clocks, first beat %0d clocks after the RUN write, WM_INTERVAL %0d",
+               name, beats, widest, first, env.mcfg.wm_interval);
+      if (beats == 0 || first > env.mcfg.wm_interval + EXPORT_SLACK) begin
+        env.fail($sformatf("%s: no export beat within %0d clocks of the RUN write", name,
+                           env.mcfg.wm_interval + EXPORT_SLACK));
+      end
+      if (widest > env.mcfg.wm_interval + EXPORT_SLACK) begin
+        env.fail($sformatf("%s: export silent for %0d clocks", name, widest));
+      end
+    endfunction
+
+    // no exported single may come from a partial
+    function void check_export_energies(string name);
+      int energy;
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+        energy = int'(env.exp.beats[i][LINK_ENERGY_LSB+:ENERGY_W]);
+        if (energy < env.mcfg.e_low) begin
+          env.fail($sformatf("%s: export beat %0d is a single of energy %0d, below E_LOW %0d",
+                             name, i, energy, env.mcfg.e_low));
+        end
+      end
+    endfunction
+
+    // One block sends partials that have no partner, and other blocks an occasional
+    // photon with a remote partner. Each partial is dropped as unpaired at its release.
+    task test_ics_unpaired_train();
+      localparam int TRAIN_US      = 150;
+      localparam int TRAIN_SPACING = 200;
+      localparam int TRAIN_BLOCK   = 3;
+      localparam int PAIR_EVERY    = 9;
+      localparam int LEAD          = 400;
+      int partials;
+      int photons;
+      int block;
+      longint unsigned t0;
+      longint unsigned t;
+      longint unsigned stop_now;
+
+      imports(2, 8'h03);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = 64;
+      env.bring_up();
+      ics_registers();
+      env.ctrl_extra = 32'(1) << CTRL_ICS_EN;
+      env.set_run(1);
+
+      // Photons are placed a little ahead of time, so that the lanes never hold
+      // the whole train of pending pulses.
+      partials = TRAIN_US * int'(CLOCKS_PER_US) / TRAIN_SPACING;
+      photons  = 0;
+      t0       = vif.now + LEAD;
+      for (int k = 0; k < partials; k++) begin
+        t = t0 + longint'(TRAIN_SPACING * k);
+        while (coarse_diff(t, vif.now) > LEAD) @(posedge vif.clk);
+        photon(TRAIN_BLOCK, (37 * k + 5) % 256, ICS_TRAIN_KEV, t, (613 * k) % 4096);
+        if (k % PAIR_EVERY == PAIR_EVERY - 1) begin
+          block = (TRAIN_BLOCK + 1 + photons % 7) % NUM_BLOCKS;
+          photon(block, (53 * k) % 256, 511.0, t + 100, (877 * k) % 4096);
+          remote(photons % 2, t + 101, 300, 511.0);
+          photons++;
+        end
+      end
+      repeat (2 * LEAD) @(posedge vif.clk);
+      env.drain_and_check();
+      stop_now = (env.run_start_now + env.run_cycles) & COARSE_MASK;
+
+      $display("unpaired train: %0d partials of block %0d every %0d clocks, %0d photons with partners",
+               partials, TRAIN_BLOCK, TRAIN_SPACING, photons);
+      $display("unpaired train: ICS_UNPAIRED %0d, ICS_RECOVERED %0d, %0d prompt pairs predicted",
+               env.counters[CNT_ICS_UNPAIRED], env.counters[CNT_ICS_RECOVERED],
+               env.model.prompt.pairs.size());
+      if (env.counters[CNT_ICS_UNPAIRED] != 32'(partials)) begin
+        env.fail($sformatf("ICS_UNPAIRED reads %0d, %0d partials sent", env.counters[CNT_ICS_UNPAIRED],
+                           partials));
+      end
+      if (env.counters[CNT_ICS_RECOVERED] != 0) env.fail("a partial of one block was recovered");
+      if (env.model.prompt.pairs.size() != photons) begin
+        env.fail($sformatf("%0d prompt pairs predicted for %0d photons with partners",
+                           env.model.prompt.pairs.size(), photons));
+      end
+      check_export_gaps("unpaired train", env.run_start_now, stop_now);
+      check_export_energies("unpaired train");
+      measure_latency();
+      if (env.counters[CNT_ICS_UNPAIRED] > 0) cg_ics.sample(ICS_COVER_UNPAIRED);
+    endtask
+
+    // Idle runs with ICS_EN clear and set must open the sorter's core gate in the same
+    // clocks, as the pair check loads only when the two oldest entries change. A first
+    // run is not compared, so that both compared runs start from a stopped sorter.
+    task test_ics_idle_gate();
+      localparam int INTERVALS = 84;
+      localparam int SETTLE    = 4000;
+      longint counts[3];
+      longint start;
+      int clocks;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = int'(CLOCKS_PER_US);
+      env.bring_up();
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      ics_registers();
+      clocks = INTERVALS * env.mcfg.wm_interval;
+      for (int phase = 0; phase < 3; phase++) begin
+        env.ctrl_extra = (phase == 2) ? 32'(1) << CTRL_ICS_EN : 32'd0;
+        env.set_run(1);
+        start = vif.sort_gate_clocks;
+        repeat (clocks) @(posedge vif.clk);
+        counts[phase] = vif.sort_gate_clocks - start;
+        if (phase == 2) break;
+        env.set_run(0);
+        env.wait_idle();
+        repeat (SETTLE) @(posedge vif.clk);
+      end
+      env.drain_and_check();
+
+      $display("idle gate: sorter gate enable high in %0d clocks with ICS_EN clear, %0d with ICS_EN set, of %0d (first run %0d)",
+               counts[1], counts[2], clocks, counts[0]);
+      if (counts[1] == 0) env.fail("idle gate: the sorter's gate enable was never seen high");
+      if (counts[2] != counts[1]) begin
+        env.fail($sformatf("idle gate: ICS_EN opens the sorter's gate in %0d more clocks",
+                           counts[2] - counts[1]));
+      end
+      if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
+        env.fail("idle gate: triggers on lane noise");
+      end
+      if (env.counters[CNT_ICS_UNPAIRED] != 0 || env.counters[CNT_ICS_RECOVERED] != 0) begin
+        env.fail("idle gate: scatter counters moved without events");
+      end
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          env.fail($sformatf("idle gate: export beat %0d is not a watermark", i));
+          break;
+        end
+      end
     endtask
 
     // kernel, tables, a few pulses with hits and one import

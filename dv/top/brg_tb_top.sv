@@ -53,6 +53,10 @@ module brg_tb_top;
       .irq         (tb_if.irq)
   );
 
+`ifndef BRG_NETLIST
+  assign tb_if.sort_gate_enable = u_dut.u_sort.u_clock_gate.enable;
+`endif
+
   // Port checks sit outside brg_top so that a random start state leaves them alone
   brg_top_port_checker u_top_port_checker (
       .clk         (clk),
