@@ -33,6 +33,7 @@ package brg_tb_quad_pkg;
     int         chip_pairs;
     int         remote_pairs;
     int         silent;
+    int         scatter_percent;
 
     function new(vif_t vif[CHIP_SECTORS]);
       silent = -1;
@@ -129,7 +130,13 @@ package brg_tb_quad_pkg;
       end
     endtask
 
+    // The draw for a scatter is made only with scatter on, to keep other runs' stimulus
     function void hit(int k, longint unsigned coarse, int phase);
+      if (scatter_percent > 0 && $urandom_range(0, 99) < scatter_percent) begin
+        env[k].scanner.add_scatter($urandom_range(0, NUM_BLOCKS - 1), $urandom_range(0, 255),
+                                   env[k].scanner.draw_energy_kev(), (coarse << FRAC_W) + phase);
+        return;
+      end
       env[k].scanner.add_local($urandom_range(0, NUM_BLOCKS - 1), $urandom_range(0, 255),
                                env[k].scanner.draw_energy_kev(), (coarse << FRAC_W) + phase,
                                $urandom_range(2, 10));
@@ -193,6 +200,7 @@ package brg_tb_quad_pkg;
           end
           run_chip(100);
         end
+        "four_instances_ics": run_recovery(100);
         default:              $fatal(1, "unknown test %s", name);
       endcase
       report();
@@ -216,6 +224,35 @@ package brg_tb_quad_pkg;
         env[3].drain_and_check();
       join
       check_chip();
+    endtask
+
+    // Recovery on in every sector, with a share of the photons scattering into an
+    // adjacent block. Energies from about 50 to 350 keV become partials.
+    localparam int QUAD_SCATTER_PERCENT = 30;
+    localparam int QUAD_ICS_FLOOR       = 1000;
+    localparam int QUAD_FULL_LOW        = 7000;
+
+    task run_recovery(int microseconds);
+      int recovered;
+      int unpaired;
+      scatter_percent = QUAD_SCATTER_PERCENT;
+      foreach (knobs[k]) begin
+        knobs[k].e_low = QUAD_FULL_LOW;
+        knobs[k].recovery(QUAD_ICS_FLOOR);
+      end
+      run_chip(microseconds);
+      recovered = 0;
+      unpaired  = 0;
+      foreach (env[k]) begin
+        recovered += int'(env[k].counters[CNT_ICS_RECOVERED]);
+        unpaired  += int'(env[k].counters[CNT_ICS_UNPAIRED]);
+        $display("sector %0d: %0d scatter photons, ICS_RECOVERED %0d, ICS_UNPAIRED %0d", 4 * k,
+                 env[k].scanner.scatters_made, env[k].counters[CNT_ICS_RECOVERED],
+                 env[k].counters[CNT_ICS_UNPAIRED]);
+        check_latency(k);
+      end
+      if (recovered == 0) fail("no single recovered on the chip");
+      if (unpaired == 0) fail("no partial dropped as unpaired on the chip");
     endtask
 
     // One sector sees no photon for the whole run with its gates on, so its export and

@@ -140,6 +140,9 @@ package brg_tb_tests_pkg;
       case (name)
         "smoke":             test_smoke();
         "ics_unpaired_train": test_ics_unpaired_train();
+        "ics_rated_load":    test_ics_rated(200, 1);
+        "ics_rated_load_long": test_ics_rated(2000, 1);
+        "ics_rated_off":     test_ics_rated(200, 0);
         "ics_idle_gate":     test_ics_idle_gate();
         "main_one_import":   test_main(1, 8'h01, 150);
         "main_eight_imports": test_main(8, 8'hff, 150);
@@ -203,26 +206,23 @@ package brg_tb_tests_pkg;
     endtask
 
     // ---- scatter recovery, load --------------------------------------------------
-    localparam int        ICS_PARTIAL_LOW = 1000;
-    localparam int        ICS_FULL_LOW    = 6000;
-    localparam real       ICS_TRAIN_KEV   = 200.0;
-    localparam bit [31:0] ICS_RING_LOW    = 32'h1008_0402;
-    localparam bit [31:0] ICS_RING_HIGH   = 32'h0180_4020;
-    localparam int        EXPORT_SLACK    = 8;
+    localparam int ICS_FLOOR       = 1000;
+    localparam int ICS_FULL_LOW    = 7000;
+    localparam int TRAIN_ENERGY    = 4000;
+    localparam int SCATTER_PERCENT = 30;
+    localparam int EXPORT_SLACK    = 8;
 
-    localparam int        ICS_COVER_RECOVERED = 0;
-    localparam int        ICS_COVER_UNPAIRED  = 1;
-    localparam int        ICS_COVER_WATERMARK = 2;
-    localparam int        ICS_COVER_PAIR      = 3;
+    localparam int ICS_COVER_RECOVERED = 0;
+    localparam int ICS_COVER_UNPAIRED  = 1;
+    localparam int ICS_COVER_WATERMARK = 2;
+    localparam int ICS_COVER_PAIR      = 3;
 
-    // blocks adjacent around a ring, partials from about 53 to 320 keV
-    task ics_registers(int window = 1);
-      env.reg_write(REG_E_LOW, 32'(ICS_FULL_LOW));
-      env.reg_write(REG_ICS_E_LOW, 32'(ICS_PARTIAL_LOW));
-      env.reg_write(REG_ICS_WINDOW, 32'(window));
-      env.reg_write(REG_ICS_ADJ, ICS_RING_LOW);
-      env.reg_write(reg_addr_t'(REG_ICS_ADJ + 4), ICS_RING_HIGH);
-    endtask
+    // partials from about 50 to 350 keV, blocks of one row adjacent
+    function void recovery_knobs(bit enable);
+      knobs.e_low = ICS_FULL_LOW;
+      knobs.recovery(ICS_FLOOR);
+      knobs.ics_enable = enable;
+    endfunction
 
     // Widest gap between export beats of any kind while running. The first beat after
     // the RUN write also waits for the write to reach the sorter, so it is shown apart.
@@ -260,17 +260,44 @@ package brg_tb_tests_pkg;
       end
     endfunction
 
-    // no exported single may come from a partial
-    function void check_export_energies(string name);
-      int energy;
-      foreach (env.exp.beats[i]) begin
-        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
-        energy = int'(env.exp.beats[i][LINK_ENERGY_LSB+:ENERGY_W]);
-        if (energy < env.mcfg.e_low) begin
-          env.fail($sformatf("%s: export beat %0d is a single of energy %0d, below E_LOW %0d",
-                             name, i, energy, env.mcfg.e_low));
+    // Every partial dropped as an opener leaves a watermark at its own time, unless
+    // a beat at that time has left already. Either way the export holds a beat there.
+    function void check_opener_watermarks(string name);
+      bit seen[longint unsigned];
+      int missing;
+      foreach (env.exp.beats[i]) seen[longint'(env.exp.beats[i][TIME_W-1:0])] = 1;
+      missing = 0;
+      foreach (env.model.unpaired_q[k]) begin
+        if (!seen.exists(env.model.unpaired_q[k].ts)) begin
+          if (missing < 4) begin
+            env.fail($sformatf("%s: no export beat at the time 0x%014h of unpaired partial %0d",
+                               name, env.model.unpaired_q[k].ts, k));
+          end
+          missing++;
         end
       end
+      $display("%s: %0d of %0d unpaired partials with an export beat at their time", name,
+               env.model.unpaired_q.size() - missing, env.model.unpaired_q.size());
+      if (missing > 4) env.fail($sformatf("%s: %0d partials without an export beat", name, missing));
+      if (env.model.unpaired_q.size() > missing) cg_ics.sample(ICS_COVER_WATERMARK);
+    endfunction
+
+    // prompt pairs with a recovered local member
+    function int recovered_pairs();
+      bit recovered[int];
+      int count;
+      foreach (env.model.local_q[i]) begin
+        if (env.model.local_q[i].recovered) recovered[env.model.local_q[i].trig_id] = 1;
+      end
+      count = 0;
+      foreach (env.model.prompt.pairs[p]) begin
+        if (recovered.exists(env.model.prompt.pairs[p].id_a) ||
+            recovered.exists(env.model.prompt.pairs[p].id_b)) begin
+          count++;
+        end
+      end
+      if (count > 0) cg_ics.sample(ICS_COVER_PAIR);
+      return count;
     endfunction
 
     // One block sends partials that have no partner, and other blocks an occasional
@@ -293,9 +320,8 @@ package brg_tb_tests_pkg;
       knobs.import_rate_khz = 0;
       knobs.pileup_percent  = 0;
       knobs.wm_cadence      = 64;
+      recovery_knobs(1);
       env.bring_up();
-      ics_registers();
-      env.ctrl_extra = 32'(1) << CTRL_ICS_EN;
       env.set_run(1);
 
       // Photons are placed a little ahead of time, so that the lanes never hold
@@ -306,7 +332,7 @@ package brg_tb_tests_pkg;
       for (int k = 0; k < partials; k++) begin
         t = t0 + longint'(TRAIN_SPACING * k);
         while (coarse_diff(t, vif.now) > LEAD) @(posedge vif.clk);
-        photon(TRAIN_BLOCK, (37 * k + 5) % 256, ICS_TRAIN_KEV, t, (613 * k) % 4096);
+        env.place_partial(TRAIN_BLOCK, (37 * k + 5) % 256, TRAIN_ENERGY, t, (613 * k) % 4096);
         if (k % PAIR_EVERY == PAIR_EVERY - 1) begin
           block = (TRAIN_BLOCK + 1 + photons % 7) % NUM_BLOCKS;
           photon(block, (53 * k) % 256, 511.0, t + 100, (877 * k) % 4096);
@@ -333,9 +359,54 @@ package brg_tb_tests_pkg;
                            env.model.prompt.pairs.size(), photons));
       end
       check_export_gaps("unpaired train", env.run_start_now, stop_now);
-      check_export_energies("unpaired train");
+      check_opener_watermarks("unpaired train");
       measure_latency();
       if (env.counters[CNT_ICS_UNPAIRED] > 0) cg_ics.sample(ICS_COVER_UNPAIRED);
+    endtask
+
+    // Rated load with a share of the photons scattering into an adjacent block. The
+    // recovered count is compared with the scanner's count of joinable pairs, less the
+    // pairs that lose a deposit before the sorter.
+    task test_ics_rated(int microseconds, bit enable);
+      scatter_expect_t x;
+      real survival;
+      real expected;
+      real tolerance;
+      int lost;
+      int triggers;
+      knobs.scatter_percent = SCATTER_PERCENT;
+      recovery_knobs(enable);
+      rated_run(microseconds, enable ? "rated load with scatter recovery" :
+                                       "rated load with scatter, recovery off");
+      x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high,
+                                          enable ? env.mcfg.ics_e_low : 65536,
+                                          env.mcfg.ics_window, env.mcfg.ics_adj);
+
+      // Each deposit of a pair must pass the pulse engine and the matcher, so the
+      // expectation scales by the square of the share of triggers that did.
+      triggers = int'(env.counters[CNT_TRIGGERS] + env.counters[CNT_TAIL_TRIGGERS]);
+      lost     = int'(env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
+                      env.counters[CNT_PILEUP] + env.counters[CNT_ADC_ORPHAN]);
+      survival  = (triggers > 0) ? real'(triggers - lost) / real'(triggers) : 0.0;
+      expected  = real'(x.expected_joins) * survival * survival;
+      tolerance = 3.0 * $sqrt(expected) + 0.1 * expected;
+      $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner expectation %.4f before losses",
+               enable ? "scatter recovery" : "recovery off", x.photons, microseconds,
+               (x.photons > 0) ? real'(env.counters[CNT_ICS_RECOVERED]) / real'(x.photons) : 0.0,
+               x.fraction);
+      $display("%s: ICS_RECOVERED %0d, expected %.1f +- %.1f (%0d joins in the scanner, %.3f of triggers reach the sorter)",
+               enable ? "scatter recovery" : "recovery off", env.counters[CNT_ICS_RECOVERED],
+               expected, tolerance, x.expected_joins, survival);
+      if (x.photons == 0) env.fail("no scatter photons made");
+      if (real'(env.counters[CNT_ICS_RECOVERED]) > expected + tolerance ||
+          real'(env.counters[CNT_ICS_RECOVERED]) < expected - tolerance) begin
+        env.fail("recovered count outside the tolerance of the scanner's expectation");
+      end
+      if (!enable && env.counters[CNT_ICS_UNPAIRED] != 0) env.fail("partials with recovery off");
+      if (env.counters[CNT_ICS_RECOVERED] > 0) cg_ics.sample(ICS_COVER_RECOVERED);
+      $display("%s: %0d prompt pairs predicted with a recovered member",
+               enable ? "scatter recovery" : "recovery off", recovered_pairs());
+      measure_latency();
     endtask
 
     // Idle runs with ICS_EN clear and set must open the sorter's core gate in the same
@@ -353,12 +424,12 @@ package brg_tb_tests_pkg;
       knobs.import_rate_khz = 0;
       knobs.pileup_percent  = 0;
       knobs.wm_cadence      = int'(CLOCKS_PER_US);
+      recovery_knobs(0);
       env.bring_up();
       env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
-      ics_registers();
       clocks = INTERVALS * env.mcfg.wm_interval;
       for (int phase = 0; phase < 3; phase++) begin
-        env.ctrl_extra = (phase == 2) ? 32'(1) << CTRL_ICS_EN : 32'd0;
+        knobs.ics_enable = (phase == 2);
         env.set_run(1);
         start = vif.sort_gate_clocks;
         repeat (clocks) @(posedge vif.clk);
