@@ -397,6 +397,12 @@ package brg_tb_tests_pkg;
       $display("%s: ICS_RECOVERED %0d, expected %.1f +- %.1f (%0d joins in the scanner, %.3f of triggers reach the sorter)",
                enable ? "scatter recovery" : "recovery off", env.counters[CNT_ICS_RECOVERED],
                expected, tolerance, x.expected_joins, survival);
+      if (!enable) begin
+        x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high, env.mcfg.ics_e_low,
+                                            env.mcfg.ics_window, env.mcfg.ics_adj);
+        $display("recovery off: with ICS_EN set the scanner would give %0d joins (fraction %.4f)",
+                 x.expected_joins, x.fraction);
+      end
       if (x.photons == 0) env.fail("no scatter photons made");
       if (real'(env.counters[CNT_ICS_RECOVERED]) > expected + tolerance ||
           real'(env.counters[CNT_ICS_RECOVERED]) < expected - tolerance) begin
