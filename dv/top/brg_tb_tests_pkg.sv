@@ -365,15 +365,17 @@ package brg_tb_tests_pkg;
     endtask
 
     // Rated load with a share of the photons scattering into an adjacent block. The
-    // recovered count is compared with the scanner's count of joinable pairs, less the
-    // pairs that lose a deposit before the sorter.
+    // recovered count is compared with the scanner's count of joinable pairs, scaled
+    // by the chance that both deposits of a pair reach the sorter as partials.
     task test_ics_rated(int microseconds, bit enable);
       scatter_expect_t x;
+      string name;
+      int band;
       real survival;
       real expected;
       real tolerance;
-      int lost;
-      int triggers;
+      real fraction;
+      name = enable ? "scatter recovery" : "recovery off";
       knobs.scatter_percent = SCATTER_PERCENT;
       recovery_knobs(enable);
       rated_run(microseconds, enable ? "rated load with scatter recovery" :
@@ -382,21 +384,25 @@ package brg_tb_tests_pkg;
                                           enable ? env.mcfg.ics_e_low : 65536,
                                           env.mcfg.ics_window, env.mcfg.ics_adj);
 
-      // Each deposit of a pair must pass the pulse engine and the matcher, so the
-      // expectation scales by the square of the share of triggers that did.
-      triggers = int'(env.counters[CNT_TRIGGERS] + env.counters[CNT_TAIL_TRIGGERS]);
-      lost     = int'(env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
-                      env.counters[CNT_PILEUP] + env.counters[CNT_ADC_ORPHAN]);
-      survival  = (triggers > 0) ? real'(triggers - lost) / real'(triggers) : 0.0;
+      // Pile-up and trigger losses are heavier for the low deposits of the band than
+      // for all triggers, so the survival is taken from the band itself.
+      band = 0;
+      foreach (env.scanner.deposits[k]) begin
+        if (env.scanner.in_partial_band(env.scanner.deposits[k].kev, env.mcfg.e_low,
+                                        env.mcfg.ics_e_low)) begin
+          band++;
+        end
+      end
+      survival  = (enable && band > 0) ? real'(env.model.match.partials) / real'(band) : 0.0;
       expected  = real'(x.expected_joins) * survival * survival;
       tolerance = 3.0 * $sqrt(expected) + 0.1 * expected;
-      $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner expectation %.4f before losses",
-               enable ? "scatter recovery" : "recovery off", x.photons, microseconds,
-               (x.photons > 0) ? real'(env.counters[CNT_ICS_RECOVERED]) / real'(x.photons) : 0.0,
-               x.fraction);
-      $display("%s: ICS_RECOVERED %0d, expected %.1f +- %.1f (%0d joins in the scanner, %.3f of triggers reach the sorter)",
-               enable ? "scatter recovery" : "recovery off", env.counters[CNT_ICS_RECOVERED],
-               expected, tolerance, x.expected_joins, survival);
+      fraction  = (x.photons > 0) ? real'(env.counters[CNT_ICS_RECOVERED]) / real'(x.photons) : 0.0;
+      $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner %.4f before losses, %.4f after",
+               name, x.photons, microseconds, fraction, x.fraction,
+               x.fraction * survival * survival);
+      $display("%s: ICS_RECOVERED %0d, expected %.1f, tolerance %.1f (%0d joins in the scanner, %0d of %0d band deposits reach the sorter)",
+               name, env.counters[CNT_ICS_RECOVERED], expected, tolerance, x.expected_joins,
+               env.model.match.partials, band);
       if (!enable) begin
         x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high, env.mcfg.ics_e_low,
                                             env.mcfg.ics_window, env.mcfg.ics_adj);
@@ -410,8 +416,7 @@ package brg_tb_tests_pkg;
       end
       if (!enable && env.counters[CNT_ICS_UNPAIRED] != 0) env.fail("partials with recovery off");
       if (env.counters[CNT_ICS_RECOVERED] > 0) cg_ics.sample(ICS_COVER_RECOVERED);
-      $display("%s: %0d prompt pairs predicted with a recovered member",
-               enable ? "scatter recovery" : "recovery off", recovered_pairs());
+      $display("%s: %0d prompt pairs predicted with a recovered member", name, recovered_pairs());
       measure_latency();
     endtask
 
