@@ -282,6 +282,39 @@ package brg_tb_tests_pkg;
       if (env.model.unpaired_q.size() > missing) cg_ics.sample(ICS_COVER_WATERMARK);
     endfunction
 
+    // Clocks from the first due clock of each exported time to its export beat. The
+    // port adds a fixed delay, so a dropped opener, released one to three clocks after
+    // it is due, may leave at most two clocks later than the earliest single.
+    function void check_partial_release(string name);
+      longint unsigned ts;
+      longint delay;
+      longint single_first;
+      longint partial_last;
+      int partials;
+      single_first = -1;
+      partial_last = -1;
+      partials     = 0;
+      foreach (env.exp.beats[i]) begin
+        ts = longint'(env.exp.beats[i][TIME_W-1:0]);
+        if ((ts & 4095) == 0) continue;
+        delay = coarse_diff(env.exp.nows[i], ((ts + 4095) >> FRAC_W) + env.mcfg.sort_latency);
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
+          if (single_first < 0 || delay < single_first) single_first = delay;
+        end else begin
+          if (delay > partial_last) partial_last = delay;
+          partials++;
+        end
+      end
+      $display("%s: export beat at most %0d clocks after the due clock for %0d dropped openers, at least %0d for singles",
+               name, partial_last, partials, single_first);
+      if (single_first < 0 || partials == 0) begin
+        env.fail($sformatf("%s: no single or no dropped opener on the export", name));
+      end else if (partial_last > single_first + 2) begin
+        env.fail($sformatf("%s: a dropped opener left %0d clocks after the earliest single", name,
+                           partial_last - single_first));
+      end
+    endfunction
+
     // prompt pairs with a recovered local member
     function int recovered_pairs();
       bit recovered[int];
@@ -360,6 +393,7 @@ package brg_tb_tests_pkg;
       end
       check_export_gaps("unpaired train", env.run_start_now, stop_now);
       check_opener_watermarks("unpaired train");
+      check_partial_release("unpaired train");
       measure_latency();
       if (env.counters[CNT_ICS_UNPAIRED] > 0) cg_ics.sample(ICS_COVER_UNPAIRED);
     endtask
