@@ -655,19 +655,22 @@ package brg_tb_env_pkg;
     // no exported single is a partial as it entered the sorter
     task check_no_partials();
       int leaks;
+      int at_time[longint unsigned][$];
+      longint unsigned t;
       bit [LINK_W-1:0] b;
       leaks = 0;
+      foreach (model.partials_q[k]) at_time[model.partials_q[k].ts].push_back(k);
       foreach (exp.beats[i]) begin
         b = exp.beats[i];
-        if (b[LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
-        foreach (model.partials_q[k]) begin
-          if (longint'(b[TIME_W-1:0]) == model.partials_q[k].ts &&
-              int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]) == model.partials_q[k].crystal &&
-              int'(b[LINK_ENERGY_LSB+:ENERGY_W]) == model.partials_q[k].energy) begin
+        t = longint'(b[TIME_W-1:0]);
+        if (b[LINK_TYPE_LSB+:2] != LINK_SINGLE || !at_time.exists(t)) continue;
+        foreach (at_time[t][n]) begin
+          if (int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]) == model.partials_q[at_time[t][n]].crystal &&
+              int'(b[LINK_ENERGY_LSB+:ENERGY_W]) == model.partials_q[at_time[t][n]].energy) begin
             if (leaks < 4) begin
               fail($sformatf("export: partial ts 0x%014h crystal 0x%04h energy %0d left as a single",
-                             model.partials_q[k].ts, model.partials_q[k].crystal,
-                             model.partials_q[k].energy));
+                             t, int'(b[LINK_CRYSTAL_LSB+:CRYSTAL_W]),
+                             int'(b[LINK_ENERGY_LSB+:ENERGY_W])));
             end
             leaks++;
             break;
@@ -682,12 +685,12 @@ package brg_tb_env_pkg;
       scatter_expect_t x;
       x = scanner.scatter_expectation(mcfg.e_low, mcfg.e_high,
                                       mcfg.ics_enable ? mcfg.ics_e_low : 65536, mcfg.ics_window,
-                                      mcfg.ics_adj);
+                                      mcfg.ics_adj, 4 * mcfg.pileup_len, mcfg.reject_both);
       $display("scatter: %0d photons, %0d with both deposits partial, %0d of them recoverable, %0d full first, %0d full second, %0d below ICS_E_LOW",
                x.photons, x.both_partial, x.recoverable, x.first_full, x.second_full,
                x.below_floor);
-      $display("scatter: expected recovered fraction %.4f, expected joins in the stream %0d, ICS_RECOVERED %0d",
-               x.fraction, x.expected_joins, counters[CNT_ICS_RECOVERED]);
+      $display("scatter: expected recovered fraction %.4f, %0d joins in the stream, %0d past pile-up, ICS_RECOVERED %0d",
+               x.fraction, x.expected_joins, x.surviving_joins, counters[CNT_ICS_RECOVERED]);
     endfunction
 
     task compare_prompt();
