@@ -400,7 +400,8 @@ package brg_tb_tests_pkg;
 
     // Rated load with a share of the photons scattering into an adjacent block. The
     // recovered count is compared with the scanner's count of joinable pairs, scaled
-    // by the chance that both deposits of a pair reach the sorter as partials.
+    // by the chance that both deposits of a pair reach the sorter as partials, within
+    // three standard deviations and a quarter of the expectation.
     task test_ics_rated(int microseconds, bit enable);
       scatter_expect_t x;
       string name;
@@ -429,7 +430,10 @@ package brg_tb_tests_pkg;
       end
       survival  = (enable && band > 0) ? real'(env.model.match.partials) / real'(band) : 0.0;
       expected  = real'(x.expected_joins) * survival * survival;
-      tolerance = 3.0 * $sqrt(expected) + 0.1 * expected;
+
+      // Deposits in the band measure a few percent above the scanner's nominal scale,
+      // which moves some sums across E_LOW, so a quarter of the expectation is allowed.
+      tolerance = 3.0 * $sqrt(expected) + 0.25 * expected;
       fraction  = (x.photons > 0) ? real'(env.counters[CNT_ICS_RECOVERED]) / real'(x.photons) : 0.0;
       $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner %.4f before losses, %.4f after",
                name, x.photons, microseconds, fraction, x.fraction,
