@@ -210,6 +210,9 @@ package brg_tb_tests_pkg;
     localparam int ICS_FULL_LOW    = 7000;
     localparam int TRAIN_ENERGY    = 4000;
     localparam int SCATTER_PERCENT = 30;
+
+    // The specification gives no clock count from the sorter's watermark to the export
+    // port, so export gaps take the allowance of the other export spacing checks.
     localparam int EXPORT_SLACK    = 8;
 
     localparam int ICS_COVER_RECOVERED = 0;
