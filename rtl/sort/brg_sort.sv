@@ -63,8 +63,8 @@ module brg_sort
   logic                head_changed;
   logic                check_valid;
   logic                pair_join;
-  logic [ENERGY_W-1:0] joined_energy;
-  logic [CRYSTAL_W-1:0] joined_crystal;
+  logic    [ENERGY_W-1:0] joined_energy;
+  logic    [CRYSTAL_W-1:0] joined_crystal;
   logic                joined_layer;
 
   time_t               last_time;
@@ -171,7 +171,7 @@ module brg_sort
   assign passthrough = release_full && after_new[0];
   assign insert = in_valid && !late && !passthrough;
   assign shift_down = release_now && !passthrough;
-  assign head_write = shift_down || (insert && place[1]);
+  assign head_write = shift_down || (insert && (place[0] || place[1]));
   assign early = release_now && !(passthrough ? in_due : entry_due[0]);
 
   // ---------------------------------------------------------------------------
