@@ -402,15 +402,11 @@ package brg_tb_tests_pkg;
     endtask
 
     // Rated load with a share of the photons scattering into an adjacent block. The
-    // recovered count is compared with the scanner's count of joinable pairs, scaled
-    // by the chance that both deposits of a pair reach the sorter as partials, within
-    // three standard deviations and a quarter of the expectation.
+    // recovered count is compared with the scanner's count of joins among the deposits
+    // that pile-up leaves, within three standard deviations and a tenth of it.
     task test_ics_rated(int microseconds, bit enable);
       scatter_expect_t x;
       string name;
-      int band;
-      real survival;
-      real expected;
       real tolerance;
       real fraction;
       name = enable ? "scatter recovery" : "recovery off";
@@ -420,42 +416,30 @@ package brg_tb_tests_pkg;
                                        "rated load with scatter, recovery off");
       x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high,
                                           enable ? env.mcfg.ics_e_low : 65536,
-                                          env.mcfg.ics_window, env.mcfg.ics_adj);
-
-      // Pile-up and trigger losses are heavier for the low deposits of the band than
-      // for all triggers, so the survival is taken from the band itself.
-      band = 0;
-      foreach (env.scanner.deposits[k]) begin
-        if (env.scanner.in_partial_band(env.scanner.deposits[k].kev, env.mcfg.e_low,
-                                        env.mcfg.ics_e_low)) begin
-          band++;
-        end
-      end
-      survival  = (enable && band > 0) ? real'(env.model.match.partials) / real'(band) : 0.0;
-      expected  = real'(x.expected_joins) * survival * survival;
-
-      // Deposits in the band measure a few percent above the scanner's nominal scale,
-      // which moves some sums across E_LOW, so a quarter of the expectation is allowed.
-      tolerance = 3.0 * $sqrt(expected) + 0.25 * expected;
+                                          env.mcfg.ics_window, env.mcfg.ics_adj,
+                                          4 * env.mcfg.pileup_len, env.mcfg.reject_both);
+      tolerance = 3.0 * $sqrt(real'(x.surviving_joins)) + 0.1 * real'(x.surviving_joins);
       fraction  = (x.photons > 0) ? real'(env.counters[CNT_ICS_RECOVERED]) / real'(x.photons) : 0.0;
-      $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner %.4f before losses, %.4f after",
+      $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner %.4f before pile-up, %.4f after",
                name, x.photons, microseconds, fraction, x.fraction,
-               x.fraction * survival * survival);
-      $display("%s: ICS_RECOVERED %0d, expected %.1f, tolerance %.1f (%0d joins in the scanner, %0d of %0d band deposits reach the sorter)",
-               name, env.counters[CNT_ICS_RECOVERED], expected, tolerance, x.expected_joins,
-               env.model.match.partials, band);
+               (x.photons > 0) ? real'(x.surviving_joins) / real'(x.photons) : 0.0);
+      $display("%s: ICS_RECOVERED %0d, scanner %0d joins past pile-up (%0d before), tolerance %.1f",
+               name, env.counters[CNT_ICS_RECOVERED], x.surviving_joins, x.expected_joins,
+               tolerance);
       if (!enable) begin
         x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high, env.mcfg.ics_e_low,
-                                            env.mcfg.ics_window, env.mcfg.ics_adj);
-        $display("recovery off: with ICS_EN set the scanner would give %0d joins (fraction %.4f)",
-                 x.expected_joins, x.fraction);
-      end
-      if (x.photons == 0) env.fail("no scatter photons made");
-      if (real'(env.counters[CNT_ICS_RECOVERED]) > expected + tolerance ||
-          real'(env.counters[CNT_ICS_RECOVERED]) < expected - tolerance) begin
+                                            env.mcfg.ics_window, env.mcfg.ics_adj,
+                                            4 * env.mcfg.pileup_len, env.mcfg.reject_both);
+        $display("recovery off: with ICS_EN set the scanner would give %0d joins past pile-up (fraction %.4f before)",
+                 x.surviving_joins, x.fraction);
+      end else if (real'(env.counters[CNT_ICS_RECOVERED]) > real'(x.surviving_joins) + tolerance ||
+                   real'(env.counters[CNT_ICS_RECOVERED]) < real'(x.surviving_joins) - tolerance) begin
         env.fail("recovered count outside the tolerance of the scanner's expectation");
       end
-      if (!enable && env.counters[CNT_ICS_UNPAIRED] != 0) env.fail("partials with recovery off");
+      if (x.photons == 0) env.fail("no scatter photons made");
+      if (!enable && env.counters[CNT_ICS_RECOVERED] + env.counters[CNT_ICS_UNPAIRED] != 0) begin
+        env.fail("partials in the sorter with recovery off");
+      end
       if (env.counters[CNT_ICS_RECOVERED] > 0) cg_ics.sample(ICS_COVER_RECOVERED);
       $display("%s: %0d prompt pairs predicted with a recovered member", name, recovered_pairs());
       measure_latency();
