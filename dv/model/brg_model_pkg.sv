@@ -48,6 +48,7 @@ package brg_model_pkg;
     bit              sum_zero;
     int              energy;
     bit              partial;
+    int              epoch;
     m_event_t        event_rec;
   } m_anger_t;
 
@@ -71,6 +72,9 @@ package brg_model_pkg;
     bit              partial;
     bit              recovered;
     int              partner_id;
+    longint unsigned arrive_lo;
+    longint unsigned arrive_hi;
+    int              epoch;
   } m_single_t;
 
   typedef struct {
@@ -515,6 +519,9 @@ package brg_model_pkg;
   // Clocks from the latest start of a record to its energy class, covering the result
   // pipeline, the Anger and energy steps and a stall per store write, with margin
   localparam int CLASS_MARGIN       = 64;
+
+  // clocks from the energy class to the sorter's input, with margin
+  localparam int MATCH_MARGIN       = 16;
 
   class brg_pulse_model;
     brg_model_cfg    cfg;
@@ -1646,6 +1653,10 @@ package brg_model_pkg;
       single.partial     = an.partial;
       single.recovered   = 0;
       single.partner_id  = -1;
+      single.epoch       = an.epoch;
+      single.arrive_lo   = an.event_rec.ready;
+      single.arrive_hi   = (an.event_rec.ready + longint'(an.event_rec.settle) + MATCH_MARGIN) &
+                           COARSE_MASK;
       last_hit = fifo[b][found];
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
@@ -1842,14 +1853,29 @@ package brg_model_pkg;
   // still wait for its pair check
   localparam int ICS_RELEASE_SPREAD = 3;
 
+  // registers that the pair check reads when it reloads
+  typedef struct {
+    int              e_low;
+    int              e_high;
+    int              ics_window;
+    bit [63:0]       ics_adj;
+  } m_check_t;
+
+  function automatic m_check_t check_values(brg_model_cfg cfg);
+    return '{cfg.e_low, cfg.e_high, cfg.ics_window, cfg.ics_adj};
+  endfunction
+
   // scatter recovery: the opener and the entry after it
-  function automatic bit ics_joinable(brg_model_cfg cfg, m_single_t opener, m_single_t candidate);
+  function automatic bit ics_joinable(m_check_t c, m_single_t opener, m_single_t candidate);
     int sum;
+    int a;
+    int b;
     sum = opener.energy + candidate.energy;
-    return candidate.partial &&
-           cfg.adjacent((opener.crystal >> 8) & 7, (candidate.crystal >> 8) & 7) &&
-           time_diff(candidate.ts, opener.ts) <= longint'(cfg.ics_window) * 4096 &&
-           sum >= cfg.e_low && sum <= cfg.e_high;
+    a   = (opener.crystal >> 8) & 7;
+    b   = (candidate.crystal >> 8) & 7;
+    return candidate.partial && a != b && (c.ics_adj[8*a+b] || c.ics_adj[8*b+a]) &&
+           time_diff(candidate.ts, opener.ts) <= longint'(c.ics_window) * 4096 &&
+           sum >= c.e_low && sum <= c.e_high;
   endfunction
 
   // the recovered single: opener's time, summed energy, crystal and layer of the larger
@@ -1926,7 +1952,7 @@ package brg_model_pkg;
       m_single_t head;
       head = held.pop_front();
       if (head.partial) begin
-        if (pair_check_ready && held.size() > 0 && ics_joinable(cfg, head, held[0])) begin
+        if (pair_check_ready && held.size() > 0 && ics_joinable(check_values(cfg), head, held[0])) begin
           released.push_back(ics_join(head, held.pop_front()));
           ics_recovered++;
         end else begin
@@ -1979,13 +2005,15 @@ package brg_model_pkg;
       // A forced release cannot wait: an arriving partial older than every held entry,
       // and a partial head whose two oldest entries changed in the previous clock, leave
       // unpaired. A due release of an earlier clock may also have changed them, which
-      // the model does not time.
+      // the model does not time, and an arrival just behind the opener may or may not be
+      // its candidate. Both count in ics_unknown.
       if (held.size() > SORT_DEPTH) begin
         if (time_diff(held[0].ts, due) > 0) early++;
         ready = 1;
         if (held[0].partial) begin
           if (place == 0) ready = 0;
           else if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
+          else if (place == 1) ics_unknown++;
           else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
                    coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
         end
@@ -2449,6 +2477,13 @@ package brg_model_pkg;
     longint unsigned band_ready[$];
     longint unsigned band_settled[$];
 
+    // pair check values after each write of its registers, with the clock and the
+    // time-base domain (a time load starts a new one) of the write
+    m_check_t        checks[$];
+    longint unsigned check_now[$];
+    int              check_domain[$];
+    int              domain;
+
     // Where the outcome depends on clock detail that the specification leaves to the
     // design, the reasons are kept and the sorter output is not predicted. Events whose
     // class (partial or energy reject) is open are counted in class_open.
@@ -2497,6 +2532,10 @@ package brg_model_pkg;
       unpaired_q.delete();
       band_ready.delete();
       band_settled.delete();
+      checks.delete();
+      check_now.delete();
+      check_domain.delete();
+      domain = 0;
       unknown.delete();
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
@@ -2533,6 +2572,7 @@ package brg_model_pkg;
     function void to_energy(m_event_t ev);
       m_anger_t an;
       an = anger.compute(ev);
+      an.epoch = checks.size();
       count_histograms(an);
       anger_q.push_back(an);
       if ((an.status == EV_OK || an.status == EV_ENERGY) && an.energy >= cfg.ics_e_low &&
@@ -2546,6 +2586,34 @@ package brg_model_pkg;
     function void cannot_predict(string reason);
       foreach (unknown[i]) if (unknown[i] == reason) return;
       unknown.push_back(reason);
+    endfunction
+
+    // E_LOW, E_HIGH, ICS_WINDOW or ICS_ADJ written, or their reset values taken
+    function void check_registers_written(longint unsigned now);
+      checks.push_back(check_values(cfg));
+      check_now.push_back(now);
+      check_domain.push_back(domain);
+    endfunction
+
+    function void time_loaded();
+      domain++;
+    endfunction
+
+    // Values the opener's release reads: those in force when it was classified, unless
+    // a write falls between then and the release, which leaves the join open.
+    function m_check_t check_for(m_single_t opener);
+      longint unsigned due;
+      if (opener.epoch == 0) return check_values(cfg);
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      for (int k = opener.epoch; k < checks.size(); k++) begin
+        if (check_domain[k] != check_domain[opener.epoch - 1]) break;
+        if (coarse_diff(check_now[k], due) <= ICS_RELEASE_SPREAD + 2) begin
+          cannot_predict($sformatf("pair check register written at 0x%011h with the partial at 0x%014h in flight",
+                                   check_now[k], opener.ts));
+          break;
+        end
+      end
+      return checks[opener.epoch - 1];
     endfunction
 
     function bit sorter_known();
@@ -2573,6 +2641,19 @@ package brg_model_pkg;
                                now, in_flight));
     endfunction
 
+    // The opener is released one to three clocks after it is due, and the entry after
+    // it is held by then when it reached the sorter before the opener was due. One that
+    // came later, as a partner past the latency rule of 8.7.1 does, is no candidate.
+    function bit candidate_held(m_single_t opener, m_single_t candidate);
+      longint unsigned due;
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      if (coarse_diff(candidate.arrive_hi, due) <= 0) return 1;
+      if (coarse_diff(candidate.arrive_lo, due) > ICS_RELEASE_SPREAD) return 0;
+      cannot_predict($sformatf("entry at 0x%014h reaches the sorter about the release of the partial at 0x%014h",
+                               candidate.ts, opener.ts));
+      return 1;
+    endfunction
+
     // Partials leave the sorter in time order, each deciding with the entry after it:
     // joined into one recovered single at the opener's time, or dropped as unpaired.
     // This holds while every partner reaches the sorter before its opener is due.
@@ -2587,10 +2668,11 @@ package brg_model_pkg;
           continue;
         end
         partials_q.push_back(local_q[i]);
-        if (cfg.ics_window < 1 || cfg.ics_window > 4) begin
-          cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", cfg.ics_window));
+        if (check_for(local_q[i]).ics_window < 1 || check_for(local_q[i]).ics_window > 4) begin
+          cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", check_for(local_q[i]).ics_window));
         end
-        if (i + 1 < local_q.size() && ics_joinable(cfg, local_q[i], local_q[i+1])) begin
+        if (i + 1 < local_q.size() && candidate_held(local_q[i], local_q[i+1]) &&
+            ics_joinable(check_for(local_q[i]), local_q[i], local_q[i+1])) begin
           partials_q.push_back(local_q[i+1]);
           out.push_back(ics_join(local_q[i], local_q[i+1]));
           ics_recovered++;
