@@ -64,11 +64,21 @@ package brg_tb_tests_pkg;
       }
     endgroup
 
+    covergroup cg_ics with function sample(int outcome);
+      cp_outcome : coverpoint outcome {
+        bins recovered        = {0};
+        bins unpaired         = {1};
+        bins opener_watermark = {2};
+        bins recovered_pair   = {3};
+      }
+    endgroup
+
     function new(vif_t vif);
       this.vif = vif;
       knobs    = new();
       cg_layer_path = new();
       cg_tdc_order  = new();
+      cg_ics        = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -129,6 +139,11 @@ package brg_tb_tests_pkg;
       knobs.random_init = $test$plusargs("RANDOM_INIT");
       case (name)
         "smoke":             test_smoke();
+        "ics_unpaired_train": test_ics_unpaired_train();
+        "ics_rated_load":    test_ics_rated(200, 1);
+        "ics_rated_load_long": test_ics_rated(2000, 1);
+        "ics_rated_off":     test_ics_rated(200, 0);
+        "ics_idle_gate":     test_ics_idle_gate();
         "main_one_import":   test_main(1, 8'h01, 150);
         "main_eight_imports": test_main(8, 8'hff, 150);
         "import_ownership":  test_ownership();
@@ -188,6 +203,299 @@ package brg_tb_tests_pkg;
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
+    endtask
+
+    // ---- scatter recovery, load --------------------------------------------------
+    localparam int ICS_FLOOR       = 1000;
+    localparam int ICS_FULL_LOW    = 7000;
+    localparam int TRAIN_ENERGY    = 4000;
+    localparam int SCATTER_PERCENT = 30;
+
+    // The specification gives no clock count from the sorter's watermark to the export
+    // port, so export gaps take the allowance of the other export spacing checks.
+    localparam int EXPORT_SLACK    = 8;
+
+    localparam int ICS_COVER_RECOVERED = 0;
+    localparam int ICS_COVER_UNPAIRED  = 1;
+    localparam int ICS_COVER_WATERMARK = 2;
+    localparam int ICS_COVER_PAIR      = 3;
+
+    // partials from about 50 to 350 keV, blocks of one row adjacent
+    function void recovery_knobs(bit enable);
+      knobs.e_low = ICS_FULL_LOW;
+      knobs.recovery(ICS_FLOOR);
+      knobs.ics_enable = enable;
+    endfunction
+
+    // Widest gap between export beats of any kind while running. The first beat after
+    // the RUN write also waits for the write to reach the sorter, so it is shown apart.
+    function void check_export_gaps(string name, longint unsigned from, longint unsigned stop_time);
+      longint unsigned previous;
+      longint gap;
+      longint widest;
+      longint first;
+      int beats;
+      widest = 0;
+      first  = -1;
+      beats  = 0;
+      foreach (env.exp.nows[i]) begin
+        if (coarse_diff(env.exp.nows[i], from) < 0 || coarse_diff(env.exp.nows[i], stop_time) > 0) continue;
+        if (beats == 0) first = coarse_diff(env.exp.nows[i], from);
+        else begin
+          gap = coarse_diff(env.exp.nows[i], previous);
+          if (gap > widest) widest = gap;
+        end
+        previous = env.exp.nows[i];
+        beats++;
+      end
+      if (beats > 0) begin
+        gap = coarse_diff(stop_time, previous);
+        if (gap > widest) widest = gap;
+      end
+      $display("%s: %0d export beats while running, widest gap %0d clocks, first beat %0d clocks after the RUN write, WM_INTERVAL %0d",
+               name, beats, widest, first, env.mcfg.wm_interval);
+      if (beats == 0 || first > env.mcfg.wm_interval + EXPORT_SLACK) begin
+        env.fail($sformatf("%s: no export beat within %0d clocks of the RUN write", name,
+                           env.mcfg.wm_interval + EXPORT_SLACK));
+      end
+      if (widest > env.mcfg.wm_interval + EXPORT_SLACK) begin
+        env.fail($sformatf("%s: export silent for %0d clocks", name, widest));
+      end
+    endfunction
+
+    // Every partial dropped as an opener leaves a watermark at its own time, unless
+    // a beat at that time has left already. Either way the export holds a beat there.
+    function void check_opener_watermarks(string name);
+      bit seen[longint unsigned];
+      int missing;
+      foreach (env.exp.beats[i]) seen[longint'(env.exp.beats[i][TIME_W-1:0])] = 1;
+      missing = 0;
+      foreach (env.model.unpaired_q[k]) begin
+        if (!seen.exists(env.model.unpaired_q[k].ts)) begin
+          if (missing < 4) begin
+            env.fail($sformatf("%s: no export beat at the time 0x%014h of unpaired partial %0d",
+                               name, env.model.unpaired_q[k].ts, k));
+          end
+          missing++;
+        end
+      end
+      $display("%s: %0d of %0d unpaired partials with an export beat at their time", name,
+               env.model.unpaired_q.size() - missing, env.model.unpaired_q.size());
+      if (missing > 4) env.fail($sformatf("%s: %0d partials without an export beat", name, missing));
+      if (env.model.unpaired_q.size() > missing) cg_ics.sample(ICS_COVER_WATERMARK);
+    endfunction
+
+    // Clocks from the first due clock of each exported time to its export beat. The
+    // port adds a fixed delay, so a dropped opener, released one to three clocks after
+    // it is due, may leave at most two clocks later than the earliest single.
+    function void check_partial_release(string name);
+      longint unsigned ts;
+      longint delay;
+      longint single_first;
+      longint partial_last;
+      int partials;
+      single_first = -1;
+      partial_last = -1;
+      partials     = 0;
+      foreach (env.exp.beats[i]) begin
+        ts = longint'(env.exp.beats[i][TIME_W-1:0]);
+        if ((ts & 4095) == 0) continue;
+        delay = coarse_diff(env.exp.nows[i], ((ts + 4095) >> FRAC_W) + env.mcfg.sort_latency);
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] == LINK_SINGLE) begin
+          if (single_first < 0 || delay < single_first) single_first = delay;
+        end else begin
+          if (delay > partial_last) partial_last = delay;
+          partials++;
+        end
+      end
+      $display("%s: export beat at most %0d clocks after the due clock for %0d dropped openers, at least %0d for singles",
+               name, partial_last, partials, single_first);
+      if (single_first < 0 || partials == 0) begin
+        env.fail($sformatf("%s: no single or no dropped opener on the export", name));
+      end else if (partial_last > single_first + 2) begin
+        env.fail($sformatf("%s: a dropped opener left %0d clocks after the earliest single", name,
+                           partial_last - single_first));
+      end
+    endfunction
+
+    // prompt pairs with a recovered local member
+    function int recovered_pairs();
+      bit recovered[int];
+      int count;
+      foreach (env.model.local_q[i]) begin
+        if (env.model.local_q[i].recovered) recovered[env.model.local_q[i].trig_id] = 1;
+      end
+      count = 0;
+      foreach (env.model.prompt.pairs[p]) begin
+        if (recovered.exists(env.model.prompt.pairs[p].id_a) ||
+            recovered.exists(env.model.prompt.pairs[p].id_b)) begin
+          count++;
+        end
+      end
+      if (count > 0) cg_ics.sample(ICS_COVER_PAIR);
+      return count;
+    endfunction
+
+    // One block sends partials that have no partner, and other blocks an occasional
+    // photon with a remote partner. Each partial is dropped as unpaired at its release.
+    task test_ics_unpaired_train();
+      localparam int TRAIN_US      = 150;
+      localparam int TRAIN_SPACING = 200;
+      localparam int TRAIN_BLOCK   = 3;
+      localparam int PAIR_EVERY    = 9;
+      localparam int LEAD          = 400;
+      int partials;
+      int photons;
+      int block;
+      longint unsigned t0;
+      longint unsigned t;
+      longint unsigned stop_now;
+
+      imports(2, 8'h03);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = 64;
+      recovery_knobs(1);
+      env.bring_up();
+      env.set_run(1);
+
+      // Photons are placed a little ahead of time, so that the lanes never hold
+      // the whole train of pending pulses.
+      partials = TRAIN_US * int'(CLOCKS_PER_US) / TRAIN_SPACING;
+      photons  = 0;
+      t0       = vif.now + LEAD;
+      for (int k = 0; k < partials; k++) begin
+        t = t0 + longint'(TRAIN_SPACING * k);
+        while (coarse_diff(t, vif.now) > LEAD) @(posedge vif.clk);
+        env.place_partial(TRAIN_BLOCK, (37 * k + 5) % 256, TRAIN_ENERGY, t, (613 * k) % 4096);
+        if (k % PAIR_EVERY == PAIR_EVERY - 1) begin
+          block = (TRAIN_BLOCK + 1 + photons % 7) % NUM_BLOCKS;
+          photon(block, (53 * k) % 256, 511.0, t + 100, (877 * k) % 4096);
+          remote(photons % 2, t + 101, 300, 511.0);
+          photons++;
+        end
+      end
+      repeat (2 * LEAD) @(posedge vif.clk);
+      env.drain_and_check();
+      stop_now = (env.run_start_now + env.run_cycles) & COARSE_MASK;
+
+      $display("unpaired train: %0d partials of block %0d every %0d clocks, %0d photons with partners",
+               partials, TRAIN_BLOCK, TRAIN_SPACING, photons);
+      $display("unpaired train: ICS_UNPAIRED %0d, ICS_RECOVERED %0d, %0d prompt pairs predicted",
+               env.counters[CNT_ICS_UNPAIRED], env.counters[CNT_ICS_RECOVERED],
+               env.model.prompt.pairs.size());
+      if (env.counters[CNT_ICS_UNPAIRED] != 32'(partials)) begin
+        env.fail($sformatf("ICS_UNPAIRED reads %0d, %0d partials sent", env.counters[CNT_ICS_UNPAIRED],
+                           partials));
+      end
+      if (env.counters[CNT_ICS_RECOVERED] != 0) env.fail("a partial of one block was recovered");
+      if (env.model.prompt.pairs.size() != photons) begin
+        env.fail($sformatf("%0d prompt pairs predicted for %0d photons with partners",
+                           env.model.prompt.pairs.size(), photons));
+      end
+      check_export_gaps("unpaired train", env.run_start_now, stop_now);
+      check_opener_watermarks("unpaired train");
+      check_partial_release("unpaired train");
+      measure_latency();
+      if (env.counters[CNT_ICS_UNPAIRED] > 0) cg_ics.sample(ICS_COVER_UNPAIRED);
+    endtask
+
+    // Rated load with a share of the photons scattering into an adjacent block. The
+    // recovered count is compared with the scanner's count of joins among the deposits
+    // that pile-up leaves, within three standard deviations and a tenth of it.
+    task test_ics_rated(int microseconds, bit enable);
+      scatter_expect_t x;
+      string name;
+      real tolerance;
+      real fraction;
+      name = enable ? "scatter recovery" : "recovery off";
+      knobs.scatter_percent = SCATTER_PERCENT;
+      recovery_knobs(enable);
+      rated_run(microseconds, enable ? "rated load with scatter recovery" :
+                                       "rated load with scatter, recovery off");
+      x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high,
+                                          enable ? env.mcfg.ics_e_low : 65536,
+                                          env.mcfg.ics_window, env.mcfg.ics_adj,
+                                          4 * env.mcfg.pileup_len, env.mcfg.reject_both);
+      tolerance = 3.0 * $sqrt(real'(x.surviving_joins)) + 0.1 * real'(x.surviving_joins);
+      fraction  = (x.photons > 0) ? real'(env.counters[CNT_ICS_RECOVERED]) / real'(x.photons) : 0.0;
+      $display("%s: %0d scatter photons in %0d us, recovered fraction %.4f, scanner %.4f before pile-up, %.4f after",
+               name, x.photons, microseconds, fraction, x.fraction,
+               (x.photons > 0) ? real'(x.surviving_joins) / real'(x.photons) : 0.0);
+      $display("%s: ICS_RECOVERED %0d, scanner %0d joins past pile-up (%0d before), tolerance %.1f",
+               name, env.counters[CNT_ICS_RECOVERED], x.surviving_joins, x.expected_joins,
+               tolerance);
+      if (!enable) begin
+        x = env.scanner.scatter_expectation(env.mcfg.e_low, env.mcfg.e_high, env.mcfg.ics_e_low,
+                                            env.mcfg.ics_window, env.mcfg.ics_adj,
+                                            4 * env.mcfg.pileup_len, env.mcfg.reject_both);
+        $display("recovery off: with ICS_EN set the scanner would give %0d joins past pile-up (fraction %.4f before)",
+                 x.surviving_joins, x.fraction);
+      end else if (real'(env.counters[CNT_ICS_RECOVERED]) > real'(x.surviving_joins) + tolerance ||
+                   real'(env.counters[CNT_ICS_RECOVERED]) < real'(x.surviving_joins) - tolerance) begin
+        env.fail("recovered count outside the tolerance of the scanner's expectation");
+      end
+      if (x.photons == 0) env.fail("no scatter photons made");
+      if (!enable && env.counters[CNT_ICS_RECOVERED] + env.counters[CNT_ICS_UNPAIRED] != 0) begin
+        env.fail("partials in the sorter with recovery off");
+      end
+      if (env.counters[CNT_ICS_RECOVERED] > 0) cg_ics.sample(ICS_COVER_RECOVERED);
+      $display("%s: %0d prompt pairs predicted with a recovered member", name, recovered_pairs());
+      measure_latency();
+    endtask
+
+    // Idle runs with ICS_EN clear and set must open the sorter's core gate in the same
+    // clocks, as the pair check loads only when the two oldest entries change. A first
+    // run is not compared, so that both compared runs start from a stopped sorter.
+    task test_ics_idle_gate();
+      localparam int INTERVALS = 84;
+      localparam int SETTLE    = 4000;
+      longint counts[3];
+      longint start;
+      int clocks;
+
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.wm_cadence      = int'(CLOCKS_PER_US);
+      recovery_knobs(0);
+      env.bring_up();
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      clocks = INTERVALS * env.mcfg.wm_interval;
+      for (int phase = 0; phase < 3; phase++) begin
+        knobs.ics_enable = (phase == 2);
+        env.set_run(1);
+        start = vif.sort_gate_clocks;
+        repeat (clocks) @(posedge vif.clk);
+        counts[phase] = vif.sort_gate_clocks - start;
+        if (phase == 2) break;
+        env.set_run(0);
+        env.wait_idle();
+        repeat (SETTLE) @(posedge vif.clk);
+      end
+      env.drain_and_check();
+
+      $display("idle gate: sorter gate enable high in %0d clocks with ICS_EN clear, %0d with ICS_EN set, of %0d (first run %0d)",
+               counts[1], counts[2], clocks, counts[0]);
+      if (counts[1] == 0) env.fail("idle gate: the sorter's gate enable was never seen high");
+      if (counts[2] != counts[1]) begin
+        env.fail($sformatf("idle gate: ICS_EN opens the sorter's gate in %0d more clocks",
+                           counts[2] - counts[1]));
+      end
+      if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
+        env.fail("idle gate: triggers on lane noise");
+      end
+      if (env.counters[CNT_ICS_UNPAIRED] != 0 || env.counters[CNT_ICS_RECOVERED] != 0) begin
+        env.fail("idle gate: scatter counters moved without events");
+      end
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_WATERMARK) begin
+          env.fail($sformatf("idle gate: export beat %0d is not a watermark", i));
+          break;
+        end
+      end
     endtask
 
     // kernel, tables, a few pulses with hits and one import
