@@ -69,6 +69,9 @@ package brg_tb_tests_pkg;
       knobs    = new();
       cg_layer_path = new();
       cg_tdc_order  = new();
+      cg_ics_join   = new();
+      cg_ics_reject = new();
+      cg_ics_case   = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -185,6 +188,12 @@ package brg_tb_tests_pkg;
         "doi_single_layer":  test_doi_single_layer();
         "tdc_out_of_order":  test_tdc_out_of_order();
         "stale_limit_write": test_stale_limit_write();
+        "ics_windows":       test_ics_windows();
+        "ics_rules":         test_ics_rules();
+        "ics_enable_clear":  test_ics_enable_clear();
+        "ics_full_buffer":   test_ics_full_buffer();
+        "ics_coarse_wrap":   test_ics_coarse_wrap();
+        "ics_reset":         test_ics_reset();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -3926,6 +3935,1126 @@ package brg_tb_tests_pkg;
 
       env.traffic_on = 0;
       env.drain_and_check();
+    endtask
+
+    // =========================================================================
+    // Scatter recovery, directed
+    // =========================================================================
+
+    typedef enum int {
+      ICS_SINGLE,
+      ICS_OPENER,
+      ICS_CANDIDATE,
+      ICS_UNPAIRED,
+      ICS_REJECT,
+      ICS_LOST
+    } ics_outcome_e;
+
+    // reasons an opener is dropped, as the cover point numbers them
+    typedef enum int {
+      ICS_WHY_NON_ADJACENT,
+      ICS_WHY_SAME_BLOCK,
+      ICS_WHY_SUM_LOW,
+      ICS_WHY_SUM_HIGH,
+      ICS_WHY_SINGLE_NEXT,
+      ICS_WHY_BEYOND,
+      ICS_WHY_NO_CANDIDATE,
+      ICS_WHY_EARLY
+    } ics_reason_e;
+
+    // thresholds, window and adjacency of one stretch of a test
+    typedef struct {
+      int       e_low;
+      int       e_high;
+      int       ics_e_low;
+      int       window;
+      bit [7:0] adj[NUM_BLOCKS];
+    } ics_cfg_t;
+
+    // a photon placed by a test, and what the model and the rule make of it
+    typedef struct {
+      int              cfg;
+      int              block;
+      int              layer;
+      int              crystal;
+      real             kev;
+      longint unsigned coarse;
+      longint unsigned hit;
+      bit              ics_en;
+      bit              early;
+      ics_outcome_e    intent;
+      bit              found;
+      int              record;
+      int              sum;
+      int              energy;
+      int              seen_crystal;
+      int              seen_layer;
+      longint unsigned ts;
+      ics_outcome_e    outcome;
+      ics_reason_e     reason;
+      int              partner;
+    } ics_event_t;
+
+    covergroup cg_ics_join with function sample(int window, int place);
+      cp_window : coverpoint window {
+        bins w1 = {1};
+        bins w2 = {2};
+        bins w3 = {3};
+        bins w4 = {4};
+      }
+      cp_place : coverpoint place {
+        bins interior    = {0};
+        bins window_end  = {1};
+        bins equal_times = {2};
+      }
+    endgroup
+
+    covergroup cg_ics_reject with function sample(ics_reason_e reason);
+      cp_reason : coverpoint reason {
+        bins non_adjacent = {ICS_WHY_NON_ADJACENT};
+        bins same_block   = {ICS_WHY_SAME_BLOCK};
+        bins sum_low      = {ICS_WHY_SUM_LOW};
+        bins sum_high     = {ICS_WHY_SUM_HIGH};
+        bins single_next  = {ICS_WHY_SINGLE_NEXT};
+        bins beyond       = {ICS_WHY_BEYOND};
+        bins no_candidate = {ICS_WHY_NO_CANDIDATE};
+        bins early        = {ICS_WHY_EARLY};
+      }
+    endgroup
+
+    covergroup cg_ics_case with function sample(int kind);
+      cp_case : coverpoint kind {
+        bins energy_rejected  = {0};
+        bins at_ics_e_low     = {1};
+        bins enable_cleared   = {2};
+        bins early_joined     = {3};
+        bins reset_in_sorter  = {4};
+        bins across_wrap      = {5};
+        bins other_layer      = {6};
+      }
+    endgroup
+
+    ics_cfg_t        ics_cfgs[$];
+    ics_event_t      ics_events[$];
+    m_single_t       ics_remotes[$];
+    int              ics_remote_cfg[$];
+    int              ics_next_crystal[NUM_BLOCKS];
+    int              ics_first_beat[$];
+    m_single_t       ics_locals[$];
+    int              ics_local_cfg[$];
+    int              ics_records_used[int];
+    brg_coinc_model  ics_prompt;
+    brg_coinc_model  ics_delayed;
+    int              ics_recovered;
+    int              ics_unpaired;
+    int              ics_rejects;
+    int              ics_singles;
+    int              ics_sort_early;
+    int              ics_cases_seen[int];
+
+    // ---- configuration ----------------------------------------------------------
+
+    // chain of adjacent blocks, each row naming only the next block so that the
+    // reverse direction comes from the symmetric closure
+    function ics_cfg_t ics_chain(int e_low, int e_high, int ics_e_low, int window);
+      ics_cfg_t c;
+      c.e_low     = e_low;
+      c.e_high    = e_high;
+      c.ics_e_low = ics_e_low;
+      c.window    = window;
+      foreach (c.adj[r]) c.adj[r] = (r < NUM_BLOCKS - 1) ? 8'(1 << (r + 1)) : 8'h00;
+      return c;
+    endfunction
+
+    function bit ics_adjacent(ics_cfg_t c, int a, int b);
+      return a != b && (c.adj[a][b] || c.adj[b][a]);
+    endfunction
+
+    // registers of a stretch, written while RUN is clear
+    task ics_configure(ics_cfg_t c, bit enable);
+      bit [31:0] rows[2];
+      env.reg_write(REG_E_LOW, 32'(c.e_low));
+      env.reg_write(REG_E_HIGH, 32'(c.e_high));
+      env.reg_write(REG_ICS_E_LOW, 32'(c.ics_e_low));
+      env.reg_write(REG_ICS_WINDOW, 32'(c.window));
+      rows = '{32'd0, 32'd0};
+      foreach (c.adj[r]) rows[r / 4][8 * (r % 4) +: 8] = c.adj[r];
+      env.reg_write(REG_ICS_ADJ, rows[0]);
+      env.reg_write(reg_addr_t'(REG_ICS_ADJ + 4), rows[1]);
+      env.ctrl_extra[CTRL_ICS_EN] = enable;
+      ics_cfgs.push_back(c);
+    endtask
+
+    function int ics_cfg_now();
+      return ics_cfgs.size() - 1;
+    endfunction
+
+    // quiet noise-free stimulus, one import for the partners
+    task ics_bring_up(bit two_layer = 0);
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.noise_sigma     = 0.0;
+      knobs.drift_codes     = 0.0;
+      knobs.two_layer       = two_layer;
+      env.bring_up();
+      env.scanner.noise_on = 0;
+      ics_forget();
+    endtask
+
+    // drops every planned event, as a reset does to the block
+    function void ics_forget();
+      ics_events.delete();
+      ics_remotes.delete();
+      ics_remote_cfg.delete();
+      ics_first_beat.delete();
+      ics_records_used.delete();
+      ics_cfgs.delete();
+      ics_prompt  = new(env.mcfg, 0);
+      ics_delayed = new(env.mcfg, 1);
+    endfunction
+
+    // an interior crystal of the block not used before in the test
+    function int ics_crystal(int block);
+      int k;
+      k = ics_next_crystal[block]++;
+      if (k >= 64) $fatal(1, "block %0d: no interior crystal left", block);
+      return (4 + k / 8) * 16 + 4 + k % 8;
+    endfunction
+
+    function int ics_index(int layer, int block, int crystal);
+      return layer * NUM_BLOCKS * 256 + block * 256 + crystal;
+    endfunction
+
+    // SKEW entry that gives a hit of code 0 the fraction wanted, written while idle
+    task ics_fraction(int block, int layer, int crystal, int frac);
+      int value[$];
+      value = '{(env.mcfg.fine[block * 128] - frac) & 16'hffff};
+      env.table_write(TBL_SKEW, ics_index(layer, block, crystal), value);
+    endtask
+
+    // strobes fall on coarse times congruent to the time base offset modulo 4
+    function longint unsigned ics_aligned(longint unsigned t);
+      longint unsigned grid;
+      grid = longint'(((vif.now_offset % 4) + 4) % 4);
+      return (t + ((grid - t) & 3)) & COARSE_MASK;
+    endfunction
+
+    // ---- stimulus -----------------------------------------------------------------
+
+    // photon with its hit at a coarse time of the test's choice, code 0
+    function int ics_photon(int block, int layer, int crystal, real kev, longint unsigned coarse,
+                            ics_outcome_e intent, longint hit_shift = 0);
+      ics_event_t e;
+      tdc_word_t  w;
+      coarse = coarse & COARSE_MASK;
+      env.scanner.add_local(block, crystal, kev, coarse << FRAC_W, 4, layer);
+      void'(env.scanner.tdc_q.pop_back());
+      e.hit  = (coarse + hit_shift) & COARSE_MASK;
+      w.word = {3'(block), 7'(0), 22'(e.hit)};
+      w.due  = (e.hit + 4) & COARSE_MASK;
+      env.scanner.tdc_q.push_back(w);
+      e.cfg          = ics_cfg_now();
+      e.block        = block;
+      e.layer        = layer;
+      e.crystal      = crystal;
+      e.kev          = kev;
+      e.coarse       = coarse;
+      e.ics_en       = env.ctrl_extra[CTRL_ICS_EN];
+      e.early        = 0;
+      e.intent       = intent;
+      e.found        = 0;
+      e.outcome      = ICS_LOST;
+      e.partner      = -1;
+      ics_events.push_back(e);
+      return ics_events.size() - 1;
+    endfunction
+
+    // import single with a chosen fraction, kept for the list-mode prediction
+    function void ics_remote(longint unsigned coarse, int frac, real kev);
+      m_single_t s;
+      env.scanner.add_remote(0, env.scanner.sector_of(0),
+                             (((coarse & COARSE_MASK) << FRAC_W) + frac) & TIME_MASK, kev);
+      s.ts          = env.scanner.remote_q[0][$].ts;
+      s.crystal     = env.scanner.remote_q[0][$].crystal;
+      s.energy      = env.scanner.remote_q[0][$].energy;
+      s.layer       = env.scanner.remote_q[0][$].layer;
+      s.origin      = 1;
+      s.owned       = env.mcfg.import_owned[0];
+      s.trig_id     = -1;
+      s.trig_coarse = s.ts >> FRAC_W;
+      ics_remotes.push_back(s);
+      ics_remote_cfg.push_back(ics_cfg_now());
+    endfunction
+
+    task ics_start();
+      env.set_run(1);
+      ics_first_beat.push_back(env.exp.beats.size());
+    endtask
+
+    // stop and let the sorter's watermarks end, so that STATUS.IDLE settles
+    task ics_stop();
+      env.set_run(0);
+      repeat (env.mcfg.sort_latency + 1056 + 2 * env.mcfg.wm_interval) @(posedge vif.clk);
+      env.wait_idle();
+    endtask
+
+    task ics_wait_until(longint unsigned coarse);
+      while (coarse_diff(vif.now, coarse) < 0) @(posedge vif.clk);
+    endtask
+
+    // ---- prediction ---------------------------------------------------------------
+
+    // each event's record among the model's position results, by block and trigger time
+    function void ics_lookup();
+      longint d;
+      foreach (ics_events[i]) begin
+        if (ics_events[i].found) continue;
+        foreach (env.model.anger_q[k]) begin
+          if (ics_records_used.exists(k) || env.model.anger_q[k].block != ics_events[i].block) continue;
+          d = coarse_diff(env.model.anger_q[k].coarse, ics_events[i].coarse);
+          if (d < -2 || d > 24) continue;
+          if (env.model.anger_q[k].event_rec.status != EV_OK) begin
+            env.fail($sformatf("stimulus: photon of block %0d at 0x%011h gave a record of status %s",
+                               ics_events[i].block, ics_events[i].coarse,
+                               env.model.anger_q[k].event_rec.status.name()));
+          end
+          ics_records_used[k]          = i;
+          ics_events[i].found          = 1;
+          ics_events[i].record         = k;
+          ics_events[i].sum            = env.model.anger_q[k].sum;
+          ics_events[i].energy         = env.model.anger_q[k].energy;
+          ics_events[i].seen_crystal   = env.model.anger_q[k].crystal;
+          ics_events[i].seen_layer     = env.model.anger_q[k].layer;
+          ics_events[i].ts = ((ics_events[i].hit << FRAC_W) +
+                              longint'(env.mcfg.fine[ics_events[i].block * 128]) -
+                              longint'(sext(env.mcfg.skew[ics_index(ics_events[i].seen_layer,
+                                                                    ics_events[i].block,
+                                                                    ics_events[i].seen_crystal)], 16))) &
+                             TIME_MASK;
+          break;
+        end
+        if (!ics_events[i].found) begin
+          env.fail($sformatf("stimulus: no record for the photon of block %0d at 0x%011h",
+                             ics_events[i].block, ics_events[i].coarse));
+        end else if (ics_events[i].seen_crystal != ics_events[i].crystal ||
+                     ics_events[i].seen_layer != ics_events[i].layer) begin
+          env.fail($sformatf("stimulus: photon of block %0d at crystal %0d layer %0d mapped to %0d layer %0d",
+                             ics_events[i].block, ics_events[i].crystal, ics_events[i].layer,
+                             ics_events[i].seen_crystal, ics_events[i].seen_layer));
+        end
+      end
+    endfunction
+
+    function bit ics_is_partial(ics_event_t e);
+      ics_cfg_t c;
+      c = ics_cfgs[e.cfg];
+      return e.ics_en && e.energy >= c.ics_e_low && e.energy < c.e_low;
+    endfunction
+
+    function bit ics_is_single(ics_event_t e);
+      ics_cfg_t c;
+      c = ics_cfgs[e.cfg];
+      return e.energy >= c.e_low && e.energy <= c.e_high;
+    endfunction
+
+    // sorter order: stretch, time, then arrival
+    function bit ics_before(int a, int b);
+      longint d;
+      if (ics_events[a].cfg != ics_events[b].cfg) return ics_events[a].cfg < ics_events[b].cfg;
+      d = time_diff(ics_events[a].ts, ics_events[b].ts);
+      if (d != 0) return d < 0;
+      return ics_events[a].record < ics_events[b].record;
+    endfunction
+
+    function m_single_t ics_single_of(int i, int energy);
+      m_single_t s;
+      s.ts          = ics_events[i].ts;
+      s.crystal     = (env.mcfg.sector_id << 11) | (ics_events[i].block << 8) |
+                      ics_events[i].seen_crystal;
+      s.energy      = energy;
+      s.layer       = ics_events[i].seen_layer[0];
+      s.origin      = 0;
+      s.owned       = 0;
+      s.trig_id     = -1;
+      s.trig_coarse = ics_events[i].coarse;
+      return s;
+    endfunction
+
+    // why an opener and the entry after it are not joined, or -1 when they are
+    function int ics_refusal(int a, int b);
+      ics_cfg_t c;
+      longint dt;
+      c = ics_cfgs[ics_events[a].cfg];
+      if (ics_events[a].early) return ICS_WHY_EARLY;
+      if (b < 0 || ics_events[b].cfg != ics_events[a].cfg ||
+          time_diff(ics_events[b].ts, ics_events[a].ts) > 256 * 4096) return ICS_WHY_NO_CANDIDATE;
+      if (ics_events[b].outcome != ICS_CANDIDATE) return ICS_WHY_SINGLE_NEXT;
+      if (ics_events[a].block == ics_events[b].block) return ICS_WHY_SAME_BLOCK;
+      if (!ics_adjacent(c, ics_events[a].block, ics_events[b].block)) return ICS_WHY_NON_ADJACENT;
+      dt = time_diff(ics_events[b].ts, ics_events[a].ts);
+      if (dt > longint'(c.window) * 4096) return ICS_WHY_BEYOND;
+      if (ics_events[a].energy + ics_events[b].energy < c.e_low) return ICS_WHY_SUM_LOW;
+      if (ics_events[a].energy + ics_events[b].energy > c.e_high) return ICS_WHY_SUM_HIGH;
+      return -1;
+    endfunction
+
+    // outcome of every event by section 8.7.1, and the local stream that follows
+    function void ics_predict();
+      int order[$];
+      int j;
+      int a;
+      int b;
+      int why;
+      int energy;
+      ics_lookup();
+      ics_locals.delete();
+      ics_local_cfg.delete();
+      ics_recovered = 0;
+      ics_unpaired  = 0;
+      ics_rejects   = 0;
+      ics_singles   = 0;
+
+      // energy classes; ICS_CANDIDATE marks a partial until the walk decides
+      foreach (ics_events[i]) begin
+        if (!ics_events[i].found) continue;
+        ics_singles++;
+        if (ics_is_single(ics_events[i])) begin
+          ics_events[i].outcome = ICS_SINGLE;
+        end else if (ics_is_partial(ics_events[i])) begin
+          ics_events[i].outcome = ICS_CANDIDATE;
+        end else begin
+          ics_events[i].outcome = ICS_REJECT;
+          ics_singles--;
+          ics_rejects++;
+          continue;
+        end
+        j = order.size();
+        while (j > 0 && ics_before(i, order[j-1])) j--;
+        order.insert(j, i);
+      end
+
+      // releases from the oldest entry
+      j = 0;
+      while (j < order.size()) begin
+        a = order[j];
+        if (ics_events[a].outcome == ICS_SINGLE) begin
+          ics_locals.push_back(ics_single_of(a, ics_events[a].energy));
+          ics_local_cfg.push_back(ics_events[a].cfg);
+          j++;
+          continue;
+        end
+        b = (j + 1 < order.size()) ? order[j+1] : -1;
+        why = ics_refusal(a, b);
+        if (why >= 0) begin
+          ics_events[a].outcome = ICS_UNPAIRED;
+          ics_events[a].reason  = ics_reason_e'(why);
+          ics_unpaired++;
+          j++;
+          continue;
+        end
+        ics_events[a].outcome = ICS_OPENER;
+        ics_events[a].partner = b;
+        ics_events[b].partner = a;
+        energy = ics_events[a].energy + ics_events[b].energy;
+        ics_locals.push_back(ics_single_of((ics_events[b].energy > ics_events[a].energy) ? b : a,
+                                           energy));
+        ics_locals[$].ts = ics_events[a].ts;
+        ics_local_cfg.push_back(ics_events[a].cfg);
+        ics_recovered++;
+        j += 2;
+      end
+
+      // the outcome each case was written for
+      foreach (ics_events[i]) begin
+        if (ics_events[i].found && ics_events[i].outcome != ics_events[i].intent) begin
+          env.fail($sformatf("stimulus: photon of block %0d at 0x%011h (E %0d) is %s by the rule, written as %s",
+                             ics_events[i].block, ics_events[i].coarse, ics_events[i].energy,
+                             ics_events[i].outcome.name(), ics_events[i].intent.name()));
+        end
+      end
+    endfunction
+
+    // pairs of the local stream with the import partners, stretch by stretch
+    function void ics_predict_pairs();
+      m_single_t stream[$];
+      m_single_t delayed[$];
+      for (int c = 0; c < ics_cfgs.size(); c++) begin
+        stream.delete();
+        foreach (ics_locals[i]) if (ics_local_cfg[i] == c) stream.push_back(ics_locals[i]);
+        foreach (ics_remotes[i]) if (ics_remote_cfg[i] == c) stream.push_back(ics_remotes[i]);
+        if (stream.size() == 0) continue;
+        brg_chain_model::sort_by_time_origin(stream);
+        foreach (stream[i]) ics_prompt.accept(stream[i]);
+        ics_prompt.close_group();
+        if (knobs.delayed_enable) begin
+          ics_delayed.delayed_input(stream, delayed);
+          foreach (delayed[i]) ics_delayed.accept(delayed[i]);
+          ics_delayed.close_group();
+        end
+      end
+    endfunction
+
+    // ---- checks ---------------------------------------------------------------------
+
+    function string ics_text(m_single_t s);
+      return $sformatf("ts 0x%014h crystal 0x%04h layer %0d energy %0d", s.ts, s.crystal, s.layer,
+                       s.energy);
+    endfunction
+
+    // export singles against the prediction, and a watermark at each dropped opener
+    function void ics_check_export();
+      m_single_t seen[$];
+      m_single_t s;
+      int        stretch;
+      int        shown;
+      bit        found;
+      stretch = 0;
+      foreach (env.exp.beats[i]) begin
+        while (stretch + 1 < ics_first_beat.size() && i >= ics_first_beat[stretch+1]) stretch++;
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+        s.ts      = longint'(env.exp.beats[i][TIME_W-1:0]);
+        s.crystal = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:CRYSTAL_W]);
+        s.energy  = int'(env.exp.beats[i][LINK_ENERGY_LSB+:ENERGY_W]);
+        s.layer   = env.exp.beats[i][LINK_LAYER_BIT];
+        seen.push_back(s);
+        if (ics_cfgs.size() > 0 && stretch < ics_cfgs.size() &&
+            (s.energy < ics_cfgs[stretch].e_low || s.energy > ics_cfgs[stretch].e_high)) begin
+          env.fail($sformatf("export: single outside the energy window [%0d, %0d]: %s",
+                             ics_cfgs[stretch].e_low, ics_cfgs[stretch].e_high, ics_text(s)));
+        end
+      end
+      shown = 0;
+      for (int i = 0; i < seen.size() || i < ics_locals.size(); i++) begin
+        if (i >= seen.size()) begin
+          env.fail($sformatf("export: single %0d missing, expected %s", i, ics_text(ics_locals[i])));
+        end else if (i >= ics_locals.size()) begin
+          env.fail($sformatf("export: single %0d not expected, seen %s", i, ics_text(seen[i])));
+        end else if (seen[i].ts != ics_locals[i].ts || seen[i].crystal != ics_locals[i].crystal ||
+                     seen[i].layer != ics_locals[i].layer || seen[i].energy != ics_locals[i].energy) begin
+          env.fail($sformatf("export: single %0d is %s, expected %s", i, ics_text(seen[i]),
+                             ics_text(ics_locals[i])));
+        end else begin
+          continue;
+        end
+        if (++shown == 6) break;
+      end
+      foreach (ics_events[i]) begin
+        if (ics_events[i].outcome != ICS_UNPAIRED) continue;
+        found = 0;
+        foreach (env.exp.beats[k]) begin
+          if (env.exp.beats[k][LINK_TYPE_LSB+:2] == LINK_WATERMARK &&
+              longint'(env.exp.beats[k][TIME_W-1:0]) == ics_events[i].ts) found = 1;
+        end
+        if (!found) begin
+          env.fail($sformatf("export: no watermark at the dropped partial's time 0x%014h (block %0d)",
+                             ics_events[i].ts, ics_events[i].block));
+        end
+      end
+    endfunction
+
+    // coincidence words of each kind, in order
+    function void ics_check_words(bit [1:0] kind, m_pair_t pairs[$], string name);
+      bit [63:0] seen[$];
+      foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == kind) seen.push_back(env.lm.words[i]);
+      if (seen.size() != pairs.size()) begin
+        env.fail($sformatf("%s words: %0d seen, %0d expected", name, seen.size(), pairs.size()));
+      end
+      for (int i = 0; i < seen.size() && i < pairs.size(); i++) begin
+        if (seen[i] != pairs[i].word) begin
+          env.fail($sformatf("%s word %0d: seen %016h, expected %016h (t_open 0x%014h)", name, i,
+                             seen[i], pairs[i].word, pairs[i].t_open));
+        end
+      end
+    endfunction
+
+    task ics_expect(int index, int expected, string name);
+      if (env.counters[index] !== 32'(expected)) begin
+        env.fail($sformatf("counter %s (%0d) reads %0d, expected %0d", name, index,
+                           env.counters[index], expected));
+      end
+    endtask
+
+    // the loss accounting of section 11 with both scatter terms
+    task ics_check_accounting();
+      longint triggers;
+      longint ends;
+      triggers = longint'(env.counters[CNT_TRIGGERS]) + longint'(env.counters[CNT_TAIL_TRIGGERS]);
+      ends = longint'(env.counters[CNT_QUEUE_OVF]) + longint'(env.counters[CNT_STALE]) +
+             longint'(env.counters[CNT_PILEUP]) + longint'(env.counters[CNT_ENERGY_REJECT]) +
+             longint'(env.counters[CNT_ADC_ORPHAN]) + longint'(env.counters[CNT_SORT_LATE]) +
+             longint'(env.counters[CNT_ICS_UNPAIRED]) + longint'(env.counters[CNT_ICS_RECOVERED]) +
+             longint'(env.counters[CNT_LOCAL_OVF]) + longint'(env.counters[CNT_P_PAIRS]) +
+             longint'(env.counters[CNT_P_ELSEWHERE]) + longint'(env.counters[CNT_P_MULT_LOCAL]) +
+             longint'(env.counters[CNT_P_UNPAIRED_LOCAL]) + longint'(env.counters[CNT_P_OVF_LOCAL]);
+      $display("scatter accounting: triggers %0d, outcomes and losses %0d (recovered %0d, unpaired %0d)",
+               triggers, ends, env.counters[CNT_ICS_RECOVERED], env.counters[CNT_ICS_UNPAIRED]);
+      if (triggers != ends) begin
+        env.fail($sformatf("loss accounting: %0d triggers, %0d outcomes and losses", triggers, ends));
+      end
+      if (triggers != longint'(env.counters[CNT_QUEUE_OVF]) + longint'(env.counters[CNT_STALE]) +
+                      longint'(env.counters[CNT_PILEUP]) + longint'(env.counters[CNT_PE_EVENTS])) begin
+        env.fail("loss accounting: triggers differ from QUEUE_OVF + STALE + PILEUP + PE_EVENTS");
+      end
+      if (env.counters[CNT_PE_EVENTS] != env.counters[CNT_ENERGY_REJECT] +
+                                         env.counters[CNT_ADC_ORPHAN] + env.counters[CNT_SINGLES]) begin
+        env.fail("loss accounting: PE_EVENTS differs from ENERGY_REJECT + ADC_ORPHAN + SINGLES");
+      end
+    endtask
+
+    // stop, settle, predict and compare; the block is idle and stopped afterwards
+    task ics_finish();
+      repeat (4000) @(posedge vif.clk);
+      ics_stop();
+      ics_predict();
+      ics_predict_pairs();
+      env.read_counters();
+      ics_check_export();
+      ics_check_words(LM_PROMPT, ics_prompt.pairs, "prompt");
+      if (knobs.delayed_enable) ics_check_words(LM_DELAYED, ics_delayed.pairs, "delayed");
+      ics_expect(CNT_TRIGGERS, ics_events.size(), "TRIGGERS");
+      ics_expect(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS");
+      ics_expect(CNT_PILEUP, 0, "PILEUP");
+      ics_expect(CNT_STALE, 0, "STALE");
+      ics_expect(CNT_QUEUE_OVF, 0, "QUEUE_OVF");
+      ics_expect(CNT_ADC_ORPHAN, 0, "ADC_ORPHAN");
+      ics_expect(CNT_ENERGY_REJECT, ics_rejects, "ENERGY_REJECT");
+      ics_expect(CNT_SINGLES, ics_singles, "SINGLES");
+      ics_expect(CNT_ICS_RECOVERED, ics_recovered, "ICS_RECOVERED");
+      ics_expect(CNT_ICS_UNPAIRED, ics_unpaired, "ICS_UNPAIRED");
+      ics_expect(CNT_SORT_LATE, 0, "SORT_LATE");
+      ics_expect(CNT_SORT_EARLY, ics_sort_early, "SORT_EARLY");
+      ics_expect(CNT_EXPORT_SINGLES, ics_locals.size(), "EXPORT_SINGLES");
+      ics_expect(CNT_EXPORT_DROP, 0, "EXPORT_DROP");
+      ics_expect(CNT_LOCAL_OVF, 0, "LOCAL_OVF");
+      for (int i = 0; i < COINC_NUM_CNT; i++) begin
+        ics_expect(CNT_P_PAIRS + i, ics_prompt.count[i], $sformatf("P_%0d", i));
+        if (knobs.delayed_enable) ics_expect(CNT_D_PAIRS + i, ics_delayed.count[i], $sformatf("D_%0d", i));
+      end
+      ics_check_accounting();
+      ics_report();
+      if (env.errors == 0 && env.apb.errors_seen == 0) ics_cover();
+    endtask
+
+    function void ics_report();
+      foreach (ics_events[i]) begin
+        $display("photon %0d: block %0d crystal %0d layer %0d E %0d ts 0x%014h %s%s", i,
+                 ics_events[i].block, ics_events[i].seen_crystal, ics_events[i].seen_layer,
+                 ics_events[i].energy, ics_events[i].ts, ics_events[i].outcome.name(),
+                 (ics_events[i].outcome == ICS_UNPAIRED) ? {" ", ics_events[i].reason.name()} : "");
+      end
+      $display("scatter recovery: %0d recovered, %0d unpaired, %0d rejected, %0d local singles",
+               ics_recovered, ics_unpaired, ics_rejects, ics_locals.size());
+    endfunction
+
+    function void ics_cover();
+      longint dt;
+      int b;
+      foreach (ics_events[i]) begin
+        if (ics_events[i].outcome == ICS_UNPAIRED) cg_ics_reject.sample(ics_events[i].reason);
+        if (ics_events[i].outcome == ICS_REJECT && ics_events[i].ics_en) cg_ics_case.sample(0);
+        if (ics_events[i].outcome == ICS_OPENER) begin
+          b  = ics_events[i].partner;
+          dt = time_diff(ics_events[b].ts, ics_events[i].ts);
+          cg_ics_join.sample(ics_cfgs[ics_events[i].cfg].window,
+                             (dt == 0) ? 2 : (dt == longint'(ics_cfgs[ics_events[i].cfg].window) * 4096) ? 1 : 0);
+          if (ics_events[i].energy == ics_cfgs[ics_events[i].cfg].ics_e_low ||
+              ics_events[b].energy == ics_cfgs[ics_events[i].cfg].ics_e_low) cg_ics_case.sample(1);
+          if (ics_events[i].seen_layer != ics_events[b].seen_layer) cg_ics_case.sample(6);
+        end
+      end
+      foreach (ics_cases_seen[k]) cg_ics_case.sample(k);
+    endfunction
+
+    // ---- windows ------------------------------------------------------------------
+
+    // Every ICS_WINDOW from 1 to 4 with five pairs each: equal times, one fraction unit
+    // inside the window end, exactly at it, one unit beyond, and two members of one
+    // coarse period, which fall due in the same clock.
+    task test_ics_windows();
+      localparam int SPACING = 1500;
+      int blocks[5][2] = '{'{0, 1}, '{2, 3}, '{4, 5}, '{6, 7}, '{1, 2}};
+      int fracs[5][2]  = '{'{1000, 1000}, '{1000, 999}, '{1000, 1000}, '{1000, 1001}, '{2048, 2458}};
+      int later[5]     = '{0, 1, 1, 1, 0};
+      int crystals[4][5][2];
+      real kev[2];
+      longint unsigned base;
+      longint unsigned t;
+      ics_outcome_e first;
+      ics_outcome_e second;
+
+      ics_bring_up();
+      for (int w = 0; w < 4; w++) begin
+        for (int k = 0; k < 5; k++) begin
+          for (int m = 0; m < 2; m++) begin
+            crystals[w][k][m] = ics_crystal(blocks[k][m]);
+            ics_fraction(blocks[k][m], 0, crystals[w][k][m], fracs[k][m]);
+          end
+        end
+      end
+
+      for (int w = 1; w <= 4; w++) begin
+        if (w > 1) ics_stop();
+        ics_configure(ics_chain(7000, 12000, 1500, w), 1);
+        ics_start();
+
+        // the larger deposit comes first in odd windows and second in even ones
+        kev  = (w % 2) ? '{290.0, 200.0} : '{200.0, 290.0};
+        base = ics_aligned(vif.now + 400);
+        for (int k = 0; k < 5; k++) begin
+          t      = base + k * SPACING;
+          first  = (k == 3) ? ICS_UNPAIRED : ICS_OPENER;
+          second = (k == 3) ? ICS_UNPAIRED : ICS_CANDIDATE;
+          void'(ics_photon(blocks[k][0], 0, crystals[w-1][k][0], kev[0], t, first));
+          void'(ics_photon(blocks[k][1], 0, crystals[w-1][k][1], kev[1], t + later[k] * w, second));
+          ics_remote(t + 1, 700, 511.0);
+        end
+        ics_wait_until(base + 5 * SPACING + 3000);
+      end
+      ics_finish();
+    endtask
+
+    // ---- join rules ---------------------------------------------------------------
+
+    // one deposit of a rules case: energy set through GAIN, single time in periods and
+    // fraction after the case base
+    typedef struct {
+      int           block;
+      int           layer;
+      int           energy;
+      int           dt;
+      int           frac;
+      ics_outcome_e intent;
+      int           crystal;
+      int           gain;
+    } ics_deposit_t;
+
+    ics_deposit_t ics_plan[$];
+    int           ics_plan_case[$];
+    int           ics_plan_photon[$];
+
+    function void ics_add(int case_index, int block, int layer, int energy, int dt, int frac,
+                          ics_outcome_e intent, int photon_dt = -1);
+      ics_deposit_t d;
+      d.block   = block;
+      d.layer   = layer;
+      d.energy  = energy;
+      d.dt      = dt;
+      d.frac    = frac;
+      d.intent  = intent;
+      d.crystal = ics_crystal(block);
+      d.gain    = -1;
+      ics_plan.push_back(d);
+      ics_plan_case.push_back(case_index);
+      ics_plan_photon.push_back(photon_dt);
+    endfunction
+
+    // Hits sit 100 periods before their photons, and MATCH_OFFSET 300 with MATCH_TOL 255
+    // take them. That frees a hit from its photon's time by up to 400 periods, so that two
+    // photons of one block 400 periods apart give singles one period apart.
+    localparam int ICS_HIT_LEAD  = 100;
+    localparam int ICS_RULES_GAP = 1500;
+
+    task ics_place_plan(longint unsigned base, bit calibration);
+      longint unsigned single;
+      longint unsigned photon;
+      longint          shift;
+      ics_outcome_e    intent;
+      int              cases;
+      cases = 0;
+      foreach (ics_plan[i]) begin
+        if (ics_plan_case[i] + 1 > cases) cases = ics_plan_case[i] + 1;
+        single = base + ics_plan_case[i] * ICS_RULES_GAP + ics_plan[i].dt;
+        photon = single + ICS_HIT_LEAD;
+        shift  = -ICS_HIT_LEAD;
+        if (ics_plan_photon[i] >= 0) begin
+          photon = base + ics_plan_case[i] * ICS_RULES_GAP + ics_plan_photon[i] + ICS_HIT_LEAD;
+          shift  = longint'(single) - longint'(photon);
+        end
+        intent = calibration ? ICS_SINGLE : ics_plan[i].intent;
+        void'(ics_photon(ics_plan[i].block, ics_plan[i].layer, ics_plan[i].crystal,
+                         real'(ics_plan[i].energy) / 18.8, photon, intent, shift));
+      end
+      if (!calibration) begin
+        for (int c = 0; c < cases; c++) ics_remote(base + c * ICS_RULES_GAP + 1, 700, 511.0);
+      end
+    endtask
+
+    // GAIN of each deposit's crystal from its sum in the calibration pass
+    task ics_set_gains(int first_event);
+      longint s;
+      longint g;
+      int value[$];
+      foreach (ics_plan[i]) begin
+        s = ics_events[first_event + i].sum;
+        if (s <= 0) begin
+          env.fail($sformatf("calibration: deposit %0d has sum %0d", i, s));
+          continue;
+        end
+        g = (longint'(ics_plan[i].energy) * 16384 + s - 1) / s;
+        if (g > 65535 || ((s * g) >> GAIN_FRAC_W) != ics_plan[i].energy) begin
+          env.fail($sformatf("calibration: no gain gives E %0d from sum %0d", ics_plan[i].energy, s));
+          continue;
+        end
+        ics_plan[i].gain = int'(g);
+        value = '{int'(g)};
+        env.table_write(TBL_GAIN, ics_index(ics_plan[i].layer, ics_plan[i].block,
+                                            ics_plan[i].crystal), value);
+      end
+    endtask
+
+    // Each case of the join rule once, energies exact to the unit through GAIN. A first
+    // pass with recovery off and an open window measures every deposit's sum, and the
+    // cases are then replayed on the same strobe phase.
+    task test_ics_rules();
+      int n;
+      longint unsigned base;
+      int first_real;
+      ics_cfg_t rules;
+
+      ics_bring_up(1);
+      env.reg_write(REG_MATCH_OFFSET, 32'd300);
+      env.reg_write(REG_MATCH_TOL, 32'd255);
+      ics_plan.delete();
+      ics_plan_case.delete();
+      ics_plan_photon.delete();
+
+      // non-adjacent blocks
+      n = 0;
+      ics_add(n, 0, 0, 3000, 0, 500, ICS_UNPAIRED);
+      ics_add(n, 2, 0, 5000, 1, 500, ICS_UNPAIRED);
+      // two partials of one block, its diagonal bit set, photons 400 periods apart
+      n++;
+      ics_add(n, 5, 0, 3000, 0, 500, ICS_UNPAIRED, 0);
+      ics_add(n, 5, 0, 5000, 1, 500, ICS_UNPAIRED, 400);
+      // sum one below E_LOW, at E_LOW, at E_HIGH, one above E_HIGH
+      n++;
+      ics_add(n, 0, 0, 3000, 0, 500, ICS_UNPAIRED);
+      ics_add(n, 1, 0, 3999, 1, 500, ICS_UNPAIRED);
+      n++;
+      ics_add(n, 1, 0, 3000, 0, 500, ICS_OPENER);
+      ics_add(n, 0, 0, 4000, 1, 500, ICS_CANDIDATE);
+      n++;
+      ics_add(n, 2, 0, 5990, 0, 500, ICS_OPENER);
+      ics_add(n, 3, 0, 6010, 1, 400, ICS_CANDIDATE);
+      n++;
+      ics_add(n, 3, 0, 6000, 0, 500, ICS_UNPAIRED);
+      ics_add(n, 4, 0, 6001, 1, 500, ICS_UNPAIRED);
+      // a full single inside the window behind a partial
+      n++;
+      ics_add(n, 2, 0, 4000, 0, 500, ICS_UNPAIRED);
+      ics_add(n, 3, 0, 9000, 1, 500, ICS_SINGLE);
+      // three partials in a row: the first two join, then the last two
+      n++;
+      ics_add(n, 1, 0, 3000, 0, 500, ICS_OPENER);
+      ics_add(n, 2, 0, 4000, 1, 500, ICS_CANDIDATE);
+      ics_add(n, 3, 0, 3500, 2, 500, ICS_UNPAIRED);
+      n++;
+      ics_add(n, 4, 0, 3000, 0, 500, ICS_UNPAIRED);
+      ics_add(n, 6, 0, 4000, 1, 500, ICS_OPENER);
+      ics_add(n, 7, 0, 3500, 2, 500, ICS_CANDIDATE);
+      // equal energies, the larger first, the larger second in another layer
+      n++;
+      ics_add(n, 5, 0, 4500, 0, 100, ICS_OPENER);
+      ics_add(n, 6, 0, 4500, 0, 2000, ICS_CANDIDATE);
+      n++;
+      ics_add(n, 0, 0, 5500, 0, 500, ICS_OPENER);
+      ics_add(n, 1, 0, 3500, 1, 500, ICS_CANDIDATE);
+      n++;
+      ics_add(n, 2, 0, 3800, 0, 500, ICS_OPENER);
+      ics_add(n, 3, 1, 5000, 1, 500, ICS_CANDIDATE);
+      // a partial at ICS_E_LOW joins, one unit below it is rejected
+      n++;
+      ics_add(n, 4, 0, 1500, 0, 500, ICS_OPENER);
+      ics_add(n, 5, 0, 6000, 1, 500, ICS_CANDIDATE);
+      n++;
+      ics_add(n, 4, 0, 1499, 0, 500, ICS_REJECT);
+      ics_add(n, 5, 0, 6000, 1, 500, ICS_UNPAIRED);
+      // full singles at E_LOW and E_HIGH, and a reject one above
+      n++;
+      ics_add(n, 6, 0, 7000, 0, 500, ICS_SINGLE);
+      ics_add(n, 7, 0, 12000, 8, 500, ICS_SINGLE);
+      ics_add(n, 0, 0, 12001, 16, 500, ICS_REJECT);
+      foreach (ics_plan[i]) begin
+        ics_fraction(ics_plan[i].block, ics_plan[i].layer, ics_plan[i].crystal, ics_plan[i].frac);
+      end
+
+      // calibration pass
+      ics_configure(ics_chain(1, 65535, 0, 1), 0);
+      ics_start();
+      base = ics_aligned(vif.now + 600);
+      ics_place_plan(base, 1);
+      ics_wait_until(base + (n + 1) * ICS_RULES_GAP + 1000);
+      ics_stop();
+      ics_lookup();
+      ics_set_gains(0);
+
+      // the cases, with the diagonal bit of block 5 set
+      rules = ics_chain(7000, 12000, 1500, 2);
+      rules.adj[5][5] = 1'b1;
+      ics_configure(rules, 1);
+      ics_start();
+      first_real = ics_events.size();
+      base = ics_aligned(vif.now + 600);
+      ics_place_plan(base, 0);
+      ics_wait_until(base + (n + 1) * ICS_RULES_GAP + 1000);
+      ics_finish();
+      foreach (ics_plan[i]) begin
+        if (ics_events[first_real + i].sum != ics_events[i].sum) begin
+          env.fail($sformatf("stimulus: deposit %0d has sum %0d, %0d in the calibration pass", i,
+                             ics_events[first_real + i].sum, ics_events[i].sum));
+        end
+      end
+    endtask
+
+    // ---- ICS_EN cleared with partials in the sorter -----------------------------------
+
+    task ics_set_enable(bit enable);
+      bit [31:0] bits;
+      bits = env.ctrl_extra;
+      bits[CTRL_ICS_EN] = enable;
+      set_ctrl_extra(bits);
+      $display("ICS_EN %0d written at 0x%011h", enable, env.apb.last_now);
+    endtask
+
+    // Partials already in the sorter when ICS_EN clears end recovered or unpaired, those
+    // classified afterwards are energy rejects, and recovery resumes when it is set again.
+    task test_ics_enable_clear();
+      longint unsigned base;
+      longint unsigned cleared;
+      int c[10];
+
+      ics_bring_up();
+      foreach (c[i]) begin
+        c[i] = ics_crystal(i % NUM_BLOCKS);
+        ics_fraction(i % NUM_BLOCKS, 0, c[i], 300 + 100 * i);
+      end
+      ics_configure(ics_chain(7000, 12000, 1500, 2), 1);
+      ics_start();
+
+      // two pairs, a lone partial and a pair of blocks that do not touch
+      base = ics_aligned(vif.now + 400);
+      void'(ics_photon(0, 0, c[0], 200.0, base, ICS_OPENER));
+      void'(ics_photon(1, 0, c[1], 290.0, base + 1, ICS_CANDIDATE));
+      ics_remote(base + 1, 700, 511.0);
+      void'(ics_photon(2, 0, c[2], 290.0, base + 40, ICS_OPENER));
+      void'(ics_photon(3, 0, c[3], 200.0, base + 40, ICS_CANDIDATE));
+      ics_remote(base + 41, 700, 511.0);
+      void'(ics_photon(4, 0, c[4], 250.0, base + 80, ICS_UNPAIRED));
+      void'(ics_photon(5, 0, c[5], 200.0, base + 120, ICS_UNPAIRED));
+      void'(ics_photon(7, 0, c[7], 250.0, base + 121, ICS_UNPAIRED));
+      ics_remote(base + 121, 700, 511.0);
+
+      // all of them sit in the sorter, none due yet
+      ics_wait_until(base + 800);
+      ics_set_enable(0);
+      cleared = vif.now;
+
+      // classified with ICS_EN clear: the pair is rejected, the full single passes
+      base = ics_aligned(cleared + 600);
+      void'(ics_photon(0, 0, c[8], 200.0, base, ICS_REJECT));
+      void'(ics_photon(1, 0, c[9], 290.0, base + 1, ICS_REJECT));
+      void'(ics_photon(2, 0, c[2], 511.0, base + 2, ICS_SINGLE));
+      ics_remote(base + 2, 700, 511.0);
+      ics_wait_until(base + 2500);
+
+      // set again
+      ics_set_enable(1);
+      base = ics_aligned(vif.now + 600);
+      void'(ics_photon(4, 0, c[4], 200.0, base, ICS_OPENER));
+      void'(ics_photon(5, 0, c[5], 290.0, base + 1, ICS_CANDIDATE));
+      ics_remote(base + 1, 700, 511.0);
+      ics_wait_until(base + 2500);
+      ics_cases_seen[2] = 1;
+      ics_finish();
+    endtask
+
+    // ---- full sorter ------------------------------------------------------------------
+
+    // fillers behind a case: full singles on blocks 2 to 7 one every 100 clocks
+    function void ics_fillers(longint unsigned from, int count);
+      for (int k = 0; k < count; k++) begin
+        void'(ics_photon(2 + k % 6, 0, 4 * 16 + 4 + k % 6, 511.0, from + 100 * k, ICS_SINGLE));
+      end
+    endfunction
+
+    // A partial at the head of a full sorter leaves early. With its partner behind it the
+    // pair check is ready and the pair is joined; with a full single behind it the partial
+    // is dropped. SORT_LATENCY 4000 keeps every entry held while the buffer fills.
+    task test_ics_full_buffer();
+      longint unsigned base;
+      int c[4];
+
+      ics_bring_up();
+      env.reg_write(REG_SORT_LATENCY, 32'd4000);
+      foreach (c[i]) begin
+        c[i] = ics_crystal(i % 2);
+        ics_fraction(i % 2, 0, c[i], 1500 + 200 * i);
+      end
+      ics_configure(ics_chain(7000, 12000, 1500, 2), 1);
+      ics_start();
+
+      // head partial and its partner, then 31 fillers: the last one forces the release
+      base = ics_aligned(vif.now + 400);
+      void'(ics_photon(0, 0, c[0], 200.0, base, ICS_OPENER));
+      void'(ics_photon(1, 0, c[1], 290.0, base + 1, ICS_CANDIDATE));
+      ics_remote(base + 1, 900, 511.0);
+      ics_fillers(base + 100, 31);
+      ics_sort_early++;
+      ics_wait_until(base + 100 + 3100 + 4000 + 1500);
+
+      // head partial with a full single behind it
+      base = ics_aligned(vif.now + 400);
+      void'(ics_photon(0, 0, c[2], 200.0, base, ICS_UNPAIRED));
+      void'(ics_photon(1, 0, c[3], 511.0, base + 1, ICS_SINGLE));
+      ics_remote(base + 1, 900, 511.0);
+      ics_fillers(base + 100, 31);
+      ics_sort_early++;
+      ics_wait_until(base + 100 + 3100 + 4000 + 1500);
+      ics_cases_seen[3] = 1;
+      ics_finish();
+    endtask
+
+    // ---- coarse wrap --------------------------------------------------------------------
+
+    // A pair whose recovery window spans a hit-coarse wrap (2^22) and one spanning the
+    // time-base wrap (2^44), each time base preset 3000 periods ahead of the boundary.
+    task test_ics_coarse_wrap();
+      longint unsigned presets[2];
+      longint unsigned boundary;
+      int c[4];
+
+      presets = '{(64'd5 << HIT_COARSE_W) - 3000, (64'd1 << COARSE_W) - 3000};
+      ics_bring_up();
+      foreach (c[i]) c[i] = ics_crystal(2 + i % 2);
+      ics_fraction(2, 0, c[0], 4000);
+      ics_fraction(3, 0, c[1], 4000);
+      ics_fraction(2, 0, c[2], 4095);
+      ics_fraction(3, 0, c[3], 0);
+
+      for (int s = 0; s < 2; s++) begin
+        if (s > 0) ics_stop();
+        foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
+        preset_time(presets[s]);
+        env.imp[0].sent_any = 0;
+        ics_configure(ics_chain(7000, 12000, 1500, 2), 1);
+        ics_start();
+        boundary = (presets[s] + 3000) & COARSE_MASK;
+        if (s == 0) begin
+          // exactly two periods, from the last period before the wrap to the first after it
+          void'(ics_photon(2, 0, c[0], 290.0, boundary - 1, ICS_OPENER));
+          void'(ics_photon(3, 0, c[1], 200.0, boundary + 1, ICS_CANDIDATE));
+        end else begin
+          // the last fraction unit before 2^56 and the first after it
+          void'(ics_photon(2, 0, c[2], 200.0, boundary - 1, ICS_OPENER));
+          void'(ics_photon(3, 0, c[3], 290.0, boundary, ICS_CANDIDATE));
+        end
+        ics_remote(boundary, 500, 511.0);
+        ics_wait_until(boundary + 4000);
+      end
+      ics_cases_seen[5] = 1;
+      ics_finish();
+    endtask
+
+    // ---- reset with partials in the sorter ------------------------------------------------
+
+    task ics_place_trio(longint unsigned base, int c[6]);
+      void'(ics_photon(0, 0, c[0], 200.0, base, ICS_OPENER));
+      void'(ics_photon(1, 0, c[1], 290.0, base + 1, ICS_CANDIDATE));
+      ics_remote(base + 1, 700, 511.0);
+      void'(ics_photon(2, 0, c[2], 290.0, base + 40, ICS_OPENER));
+      void'(ics_photon(3, 0, c[3], 200.0, base + 40, ICS_CANDIDATE));
+      ics_remote(base + 41, 700, 511.0);
+      void'(ics_photon(5, 0, c[5], 250.0, base + 80, ICS_UNPAIRED));
+    endtask
+
+    task ics_expect_register(reg_addr_t addr, bit [31:0] expected, string name);
+      bit [31:0] value;
+      env.apb.read(addr, value);
+      if (value !== expected) env.fail($sformatf("%s reads 0x%08h after reset, expected 0x%08h", name,
+                                                 value, expected));
+    endtask
+
+    // Reset while pairs and a lone partial wait in the sorter: none of them leaves and no
+    // counter keeps them. An ICS_WINDOW write in the first clock after reset takes effect,
+    // and recovery then works as before.
+    task test_ics_reset();
+      longint unsigned base;
+      int c[6];
+      bit [31:0] value;
+
+      ics_bring_up();
+      foreach (c[i]) begin
+        c[i] = ics_crystal(i);
+        ics_fraction(i, 0, c[i], 600 + 300 * i);
+      end
+      ics_configure(ics_chain(7000, 12000, 1500, 2), 1);
+      ics_start();
+      base = ics_aligned(vif.now + 400);
+      ics_place_trio(base, c);
+      ics_wait_until(base + 700);
+
+      // reset ends between edges, so the first clock after it carries the setup phase
+      env.imp[0].enable = 0;
+      vif.rst_n <= 1'b0;
+      repeat (6) @(posedge vif.clk);
+      env.model.reset();
+      env.mcfg.reset_registers();
+      env.lm.words.delete();
+      env.lm.nows.delete();
+      env.exp.beats.delete();
+      env.exp.nows.delete();
+      env.imp[0].sent_any = 0;
+      foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
+      env.scanner.tdc_q.delete();
+      env.scanner.remote_q[0].delete();
+      env.ctrl_extra = '0;
+      ics_forget();
+      @(negedge vif.clk);
+      vif.rst_n   = 1'b1;
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b1;
+      vif.pstrb   = 4'hf;
+      vif.paddr   = REG_ICS_WINDOW;
+      vif.pwdata  = 32'd3;
+      vif.now_offset = -longint'(vif.cycle) - 1;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      if (vif.pslverr !== 1'b0) env.fail("ICS_WINDOW write in the first clock after reset: PSLVERR");
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b0;
+      env.mcfg.ics_window = 3;
+
+      ics_expect_register(REG_ICS_WINDOW, 32'd3, "ICS_WINDOW");
+      ics_expect_register(REG_ICS_E_LOW, 32'd0, "ICS_E_LOW");
+      ics_expect_register(REG_ICS_ADJ, 32'd0, "ICS_ADJ[0]");
+      ics_expect_register(reg_addr_t'(REG_ICS_ADJ + 4), 32'd0, "ICS_ADJ[1]");
+      ics_expect_register(REG_CTRL, 32'd0, "CTRL");
+      ics_expect_register(REG_VERSION, BRG_VERSION_VALUE, "VERSION");
+      ics_expect_register(reg_addr_t'(REG_COUNTER + 4 * CNT_ICS_RECOVERED), 32'd0, "ICS_RECOVERED");
+      ics_expect_register(reg_addr_t'(REG_COUNTER + 4 * CNT_ICS_UNPAIRED), 32'd0, "ICS_UNPAIRED");
+      env.check_time();
+
+      // nothing of the old stretch leaves while the block comes up
+      repeat (3000) @(posedge vif.clk);
+      if (env.exp.beats.size() != 0) begin
+        env.fail($sformatf("%0d export beats before RUN after reset", env.exp.beats.size()));
+      end
+      env.apb.read(REG_STATUS, value);
+      if (!value[STATUS_IDLE]) env.fail($sformatf("STATUS 0x%08h after reset, IDLE clear", value));
+
+      env.configure();
+      ics_configure(ics_chain(7000, 12000, 1500, 2), 1);
+      ics_start();
+      base = ics_aligned(vif.now + 400);
+      ics_place_trio(base, c);
+      ics_wait_until(base + 3000);
+      ics_cases_seen[4] = 1;
+      ics_finish();
     endtask
   endclass
 
