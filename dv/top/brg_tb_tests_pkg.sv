@@ -4913,7 +4913,57 @@ package brg_tb_tests_pkg;
       ics_sort_early++;
       ics_wait_until(base + 100 + 3100 + 4000 + 1500);
       ics_cases_seen[3] = 1;
+      ics_older_than_held();
       ics_finish();
+    endtask
+
+    // An arriving partial older than every held entry leaves at once with no pair check.
+    // Thirty-two entries must arrive within the reorder span of MATCH_TOL, so a
+    // three-tap kernel (seven clocks a trigger) and short pile-up length are used, and
+    // the hits sit away from their photons as in the rules test.
+    task ics_older_than_held();
+      localparam int SHORT_SLOT = 7;
+      longint unsigned base;
+      longint unsigned arrival;
+      int scale[2];
+      int e511;
+      int partial;
+
+      ics_stop();
+      env.load_kernel(SHORT_SLOT, 3, 2, KERNEL_SHIFT, KERNEL_SYMMETRIC, NOUT_1);
+      env.reg_write(REG_BLOCK_KERNEL, {8{4'(SHORT_SLOT)}});
+      env.reg_write(REG_PILEUP_LEN, 32'd8);
+      env.reg_write(REG_MATCH_OFFSET, 32'd300);
+      env.reg_write(REG_MATCH_TOL, 32'd255);
+
+      // energy scale of the short kernel, window open
+      ics_configure(ics_chain(1, 65535, 0, 2), 0);
+      ics_start();
+      base = ics_aligned(vif.now + 400);
+      scale[0] = ics_photon(2, 0, 4 * 16 + 4, 511.0, base, ICS_SINGLE, -100);
+      scale[1] = ics_photon(0, 0, 5 * 16 + 5, 250.0, base + 300, ICS_SINGLE, -100);
+      ics_wait_until(base + 2000);
+      ics_stop();
+      ics_lookup();
+      e511 = ics_events[scale[0]].energy;
+      $display("short kernel: E %0d at 511 keV, %0d at 250 keV", e511, ics_events[scale[1]].energy);
+      if (e511 < 2000 || e511 > 40000) env.fail($sformatf("stimulus: short kernel gives E %0d at 511 keV", e511));
+
+      // P2 and 31 fillers, on the strobe grid, arrive first with later hits, then P,
+      // whose single is the oldest
+      ics_configure(ics_chain(e511 * 3 / 4, e511 * 13 / 10, e511 / 10, 2), 1);
+      ics_start();
+      arrival = ics_aligned(vif.now + 800);
+      void'(ics_photon(1, 0, 5 * 16 + 6, 250.0, arrival - 400, ICS_UNPAIRED, -99));
+      for (int k = 0; k < 31; k++) begin
+        void'(ics_photon(2 + k % 6, 0, 4 * 16 + 4 + k % 6, 511.0, arrival - 388 + 12 * k,
+                         ICS_SINGLE, -100));
+      end
+      partial = ics_photon(0, 0, 5 * 16 + 7, 250.0, arrival, ICS_UNPAIRED, -500);
+      ics_events[partial].early = 1;
+      ics_remote(arrival - 499, 900, 511.0);
+      ics_sort_early++;
+      ics_wait_until(arrival + 4000 + 1500);
     endtask
 
     // ---- coarse wrap --------------------------------------------------------------------
