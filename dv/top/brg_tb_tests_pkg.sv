@@ -4052,6 +4052,10 @@ package brg_tb_tests_pkg;
     int              ics_sort_early;
     int              ics_cases_seen[int];
 
+    // The model's own comparison joins with the ICS registers in force at the end of the
+    // run, so only tests that keep one setting throughout ask for it.
+    bit              ics_model_check;
+
     // ---- configuration ----------------------------------------------------------
 
     // chain of adjacent blocks, each row naming only the next block so that the
@@ -4534,6 +4538,7 @@ package brg_tb_tests_pkg;
       end
       ics_check_accounting();
       ics_report();
+      if (ics_model_check) env.check_all();
       if (env.errors == 0 && env.apb.errors_seen == 0) ics_cover();
     endtask
 
@@ -4825,6 +4830,7 @@ package brg_tb_tests_pkg;
       longint unsigned cleared;
       int c[10];
 
+      ics_model_check = 1;
       ics_bring_up();
       foreach (c[i]) begin
         c[i] = ics_crystal(i % NUM_BLOCKS);
@@ -5034,6 +5040,7 @@ package brg_tb_tests_pkg;
       int c[6];
       bit [31:0] value;
 
+      ics_model_check = 1;
       ics_bring_up();
       foreach (c[i]) begin
         c[i] = ics_crystal(i);
