@@ -3985,6 +3985,7 @@ package brg_tb_tests_pkg;
       ics_outcome_e    intent;
       bit              found;
       int              record;
+      longint unsigned ready;
       int              sum;
       int              energy;
       int              seen_crystal;
@@ -4204,6 +4205,24 @@ package brg_tb_tests_pkg;
       env.wait_idle();
     endtask
 
+    // Events first to last hold their singles in the sorter at a clock: each record was
+    // ready in the engine 400 clocks before (queue, service and the units after it), and
+    // no single is due yet.
+    function void ics_expect_held(int first, int last, longint unsigned at);
+      ics_lookup();
+      for (int i = first; i <= last; i++) begin
+        if (!ics_events[i].found) continue;
+        if (coarse_diff(at, ics_events[i].ready) < 400) begin
+          env.fail($sformatf("stimulus: photon of block %0d ready at 0x%011h, maybe not in the sorter at 0x%011h",
+                             ics_events[i].block, ics_events[i].ready, at));
+        end
+        if (coarse_diff((ics_events[i].ts >> FRAC_W) + env.mcfg.sort_latency, at) <= 0) begin
+          env.fail($sformatf("stimulus: single of block %0d at 0x%014h already due at 0x%011h",
+                             ics_events[i].block, ics_events[i].ts, at));
+        end
+      end
+    endfunction
+
     task ics_wait_until(longint unsigned coarse);
       while (coarse_diff(vif.now, coarse) < 0) @(posedge vif.clk);
     endtask
@@ -4227,6 +4246,7 @@ package brg_tb_tests_pkg;
           ics_records_used[k]          = i;
           ics_events[i].found          = 1;
           ics_events[i].record         = k;
+          ics_events[i].ready          = env.model.anger_q[k].event_rec.ready;
           ics_events[i].sum            = env.model.anger_q[k].sum;
           ics_events[i].energy         = env.model.anger_q[k].energy;
           ics_events[i].seen_crystal   = env.model.anger_q[k].crystal;
@@ -4855,7 +4875,8 @@ package brg_tb_tests_pkg;
       // all of them sit in the sorter, none due yet
       ics_wait_until(base + 800);
       ics_set_enable(0);
-      cleared = vif.now;
+      cleared = env.apb.last_now;
+      ics_expect_held(0, ics_events.size() - 1, cleared);
 
       // classified with ICS_EN clear: the pair is rejected, the full single passes
       base = ics_aligned(cleared + 600);
@@ -5051,6 +5072,7 @@ package brg_tb_tests_pkg;
       base = ics_aligned(vif.now + 400);
       ics_place_trio(base, c);
       ics_wait_until(base + 700);
+      ics_expect_held(0, ics_events.size() - 1, vif.now);
 
       // reset ends between edges, so the first clock after it carries the setup phase
       env.imp[0].enable = 0;
