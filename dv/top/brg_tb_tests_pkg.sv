@@ -4699,7 +4699,7 @@ package brg_tb_tests_pkg;
         end
         intent = calibration ? ICS_SINGLE : ics_plan[i].intent;
         void'(ics_photon(ics_plan[i].block, ics_plan[i].layer, ics_plan[i].crystal,
-                         real'(ics_plan[i].energy) / 18.8, photon, intent, shift));
+                         real'(ics_plan[i].energy) / ENERGY_PER_KEV, photon, intent, shift));
       end
       if (!calibration) begin
         for (int c = 0; c < cases; c++) ics_remote(base + c * ICS_RULES_GAP + 1, 700, 511.0);
@@ -4976,8 +4976,8 @@ package brg_tb_tests_pkg;
       $display("short kernel: E %0d at 511 keV, %0d at 250 keV", e511, ics_events[scale[1]].energy);
       if (e511 < 2000 || e511 > 40000) env.fail($sformatf("stimulus: short kernel gives E %0d at 511 keV", e511));
 
-      // P2 and 31 fillers, on the strobe grid, arrive first with later hits, then P,
-      // whose single is the oldest
+      // the partner and 31 fillers, on the strobe grid, arrive first with later hits,
+      // then the partial, whose single is the oldest
       ics_configure(ics_chain(e511 * 3 / 4, e511 * 13 / 10, e511 / 10, 2), 1);
       ics_start();
       arrival = ics_aligned(vif.now + 800);
