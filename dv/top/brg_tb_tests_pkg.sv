@@ -3982,6 +3982,7 @@ package brg_tb_tests_pkg;
       longint unsigned hit;
       bit              ics_en;
       bit              early;
+      bit              alone;
       ics_outcome_e    intent;
       bit              found;
       int              record;
@@ -4168,6 +4169,7 @@ package brg_tb_tests_pkg;
       e.coarse       = coarse;
       e.ics_en       = env.ctrl_extra[CTRL_ICS_EN];
       e.early        = 0;
+      e.alone        = 0;
       e.intent       = intent;
       e.found        = 0;
       e.outcome      = ICS_LOST;
@@ -4312,7 +4314,7 @@ package brg_tb_tests_pkg;
       longint dt;
       c = ics_cfgs[ics_events[a].cfg];
       if (ics_events[a].early) return ICS_WHY_EARLY;
-      if (b < 0 || ics_events[b].cfg != ics_events[a].cfg ||
+      if (ics_events[a].alone || b < 0 || ics_events[b].cfg != ics_events[a].cfg ||
           time_diff(ics_events[b].ts, ics_events[a].ts) > 256 * 4096) return ICS_WHY_NO_CANDIDATE;
       if (ics_events[b].outcome != ICS_CANDIDATE) return ICS_WHY_SINGLE_NEXT;
       if (ics_events[a].block == ics_events[b].block) return ICS_WHY_SAME_BLOCK;
@@ -4556,6 +4558,9 @@ package brg_tb_tests_pkg;
         ics_expect(CNT_P_PAIRS + i, ics_prompt.count[i], $sformatf("P_%0d", i));
         if (knobs.delayed_enable) ics_expect(CNT_D_PAIRS + i, ics_delayed.count[i], $sformatf("D_%0d", i));
       end
+      ics_expect(CNT_IMPORT_SINGLES, ics_remotes.size(), "IMPORT_SINGLES");
+      ics_expect(CNT_IMPORT_ORDER, 0, "IMPORT_ORDER");
+      ics_expect(CNT_IMPORT_STALE, 0, "IMPORT_STALE");
       ics_check_accounting();
       ics_report();
       if (ics_model_check) env.check_all();
@@ -4823,13 +4828,53 @@ package brg_tb_tests_pkg;
       first_real = ics_events.size();
       base = ics_aligned(vif.now + 600);
       ics_place_plan(base, 0);
-      ics_wait_until(base + (n + 1) * ICS_RULES_GAP + 1000);
+      ics_wait_until(base + (n + 1) * ICS_RULES_GAP + 3000);
+      ics_stop();
+      ics_late_partner(rules);
       ics_finish();
       foreach (ics_plan[i]) begin
         if (ics_events[first_real + i].sum != ics_events[i].sum) begin
           env.fail($sformatf("stimulus: deposit %0d has sum %0d, %0d in the calibration pass", i,
                              ics_events[first_real + i].sum, ics_events[i].sum));
         end
+      end
+    endtask
+
+    // A partner whose record reaches the sorter after its opener was released is not late:
+    // the opener is dropped and the partner opens for itself. A second pair, its partner
+    // in time, joins. SORT_LATENCY 600 and hits placed as in the rules cases set the order.
+    task ics_late_partner(ics_cfg_t rules);
+      longint unsigned base;
+      int c[4];
+      int opener;
+      int partner;
+      foreach (c[i]) begin
+        c[i] = ics_crystal(i % 2);
+        ics_fraction(i % 2, 0, c[i], 500);
+      end
+      // the link lags by up to 1800 periods, so the stale limit grows as L shrinks
+      env.reg_write(REG_SORT_LATENCY, 32'd600);
+      env.reg_write(REG_STALE_LIMIT, 32'd2048);
+      ics_configure(rules, 1);
+      ics_start();
+      base = ics_aligned(vif.now + 600);
+      opener  = ics_photon(0, 0, c[0], 200.0, base + ICS_HIT_LEAD, ICS_UNPAIRED, -ICS_HIT_LEAD);
+      partner = ics_photon(1, 0, c[1], 290.0, base + 500, ICS_UNPAIRED, -499);
+      ics_events[opener].alone = 1;
+      ics_remote(base + 1, 700, 511.0);
+      base += ICS_RULES_GAP;
+      void'(ics_photon(0, 0, c[2], 200.0, base + ICS_HIT_LEAD, ICS_OPENER, -ICS_HIT_LEAD));
+      void'(ics_photon(1, 0, c[3], 290.0, base + 200, ICS_CANDIDATE, -199));
+      ics_remote(base + 1, 700, 511.0);
+      ics_wait_until(base + 3000);
+
+      // the opener was held in time, the partner's record was not even ready when it fell due
+      ics_lookup();
+      if (coarse_diff(base - ICS_RULES_GAP + 600, ics_events[opener].ready) < 100 ||
+          coarse_diff(ics_events[partner].ready, base - ICS_RULES_GAP + 601) < 0) begin
+        env.fail($sformatf("stimulus: opener ready at 0x%011h, partner at 0x%011h, opener due at 0x%011h",
+                           ics_events[opener].ready, ics_events[partner].ready,
+                           base - ICS_RULES_GAP + 601));
       end
     endtask
 
