@@ -4033,6 +4033,7 @@ package brg_tb_tests_pkg;
         bins reset_in_sorter  = {4};
         bins across_wrap      = {5};
         bins other_layer      = {6};
+        bins unpaired_silent  = {7};
       }
     endgroup
 
@@ -4466,6 +4467,7 @@ package brg_tb_tests_pkg;
         end
         if (++shown == 6) break;
       end
+      // a dropped partial at the time of the single before it leaves no beat
       foreach (ics_events[i]) begin
         if (ics_events[i].outcome != ICS_UNPAIRED) continue;
         found = 0;
@@ -4473,11 +4475,22 @@ package brg_tb_tests_pkg;
           if (env.exp.beats[k][LINK_TYPE_LSB+:2] == LINK_WATERMARK &&
               longint'(env.exp.beats[k][TIME_W-1:0]) == ics_events[i].ts) found = 1;
         end
-        if (!found) begin
+        if (!found && !ics_silent(i)) begin
           env.fail($sformatf("export: no watermark at the dropped partial's time 0x%014h (block %0d)",
                              ics_events[i].ts, ics_events[i].block));
         end
+        if (found && ics_silent(i)) begin
+          env.fail($sformatf("export: watermark at 0x%014h, the single's time before a dropped partial",
+                             ics_events[i].ts));
+        end
       end
+    endfunction
+
+    function bit ics_silent(int i);
+      foreach (ics_locals[k]) begin
+        if (ics_local_cfg[k] == ics_events[i].cfg && ics_locals[k].ts == ics_events[i].ts) return 1;
+      end
+      return 0;
     endfunction
 
     // coincidence words of each kind, in order
@@ -4583,6 +4596,7 @@ package brg_tb_tests_pkg;
       int b;
       foreach (ics_events[i]) begin
         if (ics_events[i].outcome == ICS_UNPAIRED) cg_ics_reject.sample(ics_events[i].reason);
+        if (ics_events[i].outcome == ICS_UNPAIRED && ics_silent(i)) cg_ics_case.sample(7);
         if (ics_events[i].outcome == ICS_REJECT && ics_events[i].ics_en) cg_ics_case.sample(0);
         if (ics_events[i].outcome == ICS_OPENER) begin
           b  = ics_events[i].partner;
@@ -4801,6 +4815,10 @@ package brg_tb_tests_pkg;
       n++;
       ics_add(n, 4, 0, 1499, 0, 500, ICS_REJECT);
       ics_add(n, 5, 0, 6000, 1, 500, ICS_UNPAIRED);
+      // a partial at the time of the full single before it
+      n++;
+      ics_add(n, 2, 0, 9000, 0, 500, ICS_SINGLE);
+      ics_add(n, 3, 0, 4000, 0, 500, ICS_UNPAIRED);
       // full singles at E_LOW and E_HIGH, and a reject one above
       n++;
       ics_add(n, 6, 0, 7000, 0, 500, ICS_SINGLE);
