@@ -1,0 +1,1 @@
+dv/match/tb_match.sv
