@@ -112,6 +112,8 @@ module tb_match;
   // ---------------------------------------------------------------------------
   // Singles
   // ---------------------------------------------------------------------------
+  expected_t want;
+
   always @(negedge clk) begin
     if (rst_n && singles.valid) begin
       singles_seen++;
@@ -119,7 +121,7 @@ module tb_match;
       if (expected.size() == 0) begin
         fail("single with no matched record sent");
       end else begin
-        expected_t want = expected.pop_front();
+        want = expected.pop_front();
         if (singles.data !== want.single || singles.partial !== want.partial) begin
           fail($sformatf("single 0x%0h partial %0d, expected 0x%0h partial %0d", singles.data,
                          singles.partial, want.single, want.partial));
@@ -137,7 +139,7 @@ module tb_match;
   task automatic send(input int block, input bit ok, input bit partial, input bit with_hit);
     energy_event_t record;
     hit_t          hit;
-    expected_t     want;
+    expected_t     outcome;
     record         = '0;
     record.status  = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
     record.block   = BLOCK_W'(block);
@@ -164,12 +166,12 @@ module tb_match;
     @(negedge clk);
     energies.valid = 1'b0;
     if (ok && with_hit) begin
-      want.single.ts      = {hit.coarse, hit.frac};
-      want.single.crystal = {cfg.sector_id, record.block, record.crystal};
-      want.single.layer   = record.layer;
-      want.single.energy  = record.energy;
-      want.partial        = record.partial;
-      expected.push_back(want);
+      outcome.single.ts      = {hit.coarse, hit.frac};
+      outcome.single.crystal = {cfg.sector_id, record.block, record.crystal};
+      outcome.single.layer   = record.layer;
+      outcome.single.energy  = record.energy;
+      outcome.partial        = record.partial;
+      expected.push_back(outcome);
     end
     if (ok && !with_hit) begin
       orphans_sent++;
