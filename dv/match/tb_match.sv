@@ -170,7 +170,7 @@ module tb_match;
       outcome.single.crystal = {cfg.sector_id, record.block, record.crystal};
       outcome.single.layer   = record.layer;
       outcome.single.energy  = record.energy;
-      outcome.partial        = record.partial;
+      outcome.partial       = record.partial;
       expected.push_back(outcome);
     end
     if (ok && !with_hit) begin
