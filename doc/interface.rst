@@ -806,7 +806,7 @@ record leaves the unit 11 clocks after it enters.
 ``E = min((S * GAIN[layer * 2048 + block * 256 + crystal]) >> 14, 65535)``.
 An ok event
 passes when ``E_LOW <= E <= E_HIGH``. While CTRL.ICS_EN is set, an ok event
-with ``ICS_E_LOW <= E < E_LOW`` passes as well, marked as a partial (section
+with ``ICS_E_LOW <= E < E_LOW`` and ``E <= E_HIGH`` passes as well, marked as a partial (section
 8.7.1). Every other ok event becomes an energy-reject record (ENERGY_REJECT),
 including ``E < ICS_E_LOW`` and ``E > E_HIGH``. ICS_EN is sampled in the clock
 in which the record's energy is classified, so a change acts on the records
@@ -900,7 +900,8 @@ SORT_LATENCY, the oldest entry is due when its time is at or below
 ``(now - L) << 12``, and it is released one or two clocks after the first
 clock in which it is due. When the buffer holds 32 entries and a single
 arrives, the oldest of the held entries and the new one is released in that
-clock and counted (SORT_EARLY) unless it was due anyway.
+clock and counted (SORT_EARLY) unless it had been due for two clocks, when its
+own release would have come in that clock anyway.
 
 A single older than the last beat the sorter has emitted, including a beat
 emitted in the same clock, is late, dropped and counted (SORT_LATE). A single
@@ -909,8 +910,12 @@ equal to the last beat is not late.
 When no beat has left for WM_INTERVAL clocks, the sorter emits the watermark
 ``max(last, min((now - L) << 12, oldest held))``, or without a valid last beat
 ``min((now - L) << 12, oldest held)``, but only when it is later than the last
-beat. The oldest held term is omitted when the buffer is empty. Reset and a
-time load clear the last beat.
+beat. Otherwise none is sent and the count starts again. The oldest held term
+is omitted when the buffer is empty. The watermark leaves two clocks after the
+count runs out, also when a single has left in between. Reset and a time load
+clear the last beat, and a time load starts the count. While RUN is clear
+after a time load no watermark is sent, and the count runs on from the load
+when RUN rises.
 
 While RUN is clear, watermarks go on until one has passed the time of the last
 released single by 1056 periods (``(2^10 + 32) << 12``), and then the sorter
@@ -932,8 +937,10 @@ never leaves it: no link beat, merged beat or list-mode word carries it.
 Every entry of the sorter is a single or a partial. The rule below is applied
 in each clock in which the sorter releases an entry that is a partial, whether
 it is due or released early from a full buffer. Call that entry the opener,
-at time ``t1`` with energy ``E1``, and the entry after it in the buffer the
-candidate, at ``t2`` with ``E2``. The two are joined when all of these hold:
+at time ``t1`` with energy ``E1``, and the entry behind it among the entries
+held at the start of the release clock the candidate, at ``t2`` with ``E2``. A
+single arriving in that clock is never the candidate, even when its time lies
+between them. The two are joined when all of these hold:
 
 * the candidate exists and is a partial,
 * their blocks (crystal address bits [10:8]) are adjacent in ICS_ADJ
@@ -952,10 +959,13 @@ candidate is never joined with the entry before the opener. Three partials in
 a row are therefore decided pairwise from the oldest: the first two join if
 they can, and the third is then the opener of its own release.
 
-Every release puts one beat out, so partials never silence the stream. A
+Every release puts a beat out unless the stream already stands at the released
+time, so partials never silence the stream. A
 dropped opener is replaced by a watermark at ``t1`` when ``t1`` is later than
 the last beat or there is no valid last beat, and otherwise by no beat. The
-WM_INTERVAL count restarts whenever a beat leaves, as before. A recovered
+WM_INTERVAL count restarts whenever a beat leaves, as before. A watermark that
+falls due in a clock with a release is not sent, also when that release is a
+partial dropped without a beat. A recovered
 single leaves at ``t1``, which is at or after the last beat, so the output
 stays in order.
 
@@ -967,27 +977,29 @@ the first clock in which it is due, and one clock later for each further change
 of the two oldest entries while it waits. A head that is a single never waits.
 Nothing in the join loads while the buffer is empty.
 
-A release forced by a full buffer (SORT_EARLY) cannot wait. In two cases of it
-the pair check is not ready, and the partial that leaves is dropped as
-unpaired (ICS_UNPAIRED) with the watermark rule above: when the arriving single
-is older than every held entry and is itself a partial, and when the held head
-is a partial whose two oldest entries changed in the previous clock, which
-needs singles arriving on consecutive clocks at a full buffer. A full buffer
-is an overload that SORT_EARLY counts, and the recovery makes no promise under
-it.
+A release forced by a full buffer (SORT_EARLY) cannot wait. In two cases of it the pair check is not ready, and the partial
+that leaves is dropped as unpaired (ICS_UNPAIRED) with the watermark rule
+above: when the arriving single is older than every held entry and is itself a
+partial, and when the held head is a partial whose two oldest entries changed
+in the previous clock, which needs singles arriving on consecutive clocks at a
+full buffer. A full buffer is an overload that SORT_EARLY counts, and the
+recovery makes no promise under it.
 
 The sorter treats each entry by its own flag, whatever ICS_EN says. ICS_EN
 acts only on the marking in brg_energy, so clearing it while running lets the
 partials already in flight end as recovered or unpaired, and no partial ever
-leaves as an ordinary single. ICS_E_LOW, ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH
-are read by the check when it is reloaded; software changes them only while
-RUN is clear.
+leaves as an ordinary single. ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH are read
+by the check when it is reloaded, and software changes them only while
+STATUS.IDLE is set.
 
 A partner reaches the sorter before its opener is due when SORT_LATENCY
-exceeds the latency from trigger to sorter (section 10.3) by at least
-ICS_WINDOW periods, which is the rule for running with ICS_EN set. A partner
-that arrives after its opener was released is not late, because it is not
-older than the opener's beat, and it becomes an opener of its own.
+exceeds, by at least ICS_WINDOW periods, the time from a single's timestamp to
+its arrival at the sorter. That time is the latency of section 10.3 plus
+MATCH_OFFSET, MATCH_TOL and the largest SKEW, since the timestamp is the hit
+time less SKEW. Keeping within it is the rule for running with ICS_EN set. A
+partner that arrives after its opener was released is handled as any other entry: it
+is late when it is older than the last beat, and otherwise it becomes an
+opener of its own.
 
 Reset clears the sorter, and partials in it end with no count, as do all
 counters. A time-base load is accepted only while STATUS.IDLE is set, when the
