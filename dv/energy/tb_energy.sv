@@ -173,7 +173,7 @@ module tb_energy;
     if (sent.ok) begin
       full    = want.energy >= cfg_classified.e_low && want.energy <= cfg_classified.e_high;
       partial = cfg_classified.ics_enable && want.energy >= cfg_classified.ics_e_low
-          && want.energy < cfg_classified.e_low;
+          && want.energy < cfg_classified.e_low && want.energy <= cfg_classified.e_high;
       want.partial = partial;
       if (!full && !partial) want.status = EV_ENERGY;
       full_events += int'(full);
@@ -500,21 +500,29 @@ module tb_energy;
     rejects_counted = 0;
   endtask
 
-  // every edge of the three limits with ICS_EN clear and set, and with ICS_E_LOW at 0
+  // Every edge of the three limits with ICS_EN clear and set, with ICS_E_LOW
+  // at 0, and with E_LOW above E_HIGH, where E_HIGH ends the partial band.
   task automatic test_ics_edges();
     longint energies[$];
     ics_setup();
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       counts_clear();
       cfg.ics_enable = (round != 0);
       if (round == 2) cfg.ics_e_low = '0;
+      if (round == 3) begin
+        cfg.ics_e_low = 16'd400;
+        cfg.e_low     = 16'd2000;
+        cfg.e_high    = 16'd1500;
+      end
       ics_edge_energies(energies);
       repeat (4) begin
         foreach (energies[i]) ics_send(energies[i], $urandom_range(0, 1));
         repeat (20) ics_send($urandom_range(0, 4000), 0, $urandom_range(4) != 0);
       end
-      counts_check($sformatf("ICS_EN %0d, ICS_E_LOW %0d", cfg.ics_enable, cfg.ics_e_low));
+      counts_check($sformatf("ICS_EN %0d, ICS_E_LOW %0d, E_LOW %0d, E_HIGH %0d", cfg.ics_enable,
+                             cfg.ics_e_low, cfg.e_low, cfg.e_high));
       if (round == 0 && partials != 0) fail("partials with ICS_EN clear");
+      if (round == 3 && full_events != 0) fail("full events with E_LOW above E_HIGH");
       if (round != 0 && partials < 4 * 4) fail($sformatf("only %0d partials", partials));
     end
   endtask

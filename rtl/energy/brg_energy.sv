@@ -231,8 +231,10 @@ module brg_energy
   assign in_window = (energy_s4 >= cfg.e_low) && (energy_s4 <= cfg.e_high);
 
   // Scatter recovery: below the window but at or above ICS_E_LOW, the event
-  // goes on as a partial, which only the sorter can join or drop.
-  assign in_partial = cfg.ics_enable && (energy_s4 >= cfg.ics_e_low) && (energy_s4 < cfg.e_low);
+  // goes on as a partial, which only the sorter can join or drop. E_HIGH
+  // still bounds it when E_LOW is set above E_HIGH.
+  assign in_partial = cfg.ics_enable && (energy_s4 >= cfg.ics_e_low) && (energy_s4 < cfg.e_low)
+      && (energy_s4 <= cfg.e_high);
 
   always_ff @(posedge gclk) begin
     if (valid[LATENCY-1]) begin

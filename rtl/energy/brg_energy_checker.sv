@@ -98,7 +98,7 @@ module brg_energy_checker
   assign was_ok = sent_data[LATENCY-1].status == EV_OK;
   assign full_event = (out_data.energy >= e_low_q) && (out_data.energy <= e_high_q);
   assign partial_event = ics_enable_q && (out_data.energy >= ics_e_low_q)
-      && (out_data.energy < e_low_q);
+      && (out_data.energy < e_low_q) && (out_data.energy <= e_high_q);
 
   a_status :
   assert property (
@@ -119,7 +119,7 @@ module brg_energy_checker
   assert property (
     out_valid && out_data.partial |-> (out_data.status == EV_OK) && partial_event
   )
-  else $error("partial with energy %0d outside ICS_E_LOW to E_LOW or with ICS_EN clear",
+  else $error("partial with energy %0d outside its band or with ICS_EN clear",
               out_data.energy);
 
   a_reject :
