@@ -230,7 +230,7 @@ package brg_model_pkg;
     endfunction
 
     function bit partial_band(int energy);
-      return ics_enable && energy >= ics_e_low && energy < e_low;
+      return ics_enable && energy >= ics_e_low && energy < e_low && energy <= e_high;
     endfunction
 
     // CD_LOG2 as the TDC uses it
