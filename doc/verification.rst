@@ -165,6 +165,23 @@ TDC words out of time order        top_tdc_out_of_order          cg_tdc_order.cp
                                                                  .old_then_reverse
 stale limits written while         top_stale_limit_write         none
 running
+scatter pairs at every             top_ics_windows               cg_ics_join.cp_window.w1, .w2, .w3, .w4,
+ICS_WINDOW, window end, equal                                    cg_ics_join.cp_place.interior,
+times, both due in one clock                                     .window_end, .equal_times
+each reason a partial is not       top_ics_rules                 cg_ics_reject.cp_reason.non_adjacent,
+joined, three in a row, equal                                    .same_block, .sum_low, .sum_high,
+energies, other layer                                            .single_next, .beyond, .no_candidate
+ICS_EN cleared, partials held      top_ics_enable_clear          cg_ics_case.cp_case.enable_cleared
+partial released from a full       top_ics_full_buffer           cg_ics_reject.cp_reason.early,
+sorter                                                           cg_ics_case.cp_case.early_joined
+recovery window across a wrap      top_ics_coarse_wrap           cg_ics_case.cp_case.across_wrap
+reset with partials in the sorter  top_ics_reset                 cg_ics_case.cp_case.reset_in_sorter
+train of unpaired partials         top_ics_unpaired_train        cg_ics.cp_outcome.unpaired,
+                                                                 .opener_watermark
+rated load, recovery on and off    top_ics_rated_load,           cg_ics.cp_outcome.recovered,
+                                   top_ics_rated_off             .recovered_pair
+idle gate with ICS_EN set          top_ics_idle_gate             none
+four instances with recovery       top_four_instances_ics        none
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -227,7 +244,14 @@ and fails when a point is never hit or has no record in the data.
 
 The pulse engine, the exchange (with the sorter), the coincidence and list-mode
 units, and the register block have testbenches of their own in ``dv/pulse``,
-``dv/xchg``, ``dv/coinc`` and ``dv/csr``. All four take every expected value
+``dv/xchg``, ``dv/coinc`` and ``dv/csr``. The sorter has two more. The directed
+one in ``dv/sort`` checks the pair rule of scatter recovery at its edges, the
+release timing of partials and a full buffer. The random one in
+``dv/sort_random`` checks every beat and count against a reference of the
+sorter written from the specification alone, with singles only, with scatter
+pairs at every ICS_WINDOW and random adjacency, with a full buffer, at the
+window edges and across the time wrap, and each of its tests fails when it
+does not reach the cases it is written for. All four take every expected value
 from the stages of the block model in ``dv/model/brg_model_pkg.sv``, which the
 top-level tests also use and which was written from the specification without
 reference to the RTL.
@@ -385,8 +409,8 @@ that runs ``make test``.
 ===============
 
 SymbiYosys proves the properties that simulation reaches least easily, on
-harnesses in ``formal/``: occupancy and data order of brg_fifo, output order
-and the single outcome of brg_sort, order, exactly-once emission and progress
+harnesses in ``formal/``: occupancy and data order of brg_fifo, output order,
+the single outcome and the scatter recovery join of brg_sort, order, exactly-once emission and progress
 of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
 order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
 proof that fails, times out or ends undecided. Every harness has a cover task
@@ -394,8 +418,9 @@ that must reach the cases its properties are about. Every proved property is
 also stated as a concurrent assertion in the bound checker of its unit, which
 runs in each simulation test, and the property table names that twin.
 
-The FIFO proof is unbounded. The other units are proved at full width and
-bounded in depth, so a full sorter and a stale import are left to simulation.
+The FIFO proof and the sorter's join proof (by induction) are unbounded. The
+other proofs run at full width and bounded in depth, so for them a full sorter
+and a stale import are left to simulation.
 The property table, the constraints, the depths and the measured run times
 are in ``formal/README.rst``.
 

@@ -53,6 +53,14 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
 - 32-entry timestamp-ordered sorter with watermark release, AXI4-Stream singles
   export and eight imports, ownership table, nine-input tournament merge with
   stale detection.
+- Inter-crystal scatter recovery: with CTRL.ICS_EN set, an event with
+  ICS_E_LOW <= E < E_LOW is kept as a partial, and the sorter joins two
+  partials of adjacent blocks (ICS_ADJ) within ICS_WINDOW periods whose
+  energies add up inside the window into one single at its release. The
+  single takes the earlier time, the summed energy and the crystal of the
+  larger deposit. An unpaired partial leaves a watermark in its place, so the
+  stream never falls silent, and ICS_RECOVERED and ICS_UNPAIRED count both
+  outcomes.
 - Prompt and delayed window comparators with fan acceptance and
   earliest-winner pairing, TOF from timestamp subtraction.
 - List-mode words with time tags, gating tags, counter snapshots and counted
