@@ -636,37 +636,36 @@ The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
-rows come from one run of ``make pnr`` over the eleven units, which took 27
-minutes on eight cores with three layouts at once while other runs shared the
-machine. brg_xchg was then laid out again by ``tools/pnr.sh brg_xchg`` (10
-minutes), after its stale limit registers were moved behind a gate of their
-own, and the other units' sign-off timing was repeated on their layouts,
-because that run had removed their sign-off logs (the flow now removes only
-the logs of the units it runs).
+rows come from one run of ``make pnr`` over the eleven units on the RTL of
+release 1.3, which took 27 minutes on eight cores with three layouts at once
+while the test suite shared the machine.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    28,398       0   237.5   458.7     78.1     10.3    0         0      5,099
-brg_pulse_eng     47,210       5   150.9   483.9     76.8      8.2    0         0     39,739
-brg_anger         13,170       4   396.4   595.1    100.8     11.6    0         0     37,985
-brg_energy        10,950       3   173.2   491.8     95.5     20.9    0         0     45,319
-brg_tdc           24,604       1   111.5   388.6     83.8     10.2    0         0     38,422
-brg_match         38,206       1    62.7   932.8     95.0     20.1    0         0     37,908
-brg_sort          26,101       0    27.6   908.0    105.7     24.3    0         0      5,752
-brg_xchg         123,461       0    99.1   406.6     74.5     12.5    0         0     23,168
-brg_coinc         50,062       0    91.9   565.8     70.2     10.1    0         0      9,345
-brg_lm            36,211       0   112.6   580.5     77.2     10.2    0         0      7,341
-brg_csr           39,398       0   189.4   687.3     84.0     12.0    0         0      6,451
+brg_adc_ingest    28,862       0   208.6   441.2     74.5     10.4    0         0      5,094
+brg_pulse_eng     44,989       5   148.6   481.5     81.8     12.8    0         0     39,738
+brg_anger         12,827       4   362.1   582.5     80.9     14.8    0         0     37,965
+brg_energy        11,241       3   133.9   463.6     86.3     20.3    0         0     45,334
+brg_tdc           24,216       1   108.4   387.2    102.7     24.8    0         0     38,423
+brg_match         39,011       1    90.0   940.3     85.6     18.8    0         0     37,950
+brg_sort          27,834       0    66.0   920.9    111.3     26.3    0         0      6,453
+brg_xchg         124,719       0    57.5   407.0     78.5     12.4    0         0     23,199
+brg_coinc         50,240       0   156.5   536.6     82.5     11.9    0         0      9,355
+brg_lm            36,445       0    62.3   563.6     83.8     12.7    0         0      7,354
+brg_csr           41,575       0   187.1   686.0     65.5     10.1    0         0      6,762
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The power step failed the run on the idle power ratio, as the next
 section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). Depth of interaction adds no macro. The
-position maps keep four 2048 x 39 macros with 9-bit entries, and GAIN and SKEW
-keep one each with both layers of a crystal in one word, so the block holds 14
-macros.
+was then run on its own (section 4.4). Scatter recovery adds no macro and no
+unit. brg_sort, which holds the join, has 66.0 ps of setup slack at WC against
+27.6 ps in release 1.2, although the join added a leg to every entry's
+insertion mux, so the two figures show the spread between layouts more than
+the cost of the join. Depth of interaction adds no macro either. The position
+maps keep four 2048 x 39 macros with 9-bit entries, and GAIN and SKEW keep one
+each with both layers of a crystal in one word, so the block holds 14 macros.
 
 5.5 Idle power
 --------------
@@ -682,39 +681,39 @@ sets RUN, at the first list-mode handshake. The idle window runs from clock
 The method is given in section 5.3.
 
 ===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.1
+Unit             Idle    Rated load   Idle, rel. 1.2
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.680        0.688           0.673
-brg_pulse_eng     1.360        3.131           1.310
-brg_anger         0.546        0.643           0.542
-brg_energy        0.414        0.460           0.410
-brg_tdc           0.185        0.269           0.183
-brg_match         0.200        2.202           0.198
-brg_sort          0.065        1.581           0.063
-brg_xchg          0.335        2.231           0.324
-brg_coinc         0.121        1.993           0.122
-brg_lm            0.078        0.194           0.081
-brg_csr           0.161        0.225           0.166
-total             4.143       13.617           4.071
+brg_adc_ingest    0.693        0.702           0.680
+brg_pulse_eng     1.334        3.112           1.360
+brg_anger         0.546        0.638           0.546
+brg_energy        0.415        0.462           0.414
+brg_tdc           0.184        0.269           0.185
+brg_match         0.202        2.194           0.200
+brg_sort          0.069        1.640           0.065
+brg_xchg          0.331        2.205           0.335
+brg_coinc         0.121        1.980           0.121
+brg_lm            0.080        0.197           0.078
+brg_csr           0.174        0.238           0.161
+total             4.150       13.635           4.143
 ===============  ======  ===========  ==============
 
 Idle power is 30.4% of rated-load power, so the requirement of 25% is still
-missed, as it was after the two attempts below (30.1% in release 1.1). Idle
-power grew by 0.072 mW (1.8%) from release 1.1. Of that, 0.050 mW is in
-brg_pulse_eng, whose RTL did not change. Its configuration port grew by 33 bits
-(LM_DOI and the SPEC_SEL layers), and its synthesized netlist differs from
-that of release 1.1 in far more than the port, which was checked by
-synthesizing both revisions and comparing the netlists. The clock tree of its
-layout came to 34 uW where release 1.1 had 15 uW. This is the spread of
-synthesis and layout between two netlists of the same logic, and no second
-layout of one netlist was made to measure it further. The exchange grew by
-0.011 mW with the clock gate and the registers of its stale limits. Its first
-layout of this revision put these registers on the free clock and drew
-0.380 mW, so they were moved behind a gate of their own. The other units moved
-by 5 uW or less. The idle figure is below the plan's idle budget of
-4.7 mW, but the rated-load figure fell with it. The gates that cut idle power
-also cut the clocks of queues, FIFOs and counters at rated load, and rated-load
-power came to 13.5 mW where the plan expected about 19 mW. The attempts are
+missed, as it was after the two attempts below (30.1% in release 1.1). Scatter
+recovery moved idle power by 0.007 mW from release 1.2. brg_sort rose by
+4 uW with the partial flags, the pair check and the shift by two (1,700 more
+cells, all gated), and top_ics_idle_gate shows that its gate opens in the same
+clocks with ICS_EN set as with it clear. brg_csr rose by 13 uW. It gained 84 register bits, two counters with their
+snapshot copies (128 bits) and the gate of the new counter group, and its
+clock tree above the gates went from 47 to 56 uW in the new layout.
+brg_adc_ingest rose by 13 uW and brg_pulse_eng fell by 26 uW without any RTL
+change, which is the spread of synthesis and layout when the shared
+configuration port grows. In release 1.2 idle power grew by 0.072 mW from
+release 1.1, 0.050 mW of it in brg_pulse_eng for the same reason and
+0.011 mW in the exchange's stale-limit gate. The idle figure is below the
+plan's idle budget of 4.7 mW, but the rated-load figure fell with it. The
+gates that cut idle power also cut the clocks of queues, FIFOs and counters at
+rated load, and rated-load power came to 13.6 mW where the plan expected about
+19 mW. The attempts are
 listed below.
 
 =============================================  ======  ======  =====
@@ -731,6 +730,7 @@ group, ingest stage enables held high while
 the stage gates work
 release 1.2: depth of interaction, stale        4.143  13.617  30.4%
 limits behind a gate of their own
+release 1.3: scatter recovery                   4.150  13.635  30.4%
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -743,7 +743,7 @@ What remains at idle is listed below. The fourteen macros leak 1.81 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
 strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.0 mW
-of the 4.14 mW. The rest is cell leakage, clock roots above the gates, one
+of the 4.15 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
 Below 25% would need idle power under 3.4 mW at this rated-load figure, so
 everything besides those 3.0 mW would have to fit in 0.4 mW, where it takes
@@ -756,140 +756,140 @@ group whose inputs they feed ("logic of several groups" where they feed more
 than one), clock buffers by the clock gate above them ("clock tree" above
 every gate), and each macro stands alone.
 
-brg_adc_ingest, 0.680 mW in the idle window:
+brg_adc_ingest, 0.693 mW in the idle window:
 
 ============  ========  =========
 Consumer            uW    Leakage
 ============  ========  =========
-sample_q         80.02       8.37
-g_block[1]       46.30       2.01
-g_block[7]       46.20       1.94
-g_block[4]       45.20       1.88
-g_block[5]       45.15       1.89
-g_block[0]       45.12       1.91
-g_block[3]       44.94       1.91
-g_block[6]       44.89       1.90
-g_block[2]       44.68       1.89
-output ports     42.00       8.70
+sample_q         84.92       9.95
+g_block[7]       45.84       2.20
+g_block[2]       45.37       1.85
+g_block[3]       45.37       2.00
+g_block[1]       45.23       1.85
+g_block[5]       45.18       2.22
+g_block[4]       45.07       1.97
+g_block[0]       44.90       1.86
+g_block[6]       44.16       1.94
+output ports     39.64       8.09
 ============  ========  =========
 
-brg_pulse_eng, 1.360 mW in the idle window:
+brg_pulse_eng, 1.334 mW in the idle window:
 
-===============================================  ========  =========
-Consumer                                               uW    Leakage
-===============================================  ========  =========
-macro u_store.g_bank[0].u_bank, row 0, column 1    262.70     129.60
-macro u_store.g_bank[1].u_bank, row 0, column 0    262.12     129.58
-macro u_store.g_bank[1].u_bank, row 0, column 1    261.67     128.94
-macro u_store.g_bank[0].u_bank, row 0, column 0    260.22     128.91
-macro u_coef_ram.u_ram, row 0, column 0            130.93     128.95
-logic of several groups                             77.44       9.37
-clock tree                                          34.24       0.06
-u_queue                                             29.95      25.82
-u_peak                                               8.14       8.14
-u_retire                                             8.10       8.10
-===============================================  ========  =========
+=======================================================================  ========  =========
+Consumer                                                                       uW    Leakage
+=======================================================================  ========  =========
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    262.25     128.97
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    259.72     129.00
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    258.85     129.01
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    256.38     128.95
+macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram           130.81     128.95
+logic of several groups                                                     73.28       9.39
+u_queue                                                                     24.19      20.31
+clock tree                                                                  21.67       0.03
+u_retire                                                                    10.75      10.75
+u_peak                                                                       9.95       9.95
+=======================================================================  ========  =========
 
 brg_anger, 0.546 mW in the idle window:
 
-=====================================  ========  =========
-Consumer                                     uW    Leakage
-=====================================  ========  =========
-macro u_posmap.u_ram, row 0, column 0    131.48     128.90
-macro u_posmap.u_ram, row 2, column 0    131.16     128.91
-macro u_posmap.u_ram, row 3, column 0    131.03     128.91
-macro u_posmap.u_ram, row 1, column 0    130.78     128.90
-logic of several groups                    5.16       2.84
-head                                       4.40       4.40
-sum_q                                      1.26       1.26
-u_posmap                                   1.21       0.82
-clock gate u_clock_gate                    0.90       0.73
-result                                     0.72       0.69
-=====================================  ========  =========
+===============================================================  ========  =========
+Consumer                                                               uW    Leakage
+===============================================================  ========  =========
+macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    131.52     128.94
+macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.87     128.94
+macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    129.98     128.90
+macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    129.98     128.90
+head                                                                 4.47       4.47
+logic of several groups                                              4.31       1.91
+clock tree                                                           3.06       0.01
+sum_q                                                                1.22       1.22
+u_posmap                                                             1.15       0.76
+output ports                                                         0.85       0.85
+===============================================================  ========  =========
 
-brg_energy, 0.414 mW in the idle window:
+brg_energy, 0.415 mW in the idle window:
 
-=======================================  ========  =========
-Consumer                                       uW    Leakage
-=======================================  ========  =========
-macro u_gain.u_ram, row 0, column 0        133.50     129.02
-macro u_flood.u_bins, row 0, column 0      132.73     129.02
-macro u_spectra.u_bins, row 0, column 0    130.41     129.00
-head                                         3.06       3.06
-match_s1                                     2.82       2.82
-logic of several groups                      2.66       2.66
-u_flood                                      2.14       2.14
-u_spectra                                    2.08       2.08
-clock gate u_clock_gate                      0.66       0.56
-u_gain                                       0.60       0.59
-=======================================  ========  =========
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    133.53     129.03
+macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        132.97     128.97
+macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      130.61     129.01
+match_s1                                                               3.11       3.11
+head                                                                   3.08       3.08
+logic of several groups                                                2.84       2.84
+u_flood                                                                2.29       2.29
+u_spectra                                                              2.11       2.11
+clock gate u_clock_gate                                                0.69       0.60
+u_gain                                                                 0.65       0.64
+=================================================================  ========  =========
 
-brg_tdc, 0.185 mW in the idle window:
+brg_tdc, 0.184 mW in the idle window:
 
-=======================================  ========  =========
-Consumer                                       uW    Leakage
-=======================================  ========  =========
-macro u_fine_ram.u_ram, row 0, column 0    131.05     128.97
-u_density                                   43.82      43.82
-logic of several groups                      4.24       4.24
-clock gate u_clock_gate                      1.64       1.53
-now_q                                        1.20       0.83
-word_q                                       0.61       0.61
-output ports                                 0.50       0.50
-density_wdata_q                              0.44       0.44
-hit_q                                        0.31       0.31
-extend_coarse                                0.30       0.30
-=======================================  ========  =========
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.01     128.99
+u_density                                                             44.23      44.23
+logic of several groups                                                3.91       3.91
+clock gate u_clock_gate                                                1.71       1.60
+now_q                                                                  1.25       0.81
+output ports                                                           0.64       0.64
+word_q                                                                 0.59       0.59
+density_wdata_q                                                        0.41       0.40
+u_fine_ram                                                             0.39       0.39
+extend_coarse                                                          0.34       0.34
+=================================================================  ========  =========
 
-brg_match, 0.200 mW in the idle window:
+brg_match, 0.202 mW in the idle window:
 
-=======================================  ========  =========
-Consumer                                       uW    Leakage
-=======================================  ========  =========
-macro u_skew_ram.u_ram, row 0, column 0    131.83     128.92
-logic of several groups                      8.02       8.01
-expire_time                                  7.21       1.49
-hit_low_stage                                5.02       5.02
-g_fifo[6]                                    4.35       4.35
-g_fifo[7]                                    4.30       4.30
-g_fifo[5]                                    4.27       4.27
-g_fifo[2]                                    4.23       4.23
-g_fifo[4]                                    4.23       4.23
-g_fifo[1]                                    4.23       4.23
-=======================================  ========  =========
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.06     128.91
+expire_time                                                            8.40       1.93
+logic of several groups                                                7.88       7.88
+hit_low_stage                                                          5.15       5.15
+g_fifo[1]                                                              4.45       4.45
+g_fifo[2]                                                              4.37       4.37
+g_fifo[4]                                                              4.33       4.33
+g_fifo[6]                                                              4.33       4.33
+g_fifo[5]                                                              4.32       4.32
+g_fifo[7]                                                              4.25       4.25
+=================================================================  ========  =========
 
-brg_sort, 0.065 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-entry                       35.46      22.32
-clock gate u_clock_gate      8.90       1.37
-logic of several groups      7.53       5.58
-release_coarse               4.45       0.51
-in_single                    1.67       1.26
-wm_deadline                  1.18       0.58
-entry_due                    1.14       0.69
-out_beat                     0.97       0.54
-drain_until                  0.81       0.54
-output ports                 0.76       0.72
-=======================  ========  =========
-
-brg_xchg, 0.335 mW in the idle window:
+brg_sort, 0.069 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-clock tree                  43.56       0.07
-u_local_queue               31.01      23.29
-logic of several groups     28.71      15.59
-g_import[5]                 21.14      16.10
-g_import[1]                 20.79      15.75
-g_import[2]                 20.75      15.71
-g_import[4]                 20.66      15.62
-g_import[3]                 20.64      15.59
-g_import[0]                 20.58      15.55
-g_import[7]                 20.32      15.31
+entry                       38.02      24.88
+clock gate u_clock_gate      9.48       1.48
+logic of several groups      9.41       7.53
+release_coarse               3.61       0.46
+in_single                    1.64       1.23
+entry_due                    1.36       0.95
+wm_deadline                  1.18       0.54
+out_beat                     1.17       0.70
+drain_until                  0.80       0.53
+last_time                    0.60       0.32
+=======================  ========  =========
+
+brg_xchg, 0.331 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+clock tree                  40.40       0.06
+u_local_queue               31.00      23.24
+logic of several groups     29.94      16.10
+g_import[1]                 21.06      15.99
+g_import[4]                 20.90      15.84
+g_import[5]                 20.59      15.56
+g_import[3]                 20.39      15.36
+g_import[2]                 20.39      15.31
+g_import[6]                 20.30      15.28
+g_import[0]                 20.22      15.18
 =======================  ========  =========
 
 brg_coinc, 0.121 mW in the idle window:
@@ -897,50 +897,50 @@ brg_coinc, 0.121 mW in the idle window:
 ===========================  ========  =========
 Consumer                           uW    Leakage
 ===========================  ========  =========
-u_delay                         40.40      35.51
-u_prompt                        26.81      12.49
-u_delayed                       23.63      10.95
-clock gate u_clock_gate         16.84       1.64
-logic of several groups          9.72       9.48
-clock gate u_delay               1.83       1.83
-output ports                     1.73       1.71
-flush_left                       0.23       0.17
-inc_delay_flush                  0.11       0.07
+u_delay                         40.45      35.60
+u_prompt                        26.75      12.48
+u_delayed                       23.76      11.11
+clock gate u_clock_gate         16.39       1.55
+logic of several groups          9.67       9.40
+clock gate u_delay               1.96       1.96
+output ports                     1.34       1.32
+flush_left                       0.24       0.18
+inc_delay_flush                  0.10       0.06
 fill, tap and row-end cells      0.00       0.00
 ===========================  ========  =========
 
-brg_lm, 0.078 mW in the idle window:
+brg_lm, 0.080 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-u_out_fifo                  36.63      30.06
-output ports                 7.27       6.98
-clock tree                   6.75       0.02
-clock gate u_clock_gate      6.35       2.26
-u_prompt_stage               4.26       3.57
-logic of several groups      3.67       1.65
-u_delayed_stage              2.46       2.05
-snap_deadline                2.19       0.87
-prompt_in                    1.95       1.76
-delayed_word                 1.17       1.07
+u_out_fifo                  36.48      29.91
+clock tree                   9.37       0.03
+output ports                 7.22       6.93
+clock gate u_clock_gate      6.52       2.34
+u_prompt_stage               4.24       3.55
+logic of several groups      3.52       1.68
+u_delayed_stage              2.40       1.99
+prompt_in                    2.03       1.83
+snap_deadline                1.96       0.77
+tag_deadline                 1.39       0.83
 =======================  ========  =========
 
-brg_csr, 0.161 mW in the idle window:
+brg_csr, 0.174 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-clock tree                  46.91       0.07
-u_snapshot                  22.86      10.89
-logic of several groups     22.75      22.27
-u_counters                  22.21      22.15
-u_timebase                  17.47       0.37
-u_events                     9.60       0.58
-output ports                 8.16       5.48
-u_regs                       6.47       7.42
-clock gate u_counters        1.97       1.04
-u_apb                        1.19       1.28
+clock tree                  56.26       0.10
+logic of several groups     25.47      23.05
+u_snapshot                  23.97      12.02
+u_counters                  22.70      22.64
+u_timebase                  17.20       0.39
+u_events                     9.53       0.54
+output ports                 7.48       6.17
+u_regs                       7.24       8.20
+clock gate u_counters        2.11       1.09
+u_apb                        1.19       1.29
 =======================  ========  =========
 
 5.6 Constant registers
