@@ -627,7 +627,7 @@ window figures stayed at 0.197967 mW idle and 2.182296 mW rated and the ten
 largest idle groups did not change. Every ``make pnr`` replays the idle start
 file of brg_match twice and fails when the two totals differ by more than one
 part in a million. In the run of this revision both totals were
-0.2986302936 mW.
+0.3001410902 mW.
 
 5.4 Results
 -----------
