@@ -264,8 +264,8 @@ corruption and no hang.
   clocks. The 8 clocks are a testbench allowance for the pipeline behind the
   sorter, not a figure of the specification.
 - Scatter adds triggers, so the rated-load test with 30% of photons scattering
-  rejects more of them as pile-up (203 of about 1,000 in 200 us against 135
-  without scatter).
+  rejects more of them as pile-up (203 of 994 triggers in 200 us, against 135
+  of 825 without scatter).
 - The sorter reads ICS_WINDOW, ICS_ADJ, E_LOW and E_HIGH whenever it reloads
   its pair check, and nothing in the hardware holds them while partials are
   held. Software must write them only while STATUS.IDLE is set, as the
