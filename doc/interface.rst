@@ -1552,6 +1552,9 @@ No.   Change                                                      Reason
       last single by the widest delayed window                    STATUS.IDLE would never settle
 15    an import holding a beat is never marked stale for lag      its frontier moves at the next select, and once stale its
                                                                   held singles would be dropped as ``M`` passed them
+16    a partial released from a full buffer in the clock after    the pair check is registered to keep the sorter at 360 MHz,
+      its two oldest entries changed, or arriving older than      and a forced release cannot wait for it
+      every held entry, leaves unpaired
 ====  ==========================================================  ================================================================
 
 15 Protocol Models
