@@ -31,6 +31,7 @@ package brg_model_pkg;
     int              lane[NUM_CHANNELS];
     int              peak;
     longint unsigned ready;
+    int              settle;
     string           window;
     m_trig_t         trig;
   } m_event_t;
@@ -70,6 +71,8 @@ package brg_model_pkg;
     bit              partial;
     bit              recovered;
     int              partner_id;
+    longint unsigned arrive_lo;
+    longint unsigned arrive_hi;
   } m_single_t;
 
   typedef struct {
@@ -511,6 +514,13 @@ package brg_model_pkg;
   localparam int START_SLACK        = 2;
   localparam int START_SLACK_CLOCKS = 8;
 
+  // Clocks from the latest start of a record to its energy class, covering the result
+  // pipeline, the Anger and energy steps and a stall per store write, with margin
+  localparam int CLASS_MARGIN       = 64;
+
+  // clocks from the energy class to the sorter's input, with margin
+  localparam int MATCH_MARGIN       = 16;
+
   class brg_pulse_model;
     brg_model_cfg    cfg;
     brg_ingest_model ingest;
@@ -523,6 +533,7 @@ package brg_model_pkg;
     // earliest and latest store index at which the engine can next start
     longint          free_lo;
     longint          free_hi;
+    longint          start_lag;
     int              stale_records;
     int              stale_open;
     int              open_ids[$];
@@ -627,6 +638,7 @@ package brg_model_pkg;
       longint lo;
       longint hi;
       int     slot;
+      start_lag = 0;
       if (status != EV_OK) begin
         if (free_hi >= 0) free_hi++;
         return status;
@@ -650,16 +662,23 @@ package brg_model_pkg;
         stale_open++;
         open_ids.push_back(trig.id);
       end
+      start_lag = hi - need;
       free_lo = lo + steps(slot) / 4;
       free_hi = hi + (service(slot) + START_SLACK_CLOCKS + 3) / 4;
       return EV_OK;
     endfunction
 
+    // clocks from ready to the latest energy class of the record that just started
+    function int settle_clocks(m_trig_t trig);
+      return 4 * int'(start_lag) + service(cfg.block_kernel[trig.block]) + CLASS_MARGIN;
+    endfunction
+
     function void step(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0 && ingest.index >= ready_index(queue[0])) begin
-        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
-        ev.ready = coarse;
+        ev        = compute(queue[0], start_status(queue[0], status_q[0]));
+        ev.ready  = coarse;
+        ev.settle = settle_clocks(queue[0]);
         out_q.push_back(ev);
         void'(queue.pop_front());
         void'(status_q.pop_front());
@@ -670,8 +689,9 @@ package brg_model_pkg;
     function void flush(longint unsigned coarse);
       m_event_t ev;
       while (queue.size() > 0) begin
-        ev       = compute(queue[0], start_status(queue[0], status_q[0]));
-        ev.ready = coarse;
+        ev        = compute(queue[0], start_status(queue[0], status_q[0]));
+        ev.ready  = coarse;
+        ev.settle = settle_clocks(queue[0]);
         out_q.push_back(ev);
         void'(queue.pop_front());
         void'(status_q.pop_front());
@@ -1631,6 +1651,9 @@ package brg_model_pkg;
       single.partial     = an.partial;
       single.recovered   = 0;
       single.partner_id  = -1;
+      single.arrive_lo   = an.event_rec.ready;
+      single.arrive_hi   = (an.event_rec.ready + longint'(an.event_rec.settle) + MATCH_MARGIN) &
+                           COARSE_MASK;
       last_hit = fifo[b][found];
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
@@ -1964,13 +1987,15 @@ package brg_model_pkg;
       // A forced release cannot wait: an arriving partial older than every held entry,
       // and a partial head whose two oldest entries changed in the previous clock, leave
       // unpaired. A due release of an earlier clock may also have changed them, which
-      // the model does not time.
+      // the model does not time, and an arrival just behind the opener may or may not be
+      // its candidate. Both count in ics_unknown.
       if (held.size() > SORT_DEPTH) begin
         if (time_diff(held[0].ts, due) > 0) early++;
         ready = 1;
         if (held[0].partial) begin
           if (place == 0) ready = 0;
           else if (front_valid && coarse_diff(now, front_now) == 1) ready = 0;
+          else if (place == 1) ics_unknown++;
           else if (due_release_valid && coarse_diff(now, due_release_now) >= 2 &&
                    coarse_diff(now, due_release_now) <= ICS_RELEASE_SPREAD + 3) ics_unknown++;
         end
@@ -2432,6 +2457,7 @@ package brg_model_pkg;
     m_single_t       partials_q[$];
     m_single_t       unpaired_q[$];
     longint unsigned band_ready[$];
+    longint unsigned band_settled[$];
 
     // Where the outcome depends on clock detail that the specification leaves to the
     // design, the reasons are kept and the sorter output is not predicted. Events whose
@@ -2480,6 +2506,7 @@ package brg_model_pkg;
       partials_q.delete();
       unpaired_q.delete();
       band_ready.delete();
+      band_settled.delete();
       unknown.delete();
       foreach (kernel_events[k]) kernel_events[k] = 0;
       clear_flood();
@@ -2521,6 +2548,7 @@ package brg_model_pkg;
       if ((an.status == EV_OK || an.status == EV_ENERGY) && an.energy >= cfg.ics_e_low &&
           an.energy < cfg.e_low) begin
         band_ready.push_back(ev.ready);
+        band_settled.push_back((ev.ready + longint'(ev.settle)) & COARSE_MASK);
       end
     endfunction
 
@@ -2534,21 +2562,38 @@ package brg_model_pkg;
       return unknown.size() == 0;
     endfunction
 
-    // The block classifies an event between the model's ready time and the sorter, at
-    // most about L clocks later, so an event in the partial band that was ready within
-    // that span before an ICS_EN write may take either class.
+    // The block classifies an event after the model's ready time and before the
+    // latest start the pulse model allows plus its service and pipelines. An event in
+    // the partial band whose class may fall on either side of an ICS_EN write can take
+    // either class.
     function void ics_enable_written(longint unsigned now);
       int in_flight;
       in_flight = 0;
-      while (band_ready.size() > 0 &&
-             coarse_diff(now, band_ready[0]) > longint'(cfg.sort_latency) + 64) begin
-        void'(band_ready.pop_front());
+      for (int i = band_ready.size() - 1; i >= 0; i--) begin
+        if (coarse_diff(band_settled[i], now) < 0) begin
+          band_ready.delete(i);
+          band_settled.delete(i);
+        end else if (coarse_diff(band_ready[i], now) <= 1) begin
+          in_flight++;
+        end
       end
-      foreach (band_ready[i]) if (coarse_diff(now, band_ready[i]) >= 0) in_flight++;
       if (in_flight == 0) return;
       class_open += in_flight;
       cannot_predict($sformatf("ICS_EN written at 0x%011h with %0d events of the partial band in flight",
                                now, in_flight));
+    endfunction
+
+    // The opener is released one to three clocks after it is due, and the entry after
+    // it is held by then when it reached the sorter before the opener was due. One that
+    // came later, as a partner past the latency rule of 8.7.1 does, is no candidate.
+    function bit candidate_held(m_single_t opener, m_single_t candidate);
+      longint unsigned due;
+      due = (((opener.ts + 4095) >> FRAC_W) + longint'(cfg.sort_latency)) & COARSE_MASK;
+      if (coarse_diff(candidate.arrive_hi, due) <= 0) return 1;
+      if (coarse_diff(candidate.arrive_lo, due) > ICS_RELEASE_SPREAD) return 0;
+      cannot_predict($sformatf("entry at 0x%014h reaches the sorter about the release of the partial at 0x%014h",
+                               candidate.ts, opener.ts));
+      return 1;
     endfunction
 
     // Partials leave the sorter in time order, each deciding with the entry after it:
@@ -2568,7 +2613,8 @@ package brg_model_pkg;
         if (cfg.ics_window < 1 || cfg.ics_window > 4) begin
           cannot_predict($sformatf("ICS_WINDOW %0d outside 1 to 4", cfg.ics_window));
         end
-        if (i + 1 < local_q.size() && ics_joinable(cfg, local_q[i], local_q[i+1])) begin
+        if (i + 1 < local_q.size() && candidate_held(local_q[i], local_q[i+1]) &&
+            ics_joinable(cfg, local_q[i], local_q[i+1])) begin
           partials_q.push_back(local_q[i+1]);
           out.push_back(ics_join(local_q[i], local_q[i+1]));
           ics_recovered++;
