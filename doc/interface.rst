@@ -418,7 +418,7 @@ Bit    Field              Function when set
 =====  =================  ==========================================================
 0      RUN                triggers, TDC input and imports run
 1      REJECT_BOTH        pile-up policy reject-both (clear: keep-first)
-2      FLOOD_WINDOW_ONLY  flood histogram counts only events inside the energy window
+2      FLOOD_WINDOW_ONLY  flood histogram counts only full events inside the energy window
 3      CD_MODE            code-density counting
 4      DELAYED_EN         delayed comparator runs
 5      TAG_EN             periodic time tags
@@ -808,9 +808,10 @@ An ok event
 passes when ``E_LOW <= E <= E_HIGH``. While CTRL.ICS_EN is set, an ok event
 with ``ICS_E_LOW <= E < E_LOW`` and ``E <= E_HIGH`` passes as well, marked as a partial (section
 8.7.1). Every other ok event becomes an energy-reject record (ENERGY_REJECT),
-including ``E < ICS_E_LOW`` and ``E > E_HIGH``. ICS_EN is sampled in the clock
-in which the record's energy is classified, so a change acts on the records
-classified from the next clock. Every record leaves the unit 5 clocks after it
+including ``E < ICS_E_LOW`` and ``E > E_HIGH``. E_LOW, E_HIGH, ICS_E_LOW and
+ICS_EN are sampled in the clock in which the record's energy is classified,
+the last clock before the record leaves the unit, so a change acts on the
+records classified from the next clock. Every record leaves the unit 5 clocks after it
 enters.
 
 The flood histogram adds one to bin ``iy * 64 + ix`` for every event of
