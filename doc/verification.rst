@@ -497,7 +497,7 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on this revision, whose synthesis gives 255,297
+The results of ``make gls`` on this revision, whose synthesis gives 256,454
 cells, are listed below.
 
 ===============================  ==============================================
@@ -506,7 +506,7 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       239,069, every control output known
-synthesis and simulation         92 s and 64 s
+synthesis and simulation         182 s and 93 s, beside the layout runs
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),

@@ -121,6 +121,7 @@ Each figure below names the make target that measured it.
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
 | Rated load over 2 ms | as above | 7,962 triggers, 6,725 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
+| Scatter recovery at rated load over 2 ms | as above, recovered fraction reported | late 0; ICS_RECOVERED 366 and ICS_UNPAIRED 2,960, both equal to the model; 366 of 2,415 scatter photons recovered (15%), against 361 joins that the scanner's estimate leaves after pile-up (tolerance 93); latency 4.64 us | `test-long` (top_ics_rated_load_long) |
 | Rated load with two-layer blocks and the layer format, 200 us and 2 ms | as above | late 0, queue overflow 0, stale 0, local merge overflow 0 in both; 8,000 triggers in 2 ms, 65% of photons in the front layer | `test` (top_doi_rated_load), `test-long` (top_doi_rated_load_long) |
 | Scatter recovery at rated load, 30% of photons scattering into an adjacent block, 200 us | no late singles, latency within 8 us, recovered fraction reported against the scanner model | late 0; ICS_RECOVERED 40 and ICS_UNPAIRED 294, both equal to the model; 40 of 231 scatter photons recovered (17%), against 56 joins that the scanner's estimate leaves after pile-up (tolerance 28); latency 4.40 us, and 4.57 us with recovery off | `test` (top_ics_rated_load, top_ics_rated_off) |
 | Train of unpaired partials, one every 200 clocks | export beats within WM_INTERVAL, latency within 8 us | ICS_UNPAIRED 270 of 270; widest export gap 258 clocks at WM_INTERVAL 256, the watermark leaving two clocks after its count; latency 3.98 us | `test` (top_ics_unpaired_train) |
@@ -135,7 +136,7 @@ Each figure below names the make target that measured it.
 | Mutants | every mutant killed, at most two waived | 32 killed, 2 waived, of 34 (17 control and 17 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 13 of 13 pass: FIFO and the sorter's scatter recovery join unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass (83 s and 111 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 255,297 cells, 61,215 flops, 70 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 341 ps to spare | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 256,454 cells, 61,505 flops, 71 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 298 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 57.5 ps (WC, brg_xchg), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
