@@ -132,7 +132,7 @@ Each figure below names the make target that measured it.
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
 | Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 38.2% of triples over two sector pairs share a single (a property of the partitioning), 33.3% with two-layer maps, 8.8% with scatter recovery on (13 to 18 recovered singles per sector, latency at most 4.29 us) | `test` (top_four_instances, top_four_instances_doi, top_four_instances_ics) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.8% of line points, 99.6% of branch points, 44 of 44 cover points | `coverage` |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.8% of line points, 99.6% of branch points, 86 of 86 cover points | `coverage` |
 | Mutants | every mutant killed, at most two waived | 32 killed, 2 waived, of 34 (17 control and 17 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 13 of 13 pass: FIFO and the sorter's scatter recovery join unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass (83 s and 111 s) | `model` |
