@@ -116,6 +116,20 @@ package brg_tb_tests_pkg;
       env.scanner.add_remote(imp, env.scanner.sector_of(imp), (coarse << FRAC_W) + phase, kev);
     endfunction
 
+    // reset held for six clocks, and the environment's records of the run cleared
+    task hold_reset();
+      env.imp[0].enable = 0;
+      vif.rst_n <= 1'b0;
+      repeat (6) @(posedge vif.clk);
+      env.model.reset();
+      env.mcfg.reset_registers();
+      env.lm.words.delete();
+      env.lm.nows.delete();
+      env.exp.beats.delete();
+      env.exp.nows.delete();
+      env.imp[0].sent_any = 0;
+    endtask
+
     task measure_latency();
       longint max_latency;
       longint latency;
@@ -843,16 +857,7 @@ package brg_tb_tests_pkg;
         env.run_traffic(int'(30 * CLOCKS_PER_US));
       join_none
       repeat (int'(15 * CLOCKS_PER_US)) @(posedge vif.clk);
-      env.imp[0].enable = 0;
-      vif.rst_n <= 1'b0;
-      repeat (6) @(posedge vif.clk);
-      env.model.reset();
-      env.mcfg.reset_registers();
-      env.lm.words.delete();
-      env.lm.nows.delete();
-      env.exp.beats.delete();
-      env.exp.nows.delete();
-      env.imp[0].sent_any = 0;
+      hold_reset();
 
       // reset ends between edges so that the first clock carries both accesses
       beat = env.imp[0].beat(LINK_WATERMARK, (64'd1 << FRAC_W), 0, 0);
@@ -5446,16 +5451,7 @@ package brg_tb_tests_pkg;
       ics_expect_held(0, ics_events.size() - 1, vif.now);
 
       // reset ends between edges, so the first clock after it carries the setup phase
-      env.imp[0].enable = 0;
-      vif.rst_n <= 1'b0;
-      repeat (6) @(posedge vif.clk);
-      env.model.reset();
-      env.mcfg.reset_registers();
-      env.lm.words.delete();
-      env.lm.nows.delete();
-      env.exp.beats.delete();
-      env.exp.nows.delete();
-      env.imp[0].sent_any = 0;
+      hold_reset();
       foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
       env.scanner.tdc_q.delete();
       env.scanner.remote_q[0].delete();
