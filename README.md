@@ -135,7 +135,7 @@ Each figure below names the make target that measured it.
 | Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.8% of line points, 99.6% of branch points, 86 of 86 cover points | `coverage` |
 | Mutants | every mutant killed, at most two waived | 32 killed, 2 waived, of 34 (17 control and 17 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 13 of 13 pass: FIFO and the sorter's scatter recovery join unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
-| Protocol models | no error, no deadlock | both pass (83 s and 111 s) | `model` |
+| Protocol models | no error, no deadlock | both pass (87 s and 119 s); they model no partials | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 256,454 cells, 61,505 flops, 71 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 298 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 57.5 ps (WC, brg_xchg), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` |
@@ -162,8 +162,10 @@ place. No unit and no macro was added, so the block still holds 14 macros, and
 with ICS_EN clear the block behaves as release 1.2. The specification's rules
 of the sorter's watermark count and of SORT_EARLY were also stated more
 exactly, from what the random sorter testbench observed. The release passes
-`make lint test elab mutants coverage formal`, and `make pnr`, `make gls` and
-`make test-long` were run on it with the figures above. The idle power target
+`make lint test elab mutants coverage formal`, and `make pnr`, `make gls`,
+`make test-long` and `make model` were run on it with the figures above.
+`.ci/run` took 21 minutes on a clean clone, above the ten-minute aim, because
+of the 45 new tests and their coverage run. The idle power target
 stays missed (see the known issues), and the known issues below hold no data
 corruption and no hang.
 
