@@ -164,8 +164,9 @@ of the sorter's watermark count and of SORT_EARLY were also stated more
 exactly, from what the random sorter testbench observed. The release passes
 `make lint test elab mutants coverage formal`, and `make pnr`, `make gls`,
 `make test-long` and `make model` were run on it with the figures above.
-`.ci/run` took 21 minutes on a clean clone, above the ten-minute aim, because
-of the 45 new tests and their coverage run. The idle power target
+`.ci/run` took 21 minutes on a clean clone, with the protocol models running
+beside it for part of that time, above the ten-minute aim, mostly because of
+the 45 new tests and their coverage run. The idle power target
 stays missed (see the known issues), and the known issues below hold no data
 corruption and no hang.
 
