@@ -109,6 +109,17 @@ module brg_sort_random_tb;
     stimulus.at_last_share  = 20;
   endfunction
 
+  // traffic shares of the mixed tests
+  function automatic void mix_shares();
+    stimulus.partial_share  = 450;
+    stimulus.lone_share     = 150;
+    stimulus.triple_share   = 80;
+    stimulus.edge_share     = 100;
+    stimulus.burst_every    = 4000;
+    stimulus.burst_length   = 36;
+    stimulus.burst_partials = 2;
+  endfunction
+
   function automatic void configure();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "mix";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
@@ -124,13 +135,7 @@ module brg_sort_random_tb;
         stimulus.burst_length      = 40;
       end
       "mix": begin
-        stimulus.partial_share     = 450;
-        stimulus.lone_share        = 150;
-        stimulus.triple_share      = 80;
-        stimulus.edge_share        = 100;
-        stimulus.burst_every       = 4000;
-        stimulus.burst_length      = 36;
-        stimulus.burst_partials    = 2;
+        mix_shares();
       end
       "full": begin
         settings.latency           = $urandom_range(400, 300);
@@ -159,13 +164,7 @@ module brg_sort_random_tb;
         stimulus.wait_share        = 600;
       end
       "reset": begin
-        stimulus.partial_share     = 450;
-        stimulus.lone_share        = 150;
-        stimulus.triple_share      = 80;
-        stimulus.edge_share        = 100;
-        stimulus.burst_every       = 4000;
-        stimulus.burst_length      = 36;
-        stimulus.burst_partials    = 2;
+        mix_shares();
         reset_at                   = START_SAMPLE + cycles / 2;
         stimulus.reload_sample     = reset_at + RESET_CLOCKS + 2;
         stimulus.reload            = coarse_t'({$urandom, $urandom});
@@ -173,13 +172,8 @@ module brg_sort_random_tb;
         stimulus.pause_to          = stimulus.reload_sample + 4;
       end
       "wrap": begin
-        stimulus.partial_share     = 450;
-        stimulus.lone_share        = 150;
-        stimulus.triple_share      = 80;
-        stimulus.edge_share        = 100;
+        mix_shares();
         stimulus.burst_every       = 2000;
-        stimulus.burst_length      = 36;
-        stimulus.burst_partials    = 2;
         // now passes 2^44 a third of the way into the traffic
         stimulus.preset            = coarse_t'(-(cycles / 3 + START_SAMPLE - LOAD_SAMPLE));
       end
