@@ -37,6 +37,7 @@ brg_xchg            export, eight imports, ownership, tournament merge
 brg_coinc           prompt and delayed window comparators, TOF
 brg_lm              list-mode words, tags, snapshots, drop accounting
 brg_csr             APB4 registers, counters, tables, time base, clock gates
+brg_live            dead strobes per block and singles per crystal in frames
 ==================  ==========================================================
 
 2 Conventions
@@ -322,9 +323,57 @@ Subtype  Name         Payload
 0        time tag     [56] format (1 layer, 0 standard), [43:0] tag time T (coarse)
 1        gating tag   [57] edge (1 rising, 0 falling), [43:0] coarse time
 2        drop tag     [31:0] words dropped since the previous drop tag
+3        frame mark   live-time frame header or trailer (below)
+4        dead word    live-time dead strobes of one block (below)
+5        pair word    live-time singles of two crystals (below)
 =======  ===========  ===================================================
 
 The drop count saturates at 2^32 - 1.
+
+The live-time words of section 8.12 carry the low two bits of their frame
+number ``k`` in [57:56], so that software can match them. Bit 55 of a frame
+mark tells the header (0) from the trailer (1). The header is laid out as
+follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[57:56]    frame        ``k mod 4``
+[55]       trailer      0
+[54]       open         the measurement opened inside this frame
+[53]       stop         the frame ended when the stream drained after RUN fell
+[52:48]    log2         LT_LOG2 of the measurement, 18 to 30
+[43:0]     start        frame start time ``k * 2^LT_LOG2`` (coarse)
+=========  ===========  ==================================================
+
+The trailer is laid out as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[57:56]    frame        ``k mod 4``
+[55]       trailer      1
+[54]       saturated    a count of the frame was read at 2^19 - 1
+[53:43]    lost         pair words dropped at the sweep's deadline
+[42:32]    written      pair words taken by list mode
+[30:0]     span         measured span in periods (section 8.12.3)
+=========  ===========  ==================================================
+
+The dead word and the pair word are laid out as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[57:56]    frame        ``k mod 4``, both words
+[34:32]    block        dead word: detector block
+[28:0]     dead         dead word: dead strobes of the block in the frame
+[47:38]    pair         pair word: index ``i``, crystals ``2i`` and ``2i + 1``
+[37:19]    count odd    pair word: singles of local crystal ``2i + 1``
+[18:0]     count even   pair word: singles of local crystal ``2i``
+=========  ===========  ==================================================
+
+A pair index is ``block * 128 + crystal / 2``. A pair word is written only
+when one of its counts is non-zero.
 
 A counter snapshot is 64 words of kind 11, one per counter index 0 to 63,
 in index order. Its fields are listed below. Bits [47:32] are zero.
@@ -386,7 +435,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000103    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000104    release, major [15:8], minor [7:0]
 0x0090         ICS_E_LOW        RW      0x00000000    [15:0] lower energy limit of a partial
 0x0094         ICS_WINDOW       RW      0x00000001    [2:0] recovery window, periods, 1 to 4
 0x0098 + 4k    ICS_ADJ[k]       RW      0x00000000    block adjacency rows ``4k`` to ``4k + 3``, k = 0, 1
@@ -396,6 +445,7 @@ Address        Name             Access  Reset         Content
 0x0100         TBL_SEL          RW      0x00000000    [3:0] table id (section 9)
 0x0104         TBL_ADDR         RW      0x00000000    [15:0] table address, auto-increment
 0x0108         TBL_DATA         RW      n/a           table data port
+0x010C         LT_LOG2          RW      0x00000018    [4:0] log2 of the live-time frame, periods
 0x0180 + 4i    SPEC_SEL[i]      RW      0x00000000    spectrum select ``i``, i = 0 to 31
 0x0200 + 4i    COUNTER[i]       RO      0x00000000    counter ``i``, i = 0 to 63
 =============  ===============  ======  ============  ===================================
@@ -405,8 +455,9 @@ and the units see the new value from the following clock. Bits above the
 listed field of a register read as zero and are ignored on write. A write of a
 value outside the stated range of WINDOW, DELAY_OFFSET or ICS_WINDOW is
 stored, and the behaviour that follows is not specified. CD_LOG2 stores and reads back the
-written value, and the TDC uses it clamped to 12 to 24. VERSION holds the
-release of the design, 1.3.
+written value, and the TDC uses it clamped to 12 to 24. LT_LOG2 likewise
+reads back as written, and brg_live uses it clamped to 18 to 30. VERSION holds
+the release of the design, 1.4.
 
 6.2 Register fields
 -------------------
@@ -427,9 +478,11 @@ Bit    Field              Function when set
 8      GATE_FALL          gating tags on falling edges of ``gate_in``
 9      LM_DOI             layer format of coincidence words from the next RUN rise (5.2)
 10     ICS_EN             events with ICS_E_LOW <= E < E_LOW become partials (8.7.1)
+11     LT_EN              live-time measurement from the next RUN rise (8.12)
 =====  =================  ==========================================================
 
-The fields of STATUS are listed below. After reset STATUS reads 0x07FF0001.
+The fields of STATUS are listed below. After reset STATUS reads 0x07FF0000
+while brg_live clears its RAM (section 8.12.5), and 0x0FFF0001 from then on.
 
 =======  ===============  ===========================================================
 Bits     Field            Meaning
@@ -438,7 +491,7 @@ Bits     Field            Meaning
 1        CD_DONE          code-density total reached
 2        SNAP_BUSY        reserved, reads 0
 [15:8]   IMPORT_STALE     import ``i`` is stale (bit 8 + i)
-[26:16]  UNIT_IDLE        unit ``u`` holds no work (bit 16 + u, order of section 6.3)
+[27:16]  UNIT_IDLE        unit ``u`` holds no work (bit 16 + u, order of section 6.3)
 =======  ===============  ===========================================================
 
 The command bits of CMD are listed below. Several bits can be written at
@@ -486,7 +539,7 @@ The fields of CG_CTRL are listed below.
 Bits       Field      Function
 =========  =========  =====================================================
 0          CG_ENABLE  clock gating enabled (clear: every gate open)
-[26:16]    CG_FORCE   gate of unit ``u`` held open (bit 16 + u)
+[27:16]    CG_FORCE   gate of unit ``u`` held open (bit 16 + u)
 =========  =========  =====================================================
 
 The fields of IMPORT_CFG[i] are listed below.
@@ -541,7 +594,7 @@ Unit   Name               Unit   Name
 2      brg_anger          8      brg_coinc
 3      brg_energy         9      brg_lm
 4      brg_tdc            10     brg_csr (always idle)
-5      brg_match
+5      brg_match          11     brg_live
 =====  ===============    =====  ===============
 
 A unit is idle when it holds no work: its storage is empty, nothing is in
@@ -571,7 +624,7 @@ not advance TBL_ADDR. ``pprot`` is ignored.
 Each counter is 32 bits, wraps at 2^32 and is read at COUNTER[i]. A unit adds
 an amount of 0 to 31 in one clock. CMD.CNT_CLEAR zeroes every counter, and a
 clear and an increment in one clock leave the counter at the increment. The
-counters are listed below. Indices 53 to 63 read as zero. The counters sit
+counters are listed below. Indices 57 to 63 read as zero. The counters sit
 behind clock gates by group. A group's gate opens only in a clock with an
 increment to one of its counters or a clear, and reset, CG_ENABLE clear or the
 CG_FORCE bit of brg_csr hold it open.
@@ -625,6 +678,10 @@ Index  Name                   Counts
 50     DELAY_FLUSH            singles discarded from the delayed path when DELAYED_EN clears
 51     ICS_RECOVERED          recovered singles, each joined from two partials (8.7.1)
 52     ICS_UNPAIRED           partials released by the sorter without a partner (8.7.1)
+53     LT_FRAMES              live-time frames swept (8.12.4)
+54     LT_SATURATED           live-time counts read by a sweep at 2^19 - 1
+55     LT_DROP                local singles not counted for live time (8.12.2)
+56     LM_DROP_LIVE           live-time words dropped at a sweep's deadline (8.12.4)
 =====  =====================  ==================================================================
 
 8 Processing
@@ -705,6 +762,35 @@ record per clock to the trigger queue, lowest block first. A trigger that finds
 its block's pending register full is dropped and counted in QUEUE_OVF. The
 ingest reports for every block the index through which all its trigger
 decisions have reached the queue.
+
+8.1.1 Dead strobes
+^^^^^^^^^^^^^^^^^^
+
+For live time (section 8.12), each block reports a dead amount for every
+accepted strobe whose trigger decision sees RUN set. A strobe is dead for a
+block when a pulse arriving at it would not become a single. With keep-first,
+that is when a trigger at the strobe would be close. With reject-both, a
+strobe is also dead when a trigger follows it within PILEUP_LEN - 1 strobes,
+because that trigger would reject both. That look-back is settled at the
+following trigger, which adds the strobes before it that were not yet dead.
+Dead strobes are counted rather than live ones, so nothing loads at idle.
+
+With ``g`` the block's gap of rule 5 (incremented, before a trigger zeroes
+it), ``P`` = PILEUP_LEN, and ``R`` the number of consecutive accepted strobes
+up to and including this one whose decisions saw RUN set (saturating at 255),
+the amount is ``keep + look``:
+
+* ``keep = 1`` when ``g < P``, else 0,
+* ``look = 0`` unless REJECT_BOTH is set and a trigger fires at this strobe,
+* then, when ``g < P``, ``look = 1`` if the block's previous trigger was not
+  close and ``g < R``, else 0,
+* and when ``g >= P``, ``look = min(P - 1, g - P, R - 1)``.
+
+The amount is 0 to PILEUP_LEN, and it is non-zero only within PILEUP_LEN
+strobes of a trigger. A strobe whose decision sees RUN clear reports nothing
+and sets ``R`` to 0. The look-back is exact for PILEUP_LEN up to 128. Above
+that, a gap that has saturated at 255 can hide up to ``P - 128`` dead strobes
+of a look-back.
 
 8.2 Pulse engine
 ----------------
@@ -1211,12 +1297,169 @@ held, and further requests merge into it.
 Delayed words, snapshot words and drop tags are not ordered against prompt
 words or tags.
 
+Live-time words (section 8.12) wait in a 4-word staging FIFO, which brg_live
+fills through a handshake. A live word enters the output FIFO only in a clock
+in which the output FIFO holds fewer than 32 words and no other word is
+written, so drop tags, prompt words, tags, delayed words and snapshot words
+all go first and a sweep never crowds out coincidences. Live words are not
+ordered against any other kind. A live word that brg_live drops at a sweep's
+deadline is counted in LM_DROP_LIVE and in the next drop tag, and sets
+IRQ_STATUS.LM_DROP. Once in the staging FIFO, a live word is never dropped.
+
 8.11 Time base
 --------------
 
 ``now`` resets to 0 and counts every clock. A load (section 3.4 and CMD) is
 accepted only while STATUS.IDLE is set. A load and a ``time_sync`` edge in one
 clock make one load.
+
+8.12 Live time
+--------------
+
+Every crystal of a block shares the block's Anger channels and pulse path, so
+a photon in any of them is lost in the same dead intervals, and the live time
+of a crystal is the live time of its block. brg_live measures, over frames
+aligned to the time base, the dead strobes of each block and the number of
+local singles of each crystal, and writes both to list mode when a frame ends.
+Software divides a crystal's count by its block's live time to get the
+crystal's live-time-corrected singles rate.
+
+8.12.1 Frames
+^^^^^^^^^^^^^
+
+A frame is ``F = 2^LT_LOG2`` periods long and aligned to the time base, so
+frame ``k`` holds the coarse times ``k * F`` to ``(k + 1) * F - 1``, and its
+parity is bit 0 of ``k``. LT_LOG2 is used clamped to 18 to 30. Every instance
+shares the time base, so the frames of all sectors line up.
+
+A measurement opens in the first clock in which brg_live sees RUN set, when
+CTRL.LT_EN is set in that clock and the unit is idle. LT_EN and LT_LOG2 are
+taken in that clock and hold for the whole measurement, so a write of either
+while RUN is set acts at a later RUN rise. When the unit is not idle at the
+RUN rise (a sweep or the clearing pass runs), the measurement opens in the
+first clock in which it is idle while RUN is still set. The frame that holds
+``now`` of the opening clock is the first open frame.
+
+The open frame ``k`` ends when a beat of the merged stream (single or
+watermark, of any origin) arrives with a time at or past ``(k + 1) * F << 12``.
+Frame ``k + 1`` then opens in the same clock, if RUN is set or RUN was set in
+some clock with ``now`` at or past ``(k + 1) * F``, and the beat is handled in
+it. Otherwise no frame is open for the rest of the measurement. One beat ends
+at most one frame.
+
+The measurement closes in the first clock in which RUN is clear, units 0 to 7
+are idle and brg_live holds no merged beat. This is the drained stream: no
+merged beat can follow until RUN rises again. An open frame ends in that clock.
+A RUN rise while the measurement is still open continues it with its own
+LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens.
+
+The merged stream trails ``now`` by at most SORT_LATENCY plus STALE_LIMIT
+(131,070 periods at most), which is below the shortest frame, and no local
+timestamp is more than 8 periods ahead of ``now``. A frame therefore ends only
+after ``now`` has passed its end, and at most two frames hold counts at any
+time: the open frame and the frame being swept.
+
+8.12.2 Singles
+^^^^^^^^^^^^^^
+
+Each local single of the merged stream (origin 0) that arrives while a frame
+is open adds one to the count of its local crystal index ``block * 256 +
+crystal`` in the open frame's parity. The two layers of a crystal share one
+count. A local single that arrives while the measurement is open and no frame
+is open, or while the measurement waits to open, or that finds the crystal
+FIFO full, is counted in LT_DROP instead. With no measurement open and none
+waiting, local singles are not counted at all.
+
+The counts sit in one 2048 x 39 RAM, one word per crystal, with the count of
+even frames in bits [18:0] and of odd frames in [37:19]. Bit 38 is zero. A
+count saturates at ``2^19 - 1``. A single enters a 4-entry FIFO of crystal and
+parity, which drains at one read-modify-write of the RAM per two clocks, with
+forwarding between two operations on one word. The merge emits at most one
+beat per two clocks, so the FIFO never fills under any traffic. A dirty bit
+for each group of 32 words and each parity, set by an increment, marks the
+groups that hold a non-zero count.
+
+A recovered scatter single (section 8.7.1) is counted once, at its own crystal,
+and corrected by its own block's live time, although it needed the partner
+block to be live as well. This is a limit of the method. Recovered singles are
+a small share, and ICS_RECOVERED gives their number.
+
+8.12.3 Dead strobes and span
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+brg_adc_ingest reports for every accepted strobe and block a dead amount of 0
+to PILEUP_LEN strobes (section 8.1.1), with the strobe's coarse time (``now``
+of its accept clock). brg_live adds a non-zero amount to the 29-bit dead
+count of the block in the parity of the frame that holds that time, when a
+measurement is open and the time is at or after ``now`` of the opening clock.
+A dead amount is thus counted in the frame of the strobe that reports it, also
+when part of it lies before that frame's start. A dead count cannot overflow,
+since a frame holds at most ``2^28`` strobes.
+
+The span of a frame is the number of clocks with ``now`` inside the frame in
+which brg_live saw RUN set while the measurement was open. With strobes every
+four clocks, the live strobes of a block in a frame are ``span / 4 - dead``.
+A frame that RUN covers whole has a span of ``F``.
+
+8.12.4 Sweep
+^^^^^^^^^^^^
+
+A frame that ends is swept. The sweep first reads and zeroes the frame's eight
+dead counts and its span. It then reads each word of the groups that are dirty
+in the frame's parity, in address order, writes a pair word for each pair of
+crystals ``2i`` and ``2i + 1`` of which either count in that parity is
+non-zero, and writes back every word whose count in that parity is non-zero
+with that count zeroed. The other parity's count of the same word keeps
+counting the singles of the next frame. Clean groups are neither read nor
+written, so a frame without singles does not access the RAM. Increments take
+the RAM before the sweep. Sweeps run one at a time in the order in which
+their frames ended, and a frame that ends while another frame's sweep runs
+waits for it.
+
+The words of a frame are its header, eight dead words in block order, its
+pair words in pair index order and its trailer (section 5.2). A frame without
+singles therefore gives ten words. The words go to list mode through a
+handshake (section 8.10), and the sweep waits while list mode cannot take
+them.
+
+The sweep of frame ``k`` must end before frame ``k + 2`` can receive a count.
+From the first clock in which ``now`` is at or past ``(k + 2) * F - 8192``,
+the sweep no longer waits: each remaining word of the frame that list mode
+cannot take at once is dropped and counted in LM_DROP_LIVE, and a dropped pair
+word is also counted in the trailer's lost field. The header, dead words and
+trailer are dropped in the same way. Local singles take at most one RAM
+operation in seven clocks, the shortest service of section 10.1, so the rest
+of a sweep takes at most about 5,800 clocks and ends before frame ``k + 2``
+starts.
+
+LT_FRAMES counts each frame whose sweep has ended. LT_SATURATED counts each
+count that a sweep reads at ``2^19 - 1``, and the trailer's saturation bit
+marks a frame with such a count.
+
+UNIT_IDLE[11] is clear while a measurement is open or waits to open, while a
+sweep runs or waits, and during the clearing pass. After RUN falls,
+STATUS.IDLE therefore sets only when the last frame has been swept, and both
+parities of the RAM are zero at every opening.
+
+8.12.5 Reset, time load and RUN
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Reset clears the measurement, the dead counts, the spans, the dirty bits and
+the FIFO, and not the RAM. From the first clock after reset, brg_live writes
+zero to all 2,048 words, one per clock, and UNIT_IDLE[11] is clear until the
+pass ends. STATUS.IDLE is therefore clear for 2,048 clocks after reset, and
+software waits for it before it loads tables or the time base. A RUN rise
+during the pass opens the measurement when the pass ends.
+
+A time-base load is accepted only while STATUS.IDLE is set, when no
+measurement is open and no sweep runs, so no frame straddles a load. The frames
+of the next measurement align to the new time base.
+
+A RUN fall inside a frame ends it when the stream has drained. Its span holds
+the clocks before the fall and its header has the stop flag. A RUN rise after
+the measurement has closed opens a new one, and when the new one opens in a
+frame that already has a record, that frame gets a second record with the
+rest of its span, and software adds the two.
 
 9 Tables
 ========
@@ -1360,6 +1603,18 @@ under 0.5 us), the wait for the slowest import watermark (at most 1 us) and
 the window and pipelines (under 0.2 us), about 4.6 us against the 8 us
 target.
 
+10.4 Live time
+-------------
+
+A single takes one read-modify-write of the count RAM, one per two clocks, and
+the merge gives brg_live at most one beat per two clocks, so the crystal FIFO
+holds at most two singles. At rated load, a frame of 2^18 periods holds about
+2,900 local singles, which dirty nearly every group, so its sweep reads most
+of the 2,048 words. A sweep takes two RAM operations per pair word, four
+clocks, and about 4,100 clocks for all 1,024 pairs when list mode keeps up,
+about 11 us against a frame of at least 728 us. A frame without singles takes
+its ten words and no RAM access.
+
 11 Loss Accounting
 ==================
 
@@ -1395,6 +1650,14 @@ member), in DELAY_DROP or in DELAY_FLUSH. Export drops, import discards, delay
 FIFO drops, delayed path flushes, histogram drops and list-mode drops do not
 end a local single and are counted on their own. Early sorter releases are not
 losses.
+
+brg_live only counts, so live time ends no single, and LT_DROP and
+LM_DROP_LIVE are not outcomes. Every local single of the merged stream that
+arrives while a measurement is open or waits to open is counted once, in the
+count of its crystal or in LT_DROP. For a run that a measurement covers from
+its opening, with no count saturated and no pair word lost, the counts of all
+its pair words and LT_DROP therefore add up to
+``P_PAIRS + P_ELSEWHERE + P_MULT_LOCAL + P_UNPAIRED_LOCAL + P_OVF_LOCAL``.
 
 12 Meeting Requests
 ===================
@@ -1448,6 +1711,14 @@ delayed group closing in clock F               not closed, members counted in DE
 DELAYED_EN set while a flush is counted        path restarts when the count is complete
 LM_DOI written while RUN is set                format changes at the next RUN rise
 LM_DOI and RUN set in one write                the run uses the new format
+LT_EN or LT_LOG2 written while RUN is set      takes effect at the next RUN rise that opens a measurement
+RUN rise while brg_live sweeps or clears       measurement opens when the unit is idle, singles before in LT_DROP
+RUN rise before the stream has drained         the open measurement continues with its own LT_LOG2
+beat at exactly the end of the open frame      ends the frame, a local single is counted in the next
+increment and sweep on one word                both act, by forwarding between the two operations
+staging FIFO full past a sweep's deadline      live word dropped, LM_DROP_LIVE and the next drop tag
+time load or table access in the clearing      refused as while busy (STATUS.IDLE clear)
+pass
 SORT_LATENCY or STALE_LIMIT written, RUN set   stale marks use the new values from the second clock after
                                                the access phase, and from the third for an import whose
                                                frontier is invalid
@@ -1458,8 +1729,10 @@ SORT_LATENCY or STALE_LIMIT written, RUN set   stale marks use the new values fr
 
 Reset clears all control state: registers to their reset values, counters,
 the time base, every valid flag, queues, FIFOs, the sorter, the merge and the
-comparators, pending tags and snapshots, the code-density bins and the
-baselines (to 2048.0). It clears no other table and no data register. The port
+comparators, pending tags and snapshots, the code-density bins, the
+baselines (to 2048.0) and the live-time state other than its RAM, which
+brg_live then clears in a pass of 2,048 clocks (section 8.12.5). It clears no
+other table and no data register. The port
 behaviour during reset is given in section 3.9. The block has one reset domain,
 so a reset always applies to the whole block.
 
@@ -1474,8 +1747,10 @@ Unit            Gates and the clocks in which they open
 ==============  ==============================================================
 brg_adc_ingest  one per pipeline stage group (sample, difference, pair, sum,
                 block state), each in the one clock of each strobe in which it
-                loads, and gates for the decided index, the pending records and
-                the picker, which open only for trigger decisions
+                loads, gates for the decided index, the pending records and
+                the picker, which open only for trigger decisions, and one for
+                the count ``R`` of strobes seen with RUN set (8.1.1), which
+                opens only in a clock that changes it
 brg_pulse_eng   core (trigger start to result, table access), trigger queue
                 (arrival, head check, pop), write tracking (each store write),
                 retire order (record push and pop), and one per store macro
@@ -1492,6 +1767,10 @@ brg_sort        core (singles, held entries, beats, due deadlines); the
 brg_csr         register file and table window, and one per counter group,
                 which opens only in a clock with an increment or a clear of one
                 of its counters
+brg_live        core (local singles, non-zero dead amounts, frame boundaries
+                of ``now`` and frame ends in the merged stream, the sweep and the
+                clearing pass), and the count RAM's macro, clocked only in a
+                clock that reads or writes it
 others          one core gate each
 ==============  ==============================================================
 
@@ -1556,6 +1835,16 @@ No.   Change                                                      Reason
 16    a partial released from a full buffer in the clock after    the pair check is registered to keep the sorter at 360 MHz,
       its two oldest entries changed, or arriving older than      and a forced release cannot wait for it
       every held entry, leaves unpaired
+17    a live-time measurement opens only when brg_live is idle,   a frame opened while the sweep of the same parity runs would
+      and a RUN rise before the stream has drained continues      add its counts to the frame being swept
+      the open measurement
+18    a sweep stops waiting for list mode 8192 periods before     the rest of the sweep must still fit before the next frame
+      the next frame of its parity                                of that parity can receive a count
+19    the reject-both look-back counts only strobes seen with     strobes outside RUN lie outside the measured span, and the
+      RUN set, and is exact for PILEUP_LEN up to 128              gap counter saturates at 255
+20    header and trailer of a frame share tag subtype 3           the plan has four live-time words and three subtypes
+21    the span of a frame is taken at the frame's boundary of     the frame ends in the merged stream later than ``now`` leaves
+      ``now`` and at RUN edges                                     it, and a long run covers many frames
 ====  ==========================================================  ================================================================
 
 15 Protocol Models

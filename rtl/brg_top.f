@@ -5,10 +5,12 @@ rtl/xchg/brg_xchg_pkg.sv
 rtl/if/brg_anger_if.sv
 rtl/if/brg_beat_if.sv
 rtl/if/brg_coinc_if.sv
+rtl/if/brg_dead_if.sv
 rtl/if/brg_energy_if.sv
 rtl/if/brg_event_if.sv
 rtl/if/brg_hit_if.sv
 rtl/if/brg_ingest_if.sv
+rtl/if/brg_live_if.sv
 rtl/if/brg_merge_if.sv
 rtl/if/brg_single_if.sv
 rtl/if/brg_tbl_if.sv
@@ -47,6 +49,7 @@ rtl/coinc/brg_coinc.sv
 rtl/coinc/brg_coinc_delay.sv
 rtl/coinc/brg_coinc_window.sv
 rtl/lm/brg_lm.sv
+rtl/live/brg_live.sv
 rtl/csr/brg_csr.sv
 rtl/csr/brg_csr_apb.sv
 rtl/csr/brg_csr_counters.sv

@@ -20,7 +20,7 @@ package brg_pkg;
   localparam int LAYER_W        = 1;
   localparam int LAYER_XTAL_W   = LAYER_W + LOCAL_XTAL_W;
   localparam int NUM_SECTORS    = 16;
-  localparam int NUM_UNITS      = 11;
+  localparam int NUM_UNITS      = 12;
 
   // ---------------------------------------------------------------------------
   // ADC lanes, baselines and the sample store
@@ -144,6 +144,9 @@ package brg_pkg;
   localparam logic [3:0] TAG_TIME    = 4'd0;
   localparam logic [3:0] TAG_GATE    = 4'd1;
   localparam logic [3:0] TAG_DROP    = 4'd2;
+  localparam logic [3:0] TAG_FRAME   = 4'd3;
+  localparam logic [3:0] TAG_DEAD    = 4'd4;
+  localparam logic [3:0] TAG_PAIR    = 4'd5;
 
   // time tag payload bit: words that follow use the layer format
   localparam int TAG_FORMAT_BIT      = 56;
@@ -152,6 +155,39 @@ package brg_pkg;
   localparam int LM_LAYER_A_BIT      = 15;
   localparam int LM_LAYER_B_BIT      = 7;
   localparam int LM_DOI_ENERGY_W     = LM_ENERGY_W - 1;
+
+  // ---------------------------------------------------------------------------
+  // Live time
+  // ---------------------------------------------------------------------------
+  localparam int LT_LOG2_W          = 5;
+  localparam int LT_LOG2_MIN        = 18;
+  localparam int LT_LOG2_MAX        = 30;
+  localparam int LT_COUNT_W         = 19;
+  localparam int LT_DEAD_W          = 29;
+  localparam int LT_SPAN_W          = 31;
+  localparam int LT_WORDS           = NUM_BLOCKS * 256;
+  localparam int LT_WORD_W          = 39;
+  localparam int LT_GROUP_WORDS     = 32;
+  localparam int LT_GROUPS          = LT_WORDS / LT_GROUP_WORDS;
+  localparam int LT_PAIR_W          = LOCAL_XTAL_W - 1;
+  localparam int LT_PAIR_COUNT_W    = LT_PAIR_W + 1;
+  localparam int LT_FIFO_DEPTH      = 4;
+  localparam int LT_DEADLINE_MARGIN = 8192;
+  localparam int DEAD_AMOUNT_W      = PILEUP_LEN_W;
+
+  // fields of the live-time tags, all with the frame number mod 4 on top
+  localparam int LT_FRAME_LSB       = 56;
+  localparam int LT_FRAME_W         = 2;
+  localparam int LT_TRAILER_BIT     = 55;
+  localparam int LT_OPEN_BIT        = 54;
+  localparam int LT_STOP_BIT        = 53;
+  localparam int LT_LOG2_LSB        = 48;
+  localparam int LT_SATURATED_BIT   = 54;
+  localparam int LT_LOST_LSB        = 43;
+  localparam int LT_WRITTEN_LSB     = 32;
+  localparam int LT_BLOCK_LSB       = 32;
+  localparam int LT_PAIR_LSB        = 38;
+  localparam int LT_ODD_LSB         = 19;
 
   // ---------------------------------------------------------------------------
   // Records between units
@@ -262,6 +298,7 @@ package brg_pkg;
   localparam int U_COINC  = 8;
   localparam int U_LM     = 9;
   localparam int U_CSR    = 10;
+  localparam int U_LIVE   = 11;
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -326,8 +363,12 @@ package brg_pkg;
   localparam int CNT_DELAY_FLUSH        = 50;
   localparam int CNT_ICS_RECOVERED      = 51;
   localparam int CNT_ICS_UNPAIRED       = 52;
+  localparam int CNT_LT_FRAMES          = 53;
+  localparam int CNT_LT_SATURATED       = 54;
+  localparam int CNT_LT_DROP            = 55;
+  localparam int CNT_LM_DROP_LIVE       = 56;
   // counters above the last one used are not built and read zero
-  localparam int NUM_CNT_USED           = CNT_ICS_UNPAIRED + 1;
+  localparam int NUM_CNT_USED           = CNT_LM_DROP_LIVE + 1;
 
   // comparator counter block, prompt at CNT_P_PAIRS, delayed at CNT_D_PAIRS
   localparam int COINC_CNT_PAIRS        = 0;
@@ -402,6 +443,7 @@ package brg_pkg;
     logic                                 gate_fall;
     logic                                 lm_doi;
     logic                                 ics_enable;
+    logic                                 lt_enable;
     logic [SECTOR_W-1:0]                  sector_id;
     // ingest
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;
@@ -442,6 +484,8 @@ package brg_pkg;
     logic [3:0]                           lm_eshift;
     logic [31:0]                          tag_interval;
     logic [31:0]                          snap_interval;
+    // live time, frame length as written (used clamped)
+    logic [LT_LOG2_W-1:0]                 lt_log2;
   } cfg_t;
 
   // one-clock command pulses from brg_csr

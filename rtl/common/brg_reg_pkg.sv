@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0103;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0104;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -60,6 +60,7 @@ package brg_reg_pkg;
   localparam reg_addr_t REG_TBL_SEL       = 16'h0100;
   localparam reg_addr_t REG_TBL_ADDR      = 16'h0104;
   localparam reg_addr_t REG_TBL_DATA      = 16'h0108;
+  localparam reg_addr_t REG_LT_LOG2       = 16'h010C;
   localparam reg_addr_t REG_SPEC_SEL      = 16'h0180;
   localparam reg_addr_t REG_COUNTER       = 16'h0200;
 
@@ -78,6 +79,7 @@ package brg_reg_pkg;
   localparam int CTRL_GATE_FALL         = 8;
   localparam int CTRL_LM_DOI            = 9;
   localparam int CTRL_ICS_EN            = 10;
+  localparam int CTRL_LT_EN             = 11;
 
   // STATUS
   localparam int STATUS_IDLE            = 0;
@@ -153,5 +155,6 @@ package brg_reg_pkg;
   localparam logic [31:0] RST_LM_ESHIFT     = 32'd8;
   localparam logic [31:0] RST_TRIG_THRESH   = 32'd200;
   localparam logic [31:0] RST_REARM_THRESH  = 32'd100;
+  localparam logic [31:0] RST_LT_LOG2       = 32'd24;
 
 endpackage

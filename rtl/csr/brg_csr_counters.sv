@@ -24,7 +24,7 @@ module brg_csr_counters
   // counts in about half the clocks at rated load, clocks no other counter.
   // Reads and snapshots take the counters as they stand and need no edge.
   localparam int NUM_USED = NUM_CNT_USED;
-  localparam int NUM_GROUPS = 10;
+  localparam int NUM_GROUPS = 11;
   localparam int GROUP_FIRST[NUM_GROUPS+1] = '{
       CNT_TRIGGERS,
       CNT_STALE,
@@ -36,6 +36,7 @@ module brg_csr_counters
       CNT_P_PAIRS,
       CNT_LM_WORDS,
       CNT_ICS_RECOVERED,
+      CNT_LT_FRAMES,
       NUM_USED
   };
 

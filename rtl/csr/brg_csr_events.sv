@@ -119,7 +119,8 @@ module brg_csr_events
   end
 
   assign lm_drop = (cnt_inc[CNT_LM_DROP_PROMPT] != '0) || (cnt_inc[CNT_LM_DROP_DELAYED] != '0)
-                || (cnt_inc[CNT_LM_DROP_TAG] != '0) || (cnt_inc[CNT_LM_DROP_SNAPSHOT] != '0);
+                || (cnt_inc[CNT_LM_DROP_TAG] != '0) || (cnt_inc[CNT_LM_DROP_SNAPSHOT] != '0)
+                || (cnt_inc[CNT_LM_DROP_LIVE] != '0);
 
   always_comb begin
     irq_set                   = '0;

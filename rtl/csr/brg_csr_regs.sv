@@ -48,7 +48,7 @@ module brg_csr_regs
     output coarse_t                 time_preset
 );
 
-  localparam int CTRL_W = CTRL_ICS_EN + 1;
+  localparam int CTRL_W = CTRL_LT_EN + 1;
   localparam int PRESET_H_W = COARSE_W - APB_DATA_W;
   localparam int SPEC_XTAL_W = LOCAL_XTAL_W;
   localparam int KERNEL_MAP_W = NUM_BLOCKS * SLOT_W;
@@ -96,6 +96,7 @@ module brg_csr_regs
   logic        [             3:0]                  lm_eshift_q;
   logic        [            31:0]                  tag_interval_q;
   logic        [            31:0]                  snap_interval_q;
+  logic        [   LT_LOG2_W-1:0]                  lt_log2_q;
   logic        [  NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh_q;
   logic        [  NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] rearm_thresh_q;
   import_cfg_t [ NUM_IMPORTS-1:0]                  import_q;
@@ -220,6 +221,7 @@ module brg_csr_regs
         REG_FAN:           read_data = APB_DATA_W'(fan_q);
         REG_DELAY_OFFSET:  read_data = APB_DATA_W'(delay_offset_q);
         REG_LM_ESHIFT:     read_data = APB_DATA_W'(lm_eshift_q);
+        REG_LT_LOG2:       read_data = APB_DATA_W'(lt_log2_q);
         REG_TAG_INTERVAL:  read_data = tag_interval_q;
         REG_SNAP_INTERVAL: read_data = snap_interval_q;
         REG_ICS_E_LOW:     read_data = APB_DATA_W'(ics_e_low_q);
@@ -294,6 +296,7 @@ module brg_csr_regs
       fan_q           <= RST_FAN[NUM_SECTORS-1:0];
       delay_offset_q  <= RST_DELAY_OFFSET[DELAY_W-1:0];
       lm_eshift_q     <= RST_LM_ESHIFT[3:0];
+      lt_log2_q       <= RST_LT_LOG2[LT_LOG2_W-1:0];
       tag_interval_q  <= '0;
       snap_interval_q <= '0;
       ics_e_low_q     <= '0;
@@ -355,6 +358,7 @@ module brg_csr_regs
         REG_FAN:           fan_q <= merged[NUM_SECTORS-1:0];
         REG_DELAY_OFFSET:  delay_offset_q <= merged[DELAY_W-1:0];
         REG_LM_ESHIFT:     lm_eshift_q <= merged[3:0];
+        REG_LT_LOG2:       lt_log2_q <= merged[LT_LOG2_W-1:0];
         REG_TAG_INTERVAL:  tag_interval_q <= merged;
         REG_SNAP_INTERVAL: snap_interval_q <= merged;
         REG_ICS_E_LOW:     ics_e_low_q <= merged[ENERGY_W-1:0];
@@ -395,6 +399,7 @@ module brg_csr_regs
     cfg.gate_fall         = ctrl_q[CTRL_GATE_FALL];
     cfg.lm_doi            = ctrl_q[CTRL_LM_DOI];
     cfg.ics_enable        = ctrl_q[CTRL_ICS_EN];
+    cfg.lt_enable         = ctrl_q[CTRL_LT_EN];
     cfg.sector_id         = sector_id_q;
     cfg.trig_thresh       = trig_thresh_q;
     cfg.rearm_thresh      = rearm_thresh_q;
@@ -426,6 +431,7 @@ module brg_csr_regs
     cfg.lm_eshift         = lm_eshift_q;
     cfg.tag_interval      = tag_interval_q;
     cfg.snap_interval     = snap_interval_q;
+    cfg.lt_log2           = lt_log2_q;
   end
 
   assign irq_mask    = irq_mask_q;

@@ -14,6 +14,7 @@ module brg_adc_ingest
     input  logic                                   adc_strobe,
     input  logic             [NUM_LANES*ADC_W-1:0] adc_data,
            brg_ingest_if.src                       ingest,
+           brg_dead_if.src                         dead,
            brg_tbl_if.unit                         tbl,
     output cnt_inc_t                               inc_triggers,
     output cnt_inc_t                               inc_tail_triggers,
@@ -356,6 +357,11 @@ module brg_adc_ingest
   assign tbl.rdata = TBL_DATA_W'(tbl_rdata_q);
 
   assign idle = !(|pending_valid) && !trig_valid_q;
+
+  // dead strobes, placeholder
+  assign dead.valid  = 1'b0;
+  assign dead.coarse = coarse_q;
+  assign dead.amount = '0;
 
   // ---------------------------------------------------------------------------
   // Unused inputs

@@ -17,6 +17,7 @@ module brg_lm
     input  coarse_t                         now,
     input  logic                            gate_in,
            brg_coinc_if.dst                 pairs,
+           brg_live_if.dst                  live,
     output logic                            m_lm_tvalid,
     input  logic                            m_lm_tready,
     output logic            [     LM_W-1:0] m_lm_tdata,
@@ -28,6 +29,7 @@ module brg_lm
     output cnt_inc_t                        inc_drop_delayed,
     output cnt_inc_t                        inc_drop_tag,
     output cnt_inc_t                        inc_drop_snapshot,
+    output cnt_inc_t                        inc_drop_live,
     output cnt_inc_t                        inc_time_tags,
     output cnt_inc_t                        inc_gate_tags,
     output cnt_inc_t                        inc_snapshots,
@@ -664,5 +666,9 @@ module brg_lm
                   || (pairs.wm_valid && !wm_valid);
 
   assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid;
+
+  // live-time words, placeholder
+  assign live.ready    = 1'b0;
+  assign inc_drop_live = '0;
 
 endmodule

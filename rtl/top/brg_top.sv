@@ -78,6 +78,8 @@ module brg_top
   brg_beat_if    sorted_link ();
   brg_merge_if   merged_link ();
   brg_coinc_if   coinc_link ();
+  brg_dead_if    dead_link ();
+  brg_live_if    live_link ();
 
   brg_tbl_if     tbl_ingest ();
   brg_tbl_if     tbl_pulse ();
@@ -129,6 +131,11 @@ module brg_top
   cnt_inc_t inc_time_tags;
   cnt_inc_t inc_gate_tags;
   cnt_inc_t inc_snapshots;
+  cnt_inc_t inc_lm_drop_live;
+  cnt_inc_t inc_lt_frames;
+  cnt_inc_t inc_lt_saturated;
+  cnt_inc_t inc_lt_drop;
+  logic     stream_idle;
 
   assign unit_idle[U_CSR] = 1'b1;
 
@@ -175,6 +182,10 @@ module brg_top
     cnt_inc[CNT_DELAY_FLUSH]       = inc_delay_flush;
     cnt_inc[CNT_ICS_RECOVERED]     = inc_ics_recovered;
     cnt_inc[CNT_ICS_UNPAIRED]      = inc_ics_unpaired;
+    cnt_inc[CNT_LT_FRAMES]         = inc_lt_frames;
+    cnt_inc[CNT_LT_SATURATED]      = inc_lt_saturated;
+    cnt_inc[CNT_LT_DROP]           = inc_lt_drop;
+    cnt_inc[CNT_LM_DROP_LIVE]      = inc_lm_drop_live;
   end
 
   // ---------------------------------------------------------------------------
@@ -190,6 +201,7 @@ module brg_top
     .adc_strobe        (adc_strobe),
     .adc_data          (adc_data),
     .ingest            (ingest_link.src),
+    .dead              (dead_link.src),
     .tbl               (tbl_ingest.unit),
     .inc_triggers      (inc_triggers),
     .inc_tail_triggers (inc_tail_triggers),
@@ -351,6 +363,7 @@ module brg_top
     .now                  (now),
     .gate_in              (gate_in),
     .pairs                (coinc_link.dst),
+    .live                 (live_link.dst),
     .m_lm_tvalid          (m_lm_tvalid),
     .m_lm_tready          (m_lm_tready),
     .m_lm_tdata           (m_lm_tdata),
@@ -362,10 +375,33 @@ module brg_top
     .inc_drop_delayed     (inc_lm_drop_delayed),
     .inc_drop_tag         (inc_lm_drop_tag),
     .inc_drop_snapshot    (inc_lm_drop_snapshot),
+    .inc_drop_live        (inc_lm_drop_live),
     .inc_time_tags        (inc_time_tags),
     .inc_gate_tags        (inc_gate_tags),
     .inc_snapshots        (inc_snapshots),
     .idle                 (unit_idle[U_LM])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Live time, beside the comparators on the merged stream
+  // ---------------------------------------------------------------------------
+  assign stream_idle = &unit_idle[U_XCHG:U_INGEST];
+
+  brg_live u_live (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cg_open          (cg_open[U_LIVE]),
+    .test_cg_en       (test_cg_en),
+    .cfg              (cfg),
+    .now              (now),
+    .merged           (merged_link.dst),
+    .dead             (dead_link.dst),
+    .stream_idle      (stream_idle),
+    .live             (live_link.src),
+    .inc_lt_frames    (inc_lt_frames),
+    .inc_lt_saturated (inc_lt_saturated),
+    .inc_lt_drop      (inc_lt_drop),
+    .idle             (unit_idle[U_LIVE])
   );
 
   // ---------------------------------------------------------------------------
