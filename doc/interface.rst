@@ -340,7 +340,7 @@ Bits       Field        Meaning
 =========  ===========  ==================================================
 [57:56]    frame        ``k mod 4``
 [55]       trailer      0
-[54]       open         the measurement opened inside this frame
+[54]       open         the frame was opened by a RUN rise, not by the previous frame's end
 [53]       stop         the frame ended when the stream drained after RUN fell
 [52:48]    log2         LT_LOG2 of the measurement, 18 to 30
 [43:0]     start        frame start time ``k * 2^LT_LOG2`` (coarse)
@@ -1414,7 +1414,9 @@ counting the singles of the next frame. Clean groups are neither read nor
 written, so a frame without singles does not access the RAM. Increments take
 the RAM before the sweep. Sweeps run one at a time in the order in which
 their frames ended, and a frame that ends while another frame's sweep runs
-waits for it.
+waits for it. A sweep starts no earlier than the clock in which ``now``
+reaches ``(k + 1) * F + 16``, so that the frame's last dead amounts and its
+span are in, since a local timestamp can be up to 8 periods ahead of ``now``.
 
 The words of a frame are its header, eight dead words in block order, its
 pair words in pair index order and its trailer (section 5.2). A frame without
