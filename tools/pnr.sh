@@ -11,7 +11,7 @@ platform=${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7
 lib=$platform/lib/NLDM
 jobs=${PNR_JOBS:-3}
 all_units=(brg_adc_ingest brg_pulse_eng brg_anger brg_energy brg_tdc brg_match
-           brg_sort brg_xchg brg_coinc brg_lm brg_csr)
+           brg_sort brg_xchg brg_coinc brg_lm brg_csr brg_live)
 power_only=0
 if [[ ${1:-} == --power-only ]]; then
   power_only=1

@@ -6,7 +6,7 @@
 set out_dir [lindex $argv 0]
 set libs    [lrange $argv 1 end]
 set units {brg_adc_ingest brg_pulse_eng brg_anger brg_energy brg_tdc brg_match
-           brg_sort brg_xchg brg_coinc brg_lm brg_csr}
+           brg_sort brg_xchg brg_coinc brg_lm brg_csr brg_live}
 
 file mkdir $out_dir
 set_thread_count 8
