@@ -34,6 +34,7 @@ UNIT_UTILIZATION_brg_energy    = 25
 UNIT_UTILIZATION_brg_pulse_eng = 40
 UNIT_UTILIZATION_brg_match     = 20
 UNIT_UTILIZATION_brg_tdc       = 15
+UNIT_UTILIZATION_brg_live      = 20
 export CORE_UTILIZATION    = $(or $(UNIT_UTILIZATION_$(UNIT)),50)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
