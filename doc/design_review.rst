@@ -443,3 +443,88 @@ S6 are taken in section 1. They are listed below.
      - top_doi_format_switch (LM_DOI written while running, words and time
        tags around a stop and restart in both formats),
        top_doi_single_layer, top_doi_rated_load
+
+5 Review of Live Time
+=====================
+
+The amendment for per-crystal live time (aligned frames, dead strobes per
+block, per-crystal singles in a new brg_live unit) was worked through against
+the requirements and the whole plan before its design started. The review
+numbered its findings T1 to T7, and they are renamed F1 to F7 here because T1
+to T7 are taken in section 2. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - RUN falls in even frame k and rises again in even frame k + 2. No
+       merged beat ever ends frame k, so its counts stay in the even half
+       and the ingest adds frame k + 2's dead strobes to them. A time-base
+       load in the pause loses frame k. A write of LT_LOG2 while running, or
+       a merged stream lagging by more than a frame, mixes frames the same
+       way.
+     - high
+     - A frame also ends when RUN has fallen and the stream has drained, and
+       UNIT_IDLE[11] stays clear until its sweep ends. LT_EN and LT_LOG2 are
+       taken when a measurement opens. LT_LOG2 starts at 18, so the shortest
+       frame exceeds SORT_LATENCY plus STALE_LIMIT.
+     - top_lt_restart_same_parity, top_lt_latency_limits, top_lt_log2_write
+   * - F2
+     - Power-up, or a reset in mid-sweep: the count RAM holds random or old
+       counts, which the next frames of each parity report as singles.
+     - high
+     - After reset brg_live writes every word to zero with UNIT_IDLE[11]
+       clear and the measurement held off, and reset clears the dead counts.
+     - top_lt_reset_mid_sweep, the clearing-pass tests of dv/live and
+       dv/live_random
+   * - F3
+     - A sweep pushes about 1,033 words in about 4,100 clocks in every
+       instance at once. With a slow list-mode consumer the output FIFO stays
+       full for about 10 us and most prompt words are dropped. Pair words
+       without an index put every count after a dropped word on the wrong
+       crystal.
+     - high
+     - Live words enter the output FIFO only below half full and after every
+       other kind. Each pair word carries its pair index and zero pairs are
+       skipped. A sweep still held at its deadline drops the rest and counts
+       it in LM_DROP_LIVE and in the trailer.
+     - top_lt_slow_consumer, top_lt_deadline, the list-mode checker's
+       admission assertions
+   * - F4
+     - Every frame sweeps all 2,048 words and writes 1,033 words even at
+       idle, which clocks the macro and loads brg_live and brg_lm at idle.
+     - medium
+     - A dirty bit per group of 32 words and parity. Clean groups are
+       neither read nor written, so an idle frame writes its header, dead
+       words and trailer only.
+     - top_lt_idle, and the idle power figure of make pnr
+   * - F5
+     - RUN rises three quarters into a frame, and the formula
+       ``2^(LT_LOG2 - 2) - dead`` gives a rate four times too low for every
+       run's first and last frame.
+     - medium
+     - The trailer gives the measured span, the clocks of the frame in which
+       RUN was set, and live strobes are the span over four less the dead
+       strobes.
+     - top_lt_run_edges
+   * - F6
+     - At LT_LOG2 = 30 a block dead for the whole frame has 2^28 dead
+       strobes, and a 28-bit count wraps to zero.
+     - low
+     - Dead counts are 29 bits.
+     - top_lt_retrigger, and the dead-count limit test of dv/live
+   * - F7
+     - A recovered scatter single needed both blocks to be live but is
+       corrected by one block's live time, about a 3% bias for edge crystals
+       at rated load with reject-both.
+     - low
+     - Stated as a limit in section 8.12.2 of the specification.
+       ICS_RECOVERED gives the number of recovered singles.
+     - none, listed in the README known issues; top_lt_ics checks that a
+       recovered single is counted once at its own crystal
