@@ -1350,6 +1350,10 @@ at most one frame.
 The measurement closes in the first clock in which RUN is clear, units 0 to 7
 are idle and brg_live holds no merged beat. This is the drained stream: no
 merged beat can follow until RUN rises again. An open frame ends in that clock.
+When RUN was set in some clock with ``now`` at or past that frame's end, the
+next frame opens in the same clock and ends in the following one with the stop
+flag, so that the span and dead strobes after the boundary get a record of
+their own. That frame holds no singles.
 A RUN rise while the measurement is still open continues it with its own
 LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens.
 
