@@ -1334,8 +1334,9 @@ shares the time base, so the frames of all sectors line up.
 
 A measurement opens in the first clock in which brg_live sees RUN set, when
 CTRL.LT_EN is set in that clock and the unit is idle. LT_EN and LT_LOG2 are
-taken in that clock and hold for the whole measurement, so a write of either
-while RUN is set acts at a later RUN rise. When the unit is not idle at the
+taken in the clock of the RUN rise, also when the opening waits, and hold for
+the whole measurement, so a write of either while RUN is set acts at a later
+RUN rise. When the unit is not idle at the
 RUN rise (a sweep or the clearing pass runs), the measurement opens in the
 first clock in which it is idle while RUN is still set. The frame that holds
 ``now`` of the opening clock is the first open frame.
