@@ -774,6 +774,9 @@ strobe is also dead when a trigger follows it within PILEUP_LEN - 1 strobes,
 because that trigger would reject both. That look-back is settled at the
 following trigger, which adds the strobes before it that were not yet dead.
 Dead strobes are counted rather than live ones, so nothing loads at idle.
+The decision of a strobe is made in the fourth clock after its accept clock,
+with RUN as seen in that clock, and the amount reaches brg_live within 8
+clocks of the accept clock.
 
 With ``g`` the block's gap of rule 5 (incremented, before a trigger zeroes
 it), ``P`` = PILEUP_LEN, and ``R`` the number of consecutive accepted strobes
@@ -787,7 +790,9 @@ the amount is ``keep + look``:
 * and when ``g >= P``, ``look = min(P - 1, g - P, R - 1)``.
 
 The amount is 0 to PILEUP_LEN, and it is non-zero only within PILEUP_LEN
-strobes of a trigger. A strobe whose decision sees RUN clear reports nothing
+strobes of a trigger. A strobe accepted in the three clocks before the
+measurement opens can be seen with RUN set, so it counts in ``R`` and can fall
+in a look-back, although it lies before the measured span. A strobe whose decision sees RUN clear reports nothing
 and sets ``R`` to 0. The look-back is exact for PILEUP_LEN up to 128. Above
 that, a gap that has saturated at 255 can hide up to ``P - 128`` dead strobes
 of a look-back.
@@ -1301,7 +1306,10 @@ Live-time words (section 8.12) wait in a 4-word staging FIFO, which brg_live
 fills through a handshake. A live word enters the output FIFO only in a clock
 in which the output FIFO holds fewer than 32 words and no other word is
 written, so drop tags, prompt words, tags, delayed words and snapshot words
-all go first and a sweep never crowds out coincidences. Live words are not
+all go first and live words never fill more than half of the output FIFO. A
+consumer that keeps up with the other words therefore loses none of them to a
+sweep. While the consumer stalls, the other words find as few as 32 free
+entries and can be dropped earlier than without a sweep. Live words are not
 ordered against any other kind. A live word that brg_live drops at a sweep's
 deadline is counted in LM_DROP_LIVE and in the next drop tag, and sets
 IRQ_STATUS.LM_DROP. Once in the staging FIFO, a live word is never dropped.
@@ -1338,8 +1346,10 @@ taken in the clock of the RUN rise, also when the opening waits, and hold for
 the whole measurement, so a write of either while RUN is set acts at a later
 RUN rise. When the unit is not idle at the
 RUN rise (a sweep or the clearing pass runs), the measurement opens in the
-first clock in which it is idle while RUN is still set. The frame that holds
-``now`` of the opening clock is the first open frame.
+first clock in which it is idle while RUN is still set, and it is given up
+when RUN falls first, so that local singles arriving after the fall are not
+counted. The frame that holds ``now`` of the opening clock is the first open
+frame.
 
 The open frame ``k`` ends when a beat of the merged stream (single or
 watermark, of any origin) arrives with a time at or past ``(k + 1) * F << 12``.
@@ -1356,7 +1366,8 @@ next frame opens in the same clock and ends in the following one with the stop
 flag, so that the span and dead strobes after the boundary get a record of
 their own. That frame holds no singles.
 A RUN rise while the measurement is still open continues it with its own
-LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens.
+LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens, or
+the frame after the last one that ended, if that is later.
 
 The merged stream trails ``now`` by at most SORT_LATENCY plus STALE_LIMIT
 (131,070 periods at most), which is below the shortest frame, and no local
@@ -1464,9 +1475,9 @@ of the next measurement align to the new time base.
 
 A RUN fall inside a frame ends it when the stream has drained. Its span holds
 the clocks before the fall and its header has the stop flag. A RUN rise after
-the measurement has closed opens a new one, and when the new one opens in a
-frame that already has a record, that frame gets a second record with the
-rest of its span, and software adds the two.
+the measurement has closed opens a new one once the last frame has been
+swept. That sweep starts only after ``now`` has left the frame, so no frame
+gets two records.
 
 9 Tables
 ========
