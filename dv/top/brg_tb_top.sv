@@ -125,13 +125,13 @@ module brg_tb_top;
       // unit instances
       $dumpvars(1, u_dut.u_adc_ingest, u_dut.u_pulse_eng, u_dut.u_anger, u_dut.u_energy,
                 u_dut.u_tdc, u_dut.u_match, u_dut.u_sort, u_dut.u_xchg, u_dut.u_coinc, u_dut.u_lm,
-                u_dut.u_csr);
+                u_dut.u_csr, u_dut.u_live);
 
       // interfaces between the units
       $dumpvars(1, u_dut.ingest_link, u_dut.event_link, u_dut.anger_link, u_dut.energy_link,
                 u_dut.hit_link, u_dut.single_link, u_dut.sorted_link, u_dut.merged_link,
-                u_dut.coinc_link, u_dut.tbl_ingest, u_dut.tbl_pulse, u_dut.tbl_anger,
-                u_dut.tbl_energy, u_dut.tbl_tdc, u_dut.tbl_match);
+                u_dut.coinc_link, u_dut.dead_link, u_dut.live_link, u_dut.tbl_ingest,
+                u_dut.tbl_pulse, u_dut.tbl_anger, u_dut.tbl_energy, u_dut.tbl_tdc, u_dut.tbl_match);
       $display("activity dump of the unit ports to %s", vcd_file);
 
       @(posedge tb_if.run);
