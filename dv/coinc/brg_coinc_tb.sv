@@ -41,6 +41,7 @@ module brg_coinc_tb;
   cnt_inc_t                     inc_drop_delayed;
   cnt_inc_t                     inc_drop_tag;
   cnt_inc_t                     inc_drop_snapshot;
+  cnt_inc_t                     inc_drop_live;
   cnt_inc_t                     inc_time_tags;
   cnt_inc_t                     inc_gate_tags;
   cnt_inc_t                     inc_snapshots;
@@ -49,6 +50,34 @@ module brg_coinc_tb;
 
   brg_merge_if merged ();
   brg_coinc_if pairs ();
+  brg_live_if  live ();
+
+  // ---------------------------------------------------------------------------
+  // Live-time word source
+  // ---------------------------------------------------------------------------
+  // Random dead words stand in for brg_live. A word is held while it waits,
+  // unless it is expired, which list mode drops when its staging FIFO is full.
+  logic [LM_W-1:0] live_sent    [$];
+  logic [LM_W-1:0] live_got     [$];
+  longint          live_dropped = 0;
+  int              live_percent = 90;
+  bit              live_on      = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live.valid   <= 1'b0;
+      live.expired <= 1'b0;
+      live.word    <= '0;
+    end else begin
+      if (live.valid && live.ready) live_sent.push_back(live.word);
+      if (live.valid && live.expired && !live.ready) live_dropped++;
+      if (!live.valid || live.ready || live.expired) begin
+        live.valid   <= live_on && ($urandom_range(99) < live_percent);
+        live.expired <= ($urandom_range(99) < 30);
+        live.word    <= {LM_TAG, TAG_DEAD, 26'($urandom), 32'($urandom)};
+      end
+    end
+  end
 
   brg_coinc u_coinc (
       .clk           (clk),
@@ -75,6 +104,7 @@ module brg_coinc_tb;
       .now              (now),
       .gate_in          (gate_in),
       .pairs            (pairs.dst),
+      .live             (live.dst),
       .m_lm_tvalid      (m_lm_tvalid),
       .m_lm_tready      (m_lm_tready),
       .m_lm_tdata       (m_lm_tdata),
@@ -86,6 +116,7 @@ module brg_coinc_tb;
       .inc_drop_delayed (inc_drop_delayed),
       .inc_drop_tag     (inc_drop_tag),
       .inc_drop_snapshot(inc_drop_snapshot),
+      .inc_drop_live    (inc_drop_live),
       .inc_time_tags    (inc_time_tags),
       .inc_gate_tags    (inc_gate_tags),
       .inc_snapshots    (inc_snapshots),
@@ -124,6 +155,7 @@ module brg_coinc_tb;
       counter[CNT_LM_DROP_DELAYED] += longint'(inc_drop_delayed);
       counter[CNT_LM_DROP_TAG] += longint'(inc_drop_tag);
       counter[CNT_LM_DROP_SNAPSHOT] += longint'(inc_drop_snapshot);
+      counter[CNT_LM_DROP_LIVE] += longint'(inc_drop_live);
       counter[CNT_TIME_TAGS] += longint'(inc_time_tags);
       counter[CNT_GATE_TAGS] += longint'(inc_gate_tags);
       counter[CNT_SNAPSHOTS] += longint'(inc_snapshots);
@@ -150,7 +182,13 @@ module brg_coinc_tb;
   bit need_drop_at_tag;
 
   always @(posedge clk) begin
-    if (rst_n && m_lm_tvalid && m_lm_tready) scoreboard.words.push_back(m_lm_tdata);
+    if (rst_n && m_lm_tvalid && m_lm_tready) begin
+      if (m_lm_tdata[63:62] == LM_TAG && m_lm_tdata[61:58] == TAG_DEAD) begin
+        live_got.push_back(m_lm_tdata);
+      end else begin
+        scoreboard.words.push_back(m_lm_tdata);
+      end
+    end
     m_lm_tready <= !stall && ($urandom_range(99) < ready_percent);
   end
 
@@ -390,6 +428,7 @@ module brg_coinc_tb;
     send_mark(coarse_to_time(now + COARSE_W'(8)));
 
     stall         = 0;
+    live_percent  = 0;
     ready_percent = 100;
     quiet         = 0;
     while (quiet < DRAIN_CLOCKS) begin
@@ -445,7 +484,11 @@ module brg_coinc_tb;
     end
 
     drops = delta[CNT_LM_DROP_PROMPT] + delta[CNT_LM_DROP_DELAYED] + delta[CNT_LM_DROP_TAG]
-          + delta[CNT_LM_DROP_SNAPSHOT];
+          + delta[CNT_LM_DROP_SNAPSHOT] + delta[CNT_LM_DROP_LIVE];
+    $display("live words: %0d sent, %0d received, %0d dropped, %0d counted", live_sent.size(),
+             live_got.size(), live_dropped, delta[CNT_LM_DROP_LIVE]);
+    if (live_got != live_sent) scoreboard.fail("live words differ");
+    if (live_dropped != delta[CNT_LM_DROP_LIVE]) scoreboard.fail("live drops differ");
     if (scoreboard.prompt_missing != delta[CNT_LM_DROP_PROMPT]) begin
       scoreboard.fail($sformatf(
                       "%0d prompt words missing, %0d counted",
@@ -491,10 +534,10 @@ module brg_coinc_tb;
       scoreboard.fail($sformatf("drop tags carry %0d, %0d dropped", scoreboard.drop_tag_sum, drops
                       ));
     end
-    if (longint'(scoreboard.words.size()) != delta[CNT_LM_WORDS]) begin
+    if (longint'(scoreboard.words.size() + live_got.size()) != delta[CNT_LM_WORDS]) begin
       scoreboard.fail(
-          $sformatf("%0d words received, %0d counted", scoreboard.words.size(), delta[CNT_LM_WORDS]
-          ));
+          $sformatf("%0d words received, %0d counted", scoreboard.words.size() + live_got.size(),
+                    delta[CNT_LM_WORDS]));
     end
 
     $display("singles %0d, prompt pairs %0d, delayed pairs %0d, words %0d, drops %0d",
@@ -534,6 +577,7 @@ module brg_coinc_tb;
     load_request  <= 1'b0;
     repeat (4) @(posedge clk);
     foreach (counter[i]) counter_start[i] = counter[i];
+    live_on = 1;
   endtask
 
   // Reset with groups open and words held, beats offered during reset, and
@@ -558,6 +602,9 @@ module brg_coinc_tb;
     random_stream(250, t + 40 * 4096, 6, next);
     beat_seen = 0;
     scoreboard.words.delete();
+    live_sent.delete();
+    live_got.delete();
+    live_dropped = 0;
     prompt_seen.delete();
     delayed_seen.delete();
     scoreboard.gate_times.delete();

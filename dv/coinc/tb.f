@@ -2,6 +2,7 @@ rtl/common/brg_pkg.sv
 rtl/common/brg_reg_pkg.sv
 rtl/if/brg_merge_if.sv
 rtl/if/brg_coinc_if.sv
+rtl/if/brg_live_if.sv
 rtl/common/brg_sync.sv
 rtl/common/brg_clock_gate.sv
 rtl/common/brg_fifo.sv
