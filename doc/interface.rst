@@ -1430,9 +1430,11 @@ counting the singles of the next frame. Clean groups are neither read nor
 written, so a frame without singles does not access the RAM. Increments take
 the RAM before the sweep. Sweeps run one at a time in the order in which
 their frames ended, and a frame that ends while another frame's sweep runs
-waits for it. A sweep starts no earlier than the clock in which ``now``
-reaches ``(k + 1) * F + 16``, so that the frame's last dead amounts and its
-span are in, since a local timestamp can be up to 8 periods ahead of ``now``.
+waits for it. The sweep of a frame that a beat ended starts no earlier than
+the clock in which ``now`` reaches ``(k + 1) * F + 16``, so that the frame's
+last dead amounts and its span are in, since a local timestamp can be up to 8
+periods ahead of ``now``. A frame that the drain ended is swept at once,
+because its span and dead amounts were complete when RUN fell.
 
 The words of a frame are its header, eight dead words in block order, its
 pair words in pair index order and its trailer (section 5.2). A frame without
@@ -1476,8 +1478,8 @@ of the next measurement align to the new time base.
 A RUN fall inside a frame ends it when the stream has drained. Its span holds
 the clocks before the fall and its header has the stop flag. A RUN rise after
 the measurement has closed opens a new one once the last frame has been
-swept. That sweep starts only after ``now`` has left the frame, so no frame
-gets two records.
+swept. When the new one opens in the frame of the stop, that frame gets a
+second record with the rest of its span, and software adds the two.
 
 9 Tables
 ========
