@@ -1346,9 +1346,9 @@ taken in the clock of the RUN rise, also when the opening waits, and hold for
 the whole measurement, so a write of either while RUN is set acts at a later
 RUN rise. When the unit is not idle at the
 RUN rise (a sweep or the clearing pass runs), the measurement opens in the
-first clock in which it is idle while RUN is still set, and it is given up
-when RUN falls first, so that local singles arriving after the fall are not
-counted. The frame that holds ``now`` of the opening clock is the first open
+first clock in which it is idle while RUN is still set. It is given up in
+the clock in which RUN falls, if it has not opened by then, and local singles
+arriving from that clock on are not counted. The frame that holds ``now`` of the opening clock is the first open
 frame.
 
 The open frame ``k`` ends when a beat of the merged stream (single or
@@ -1360,11 +1360,12 @@ at most one frame.
 
 The measurement closes in the first clock in which RUN is clear, units 0 to 7
 are idle and brg_live holds no merged beat. This is the drained stream: no
-merged beat can follow until RUN rises again. An open frame ends in that clock.
-When RUN was set in some clock with ``now`` at or past that frame's end, the
-next frame opens in the same clock and ends in the following one with the stop
-flag, so that the span and dead strobes after the boundary get a record of
-their own. That frame holds no singles.
+merged beat can follow until RUN rises again. An open frame ends in that clock
+with the stop flag. When RUN was set in some clock with ``now`` at or past
+that frame's end, it ends without the stop flag, as a beat at its end would
+end it, and the next frame opens in the same clock and ends in the following
+one with the stop flag, so that the span and dead strobes after the boundary
+get a record of their own. That frame holds no singles.
 A RUN rise while the measurement is still open continues it with its own
 LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens, or
 the frame after the last one that ended, if that is later.
