@@ -1372,9 +1372,9 @@ the frame after the last one that ended, if that is later.
 
 The merged stream trails ``now`` by at most SORT_LATENCY plus STALE_LIMIT
 (131,070 periods at most), which is below the shortest frame, and no local
-timestamp is more than 8 periods ahead of ``now``. A frame therefore ends only
-after ``now`` has passed its end, and at most two frames hold counts at any
-time: the open frame and the frame being swept.
+timestamp is more than 8 periods ahead of ``now``. A frame therefore ends at
+the earliest 8 clocks before ``now`` reaches its end, and at most two frames
+hold counts at any time: the open frame and the frame being swept.
 
 8.12.2 Singles
 ^^^^^^^^^^^^^^
