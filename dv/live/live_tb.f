@@ -1,0 +1,2 @@
++incdir+dv/live
+dv/live/tb_live.sv

@@ -1,0 +1,453 @@
+// =============================================================================
+// tb_live_tests.svh : directed tests of the live-time unit
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Two frames with singles, dead amounts and a stop
+// ---------------------------------------------------------------------------
+task automatic test_frames();
+  localparam int LOG2 = 18;
+  coarse_t  f;
+  frame_t   first;
+  frame_t   second;
+  coarse_t  opened;
+  coarse_t  stopped;
+  int       amount [NUM_BLOCKS];
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 5 * f - 30_000);
+  first  = new_frame(4, LOG2, 1'b1);
+  second = new_frame(5, LOG2, 1'b0, 1'b1);
+
+  // singles before RUN are not counted at all
+  single(100);
+  single(101);
+
+  set_run(1'b1);
+  opened = now;
+  clocks(2);
+  if (idle) fail("unit idle with a measurement open");
+
+  // frame 4
+  single(7);
+  single(7, 20, 1'b1);
+  single(300);
+  add_count(first, 7, 2);
+  add_count(first, 300);
+  beat(1'b0, coarse_to_time(now - 20), 301, 3);
+  mark(now - 20);
+  single(2047);
+  add_count(first, 2047);
+  for (int b = 0; b < NUM_BLOCKS; b++) amount[b] = (b == 2) ? 5 : ((b == 6) ? 1 : 0);
+  report_dead(amount);
+  clocks(3);
+  report_dead(amount);
+  first.dead[2] = 10;
+  first.dead[6] = 2;
+  first.span    = longint'(5 * f - opened);
+
+  // frame 5 opens on a mark at its start, and one single at its first
+  // coarse time is counted in it
+  run_until(5 * f + 20);
+  for (int b = 0; b < NUM_BLOCKS; b++) amount[b] = b + 1;
+  report_dead(amount);
+  for (int b = 0; b < NUM_BLOCKS; b++) second.dead[b] = b + 1;
+  beat(1'b0, coarse_to_time(5 * f), 12, 0);
+  add_count(second, 12);
+  single(13);
+  single(12);
+  add_count(second, 13);
+  add_count(second, 12);
+  clocks(100);
+  set_run(1'b0);
+  stopped = now;
+  second.span = longint'(stopped - 5 * f);
+  clocks(10);
+  stream_idle = 1'b1;
+  skip_to(6 * f + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(first, "frame 4");
+  check_frame(second, "frame 5");
+  check_done("frames");
+  check_counter("LT_FRAMES", count_frames, 2);
+  check_counter("LT_DROP", count_drop, 0);
+  check_counter("LT_SATURATED", count_saturated, 0);
+endtask
+
+// ---------------------------------------------------------------------------
+// A block dead throughout a frame of 2^30 periods
+// ---------------------------------------------------------------------------
+// Every report stands for 1020 periods, with now stepping 255 periods a clock
+// and one report every fourth clock, so 2^28 dead strobes of block 0 fit in
+// the frame. The span is not checked, because now does not count clocks.
+task automatic test_dead_limit();
+  localparam int LOG2 = 30;
+  localparam longint DEAD_MAX = longint'(1) << 28;
+  coarse_t f;
+  frame_t  opening;
+  frame_t  full;
+  longint  total;
+  int      amount [NUM_BLOCKS];
+
+  watchdog = 6_000_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 3 * f - 40_000);
+  opening = new_frame(2, LOG2, 1'b1);
+  full    = new_frame(3, LOG2, 1'b0);
+  set_run(1'b1);
+  run_until(3 * f);
+  mark(3 * f);
+
+  total  = 0;
+  stride = 255;
+  while (total < DEAD_MAX) begin
+    for (int b = 0; b < NUM_BLOCKS; b++) amount[b] = 0;
+    amount[0] = (DEAD_MAX - total >= 255) ? 255 : int'(DEAD_MAX - total);
+    amount[5] = 1;
+    total += amount[0];
+    full.dead[5]++;
+    if (total == DEAD_MAX) stride = 1;
+    if (!coarse_lt(now, 4 * f)) fail("dead reports ran past the frame");
+    report_dead(amount);
+    clocks(3);
+  end
+  full.dead[0] = total;
+  skip_to(4 * f + 2);
+  mark(4 * f);
+  skip_to(4 * f + 20);
+  while (words.size() < 20) clocks(1);
+  clocks(50);
+
+  check_frame(opening, "frame 2");
+  check_frame(full, "frame 3");
+  check_counter("LT_FRAMES", count_frames, 2);
+endtask
+
+// ---------------------------------------------------------------------------
+// A count saturating at 2^19 - 1
+// ---------------------------------------------------------------------------
+task automatic test_saturate();
+  localparam int LOG2 = 21;
+  localparam int HOT  = 2 * 77 + 1;
+  coarse_t f;
+  frame_t  full;
+  frame_t  after;
+
+  watchdog = 1_400_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 2 * f + 100);
+  full  = new_frame(2, LOG2, 1'b1);
+  after = new_frame(3, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+
+  for (int i = 0; i < COUNT_MAX + 6; i++) begin
+    single(HOT, 20, 1'(i % 3 == 0));
+    add_count(full, HOT);
+  end
+  for (int i = 0; i < 3; i++) begin
+    single(HOT - 1);
+    add_count(full, HOT - 1);
+  end
+  skip_to(3 * f + 8);
+  mark(3 * f);
+  single(HOT);
+  single(HOT);
+  add_count(after, HOT, 2);
+  clocks(200);
+  check_counter("LT_SATURATED after the first sweep", count_saturated, 1);
+  stop_and_drain(4 * f + 16);
+
+  check_frame(full, "saturated frame");
+  check_frame(after, "frame after");
+  check_done("saturate");
+  check_counter("LT_SATURATED", count_saturated, 1);
+  check_counter("LT_FRAMES", count_frames, 2);
+endtask
+
+// ---------------------------------------------------------------------------
+// Bursts on one word, for forwarding between operations
+// ---------------------------------------------------------------------------
+task automatic burst(ref frame_t record, input int first, input int second, input int length,
+                     input int gap);
+  for (int i = 0; i < length; i++) begin
+    single((i % 2 == 0) ? first : second);
+    add_count(record, (i % 2 == 0) ? first : second);
+    clocks(gap);
+  end
+endtask
+
+task automatic test_forward();
+  localparam int LOG2 = 18;
+  localparam int WORD = 2 * 300;
+  coarse_t f;
+  frame_t  open;
+  frame_t  next;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  open = new_frame(4, LOG2, 1'b1);
+  next = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+
+  // one word, then two words of one pair, two groups and two words with
+  // equal low address bits, each with gaps of 0 to 4 idle clocks
+  for (int gap = 0; gap < 5; gap++) begin
+    burst(open, WORD, WORD, 24, gap);
+    burst(open, WORD, WORD + 1, 24, gap);
+    burst(open, WORD, WORD + 64, 24, gap);
+    burst(open, WORD, WORD + 32, 24, gap);
+    burst(open, 0, LT_WORDS - 1, 8, gap);
+  end
+  for (int i = 0; i < 40; i++) begin
+    int index = (i % 5 == 4) ? WORD + 2 : WORD;
+    single(index);
+    add_count(open, index);
+  end
+
+  // a burst across the frame end
+  skip_to(5 * f - 10);
+  burst(open, WORD, WORD, 4, 0);
+  while (coarse_lt(now, 5 * f + 2)) clocks(1);
+  mark(5 * f);
+  burst(next, WORD, WORD, 30, 0);
+  burst(next, WORD, WORD + 1, 30, 1);
+  stop_and_drain(6 * f + 16);
+
+  check_frame(open, "frame 4");
+  check_frame(next, "frame 5");
+  check_done("forward");
+endtask
+
+// ---------------------------------------------------------------------------
+// A sweep while singles of the next frame hit the same words
+// ---------------------------------------------------------------------------
+task automatic test_sweep_overlap();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  swept;
+  frame_t  next;
+  int      targets [$];
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  swept = new_frame(4, LOG2, 1'b1);
+  next  = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+
+  for (int i = 0; i < 32; i++) targets.push_back(i);
+  for (int i = 0; i < 8; i++) targets.push_back(5 * 32 + 3 * i);
+  targets.push_back(LT_WORDS - 2);
+  targets.push_back(LT_WORDS - 1);
+  foreach (targets[i]) begin
+    single(targets[i]);
+    add_count(swept, targets[i]);
+    if (i % 3 == 0) begin
+      single(targets[i]);
+      add_count(swept, targets[i]);
+    end
+  end
+
+  // list mode takes every third word, so the sweep is long
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  ready_random  = 1'b1;
+  ready_percent = 30;
+  for (int round = 0; round < 8; round++) begin
+    foreach (targets[i]) begin
+      int index = targets[(i * 7 + round) % targets.size()];
+      single(index);
+      add_count(next, index);
+    end
+  end
+  ready_random = 1'b0;
+  live.ready   = 1'b1;
+  if (count_frames != 1) fail("the sweep of frame 4 did not end during the singles of frame 5");
+  stop_and_drain(6 * f + 16);
+
+  check_frame(swept, "frame 4");
+  check_frame(next, "frame 5");
+  check_done("sweep_overlap");
+endtask
+
+// ---------------------------------------------------------------------------
+// The clearing pass over random RAM contents
+// ---------------------------------------------------------------------------
+task automatic test_clear_pass();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  even;
+  frame_t  odd;
+  int      busy;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100, 1'b0);
+  even = new_frame(4, LOG2, 1'b1);
+  odd  = new_frame(5, LOG2, 1'b0, 1'b1);
+
+  // RUN rises during the pass, and its singles are dropped
+  busy = 0;
+  set_run(1'b1);
+  for (int i = 0; i < 3; i++) begin
+    single(40 + i);
+    clocks(100);
+  end
+  for (int i = 0; i < PASS_CLOCKS - 400; i++) begin
+    if (idle) busy++;
+    clocks(1);
+  end
+  if (busy != 0) fail($sformatf("unit idle in %0d clocks of the clearing pass", busy));
+  clocks(200);
+  check_counter("LT_DROP in the pass", count_drop, 3);
+
+  // a count in every group and each parity reads every word
+  for (int group = 0; group < LT_GROUPS; group++) begin
+    single(group * LT_GROUP_WORDS + group % LT_GROUP_WORDS);
+    add_count(even, group * LT_GROUP_WORDS + group % LT_GROUP_WORDS);
+  end
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  for (int group = 0; group < LT_GROUPS; group++) begin
+    single(group * LT_GROUP_WORDS + (group + 7) % LT_GROUP_WORDS);
+    add_count(odd, group * LT_GROUP_WORDS + (group + 7) % LT_GROUP_WORDS);
+  end
+  stop_and_drain(6 * f + 16);
+
+  check_frame(even, "frame 4");
+  check_frame(odd, "frame 5");
+  check_done("clear_pass");
+  check_counter("LT_DROP", count_drop, 3);
+endtask
+
+// ---------------------------------------------------------------------------
+// A measurement that waits for a sweep, then opens
+// ---------------------------------------------------------------------------
+task automatic test_open_after_sweep();
+  localparam int LOG2 = 18;
+  localparam int LOG2_NEXT = 19;
+  coarse_t f;
+  coarse_t f_next;
+  frame_t  stopped;
+  frame_t  reopened;
+  coarse_t opened;
+  coarse_t fall;
+  longint  frame_next;
+  int      waited;
+
+  watchdog = 900_000;
+  f        = frame_len(LOG2);
+  f_next   = frame_len(LOG2_NEXT);
+  start(LOG2, 4 * f + 100);
+  stopped = new_frame(4, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  opened = now;
+  clocks(2);
+  single(5);
+  single(6);
+  add_count(stopped, 5);
+  add_count(stopped, 6);
+  clocks(50);
+  set_run(1'b0);
+  fall = now;
+  stopped.span = longint'(fall - opened);
+  clocks(5);
+  stream_idle = 1'b1;
+
+  // list mode holds the sweep, and RUN rises meanwhile
+  live.ready = 1'b0;
+  skip_to(5 * f + 40);
+  cfg.lt_log2 = LT_LOG2_W'(LOG2_NEXT);
+  set_run(1'b1);
+  single(9);
+  single(10);
+  clocks(20);
+  if (idle) fail("unit idle while a measurement waits");
+  check_counter("LT_DROP while waiting", count_drop, 2);
+  live.ready = 1'b1;
+  waited = 0;
+  while (count_frames == 0 && waited < 1000) begin
+    clocks(1);
+    waited++;
+  end
+  if (count_frames == 0) fail("the sweep of frame 4 did not end");
+  clocks(4);
+
+  // the frame that holds now opens with the new length
+  opened     = now;
+  frame_next = longint'(now >> LOG2_NEXT);
+  reopened   = new_frame(frame_next, LOG2_NEXT, 1'b1, 1'b1);
+  single(11);
+  single(11);
+  add_count(reopened, 11, 2);
+  clocks(20);
+  set_run(1'b0);
+  clocks(5);
+  stream_idle = 1'b1;
+  skip_to(coarse_t'(frame_next + 1) * f_next + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(stopped, "stopped frame");
+  check_frame(reopened, "reopened frame");
+  check_done("open_after_sweep");
+  check_counter("LT_DROP", count_drop, 2);
+  check_counter("LT_FRAMES", count_frames, 2);
+endtask
+
+// ---------------------------------------------------------------------------
+// A sweep past its deadline
+// ---------------------------------------------------------------------------
+task automatic test_deadline();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  late;
+  frame_t  next;
+
+  watchdog = 900_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  late = new_frame(4, LOG2, 1'b1);
+  next = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < 24; i++) begin
+    single(64 + 4 * i);
+    add_count(late, 64 + 4 * i);
+  end
+  skip_to(5 * f + 2);
+  mark(5 * f);
+
+  // nothing is dropped before the deadline
+  live.ready = 1'b0;
+  skip_to(6 * f - LT_DEADLINE_MARGIN - 8);
+  check_counter("live words dropped before the deadline", count_dropped, 0);
+  clocks(60);
+  live.ready = 1'b1;
+  if (count_dropped == 0) fail("no live word dropped past the deadline");
+  clocks(200);
+  stop_and_drain(6 * f + 16);
+
+  check_frame(late, "late frame");
+  check_frame(next, "frame 5");
+  check_done("deadline");
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "frames":           test_frames();
+    "dead_limit":       test_dead_limit();
+    "saturate":         test_saturate();
+    "forward":          test_forward();
+    "sweep_overlap":    test_sweep_overlap();
+    "clear_pass":       test_clear_pass();
+    "open_after_sweep": test_open_after_sweep();
+    "deadline":         test_deadline();
+    default:            fail($sformatf("unknown test %s", name));
+  endcase
+endtask
