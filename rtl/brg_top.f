@@ -49,6 +49,7 @@ rtl/coinc/brg_coinc.sv
 rtl/coinc/brg_coinc_delay.sv
 rtl/coinc/brg_coinc_window.sv
 rtl/lm/brg_lm.sv
+rtl/live/brg_live_counts.sv
 rtl/live/brg_live.sv
 rtl/csr/brg_csr.sv
 rtl/csr/brg_csr_apb.sv

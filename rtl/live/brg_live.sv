@@ -9,14 +9,16 @@ module brg_live
     input  logic             rst_n,
     input  logic             cg_open,
     input  logic             test_cg_en,
+    // The unit reads a few fields of the shared configuration and of the
+    // merged beat.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t             cfg,
     input  coarse_t          now,
            brg_merge_if.dst  merged,
+    /* verilator lint_on UNUSEDSIGNAL */
            brg_dead_if.dst   dead,
     // units 0 to 7 idle
     input  logic             stream_idle,
-    /* verilator lint_on UNUSEDSIGNAL */
            brg_live_if.src   live,
     output cnt_inc_t         inc_lt_frames,
     output cnt_inc_t         inc_lt_saturated,
@@ -24,16 +26,662 @@ module brg_live
     output logic             idle
 );
 
-  // Placeholder until the unit is written: no words, no counts.
-  logic unused;
+  // ---------------------------------------------------------------------------
+  // Sizes, states and records
+  // ---------------------------------------------------------------------------
+  localparam int JOB_DEPTH   = 2;
+  localparam int START_DELAY = 16;
+  localparam int DEAD_IDX_W  = BLOCK_W;
 
-  assign unused           = cg_open ^ test_cg_en ^ rst_n ^ clk;
-  assign live.valid       = 1'b0;
-  assign live.word        = '0;
-  assign live.expired     = 1'b0;
-  assign inc_lt_frames    = '0;
-  assign inc_lt_saturated = '0;
-  assign inc_lt_drop      = '0;
-  assign idle             = 1'b1;
+  typedef logic [LT_LOG2_W-1:0]  log2_t;
+  typedef logic [LT_FRAME_W-1:0] frame_t;
+
+  typedef enum logic [1:0] {
+    MEAS_CLOSED  = 2'd0,
+    MEAS_WAITING = 2'd1,
+    MEAS_OPEN    = 2'd2
+  } meas_state_e;
+
+  typedef enum logic [2:0] {
+    SWEEP_IDLE    = 3'd0,
+    SWEEP_SETUP   = 3'd1,
+    SWEEP_WAIT    = 3'd2,
+    SWEEP_HEADER  = 3'd3,
+    SWEEP_DEAD    = 3'd4,
+    SWEEP_PAIRS   = 3'd5,
+    SWEEP_TRAILER = 3'd6,
+    SWEEP_LAST    = 3'd7
+  } sweep_state_e;
+
+  // an ended frame waiting for or under its sweep
+  typedef struct packed {
+    coarse_t start;
+    frame_t  frame;
+    logic    opened;
+    logic    stopped;
+  } job_t;
+
+  function automatic log2_t clamp_log2(input log2_t log2);
+    if (log2 < log2_t'(LT_LOG2_MIN)) begin
+      return log2_t'(LT_LOG2_MIN);
+    end
+    if (log2 > log2_t'(LT_LOG2_MAX)) begin
+      return log2_t'(LT_LOG2_MAX);
+    end
+    return log2;
+  endfunction
+
+  // offset bits of a coarse time within its frame
+  function automatic coarse_t offset_mask(input log2_t log2);
+    coarse_t mask;
+    for (int i = 0; i < COARSE_W; i++) begin
+      mask[i] = (i < int'(log2));
+    end
+    return mask;
+  endfunction
+
+  // the frame length F, one bit above the offset mask
+  function automatic coarse_t frame_length(input coarse_t mask);
+    return {mask[COARSE_W-2:0], 1'b1} & ~mask;
+  endfunction
+
+  // parity of the frame that holds a time
+  function automatic logic parity_of(input coarse_t time_value, input coarse_t mask);
+    return |(time_value & frame_length(mask));
+  endfunction
+
+  // k mod 4 of the frame that holds a time
+  function automatic frame_t frame_of(input coarse_t time_value, input coarse_t mask);
+    coarse_t length;
+    length = frame_length(mask);
+    return {|(time_value & {length[COARSE_W-2:0], 1'b0}), |(time_value & length)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  logic gclk;
+  logic activity;
+
+  brg_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (activity || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RUN edges
+  // ---------------------------------------------------------------------------
+  // run_q sits behind the gate. A change of RUN opens it, so no edge is missed.
+  logic run_q;
+  logic run_rise;
+  logic run_fall;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= cfg.run;
+    end
+  end
+
+  assign run_rise = cfg.run && !run_q;
+  assign run_fall = !cfg.run && run_q;
+
+  // ---------------------------------------------------------------------------
+  // Measurement
+  // ---------------------------------------------------------------------------
+  meas_state_e meas_state;
+  log2_t       meas_log2;
+  coarse_t     meas_mask;
+  log2_t       wait_log2;
+  coarse_t     open_time;
+  logic        unit_busy;
+  logic        start_request;
+  logic        open_now;
+  logic        close_ready;
+  logic        close_passes;
+  logic        meas_close;
+  log2_t       open_log2;
+  coarse_t     open_mask;
+  logic        frame_open;
+  coarse_t     frame_start;
+  coarse_t     frame_end;
+  frame_t      frame_number;
+  logic        frame_opened;
+  coarse_t     span_end;
+
+  // LT_EN and LT_LOG2 are taken at the RUN rise, also when the opening waits.
+  assign start_request = run_rise && cfg.lt_enable && (meas_state == MEAS_CLOSED);
+  assign open_now      = cfg.run && !unit_busy
+                       && (start_request || (meas_state == MEAS_WAITING));
+  assign open_log2     = (meas_state == MEAS_WAITING) ? wait_log2 : clamp_log2(cfg.lt_log2);
+  assign open_mask     = offset_mask(open_log2);
+
+  // ---------------------------------------------------------------------------
+  // Frame that holds now, for openings
+  // ---------------------------------------------------------------------------
+  logic    reopen_now;
+  coarse_t now_mask;
+  coarse_t now_frame_start;
+  coarse_t now_frame_end;
+  frame_t  now_frame;
+
+  assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && !frame_open;
+  assign now_mask        = open_now ? open_mask : meas_mask;
+  assign now_frame_start = now & ~now_mask;
+  assign now_frame_end   = (now | now_mask) + 1'b1;
+  assign now_frame       = frame_of(now, now_mask);
+
+  // ---------------------------------------------------------------------------
+  // Merged beats
+  // ---------------------------------------------------------------------------
+  coarse_t                 merged_time;
+  logic                    merged_local;
+  logic                    beat_capture;
+  logic                    beat_wake;
+  logic                    beat_valid;
+  logic                    beat_local;
+  coarse_t                 beat_time;
+  logic [LOCAL_XTAL_W-1:0] beat_crystal;
+
+  assign merged_time  = merged.data.single.ts[TIME_W-1:FRAC_W];
+  assign merged_local = !merged.data.wm && (merged.data.origin == '0);
+  assign beat_capture = merged.valid && ((meas_state != MEAS_CLOSED) || start_request);
+
+  // Only local singles and beats that end the frame open the gate, so the
+  // watermarks of an idle stream pass unseen.
+  assign beat_wake = merged.valid && (meas_state != MEAS_CLOSED)
+                   && (merged_local || (frame_open && !coarse_lt(merged_time, frame_end)));
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= beat_capture;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (beat_capture) begin
+      beat_local   <= merged_local;
+      beat_time    <= merged_time;
+      beat_crystal <= merged.data.single.crystal[LOCAL_XTAL_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame ends
+  // ---------------------------------------------------------------------------
+  // run_past: RUN was set in a clock with now at or past the open frame's end,
+  // which moved the span deadline beyond it. The decision registers use run_q,
+  // the value of RUN in the clock the beat arrived.
+  logic    run_past;
+  logic    beat_ends;
+  logic    frame_ends;
+  logic    frame_follows;
+  coarse_t meas_length;
+  logic    single_seen;
+  logic    single_counted;
+  logic    single_parity;
+  logic    single_push;
+  logic    single_drop;
+  logic    inc_full;
+  logic    inc_empty;
+
+  assign meas_length   = frame_length(meas_mask);
+  assign run_past      = coarse_lt(frame_end, span_end);
+  assign beat_ends     = beat_valid && (meas_state == MEAS_OPEN) && frame_open
+                       && !coarse_lt(beat_time, frame_end);
+
+  // The drain close ends the open frame. When now had already passed its end
+  // with RUN set, the close first ends it as that frame's end beat would, and
+  // closes in the next clock with the frame that follows.
+  assign close_ready   = (meas_state == MEAS_OPEN) && !cfg.run && stream_idle && !beat_valid;
+  assign close_passes  = close_ready && frame_open && run_past;
+  assign meas_close    = close_ready && !close_passes;
+  assign frame_ends    = beat_ends || (close_ready && frame_open);
+  assign frame_follows = beat_ends ? (run_q || run_past) : close_passes;
+
+  assign single_seen    = beat_valid && beat_local;
+  assign single_counted = (meas_state == MEAS_OPEN) && (beat_ends ? frame_follows : frame_open);
+  assign single_parity  = frame_number[0] ^ beat_ends;
+  assign single_push    = single_seen && single_counted && !inc_full;
+  assign single_drop    = single_seen && !single_push;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      meas_state <= MEAS_CLOSED;
+      frame_open <= 1'b0;
+    end else begin
+      unique case (meas_state)
+        MEAS_CLOSED: begin
+          if (open_now) begin
+            meas_state <= MEAS_OPEN;
+          end else if (start_request) begin
+            meas_state <= MEAS_WAITING;
+          end
+        end
+        MEAS_WAITING: begin
+          if (!cfg.run) begin
+            meas_state <= MEAS_CLOSED;
+          end else if (open_now) begin
+            meas_state <= MEAS_OPEN;
+          end
+        end
+        MEAS_OPEN: begin
+          if (meas_close) begin
+            meas_state <= MEAS_CLOSED;
+          end
+        end
+        default: meas_state <= MEAS_CLOSED;
+      endcase
+
+      if (open_now || reopen_now) begin
+        frame_open <= 1'b1;
+      end else if (frame_ends && !frame_follows) begin
+        frame_open <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (start_request) begin
+      wait_log2 <= clamp_log2(cfg.lt_log2);
+    end
+    if (open_now) begin
+      meas_log2 <= open_log2;
+      meas_mask <= open_mask;
+      open_time <= now;
+    end
+
+    if (open_now || reopen_now) begin
+      frame_start  <= now_frame_start;
+      frame_end    <= now_frame_end;
+      frame_number <= now_frame;
+      frame_opened <= 1'b1;
+    end else if (frame_ends && frame_follows) begin
+      frame_start  <= frame_end;
+      frame_end    <= frame_end + meas_length;
+      frame_number <= frame_number + 1'b1;
+      frame_opened <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Span
+  // ---------------------------------------------------------------------------
+  // The span deadline is the end of the frame that holds now. It is armed at
+  // the opening and at each RUN rise, and moves at each crossing.
+  coarse_t                           segment_start;
+  logic                              span_due;
+  logic                              span_add;
+  logic                              span_parity;
+  logic    [LT_SPAN_W-1:0]           span_delta;
+  logic    [1:0][LT_SPAN_W-1:0]      span_count;
+  logic                              span_take;
+  logic    [LT_SPAN_W-1:0]           span_snapshot;
+  logic                              sweep_parity;
+
+  assign span_due = (meas_state == MEAS_OPEN) && cfg.run && !run_rise
+                  && !coarse_lt(now, span_end);
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      span_add <= 1'b0;
+    end else begin
+      span_add <= span_due || (run_fall && (meas_state == MEAS_OPEN));
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (open_now || (run_rise && (meas_state == MEAS_OPEN))) begin
+      span_end      <= now_frame_end;
+      segment_start <= now;
+    end else if (span_due) begin
+      span_end      <= span_end + meas_length;
+      segment_start <= span_end;
+    end
+
+    if (span_due) begin
+      span_delta  <= span_end[LT_SPAN_W-1:0] - segment_start[LT_SPAN_W-1:0];
+      span_parity <= parity_of(segment_start, meas_mask);
+    end else if (run_fall) begin
+      span_delta  <= now[LT_SPAN_W-1:0] - segment_start[LT_SPAN_W-1:0];
+      span_parity <= parity_of(segment_start, meas_mask);
+    end
+  end
+
+  // the sweep start takes the span of its parity and zeroes it
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      span_count <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (span_take && (sweep_parity == p[0])) begin
+          span_count[p] <= (span_add && (span_parity == p[0])) ? span_delta : '0;
+        end else if (span_add && (span_parity == p[0])) begin
+          span_count[p] <= span_count[p] + span_delta;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (span_take) begin
+      span_snapshot <= span_count[sweep_parity];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dead strobes
+  // ---------------------------------------------------------------------------
+  logic                                        dead_open;
+  coarse_t                                     dead_threshold;
+  logic                                        dead_take;
+  logic                                        dead_add;
+  logic                                        dead_parity;
+  logic    [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount;
+  logic    [1:0][NUM_BLOCKS-1:0][LT_DEAD_W-1:0] dead_count;
+  logic    [NUM_BLOCKS-1:0][LT_DEAD_W-1:0]     dead_sum;
+  logic                                        dead_read;
+  logic    [DEAD_IDX_W-1:0]                    dead_index;
+
+  // amounts from before the opening clock are not counted
+  assign dead_open      = (meas_state == MEAS_OPEN) || open_now;
+  assign dead_threshold = open_now ? now : open_time;
+  assign dead_take      = dead.valid && dead_open && !coarse_lt(dead.coarse, dead_threshold);
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      dead_add <= 1'b0;
+    end else begin
+      dead_add <= dead_take;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (dead_take) begin
+      dead_amount <= dead.amount;
+      dead_parity <= parity_of(dead.coarse, now_mask);
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_dead_sum
+    assign dead_sum[b] = dead_count[dead_parity][b] + LT_DEAD_W'(dead_amount[b]);
+  end
+
+  // the sweep reads a count as it writes the block's dead word, and zeroes it
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      dead_count <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        for (int b = 0; b < NUM_BLOCKS; b++) begin
+          if (dead_read && (sweep_parity == p[0]) && (dead_index == DEAD_IDX_W'(b))) begin
+            dead_count[p][b] <= (dead_add && (dead_parity == p[0]))
+                              ? LT_DEAD_W'(dead_amount[b]) : '0;
+          end else if (dead_add && (dead_parity == p[0])) begin
+            dead_count[p][b] <= dead_sum[b];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ended frames
+  // ---------------------------------------------------------------------------
+  job_t job_in;
+  job_t job;
+  logic job_pop;
+  logic job_empty;
+
+  assign job_in.start   = frame_start;
+  assign job_in.frame   = frame_number;
+  assign job_in.opened  = frame_opened;
+  assign job_in.stopped = meas_close;
+
+  // At most two frames hold counts, the open one and the one being swept, so
+  // the job FIFO never fills.
+  /* verilator lint_off PINCONNECTEMPTY */
+  brg_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(job_t))
+  ) u_job_fifo (
+      .clk      (gclk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (frame_ends),
+      .push_data(job_in),
+      .full     (),
+      .pop      (job_pop),
+      .pop_data (job),
+      .empty    (job_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Count RAM
+  // ---------------------------------------------------------------------------
+  logic                  sweep_start;
+  logic                  pair_pop;
+  logic                  pair_valid;
+  logic [ LT_PAIR_W-1:0] pair_index;
+  logic [LT_COUNT_W-1:0] pair_odd;
+  logic [LT_COUNT_W-1:0] pair_even;
+  logic                  pairs_done;
+  logic                  count_saturated;
+  logic                  counts_busy;
+
+  brg_live_counts u_counts (
+      .clk            (gclk),
+      .rst_n          (rst_n),
+      .inc_push       (single_push),
+      .inc_crystal    (beat_crystal),
+      .inc_parity     (single_parity),
+      .inc_full       (inc_full),
+      .inc_empty      (inc_empty),
+      .sweep_start    (sweep_start),
+      .sweep_parity   (sweep_parity),
+      .pair_pop       (pair_pop),
+      .pair_valid     (pair_valid),
+      .pair_index     (pair_index),
+      .pair_odd       (pair_odd),
+      .pair_even      (pair_even),
+      .pairs_done     (pairs_done),
+      .count_saturated(count_saturated),
+      .busy           (counts_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sweep
+  // ---------------------------------------------------------------------------
+  sweep_state_e                     sweep_state;
+  coarse_t                          start_deadline;
+  coarse_t                          expire_deadline;
+  logic                             start_due;
+  logic                             expired;
+  logic                             out_valid;
+  logic         [         LM_W-1:0] out_word;
+  logic                             out_pair;
+  logic                             out_moves;
+  logic                             out_free;
+  logic                             out_load;
+  logic         [         LM_W-1:0] out_next;
+  logic         [LT_PAIR_COUNT_W-1:0] pairs_written;
+  logic         [LT_PAIR_COUNT_W-1:0] pairs_lost;
+  logic                             frame_saturated;
+  coarse_t                          start_offset;
+  coarse_t                          expire_offset;
+
+  // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. The expiry
+  // deadline is held one below, because its compare is registered.
+  assign start_offset  = meas_length | coarse_t'(START_DELAY);
+  assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
+  assign start_due     = !coarse_lt(now, start_deadline);
+
+  assign sweep_parity = job.frame[0];
+  assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_due && inc_empty;
+  assign span_take    = sweep_start;
+  assign out_moves    = out_valid && (live.ready || expired);
+  assign out_free     = !out_valid || out_moves;
+  assign dead_read    = (sweep_state == SWEEP_DEAD) && out_free;
+  assign pair_pop     = (sweep_state == SWEEP_PAIRS) && out_free && pair_valid;
+  assign job_pop      = (sweep_state == SWEEP_LAST) && out_moves;
+
+  always_comb begin
+    out_load = 1'b0;
+    out_next = '0;
+    out_next[LM_W-1-:2]                    = LM_TAG;
+    out_next[LM_W-3-:4]                    = TAG_FRAME;
+    out_next[LT_FRAME_LSB+:LT_FRAME_W]     = job.frame;
+    unique case (sweep_state)
+      SWEEP_HEADER: begin
+        out_load                           = out_free;
+        out_next[LT_OPEN_BIT]              = job.opened;
+        out_next[LT_STOP_BIT]              = job.stopped;
+        out_next[LT_LOG2_LSB+:LT_LOG2_W]   = meas_log2;
+        out_next[COARSE_W-1:0]             = job.start;
+      end
+      SWEEP_DEAD: begin
+        out_load                           = out_free;
+        out_next[LM_W-3-:4]                = TAG_DEAD;
+        out_next[LT_BLOCK_LSB+:BLOCK_W]    = dead_index;
+        out_next[LT_DEAD_W-1:0]            = dead_count[sweep_parity][dead_index];
+      end
+      SWEEP_PAIRS: begin
+        out_load                           = pair_pop;
+        out_next[LM_W-3-:4]                = TAG_PAIR;
+        out_next[LT_PAIR_LSB+:LT_PAIR_W]   = pair_index;
+        out_next[LT_ODD_LSB+:LT_COUNT_W]   = pair_odd;
+        out_next[LT_COUNT_W-1:0]           = pair_even;
+      end
+      SWEEP_TRAILER: begin
+        out_load                                 = !out_valid;
+        out_next[LT_TRAILER_BIT]                 = 1'b1;
+        out_next[LT_SATURATED_BIT]               = frame_saturated;
+        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]   = pairs_lost;
+        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W] = pairs_written;
+        out_next[LT_SPAN_W-1:0]                  = span_snapshot;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      sweep_state <= SWEEP_IDLE;
+      out_valid   <= 1'b0;
+      expired     <= 1'b0;
+    end else begin
+      expired <= (sweep_state != SWEEP_IDLE) && !coarse_lt(now, expire_deadline);
+
+      unique case (sweep_state)
+        SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
+        SWEEP_SETUP:   sweep_state <= SWEEP_WAIT;
+        SWEEP_WAIT:    if (sweep_start) sweep_state <= SWEEP_HEADER;
+        SWEEP_HEADER:  if (out_free) sweep_state <= SWEEP_DEAD;
+        SWEEP_DEAD:    if (out_free && (dead_index == '1)) sweep_state <= SWEEP_PAIRS;
+        SWEEP_PAIRS:   if (pairs_done) sweep_state <= SWEEP_TRAILER;
+        SWEEP_TRAILER: if (!out_valid) sweep_state <= SWEEP_LAST;
+        SWEEP_LAST:    if (out_moves) sweep_state <= SWEEP_IDLE;
+        default:       sweep_state <= SWEEP_IDLE;
+      endcase
+
+      if (out_load) begin
+        out_valid <= 1'b1;
+      end else if (out_moves) begin
+        out_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (sweep_state == SWEEP_SETUP) begin
+      start_deadline  <= job.start + start_offset;
+      expire_deadline <= job.start + expire_offset;
+    end
+
+    if (sweep_start) begin
+      dead_index <= '0;
+    end else if (dead_read) begin
+      dead_index <= dead_index + 1'b1;
+    end
+
+    if (sweep_start) begin
+      pairs_written   <= '0;
+      pairs_lost      <= '0;
+      frame_saturated <= 1'b0;
+    end else begin
+      if (out_moves && out_pair) begin
+        if (live.ready) begin
+          pairs_written <= pairs_written + 1'b1;
+        end else begin
+          pairs_lost <= pairs_lost + 1'b1;
+        end
+      end
+      if (count_saturated) begin
+        frame_saturated <= 1'b1;
+      end
+    end
+
+    if (out_load) begin
+      out_word <= out_next;
+      out_pair <= (sweep_state == SWEEP_PAIRS);
+    end
+  end
+
+  assign live.valid   = out_valid;
+  assign live.word    = out_word;
+  assign live.expired = expired;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  logic frames_strobe;
+  logic saturated_strobe;
+  logic drop_strobe;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      frames_strobe    <= 1'b0;
+      saturated_strobe <= 1'b0;
+      drop_strobe      <= 1'b0;
+    end else begin
+      frames_strobe    <= job_pop;
+      saturated_strobe <= count_saturated;
+      drop_strobe      <= single_drop;
+    end
+  end
+
+  assign inc_lt_frames    = cnt_inc_t'(frames_strobe);
+  assign inc_lt_saturated = cnt_inc_t'(saturated_strobe);
+  assign inc_lt_drop      = cnt_inc_t'(drop_strobe);
+
+  // ---------------------------------------------------------------------------
+  // Activity and idle
+  // ---------------------------------------------------------------------------
+  logic sweep_active;
+  logic strobes;
+
+  assign unit_busy    = counts_busy || !job_empty || (sweep_state != SWEEP_IDLE) || dead_add
+                      || span_add;
+  assign sweep_active = (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_WAIT);
+  assign strobes      = frames_strobe || saturated_strobe || drop_strobe;
+
+  // A waiting sweep compares its deadline with the free-running now, so the
+  // gate stays shut until it falls due.
+  assign activity = (cfg.run != run_q) || beat_wake || beat_valid
+                  || (dead.valid && dead_open) || dead_add
+                  || span_due || span_add || close_ready
+                  || ((meas_state == MEAS_WAITING) && !unit_busy)
+                  || counts_busy || sweep_active || ((sweep_state == SWEEP_IDLE) && !job_empty)
+                  || ((sweep_state == SWEEP_WAIT) && start_due)
+                  || strobes;
+
+  assign idle = (meas_state == MEAS_CLOSED) && !unit_busy && !beat_valid && !strobes;
 
 endmodule

@@ -19,6 +19,7 @@ module brg_top_checker
   input logic                        xchg_enable,
   input logic                        coinc_enable,
   input logic                        lm_enable,
+  input logic                        live_enable,
   input cnt_inc_t [NUM_CNT-1:0]      cnt_inc
 );
 
@@ -60,7 +61,11 @@ module brg_top_checker
   );
 
   a_lm_strobes: assert property (
-    (|cnt_inc[CNT_SNAPSHOTS:CNT_LM_WORDS]) |-> lm_enable
+    (|{cnt_inc[CNT_SNAPSHOTS:CNT_LM_WORDS], cnt_inc[CNT_LM_DROP_LIVE]}) |-> lm_enable
+  );
+
+  a_live_strobes: assert property (
+    (|{cnt_inc[CNT_LT_FRAMES], cnt_inc[CNT_LT_SATURATED], cnt_inc[CNT_LT_DROP]}) |-> live_enable
   );
 
 endmodule
@@ -77,5 +82,6 @@ bind brg_top brg_top_checker u_top_checker (
   .xchg_enable   (u_xchg.u_clock_gate.enable),
   .coinc_enable  (u_coinc.u_clock_gate.enable),
   .lm_enable     (u_lm.u_clock_gate.enable),
+  .live_enable   (u_live.u_clock_gate.enable),
   .cnt_inc       (cnt_inc)
 );
