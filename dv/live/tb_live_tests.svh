@@ -254,7 +254,9 @@ task automatic test_sweep_overlap();
     end
   end
 
-  // list mode takes every third word, so the sweep is long
+  // list mode takes every third word, so the sweep is long, and the singles
+  // come at the shortest service of the pulse engine, one in seven clocks,
+  // because increments take the RAM before the sweep
   skip_to(5 * f + 2);
   mark(5 * f);
   ready_random  = 1'b1;
@@ -264,6 +266,7 @@ task automatic test_sweep_overlap();
       int index = targets[(i * 7 + round) % targets.size()];
       single(index);
       add_count(next, index);
+      clocks(5);
     end
   end
   ready_random = 1'b0;

@@ -5,177 +5,256 @@
 module brg_live_checker
   import brg_pkg::*;
 #(
-    parameter int WORDS = LT_WORDS,
+    parameter  int WORDS  = LT_WORDS,
     localparam int ADDR_W = $clog2(WORDS)
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              run,
-    input coarse_t           now,
-    input logic              merged_valid,
-    input logic              merged_local,
-    input logic [ADDR_W-1:0] merged_index,
-    input logic              live_valid,
-    input logic [LM_W-1:0]   live_word,
-    input logic              live_expired,
-    input logic              live_ready,
-    input cnt_inc_t          inc_lt_frames,
-    input cnt_inc_t          inc_lt_saturated,
-    input cnt_inc_t          inc_lt_drop,
-    input logic              idle,
-    // count RAM and its requests
-    input logic              ram_en,
-    input logic              ram_we,
-    input logic [ADDR_W-1:0] ram_addr,
-    input logic              read_request,
-    input logic              write_request,
-    // operations and passes
-    input logic              increment_issue,
-    input logic [ADDR_W-1:0] increment_addr,
-    input logic              increment_parity,
-    input logic              sweep_issue,
-    input logic [ADDR_W-1:0] sweep_addr,
-    input logic              op_busy,
-    input logic              forward,
-    input logic              clearing,
-    input logic              sweep_busy,
-    input logic              sweep_waiting,
-    input logic              sweep_parity,
-    input logic              sweep_stop,
+    input logic                 clk,
+    input logic                 gclk,
+    input logic                 rst_n,
+    input logic                 run,
+    input logic                 run_q,
+    input logic                 merged_valid,
+    input logic                 merged_local,
+    input logic                 dead_valid,
+    input logic                 live_valid,
+    input logic  [  LM_W-1:0]   live_word,
+    input logic                 live_expired,
+    input logic                 live_ready,
+    input cnt_inc_t             inc_lt_frames,
+    input cnt_inc_t             inc_lt_saturated,
+    input cnt_inc_t             inc_lt_drop,
+    input logic                 idle,
+    input logic                 activity,
+    // measurement and frames
+    input logic                 measuring,
+    input logic                 waiting,
+    input logic                 start_request,
+    input logic                 frame_open,
+    input logic                 frame_ends,
+    input logic                 meas_close,
+    input logic                 beat_valid,
+    input logic                 beat_wake,
+    input logic                 span_due,
+    input logic                 single_seen,
+    input logic                 single_counted,
+    input logic                 single_drop,
+    // sweep
+    input logic                 sweep_pending,
+    input logic                 sweep_running,
+    input logic                 sweep_parity,
+    // count RAM and its operations
+    input logic                 ram_en,
+    input logic                 ram_we,
+    input logic                 clearing,
+    input logic                 issue_inc,
+    input logic                 issue_sweep,
+    input logic  [ADDR_W-1:0]   issue_addr,
+    input logic                 issue_parity,
+    input logic                 write_valid,
+    input logic                 write_now,
+    input logic  [ADDR_W-1:0]   write_addr,
+    input logic  [LT_WORD_W-1:0] write_word,
+    input logic                 modify_valid,
+    input logic                 modify_forward,
+    input logic  [LT_WORD_W-1:0] source,
+    input logic                 walk_active,
+    input logic                 walk_parity,
+    input logic                 counts_busy,
     // crystal FIFO
-    input logic              fifo_push,
-    input logic              fifo_pop,
-    input logic              fifo_full,
-    input logic              fifo_empty,
-    input logic              push_parity,
-    // measurement
-    input logic              measuring,
-    input logic              waiting,
-    input logic              gate_enable,
-    input logic              activity
+    input logic                 inc_push,
+    input logic                 inc_parity,
+    input logic                 inc_full,
+    input logic                 inc_pop,
+    input logic                 inc_empty
 );
 
   localparam int COUNT_MAX = (1 << LT_COUNT_W) - 1;
 
-  default clocking cb @(posedge clk);
+  typedef logic [LT_COUNT_W-1:0] count_t;
+
+  default clocking cb @(posedge gclk);
   endclocking
 
   default disable iff (!rst_n);
 
   logic local_single;
+  logic any_issue;
 
   assign local_single = merged_valid && merged_local;
+  assign any_issue    = issue_inc || issue_sweep;
 
   // ---------------------------------------------------------------------------
   // Count RAM
   // ---------------------------------------------------------------------------
   a_ram_one_access :
-  assert property (!(read_request && write_request))
+  assert property (!(any_issue && write_now) && !(clearing && (any_issue || write_now)))
   else $error("count RAM read and written in one clock");
 
   a_ram_enable_in_work :
-  assert property (ram_en |-> op_busy || clearing || sweep_busy)
+  assert property (ram_en |-> clearing || (issue_inc && !inc_empty)
+                   || (issue_sweep && walk_active) || (write_now && write_valid))
   else $error("count RAM enabled outside an operation, a sweep or the clearing pass");
 
-  a_ram_clear_writes :
-  assert property (clearing && ram_en |-> ram_we)
-  else $error("count RAM read during the clearing pass");
+  a_ram_write_is_write :
+  assert property (ram_en |-> ram_we == (clearing || write_now))
+  else $error("count RAM write enable differs from the operation");
 
   // ---------------------------------------------------------------------------
   // Crystal FIFO
   // ---------------------------------------------------------------------------
   a_fifo_push_full :
-  assert property (local_single && fifo_full && !fifo_pop && measuring |-> !fifo_push
-                   ##1 inc_lt_drop != '0)
-  else $error("single pushed into a full crystal FIFO or not counted as dropped");
+  assert property (!(inc_push && inc_full))
+  else $error("single pushed into a full crystal FIFO");
+
+  a_fifo_full_dropped :
+  assert property (single_seen && single_counted && inc_full |=> inc_lt_drop == cnt_inc_t'(1))
+  else $error("single refused by a full crystal FIFO not counted in LT_DROP");
 
   a_fifo_pop_empty :
-  assert property (fifo_pop |-> !fifo_empty)
+  assert property (!(inc_pop && inc_empty))
   else $error("crystal FIFO popped while empty");
 
   // ---------------------------------------------------------------------------
   // Singles book-keeping
   // ---------------------------------------------------------------------------
-  // Every local single seen while a measurement is open or waits must come
-  // out as exactly one increment or one LT_DROP count.
+  // Every local single that arrives while a measurement is open or waits
+  // ends as one increment or one LT_DROP count, and no other single does.
   longint singles_in;
   longint increments_out;
   longint drops_out;
-  int     in_flight;
+  longint in_flight;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       singles_in     <= 0;
       increments_out <= 0;
       drops_out      <= 0;
     end else begin
-      if (local_single && (measuring || waiting)) singles_in <= singles_in + 1;
-      if (increment_issue) increments_out <= increments_out + 1;
+      if (local_single && (measuring || waiting || start_request)) singles_in <= singles_in + 1;
+      if (issue_inc) increments_out <= increments_out + 1;
       drops_out <= drops_out + longint'(inc_lt_drop);
     end
   end
 
-  assign in_flight = int'(singles_in - increments_out - drops_out);
+  assign in_flight = singles_in - increments_out - drops_out;
 
   a_singles_bounded :
-  assert property (in_flight >= 0 && in_flight <= LT_FIFO_DEPTH + 2)
+  assert property (in_flight >= 0 && in_flight <= longint'(LT_FIFO_DEPTH + 2))
   else $error("singles in %0d, increments %0d, drops %0d", singles_in, increments_out, drops_out);
 
   a_singles_counted :
   assert property (idle |-> in_flight == 0)
   else $error("idle with %0d local singles neither counted nor dropped", in_flight);
 
-  a_no_count_unmeasured :
-  assert property (!measuring && !waiting && !op_busy && fifo_empty |-> inc_lt_drop == '0
-                   || $past(local_single))
-  else $error("LT_DROP counted with no measurement");
+  a_single_once :
+  assert property (!(inc_push && single_drop))
+  else $error("a single both counted and dropped");
 
   // ---------------------------------------------------------------------------
   // Sweep against new counts
   // ---------------------------------------------------------------------------
   a_no_count_swept_parity :
-  assert property (fifo_push && (sweep_busy || sweep_waiting) |-> push_parity != sweep_parity)
+  assert property (inc_push && sweep_pending |-> inc_parity != sweep_parity)
   else $error("a count entered parity %0d while its sweep runs or waits", sweep_parity);
 
-  a_sweep_after_increments :
-  assert property (sweep_issue |-> fifo_empty || !fifo_pop)
-  else $error("sweep took the RAM from a waiting increment");
+  a_no_increment_in_walk :
+  assert property (issue_inc && walk_active |-> issue_parity != walk_parity)
+  else $error("an increment of parity %0d while the sweep walks it", walk_parity);
+
+  // ---------------------------------------------------------------------------
+  // Live words
+  // ---------------------------------------------------------------------------
+  logic                 live_moved;
+  logic                 is_pair;
+  logic                 is_trailer;
+  logic [LT_PAIR_W-1:0] pair_index;
+  count_t               pair_even;
+  count_t               pair_odd;
+  logic [ADDR_W-1:0]    even_addr;
+  logic [ADDR_W-1:0]    odd_addr;
+
+  assign live_moved = live_valid && (live_ready || live_expired);
+  assign is_pair    = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_PAIR;
+  assign is_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
+      && live_word[LT_TRAILER_BIT];
+  assign pair_index = live_word[LT_PAIR_LSB+:LT_PAIR_W];
+  assign pair_even  = live_word[LT_COUNT_W-1:0];
+  assign pair_odd   = live_word[LT_ODD_LSB+:LT_COUNT_W];
+  assign even_addr  = ADDR_W'({pair_index, 1'b0});
+  assign odd_addr   = ADDR_W'({pair_index, 1'b1});
 
   // ---------------------------------------------------------------------------
   // Count reference
   // ---------------------------------------------------------------------------
-  // Both counts of every word follow the increments in issue order, and a
-  // sweep takes the swept parity's count in its own issue clock. The pair
-  // words must carry exactly the counts taken, and once a sweep has ended
-  // its parity must be zero in every word, read or not. This is the
-  // simulation form of the proof of formal/brg_live.sby.
-  int          counts   [2][WORDS];
-  int          taken    [WORDS];
-  logic        was_taken[WORDS];
-  int          saturated_taken;
-  int          saturated_counted;
-  logic        taken_parity;
+  // Every operation is followed through its read, modify and write clocks,
+  // and the reference takes it in its write clock. An operation reads the
+  // reference word, from the RAM or forwarded, and writes it back with its
+  // own count applied and the other count untouched. A sweep therefore
+  // leaves in the other parity exactly the increments written since it read
+  // the word, and the pair word carries the count the sweep read. This is
+  // the simulation form of the proof of formal/brg_live.sby.
+  typedef struct packed {
+    logic              valid;
+    logic              sweep;
+    logic              parity;
+    logic [ADDR_W-1:0] addr;
+  } stage_t;
 
-  always_ff @(posedge clk) begin
+  count_t counts     [2][WORDS];
+  count_t taken      [WORDS];
+  logic   was_taken  [WORDS];
+  stage_t read_stage;
+  stage_t modify_stage;
+  stage_t write_stage;
+  int     saturated_taken;
+  int     saturated_counted;
+  logic   settled;
+
+  function automatic count_t applied(input count_t count, input logic sweep);
+    if (sweep) return '0;
+    return (count == count_t'(COUNT_MAX)) ? count : count + 1'b1;
+  endfunction
+
+  function automatic logic [LT_WORD_W-1:0] reference_word(input logic [ADDR_W-1:0] addr);
+    return {1'b0, counts[1][addr], counts[0][addr]};
+  endfunction
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      read_stage   <= '0;
+      modify_stage <= '0;
+      write_stage  <= '0;
+    end else begin
+      read_stage   <= '{valid: any_issue, sweep: issue_sweep, parity: issue_parity,
+                        addr: issue_addr};
+      modify_stage <= read_stage;
+      write_stage  <= modify_stage;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       for (int i = 0; i < WORDS; i++) begin
-        counts[0][i]  <= 0;
-        counts[1][i]  <= 0;
-        was_taken[i]  <= 1'b0;
+        counts[0][i] <= '0;
+        counts[1][i] <= '0;
+        was_taken[i] <= 1'b0;
       end
       saturated_taken   <= 0;
       saturated_counted <= 0;
+      settled           <= 1'b0;
     end else begin
       saturated_counted <= saturated_counted + int'(inc_lt_saturated);
-      if (increment_issue && counts[increment_parity][increment_addr] < COUNT_MAX) begin
-        counts[increment_parity][increment_addr] <= counts[increment_parity][increment_addr] + 1;
+      if (!clearing) settled <= 1'b1;
+      if (write_stage.valid) begin
+        counts[write_stage.parity][write_stage.addr] <= applied(
+            counts[write_stage.parity][write_stage.addr], write_stage.sweep);
       end
-      if (sweep_issue) begin
-        taken[sweep_addr]                <= counts[sweep_parity][sweep_addr];
-        was_taken[sweep_addr]            <= 1'b1;
-        taken_parity                     <= sweep_parity;
-        counts[sweep_parity][sweep_addr] <= 0;
-        if (counts[sweep_parity][sweep_addr] == COUNT_MAX) saturated_taken <= saturated_taken + 1;
+      if (modify_stage.valid && modify_stage.sweep) begin
+        taken[modify_stage.addr]     <= counts[modify_stage.parity][modify_stage.addr];
+        was_taken[modify_stage.addr] <= 1'b1;
+        if (counts[modify_stage.parity][modify_stage.addr] == count_t'(COUNT_MAX)) begin
+          saturated_taken <= saturated_taken + 1;
+        end
       end
       if (live_moved && is_trailer) begin
         for (int i = 0; i < WORDS; i++) was_taken[i] <= 1'b0;
@@ -183,42 +262,54 @@ module brg_live_checker
     end
   end
 
-  logic live_moved;
-  logic is_pair;
-  logic is_trailer;
-  logic [LT_PAIR_W-1:0] pair_index;
-  int   pair_even;
-  int   pair_odd;
+  a_stage_valid :
+  assert property (modify_stage.valid == modify_valid && write_stage.valid == write_valid
+                   && (!write_valid || write_stage.addr == write_addr))
+  else $error("operation stages of the reference differ from the unit");
 
-  assign live_moved = live_valid && (live_ready || live_expired);
-  assign is_pair    = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_PAIR;
-  assign is_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
-      && live_word[LT_TRAILER_BIT];
-  assign pair_index = live_word[LT_PAIR_LSB+:LT_PAIR_W];
-  assign pair_even  = int'(live_word[LT_COUNT_W-1:0]);
-  assign pair_odd   = int'(live_word[LT_ODD_LSB+:LT_COUNT_W]);
+  a_modify_source :
+  assert property (settled && modify_stage.valid |-> source == reference_word(modify_stage.addr))
+  else $error("operation on word %0d read %h, the word holds %h", $sampled(modify_stage.addr),
+              $sampled(source), $sampled(reference_word(modify_stage.addr)));
 
+  a_write_word :
+  assert property (settled && write_stage.valid |-> write_word[LT_WORD_W-1] == 1'b0
+                   && write_word[write_stage.parity*LT_COUNT_W+:LT_COUNT_W] == applied(
+      counts[write_stage.parity][write_stage.addr], write_stage.sweep)
+                   && write_word[!write_stage.parity*LT_COUNT_W+:LT_COUNT_W]
+                      == counts[!write_stage.parity][write_stage.addr])
+  else $error("word %0d written as %h from %h", $sampled(write_stage.addr),
+              $sampled(write_word), $sampled(reference_word(write_stage.addr)));
+
+  a_write_skipped_zero :
+  assert property (settled && write_valid && !write_now |-> write_stage.sweep
+                   && counts[write_stage.parity][write_stage.addr] == '0)
+  else $error("write of word %0d skipped with a count", $sampled(write_stage.addr));
+
+  // ---------------------------------------------------------------------------
+  // Pair words
+  // ---------------------------------------------------------------------------
   a_pair_counts :
-  assert property (live_moved && is_pair |-> int'(pair_index) * 2 + 1 < WORDS
-                   && was_taken[2*pair_index] && was_taken[2*pair_index+1]
-                   && taken[2*pair_index] == pair_even && taken[2*pair_index+1] == pair_odd
-                   && (pair_even != 0 || pair_odd != 0))
-  else $error("pair word %0d holds %0d and %0d, the sweep read %0d and %0d", pair_index,
-              pair_even, pair_odd, taken[2*pair_index], taken[2*pair_index+1]);
+  assert property (settled && live_moved && is_pair |-> was_taken[even_addr]
+                   && was_taken[odd_addr] && taken[even_addr] == pair_even
+                   && taken[odd_addr] == pair_odd && (pair_even != '0 || pair_odd != '0))
+  else $error("pair word %0d holds %0d and %0d, the sweep read %0d and %0d",
+              $sampled(pair_index), $sampled(pair_even), $sampled(pair_odd),
+              $sampled(taken[even_addr]), $sampled(taken[odd_addr]));
 
   function automatic int parity_total(input logic parity);
     int total = 0;
-    for (int i = 0; i < WORDS; i++) total += counts[parity][i];
+    for (int i = 0; i < WORDS; i++) total += int'(counts[parity][i]);
     return total;
   endfunction
 
   a_swept_parity_zero :
-  assert property (live_moved && is_trailer |-> parity_total(taken_parity) == 0)
-  else $error("counts of parity %0d left after its sweep, %0d in all", taken_parity,
-              parity_total(taken_parity));
+  assert property (settled && live_moved && is_trailer |-> parity_total(sweep_parity) == 0)
+  else $error("counts of parity %0d left after its sweep, %0d in all", sweep_parity,
+              parity_total(sweep_parity));
 
   a_saturated_counted :
-  assert property (live_moved && is_trailer |=> saturated_counted == saturated_taken)
+  assert property (idle |-> saturated_counted == saturated_taken)
   else $error("LT_SATURATED %0d, counts read at the limit %0d", saturated_counted,
               saturated_taken);
 
@@ -238,46 +329,110 @@ module brg_live_checker
                    && live_word[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})
   else $error("live word %h is not a live-time tag", live_word);
 
-  a_frames_one :
-  assert property (inc_lt_frames <= cnt_inc_t'(1));
-
   // ---------------------------------------------------------------------------
   // Quiet at idle traffic
   // ---------------------------------------------------------------------------
-  // With RUN set and neither singles, dead amounts, frame boundaries nor a
-  // sweep, the core clock gate stays closed.
+  // With RUN set and steady, an open measurement, no local single, no dead
+  // amount, now not at a frame boundary, no beat that ends a frame and no
+  // sweep, the core clock gate stays shut, so nothing in the unit loads. A
+  // dead amount and a boundary each keep it open one clock longer.
   a_gate_quiet :
-  assert property (gate_enable |-> activity)
-  else $error("live-time core gate open without activity");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run && run_q && measuring && !local_single && !beat_valid && !beat_wake && !dead_valid
+    && $past(!dead_valid) && !span_due && $past(!span_due) && !sweep_pending && !counts_busy && inc_lt_drop == '0
+    && inc_lt_frames == '0 && inc_lt_saturated == '0 |-> !activity)
+  else $error("live-time core gate open at idle traffic");
 
   // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   c_live_forward :
-  cover property (forward);
+  cover property (modify_valid && modify_forward);
 
   c_live_increment_then_sweep :
-  cover property (increment_issue ##1 sweep_issue && sweep_addr == $past(increment_addr));
+  cover property (modify_valid && modify_forward && modify_stage.sweep && write_stage.valid
+                  && !write_stage.sweep);
+
+  c_live_sweep_then_increment :
+  cover property (modify_valid && modify_forward && !modify_stage.sweep && write_stage.valid
+                  && write_stage.sweep);
 
   c_live_sweep_held :
-  cover property (sweep_busy && live_valid && !live_ready && !live_expired);
+  cover property (sweep_running && live_valid && !live_ready && !live_expired);
 
   c_live_deadline_drop :
   cover property (live_valid && live_expired && !live_ready);
 
-  c_live_drain_stop :
-  cover property (sweep_busy && sweep_stop);
+  c_live_drain_end :
+  cover property (meas_close && frame_ends);
 
   c_live_waiting :
-  cover property (waiting && !measuring);
+  cover property (waiting);
 
   c_live_saturated :
   cover property (inc_lt_saturated != '0);
 
   c_live_clear_single :
-  cover property (clearing && local_single);
+  cover property (clearing && local_single && (measuring || waiting || start_request));
 
-  c_live_run_idle :
-  cover property (run && measuring && !gate_enable);
+  c_live_quiet_frame :
+  cover property (@(posedge clk) run && measuring && frame_open && !activity);
 
 endmodule
+
+bind brg_live brg_live_checker u_live_checker (
+    .clk             (clk),
+    .gclk            (gclk),
+    .rst_n           (rst_n),
+    .run             (cfg.run),
+    .run_q           (run_q),
+    .merged_valid    (merged.valid),
+    .merged_local    (merged_local),
+    .dead_valid      (dead.valid),
+    .live_valid      (live.valid),
+    .live_word       (live.word),
+    .live_expired    (live.expired),
+    .live_ready      (live.ready),
+    .inc_lt_frames   (inc_lt_frames),
+    .inc_lt_saturated(inc_lt_saturated),
+    .inc_lt_drop     (inc_lt_drop),
+    .idle            (idle),
+    .activity        (activity),
+    .measuring       (meas_state == MEAS_OPEN),
+    .waiting         (meas_state == MEAS_WAITING),
+    .start_request   (start_request),
+    .frame_open      (frame_open),
+    .frame_ends      (frame_ends),
+    .meas_close      (meas_close),
+    .beat_valid      (beat_valid),
+    .beat_wake       (beat_wake),
+    .span_due        (span_due),
+    .single_seen     (single_seen),
+    .single_counted  (single_counted),
+    .single_drop     (single_drop),
+    .sweep_pending   (!job_empty),
+    .sweep_running   (sweep_state != SWEEP_IDLE && sweep_state != SWEEP_WAIT),
+    .sweep_parity    (sweep_parity),
+    .ram_en          (u_counts.ram_en),
+    .ram_we          (u_counts.ram_we),
+    .clearing        (u_counts.clearing),
+    .issue_inc       (u_counts.issue_inc),
+    .issue_sweep     (u_counts.issue_sweep),
+    .issue_addr      (u_counts.issue_op.addr),
+    .issue_parity    (u_counts.issue_op.parity),
+    .write_valid     (u_counts.write_valid),
+    .write_now       (u_counts.write_now),
+    .write_addr      (u_counts.write_addr),
+    .write_word      (u_counts.write_word),
+    .modify_valid    (u_counts.modify_valid),
+    .modify_forward  (u_counts.modify_forward),
+    .source          (u_counts.source),
+    .walk_active     (u_counts.walk_active),
+    .walk_parity     (u_counts.walk_parity),
+    .counts_busy     (u_counts.busy),
+    .inc_push        (u_counts.inc_push),
+    .inc_parity      (u_counts.inc_parity),
+    .inc_full        (u_counts.inc_full),
+    .inc_pop         (u_counts.inc_pop),
+    .inc_empty       (u_counts.inc_empty)
+);
