@@ -4,7 +4,10 @@
 
 module brg_live
   import brg_pkg::*;
-(
+#(
+    // smaller count RAMs serve the formal proof
+    parameter int WORDS = LT_WORDS
+) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             cg_open,
@@ -476,7 +479,9 @@ module brg_live
   logic                  count_saturated;
   logic                  counts_busy;
 
-  brg_live_counts u_counts (
+  brg_live_counts #(
+      .WORDS(WORDS)
+  ) u_counts (
       .clk            (gclk),
       .rst_n          (rst_n),
       .inc_push       (single_push),

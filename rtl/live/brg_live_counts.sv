@@ -4,7 +4,9 @@
 
 module brg_live_counts
   import brg_pkg::*;
-(
+#(
+    parameter int WORDS = LT_WORDS
+) (
     input  logic                    clk,
     input  logic                    rst_n,
 
@@ -32,8 +34,9 @@ module brg_live_counts
   // ---------------------------------------------------------------------------
   // Sizes and word layout
   // ---------------------------------------------------------------------------
-  localparam int ADDR_W          = $clog2(LT_WORDS);
-  localparam int GROUP_W         = $clog2(LT_GROUPS);
+  localparam int ADDR_W          = $clog2(WORDS);
+  localparam int GROUPS          = WORDS / LT_GROUP_WORDS;
+  localparam int GROUP_W         = $clog2(GROUPS);
   localparam int GROUP_PAIRS     = LT_GROUP_WORDS / 2;
   localparam int PAIR_SLOT_W          = $clog2(GROUP_PAIRS);
   localparam int PAIR_DEPTH      = 4;
@@ -44,8 +47,8 @@ module brg_live_counts
   typedef logic [LT_COUNT_W-1:0] count_t;
 
   typedef struct packed {
-    logic [LOCAL_XTAL_W-1:0] crystal;
-    logic                    parity;
+    addr_t crystal;
+    logic  parity;
   } inc_entry_t;
 
   typedef struct packed {
@@ -55,7 +58,7 @@ module brg_live_counts
   } op_t;
 
   typedef struct packed {
-    logic [LT_PAIR_W-1:0] index;
+    logic [ADDR_W-2:0]    index;
     count_t               odd;
     count_t               even;
   } pair_entry_t;
@@ -80,7 +83,7 @@ module brg_live_counts
   inc_entry_t                   inc_head;
   logic                         inc_pop;
 
-  assign inc_entry.crystal = inc_crystal;
+  assign inc_entry.crystal = inc_crystal[ADDR_W-1:0];
   assign inc_entry.parity  = inc_parity;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -113,7 +116,7 @@ module brg_live_counts
       clear_addr <= '0;
     end else if (clearing) begin
       clear_addr <= clear_addr + 1'b1;
-      if (clear_addr == addr_t'(LT_WORDS - 1)) begin
+      if (clear_addr == addr_t'(WORDS - 1)) begin
         clearing <= 1'b0;
       end
     end
@@ -122,14 +125,14 @@ module brg_live_counts
   // ---------------------------------------------------------------------------
   // Sweep walk over the dirty groups
   // ---------------------------------------------------------------------------
-  logic [1:0][LT_GROUPS-1:0] dirty;
+  logic [1:0][GROUPS-1:0] dirty;
   logic                      walk_active;
   logic                      walk_parity;
   logic      [ GROUP_W-1:0]  walk_group;
   logic      [  PAIR_SLOT_W-1:0]  walk_slot;
   logic                      walk_half;
   logic      [         1:0]  pairs_in_flight;
-  logic      [LT_GROUPS-1:0] search;
+  logic      [GROUPS-1:0] search;
   logic                      next_found;
   logic      [ GROUP_W-1:0]  next_group;
   logic      [PAIR_COUNT_W-1:0] pair_count;
@@ -138,7 +141,7 @@ module brg_live_counts
 
   // groups still to be read: all at the start, then those above the walk
   always_comb begin
-    for (int g = 0; g < LT_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       search[g] = sweep_start ? dirty[sweep_parity][g]
                               : dirty[walk_parity][g] && (g > int'(walk_group));
     end
@@ -147,7 +150,7 @@ module brg_live_counts
   always_comb begin
     next_found = 1'b0;
     next_group = '0;
-    for (int g = LT_GROUPS - 1; g >= 0; g--) begin
+    for (int g = GROUPS - 1; g >= 0; g--) begin
       if (search[g]) begin
         next_found = 1'b1;
         next_group = GROUP_W'(g);
@@ -211,7 +214,7 @@ module brg_live_counts
         dirty[walk_parity][walk_group] <= 1'b0;
       end
       if (issue_inc) begin
-        dirty[inc_head.parity][inc_head.crystal[LOCAL_XTAL_W-1-:GROUP_W]] <= 1'b1;
+        dirty[inc_head.parity][inc_head.crystal[ADDR_W-1-:GROUP_W]] <= 1'b1;
       end
 
       if (sweep_start) begin
@@ -344,7 +347,7 @@ module brg_live_counts
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign pair_valid = !pair_empty;
-  assign pair_index = pair_head.index;
+  assign pair_index = LT_PAIR_W'(pair_head.index);
   assign pair_odd   = pair_head.odd;
   assign pair_even  = pair_head.even;
   assign pairs_done = !walk_active && (pairs_in_flight == '0) && pair_empty;
@@ -372,7 +375,7 @@ module brg_live_counts
   end
 
   brg_ram_sp #(
-      .DEPTH(LT_WORDS),
+      .DEPTH(WORDS),
       .WIDTH(LT_WORD_W)
   ) u_ram (
       .clk        (clk),
