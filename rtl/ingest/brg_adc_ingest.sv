@@ -115,6 +115,41 @@ module brg_adc_ingest
       .gclk       (decided_clk)
   );
 
+  // Count R of strobes decided with RUN set. It stops at 255 while running
+  // and at 0 while stopped, so its gate stays shut at idle.
+  localparam logic [PILEUP_LEN_W-1:0] RUN_LENGTH_MAX = '1;
+
+  logic                    run_clk;
+  logic                    run_change;
+  logic                    run_enable;
+  logic [PILEUP_LEN_W-1:0] run_length_q;
+  logic [PILEUP_LEN_W-1:0] run_length;
+
+  always_comb begin
+    run_length = '0;
+    if (cfg.run) begin
+      run_length = (run_length_q == RUN_LENGTH_MAX) ? RUN_LENGTH_MAX : run_length_q + 1'b1;
+    end
+  end
+
+  assign run_change = stage_valid[STAGE_SUM] && (run_length != run_length_q);
+  assign run_enable = gate_forced ? run_change : 1'b1;
+
+  brg_clock_gate u_run_gate (
+      .clk        (clk),
+      .enable     (run_change || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (run_clk)
+  );
+
+  always_ff @(posedge run_clk) begin
+    if (!rst_n) begin
+      run_length_q <= '0;
+    end else if (run_enable) begin
+      run_length_q <= run_length;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Strobe acceptance
   // ---------------------------------------------------------------------------
@@ -175,6 +210,7 @@ module brg_adc_ingest
   baselines_t [NUM_BLOCKS-1:0] baseline;
   logic       [NUM_BLOCKS-1:0] tail;
   logic       [NUM_BLOCKS-1:0] close;
+  logic       [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount;
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     brg_ingest_block u_block (
@@ -184,6 +220,7 @@ module brg_adc_ingest
         .state_clk    (stage_clk[STAGE_STATE]),
         .rst_n        (rst_n),
         .run          (cfg.run),
+        .reject_both  (cfg.reject_both),
         .trig_thresh  (cfg.trig_thresh[block]),
         .rearm_thresh (cfg.rearm_thresh[block]),
         .pileup_step  (cfg.pileup_step),
@@ -195,11 +232,13 @@ module brg_adc_ingest
         .sum_load     (stage_enable[STAGE_SUM]),
         .state_load   (stage_enable[STAGE_STATE]),
         .sum_valid    (stage_valid[STAGE_SUM]),
+        .run_length   (run_length),
         .sample       (sample_q[block*NUM_CHANNELS+:NUM_CHANNELS]),
         .baseline     (baseline[block]),
         .fire         (fire[block]),
         .tail         (tail[block]),
-        .close        (close[block])
+        .close        (close[block]),
+        .dead_amount  (dead_amount[block])
     );
   end
 
@@ -358,10 +397,14 @@ module brg_adc_ingest
 
   assign idle = !(|pending_valid) && !trig_valid_q;
 
-  // dead strobes, placeholder
-  assign dead.valid  = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Dead strobes
+  // ---------------------------------------------------------------------------
+
+  // Shown in the decision clock, when coarse_q still holds the strobe's time.
+  assign dead.valid  = |dead_amount;
   assign dead.coarse = coarse_q;
-  assign dead.amount = '0;
+  assign dead.amount = dead_amount;
 
   // ---------------------------------------------------------------------------
   // Unused inputs

@@ -11,6 +11,7 @@ module brg_ingest_block
     input  logic                                     state_clk,
     input  logic                                     rst_n,
     input  logic                                     run,
+    input  logic                                     reject_both,
     input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
     input  logic       [ BLOCK_SUM_W-1:0]            rearm_thresh,
     input  logic       [ BLOCK_SUM_W-1:0]            pileup_step,
@@ -22,11 +23,13 @@ module brg_ingest_block
     input  logic                                     sum_load,
     input  logic                                     state_load,
     input  logic                                     sum_valid,
+    input  logic       [PILEUP_LEN_W-1:0]            run_length,
     input  logic       [NUM_CHANNELS-1:0][ADC_W-1:0] sample,
     output baselines_t                               baseline,
     output logic                                     fire,
     output logic                                     tail,
-    output logic                                     close
+    output logic                                     close,
+    output logic       [DEAD_AMOUNT_W-1:0]           dead_amount
 );
 
   // ---------------------------------------------------------------------------
@@ -125,6 +128,55 @@ module brg_ingest_block
       rise_limit <= LIMIT_W'(sum) + LIMIT_W'($signed(pileup_step));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Dead strobes
+  // ---------------------------------------------------------------------------
+  logic                     prev_close;
+  logic                     keep;
+  logic                     look_near;
+  logic [PILEUP_LEN_W-1:0]  look_far;
+  logic [PILEUP_LEN_W-1:0]  look;
+  logic [PILEUP_LEN_W-1:0]  look_limit;
+  logic [PILEUP_LEN_W-1:0]  beyond;
+  logic [PILEUP_LEN_W-1:0]  run_before;
+
+  // close flag of the last trigger decision, fired or not
+  always_ff @(posedge state_clk) begin
+    if (!rst_n) begin
+      prev_close <= 1'b0;
+    end else if (state_load && (threshold_hit || tail_hit)) begin
+      prev_close <= close;
+    end
+  end
+
+  // A PILEUP_LEN of zero makes no strobe dead, so the look-back limit stays
+  // at zero instead of wrapping.
+  assign look_limit = (pileup_len == '0) ? '0 : pileup_len - 1'b1;
+  assign beyond     = gap - pileup_len;
+  assign run_before = run_length - 1'b1;
+
+  assign keep       = close;
+  assign look_near  = !prev_close && (gap < run_length);
+
+  always_comb begin
+    look_far = look_limit;
+    if (beyond < look_far) begin
+      look_far = beyond;
+    end
+    if (run_before < look_far) begin
+      look_far = run_before;
+    end
+  end
+
+  always_comb begin
+    look = '0;
+    if (reject_both && fire) begin
+      look = close ? PILEUP_LEN_W'(look_near) : look_far;
+    end
+  end
+
+  assign dead_amount = (sum_valid && run) ? DEAD_AMOUNT_W'(keep) + DEAD_AMOUNT_W'(look) : '0;
 
   // ---------------------------------------------------------------------------
   // Baseline freeze

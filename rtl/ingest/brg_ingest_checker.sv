@@ -9,6 +9,14 @@ module brg_ingest_checker
     input logic                                          rst_n,
     input logic                                          adc_strobe,
     input logic                                          accept,
+    input coarse_t                                       now,
+    input logic                                          run,
+    input logic                                          cg_open,
+    input logic                                          run_gate_enable,
+    input logic     [PILEUP_LEN_W-1:0]                   run_length_q,
+    input logic                                          dead_valid,
+    input coarse_t                                       dead_coarse,
+    input logic     [  NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount,
     input logic                                          diff_load,
     input logic                                          sum_valid,
     input cnt_inc_t                                      inc_strobe_err,
@@ -79,6 +87,51 @@ module brg_ingest_checker
   assert property (trig_valid |-> $signed(trig_index - decided_index[trig_block]) > 0)
   else $error("decided index of block %0d covers a trigger not yet queued", trig_block);
 
+  // ---------------------------------------------------------------------------
+  // Dead strobes
+  // ---------------------------------------------------------------------------
+  coarse_t     accept_time;
+  int unsigned ref_run;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      accept_time <= now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_run <= 0;
+    end else if (sum_valid) begin
+      ref_run <= !run ? 0 : (ref_run == 255) ? 255 : ref_run + 1;
+    end
+  end
+
+  a_dead_valid :
+  assert property (dead_valid == (|dead_amount))
+  else $error("dead valid does not match the amounts");
+
+  a_dead_decided :
+  assert property (dead_valid |-> sum_valid && run);
+
+  a_dead_time :
+  assert property (dead_valid |-> dead_coarse == accept_time)
+  else $error("dead strobe time is not the accept time of its strobe");
+
+  a_run_count :
+  assert property (int'(run_length_q) == ref_run)
+  else $error("count R %0d, reference %0d", run_length_q, ref_run);
+
+  // The gate of R opens only in a decision that changes it, so a run at idle
+  // leaves it shut once R reaches 255.
+  a_run_gate :
+  assert property (run_gate_enable && !cg_open |-> sum_valid &&
+                   (run ? run_length_q != 8'd255 : run_length_q != 8'd0))
+  else $error("gate of R open without a change");
+
+  c_run_saturated :
+  cover property (sum_valid && run && run_length_q == 8'd255);
+
 endmodule
 
 bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
@@ -86,6 +139,14 @@ bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
     .rst_n          (rst_n),
     .adc_strobe     (adc_strobe),
     .accept         (accept),
+    .now            (now),
+    .run            (cfg.run),
+    .cg_open        (gate_forced),
+    .run_gate_enable(u_run_gate.enable),
+    .run_length_q   (run_length_q),
+    .dead_valid     (dead.valid),
+    .dead_coarse    (dead.coarse),
+    .dead_amount    (dead.amount),
     .diff_load      (stage_valid[STAGE_SAMPLE]),
     .sum_valid      (stage_valid[STAGE_SUM]),
     .inc_strobe_err (inc_strobe_err),
