@@ -44,6 +44,9 @@ module brg_lm
   localparam int PAYLOAD_W = LM_W - 2;
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int LIVE_DEPTH = 4;
+  localparam int LIVE_COUNT_W = $clog2(LIVE_DEPTH + 1);
+  localparam int LIVE_ROOM = OUT_DEPTH / 2;
   localparam int SEQ_W = 8;
   localparam int SETTLE_CLOCKS = 3;
   localparam int ORDER_SETTLE = 2;
@@ -63,7 +66,8 @@ module brg_lm
     SRC_TIME     = 3'd3,
     SRC_GATE     = 3'd4,
     SRC_DELAYED  = 3'd5,
-    SRC_SNAPSHOT = 3'd6
+    SRC_SNAPSHOT = 3'd6,
+    SRC_LIVE     = 3'd7
   } source_e;
 
   // Stage entries hold the standard payload and the two layers. The output
@@ -485,6 +489,36 @@ module brg_lm
   assign snap_latch = (snap_state == SNAP_LATCH);
 
   // ---------------------------------------------------------------------------
+  // Live-time staging
+  // ---------------------------------------------------------------------------
+  logic                    live_full;
+  logic                    live_empty;
+  logic                    live_pop;
+  logic [        LM_W-1:0] live_head;
+  logic [LIVE_COUNT_W-1:0] live_count;
+  logic                    live_drop;
+
+  // An expired word moves whether or not it finds room.
+  assign live.ready = !live_full;
+  assign live_drop  = live.valid && live.expired && live_full;
+
+  brg_fifo #(
+      .DEPTH(LIVE_DEPTH),
+      .WIDTH(LM_W)
+  ) u_live_stage (
+      .clk      (gclk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (live.valid && !live_full),
+      .push_data(live.word),
+      .full     (live_full),
+      .pop      (live_pop),
+      .pop_data (live_head),
+      .empty    (live_empty),
+      .count    (live_count)
+  );
+
+  // ---------------------------------------------------------------------------
   // Output arbiter and drop accounting
   // ---------------------------------------------------------------------------
   logic                      out_full;
@@ -512,6 +546,8 @@ module brg_lm
       source = SRC_DELAYED;
     end else if (snap_state == SNAP_WORD) begin
       source = SRC_SNAPSHOT;
+    end else if (!live_empty && (out_count < OUT_COUNT_W'(LIVE_ROOM))) begin
+      source = SRC_LIVE;
     end else begin
       source = SRC_NONE;
     end
@@ -528,6 +564,7 @@ module brg_lm
       SRC_GATE:     out_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
       SRC_DELAYED:  out_word = {LM_DELAYED, coincidence_payload(delayed_head, layer_format)};
       SRC_SNAPSHOT: out_word = {LM_SNAPSHOT, snap_index, snap_sequence, 16'd0, snap_value};
+      SRC_LIVE:     out_word = live_head;
       default:      out_word = '0;
     endcase
   end
@@ -540,10 +577,11 @@ module brg_lm
   assign gate_written = (source == SRC_GATE);
   assign delayed_pop = (source == SRC_DELAYED);
   assign snap_taken = (source == SRC_SNAPSHOT);
+  assign live_pop = (source == SRC_LIVE);
   assign order_taken = prompt_pop || time_written || gate_written;
 
   assign drops_now = 3'(prompt_stage_drop) + 3'(delayed_stage_drop) + 3'(gate_tag_drop)
-                   + 3'(word_drop);
+                   + 3'(word_drop) + 3'(live_drop);
   assign drop_sum = {1'b0, drop_count} + (CNT_W + 1)'(drops_now);
 
   // The drop count saturates.
@@ -589,6 +627,7 @@ module brg_lm
   logic [1:0] drop_delayed_q;
   logic [1:0] drop_tag_q;
   logic       drop_snapshot_q;
+  logic       drop_live_q;
   logic       time_tags_q;
   logic       gate_tags_q;
   logic       snapshots_q;
@@ -600,6 +639,7 @@ module brg_lm
       drop_delayed_q  <= '0;
       drop_tag_q      <= '0;
       drop_snapshot_q <= 1'b0;
+      drop_live_q     <= 1'b0;
       time_tags_q     <= 1'b0;
       gate_tags_q     <= 1'b0;
       snapshots_q     <= 1'b0;
@@ -609,6 +649,7 @@ module brg_lm
       drop_delayed_q  <= 2'(delayed_stage_drop) + 2'(word_drop && delayed_pop);
       drop_tag_q      <= 2'(gate_tag_drop) + 2'(word_drop && (time_written || gate_written));
       drop_snapshot_q <= word_drop && snap_taken;
+      drop_live_q     <= live_drop;
       time_tags_q     <= tag_due;
       gate_tags_q     <= gate_event;
       snapshots_q     <= snap_latch;
@@ -620,6 +661,7 @@ module brg_lm
   assign inc_drop_delayed  = cnt_inc_t'(drop_delayed_q);
   assign inc_drop_tag      = cnt_inc_t'(drop_tag_q);
   assign inc_drop_snapshot = cnt_inc_t'(drop_snapshot_q);
+  assign inc_drop_live     = cnt_inc_t'(drop_live_q);
   assign inc_time_tags     = cnt_inc_t'(time_tags_q);
   assign inc_gate_tags     = cnt_inc_t'(gate_tags_q);
   assign inc_snapshots     = cnt_inc_t'(snapshots_q);
@@ -633,12 +675,12 @@ module brg_lm
   logic wm_moved;
 
   assign counting = words_q || (drop_prompt_q != '0) || (drop_delayed_q != '0)
-                  || (drop_tag_q != '0) || drop_snapshot_q || time_tags_q || gate_tags_q
-                  || snapshots_q;
+                  || (drop_tag_q != '0) || drop_snapshot_q || drop_live_q || time_tags_q
+                  || gate_tags_q || snapshots_q;
 
   assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
-                    || (snap_state != SNAP_IDLE) || snap_request;
+                    || (snap_state != SNAP_IDLE) || snap_request || (live_count != '0);
 
   // A held tag waits for the prompt watermark, which at idle moves once per
   // sorter watermark. The gate opens when its coarse part moves and for
@@ -657,18 +699,14 @@ module brg_lm
     end
   end
 
-  assign activity = pairs.prompt_valid || pairs.delayed_valid || words_held || counting
-                  || (cfg.run != run_q)
+  assign activity = pairs.prompt_valid || pairs.delayed_valid || live.valid || words_held
+                  || counting || (cfg.run != run_q)
                   || (tag_held && (wm_moved || (order_settle != '0)))
                   || gate_event || tag_due || tag_arm
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load
                   || (tag_armed && !cfg.tag_enable) || (snap_armed && !cfg.snap_periodic)
                   || (pairs.wm_valid && !wm_valid);
 
-  assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid;
-
-  // live-time words, placeholder
-  assign live.ready    = 1'b0;
-  assign inc_drop_live = '0;
+  assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid && !live.valid;
 
 endmodule

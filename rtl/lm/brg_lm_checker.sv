@@ -32,7 +32,23 @@ module brg_lm_checker
     input cnt_inc_t             inc_drop_prompt,
     input cnt_inc_t             inc_drop_delayed,
     input cnt_inc_t             inc_drop_tag,
-    input cnt_inc_t             inc_drop_snapshot
+    input cnt_inc_t             inc_drop_snapshot,
+    input cnt_inc_t             inc_drop_live,
+    input logic                 live_valid,
+    input logic                 live_expired,
+    input logic                 live_ready,
+    input logic     [ LM_W-1:0] live_word,
+    input logic                 live_drop,
+    input logic                 live_pop,
+    input logic     [ LM_W-1:0] live_head,
+    input logic     [      2:0] live_count,
+    input logic     [      6:0] out_count,
+    input logic                 take_prompt,
+    input logic                 take_time,
+    input logic                 take_gate,
+    input logic                 delayed_waiting,
+    input logic                 snapshot_waiting,
+    input logic                 drop_waiting
 );
 
   // ---------------------------------------------------------------------------
@@ -207,10 +223,94 @@ module brg_lm_checker
   a_drops_counted :
   assert property (@(posedge gclk) disable iff (!rst_n)
     drops_now != '0 |=> longint'(inc_drop_prompt) + longint'(inc_drop_delayed)
-      + longint'(inc_drop_tag) + longint'(inc_drop_snapshot) == longint'($past(
+      + longint'(inc_drop_tag) + longint'(inc_drop_snapshot) + longint'(inc_drop_live)
+      == longint'($past(
       drops_now
   )))
   else $error("a dropped word is not counted by kind");
+
+  // ---------------------------------------------------------------------------
+  // Live-time words
+  // ---------------------------------------------------------------------------
+  localparam int LIVE_DEPTH = 4;
+  localparam int LIVE_ROOM = 32;
+
+  logic            live_taken;
+  longint unsigned live_in_total;
+  longint unsigned live_out_total;
+
+  assign live_taken = live_valid && live_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_in_total  <= 0;
+      live_out_total <= 0;
+    end else begin
+      live_in_total  <= live_in_total + longint'(live_taken);
+      live_out_total <= live_out_total + longint'(live_pop);
+    end
+  end
+
+  a_live_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_ready == (int'(live_count) < LIVE_DEPTH))
+  else $error("live staging ready does not follow its room");
+
+  // Once staged, a live word leaves only through the output FIFO.
+  a_live_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_in_total == live_out_total + longint'(live_count))
+  else $error("a staged live word was lost");
+
+  a_live_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_pop |-> int'(out_count) < LIVE_ROOM && out_push && out_word == live_head)
+  else $error("live word written with the output FIFO at or above half full");
+
+  a_live_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_pop |-> !take_prompt && !take_time && !take_gate && !delayed_waiting
+                 && !snapshot_waiting && !drop_waiting)
+  else $error("live word written ahead of a waiting word");
+
+  a_live_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_pop |-> !prompt_pop && !time_written && !gate_written && !drop_written);
+
+  a_live_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_drop == (live_valid && live_expired && !live_ready))
+  else $error("live word dropped other than expired at a full staging FIFO");
+
+  a_live_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_drop |=> inc_drop_live == cnt_inc_t'(1))
+  else $error("live word dropped and not counted");
+
+  a_live_drop_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !live_drop |=> inc_drop_live == '0)
+  else $error("LM_DROP_LIVE differs from the live words dropped");
+
+  a_live_known :
+  assert property (@(posedge clk) disable iff (!rst_n) live_valid |-> !$isunknown(live_word));
+
+  c_lm_live_word :
+  cover property (@(posedge clk) disable iff (!rst_n) live_pop);
+
+  c_lm_live_wait_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    live_count != '0 && int'(out_count) >= LIVE_ROOM);
+
+  c_lm_live_wait_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    live_count != '0 && int'(out_count) < LIVE_ROOM && out_push && !live_pop);
+
+  c_lm_live_stage_full :
+  cover property (@(posedge clk) disable iff (!rst_n) live_valid && !live_ready && !live_expired);
+
+  c_lm_live_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) live_drop);
 
 endmodule
 
@@ -242,5 +342,21 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .inc_drop_prompt  (inc_drop_prompt),
     .inc_drop_delayed (inc_drop_delayed),
     .inc_drop_tag     (inc_drop_tag),
-    .inc_drop_snapshot(inc_drop_snapshot)
+    .inc_drop_snapshot(inc_drop_snapshot),
+    .inc_drop_live    (inc_drop_live),
+    .live_valid       (live.valid),
+    .live_expired     (live.expired),
+    .live_ready       (live.ready),
+    .live_word        (live.word),
+    .live_drop        (live_drop),
+    .live_pop         (live_pop),
+    .live_head        (live_head),
+    .live_count       (live_count),
+    .out_count        (out_count),
+    .take_prompt      (take_prompt),
+    .take_time        (take_time),
+    .take_gate        (take_gate),
+    .delayed_waiting  (!delayed_empty),
+    .snapshot_waiting (snap_state == SNAP_WORD),
+    .drop_waiting     (drop_count != '0)
 );
