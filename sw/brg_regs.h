@@ -6,7 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
-#define BRG_VERSION_VALUE           0x00000103u
+#define BRG_VERSION_VALUE           0x00000104u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -56,6 +56,7 @@
 #define BRG_REG_TBL_SEL             0x0100u
 #define BRG_REG_TBL_ADDR            0x0104u
 #define BRG_REG_TBL_DATA            0x0108u
+#define BRG_REG_LT_LOG2             0x010Cu
 #define BRG_REG_SPEC_SEL            0x0180u
 #define BRG_REG_COUNTER             0x0200u
 
@@ -64,7 +65,7 @@
 #define BRG_NUM_IMPORTS             8u
 #define BRG_NUM_SPEC_SEL            32u
 #define BRG_NUM_COUNTERS            64u
-#define BRG_NUM_UNITS               11u
+#define BRG_NUM_UNITS               12u
 #define BRG_NUM_ICS_ADJ             2u
 
 #define BRG_REG_TRIG_THRESH_N(b)    (BRG_REG_TRIG_THRESH + 4u * (b))
@@ -89,7 +90,8 @@
 #define BRG_CTRL_GATE_FALL          8u
 #define BRG_CTRL_LM_DOI             9u
 #define BRG_CTRL_ICS_EN             10u
-#define BRG_CTRL_MASK               0x000007FFu
+#define BRG_CTRL_LT_EN              11u
+#define BRG_CTRL_MASK               0x00000FFFu
 
 /* STATUS */
 #define BRG_STATUS_IDLE             0u
@@ -98,7 +100,7 @@
 #define BRG_STATUS_IMPORT_STALE     8u
 #define BRG_STATUS_IMPORT_STALE_MASK 0x0000FF00u
 #define BRG_STATUS_UNIT_IDLE        16u
-#define BRG_STATUS_UNIT_IDLE_MASK   0x07FF0000u
+#define BRG_STATUS_UNIT_IDLE_MASK   0x0FFF0000u
 
 /* CMD, write one to act */
 #define BRG_CMD_TIME_LOAD           0u
@@ -124,7 +126,7 @@
 /* CG_CTRL, force bits in unit order */
 #define BRG_CG_ENABLE               0u
 #define BRG_CG_FORCE_LSB            16u
-#define BRG_CG_FORCE_MASK           0x07FF0000u
+#define BRG_CG_FORCE_MASK           0x0FFF0000u
 
 /* units, in clock-gate and idle bit order */
 #define BRG_UNIT_INGEST             0u
@@ -138,6 +140,7 @@
 #define BRG_UNIT_COINC              8u
 #define BRG_UNIT_LM                 9u
 #define BRG_UNIT_CSR                10u
+#define BRG_UNIT_LIVE               11u
 
 /* VERSION */
 #define BRG_VERSION_MINOR_LSB       0u
@@ -195,6 +198,11 @@
 #define BRG_THRESH_MASK             0x0000FFFFu
 #define BRG_TBL_SEL_MASK            0x0000000Fu
 #define BRG_TBL_ADDR_MASK           0x0000FFFFu
+#define BRG_LT_LOG2_MASK            0x0000001Fu
+
+/* LT_LOG2 is used clamped to this range */
+#define BRG_LT_LOG2_MIN             18u
+#define BRG_LT_LOG2_MAX             30u
 
 /* ---------------------------------------------------------------------------
  * Reset values (registers not listed reset to zero)
@@ -218,6 +226,11 @@
 #define BRG_RST_ICS_WINDOW          1u
 #define BRG_RST_TRIG_THRESH         200u
 #define BRG_RST_REARM_THRESH        100u
+#define BRG_RST_LT_LOG2             24u
+
+/* STATUS while brg_live clears its RAM after reset, and from then on */
+#define BRG_RST_STATUS_CLEARING     0x07FF0000u
+#define BRG_RST_STATUS              0x0FFF0001u
 
 /* ---------------------------------------------------------------------------
  * Tables behind TBL_SEL, TBL_ADDR and TBL_DATA
@@ -328,6 +341,10 @@
 #define BRG_CNT_DELAY_FLUSH         50u
 #define BRG_CNT_ICS_RECOVERED       51u
 #define BRG_CNT_ICS_UNPAIRED        52u
+#define BRG_CNT_LT_FRAMES           53u
+#define BRG_CNT_LT_SATURATED        54u
+#define BRG_CNT_LT_DROP             55u
+#define BRG_CNT_LM_DROP_LIVE        56u
 
 /* ---------------------------------------------------------------------------
  * Link beat, 128 bits
@@ -380,10 +397,47 @@
 #define BRG_LM_TAG_TIME             0u
 #define BRG_LM_TAG_GATE             1u
 #define BRG_LM_TAG_DROP             2u
+#define BRG_LM_TAG_FRAME            3u
+#define BRG_LM_TAG_DEAD             4u
+#define BRG_LM_TAG_PAIR             5u
 #define BRG_LM_TAG_EDGE             57u
 #define BRG_LM_TAG_FORMAT           56u
 #define BRG_LM_TAG_TIME_WIDTH       44u
 #define BRG_LM_TAG_DROP_WIDTH       32u
+
+/* live-time words, every one with the frame number mod 4 */
+#define BRG_LM_LT_FRAME_LSB         56u
+#define BRG_LM_LT_FRAME_WIDTH       2u
+
+/* frame header */
+#define BRG_LM_LT_TRAILER           55u
+#define BRG_LM_LT_OPEN              54u
+#define BRG_LM_LT_STOP              53u
+#define BRG_LM_LT_LOG2_LSB          48u
+#define BRG_LM_LT_LOG2_WIDTH        5u
+#define BRG_LM_LT_START_LSB         0u
+#define BRG_LM_LT_START_WIDTH       44u
+
+/* frame trailer */
+#define BRG_LM_LT_SATURATED         54u
+#define BRG_LM_LT_LOST_LSB          43u
+#define BRG_LM_LT_WRITTEN_LSB       32u
+#define BRG_LM_LT_PAIRS_WIDTH       11u
+#define BRG_LM_LT_SPAN_LSB          0u
+#define BRG_LM_LT_SPAN_WIDTH        31u
+
+/* dead word */
+#define BRG_LM_LT_BLOCK_LSB         32u
+#define BRG_LM_LT_BLOCK_WIDTH       3u
+#define BRG_LM_LT_DEAD_LSB          0u
+#define BRG_LM_LT_DEAD_WIDTH        29u
+
+/* pair word, pair index block x 128 + crystal / 2 */
+#define BRG_LM_LT_PAIR_LSB          38u
+#define BRG_LM_LT_PAIR_WIDTH        10u
+#define BRG_LM_LT_ODD_LSB           19u
+#define BRG_LM_LT_EVEN_LSB          0u
+#define BRG_LM_LT_COUNT_WIDTH       19u
 
 /* snapshot word */
 #define BRG_LM_SNAP_INDEX_LSB       56u

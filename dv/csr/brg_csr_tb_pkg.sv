@@ -27,7 +27,7 @@ package brg_csr_tb_pkg;
 
   localparam int APB_WAIT_LIMIT = 32;
 
-  // Counters above ICS_UNPAIRED are not built and read zero, and brg_top ties
+  // Counters above LM_DROP_LIVE are not built and read zero, and brg_top ties
   // their increments to zero, so the drivers leave them at zero as well.
   localparam int NUM_BUILT_CNT = NUM_CNT_USED;
 
@@ -497,6 +497,8 @@ package brg_csr_tb_pkg;
         "header":   test_header();
         "ics_regs": test_ics_regs();
         "ics_counters": test_ics_counters();
+        "lt_regs":  test_lt_regs();
+        "lt_counters": test_lt_counters();
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
@@ -519,7 +521,7 @@ package brg_csr_tb_pkg;
           16'h008C,
           16'h0090,
           16'h009C,
-          16'h010C,
+          16'h0110,
           16'h017C,
           16'h0300,
           16'h03FC,
@@ -1227,7 +1229,7 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       env.check(!env.bus.cfg.ics_enable, "CTRL.ICS_EN not cleared by its byte");
       env.write(REG_CTRL, '1);
-      ics_expect(REG_CTRL, field_mask(CTRL_ICS_EN + 1, 0), "CTRL all ones");
+      ics_expect(REG_CTRL, field_mask(CTRL_LT_EN + 1, 0), "CTRL all ones");
       env.write(REG_CTRL, ~(32'h1 << CTRL_ICS_EN));
       env.clocks(1);
       env.check(!env.bus.cfg.ics_enable && env.bus.cfg.lm_doi, "CTRL.ICS_EN beside LM_DOI");
@@ -1318,7 +1320,7 @@ package brg_csr_tb_pkg;
       env.bus.cnt_inc <= '0;
       ics_snapshot_expect(CNT_ICS_RECOVERED, recovered, "latched");
       ics_snapshot_expect(CNT_ICS_UNPAIRED, unpaired, "latched");
-      ics_snapshot_expect(CNT_ICS_UNPAIRED + 1, 0, "reserved");
+      ics_snapshot_expect(NUM_CNT_USED, 0, "reserved");
       recovered += 7;
       unpaired  += 9;
       ics_counter_expect(recovered, unpaired, "after the latch");
@@ -1339,6 +1341,200 @@ package brg_csr_tb_pkg;
       env.bus.cnt_inc <= '0;
       env.clocks(2);
       ics_counter_expect(31, 1, "clear in the clock of an increment");
+      env.inc_mode = 0;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Live-time registers
+    // -------------------------------------------------------------------------
+    task test_lt_regs();
+      logic [31:0] value;
+      logic [31:0] want;
+      logic [31:0] start;
+      logic [ 3:0] strobe;
+
+      ics_expect(REG_LT_LOG2, RST_LT_LOG2, "after reset");
+      ics_expect(REG_LT_LOG2, 32'h18, "after reset");
+      ics_expect(REG_VERSION, 32'h0000_0104, "after reset");
+      env.check(env.bus.cfg.lt_log2 == LT_LOG2_W'(RST_LT_LOG2) && !env.bus.cfg.lt_enable,
+                "live-time configuration not at its reset values");
+
+      // STATUS while brg_live clears its RAM after reset, and from then on
+      env.bus.unit_idle <= '1;
+      env.bus.unit_idle[U_LIVE] <= 1'b0;
+      env.reset(3);
+      env.clocks(2);
+      ics_expect(REG_STATUS, field_mask(NUM_UNITS - 1, STATUS_UNIT_IDLE), "clearing pass");
+      ics_expect(REG_STATUS, 32'h07FF_0000, "clearing pass");
+      env.bus.unit_idle[U_LIVE] <= 1'b1;
+      env.clocks(2);
+      ics_expect(REG_STATUS, 32'h0FFF_0001, "clearing pass ended");
+      env.bus.unit_idle[U_LIVE] <= 1'b0;
+      env.clocks(2);
+      ics_expect(REG_STATUS, 32'h07FF_0000, "live time busy");
+      env.bus.unit_idle[U_LIVE] <= 1'b1;
+      env.clocks(2);
+
+      // every 5-bit value reads back and reaches the units unclamped
+      for (int log2 = 0; log2 < 32; log2++) begin
+        env.write(REG_LT_LOG2, 32'hFFFF_FFE0 | log2);
+        env.clocks(1);
+        env.check(int'(env.bus.cfg.lt_log2) == log2, $sformatf("LT_LOG2 %0d not passed on", log2));
+        ics_expect(REG_LT_LOG2, log2, "LT_LOG2 value");
+      end
+      for (int pattern = 0; pattern < 16; pattern++) begin
+        strobe = 4'(pattern);
+        start  = $urandom();
+        value  = $urandom();
+        env.write(REG_LT_LOG2, start);
+        env.write(REG_LT_LOG2, value, strobe);
+        want = ((start & ~strobe_mask(strobe)) | (value & strobe_mask(strobe))) & 32'h1F;
+        ics_expect(REG_LT_LOG2, want, $sformatf("LT_LOG2 strobe %b", strobe));
+      end
+
+      // CTRL.LT_EN alone, by its byte, and beside the other bits
+      env.write(REG_CTRL, 32'h1 << CTRL_LT_EN);
+      env.clocks(1);
+      env.check(env.bus.cfg.lt_enable && !env.bus.cfg.run && !env.bus.cfg.ics_enable,
+                "CTRL.LT_EN not passed on alone");
+      ics_expect(REG_CTRL, 32'h0000_0800, "CTRL.LT_EN");
+      env.write(REG_CTRL, 0, 4'h1);
+      env.clocks(1);
+      env.check(env.bus.cfg.lt_enable, "CTRL.LT_EN cleared by a write without its byte");
+      env.write(REG_CTRL, 0, 4'h2);
+      env.clocks(1);
+      env.check(!env.bus.cfg.lt_enable, "CTRL.LT_EN not cleared by its byte");
+      env.write(REG_CTRL, '1);
+      ics_expect(REG_CTRL, 32'h0000_0FFF, "CTRL all ones");
+      env.write(REG_CTRL, ~(32'h1 << CTRL_LT_EN));
+      env.clocks(1);
+      env.check(!env.bus.cfg.lt_enable && env.bus.cfg.ics_enable, "CTRL.LT_EN beside ICS_EN");
+      env.write(REG_CTRL, 0);
+
+      // CG_FORCE bit 27 holds the live-time gate open, bit 28 is not built
+      env.write(REG_CG_CTRL, 32'h1 | (32'h1 << (CG_FORCE_LSB + U_LIVE)));
+      env.clocks(1);
+      env.check(env.bus.cg_open == NUM_UNITS'(1) << U_LIVE, $sformatf(
+                "CG_FORCE bit 27 opens gates 0x%0h", env.bus.cg_open));
+      ics_expect(REG_CG_CTRL, 32'h0800_0001, "CG_FORCE bit 27");
+      env.write(REG_CG_CTRL, 32'hFFFF_FFFF);
+      ics_expect(REG_CG_CTRL, 32'h0FFF_0001, "CG_CTRL all ones");
+      env.write(REG_CG_CTRL, RST_CG_CTRL);
+      env.clocks(1);
+      env.check(env.bus.cg_open == '0, "gates forced after CG_FORCE was cleared");
+
+      // reset returns both fields
+      env.write(REG_LT_LOG2, 5);
+      env.write(REG_CTRL, 32'h1 << CTRL_LT_EN);
+      env.reset(3);
+      @(posedge env.bus.clk);
+      ics_expect(REG_LT_LOG2, 32'h18, "after a second reset");
+      ics_expect(REG_CTRL, 0, "after a second reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Live-time counters and LM_DROP_LIVE
+    // -------------------------------------------------------------------------
+    task lt_counter_expect(input longint expected[4], input string what);
+      logic [31:0] data;
+      for (int i = 0; i < 4; i++) begin
+        env.read(entry(REG_COUNTER, CNT_LT_FRAMES + i), data);
+        env.check(data == 32'(expected[i]), $sformatf("%s: counter %0d reads %0d, expected %0d",
+                                                      what, CNT_LT_FRAMES + i, data, expected[i]));
+      end
+    endtask
+
+    task test_lt_counters();
+      logic     [       31:0] data;
+      longint                 total   [4];
+      cnt_inc_t [NUM_CNT-1:0] others;
+      cnt_inc_t               amount;
+
+      env.inc_mode = 3;
+      total = '{default: 0};
+      lt_counter_expect(total, "after reset");
+
+      // each of 53 to 56 alone, then all four at once
+      for (int step = 0; step < 400; step++) begin
+        env.bus.cnt_inc <= '0;
+        for (int i = 0; i < 4; i++) begin
+          if (step < 40 ? (step % 4 == i) : ($urandom_range(0, 3) != 0)) begin
+            amount = cnt_inc_t'($urandom_range(0, 31));
+            env.bus.cnt_inc[CNT_LT_FRAMES + i] <= amount;
+            total[i] += amount;
+          end
+        end
+        @(posedge env.bus.clk);
+        if (step == 39) begin
+          env.bus.cnt_inc <= '0;
+          env.clocks(2);
+          lt_counter_expect(total, "after single increments");
+        end
+      end
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      lt_counter_expect(total, "after increments");
+
+      // other counters leave them alone, and 57 to 63 read zero
+      others = '0;
+      for (int i = 0; i < NUM_BUILT_CNT; i++) others[i] = cnt_inc_t'($urandom_range(1, 31));
+      for (int i = 0; i < 4; i++) others[CNT_LT_FRAMES + i] = '0;
+      env.bus.cnt_inc <= others;
+      env.clocks(20);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      lt_counter_expect(total, "after other counters counted");
+      env.check(NUM_CNT_USED == 57, $sformatf("%0d counters built", NUM_CNT_USED));
+      for (int i = 57; i < NUM_CNT; i++) begin
+        env.read(entry(REG_COUNTER, i), data);
+        env.check(data == 0, $sformatf("reserved counter %0d reads %0d", i, data));
+      end
+
+      // snapshot words of the latch clock
+      env.bus.snap_latch <= 1'b1;
+      @(posedge env.bus.clk);
+      env.bus.snap_latch <= 1'b0;
+      env.bus.cnt_inc[CNT_LM_DROP_LIVE] <= 5'd3;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      for (int i = 0; i < 4; i++) ics_snapshot_expect(CNT_LT_FRAMES + i, total[i], "latched");
+      ics_snapshot_expect(NUM_CNT_USED, 0, "reserved");
+      total[3] += 3;
+      lt_counter_expect(total, "after the latch");
+
+      // LM_DROP_LIVE alone sets IRQ_STATUS.LM_DROP
+      env.write(REG_IRQ_STATUS, '1);
+      env.write(REG_IRQ_MASK, 32'h1 << IRQ_LM_DROP);
+      env.clocks(2);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 0, $sformatf("IRQ_STATUS 0x%0h before the drop", data));
+      env.check(!env.bus.irq, "irq before the drop");
+      for (int i = 0; i < 3; i++) begin
+        env.bus.cnt_inc[CNT_LT_FRAMES + i] <= 5'd1;
+      end
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 0, $sformatf("IRQ_STATUS 0x%0h from counters 53 to 55", data));
+      env.bus.cnt_inc[CNT_LM_DROP_LIVE] <= 5'd1;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 32'h1 << IRQ_LM_DROP, $sformatf("IRQ_STATUS 0x%0h after LM_DROP_LIVE",
+                                                        data));
+      env.check(env.bus.irq, "irq not raised by LM_DROP_LIVE");
+      env.write(REG_IRQ_STATUS, 32'h1 << IRQ_LM_DROP);
+      env.clocks(2);
+      env.check(!env.bus.irq, "irq held after the clear");
+      env.write(REG_IRQ_MASK, 0);
+
+      // clear
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.clocks(1);
+      total = '{default: 0};
+      lt_counter_expect(total, "after a clear");
       env.inc_mode = 0;
     endtask
 
@@ -1409,6 +1605,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_REG_TBL_SEL", int'(REG_TBL_SEL));
       header_value("BRG_REG_TBL_ADDR", int'(REG_TBL_ADDR));
       header_value("BRG_REG_TBL_DATA", int'(REG_TBL_DATA));
+      header_value("BRG_REG_LT_LOG2", int'(REG_LT_LOG2));
       header_value("BRG_REG_SPEC_SEL", int'(REG_SPEC_SEL));
       header_value("BRG_REG_COUNTER", int'(REG_COUNTER));
       header_value("BRG_NUM_BLOCKS", int'(NUM_BLOCKS));
@@ -1428,7 +1625,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_CTRL_GATE_FALL", int'(CTRL_GATE_FALL));
       header_value("BRG_CTRL_LM_DOI", int'(CTRL_LM_DOI));
       header_value("BRG_CTRL_ICS_EN", int'(CTRL_ICS_EN));
-      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_ICS_EN + 1, 0)));
+      header_value("BRG_CTRL_LT_EN", int'(CTRL_LT_EN));
+      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_LT_EN + 1, 0)));
       header_value("BRG_STATUS_IDLE", int'(STATUS_IDLE));
       header_value("BRG_STATUS_CD_DONE", int'(STATUS_CD_DONE));
       header_value("BRG_STATUS_SNAP_BUSY", int'(STATUS_SNAP_BUSY));
@@ -1468,6 +1666,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_UNIT_COINC", int'(U_COINC));
       header_value("BRG_UNIT_LM", int'(U_LM));
       header_value("BRG_UNIT_CSR", int'(U_CSR));
+      header_value("BRG_UNIT_LIVE", int'(U_LIVE));
       header_value("BRG_IMPORT_EN", int'(IMPORT_EN));
       header_value("BRG_IMPORT_OWNED", int'(IMPORT_OWNED));
       header_value("BRG_IMPORT_SECTOR_LSB", int'(IMPORT_SECTOR_LSB));
@@ -1503,6 +1702,9 @@ package brg_csr_tb_pkg;
       header_value("BRG_THRESH_MASK", int'(field_mask($bits(probe.trig_thresh[0]), 0)));
       header_value("BRG_TBL_SEL_MASK", int'(field_mask(TBL_SEL_W, 0)));
       header_value("BRG_TBL_ADDR_MASK", int'(field_mask(TBL_ADDR_W, 0)));
+      header_value("BRG_LT_LOG2_MASK", int'(field_mask($bits(probe.lt_log2), 0)));
+      header_value("BRG_LT_LOG2_MIN", LT_LOG2_MIN);
+      header_value("BRG_LT_LOG2_MAX", LT_LOG2_MAX);
       header_value("BRG_RST_CG_CTRL", int'(RST_CG_CTRL));
       header_value("BRG_RST_BASELINE_HOLD", int'(RST_BASELINE_HOLD));
       header_value("BRG_RST_PILEUP_STEP", int'(RST_PILEUP_STEP));
@@ -1522,6 +1724,9 @@ package brg_csr_tb_pkg;
       header_value("BRG_RST_ICS_WINDOW", int'(RST_ICS_WINDOW));
       header_value("BRG_RST_TRIG_THRESH", int'(RST_TRIG_THRESH));
       header_value("BRG_RST_REARM_THRESH", int'(RST_REARM_THRESH));
+      header_value("BRG_RST_LT_LOG2", int'(RST_LT_LOG2));
+      header_value("BRG_RST_STATUS_CLEARING", int'(field_mask(NUM_UNITS - 1, STATUS_UNIT_IDLE)));
+      header_value("BRG_RST_STATUS", int'(field_mask(NUM_UNITS, STATUS_UNIT_IDLE) | (32'd1 << STATUS_IDLE)));
       header_value("BRG_TBL_COEF", int'(TBL_COEF));
       header_value("BRG_TBL_DESC", int'(TBL_DESC));
       header_value("BRG_TBL_POSMAP", int'(TBL_POSMAP));
@@ -1608,6 +1813,10 @@ package brg_csr_tb_pkg;
       header_value("BRG_CNT_DELAY_FLUSH", int'(CNT_DELAY_FLUSH));
       header_value("BRG_CNT_ICS_RECOVERED", int'(CNT_ICS_RECOVERED));
       header_value("BRG_CNT_ICS_UNPAIRED", int'(CNT_ICS_UNPAIRED));
+      header_value("BRG_CNT_LT_FRAMES", int'(CNT_LT_FRAMES));
+      header_value("BRG_CNT_LT_SATURATED", int'(CNT_LT_SATURATED));
+      header_value("BRG_CNT_LT_DROP", int'(CNT_LT_DROP));
+      header_value("BRG_CNT_LM_DROP_LIVE", int'(CNT_LM_DROP_LIVE));
       header_value("BRG_LINK_TYPE_LSB", int'(LINK_TYPE_LSB));
       header_value("BRG_LINK_TYPE_SINGLE", int'(LINK_SINGLE));
       header_value("BRG_LINK_TYPE_WATERMARK", int'(LINK_WATERMARK));
@@ -1644,10 +1853,37 @@ package brg_csr_tb_pkg;
       header_value("BRG_LM_TAG_TIME", int'(TAG_TIME));
       header_value("BRG_LM_TAG_GATE", int'(TAG_GATE));
       header_value("BRG_LM_TAG_DROP", int'(TAG_DROP));
+      header_value("BRG_LM_TAG_FRAME", int'(TAG_FRAME));
+      header_value("BRG_LM_TAG_DEAD", int'(TAG_DEAD));
+      header_value("BRG_LM_TAG_PAIR", int'(TAG_PAIR));
       header_value("BRG_LM_TAG_EDGE", int'(LM_W - 2 - 4 - 1));
       header_value("BRG_LM_TAG_FORMAT", int'(TAG_FORMAT_BIT));
       header_value("BRG_LM_TAG_TIME_WIDTH", int'(COARSE_W));
       header_value("BRG_LM_TAG_DROP_WIDTH", int'(CNT_W));
+      header_value("BRG_LM_LT_FRAME_LSB", LT_FRAME_LSB);
+      header_value("BRG_LM_LT_FRAME_WIDTH", LT_FRAME_W);
+      header_value("BRG_LM_LT_TRAILER", LT_TRAILER_BIT);
+      header_value("BRG_LM_LT_OPEN", LT_OPEN_BIT);
+      header_value("BRG_LM_LT_STOP", LT_STOP_BIT);
+      header_value("BRG_LM_LT_LOG2_LSB", LT_LOG2_LSB);
+      header_value("BRG_LM_LT_LOG2_WIDTH", LT_LOG2_W);
+      header_value("BRG_LM_LT_START_LSB", 0);
+      header_value("BRG_LM_LT_START_WIDTH", COARSE_W);
+      header_value("BRG_LM_LT_SATURATED", LT_SATURATED_BIT);
+      header_value("BRG_LM_LT_LOST_LSB", LT_LOST_LSB);
+      header_value("BRG_LM_LT_WRITTEN_LSB", LT_WRITTEN_LSB);
+      header_value("BRG_LM_LT_PAIRS_WIDTH", LT_PAIR_COUNT_W);
+      header_value("BRG_LM_LT_SPAN_LSB", 0);
+      header_value("BRG_LM_LT_SPAN_WIDTH", LT_SPAN_W);
+      header_value("BRG_LM_LT_BLOCK_LSB", LT_BLOCK_LSB);
+      header_value("BRG_LM_LT_BLOCK_WIDTH", BLOCK_W);
+      header_value("BRG_LM_LT_DEAD_LSB", 0);
+      header_value("BRG_LM_LT_DEAD_WIDTH", LT_DEAD_W);
+      header_value("BRG_LM_LT_PAIR_LSB", LT_PAIR_LSB);
+      header_value("BRG_LM_LT_PAIR_WIDTH", LT_PAIR_W);
+      header_value("BRG_LM_LT_ODD_LSB", LT_ODD_LSB);
+      header_value("BRG_LM_LT_EVEN_LSB", 0);
+      header_value("BRG_LM_LT_COUNT_WIDTH", LT_COUNT_W);
       header_value("BRG_LM_SNAP_INDEX_LSB", int'(LM_W - 2 - CNT_IDX_W));
       header_value("BRG_LM_SNAP_SEQUENCE_LSB", int'(LM_W - 2 - CNT_IDX_W - 8));
       header_value("BRG_LM_SNAP_VALUE_WIDTH", int'(CNT_W));
