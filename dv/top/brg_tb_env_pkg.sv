@@ -15,6 +15,12 @@ package brg_tb_env_pkg;
   localparam int KERNEL_SHIFT  = 8;
   localparam int DRAIN_CLOCKS  = 8000;
 
+  // STATUS after reset, while brg_live clears its RAM and from then on
+  localparam int          CLEARING_CLOCKS    = 2048;
+  localparam int          CLEARING_BOUND     = 4096;
+  localparam bit [31:0]   STATUS_CLEARING    = 32'h07FF_0000;
+  localparam bit [31:0]   STATUS_AFTER_RESET = 32'h0FFF_0001;
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -43,6 +49,8 @@ package brg_tb_env_pkg;
     bit [31:0]         counters[NUM_CNT];
     string             vector_file;
     int                pileups_covered;
+    longint unsigned   reset_cycle;
+    longint            clearing_clocks;
 
     // list-mode format from each RUN rise and reset, by clock
     longint unsigned   format_cycles[$];
@@ -208,6 +216,34 @@ package brg_tb_env_pkg;
       @(posedge vif.clk);
       vif.rst_n <= 1'b1;
       vif.now_offset = -longint'(vif.cycle) - 1;
+      reset_cycle = vif.cycle;
+      wait_clearing_pass();
+    endtask
+
+    // Tables and the time base refuse access until brg_live has cleared its RAM, so
+    // bring-up polls STATUS until IDLE sets and checks the two values it may read.
+    task wait_clearing_pass(int bound = CLEARING_BOUND);
+      bit [31:0] status;
+      longint    clocks;
+      do begin
+        apb.read(REG_STATUS, status);
+        clocks = longint'(vif.cycle - reset_cycle);
+        if (status[STATUS_IDLE]) break;
+        if (status != STATUS_CLEARING) begin
+          fail($sformatf("STATUS 0x%08h %0d clocks after reset, expected 0x%08h during the clearing pass",
+                         status, clocks, STATUS_CLEARING));
+        end
+      end while (clocks < bound);
+      clearing_clocks = clocks;
+      if (!status[STATUS_IDLE]) begin
+        fail($sformatf("STATUS.IDLE not set within %0d clocks of reset, STATUS 0x%08h", bound, status));
+      end else if (status != STATUS_AFTER_RESET) begin
+        fail($sformatf("STATUS 0x%08h after the clearing pass, expected 0x%08h", status,
+                       STATUS_AFTER_RESET));
+      end else if (clocks < CLEARING_CLOCKS) begin
+        fail($sformatf("STATUS.IDLE set %0d clocks after reset, before the %0d-clock clearing pass",
+                       clocks, CLEARING_CLOCKS));
+      end
     endtask
 
     // TIME_NOW_L returns now of the setup or the access clock of its read
