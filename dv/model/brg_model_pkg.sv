@@ -165,6 +165,8 @@ package brg_model_pkg;
     int     ics_window;
     // ICS_ADJ rows, row r in bits [8r+7:8r]
     bit [63:0] ics_adj;
+    bit     lt_enable;
+    int     lt_log2;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -227,6 +229,15 @@ package brg_model_pkg;
       ics_e_low  = 0;
       ics_window = int'(RST_ICS_WINDOW);
       ics_adj    = '0;
+      lt_enable  = 0;
+      lt_log2    = int'(RST_LT_LOG2);
+    endfunction
+
+    // LT_LOG2 as brg_live uses it
+    function int lt_log2_used();
+      if (lt_log2 < LT_LOG2_MIN) return LT_LOG2_MIN;
+      if (lt_log2 > LT_LOG2_MAX) return LT_LOG2_MAX;
+      return lt_log2;
     endfunction
 
     function bit partial_band(int energy);
@@ -336,6 +347,7 @@ package brg_model_pkg;
       delayed_enable    = ctrl[CTRL_DELAYED_EN];
       lm_doi            = ctrl[CTRL_LM_DOI];
       ics_enable        = ctrl[CTRL_ICS_EN];
+      lt_enable         = ctrl[CTRL_LT_EN];
     endfunction
 
     // layered crystal index of the GAIN and SKEW tables
@@ -373,6 +385,12 @@ package brg_model_pkg;
     m_trig_t      out_q[$];
     m_trig_t      fired[$];
 
+    // dead amounts of the last strobe, valid when its decisions saw RUN set
+    int           run_strobes[NUM_BLOCKS];
+    bit           last_close[NUM_BLOCKS];
+    int           dead_amount[NUM_BLOCKS];
+    bit           dead_valid;
+
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
       reset();
@@ -388,7 +406,11 @@ package brg_model_pkg;
         freeze_run[b]    = 0;
         freeze_lifted[b] = 0;
         gap[b]           = 255;
+        run_strobes[b]   = 0;
+        last_close[b]    = 0;
+        dead_amount[b]   = 0;
       end
+      dead_valid    = 0;
       index         = -1;
       triggers      = 0;
       tail_triggers = 0;
@@ -399,6 +421,31 @@ package brg_model_pkg;
     // stored sample of a lane, offset binary
     function int stored(longint sample_index, int lane);
       return history[int'(sample_index % HISTORY)][lane];
+    endfunction
+
+    // Dead amount of one block and strobe: keep-first dead strobes plus the reject-both
+    // look-back settled at a trigger. R counts strobes seen with RUN set.
+    function int dead_strobes(int b, int g, bit fire);
+      int keep;
+      int look;
+      int p;
+      int r;
+      p = cfg.pileup_len;
+      if (run_strobes[b] < 255) run_strobes[b]++;
+      r    = run_strobes[b];
+      keep = (g < p) ? 1 : 0;
+      look = 0;
+      if (cfg.reject_both && fire) begin
+        if (g < p) begin
+          look = (!last_close[b] && g < r) ? 1 : 0;
+        end else begin
+          look = p - 1;
+          if (g - p < look) look = g - p;
+          if (r - 1 < look) look = r - 1;
+          if (look < 0) look = 0;
+        end
+      end
+      return keep + look;
     endfunction
 
     function void strobe(int raw[NUM_LANES], longint unsigned coarse, bit run);
@@ -415,6 +462,8 @@ package brg_model_pkg;
 
       index++;
       foreach (raw[l]) history[int'(index % HISTORY)][l] = raw[l] - 2048;
+      dead_valid = run;
+      if (!run) foreach (run_strobes[b]) run_strobes[b] = 0;
 
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         // block sum
@@ -444,10 +493,12 @@ package brg_model_pkg;
         else if (rise <= sext(cfg.pileup_step, 16)) step_enable[b] = 1;
         if (!was_armed && sum < rearm) armed[b] = 1;
         if (gap[b] < 255) gap[b]++;
+        dead_amount[b] = run ? dead_strobes(b, gap[b], fire) : 0;
         close = 0;
         if (fire) begin
-          close  = gap[b] < cfg.pileup_len;
-          gap[b] = 0;
+          close         = gap[b] < cfg.pileup_len;
+          last_close[b] = close;
+          gap[b]        = 0;
         end
 
         if (fire && run) begin
@@ -2440,6 +2491,292 @@ package brg_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Live time: measurements, frames and their list-mode words
+  // ---------------------------------------------------------------------------
+  localparam int     LT_COUNT_MAX = (1 << LT_COUNT_W) - 1;
+  localparam longint LT_WM_TAIL   = 1056 + 16;
+
+  typedef struct {
+    longint          frame;
+    bit [63:0]       words[$];
+    int              pairs;
+    bit              stop_open;
+    bit              open_flag;
+    bit              stop_flag;
+    longint unsigned span;
+    longint          dead[NUM_BLOCKS];
+    int              singles;
+    bit              optional;
+  } m_frame_t;
+
+  class brg_live_measure;
+    int              log2;
+    longint unsigned open_now;
+    longint unsigned last_now;
+    bit              fallen;
+    bit              exact;
+    string           why;
+    int              first_id;
+    int              end_id;
+    longint          dead[longint];
+  endclass
+
+  class brg_live_model;
+    brg_model_cfg    cfg;
+    brg_live_measure measures[$];
+    brg_live_measure current;
+    bit              idle_known;
+    int              rises;
+    int              measured_rises;
+    string           unknown[$];
+
+    // prediction, built by finish
+    m_frame_t        frames[$];
+    int              lt_drop;
+    int              saturated;
+
+    // dead strobes and strobes seen with RUN set, for the report
+    longint          dead_total[NUM_BLOCKS];
+    longint          run_strobe_total;
+
+    function new(brg_model_cfg cfg);
+      this.cfg = cfg;
+      reset();
+    endfunction
+
+    function void reset();
+      measures.delete();
+      current    = null;
+      idle_known = 0;
+      rises          = 0;
+      measured_rises = 0;
+      unknown.delete();
+      frames.delete();
+      lt_drop    = 0;
+      saturated  = 0;
+      foreach (dead_total[b]) dead_total[b] = 0;
+      run_strobe_total = 0;
+    endfunction
+
+    function void cannot_predict(string reason);
+      foreach (unknown[i]) if (unknown[i] == reason) return;
+      unknown.push_back(reason);
+    endfunction
+
+    function bit exact();
+      return unknown.size() == 0;
+    endfunction
+
+    // STATUS.IDLE read set: the last measurement has closed and its sweeps have ended
+    function void idle_seen();
+      if (current != null && current.fallen) begin
+        measures.push_back(current);
+        current = null;
+      end
+      if (current == null) idle_known = 1;
+    endfunction
+
+    // CTRL written with RUN changing; access_now is now of the access clock, and the
+    // units see the new value from the clock after it
+    function void run_written(bit run, longint unsigned access_now, int next_id);
+      if (run) begin
+        rises++;
+        if (current != null) begin
+          measured_rises++;
+          current.exact  = 0;
+          current.why    = "RUN rose before the measurement was seen closed";
+          current.fallen = 0;
+          cannot_predict(current.why);
+          return;
+        end
+        if (!cfg.lt_enable) return;
+        measured_rises++;
+        current          = new();
+        current.log2     = cfg.lt_log2_used();
+        current.open_now = (access_now + 1) & COARSE_MASK;
+        current.last_now = current.open_now;
+        current.exact    = idle_known;
+        current.first_id = next_id;
+        current.end_id   = -1;
+        if (!idle_known) begin
+          current.why = "RUN rose with brg_live not seen idle, the measurement may wait to open";
+          cannot_predict(current.why);
+        end
+        idle_known = 0;
+      end else if (current != null) begin
+        current.last_now = access_now & COARSE_MASK;
+        current.fallen   = 1;
+      end
+    endfunction
+
+    // dead amounts of one strobe, with now of its accept clock
+    function void strobe(int amount[NUM_BLOCKS], longint unsigned coarse, bit run);
+      longint key;
+      if (!run) return;
+      run_strobe_total++;
+      foreach (amount[b]) begin
+        if (amount[b] == 0) continue;
+        dead_total[b] += amount[b];
+        if (current == null || coarse_diff(coarse, current.open_now) < 0) continue;
+        key = (longint'(coarse) >> current.log2) * NUM_BLOCKS + b;
+        if (current.dead.exists(key)) current.dead[key] += amount[b];
+        else current.dead[key] = amount[b];
+      end
+    endfunction
+
+    static function bit [63:0] tag(int subtype, longint frame);
+      bit [63:0] w;
+      w = '0;
+      w[63:62] = LM_TAG;
+      w[61:58] = 4'(subtype);
+      w[LT_FRAME_LSB+:LT_FRAME_W] = LT_FRAME_W'(frame);
+      return w;
+    endfunction
+
+    static function bit [63:0] header_word(longint frame, bit open_flag, bit stop_flag, int log2);
+      bit [63:0] w;
+      w = tag(TAG_FRAME, frame);
+      w[LT_OPEN_BIT] = open_flag;
+      w[LT_STOP_BIT] = stop_flag;
+      w[LT_LOG2_LSB+:LT_LOG2_W] = LT_LOG2_W'(log2);
+      w[COARSE_W-1:0] = COARSE_W'(frame << log2);
+      return w;
+    endfunction
+
+    static function bit [63:0] trailer_word(longint frame, bit sat, int lost, int written,
+                                            longint unsigned span);
+      bit [63:0] w;
+      w = tag(TAG_FRAME, frame);
+      w[LT_TRAILER_BIT]    = 1'b1;
+      w[LT_SATURATED_BIT]  = sat;
+      w[LT_LOST_LSB+:11]   = 11'(lost);
+      w[LT_WRITTEN_LSB+:11] = 11'(written);
+      w[LT_SPAN_W-1:0]     = LT_SPAN_W'(span);
+      return w;
+    endfunction
+
+    // Frames of every measurement with their words, from the local singles of the
+    // merged stream. A measurement still open at the end gives optional frames.
+    function void finish(m_single_t stream[$], longint unsigned end_now);
+      brg_live_measure all[$];
+      all = measures;
+      frames.delete();
+      lt_drop   = 0;
+      saturated = 0;
+      if (current != null) all.push_back(current);
+      foreach (all[m]) begin
+        all[m].end_id = (m + 1 < all.size()) ? all[m+1].first_id : -1;
+        predict(all[m], stream, end_now);
+      end
+    endfunction
+
+    function void predict(brg_live_measure ms, m_single_t stream[$], longint unsigned end_now);
+      longint unsigned f;
+      longint first;
+      longint last;
+      longint unsigned last_now;
+      int counts[longint][int];
+      longint k;
+      int local_index;
+      if (!ms.exact) return;
+      f        = longint'(1) << ms.log2;
+      last_now = ms.fallen ? ms.last_now : end_now;
+      first    = longint'(ms.open_now >> ms.log2);
+      last     = longint'(last_now >> ms.log2);
+
+      // local singles by the frame open at their arrival
+      foreach (stream[i]) begin
+        if (stream[i].origin != 0 || stream[i].trig_id < ms.first_id) continue;
+        if (ms.end_id >= 0 && stream[i].trig_id >= ms.end_id) continue;
+        if (ms.fallen && coarse_diff(stream[i].trig_coarse, ms.last_now) > 0) continue;
+        k = longint'((stream[i].ts >> FRAC_W) >> ms.log2);
+        if (k < first) k = first;
+        if (k > last) begin
+          lt_drop++;
+          continue;
+        end
+        local_index = stream[i].crystal & (LT_WORDS - 1);
+        if (counts.exists(k) && counts[k].exists(local_index)) counts[k][local_index]++;
+        else counts[k][local_index] = 1;
+      end
+
+      for (k = first; k <= last; k++) begin
+        m_frame_t fr;
+        longint unsigned lo;
+        longint unsigned hi;
+        bit sat;
+        fr.frame     = k;
+        fr.open_flag = (k == first);
+        fr.stop_flag = ms.fallen && (k == last);
+        // watermarks after the fall may pass the frame's end before the stream drains
+        fr.stop_open = fr.stop_flag &&
+                       longint'(((k + 1) << ms.log2) - last_now) <=
+                       LT_WM_TAIL + longint'(cfg.wm_interval);
+        fr.optional  = !ms.fallen && ((k + 1) << ms.log2) + 16 + 8192 > longint'(end_now);
+        lo = (longint'(k) << ms.log2 > longint'(ms.open_now)) ? longint'(k) << ms.log2 : ms.open_now;
+        hi = (((k + 1) << ms.log2) - 1 < last_now) ? ((k + 1) << ms.log2) - 1 : last_now;
+        fr.span    = hi - lo + 1;
+        fr.singles = 0;
+        fr.words.push_back(header_word(k, fr.open_flag, fr.stop_flag, ms.log2));
+        for (int b = 0; b < NUM_BLOCKS; b++) begin
+          bit [63:0] w;
+          fr.dead[b] = ms.dead.exists(k * NUM_BLOCKS + b) ? ms.dead[k * NUM_BLOCKS + b] : 0;
+          w = tag(TAG_DEAD, k);
+          w[LT_BLOCK_LSB+:3] = 3'(b);
+          w[LT_DEAD_W-1:0]   = LT_DEAD_W'(fr.dead[b]);
+          fr.words.push_back(w);
+        end
+        fr.pairs = 0;
+        sat      = 0;
+        for (int p = 0; p < LT_WORDS / 2; p++) begin
+          int even;
+          int odd;
+          bit [63:0] w;
+          even = (counts.exists(k) && counts[k].exists(2 * p)) ? counts[k][2 * p] : 0;
+          odd  = (counts.exists(k) && counts[k].exists(2 * p + 1)) ? counts[k][2 * p + 1] : 0;
+          if (even == 0 && odd == 0) continue;
+          fr.singles += even + odd;
+          if (even >= LT_COUNT_MAX) begin
+            even = LT_COUNT_MAX;
+            saturated++;
+            sat = 1;
+          end
+          if (odd >= LT_COUNT_MAX) begin
+            odd = LT_COUNT_MAX;
+            saturated++;
+            sat = 1;
+          end
+          w = tag(TAG_PAIR, k);
+          w[LT_PAIR_LSB+:LT_PAIR_W] = LT_PAIR_W'(p);
+          w[LT_ODD_LSB+:LT_COUNT_W] = LT_COUNT_W'(odd);
+          w[LT_COUNT_W-1:0]         = LT_COUNT_W'(even);
+          fr.words.push_back(w);
+          fr.pairs++;
+        end
+        fr.words.push_back(trailer_word(k, sat, 0, fr.pairs, fr.span));
+        frames.push_back(fr);
+      end
+    endfunction
+
+    // LT_LOG2 of the measurement that gave frame e
+    function int frames_log2(int e);
+      return int'(frames[e].words[0][LT_LOG2_LSB+:LT_LOG2_W]);
+    endfunction
+
+    function bit every_run_measured();
+      return rises > 0 && rises == measured_rises;
+    endfunction
+
+    // pair words and frames the prediction holds
+    function int frame_count();
+      int n;
+      n = 0;
+      foreach (frames[i]) if (!frames[i].optional) n++;
+      return n;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Whole chain
   // ---------------------------------------------------------------------------
   class brg_chain_model;
@@ -2451,6 +2788,8 @@ package brg_model_pkg;
     brg_match_model  match;
     brg_coinc_model  prompt;
     brg_coinc_model  delayed;
+    brg_live_model   live;
+    m_single_t       live_stream[$];
 
     m_anger_t        anger_q[$];
     m_hit_t          hit_q[$];
@@ -2503,6 +2842,7 @@ package brg_model_pkg;
       match    = new(cfg);
       prompt   = new(cfg, 0);
       delayed  = new(cfg, 1);
+      live     = new(cfg);
       reset();
     endfunction
 
@@ -2514,6 +2854,8 @@ package brg_model_pkg;
       match.reset();
       prompt.reset();
       delayed.reset();
+      live.reset();
+      live_stream.delete();
       anger_q.delete();
       hit_q.delete();
       local_q.delete();
@@ -2693,6 +3035,7 @@ package brg_model_pkg;
     // stimulus as the block accepts it
     function void strobe(int raw[NUM_LANES], longint unsigned coarse, bit run);
       ingest.strobe(raw, coarse, run);
+      live.strobe(ingest.dead_amount, coarse, run);
       while (ingest.out_q.size() > 0) pulse.push(ingest.out_q.pop_front());
       pulse.step(coarse);
       while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());
@@ -2865,6 +3208,8 @@ package brg_model_pkg;
       sort_stable(local_q);
       join_partials();
       merged(stream, 0);
+      live_stream = stream;
+      live.finish(stream, end_now);
       foreach (stream[i]) prompt.accept(stream[i]);
       prompt.close_group();
       if (cfg.delayed_enable) begin

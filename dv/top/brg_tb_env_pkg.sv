@@ -21,6 +21,41 @@ package brg_tb_env_pkg;
   localparam bit [31:0]   STATUS_CLEARING    = 32'h07FF_0000;
   localparam bit [31:0]   STATUS_AFTER_RESET = 32'h0FFF_0001;
 
+  // a sweep starts 16 periods past its frame, and all 1,024 pair words take about 4,100
+  // clocks when list mode keeps up
+  localparam longint      LT_SWEEP_START     = 16;
+  localparam longint      LT_SWEEP_CLOCKS    = 12000;
+
+  // live-time words of one frame as seen, and the summary a test prints
+  typedef struct {
+    int        frame_bits;
+    bit        has_header;
+    bit        has_trailer;
+    bit [63:0] header;
+    bit [63:0] trailer;
+    bit [63:0] words[$];
+    longint    dead[NUM_BLOCKS];
+    int        dead_words;
+    int        pairs;
+    longint    singles;
+  } lt_seen_t;
+
+  typedef struct {
+    int        frame_bits;
+    longint    start;
+    int        log2;
+    bit        open_flag;
+    bit        stop_flag;
+    bit        complete;
+    longint    span;
+    longint    singles;
+    longint    dead[NUM_BLOCKS];
+    real       dead_fraction[NUM_BLOCKS];
+    int        triggers[NUM_BLOCKS];
+    real       poisson_keep[NUM_BLOCKS];
+    real       poisson_reject[NUM_BLOCKS];
+  } lt_frame_summary_t;
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -244,6 +279,7 @@ package brg_tb_env_pkg;
         fail($sformatf("STATUS.IDLE set %0d clocks after reset, before the %0d-clock clearing pass",
                        clocks, CLEARING_CLOCKS));
       end
+      if (status[STATUS_IDLE]) model.live.idle_seen();
     endtask
 
     // TIME_NOW_L returns now of the setup or the access clock of its read
@@ -275,13 +311,19 @@ package brg_tb_env_pkg;
       recovery_write_check(addr);
       case (addr)
         REG_CTRL: begin
+          bit was_running;
+          was_running = mcfg.run;
           if (data[CTRL_RUN] && !mcfg.run) begin
             format_cycles.push_back(vif.cycle);
             format_values.push_back(data[CTRL_LM_DOI]);
           end
           if (data[CTRL_ICS_EN] != mcfg.ics_enable) model.ics_enable_written(apb.last_now);
           mcfg.take_ctrl(data);
+          if (data[CTRL_RUN] != was_running) begin
+            model.live.run_written(data[CTRL_RUN], apb.last_now, model.ingest.next_id);
+          end
         end
+        REG_LT_LOG2:       mcfg.lt_log2       = int'(data[LT_LOG2_W-1:0]);
         REG_ICS_E_LOW:     mcfg.ics_e_low     = int'(data[15:0]);
         REG_ICS_WINDOW:    mcfg.ics_window    = int'(data[ICS_WINDOW_W-1:0]);
         REG_ICS_ADJ:       mcfg.ics_adj[31:0]  = data;
@@ -437,6 +479,7 @@ package brg_tb_env_pkg;
       reg_write(REG_MATCH_TOL, 32'd8);
       reg_write(REG_E_LOW, 32'(knobs.e_low));
       reg_write(REG_E_HIGH, 32'(knobs.e_high));
+      if (knobs.lt_enable) reg_write(REG_LT_LOG2, 32'(knobs.lt_log2));
       if (knobs.recovery_configured()) write_recovery();
       reg_write(REG_WINDOW, 32'(knobs.window));
       reg_write(REG_FAN, 32'h0000_ff00 | 32'h0000_00fe);
@@ -507,6 +550,7 @@ package brg_tb_env_pkg;
       ctrl[CTRL_DELAYED_EN]  = knobs.delayed_enable;
       if (knobs.lm_doi) ctrl[CTRL_LM_DOI] = 1'b1;
       if (knobs.ics_enable) ctrl[CTRL_ICS_EN] = 1'b1;
+      if (knobs.lt_enable) ctrl[CTRL_LT_EN] = 1'b1;
       return ctrl;
     endfunction
 
@@ -528,15 +572,33 @@ package brg_tb_env_pkg;
       $display("STATUS 0x%08h %s", status, when);
     endtask
 
+    // The bound is stretched while a stopped live-time frame waits for now to pass its
+    // end, since its sweep starts no earlier.
     task wait_idle(int bound = 20000);
       bit [31:0] status;
-      for (int i = 0; i < bound; i += 16) begin
+      longint    limit;
+      limit = live_idle_bound(bound);
+      for (longint i = 0; i < limit; i += 16) begin
         apb.read(REG_STATUS, status);
-        if (status[STATUS_IDLE]) return;
+        if (status[STATUS_IDLE]) begin
+          model.live.idle_seen();
+          return;
+        end
         repeat (16) @(posedge vif.clk);
       end
-      fail($sformatf("STATUS.IDLE not set within %0d clocks, STATUS 0x%08h", bound, status));
+      fail($sformatf("STATUS.IDLE not set within %0d clocks, STATUS 0x%08h", limit, status));
     endtask
+
+    function longint live_idle_bound(int bound);
+      brg_live_measure ms;
+      longint end_clocks;
+      ms = model.live.current;
+      if (ms == null) return bound;
+      end_clocks = coarse_diff(((ms.last_now >> ms.log2) + 1) << ms.log2, vif.now) +
+                   LT_SWEEP_START;
+      if (end_clocks < 0) end_clocks = 0;
+      return end_clocks + longint'(bound) + LT_SWEEP_CLOCKS;
+    endfunction
 
     // ---- traffic --------------------------------------------------------------
     task traffic();
@@ -978,10 +1040,11 @@ package brg_tb_env_pkg;
       cover_counters();
       scan_list_mode();
       drops = longint'(counters[CNT_LM_DROP_PROMPT]) + longint'(counters[CNT_LM_DROP_DELAYED]) +
-              longint'(counters[CNT_LM_DROP_TAG]) + longint'(counters[CNT_LM_DROP_SNAPSHOT]);
-      if (counters[CNT_LM_WORDS] != 32'(lm.words.size())) begin
-        fail($sformatf("LM_WORDS reads %0d, %0d words left the port", counters[CNT_LM_WORDS],
-                       lm.words.size()));
+              longint'(counters[CNT_LM_DROP_TAG]) + longint'(counters[CNT_LM_DROP_SNAPSHOT]) +
+              longint'(counters[CNT_LM_DROP_LIVE]);
+      if (counters[CNT_LM_WORDS] != 32'(lm.words.size() + lm.live_words.size())) begin
+        fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live-time words left the port",
+                       counters[CNT_LM_WORDS], lm.words.size(), lm.live_words.size()));
       end
       // One tag can be held when TAG_EN clears, and the specification leaves its fate open,
       // so it is reported and not failed.
@@ -1002,6 +1065,316 @@ package brg_tb_env_pkg;
         apb.read(REG_IRQ_STATUS, value);
         if (!value[IRQ_LM_DROP]) fail("list-mode words dropped but IRQ_STATUS.LM_DROP clear");
       end
+    endtask
+
+    // ---- live time ----------------------------------------------------------------
+    function bit live_in_use();
+      return knobs.lt_enable || lm.live_words.size() > 0 || model.live.measures.size() > 0 ||
+             model.live.current != null;
+    endfunction
+
+    // reserved bits of the four live-time words
+    function void check_live_format(bit [63:0] w);
+      bit bad;
+      bad = 0;
+      case (w[61:58])
+        TAG_FRAME: begin
+          if (!w[LT_TRAILER_BIT]) begin
+            bad = w[47:44] != 0 || w[LT_LOG2_LSB+:LT_LOG2_W] < LT_LOG2_MIN ||
+                  w[LT_LOG2_LSB+:LT_LOG2_W] > LT_LOG2_MAX;
+          end else begin
+            bad = w[31] != 0;
+          end
+        end
+        TAG_DEAD: bad = w[55:35] != 0 || w[31:LT_DEAD_W] != 0;
+        TAG_PAIR: bad = w[55:48] != 0;
+        default:  bad = 1;
+      endcase
+      if (bad) fail($sformatf("live-time word %016h: reserved bits set or field out of range", w));
+    endfunction
+
+    // observed live words split into frames by their frame number and trailer
+    function void live_groups(output lt_seen_t groups[$]);
+      lt_seen_t g;
+      bit open;
+      groups.delete();
+      open = 0;
+      foreach (lm.live_words[i]) begin
+        bit [63:0] w;
+        w = lm.live_words[i];
+        check_live_format(w);
+        if (open && (w[LT_FRAME_LSB+:LT_FRAME_W] != g.frame_bits ||
+                     (w[61:58] == TAG_FRAME && !w[LT_TRAILER_BIT]))) begin
+          groups.push_back(g);
+          open = 0;
+        end
+        if (!open) begin
+          g = '{default: 0};
+          g.words.delete();
+          g.frame_bits = int'(w[LT_FRAME_LSB+:LT_FRAME_W]);
+          open = 1;
+        end
+        g.words.push_back(w);
+        case (w[61:58])
+          TAG_FRAME: begin
+            if (!w[LT_TRAILER_BIT]) begin
+              g.has_header = 1;
+              g.header     = w;
+            end else begin
+              g.has_trailer = 1;
+              g.trailer     = w;
+            end
+          end
+          TAG_DEAD: begin
+            g.dead[int'(w[LT_BLOCK_LSB+:3])] = longint'(w[LT_DEAD_W-1:0]);
+            g.dead_words++;
+          end
+          TAG_PAIR: begin
+            g.pairs++;
+            g.singles += longint'(w[LT_ODD_LSB+:LT_COUNT_W]) + longint'(w[LT_COUNT_W-1:0]);
+          end
+          default: ;
+        endcase
+        if (w[61:58] == TAG_FRAME && w[LT_TRAILER_BIT]) begin
+          groups.push_back(g);
+          open = 0;
+        end
+      end
+      if (open) groups.push_back(g);
+    endfunction
+
+    // a live word against the model's, with the stop flag free where the model leaves it open
+    function bit live_word_matches(bit [63:0] seen, bit [63:0] expected, bit stop_open,
+                                   bit mask_loss);
+      bit [63:0] mask;
+      mask = '1;
+      if (stop_open && seen[61:58] == TAG_FRAME && !seen[LT_TRAILER_BIT]) mask[LT_STOP_BIT] = 0;
+      if (mask_loss && seen[61:58] == TAG_FRAME && seen[LT_TRAILER_BIT]) begin
+        mask[LT_LOST_LSB+:11]    = '0;
+        mask[LT_WRITTEN_LSB+:11] = '0;
+      end
+      return (seen & mask) == (expected & mask);
+    endfunction
+
+    // every live word against the model, the live-time counters and the identity of
+    // the loss accounting
+    task check_live();
+      lt_seen_t groups[$];
+      m_frame_t expected[$];
+      int       next;
+      int       frames_due;
+      int       lost_sum;
+      int       missing;
+      bit       exact;
+      longint   pair_sum;
+      longint   local_outcomes;
+
+      model.live.finish(model.live_stream, vif.now);
+      for (int i = CNT_LT_FRAMES; i <= CNT_LM_DROP_LIVE; i++) apb.read_counter(i, counters[i]);
+      for (int i = CNT_P_PAIRS; i <= CNT_P_OVF_IMPORT; i++) apb.read_counter(i, counters[i]);
+      live_groups(groups);
+      expected = model.live.frames;
+      exact    = model.sorter_known() && model.live.exact();
+      foreach (model.live.unknown[i]) $display("model: live time not predicted: %s", model.live.unknown[i]);
+      if (!model.sorter_known()) $display("model: live-time pair words not predicted (sorter output open)");
+
+      // identities that hold whatever the model knows
+      lost_sum = 0;
+      pair_sum = 0;
+      foreach (groups[g]) begin
+        pair_sum += groups[g].singles;
+        if (!groups[g].has_trailer) continue;
+        lost_sum += int'(groups[g].trailer[LT_LOST_LSB+:11]);
+        if (int'(groups[g].trailer[LT_WRITTEN_LSB+:11]) != groups[g].pairs) begin
+          fail($sformatf("live frame %0d (mod 4): trailer says %0d pair words written, %0d seen",
+                         groups[g].frame_bits, groups[g].trailer[LT_WRITTEN_LSB+:11],
+                         groups[g].pairs));
+        end
+        if (counters[CNT_LM_DROP_LIVE] == 0 && groups[g].has_header && groups[g].dead_words != NUM_BLOCKS) begin
+          fail($sformatf("live frame %0d (mod 4): %0d dead words", groups[g].frame_bits,
+                         groups[g].dead_words));
+        end
+      end
+      if (lost_sum > int'(counters[CNT_LM_DROP_LIVE])) begin
+        fail($sformatf("trailers report %0d lost pair words, LM_DROP_LIVE reads %0d", lost_sum,
+                       counters[CNT_LM_DROP_LIVE]));
+      end
+      if (counters[CNT_LM_DROP_LIVE] == 0 && int'(counters[CNT_LT_FRAMES]) != groups.size()) begin
+        fail($sformatf("LT_FRAMES reads %0d, %0d frames seen", counters[CNT_LT_FRAMES], groups.size()));
+      end
+
+      // the model's frames in order, each seen whole or, past a deadline, in part
+      if (exact) begin
+        next       = 0;
+        frames_due = 0;
+        missing    = 0;
+        foreach (expected[e]) if (!expected[e].optional) frames_due++;
+        foreach (expected[e]) begin
+          int k;
+          if (next >= groups.size() || groups[next].frame_bits != int'(expected[e].frame & 3)) begin
+            if (!expected[e].optional) begin
+              fail($sformatf("live frame %0d (start 0x%011h) not seen", expected[e].frame,
+                             expected[e].frame << model.live.frames_log2(e)));
+            end
+            missing += expected[e].words.size();
+            continue;
+          end
+          k = 0;
+          foreach (groups[next].words[i]) begin
+            while (k < expected[e].words.size() &&
+                   !live_word_matches(groups[next].words[i], expected[e].words[k],
+                                      expected[e].stop_open, counters[CNT_LM_DROP_LIVE] > 0)) begin
+              k++;
+              missing++;
+            end
+            if (k >= expected[e].words.size()) begin
+              fail($sformatf("live frame %0d: word %016h not expected (word %0d of the frame)",
+                             expected[e].frame, groups[next].words[i], i));
+              break;
+            end
+            k++;
+          end
+          missing += expected[e].words.size() - k;
+          if (groups[next].has_trailer && int'(groups[next].trailer[LT_WRITTEN_LSB+:11]) +
+              int'(groups[next].trailer[LT_LOST_LSB+:11]) != expected[e].pairs) begin
+            fail($sformatf("live frame %0d: written %0d + lost %0d, model %0d pair words",
+                           expected[e].frame, groups[next].trailer[LT_WRITTEN_LSB+:11],
+                           groups[next].trailer[LT_LOST_LSB+:11], expected[e].pairs));
+          end
+          next++;
+        end
+        if (next < groups.size()) begin
+          fail($sformatf("%0d live frames seen beyond the %0d the model holds", groups.size() - next,
+                         expected.size()));
+        end
+        if (missing != int'(counters[CNT_LM_DROP_LIVE])) begin
+          fail($sformatf("%0d live words of the model not seen, LM_DROP_LIVE reads %0d", missing,
+                         counters[CNT_LM_DROP_LIVE]));
+        end
+        check_counter(CNT_LT_DROP, model.live.lt_drop, "LT_DROP");
+        check_counter(CNT_LT_SATURATED, model.live.saturated, "LT_SATURATED");
+        if (counters[CNT_LT_FRAMES] < frames_due || counters[CNT_LT_FRAMES] > expected.size()) begin
+          fail($sformatf("LT_FRAMES reads %0d, model %0d to %0d", counters[CNT_LT_FRAMES],
+                         frames_due, expected.size()));
+        end
+      end else begin
+        $display("model: live words checked for format and trailer identities only");
+      end
+
+      // live time ends no single: counted pairs and LT_DROP against the local outcomes
+      local_outcomes = longint'(counters[CNT_P_PAIRS]) + longint'(counters[CNT_P_ELSEWHERE]) +
+                       longint'(counters[CNT_P_MULT_LOCAL]) + longint'(counters[CNT_P_UNPAIRED_LOCAL]) +
+                       longint'(counters[CNT_P_OVF_LOCAL]);
+      $display("live-time identity: pair-word singles %0d + LT_DROP %0d = %0d, local prompt outcomes %0d",
+               pair_sum, counters[CNT_LT_DROP], pair_sum + longint'(counters[CNT_LT_DROP]),
+               local_outcomes);
+      if (model.live.every_run_measured() && counters[CNT_LT_SATURATED] == 0 && lost_sum == 0 &&
+          counters[CNT_LM_DROP_LIVE] == 0 && pair_sum + longint'(counters[CNT_LT_DROP]) != local_outcomes) begin
+        fail("live-time identity open: pair-word singles and LT_DROP differ from the local prompt outcomes");
+      end
+      report_live(groups);
+    endtask
+
+    // frames seen, with dead fraction per block against the Poisson figures
+    function void report_live(lt_seen_t groups[$]);
+      lt_frame_summary_t rows[$];
+      lt_summary(rows);
+      $display("live time: %0d frames, LT_FRAMES %0d, LT_SATURATED %0d, LT_DROP %0d, LM_DROP_LIVE %0d",
+               groups.size(), counters[CNT_LT_FRAMES], counters[CNT_LT_SATURATED],
+               counters[CNT_LT_DROP], counters[CNT_LM_DROP_LIVE]);
+      foreach (rows[i]) print_frame_summary(rows[i]);
+    endfunction
+
+    // Per-frame summary from the words seen. The trigger rate of each block in the frame
+    // comes from the model's triggers, and the Poisson figures take it as the rate of
+    // independent triggers: keep-first loses the P - 1 strobes after each trigger, and
+    // reject-both also the P - 1 before it.
+    function void lt_summary(output lt_frame_summary_t rows[$]);
+      lt_seen_t groups[$];
+      lt_frame_summary_t r;
+      live_groups(groups);
+      rows.delete();
+      foreach (groups[g]) begin
+        longint start;
+        int     log2;
+        r = '{default: 0};
+        r.frame_bits = groups[g].frame_bits;
+        r.complete   = groups[g].has_header && groups[g].has_trailer;
+        if (groups[g].has_header) begin
+          log2    = int'(groups[g].header[LT_LOG2_LSB+:LT_LOG2_W]);
+          start   = longint'(groups[g].header[COARSE_W-1:0]);
+          r.start = start;
+          r.log2  = log2;
+          r.open_flag = groups[g].header[LT_OPEN_BIT];
+          r.stop_flag = groups[g].header[LT_STOP_BIT];
+        end
+        if (groups[g].has_trailer) r.span = longint'(groups[g].trailer[LT_SPAN_W-1:0]);
+        r.singles = groups[g].singles;
+        for (int b = 0; b < NUM_BLOCKS; b++) begin
+          real strobes;
+          real rate;
+          int  p;
+          r.dead[b] = groups[g].dead[b];
+          strobes   = real'(r.span) / 4.0;
+          r.dead_fraction[b] = (strobes > 0.0) ? real'(r.dead[b]) / strobes : 0.0;
+          r.triggers[b] = 0;
+          if (groups[g].has_header) begin
+            foreach (model.ingest.fired[i]) begin
+              if (model.ingest.fired[i].block == b &&
+                  (longint'(model.ingest.fired[i].coarse) >> log2) == (start >> log2)) begin
+                r.triggers[b]++;
+              end
+            end
+          end
+          rate = (strobes > 0.0) ? real'(r.triggers[b]) / strobes : 0.0;
+          p    = mcfg.pileup_len;
+          r.poisson_keep[b]   = 1.0 - $exp(-rate * real'(p - 1));
+          r.poisson_reject[b] = 1.0 - $exp(-2.0 * rate * real'(p - 1));
+        end
+        rows.push_back(r);
+      end
+    endfunction
+
+    function void print_frame_summary(lt_frame_summary_t r);
+      string line;
+      $display("live frame start 0x%011h (k mod 4 = %0d), 2^%0d, open %0b, stop %0b, span %0d, singles %0d%s",
+               r.start, r.frame_bits, r.log2, r.open_flag, r.stop_flag, r.span, r.singles,
+               r.complete ? "" : ", incomplete");
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        $display("  block %0d: dead %0d (%.4f), %0d triggers, Poisson keep-first %.4f, reject-both %.4f",
+                 b, r.dead[b], r.dead_fraction[b], r.triggers[b], r.poisson_keep[b],
+                 r.poisson_reject[b]);
+      end
+    endfunction
+
+    // ---- live-time helpers for tests -----------------------------------------------
+    // LT_EN and LT_LOG2 from the next RUN rise
+    task lt_enable(int log2);
+      knobs.lt_enable = 1;
+      knobs.lt_log2   = log2;
+      reg_write(REG_LT_LOG2, 32'(log2));
+      reg_write(REG_CTRL, ctrl_value(mcfg.run));
+    endtask
+
+    task lt_disable();
+      knobs.lt_enable = 0;
+      reg_write(REG_CTRL, ctrl_value(mcfg.run));
+    endtask
+
+    // first clock of the next frame of now, with the LT_LOG2 in use
+    task lt_wait_boundary();
+      longint unsigned target;
+      int log2;
+      log2   = (model.live.current != null) ? model.live.current.log2 : mcfg.lt_log2_used();
+      target = (((vif.now >> log2) + 1) << log2) & COARSE_MASK;
+      while (coarse_diff(vif.now, target) < 0) @(posedge vif.clk);
+    endtask
+
+    // RUN cleared, the stream drained and the last frame swept, then every live word checked
+    task lt_finish();
+      if (mcfg.run) set_run(0);
+      wait_idle();
+      check_live();
     endtask
 
     // ---- vectors for the double-precision model --------------------------------
@@ -1049,6 +1422,7 @@ package brg_tb_env_pkg;
       check_all();
       set_run(0);
       wait_idle();
+      if (live_in_use()) check_live();
     endtask
 
     function void report();

@@ -87,6 +87,10 @@ package brg_tb_pkg;
     rand int unsigned tdc_latency_max;
     rand bit          reject_both;
 
+    // live time, off unless a test sets it
+    bit               lt_enable;
+    int unsigned      lt_log2;
+
     int               num_imports;
     bit [7:0]         import_enable;
     bit [7:0]         import_owned;
@@ -142,6 +146,10 @@ package brg_tb_pkg;
       ics_window      = int'(RST_ICS_WINDOW);
       block_layout    = BLOCKS_ROW;
       ics_adjacency   = '0;
+      lt_enable       = 0;
+      lt_log2         = RST_LT_LOG2;
+      // +LT_LOG2=n runs any test with live time on
+      if ($value$plusargs("LT_LOG2=%d", lt_log2)) lt_enable = 1;
     endfunction
 
     // recovery on, with the adjacency of the chosen layout
@@ -1063,15 +1071,30 @@ package brg_tb_pkg;
     longint unsigned nows[$];
     longint unsigned cycles[$];
 
+    // live-time words, kept apart from the ordered words and cleared by reset
+    bit [LM_W-1:0]   live_words[$];
+    longint unsigned live_nows[$];
+
     function new(vif_t vif);
       this.vif      = vif;
       ready_percent = 100;
     endfunction
 
+    static function bit is_live(bit [LM_W-1:0] w);
+      return w[63:62] == LM_TAG && w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR};
+    endfunction
+
     task run();
       forever begin
         @(posedge vif.clk);
-        if (vif.rst_n === 1'b1 && vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
+        if (vif.rst_n !== 1'b1) begin
+          live_words.delete();
+          live_nows.delete();
+        end else if (vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1 &&
+                     is_live(vif.m_lm_tdata)) begin
+          live_words.push_back(vif.m_lm_tdata);
+          live_nows.push_back(vif.now);
+        end else if (vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
           words.push_back(vif.m_lm_tdata);
           nows.push_back(vif.now);
           cycles.push_back(vif.cycle);
