@@ -1027,13 +1027,13 @@ package brg_model_pkg;
 
     function void build_map();
       add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
-      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_07FF, 32'h0000_0000);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_0FFF, 32'h0000_0000);
       add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
       add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
       add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
       add("IRQ_MASK",      'h0014, 1,  ACCESS_RW,    32'h0000_01FF, 32'h0000_0000);
       add("SECTOR_ID",     'h0018, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0000);
-      add("CG_CTRL",       'h001C, 1,  ACCESS_RW,    32'h07FF_0001, 32'h0000_0001);
+      add("CG_CTRL",       'h001C, 1,  ACCESS_RW,    32'h0FFF_0001, 32'h0000_0001);
       add("TIME_PRESET_L", 'h0020, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("TIME_PRESET_H", 'h0024, 1,  ACCESS_RW,    32'h0000_0FFF, 32'h0000_0000);
       add("TIME_NOW_L",    'h0028, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
@@ -1061,7 +1061,7 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0103);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0104);
       add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
       add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
@@ -1071,6 +1071,7 @@ package brg_model_pkg;
       add("TBL_SEL",       'h0100, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0000);
       add("TBL_ADDR",      'h0104, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("TBL_DATA",      'h0108, 1,  ACCESS_TABLE, 32'hFFFF_FFFF, 32'h0000_0000);
+      add("LT_LOG2",       'h010C, 1,  ACCESS_RW,    32'h0000_001F, 32'h0000_0018);
       add("SPEC_SEL",      'h0180, 32, ACCESS_RW,    32'h0001_0FFF, 32'h0000_0000);
       add("COUNTER",       'h0200, 64, ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
     endfunction
@@ -1206,6 +1207,7 @@ package brg_model_pkg;
       c.gate_fall         = ctrl[8];
       c.lm_doi            = ctrl[9];
       c.ics_enable        = ctrl[10];
+      c.lt_enable         = ctrl[11];
       c.sector_id         = reg_value("SECTOR_ID")[3:0];
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];
@@ -1249,6 +1251,7 @@ package brg_model_pkg;
       c.lm_eshift     = reg_value("LM_ESHIFT")[3:0];
       c.tag_interval  = reg_value("TAG_INTERVAL");
       c.snap_interval = reg_value("SNAP_INTERVAL");
+      c.lt_log2       = reg_value("LT_LOG2")[LT_LOG2_W-1:0];
       return c;
     endfunction
 
@@ -1283,7 +1286,7 @@ package brg_model_pkg;
               data[0]     = idle_now;
               data[1]     = in.cd_done;
               data[15:8]  = in.import_stale;
-              data[26:16] = in.unit_idle;
+              data[16+:NUM_UNITS] = in.unit_idle;
             end
             default: ;
           endcase
