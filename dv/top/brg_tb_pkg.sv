@@ -91,6 +91,11 @@ package brg_tb_pkg;
     bit               lt_enable;
     int unsigned      lt_log2;
 
+    // Block rates that change at every 2^rate_frame_log2 periods (0 keeps one rate),
+    // each block's factor drawn from 1 - rate_spread to 1 + rate_spread
+    int unsigned      rate_frame_log2;
+    real              rate_spread;
+
     int               num_imports;
     bit [7:0]         import_enable;
     bit [7:0]         import_owned;
@@ -148,8 +153,11 @@ package brg_tb_pkg;
       ics_adjacency   = '0;
       lt_enable       = 0;
       lt_log2         = RST_LT_LOG2;
-      // +LT_LOG2=n runs any test with live time on
+      rate_frame_log2 = 0;
+      rate_spread     = 0.8;
+      // +LT_LOG2=n runs any test with live time on, +RATE_FRAME_LOG2=n with changing rates
       if ($value$plusargs("LT_LOG2=%d", lt_log2)) lt_enable = 1;
+      void'($value$plusargs("RATE_FRAME_LOG2=%d", rate_frame_log2));
     endfunction
 
     // recovery on, with the adjacency of the chosen layout
@@ -334,6 +342,8 @@ package brg_tb_pkg;
   localparam real ENERGY_PER_KEV  = 19.5;
   localparam real TRIGGER_KEV     = 50.0;
 
+  typedef real block_rates_t[NUM_BLOCKS];
+
   class brg_scanner;
     brg_knobs    knobs;
     real         pedestal[NUM_LANES];
@@ -360,6 +370,14 @@ package brg_tb_pkg;
     deposit_t    deposits[$];
     int          scatters_made;
 
+    // block rate factors of the current rate frame, and an optional schedule of them
+    // that replaces the random draw, entry j mod size in frame j
+    block_rates_t rate_schedule[$];
+    real          rate_factor[NUM_BLOCKS];
+    longint       rate_frame;
+    block_rates_t rate_history[longint];
+    longint       block_photons[NUM_BLOCKS];
+
     function new(brg_knobs knobs);
       real peak;
       this.knobs   = knobs;
@@ -385,6 +403,11 @@ package brg_tb_pkg;
       foreach (fine_real[b, c]) begin
         fine_real[b][c] = 4096.0 * (c + 0.5) / 128.0 + 9.0 * $sin(TWO_PI * c / 128.0 + b);
       end
+      foreach (rate_factor[b]) begin
+        rate_factor[b]   = 1.0;
+        block_photons[b] = 0;
+      end
+      rate_frame = -1;
       peak = 0.0;
       for (int i = 0; i < 400; i++) begin
         if (shape(i * 0.02) > peak) peak = shape(i * 0.02);
@@ -713,10 +736,21 @@ package brg_tb_pkg;
       foreach (knobs.import_enable[i]) if (knobs.import_enable[i]) enabled.push_back(i);
       if (knobs.local_rate_khz > 0) begin
         mean_local = 360000.0 / real'(knobs.local_rate_khz);
+        // Changing block rates thin a process at the highest factor, so each block keeps
+        // its own Poisson rate within a rate frame.
+        if (knobs.rate_frame_log2 > 0) mean_local = mean_local / rate_peak();
         while (next_local < real'(now + lead)) begin
           t     = next_local;
           t_fx  = longint'(t * 4096.0);
           b     = $urandom_range(0, NUM_BLOCKS - 1);
+          if (knobs.rate_frame_log2 > 0) begin
+            take_rate_frame(t);
+            if (uniform() * rate_peak() >= rate_factor[b]) begin
+              next_local += exp_gap(mean_local);
+              continue;
+            end
+          end
+          block_photons[b]++;
           crystal = $urandom_range(0, 255);
           // the draw for a scatter is made only with scatter on, to keep other runs' stimulus
           if (knobs.scatter_percent > 0 && $urandom_range(0, 99) < knobs.scatter_percent) begin
@@ -751,6 +785,32 @@ package brg_tb_pkg;
           end
         end
       end
+    endfunction
+
+    // highest block rate factor that the frames can take
+    function real rate_peak();
+      real peak;
+      peak = 1.0 + knobs.rate_spread;
+      foreach (rate_schedule[j]) foreach (rate_schedule[j][b]) begin
+        if (rate_schedule[j][b] > peak) peak = rate_schedule[j][b];
+      end
+      return peak;
+    endfunction
+
+    // factors of the rate frame that holds coarse time t, drawn when the frame changes
+    function void take_rate_frame(real t);
+      longint frame;
+      frame = longint'($floor(t)) >> knobs.rate_frame_log2;
+      if (frame == rate_frame) return;
+      rate_frame = frame;
+      foreach (rate_factor[b]) begin
+        if (rate_schedule.size() > 0) begin
+          rate_factor[b] = rate_schedule[frame % rate_schedule.size()][b];
+        end else begin
+          rate_factor[b] = 1.0 + knobs.rate_spread * (2.0 * uniform() - 1.0);
+        end
+      end
+      rate_history[frame] = rate_factor;
     endfunction
 
     int sector_table[NUM_IMPORTS];
