@@ -1156,6 +1156,17 @@ package brg_tb_env_pkg;
       return (seen & mask) == (expected & mask);
     endfunction
 
+    function void dump_live_frame(lt_seen_t seen, m_frame_t expected);
+      int n;
+      n = (seen.words.size() > expected.words.size()) ? seen.words.size() : expected.words.size();
+      if (n > 40) n = 40;
+      $display("  seen              model");
+      for (int i = 0; i < n; i++) begin
+        $display("  %s  %s", (i < seen.words.size()) ? $sformatf("%016h", seen.words[i]) : "                ",
+                 (i < expected.words.size()) ? $sformatf("%016h", expected.words[i]) : "");
+      end
+    endfunction
+
     // every live word against the model, the live-time counters and the identity of
     // the loss accounting
     task check_live();
@@ -1215,8 +1226,8 @@ package brg_tb_env_pkg;
             if (!expected[e].optional) begin
               fail($sformatf("live frame %0d (start 0x%011h) not seen", expected[e].frame,
                              expected[e].frame << model.live.frames_log2(e)));
+              missing += expected[e].words.size();
             end
-            missing += expected[e].words.size();
             continue;
           end
           k = 0;
@@ -1230,6 +1241,7 @@ package brg_tb_env_pkg;
             if (k >= expected[e].words.size()) begin
               fail($sformatf("live frame %0d: word %016h not expected (word %0d of the frame)",
                              expected[e].frame, groups[next].words[i], i));
+              dump_live_frame(groups[next], expected[e]);
               break;
             end
             k++;
