@@ -2496,8 +2496,8 @@ package brg_model_pkg;
   // ---------------------------------------------------------------------------
   // Live time: measurements, frames and their list-mode words
   // ---------------------------------------------------------------------------
-  localparam int     LT_COUNT_MAX = (1 << LT_COUNT_W) - 1;
-  localparam longint LT_WM_TAIL   = 1056 + 16;
+  localparam int     LIVE_COUNT_MAX = (1 << LT_COUNT_W) - 1;
+  localparam longint LIVE_WM_TAIL   = 1056 + 16;
 
   typedef struct {
     longint          frame;
@@ -2714,7 +2714,7 @@ package brg_model_pkg;
         // watermarks after the fall may pass the frame's end before the stream drains
         fr.stop_open = fr.stop_flag &&
                        longint'(((k + 1) << ms.log2) - last_now) <=
-                       LT_WM_TAIL + longint'(cfg.wm_interval);
+                       LIVE_WM_TAIL + longint'(cfg.wm_interval);
         fr.optional  = !ms.fallen && ((k + 1) << ms.log2) + 16 + 8192 > longint'(end_now);
         lo = (longint'(k) << ms.log2 > longint'(ms.open_now)) ? longint'(k) << ms.log2 : ms.open_now;
         hi = (((k + 1) << ms.log2) - 1 < last_now) ? ((k + 1) << ms.log2) - 1 : last_now;
@@ -2739,13 +2739,13 @@ package brg_model_pkg;
           odd  = (counts.exists(k) && counts[k].exists(2 * p + 1)) ? counts[k][2 * p + 1] : 0;
           if (even == 0 && odd == 0) continue;
           fr.singles += even + odd;
-          if (even >= LT_COUNT_MAX) begin
-            even = LT_COUNT_MAX;
+          if (even >= LIVE_COUNT_MAX) begin
+            even = LIVE_COUNT_MAX;
             saturated++;
             sat = 1;
           end
-          if (odd >= LT_COUNT_MAX) begin
-            odd = LT_COUNT_MAX;
+          if (odd >= LIVE_COUNT_MAX) begin
+            odd = LIVE_COUNT_MAX;
             saturated++;
             sat = 1;
           end

@@ -23,8 +23,8 @@ package brg_tb_env_pkg;
 
   // a sweep starts 16 periods past its frame, and all 1,024 pair words take about 4,100
   // clocks when list mode keeps up
-  localparam longint      LT_SWEEP_START     = 16;
-  localparam longint      LT_SWEEP_CLOCKS    = 12000;
+  localparam longint      LIVE_SWEEP_START   = 16;
+  localparam longint      LIVE_SWEEP_CLOCKS  = 12000;
 
   // live-time words of one frame as seen, and the summary a test prints
   typedef struct {
@@ -595,9 +595,9 @@ package brg_tb_env_pkg;
       ms = model.live.current;
       if (ms == null) return bound;
       end_clocks = coarse_diff(((ms.last_now >> ms.log2) + 1) << ms.log2, vif.now) +
-                   LT_SWEEP_START;
+                   LIVE_SWEEP_START;
       if (end_clocks < 0) end_clocks = 0;
-      return end_clocks + longint'(bound) + LT_SWEEP_CLOCKS;
+      return end_clocks + longint'(bound) + LIVE_SWEEP_CLOCKS;
     endfunction
 
     // ---- traffic --------------------------------------------------------------
