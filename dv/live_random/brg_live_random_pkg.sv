@@ -1,0 +1,705 @@
+// =============================================================================
+// brg_live_random_pkg.sv : live-time reference model and checks
+// =============================================================================
+
+package brg_live_random_pkg;
+  import brg_pkg::*;
+
+  localparam int     CLEAR_CLOCKS  = LT_WORDS;
+  localparam int     COUNT_MAX     = (1 << LT_COUNT_W) - 1;
+  localparam int     START_MARGIN  = 16;
+  localparam int     OPEN_SLACK    = 4;
+  localparam int     IDLE_SLACK    = 4;
+  localparam int     COUNT_LAG     = 8;
+  localparam int     START_LIMIT   = 64;
+  localparam int     STALL_LIMIT   = 64;
+  localparam int     NUM_COUNTS    = 3;
+  localparam int     C_FRAMES      = 0;
+  localparam int     C_SATURATED   = 1;
+  localparam int     C_DROP        = 2;
+  localparam string  COUNT_NAME[NUM_COUNTS] = '{"LT_FRAMES", "LT_SATURATED", "LT_DROP"};
+
+  typedef enum int {MEAS_NONE, MEAS_WAITING, MEAS_OPEN} meas_e;
+  typedef enum int {WORD_HEADER, WORD_DEAD, WORD_PAIR, WORD_TRAILER} word_kind_e;
+
+  // one clock as seen at the ports
+  typedef struct {
+    longint                                   sample;
+    bit                                       rst_n;
+    coarse_t                                  now;
+    bit                                       run;
+    bit                                       lt_enable;
+    logic [LT_LOG2_W-1:0]                     lt_log2;
+    bit                                       stream_idle;
+    bit                                       beat_valid;
+    mbeat_t                                   beat;
+    bit                                       dead_valid;
+    coarse_t                                  dead_coarse;
+    logic [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount;
+    bit                                       ready;
+    bit                                       valid;
+    logic [LM_W-1:0]                          word;
+    bit                                       expired;
+    int                                       count[NUM_COUNTS];
+    bit                                       idle;
+    bit                                       unknown;
+  } observed_t;
+
+  // ---------------------------------------------------------------------------
+  // Frame arithmetic
+  // ---------------------------------------------------------------------------
+  function automatic int clamp_log2(logic [LT_LOG2_W-1:0] value);
+    if (value < LT_LOG2_MIN) return LT_LOG2_MIN;
+    if (value > LT_LOG2_MAX) return LT_LOG2_MAX;
+    return int'(value);
+  endfunction
+
+  function automatic coarse_t frame_length(int log2);
+    return coarse_t'(1) << log2;
+  endfunction
+
+  function automatic coarse_t frame_of(coarse_t t, int log2);
+    return t & ~(frame_length(log2) - 1);
+  endfunction
+
+  function automatic bit parity_of(coarse_t t, int log2);
+    return t[log2];
+  endfunction
+
+  // now at or past t, modular
+  function automatic bit reached(coarse_t now, coarse_t t);
+    return !coarse_lt(now, t);
+  endfunction
+
+  function automatic logic [LM_W-1:0] tag_word(logic [3:0] subtype, coarse_t start, int log2);
+    logic [LM_W-1:0] word;
+    word                = '0;
+    word[63:62]         = LM_TAG;
+    word[61:58]         = subtype;
+    word[57:56]         = start[log2 +: 2];
+    return word;
+  endfunction
+
+  function automatic string word_text(logic [LM_W-1:0] word);
+    if (word[63:62] != LM_TAG) return $sformatf("%h (not a tag)", word);
+    case (word[61:58])
+      TAG_FRAME:
+        if (!word[55]) return $sformatf("%h header: frame %0d, open %b, stop %b, log2 %0d, start %h",
+                                        word, word[57:56], word[54], word[53], word[52:48], word[43:0]);
+        else return $sformatf("%h trailer: frame %0d, saturated %b, lost %0d, written %0d, span %0d",
+                              word, word[57:56], word[54], word[53:43], word[42:32], word[30:0]);
+      TAG_DEAD: return $sformatf("%h dead: frame %0d, block %0d, dead %0d", word, word[57:56],
+                                 word[34:32], word[28:0]);
+      TAG_PAIR: return $sformatf("%h pair: frame %0d, index %0d, odd %0d, even %0d", word,
+                                 word[57:56], word[47:38], word[37:19], word[18:0]);
+      default: return $sformatf("%h (tag subtype %0d)", word, word[61:58]);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // A frame that has ended, and its sweep
+  // ---------------------------------------------------------------------------
+  class frame_record;
+    coarse_t          start;
+    int               log2;
+    bit               opened;
+    bit               stop;
+    longint           ended;
+    int               pair_index[$];
+    int               even[$];
+    int               odd[$];
+    int               saturated;
+    bit               started;
+    longint           started_at;
+    longint           dead[NUM_BLOCKS];
+    longint           span;
+    longint           span_low;
+    longint           span_high;
+    logic [LM_W-1:0]  words[$];
+    word_kind_e       kinds[$];
+    int               next;
+    int               taken_pairs;
+    int               lost_pairs;
+    int               dropped_words;
+    bit               late_told;
+
+    function coarse_t finish_time();
+      return start + frame_length(log2);
+    endfunction
+
+    function coarse_t deadline();
+      return start + 2 * frame_length(log2) - LT_DEADLINE_MARGIN;
+    endfunction
+
+    function string name();
+      return $sformatf("frame %h (log2 %0d)", start, log2);
+    endfunction
+
+    function void build();
+      logic [LM_W-1:0] word;
+      word                   = tag_word(TAG_FRAME, start, log2);
+      word[LT_OPEN_BIT]      = opened;
+      word[LT_STOP_BIT]      = stop;
+      word[52:48]            = 5'(log2);
+      word[43:0]             = start;
+      words.push_back(word);
+      kinds.push_back(WORD_HEADER);
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        word        = tag_word(TAG_DEAD, start, log2);
+        word[34:32] = 3'(b);
+        word[28:0]  = 29'(dead[b]);
+        words.push_back(word);
+        kinds.push_back(WORD_DEAD);
+      end
+      foreach (pair_index[p]) begin
+        word        = tag_word(TAG_PAIR, start, log2);
+        word[47:38] = 10'(pair_index[p]);
+        word[37:19] = 19'(odd[p]);
+        word[18:0]  = 19'(even[p]);
+        words.push_back(word);
+        kinds.push_back(WORD_PAIR);
+      end
+      word                   = tag_word(TAG_FRAME, start, log2);
+      word[LT_TRAILER_BIT]   = 1'b1;
+      word[LT_SATURATED_BIT] = saturated > 0;
+      words.push_back(word);
+      kinds.push_back(WORD_TRAILER);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  class live_reference;
+    int           errors;
+    int           max_errors = 30;
+    string        first_error;
+
+    // measurement
+    meas_e        meas;
+    int           log2;
+    coarse_t      open_now;
+    bit           frame_open;
+    coarse_t      frame_start;
+    bit           frame_opened;
+    bit           run_seen;
+    coarse_t      last_run_now;
+    bit           run_prev;
+    bit           wait_cancelled;
+    longint       settle_until;
+
+    // storage by parity
+    int           counts[2][LT_WORDS];
+    longint       dead[2][NUM_BLOCKS];
+    longint       span[2];
+    longint       span_low[2];
+    longint       span_high[2];
+
+    // sweeps in the order their frames ended
+    frame_record  sweeps[$];
+    longint       last_trailer_at;
+    longint       gap;
+    bit           stalled;
+
+    // reset and clearing pass
+    bit           in_reset;
+    bit           reset_seen;
+    longint       clear_until;
+    longint       released_at;
+
+    // counters
+    longint       expect_low[NUM_COUNTS];
+    longint       expect_high[NUM_COUNTS];
+    longint       counted[NUM_COUNTS];
+    longint       low_clock[NUM_COUNTS][$];
+    longint       low_value[NUM_COUNTS][$];
+    longint       required[NUM_COUNTS];
+
+    // idle
+    bit           busy_prev;
+    longint       busy_changed;
+    bit           idle_told;
+
+    coarse_t      now;
+    longint       sample;
+
+    // cases reached
+    int           rises, falls, opens, exact_opens, deferred_opens, waits, continuations;
+    int           reopens, cancelled, closes, frames_beat, frames_stop, frames_unopened;
+    int           swept, pair_words, words_taken, words_dropped, pairs_lost, saturated_counts;
+    int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
+    int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
+    int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
+    int           second_records, max_pairs;
+
+    function new();
+      in_reset    = 1;
+      reset_seen  = 0;
+      clear_until = 0;
+      reset_state();
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors == 1) first_error = $sformatf("clock %0d: %s", sample, text);
+      if (errors <= max_errors) $display("ERROR clock %0d (now %h): %s", sample, now, text);
+      if (errors == max_errors) $display("further errors are counted only");
+    endfunction
+
+    function void reset_state();
+      meas            = MEAS_NONE;
+      frame_open      = 0;
+      run_seen        = 0;
+      run_prev        = 0;
+      wait_cancelled  = 0;
+      settle_until    = -1;
+      foreach (counts[p, w]) counts[p][w] = 0;
+      foreach (dead[p, b]) dead[p][b] = 0;
+      span            = '{0, 0};
+      span_low        = '{0, 0};
+      span_high       = '{0, 0};
+      sweeps.delete();
+      last_trailer_at = -1;
+      gap             = 0;
+      stalled         = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Queries of the driver
+    // -------------------------------------------------------------------------
+    function bit busy();
+      return sample < clear_until || in_reset || meas != MEAS_NONE || sweeps.size() > 0;
+    endfunction
+
+    // the unit holds no work in clock s as far as the model can tell
+    function bit free_at(longint s);
+      return !in_reset && s >= clear_until && sweeps.size() == 0 && s > last_trailer_at
+             && meas != MEAS_OPEN;
+    endfunction
+
+    // free for longer than the few clocks an implementation may take to settle
+    function bit surely_free(longint s);
+      return free_at(s) && s > last_trailer_at + OPEN_SLACK + 1 && s >= clear_until + OPEN_SLACK;
+    endfunction
+
+    // A measurement that waited opens in a clock the specification ties to
+    // the end of a sweep or of the clearing pass, which is internal. The
+    // driver keeps local singles and dead amounts out of those clocks.
+    function bit opening_unsure(longint s);
+      return (meas == MEAS_WAITING && free_at(s)) || s <= settle_until;
+    endfunction
+
+    function bit dead_unsure(longint s);
+      return opening_unsure(s) || s <= settle_until + 10;
+    endfunction
+
+    function int remaining_words();
+      if (sweeps.size() == 0 || !sweeps[0].started) return -1;
+      return sweeps[0].words.size() - sweeps[0].next;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Measurement and frames
+    // -------------------------------------------------------------------------
+    function void open_frame(coarse_t start, bit by_rise);
+      frame_open   = 1;
+      frame_start  = start;
+      frame_opened = by_rise;
+    endfunction
+
+    function void open_measurement(observed_t seen, bit unsure);
+      meas     = MEAS_OPEN;
+      log2     = clamp_log2(seen.lt_log2);
+      open_now = seen.now;
+      run_seen = 0;
+      opens++;
+      open_frame(frame_of(seen.now, log2), 1);
+      if (unsure) begin
+        // the span of the first frame may start up to OPEN_SLACK clocks later
+        deferred_opens++;
+        settle_until = seen.sample + OPEN_SLACK;
+        span_low[parity_of(seen.now, log2)]  -= OPEN_SLACK;
+        span_high[parity_of(seen.now, log2)] += 1;
+      end else exact_opens++;
+    endfunction
+
+    function void end_frame(bit stop);
+      frame_record record;
+      bit          parity;
+      record        = new();
+      record.start  = frame_start;
+      record.log2   = log2;
+      record.opened = frame_opened;
+      record.stop   = stop;
+      record.ended  = sample;
+      parity        = parity_of(frame_start, log2);
+      for (int pair = 0; pair < LT_WORDS / 2; pair++) begin
+        int even = counts[parity][2 * pair];
+        int odd  = counts[parity][2 * pair + 1];
+        if (even != 0 || odd != 0) begin
+          record.pair_index.push_back(pair);
+          record.even.push_back(even);
+          record.odd.push_back(odd);
+          record.saturated += (even == COUNT_MAX) + (odd == COUNT_MAX);
+        end
+        counts[parity][2 * pair]     = 0;
+        counts[parity][2 * pair + 1] = 0;
+      end
+      if (record.pair_index.size() > max_pairs) max_pairs = record.pair_index.size();
+      foreach (sweeps[i]) if (sweeps[i].start == record.start) second_records++;
+      sweeps.push_back(record);
+      frame_open = 0;
+      if (stop) frames_stop++;
+      else frames_beat++;
+    endfunction
+
+    function void run_rise(observed_t seen);
+      rises++;
+      if (meas == MEAS_OPEN) begin
+        continuations++;
+        if (!frame_open) begin
+          reopens++;
+          open_frame(frame_of(seen.now, log2), 1);
+        end
+      end else if (seen.lt_enable) begin
+        if (surely_free(seen.sample)) open_measurement(seen, 0);
+        else if (free_at(seen.sample)) open_measurement(seen, 1);
+        else begin
+          meas = MEAS_WAITING;
+          waits++;
+        end
+      end
+    endfunction
+
+    function void drop_single(bit certain);
+      expect_high[C_DROP]++;
+      if (certain) begin
+        expect_low[C_DROP]++;
+        dropped_singles++;
+      end else maybe_dropped++;
+    endfunction
+
+    function void beat(observed_t seen);
+      mbeat_t  b;
+      coarse_t next;
+      int      index;
+      bit      parity;
+      b = seen.beat;
+      if (meas == MEAS_OPEN && frame_open) begin
+        next = frame_start + frame_length(log2);
+        if (time_le(coarse_to_time(next), b.single.ts)) begin
+          end_frame(0);
+          if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
+          else frames_unopened++;
+        end
+      end
+      if (b.wm || b.origin != 0) return;
+      locals++;
+      index = int'(b.single.crystal[10:0]);
+      if (meas == MEAS_OPEN && frame_open) begin
+        parity = parity_of(frame_start, log2);
+        if (counts[parity][index] < COUNT_MAX) counts[parity][index]++;
+        counted_singles++;
+      end else if (meas != MEAS_NONE) drop_single(1);
+      // after RUN fell during a wait, the specification does not say
+      // whether the measurement still waits, so LT_DROP may or may not count
+      else if (wait_cancelled) drop_single(0);
+      else lt_off_singles++;
+    endfunction
+
+    function void dead_amounts(observed_t seen);
+      if (meas != MEAS_OPEN) return;
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        if (seen.dead_amount[block] == 0) continue;
+        if (!reached(seen.dead_coarse, open_now)) begin
+          dead_before_open++;
+          continue;
+        end
+        dead[parity_of(seen.dead_coarse, log2)][block] += seen.dead_amount[block];
+        dead_added++;
+        if (frame_of(seen.dead_coarse, log2) != frame_of(seen.now, log2)) dead_straddled++;
+      end
+    endfunction
+
+    function void inputs(observed_t seen);
+      if (seen.run && !run_prev) run_rise(seen);
+      if (!seen.run && run_prev) begin
+        falls++;
+        if (meas == MEAS_WAITING) begin
+          meas           = MEAS_NONE;
+          wait_cancelled = 1;
+          cancelled++;
+        end
+      end
+      if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
+      if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
+        closes++;
+        if (frame_open) end_frame(1);
+        meas = MEAS_NONE;
+      end
+      if (meas == MEAS_NONE && seen.stream_idle) wait_cancelled = 0;
+      if (meas == MEAS_OPEN && seen.run) begin
+        run_seen     = 1;
+        last_run_now = seen.now;
+      end
+      if (seen.beat_valid) beat(seen);
+      if (seen.dead_valid) dead_amounts(seen);
+      if (meas == MEAS_OPEN && seen.run) span[parity_of(seen.now, log2)]++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Sweeps
+    // -------------------------------------------------------------------------
+    function void start_sweep(frame_record record);
+      bit parity;
+      parity            = parity_of(record.start, record.log2);
+      record.started    = 1;
+      record.started_at = sample;
+      foreach (record.dead[b]) begin
+        record.dead[b]   = dead[parity][b];
+        dead[parity][b]  = 0;
+      end
+      record.span       = span[parity];
+      record.span_low   = span[parity] + span_low[parity];
+      record.span_high  = span[parity] + span_high[parity];
+      span[parity]      = 0;
+      span_low[parity]  = 0;
+      span_high[parity] = 0;
+      record.build();
+      expect_high[C_SATURATED] += record.saturated;
+      gap = 0;
+    endfunction
+
+    function void schedule();
+      frame_record record;
+      if (sweeps.size() == 0 || sweeps[0].started) return;
+      record = sweeps[0];
+      if (reached(now, record.finish_time() + START_MARGIN) && sample > last_trailer_at) start_sweep(record);
+    endfunction
+
+    function void check_deadlines();
+      foreach (sweeps[i]) begin
+        if (!sweeps[i].late_told && reached(now, sweeps[i].finish_time() + frame_length(sweeps[i].log2))) begin
+          sweeps[i].late_told = 1;
+          fail($sformatf("sweep of %s not ended when frame k + 2 starts (%0d of %0d words moved)",
+                         sweeps[i].name(), sweeps[i].next, sweeps[i].words.size()));
+        end
+      end
+    endfunction
+
+    function void check_word(observed_t seen);
+      frame_record     record;
+      logic [LM_W-1:0] expected;
+      word_kind_e      kind;
+      bit              expired;
+      bit              moved;
+      bit              span_ok;
+
+      if (stalled && !seen.valid) fail("live valid withdrawn before the word moved");
+      stalled = 0;
+      if (!seen.valid) begin
+        if (sweeps.size() > 0 && sweeps[0].started) begin
+          gap++;
+          if (gap == (sweeps[0].next == 0 ? START_LIMIT : STALL_LIMIT)) begin
+            stalled_sweeps++;
+            fail($sformatf("sweep of %s presents no word for %0d clocks (%0d of %0d words moved)",
+                           sweeps[0].name(), gap, sweeps[0].next, sweeps[0].words.size()));
+          end
+        end
+        return;
+      end
+      gap = 0;
+      if (sweeps.size() == 0) begin
+        fail($sformatf("live word with no frame to sweep: %s", word_text(seen.word)));
+        return;
+      end
+      record = sweeps[0];
+      if (!record.started) begin
+        fail($sformatf("word of %s before its sweep may start (ended clock %0d, start due at now %h): %s",
+                       record.name(), record.ended, record.finish_time() + START_MARGIN,
+                       word_text(seen.word)));
+        start_sweep(record);
+      end
+
+      kind     = record.kinds[record.next];
+      expected = record.words[record.next];
+      span_ok  = 1;
+      if (kind == WORD_TRAILER) begin
+        expected[53:43] = 11'(record.lost_pairs);
+        expected[42:32] = 11'(record.taken_pairs);
+        expected[30:0]  = seen.word[30:0];
+        span_ok = seen.word[30:0] >= record.span_low && seen.word[30:0] <= record.span_high;
+      end
+      if (seen.word !== expected || !span_ok) begin
+        if (kind == WORD_TRAILER)
+          fail($sformatf("%s word %0d: expected trailer span %0d to %0d, lost %0d, written %0d, saturated %b; seen %s",
+                         record.name(), record.next, record.span_low, record.span_high,
+                         record.lost_pairs, record.taken_pairs, record.saturated > 0,
+                         word_text(seen.word)));
+        else
+          fail($sformatf("%s word %0d: expected %s; seen %s", record.name(), record.next,
+                         word_text(expected), word_text(seen.word)));
+      end
+
+      expired = reached(seen.now, record.deadline());
+      if (seen.expired !== expired)
+        fail($sformatf("%s word %0d: expired %b at now %h, deadline %h", record.name(), record.next,
+                       seen.expired, seen.now, record.deadline()));
+      if (seen.expired) expired_words++;
+
+      moved = seen.ready || seen.expired;
+      if (!moved) begin
+        stalled = 1;
+        waited_words++;
+        return;
+      end
+      if (seen.ready) words_taken++;
+      else begin
+        words_dropped++;
+        record.dropped_words++;
+      end
+      if (kind == WORD_PAIR) begin
+        pair_words++;
+        if (seen.ready) record.taken_pairs++;
+        else begin
+          record.lost_pairs++;
+          pairs_lost++;
+        end
+        expect_low[C_SATURATED] += (expected[37:19] == COUNT_MAX) + (expected[18:0] == COUNT_MAX);
+      end
+      record.next++;
+      if (kind == WORD_TRAILER) begin
+        swept++;
+        saturated_counts += record.saturated;
+        expect_low[C_FRAMES]++;
+        expect_high[C_FRAMES]++;
+        last_trailer_at = sample;
+        void'(sweeps.pop_front());
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Counters
+    // -------------------------------------------------------------------------
+    // The specification fixes no clock for a strobe, so a count may come up
+    // to COUNT_LAG clocks after its event, never before it. A sweep may read
+    // a saturated count any time between its start and its pair word.
+    function void check_counts(observed_t seen);
+      for (int c = 0; c < NUM_COUNTS; c++) begin
+        low_clock[c].push_back(sample);
+        low_value[c].push_back(expect_low[c]);
+        while (low_clock[c].size() > 0 && low_clock[c][0] <= sample - COUNT_LAG) begin
+          required[c] = low_value[c].pop_front();
+          void'(low_clock[c].pop_front());
+        end
+        counted[c] += seen.count[c];
+        if (counted[c] > expect_high[c]) begin
+          fail($sformatf("%s counted %0d, at most %0d events so far", COUNT_NAME[c], counted[c],
+                         expect_high[c]));
+          counted[c] = expect_high[c];
+        end
+        if (counted[c] < required[c]) begin
+          fail($sformatf("%s counted %0d, %0d events more than %0d clocks ago", COUNT_NAME[c],
+                         counted[c], required[c], COUNT_LAG));
+          counted[c] = required[c];
+        end
+      end
+    endfunction
+
+    function void resync_counts();
+      for (int c = 0; c < NUM_COUNTS; c++) begin
+        expect_low[c]  = counted[c];
+        expect_high[c] = counted[c];
+        required[c]    = counted[c];
+        low_clock[c].delete();
+        low_value[c].delete();
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Idle
+    // -------------------------------------------------------------------------
+    // idle may follow a change of the unit's state a few clocks late
+    function void check_idle(observed_t seen);
+      bit now_busy;
+      now_busy = busy();
+      if (now_busy != busy_prev) begin
+        busy_changed = sample;
+        idle_told    = 0;
+      end
+      busy_prev = now_busy;
+      if (sample - busy_changed > IDLE_SLACK && seen.idle == now_busy && !idle_told) begin
+        idle_told = 1;
+        fail($sformatf("idle %b for %0d clocks, expected %b (measurement %s, %0d sweeps, clearing %b)",
+                       seen.idle, sample - busy_changed, !now_busy, meas.name(), sweeps.size(),
+                       sample < clear_until));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One clock
+    // -------------------------------------------------------------------------
+    function void observe(observed_t seen);
+      sample = seen.sample;
+      now    = seen.now;
+      if (!seen.rst_n) begin
+        if (!in_reset) begin
+          resets++;
+          if (sweeps.size() > 0 && sweeps[0].started) resets_mid_sweep++;
+          if (meas == MEAS_OPEN && frame_open) resets_mid_frame++;
+        end else if (seen.valid && reset_seen) fail("live valid during reset");
+        reset_seen = 1;
+        in_reset   = 1;
+        reset_state();
+        return;
+      end
+      if (in_reset) begin
+        in_reset     = 0;
+        released_at  = sample;
+        clear_until  = sample + CLEAR_CLOCKS;
+        busy_prev    = 1;
+        busy_changed = sample;
+        resync_counts();
+      end
+      if (seen.unknown) fail("unknown value on an output");
+      if (sample > 0 && now == '0) wraps++;
+
+      inputs(seen);
+      schedule();
+      check_word(seen);
+      check_deadlines();
+      check_counts(seen);
+      check_idle(seen);
+      run_prev = seen.run;
+    endfunction
+
+    function void finish();
+      if (sweeps.size() > 0) fail($sformatf("%0d sweeps left at the end", sweeps.size()));
+      if (meas != MEAS_NONE) fail($sformatf("measurement %s at the end", meas.name()));
+      for (int c = 0; c < NUM_COUNTS; c++) begin
+        if (counted[c] < expect_low[c])
+          fail($sformatf("%s counted %0d, expected %0d at the end", COUNT_NAME[c], counted[c], expect_low[c]));
+      end
+    endfunction
+
+    function void report();
+      $display("measurements: %0d RUN rises, %0d opened (%0d exact, %0d after a wait), %0d waits, %0d cancelled",
+               rises, opens, exact_opens, deferred_opens, waits, cancelled);
+      $display("              %0d continuations, %0d reopened frames, %0d closes", continuations, reopens, closes);
+      $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
+               frames_beat, frames_stop, frames_unopened, swept, max_pairs);
+      $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",
+               words_taken, words_dropped, expired_words, waited_words, pair_words, pairs_lost);
+      $display("singles: %0d local, %0d counted, %0d dropped, %0d free to drop, %0d with no measurement",
+               locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles);
+      $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
+               dead_added, dead_before_open, dead_straddled);
+      $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",
+               resets, resets_mid_sweep, resets_mid_frame, saturated_counts, wraps);
+      for (int c = 0; c < NUM_COUNTS; c++)
+        $display("%-13s counted %0d, expected %0d to %0d", COUNT_NAME[c], counted[c], expect_low[c],
+                 expect_high[c]);
+    endfunction
+  endclass
+
+endpackage

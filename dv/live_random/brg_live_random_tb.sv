@@ -1,0 +1,803 @@
+// =============================================================================
+// brg_live_random_tb.sv : constrained-random testbench of brg_live
+// =============================================================================
+
+module brg_live_random_tb;
+  import brg_pkg::*;
+  import brg_live_random_pkg::*;
+
+  localparam int RESET_CLOCKS = 4;
+
+  logic clk = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic     rst_n = 1'b0;
+  logic     cg_open = 1'b1;
+  cfg_t     cfg;
+  coarse_t  now;
+  logic     stream_idle;
+  cnt_inc_t inc_lt_frames;
+  cnt_inc_t inc_lt_saturated;
+  cnt_inc_t inc_lt_drop;
+  logic     idle;
+
+  brg_merge_if merged ();
+  brg_dead_if  dead ();
+  brg_live_if  live ();
+
+  brg_live u_live (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cg_open         (cg_open),
+      .test_cg_en      (1'b0),
+      .cfg             (cfg),
+      .now             (now),
+      .merged          (merged.dst),
+      .dead            (dead.dst),
+      .stream_idle     (stream_idle),
+      .live            (live.src),
+      .inc_lt_frames   (inc_lt_frames),
+      .inc_lt_saturated(inc_lt_saturated),
+      .inc_lt_drop     (inc_lt_drop),
+      .idle            (idle)
+  );
+
+  clocking mon @(posedge clk);
+    input rst_n, now, cfg, stream_idle;
+    input beat_valid = merged.valid, beat = merged.data;
+    input dead_valid = dead.valid, dead_coarse = dead.coarse, dead_amount = dead.amount;
+    input live_valid = live.valid, live_word = live.word, live_expired = live.expired;
+    input live_ready = live.ready;
+    input inc_lt_frames, inc_lt_saturated, inc_lt_drop, idle;
+  endclocking
+
+  live_reference reference;
+  event          observed;
+  longint        sample;
+  longint        watchdog;
+  string         test_name;
+  bit            gate;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus settings
+  // ---------------------------------------------------------------------------
+  int rate           = 400;
+  int local_share    = 650;
+  int import_share   = 200;
+  int ahead_share    = 20;
+  int equal_share    = 40;
+  int hot_share      = 0;
+  int hot[$];
+  int burst_share    = 0;
+  int burst_length   = 0;
+  int lag_min        = 0;
+  int lag_max        = 1500;
+  int lag_step       = 16;
+  int pileup_len     = 32;
+  int dead_share     = 40;
+  int big_share      = 150;
+  int near_share     = 0;
+  int near_clocks    = 64;
+  int decision_delay = 4;
+  int ready_share    = 900;
+  int stall_share    = 2;
+  int stall_max      = 300;
+  int sector;
+
+  // ---------------------------------------------------------------------------
+  // Driver state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    coarse_t coarse;
+    longint  due;
+  } strobe_t;
+
+  bit                   rst_level;
+  bit                   run_level;
+  bit                   enable_level;
+  logic [LT_LOG2_W-1:0] log2_level;
+  coarse_t              now_next;
+  bit                   draining;
+  longint               drain_left;
+  time_t                drain_cap;
+  int                   settle;
+  time_t                stream_ts;
+  longint               last_beat;
+  int                   lag;
+  int                   burst_left;
+  int                   burst_crystal;
+  strobe_t              strobes[$];
+  int                   strobe_phase;
+  int                   stall_left;
+  bit                   hold_low;
+  bit                   hold_high;
+  time_t                pokes[$];
+  int                   beats_sent;
+  int                   bursts;
+
+  function automatic int pick(int low, int high);
+    return int'($urandom_range(high, low));
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return $urandom_range(999) < per_mille;
+  endfunction
+
+  function automatic int active_log2();
+    if (reference.meas == MEAS_OPEN) return reference.log2;
+    return clamp_log2(log2_level);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Merged stream
+  // ---------------------------------------------------------------------------
+  function automatic int pick_crystal();
+    if (hot.size() > 0 && chance(hot_share)) return hot[pick(0, hot.size() - 1)];
+    return pick(0, LT_WORDS - 1);
+  endfunction
+
+  function automatic time_t beat_time(bit local_single);
+    coarse_t base;
+    time_t   target;
+    if (local_single && run_level && chance(ahead_share)) base = now + coarse_t'(pick(1, 8));
+    else base = now - coarse_t'(lag);
+    target = {base, FRAC_W'($urandom)};
+    if (draining && time_lt(drain_cap, target)) target = drain_cap;
+    if (time_lt(target, stream_ts) || chance(equal_share)) target = stream_ts;
+    return target;
+  endfunction
+
+  function automatic void send(mbeat_t beat);
+    merged.valid = 1'b1;
+    merged.data  = beat;
+    stream_ts    = beat.single.ts;
+    last_beat    = sample;
+    beats_sent++;
+  endfunction
+
+  function automatic mbeat_t local_single(int crystal, time_t ts);
+    mbeat_t beat;
+    beat                = mbeat_t'({$urandom, $urandom, $urandom});
+    beat.wm             = 1'b0;
+    beat.origin         = '0;
+    beat.single.ts      = ts;
+    beat.single.crystal = {SECTOR_W'(sector), LOCAL_XTAL_W'(crystal)};
+    return beat;
+  endfunction
+
+  function automatic void drive_beat();
+    mbeat_t beat;
+    int     kind;
+    bit     quiet;
+
+    merged.valid = 1'b0;
+    merged.data  = 'x;
+    if (!rst_level) return;
+    if (run_level && sample % 64 == 0) lag = lag + pick(0, 2 * lag_step) - lag_step;
+    if (lag < lag_min) lag = lag_min;
+    if (lag > lag_max) lag = lag_max;
+    if (settle > 0) settle--;
+
+    // the end of a drain, with a watermark that reaches the frame of the
+    // last clock with RUN set
+    if (draining && drain_left > 0) drain_left--;
+    else if (draining && sample - last_beat >= 2) begin
+      draining = 0;
+      settle   = pick(4, 40);
+      if (reference.meas == MEAS_OPEN && reference.run_seen
+          && frame_of(stream_ts[TIME_W-1:FRAC_W], reference.log2)
+             != frame_of(reference.last_run_now, reference.log2)
+          && time_lt(stream_ts, coarse_to_time(reference.last_run_now))) begin
+        beat           = mbeat_t'({$urandom, $urandom, $urandom});
+        beat.wm        = 1'b1;
+        beat.single.ts = coarse_to_time(reference.last_run_now);
+        send(beat);
+      end
+      return;
+    end
+
+    if (!(run_level || draining) || sample - last_beat < 2) return;
+    quiet = reference.opening_unsure(sample);
+    if (pokes.size() > 0) begin
+      beat = local_single(pick(0, LT_WORDS - 1), pokes.pop_front());
+      if (time_lt(beat.single.ts, stream_ts)) beat.single.ts = stream_ts;
+      send(beat);
+      return;
+    end
+    if (burst_left == 0 && chance(burst_share) && !draining) begin
+      burst_left    = burst_length;
+      burst_crystal = pick_crystal();
+      bursts++;
+    end
+    if (burst_left > 0 && !quiet) begin
+      burst_left--;
+      // a burst alternates between the two crystals of one pair word now and then
+      send(local_single(chance(200) ? burst_crystal ^ 1 : burst_crystal, beat_time(1)));
+      return;
+    end
+    if (!chance(rate)) return;
+
+    kind = pick(0, 999);
+    if (kind < local_share && !quiet) begin
+      send(local_single(pick_crystal(), beat_time(1)));
+    end else begin
+      beat           = mbeat_t'({$urandom, $urandom, $urandom});
+      beat.wm        = kind >= local_share + import_share;
+      beat.origin    = beat.wm ? ORIGIN_W'(pick(0, NUM_IMPORTS)) : ORIGIN_W'(pick(1, NUM_IMPORTS));
+      beat.single.ts = beat_time(0);
+      send(beat);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dead amounts, one strobe every fourth clock, decided a fixed delay later
+  // ---------------------------------------------------------------------------
+  function automatic void drive_dead();
+    strobe_t strobe;
+    coarse_t boundary;
+    bit      near;
+    bit      any;
+    logic [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] amount;
+
+    dead.valid  = 1'b0;
+    dead.coarse = 'x;
+    dead.amount = 'x;
+    if (!rst_level) begin
+      strobes.delete();
+      return;
+    end
+    if (strobe_phase == 0) strobes.push_back('{coarse: now, due: sample + decision_delay});
+    strobe_phase = (strobe_phase + 1) % STROBE_PERIOD;
+    if (strobes.size() == 0 || strobes[0].due != sample) return;
+    strobe = strobes.pop_front();
+
+    // a strobe whose decision sees RUN clear reports nothing
+    if (!run_level || reference.dead_unsure(sample)) return;
+    boundary = frame_of(strobe.coarse + coarse_t'(near_clocks), active_log2());
+    near     = strobe.coarse - (boundary - coarse_t'(near_clocks)) < coarse_t'(2 * near_clocks);
+    any      = 0;
+    foreach (amount[b]) begin
+      amount[b] = '0;
+      if (chance(near ? near_share : dead_share)) begin
+        amount[b] = chance(big_share) ? DEAD_AMOUNT_W'(pick(1, pileup_len)) : DEAD_AMOUNT_W'(1);
+        any       = 1;
+      end
+    end
+    if (!any) return;
+    dead.valid  = 1'b1;
+    dead.coarse = strobe.coarse;
+    dead.amount = amount;
+  endfunction
+
+  function automatic void drive_ready();
+    if (hold_low) live.ready = 1'b0;
+    else if (hold_high) live.ready = 1'b1;
+    else if (stall_left > 0) begin
+      stall_left--;
+      live.ready = 1'b0;
+    end else if ($urandom_range(9999) < stall_share) begin
+      stall_left = pick(1, stall_max);
+      live.ready = 1'b0;
+    end else live.ready = chance(ready_share);
+  endfunction
+
+  function automatic void drive();
+    cfg_t word;
+    rst_n    = rst_level;
+    cg_open  = !gate || !rst_level;
+    now      = now_next;
+    now_next = now_next + 1;
+
+    word             = cfg_t'({$urandom, $urandom, $urandom, $urandom});
+    word.run         = run_level;
+    word.lt_enable   = enable_level;
+    word.lt_log2     = log2_level;
+    word.pileup_len  = PILEUP_LEN_W'(pileup_len);
+    word.sector_id   = SECTOR_W'(sector);
+    cfg              = word;
+
+    drive_beat();
+    drive_dead();
+    drive_ready();
+    stream_idle = !run_level && !draining && settle == 0;
+  endfunction
+
+  function automatic observed_t collect();
+    observed_t seen;
+    seen.sample      = sample;
+    seen.rst_n       = mon.rst_n;
+    seen.now         = mon.now;
+    seen.run         = mon.cfg.run;
+    seen.lt_enable   = mon.cfg.lt_enable;
+    seen.lt_log2     = mon.cfg.lt_log2;
+    seen.stream_idle = mon.stream_idle;
+    seen.beat_valid  = mon.beat_valid === 1'b1;
+    seen.beat        = mon.beat;
+    seen.dead_valid  = mon.dead_valid === 1'b1;
+    seen.dead_coarse = mon.dead_coarse;
+    seen.dead_amount = mon.dead_amount;
+    seen.ready       = mon.live_ready;
+    seen.valid       = mon.live_valid === 1'b1;
+    seen.word        = mon.live_word;
+    seen.expired     = mon.live_expired === 1'b1;
+    seen.count[C_FRAMES]    = int'(mon.inc_lt_frames);
+    seen.count[C_SATURATED] = int'(mon.inc_lt_saturated);
+    seen.count[C_DROP]      = int'(mon.inc_lt_drop);
+    seen.idle        = mon.idle === 1'b1;
+    seen.unknown     = $isunknown({mon.live_valid, mon.inc_lt_frames, mon.inc_lt_saturated,
+                                   mon.inc_lt_drop, mon.idle})
+                       || (mon.live_valid === 1'b1 && $isunknown({mon.live_word, mon.live_expired}));
+    return seen;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenario steps
+  // ---------------------------------------------------------------------------
+  task automatic tick(longint clocks = 1);
+    repeat (clocks) @(observed);
+  endtask
+
+  function automatic void restart_stream();
+    lag        = lag_min;
+    stream_ts  = coarse_to_time(now_next - coarse_t'(lag) - 1);
+    last_beat  = sample;
+    draining   = 0;
+    settle     = 0;
+    burst_left = 0;
+    pokes.delete();
+    strobes.delete();
+  endfunction
+
+  // reset, with the time base starting again from start
+  task automatic power_up(coarse_t start);
+    rst_level = 0;
+    run_level = 0;
+    tick(RESET_CLOCKS);
+    now_next  = start;
+    rst_level = 1;
+    restart_stream();
+  endtask
+
+  // a time-base load, taken only while the unit is idle
+  task automatic load_time(coarse_t value);
+    if (reference.busy() || run_level) $fatal(1, "time load while busy");
+    now_next = value;
+    restart_stream();
+    tick(1);
+  endtask
+
+  task automatic start_run(bit enable, logic [LT_LOG2_W-1:0] log2);
+    enable_level = enable;
+    log2_level   = log2;
+    run_level    = 1;
+    draining     = 0;
+    settle       = 0;
+    tick(1);
+  endtask
+
+  task automatic stop_run(int drain);
+    run_level  = 0;
+    draining   = 1;
+    drain_left = drain;
+    drain_cap  = {now_next + coarse_t'(7), {FRAC_W{1'b1}}};
+    burst_left = 0;
+    tick(1);
+  endtask
+
+  task automatic wait_drained();
+    while (!(stream_idle === 1'b1)) tick(1);
+    tick(6);
+  endtask
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      tick(1);
+      quiet = reference.busy() ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic wait_now(coarse_t t);
+    while (!reached(now_next, t)) tick(1);
+  endtask
+
+  function automatic coarse_t next_boundary(int log2);
+    return frame_of(now_next, log2) + frame_length(log2);
+  endfunction
+
+  // a stop, a drain, and the wait for the last sweep
+  task automatic finish_run();
+    if (run_level) stop_run(pick(100, 3000));
+    wait_drained();
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // Each run stops late in a frame, because a frame that ends at the drain
+  // is swept only once now has left it.
+  task automatic test_frames(int frames);
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 40000) + CLEAR_CLOCKS));
+    wait_idle();
+    start_run(1, 5'd18);
+    boundary = next_boundary(18) + coarse_t'(frames - 1) * frame_length(18);
+    wait_now(boundary + frame_length(18) - coarse_t'(pick(2000, 40000)));
+    finish_run();
+  endtask
+
+  task automatic test_saturate();
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 20) - coarse_t'(CLEAR_CLOCKS + 100));
+    boundary = now_next + coarse_t'(CLEAR_CLOCKS + 100);
+    wait_idle();
+    wait_now(boundary + 1);
+    start_run(1, 5'd20);
+    wait_now(boundary + frame_length(20) - 100);
+    stop_run(40000);
+    finish_run();
+  endtask
+
+  task automatic episode_continue();
+    tick(pick(2000, 40000));
+    stop_run(pick(2000, 5000));
+    tick(pick(10, 1500));
+    start_run(1'($urandom), 5'($urandom));
+  endtask
+
+  task automatic episode_across();
+    coarse_t boundary;
+    boundary = next_boundary(reference.log2);
+    wait_now(boundary - coarse_t'(pick(50, 600)));
+    stop_run(pick(2000, 4000));
+    wait_now(boundary + coarse_t'(pick(10, 1000)));
+    start_run(1'($urandom), 5'($urandom));
+  endtask
+
+  // RUN falls a few clocks before a boundary and a local single just past it
+  // ends the frame, so no frame is open until RUN rises or the stream drains
+  task automatic episode_unopened();
+    coarse_t boundary;
+    boundary = next_boundary(reference.log2);
+    wait_now(boundary - coarse_t'(pick(2, 6)));
+    stop_run(pick(1500, 3000));
+    pokes.push_back({boundary + coarse_t'(pick(0, 1)), FRAC_W'($urandom)});
+    if (chance(600)) begin
+      wait_now(boundary + coarse_t'(pick(20, 800)));
+      if (draining) start_run(1'($urandom), 5'($urandom));
+      else begin
+        wait_drained();
+        wait_idle();
+        start_run(1, 5'd18);
+      end
+    end else begin
+      wait_drained();
+      wait_idle();
+      start_run(1, 5'd18);
+    end
+  endtask
+
+  // RUN rises again in the frame the last measurement closed in, so the new
+  // one waits for the sweep, which waits for the frame to end in now
+  task automatic episode_restart();
+    coarse_t boundary;
+    boundary = next_boundary(reference.log2);
+    wait_now(boundary - coarse_t'(pick(6000, 40000)));
+    stop_run(pick(200, 2500));
+    wait_drained();
+    tick(pick(0, 200));
+    start_run(1, 5'd18);
+  endtask
+
+  task automatic episode_off();
+    coarse_t boundary;
+    boundary = next_boundary(reference.log2);
+    wait_now(boundary - coarse_t'(pick(2000, 20000)));
+    finish_run();
+    if (chance(500)) load_time(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 60000)));
+    start_run(0, 5'd18);
+    tick(pick(5000, 20000));
+    finish_run();
+    start_run(1, 5'd18);
+  endtask
+
+  task automatic episode_write();
+    tick(pick(1000, 20000));
+    enable_level = 1'($urandom);
+    log2_level   = 5'($urandom);
+    tick(pick(1000, 20000));
+  endtask
+
+  task automatic test_edges(int episodes);
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    start_run(1, 5'd18);
+    repeat (episodes) begin
+      case (pick(0, 5))
+        0: episode_continue();
+        1: episode_across();
+        2: episode_unopened();
+        3: episode_restart();
+        4: episode_off();
+        default: episode_write();
+      endcase
+    end
+    finish_run();
+  endtask
+
+  // ready held low over the whole of one sweep, then heavy backpressure
+  task automatic test_deadline();
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    start_run(1, 5'd18);
+    boundary = next_boundary(18);
+    wait_now(boundary);
+    hold_low = 1;
+    wait_now(boundary + frame_length(18) - LT_DEADLINE_MARGIN + coarse_t'(pick(0, 2000)));
+    hold_low = 0;
+    wait_now(boundary + frame_length(18) + 16);
+    hold_low = 1;
+    wait_now(boundary + 2 * frame_length(18) - LT_DEADLINE_MARGIN - coarse_t'(pick(1, 300)));
+    hold_low = 0;
+    ready_share = 150;
+    stall_share = 20;
+    stall_max   = 30000;
+    wait_now(boundary + 3 * frame_length(18) - coarse_t'(pick(2000, 30000)));
+    finish_run();
+  endtask
+
+  task automatic wait_mid_sweep();
+    while (!(reference.remaining_words() > 2 && reference.sweeps[0].next > 2)) tick(1);
+  endtask
+
+  task automatic test_reset();
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    start_run(1, 5'd18);
+    wait_now(next_boundary(18));
+    wait_mid_sweep();
+    tick(pick(0, 40));
+
+    // RUN rises during the clearing pass, with local singles before it ends
+    power_up('0);
+    tick(pick(10, 1500));
+    start_run(1, 5'd18);
+    wait_now(frame_length(18) + coarse_t'(pick(100, 50000)));
+    power_up('0);
+    wait_idle();
+    load_time(frame_length(18) * coarse_t'(pick(2, 1000)) - coarse_t'(pick(2000, 20000)));
+    start_run(1, 5'd18);
+    boundary = next_boundary(18);
+    wait_now(boundary + frame_length(18) - coarse_t'(pick(2000, 20000)));
+    finish_run();
+  endtask
+
+  task automatic test_wrap();
+    power_up(-2 * frame_length(18) + frame_length(18) / 2 - CLEAR_CLOCKS);
+    wait_idle();
+    start_run(1, 5'd18);
+    wait_now(frame_length(18) - coarse_t'(pick(2000, 30000)));
+    finish_run();
+  endtask
+
+  task automatic test_straddle();
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(CLEAR_CLOCKS + pick(40, 60)));
+    boundary = now_next + coarse_t'(CLEAR_CLOCKS);
+    boundary = frame_of(boundary + coarse_t'(1000), 18);
+    wait_idle();
+    start_run(1, 5'd18);
+    wait_now(boundary + frame_length(18) + coarse_t'(pick(1, 60)));
+    // RUN falls just after a boundary and rises a few strobes later
+    stop_run(pick(1500, 3000));
+    tick(pick(4, 40));
+    start_run(1, 5'd18);
+    wait_now(boundary + 2 * frame_length(18) - coarse_t'(pick(2000, 20000)));
+    finish_run();
+  endtask
+
+  task automatic test_clamp();
+    coarse_t start;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    start_run(1, 5'(pick(0, LT_LOG2_MIN - 1)));
+    wait_now(next_boundary(18) + frame_length(18) - coarse_t'(pick(2000, 20000)));
+    finish_run();
+
+    // LT_LOG2 31 runs as 30, a short stretch before a boundary of 2^30
+    start = frame_of(coarse_t'({$urandom, $urandom}), 30) - coarse_t'(pick(20000, 60000));
+    load_time(start);
+    start_run(1, 5'd31);
+    tick(pick(5000, 15000));
+    finish_run();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings of each test
+  // ---------------------------------------------------------------------------
+  function automatic void configure();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "frames";
+    gate           = $test$plusargs("GATE");
+    sector         = pick(0, NUM_SECTORS - 1);
+    pileup_len     = pick(1, 255);
+    decision_delay = pick(1, 8);
+    lag_max        = pick(200, 3000);
+    watchdog       = 2_000_000;
+    case (test_name)
+      "frames": begin
+        rate        = pick(300, 900);
+        watchdog    = 1_200_000;
+      end
+      "hot": begin
+        rate         = pick(600, 1000);
+        hot_share    = 700;
+        hot          = '{0, 1, 255, 256, 1023, 2046, 2047, pick(0, 2047), pick(0, 2047)};
+        burst_share  = 30;
+        burst_length = pick(10, 60);
+        local_share  = 850;
+        watchdog     = 1_200_000;
+      end
+      "saturate": begin
+        rate         = 1000;
+        local_share  = 1000;
+        hot_share    = 1000;
+        hot          = '{pick(0, 2047)};
+        ahead_share  = 0;
+        lag_min      = 90000;
+        lag_max      = 100000;
+        watchdog     = 1_300_000;
+      end
+      "edges": begin
+        rate        = pick(200, 700);
+        watchdog    = 3_000_000;
+      end
+      "deadline": begin
+        rate        = pick(600, 1000);
+        local_share = 800;
+        lag_max     = 100000;
+        lag_step    = 400;
+        watchdog    = 1_500_000;
+      end
+      "reset": begin
+        rate        = pick(300, 800);
+        watchdog    = 1_500_000;
+      end
+      "wrap": begin
+        rate        = pick(300, 800);
+        near_share  = 300;
+        watchdog    = 1_000_000;
+      end
+      "straddle": begin
+        rate           = pick(200, 600);
+        decision_delay = 8;
+        dead_share     = 100;
+        near_share     = 800;
+        big_share      = 600;
+        near_clocks    = 48;
+        watchdog       = 1_000_000;
+      end
+      "clamp": begin
+        rate        = pick(200, 600);
+        watchdog    = 900_000;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    lag = lag_min;
+    $display("test %s: PILEUP_LEN %0d, decision delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
+             test_name, pileup_len, decision_delay, lag_min, lag_max, rate, sector,
+             gate ? ", clock gating on" : "");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cases each test must reach
+  // ---------------------------------------------------------------------------
+  function automatic void require(bit reached_case, string what);
+    if (!reached_case) reference.fail($sformatf("test did not reach: %s", what));
+  endfunction
+
+  function automatic void require_cases();
+    require(reference.swept > 0, "a swept frame");
+    require(reference.pair_words > 0, "pair words");
+    require(reference.exact_opens + reference.deferred_opens > 0, "an opening");
+    case (test_name)
+      "frames": begin
+        require(reference.frames_beat >= 2, "frames ended by a beat");
+        require(reference.frames_stop > 0, "a frame ended by the drain");
+        require(reference.dead_added > 0, "dead amounts");
+      end
+      "hot": begin
+        require(bursts > 0, "bursts on one crystal");
+        require(reference.frames_beat > 0, "frames ended by a beat");
+      end
+      "saturate": require(reference.saturated_counts > 0, "a saturated count");
+      "edges": begin
+        require(reference.continuations > 0, "RUN rising before the drain");
+        require(reference.waits > 0, "a measurement waiting to open");
+        require(reference.dropped_singles > 0, "singles in LT_DROP");
+        require(reference.closes > 1, "several measurements");
+      end
+      "deadline": begin
+        require(reference.pairs_lost > 0, "pair words lost at the deadline");
+        require(reference.expired_words > reference.pairs_lost, "expired words taken and lost");
+      end
+      "reset": begin
+        require(reference.resets_mid_sweep > 0, "a reset in a sweep");
+        require(reference.resets_mid_frame > 0, "a reset in a frame");
+        require(reference.deferred_opens > 0, "an opening at the end of the clearing pass");
+        require(reference.dropped_singles > 0, "singles in LT_DROP while waiting");
+      end
+      "wrap": require(reference.wraps > 0, "now passing 2^44");
+      "straddle": begin
+        require(reference.dead_straddled > 0, "dead amounts counted in the previous frame");
+        require(reference.dead_before_open > 0, "dead amounts older than the opening");
+        require(reference.continuations > 0, "RUN rising before the drain");
+      end
+      "clamp": require(reference.closes > 1, "two measurements");
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    configure();
+    reference = new();
+    rst_level = 0;
+    now_next  = '0;
+    restart_stream();
+    sample = 0;
+    fork
+      forever begin
+        @(negedge clk);
+        drive();
+        @(mon);
+        reference.observe(collect());
+        sample++;
+        ->observed;
+      end
+    join_none
+
+    case (test_name)
+      "frames", "hot": test_frames(3);
+      "saturate":      test_saturate();
+      "edges":         test_edges(10);
+      "deadline":      test_deadline();
+      "reset":         test_reset();
+      "wrap":          test_wrap();
+      "straddle":      test_straddle();
+      "clamp":         test_clamp();
+      default: ;
+    endcase
+    tick(50);
+
+    reference.finish();
+    reference.report();
+    $display("stimulus: %0d beats, %0d bursts, %0d clocks", beats_sent, bursts, sample);
+    require_cases();
+    if (reference.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, first at %s", reference.errors, reference.first_error);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    #1;
+    repeat (watchdog) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d clocks", watchdog);
+    if (reference != null) reference.report();
+    $fatal(1, "watchdog: %0d clocks", watchdog);
+  end
+
+endmodule
