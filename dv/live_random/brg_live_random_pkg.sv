@@ -12,7 +12,9 @@ package brg_live_random_pkg;
   localparam int     IDLE_SLACK    = 4;
   localparam int     COUNT_LAG     = 8;
   localparam int     START_LIMIT   = 64;
-  localparam int     STALL_LIMIT   = 64;
+  // between two pair words a sweep may read the rest of one dirty group and
+  // most of the next
+  localparam int     STALL_LIMIT   = 200;
   localparam int     NUM_COUNTS    = 3;
   localparam int     C_FRAMES      = 0;
   localparam int     C_SATURATED   = 1;
@@ -199,6 +201,8 @@ package brg_live_random_pkg;
     frame_record  sweeps[$];
     longint       last_trailer_at;
     longint       gap;
+    int           gap_locals;
+    bit           gap_told;
     bit           stalled;
 
     // reset and clearing pass
@@ -222,6 +226,9 @@ package brg_live_random_pkg;
 
     coarse_t      now;
     longint       sample;
+    bit           verbose;
+    longint       trace_from = -1;
+    longint       trace_to   = -1;
 
     // cases reached
     int           rises, falls, opens, exact_opens, deferred_opens, waits, continuations;
@@ -301,7 +308,12 @@ package brg_live_random_pkg;
     // -------------------------------------------------------------------------
     // Measurement and frames
     // -------------------------------------------------------------------------
+    function void note(string text);
+      if (verbose) $display("clock %0d now %h: %s", sample, now, text);
+    endfunction
+
     function void open_frame(coarse_t start, bit by_rise);
+      note($sformatf("frame %h opens%s", start, by_rise ? " at a RUN rise" : ""));
       frame_open   = 1;
       frame_start  = start;
       frame_opened = by_rise;
@@ -333,6 +345,7 @@ package brg_live_random_pkg;
       record.stop   = stop;
       record.ended  = sample;
       parity        = parity_of(frame_start, log2);
+      note($sformatf("frame %h ends%s", frame_start, stop ? " at the drain" : ""));
       for (int pair = 0; pair < LT_WORDS / 2; pair++) begin
         int even = counts[parity][2 * pair];
         int odd  = counts[parity][2 * pair + 1];
@@ -355,6 +368,7 @@ package brg_live_random_pkg;
 
     function void run_rise(observed_t seen);
       rises++;
+      note($sformatf("RUN rises, measurement %s, LT_EN %b", meas.name(), seen.lt_enable));
       if (meas == MEAS_OPEN) begin
         continuations++;
         if (!frame_open) begin
@@ -425,6 +439,7 @@ package brg_live_random_pkg;
       if (seen.run && !run_prev) run_rise(seen);
       if (!seen.run && run_prev) begin
         falls++;
+        note("RUN falls");
         if (meas == MEAS_WAITING) begin
           meas           = MEAS_NONE;
           wait_cancelled = 1;
@@ -434,6 +449,7 @@ package brg_live_random_pkg;
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
+        note("measurement closes");
         if (frame_open) end_frame(1);
         meas = MEAS_NONE;
       end
@@ -467,7 +483,8 @@ package brg_live_random_pkg;
       span_high[parity] = 0;
       record.build();
       expect_high[C_SATURATED] += record.saturated;
-      gap = 0;
+      gap        = 0;
+      gap_locals = 0;
     endfunction
 
     function void schedule();
@@ -497,10 +514,14 @@ package brg_live_random_pkg;
 
       if (stalled && !seen.valid) fail("live valid withdrawn before the word moved");
       stalled = 0;
+      // increments take the RAM first, so each local single may hold the
+      // next word back by a few clocks
+      if (seen.beat_valid && !seen.beat.wm && seen.beat.origin == 0) gap_locals++;
       if (!seen.valid) begin
         if (sweeps.size() > 0 && sweeps[0].started) begin
           gap++;
-          if (gap == (sweeps[0].next == 0 ? START_LIMIT : STALL_LIMIT)) begin
+          if (!gap_told && gap > (sweeps[0].next == 0 ? START_LIMIT : STALL_LIMIT) + 4 * gap_locals) begin
+            gap_told = 1;
             stalled_sweeps++;
             fail($sformatf("sweep of %s presents no word for %0d clocks (%0d of %0d words moved)",
                            sweeps[0].name(), gap, sweeps[0].next, sweeps[0].words.size()));
@@ -508,7 +529,9 @@ package brg_live_random_pkg;
         end
         return;
       end
-      gap = 0;
+      gap        = 0;
+      gap_locals = 0;
+      gap_told   = 0;
       if (sweeps.size() == 0) begin
         fail($sformatf("live word with no frame to sweep: %s", word_text(seen.word)));
         return;
@@ -528,7 +551,7 @@ package brg_live_random_pkg;
         expected[53:43] = 11'(record.lost_pairs);
         expected[42:32] = 11'(record.taken_pairs);
         expected[30:0]  = seen.word[30:0];
-        span_ok = seen.word[30:0] >= record.span_low && seen.word[30:0] <= record.span_high;
+        span_ok = longint'(seen.word[30:0]) >= record.span_low && longint'(seen.word[30:0]) <= record.span_high;
       end
       if (seen.word !== expected || !span_ok) begin
         if (kind == WORD_TRAILER)
@@ -662,6 +685,7 @@ package brg_live_random_pkg;
         resync_counts();
       end
       if (seen.unknown) fail("unknown value on an output");
+      if (sample >= trace_from && sample <= trace_to) trace(seen);
       if (sample > 0 && now == '0) wraps++;
 
       inputs(seen);
@@ -671,6 +695,15 @@ package brg_live_random_pkg;
       check_counts(seen);
       check_idle(seen);
       run_prev = seen.run;
+    endfunction
+
+    function void trace(observed_t seen);
+      $display("clock %0d now %h run %b idle_in %b beat %b %s%0d %h | dead %b | ready %b valid %b exp %b %s | inc %0d %0d %0d idle %b",
+               sample, seen.now, seen.run, seen.stream_idle, seen.beat_valid,
+               seen.beat.wm ? "wm " : "origin ", seen.beat.origin, seen.beat.single.ts,
+               seen.dead_valid, seen.ready, seen.valid, seen.expired,
+               seen.valid ? word_text(seen.word) : "-", seen.count[0], seen.count[1], seen.count[2],
+               seen.idle);
     endfunction
 
     function void finish();

@@ -74,6 +74,8 @@ module brg_live_random_tb;
   int hot[$];
   int burst_share    = 0;
   int burst_length   = 0;
+  int local_period   = 7;
+  int local_burst    = 1;
   int lag_min        = 0;
   int lag_max        = 1500;
   int lag_step       = 16;
@@ -116,6 +118,8 @@ module brg_live_random_tb;
   bit                   hold_low;
   bit                   hold_high;
   time_t                pokes[$];
+  int                   local_tokens;
+  int                   token_clock;
   int                   beats_sent;
   int                   bursts;
 
@@ -200,9 +204,17 @@ module brg_live_random_tb;
       return;
     end
 
+    // Local singles come from one pulse engine, which serves a trigger in no
+    // fewer than seven clocks, so they are paced by a bucket of tokens.
+    if (++token_clock >= local_period) begin
+      token_clock = 0;
+      if (local_tokens < local_burst) local_tokens++;
+    end
+
     if (!(run_level || draining) || sample - last_beat < 2) return;
-    quiet = reference.opening_unsure(sample);
+    quiet = reference.opening_unsure(sample) || local_tokens == 0;
     if (pokes.size() > 0) begin
+      if (local_tokens > 0) local_tokens--;
       beat = local_single(pick(0, LT_WORDS - 1), pokes.pop_front());
       if (time_lt(beat.single.ts, stream_ts)) beat.single.ts = stream_ts;
       send(beat);
@@ -215,6 +227,7 @@ module brg_live_random_tb;
     end
     if (burst_left > 0 && !quiet) begin
       burst_left--;
+      local_tokens--;
       // a burst alternates between the two crystals of one pair word now and then
       send(local_single(chance(200) ? burst_crystal ^ 1 : burst_crystal, beat_time(1)));
       return;
@@ -223,6 +236,7 @@ module brg_live_random_tb;
 
     kind = pick(0, 999);
     if (kind < local_share && !quiet) begin
+      local_tokens--;
       send(local_single(pick_crystal(), beat_time(1)));
     end else begin
       beat           = mbeat_t'({$urandom, $urandom, $urandom});
@@ -444,6 +458,15 @@ module brg_live_random_tb;
     finish_run();
   endtask
 
+  // a measurement that waits opens once the sweep has ended, and a closed
+  // one is replaced by a new one
+  task automatic ensure_open();
+    while (reference.meas == MEAS_WAITING && run_level) tick(1);
+    if (reference.meas == MEAS_OPEN) return;
+    finish_run();
+    start_run(1, 5'd18);
+  endtask
+
   task automatic episode_continue();
     tick(pick(2000, 40000));
     stop_run(pick(2000, 5000));
@@ -493,6 +516,8 @@ module brg_live_random_tb;
     wait_drained();
     tick(pick(0, 200));
     start_run(1, 5'd18);
+    tick(pick(100, 3000));
+    ensure_open();
   endtask
 
   task automatic episode_off();
@@ -514,12 +539,18 @@ module brg_live_random_tb;
     tick(pick(1000, 20000));
   endtask
 
+  // every kind of episode once in a random order, then random ones
   task automatic test_edges(int episodes);
+    int kinds[$];
+    kinds = '{0, 1, 2, 3, 4, 5};
+    kinds.shuffle();
+    while (kinds.size() < episodes) kinds.push_back(pick(0, 5));
     power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
     wait_idle();
     start_run(1, 5'd18);
-    repeat (episodes) begin
-      case (pick(0, 5))
+    foreach (kinds[i]) begin
+      ensure_open();
+      case (kinds[i])
         0: episode_continue();
         1: episode_across();
         2: episode_unopened();
@@ -643,6 +674,7 @@ module brg_live_random_tb;
         burst_share  = 30;
         burst_length = pick(10, 60);
         local_share  = 850;
+        local_burst  = 64;
         watchdog     = 1_200_000;
       end
       "saturate": begin
@@ -650,6 +682,8 @@ module brg_live_random_tb;
         local_share  = 1000;
         hot_share    = 1000;
         hot          = '{pick(0, 2047)};
+        local_period = 1;
+        local_burst  = 2;
         ahead_share  = 0;
         lag_min      = 90000;
         lag_max      = 100000;
@@ -752,6 +786,9 @@ module brg_live_random_tb;
   initial begin
     configure();
     reference = new();
+    reference.verbose = $test$plusargs("EVENTS");
+    void'($value$plusargs("TRACE_FROM=%d", reference.trace_from));
+    void'($value$plusargs("TRACE_TO=%d", reference.trace_to));
     rst_level = 0;
     now_next  = '0;
     restart_stream();
