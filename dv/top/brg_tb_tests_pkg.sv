@@ -82,6 +82,7 @@ package brg_tb_tests_pkg;
       cg_ics_join   = new();
       cg_ics_reject = new();
       cg_ics_case   = new();
+      cg_lt         = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -223,6 +224,15 @@ package brg_tb_tests_pkg;
         "ics_full_buffer":   test_ics_full_buffer();
         "ics_coarse_wrap":   test_ics_coarse_wrap();
         "ics_reset":         test_ics_reset();
+        "lt_restart_same_parity": test_lt_restart_same_parity();
+        "lt_latency_limits":  test_lt_latency_limits();
+        "lt_log2_write":      test_lt_log2_write();
+        "lt_reset_mid_sweep": test_lt_reset_mid_sweep();
+        "lt_idle":            test_lt_idle();
+        "lt_run_edges":       test_lt_run_edges();
+        "lt_retrigger":       test_lt_retrigger();
+        "lt_coarse_wrap":     test_lt_coarse_wrap();
+        "lt_ics":             test_lt_ics();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -5501,6 +5511,934 @@ package brg_tb_tests_pkg;
       ics_wait_until(base + 3000);
       ics_cases_seen[4] = 1;
       ics_finish();
+    endtask
+    // =========================================================================
+    // Live time
+    // =========================================================================
+    localparam int              LT_LOG2_SHORT = 18;
+    localparam longint unsigned LT_SHORT      = 64'd1 << LT_LOG2_SHORT;
+    localparam int              LT_SWEEP_LAG  = 16;
+    localparam int              LT_QUIET      = 6000;
+    localparam int              LT_STOP_ANY   = 2;
+    localparam int              LT_COUNT_MAX  = (1 << LT_COUNT_W) - 1;
+
+    localparam int LT_COVER_OPENED     = 0;
+    localparam int LT_COVER_BEAT_END   = 1;
+    localparam int LT_COVER_DRAIN_END  = 2;
+    localparam int LT_COVER_CONTINUED  = 3;
+    localparam int LT_COVER_PAIR_WORDS = 4;
+    localparam int LT_COVER_DEAD       = 5;
+    localparam int LT_COVER_WRAP       = 6;
+    localparam int LT_COVER_RESET      = 7;
+    localparam int LT_COVER_DEFERRED   = 8;
+    localparam int LT_COVER_RECOVERED  = 9;
+    localparam int LT_COVER_PARITY     = 10;
+    localparam int LT_COVER_LONG_TRAIL = 11;
+    localparam int LT_COVER_AFTER_EDGE = 12;
+
+    covergroup cg_lt with function sample(int kind);
+      cp_case : coverpoint kind {
+        bins opened_by_run    = {LT_COVER_OPENED};
+        bins ended_by_beat    = {LT_COVER_BEAT_END};
+        bins ended_by_drain   = {LT_COVER_DRAIN_END};
+        bins run_continued    = {LT_COVER_CONTINUED};
+        bins pair_words       = {LT_COVER_PAIR_WORDS};
+        bins dead_counted     = {LT_COVER_DEAD};
+        bins coarse_wrap      = {LT_COVER_WRAP};
+        bins reset_in_sweep   = {LT_COVER_RESET};
+        bins deferred_write   = {LT_COVER_DEFERRED};
+        bins recovered_single = {LT_COVER_RECOVERED};
+        bins same_parity      = {LT_COVER_PARITY};
+        bins long_trail       = {LT_COVER_LONG_TRAIL};
+        bins fall_after_edge  = {LT_COVER_AFTER_EDGE};
+      }
+    endgroup
+
+    // one frame record as the list-mode port gave it
+    typedef struct {
+      int              frame;
+      bit              open;
+      bit              stop;
+      int              log2;
+      longint unsigned start;
+      longint unsigned dead[NUM_BLOCKS];
+      int              dead_words;
+      int              pair_words;
+      longint          singles;
+      bit              saturated;
+      bit              count_at_max;
+      int              lost;
+      int              written;
+      longint          span;
+      bit              closed;
+      longint unsigned header_cycle;
+      longint unsigned trailer_cycle;
+    } lt_record_t;
+
+    // a record the test expects; singles and dead strobes are taken by coarse time
+    typedef struct {
+      longint unsigned start;
+      int              log2;
+      bit              open;
+      int              stop;
+      longint          span;
+      longint unsigned since;
+      longint unsigned through;
+      bit              optional;
+      string           label;
+    } lt_expect_t;
+
+    lt_record_t      lt_records[$];
+    int              lt_counts[longint];
+    lt_expect_t      lt_expected[$];
+    int              lt_checked;
+    longint unsigned lt_rise;
+    longint unsigned lt_fall;
+    bit              lt_enable;
+    bit              lt_dead_exact;
+
+    // ---- set-up and RUN ---------------------------------------------------------------
+
+    // keep-first throughout, so that the dead strobes follow from the triggers alone
+    task lt_bring_up(int log2 = LT_LOG2_SHORT, int import_count = 1);
+      imports(import_count, 8'((1 << import_count) - 1));
+      knobs.local_rate_khz  = 0;
+      knobs.import_rate_khz = 0;
+      knobs.pileup_percent  = 0;
+      knobs.reject_both     = 0;
+      lt_dead_exact         = 1;
+      env.bring_up();
+      env.reg_write(REG_LT_LOG2, 32'(log2));
+      lt_enable = 1;
+    endtask
+
+    // RUN with LT_EN as the test holds it; the edge is the first clock with the new value
+    task lt_run(bit run);
+      env.ctrl_extra[CTRL_LT_EN] = lt_enable;
+      env.set_run(run);
+      if (run) lt_rise = (env.apb.last_now + 1) & COARSE_MASK;
+      else lt_fall = (env.apb.last_now + 1) & COARSE_MASK;
+    endtask
+
+    task lt_wait_until(longint unsigned coarse);
+      while (coarse_diff(vif.now, coarse) < 0) @(posedge vif.clk);
+    endtask
+
+    // STATUS.IDLE waits for the last sweep, which starts only once now has left its frame
+    task lt_wait_idle(longint bound, output longint unsigned idle_cycle);
+      bit [31:0] status;
+      longint unsigned since;
+      since = vif.cycle;
+      forever begin
+        env.apb.read(REG_STATUS, status);
+        if (status[STATUS_IDLE]) break;
+        if (vif.cycle - since > bound) begin
+          env.fail($sformatf("STATUS.IDLE not set within %0d clocks, STATUS 0x%08h", bound, status));
+          break;
+        end
+        repeat (62) @(posedge vif.clk);
+      end
+      idle_cycle = vif.cycle;
+    endtask
+
+    task lt_idle(longint bound = 2 * LT_SHORT);
+      longint unsigned idle_cycle;
+      lt_wait_idle(bound, idle_cycle);
+    endtask
+
+    // Stops after the import partners are through, so that no pair is cut by the stop.
+    task lt_stop();
+      repeat (LT_QUIET) @(posedge vif.clk);
+      lt_run(0);
+    endtask
+
+    function longint unsigned lt_frame_start(longint unsigned coarse, int log2 = LT_LOG2_SHORT);
+      return (coarse >> log2) << log2;
+    endfunction
+
+    function longint unsigned lt_next_frame(longint unsigned coarse, int log2 = LT_LOG2_SHORT);
+      return (lt_frame_start(coarse, log2) + (64'd1 << log2)) & COARSE_MASK;
+    endfunction
+
+    // ---- stimulus -------------------------------------------------------------------------
+
+    // 511 keV photons in the given blocks at exponential gaps, with a partner on import 0
+    task lt_traffic(longint clocks, int mean_gap, bit [7:0] blocks = 8'hff,
+                    int partner_percent = 50);
+      longint unsigned base;
+      longint next;
+      longint t;
+      int list[$];
+      foreach (blocks[b]) if (blocks[b]) list.push_back(b);
+      base = vif.now;
+      next = 100;
+      while (coarse_diff(vif.now, base) < clocks) begin
+        while (next < coarse_diff(vif.now, base) + 400 && next < clocks) begin
+          t = longint'((base + longint'(next)) & COARSE_MASK);
+          photon(list[$urandom_range(0, list.size() - 1)], $urandom_range(0, 255), 511.0, t,
+                 $urandom_range(0, 4095));
+          if ($urandom_range(0, 99) < partner_percent) remote(0, t + 1, $urandom_range(0, 4095), 505.0);
+          next += longint'(exp_gap(real'(mean_gap))) + 1;
+        end
+        repeat (32) @(posedge vif.clk);
+      end
+    endtask
+
+    // ---- expectation ----------------------------------------------------------------------
+
+    function void lt_expect(string label, longint unsigned start, bit open, int stop, longint span,
+                            longint unsigned since, longint unsigned through,
+                            int log2 = LT_LOG2_SHORT, bit optional = 0);
+      lt_expect_t e;
+      e.label    = label;
+      e.start    = start & COARSE_MASK;
+      e.open     = open;
+      e.stop     = stop;
+      e.span     = span;
+      e.since    = since & COARSE_MASK;
+      e.through  = through & COARSE_MASK;
+      e.log2     = log2;
+      e.optional = optional;
+      lt_expected.push_back(e);
+    endfunction
+
+    function bit lt_inside(longint unsigned t, longint unsigned since, longint unsigned through);
+      return coarse_diff(t, since) >= 0 && coarse_diff(through, t) > 0;
+    endfunction
+
+    // local singles of the model by crystal, for one record's stretch of time
+    function void lt_model_counts(longint unsigned since, longint unsigned through,
+                                  output int counts[int]);
+      counts.delete();
+      foreach (env.model.local_q[i]) begin
+        if (lt_inside(env.model.local_q[i].ts >> FRAC_W, since, through)) begin
+          counts[env.model.local_q[i].crystal & 16'h07ff]++;
+        end
+      end
+    endfunction
+
+    // Keep-first dead strobes: those within PILEUP_LEN - 1 strobes after a trigger of the
+    // block, up to and including the next trigger, placed at their own coarse times.
+    function longint lt_model_dead(int block, longint unsigned since, longint unsigned through);
+      m_trig_t list[$];
+      longint last;
+      longint dead;
+      longint unsigned t;
+      foreach (env.model.ingest.fired[i]) begin
+        if (env.model.ingest.fired[i].block == block) list.push_back(env.model.ingest.fired[i]);
+      end
+      dead = 0;
+      foreach (list[j]) begin
+        last = list[j].index + env.mcfg.pileup_len - 1;
+        if (j + 1 < list.size() && list[j+1].index < last) last = list[j+1].index;
+        for (longint s = list[j].index + 1; s <= last; s++) begin
+          t = (list[j].coarse + 4 * (s - list[j].index)) & COARSE_MASK;
+          if (lt_inside(t, since, through)) dead++;
+        end
+      end
+      return dead;
+    endfunction
+
+    // ---- list-mode words ------------------------------------------------------------------
+
+    function void lt_fail(int r, string msg);
+      env.fail($sformatf("live record %0d (start 0x%011h): %s", r,
+                         (r >= 0 && r < lt_records.size()) ? lt_records[r].start : 0, msg));
+    endfunction
+
+    // Splits the live words into records and checks their order, fields and zero bits.
+    function void lt_scan(bit allow_open_end = 0);
+      bit [63:0] w;
+      int r;
+      int offset;
+      int last_pair;
+      int index;
+      lt_record_t rec;
+      lt_records.delete();
+      lt_counts.delete();
+      r = -1;
+      last_pair = -1;
+      offset = env.lm.cycles.size() - env.lm.words.size();
+      foreach (env.lm.words[i]) begin
+        w = env.lm.words[i];
+        if (w[63:62] != LM_TAG || !(w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})) continue;
+
+        // header
+        if (w[61:58] == TAG_FRAME && !w[LT_TRAILER_BIT]) begin
+          if (r >= 0 && !lt_records[r].closed) lt_fail(r, "header of the next frame before the trailer");
+          rec = '{default: 0};
+          rec.frame        = int'(w[LT_FRAME_LSB+:LT_FRAME_W]);
+          rec.open         = w[LT_OPEN_BIT];
+          rec.stop         = w[LT_STOP_BIT];
+          rec.log2         = int'(w[LT_LOG2_LSB+:5]);
+          rec.start        = longint'(w[COARSE_W-1:0]);
+          rec.header_cycle = env.lm.cycles[offset+i];
+          lt_records.push_back(rec);
+          r++;
+          last_pair = -1;
+          if (w[47:44] != 0) lt_fail(r, $sformatf("header %016h: bits 47:44 set", w));
+          if (rec.log2 < LT_LOG2_MIN || rec.log2 > LT_LOG2_MAX) begin
+            lt_fail(r, $sformatf("header %016h: log2 %0d", w, rec.log2));
+          end else begin
+            if ((rec.start & ((64'd1 << rec.log2) - 1)) != 0) begin
+              lt_fail(r, $sformatf("header %016h: start not a multiple of the frame", w));
+            end
+            if (rec.frame != int'((rec.start >> rec.log2) & 3)) begin
+              lt_fail(r, $sformatf("header %016h: frame bits %0d, start gives %0d", w, rec.frame,
+                                   (rec.start >> rec.log2) & 3));
+            end
+          end
+          continue;
+        end
+
+        if (r < 0 || lt_records[r].closed) begin
+          env.fail($sformatf("live word %016h outside a frame record", w));
+          continue;
+        end
+        if (int'(w[LT_FRAME_LSB+:LT_FRAME_W]) != lt_records[r].frame) begin
+          lt_fail(r, $sformatf("word %016h: frame bits differ since the header's %0d", w,
+                               lt_records[r].frame));
+        end
+        case (w[61:58])
+          TAG_DEAD: begin
+            if (w[55:35] != 0 || w[31:29] != 0) lt_fail(r, $sformatf("dead word %016h: zero bits set", w));
+            if (lt_records[r].pair_words > 0) lt_fail(r, $sformatf("dead word %016h after a pair word", w));
+            if (lt_records[r].dead_words >= NUM_BLOCKS) begin
+              lt_fail(r, $sformatf("dead word %016h: more than eight", w));
+            end else begin
+              if (int'(w[LT_BLOCK_LSB+:3]) != lt_records[r].dead_words) begin
+                lt_fail(r, $sformatf("dead word %016h: block %0d in place %0d", w, w[LT_BLOCK_LSB+:3],
+                                     lt_records[r].dead_words));
+              end
+              lt_records[r].dead[w[LT_BLOCK_LSB+:3]] = longint'(w[LT_DEAD_W-1:0]);
+            end
+            lt_records[r].dead_words++;
+          end
+          TAG_PAIR: begin
+            if (w[55:48] != 0) lt_fail(r, $sformatf("pair word %016h: bits 55:48 set", w));
+            if (lt_records[r].dead_words != NUM_BLOCKS) begin
+              lt_fail(r, $sformatf("pair word %016h after %0d dead words", w, lt_records[r].dead_words));
+            end
+            index = int'(w[LT_PAIR_LSB+:LT_PAIR_W]);
+            if (index <= last_pair) lt_fail(r, $sformatf("pair word %016h: index %0d after %0d", w, index, last_pair));
+            last_pair = index;
+            if (w[37:0] == 0) lt_fail(r, $sformatf("pair word %016h with both counts zero", w));
+            for (int half = 0; half < 2; half++) begin
+              int count;
+              count = int'(w[half*LT_ODD_LSB+:LT_COUNT_W]);
+              if (count == 0) continue;
+              lt_counts[longint'(r) * LT_WORDS + 2 * index + half] = count;
+              lt_records[r].singles += count;
+              if (count == LT_COUNT_MAX) lt_records[r].count_at_max = 1;
+            end
+            lt_records[r].pair_words++;
+          end
+          default: begin
+            if (w[31] != 0) lt_fail(r, $sformatf("trailer %016h: bit 31 set", w));
+            if (lt_records[r].dead_words != NUM_BLOCKS) begin
+              lt_fail(r, $sformatf("trailer after %0d dead words", lt_records[r].dead_words));
+            end
+            lt_records[r].saturated     = w[LT_SATURATED_BIT];
+            lt_records[r].lost          = int'(w[LT_LOST_LSB+:11]);
+            lt_records[r].written       = int'(w[LT_WRITTEN_LSB+:11]);
+            lt_records[r].span          = longint'(w[LT_SPAN_W-1:0]);
+            lt_records[r].closed        = 1;
+            lt_records[r].trailer_cycle = env.lm.cycles[offset+i];
+            if (lt_records[r].written != lt_records[r].pair_words) begin
+              lt_fail(r, $sformatf("trailer gives %0d pair words written, %0d seen",
+                                   lt_records[r].written, lt_records[r].pair_words));
+            end
+            if (lt_records[r].lost == 0 && lt_records[r].saturated != lt_records[r].count_at_max) begin
+              lt_fail(r, $sformatf("saturation bit %0b, a count at 2^19 - 1 seen %0b",
+                                   lt_records[r].saturated, lt_records[r].count_at_max));
+            end
+          end
+        endcase
+      end
+      if (r >= 0 && !lt_records[r].closed && !allow_open_end) lt_fail(r, "no trailer");
+    endfunction
+
+    // ---- comparison -----------------------------------------------------------------------
+
+    function void lt_compare_record(int r, lt_expect_t e);
+      int expected[int];
+      int seen;
+      longint dead;
+      longint unsigned since;
+      string name;
+      name = $sformatf("%s frame 0x%011h", e.label, e.start);
+      if (lt_records[r].log2 != e.log2) begin
+        env.fail($sformatf("%s: log2 %0d, expected %0d", name, lt_records[r].log2, e.log2));
+      end
+      if (lt_records[r].open != e.open) begin
+        env.fail($sformatf("%s: open flag %0b, expected %0b", name, lt_records[r].open, e.open));
+      end
+      if (e.stop != LT_STOP_ANY && lt_records[r].stop != e.stop[0]) begin
+        env.fail($sformatf("%s: stop flag %0b, expected %0b", name, lt_records[r].stop, e.stop));
+      end
+      if (e.span >= 0 && lt_records[r].span != e.span) begin
+        env.fail($sformatf("%s: span %0d, expected %0d", name, lt_records[r].span, e.span));
+      end
+      if (lt_records[r].lost != 0) env.fail($sformatf("%s: %0d pair words lost", name, lt_records[r].lost));
+
+      // counts by crystal
+      lt_model_counts(e.since, e.through, expected);
+      foreach (expected[c]) begin
+        seen = lt_counts.exists(longint'(r) * LT_WORDS + c) ? lt_counts[longint'(r) * LT_WORDS + c] : 0;
+        if (seen != expected[c]) begin
+          env.fail($sformatf("%s: crystal %0d counts %0d, model %0d", name, c, seen, expected[c]));
+        end
+      end
+      for (int c = 0; c < LT_WORDS; c++) begin
+        if (lt_counts.exists(longint'(r) * LT_WORDS + c) && !expected.exists(c)) begin
+          env.fail($sformatf("%s: crystal %0d counts %0d, the model has no single", name, c,
+                             lt_counts[longint'(r) * LT_WORDS + c]));
+        end
+      end
+
+      // dead strobes
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (lt_dead_exact) begin
+          dead = lt_model_dead(b, e.since, e.through);
+          if (lt_records[r].dead[b] != dead) begin
+            env.fail($sformatf("%s: block %0d dead %0d, model %0d", name, b, lt_records[r].dead[b],
+                               dead));
+          end
+        end
+        if (lt_records[r].span >= 0 &&
+            lt_records[r].dead[b] > longint'(lt_records[r].span / 4) + env.mcfg.pileup_len + 1) begin
+          env.fail($sformatf("%s: block %0d dead %0d above span / 4 + PILEUP_LEN", name, b,
+                             lt_records[r].dead[b]));
+        end
+        if (lt_records[r].dead[b] > 0) cg_lt.sample(LT_COVER_DEAD);
+      end
+      $display("%s: open %0b stop %0b span %0d, %0d pair words, %0d singles, dead %0p", name,
+               lt_records[r].open, lt_records[r].stop, lt_records[r].span,
+               lt_records[r].pair_words, lt_records[r].singles, lt_records[r].dead);
+      if (lt_records[r].open) cg_lt.sample(LT_COVER_OPENED);
+      if (lt_records[r].stop) cg_lt.sample(LT_COVER_DRAIN_END);
+      else cg_lt.sample(LT_COVER_BEAT_END);
+      if (lt_records[r].pair_words > 0) cg_lt.sample(LT_COVER_PAIR_WORDS);
+    endfunction
+
+    // Records in the order expected; an optional one may be missing.
+    function void lt_compare();
+      int r;
+      r = 0;
+      foreach (lt_expected[k]) begin
+        if (r < lt_records.size() && lt_records[r].start == lt_expected[k].start) begin
+          lt_compare_record(r, lt_expected[k]);
+          r++;
+        end else if (lt_expected[k].optional) begin
+          $display("%s frame 0x%011h: no record", lt_expected[k].label, lt_expected[k].start);
+        end else begin
+          env.fail($sformatf("%s frame 0x%011h: record missing, next seen %s", lt_expected[k].label,
+                             lt_expected[k].start,
+                             (r < lt_records.size()) ? $sformatf("0x%011h", lt_records[r].start) : "none"));
+        end
+      end
+      for (; r < lt_records.size(); r++) begin
+        lt_fail(r, "record not expected");
+      end
+    endfunction
+
+    // Live words against the expectation, the live-time counters and the identity of
+    // section 11. A test that leaves singles outside every record passes dropped.
+    task lt_check(int dropped = 0, bit identity = 1);
+      longint singles;
+      longint outcomes;
+      longint frames;
+      env.read_counters();
+      lt_scan();
+      lt_compare();
+      singles = 0;
+      frames  = 0;
+      foreach (lt_records[r]) begin
+        singles += lt_records[r].singles;
+        if (lt_records[r].closed) frames++;
+      end
+      env.check_counter(CNT_LT_FRAMES, int'(frames), "LT_FRAMES");
+      env.check_counter(CNT_LT_SATURATED, 0, "LT_SATURATED");
+      env.check_counter(CNT_LM_DROP_LIVE, 0, "LM_DROP_LIVE");
+      env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
+      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size())) begin
+        env.fail($sformatf("LM_WORDS reads %0d, %0d words left the port", env.counters[CNT_LM_WORDS],
+                           env.lm.words.size()));
+      end
+      outcomes = longint'(env.counters[CNT_P_PAIRS]) + longint'(env.counters[CNT_P_ELSEWHERE]) +
+                 longint'(env.counters[CNT_P_MULT_LOCAL]) +
+                 longint'(env.counters[CNT_P_UNPAIRED_LOCAL]) +
+                 longint'(env.counters[CNT_P_OVF_LOCAL]);
+      $display("live time: %0d records, %0d singles counted, LT_DROP %0d, local outcomes %0d",
+               lt_records.size(), singles, env.counters[CNT_LT_DROP], outcomes);
+      if (identity && singles + longint'(env.counters[CNT_LT_DROP]) != outcomes) begin
+        env.fail($sformatf("live-time identity: %0d counted + LT_DROP %0d, local outcomes %0d",
+                           singles, env.counters[CNT_LT_DROP], outcomes));
+      end
+    endtask
+
+    // ---- helpers of the tests ---------------------------------------------------------------
+
+    bit lt_halt;
+
+    // A load needs STATUS.IDLE. Pulses, hits and partners still planned belong to the old
+    // time base and would fire again once the new one reaches their times.
+    task lt_preset(longint unsigned value);
+      lt_idle();
+      foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
+      env.scanner.tdc_q.delete();
+      foreach (env.scanner.remote_q[i]) env.scanner.remote_q[i].delete();
+      preset_time(value & COARSE_MASK);
+      foreach (env.imp[i]) env.imp[i].sent_any = 0;
+    endtask
+
+    // every live word is checked once the last sweep is through
+    task lt_finish(int dropped = 0, bit identity = 1);
+      lt_idle();
+      env.check_all();
+      lt_check(dropped, identity);
+    endtask
+
+    // ---- restart in a frame of the same parity ------------------------------------------
+
+    // Stop in frame k, load the time base in the pause and start again in frame k + 2.
+    // Frame k ends at the drain and is swept before STATUS.IDLE sets, and none of its
+    // counts show in frame k + 2.
+    task test_lt_restart_same_parity();
+      localparam longint unsigned FIRST = 5 * LT_SHORT;
+      longint unsigned idle_cycle;
+      longint unsigned rise;
+      lt_bring_up();
+      lt_preset(FIRST + 2000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 2, 600);
+      lt_stop();
+      lt_expect("first run", FIRST, 1, 1, longint'(lt_fall - rise), FIRST, FIRST + LT_SHORT);
+
+      lt_wait_idle(2 * LT_SHORT, idle_cycle);
+      if (coarse_diff(vif.now, FIRST + LT_SHORT + LT_SWEEP_LAG) < 0) begin
+        env.fail($sformatf("STATUS.IDLE set at 0x%011h, before the sweep of frame 0x%011h may start",
+                           vif.now, FIRST));
+      end
+      lt_scan();
+      if (lt_records.size() != 1 || !lt_records[0].closed) begin
+        env.fail($sformatf("%0d records before STATUS.IDLE set, expected the first run's frame",
+                           lt_records.size()));
+      end else if (lt_records[0].trailer_cycle > idle_cycle) begin
+        env.fail("the stopped frame's trailer left after STATUS.IDLE was read set");
+      end
+
+      lt_preset(FIRST + 2 * LT_SHORT + 3000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 4, 600);
+      lt_stop();
+      lt_expect("restart", FIRST + 2 * LT_SHORT, 1, 1, longint'(lt_fall - rise), FIRST + 2 * LT_SHORT,
+                FIRST + 3 * LT_SHORT);
+      lt_finish();
+      if (env.errors == 0) cg_lt.sample(LT_COVER_PARITY);
+    endtask
+
+    // ---- latency limits -----------------------------------------------------------------------
+
+    // SORT_LATENCY and STALE_LIMIT at their largest, so the merged stream trails now by up
+    // to 131,070 periods. The local rate stays low enough that the sorter never fills.
+    task test_lt_latency_limits();
+      localparam int              LIMIT = 65535;
+      localparam longint unsigned FIRST = 4 * LT_SHORT;
+      longint unsigned rise;
+      knobs.wm_cadence = 3000;
+      lt_bring_up();
+      env.reg_write(REG_SORT_LATENCY, LIMIT);
+      env.reg_write(REG_STALE_LIMIT, LIMIT);
+      lt_preset(FIRST - 20000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(3 * LT_SHORT + 40000, 6000);
+      repeat (LIMIT) @(posedge vif.clk);
+      lt_stop();
+
+      lt_expect("opening", FIRST - LT_SHORT, 1, 0, longint'(FIRST - rise), FIRST - LT_SHORT, FIRST);
+      for (int k = 0; k < 3; k++) begin
+        lt_expect("whole", FIRST + k * LT_SHORT, 0, 0, LT_SHORT, FIRST + k * LT_SHORT,
+                  FIRST + (k + 1) * LT_SHORT);
+      end
+      lt_expect("stop", FIRST + 3 * LT_SHORT, 0, 1, longint'(lt_fall - (FIRST + 3 * LT_SHORT)),
+                FIRST + 3 * LT_SHORT, FIRST + 4 * LT_SHORT);
+      lt_finish();
+      if (env.errors == 0) cg_lt.sample(LT_COVER_LONG_TRAIL);
+    endtask
+
+    // ---- LT_LOG2 and LT_EN written while running --------------------------------------------
+
+    // Writes of LT_EN and LT_LOG2 with RUN set act only at the next RUN rise that opens a
+    // measurement.
+    task test_lt_log2_write();
+      localparam int              LOG2_LONG = 19;
+      localparam longint unsigned LONG      = 64'd1 << LOG2_LONG;
+      localparam longint unsigned EDGE      = 3 * LONG;
+      bit [31:0] status;
+      longint unsigned rise;
+      int live_words;
+
+      // LT_EN set while running opens nothing
+      lt_bring_up();
+      lt_enable = 0;
+      lt_run(1);
+      lt_traffic(5000, 600);
+      lt_enable = 1;
+      lt_run(1);
+      env.reg_write(REG_LT_LOG2, LOG2_LONG);
+      lt_traffic(20000, 600);
+      env.apb.read(REG_STATUS, status);
+      if (!status[STATUS_UNIT_IDLE + U_LIVE]) begin
+        env.fail($sformatf("STATUS 0x%08h: brg_live busy after LT_EN was set with RUN set", status));
+      end
+      lt_stop();
+      lt_idle();
+      lt_scan();
+      if (lt_records.size() != 0) env.fail("live words since a run that LT_EN was set in");
+      env.read_counters();
+      env.check_counter(CNT_LT_DROP, 0, "LT_DROP");
+
+      // the next rise takes LT_LOG2 = 19, and the writes that follow wait again
+      lt_preset(EDGE - 300000);
+      lt_run(1);
+      rise = lt_rise;
+      env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT);
+      lt_enable = 0;
+      lt_run(1);
+      lt_traffic(300000 + 20000 - LT_QUIET, 900);
+      lt_stop();
+      lt_expect("long opening", EDGE - LONG, 1, 0, longint'(EDGE - rise), EDGE - LONG, EDGE,
+                LOG2_LONG);
+      lt_expect("long stop", EDGE, 0, 1, longint'(lt_fall - EDGE), EDGE, EDGE + LONG, LOG2_LONG);
+      lt_idle(2 * LONG);
+
+      // LT_EN now clear: the next run measures nothing
+      lt_scan();
+      live_words = lt_records.size();
+      lt_run(1);
+      lt_traffic(20000, 600);
+      lt_stop();
+      lt_finish(0, 0);
+      if (lt_records.size() != live_words) env.fail("a record since a run with LT_EN clear");
+      if (env.errors == 0) cg_lt.sample(LT_COVER_DEFERRED);
+    endtask
+
+    // ---- reset while a sweep runs ----------------------------------------------------------
+
+    // Reset in the sweep of a frame with counts in blocks 0 to 3 of both parities, then
+    // frames with singles in blocks 4 to 7 only, so that any count of the old run shows.
+    // The first clock after reset carries a STATUS read.
+    task test_lt_reset_mid_sweep();
+      localparam longint unsigned EDGE       = 3 * LT_SHORT;
+      localparam int              PAIRS_SEEN = 20;
+      localparam longint unsigned AFTER      = 2 * LT_SHORT;
+      bit [31:0] value;
+      bit [31:0] irq_status;
+      longint unsigned rise;
+      int pair_words;
+      int taken;
+
+      lt_bring_up();
+      lt_preset(EDGE - 40000);
+      lt_run(1);
+      lt_halt = 0;
+      fork
+        lt_traffic(60000, 250, 8'h0f);
+      join_none
+
+      // wait for the sweep of the frame before EDGE to be under way at the port
+      pair_words = 0;
+      taken = env.lm.words.size();
+      while (pair_words < PAIRS_SEEN && coarse_diff(vif.now, EDGE + 30000) < 0) begin
+        @(posedge vif.clk);
+        for (; taken < env.lm.words.size(); taken++) begin
+          if (env.lm.words[taken][63:62] == LM_TAG && env.lm.words[taken][61:58] == TAG_PAIR) pair_words++;
+        end
+      end
+      if (pair_words < PAIRS_SEEN) env.fail("no sweep under way after the frame end");
+      $display("reset after %0d pair words of the sweep, now 0x%011h", pair_words, vif.now);
+      lt_halt = 1;
+      hold_reset();
+      foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
+      env.scanner.tdc_q.delete();
+      env.scanner.remote_q[0].delete();
+      env.ctrl_extra = '0;
+      env.model.check_registers_written(0);
+
+      // STATUS in the first clock, then a time load and a table read during the pass
+      @(negedge vif.clk);
+      vif.rst_n   = 1'b1;
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b0;
+      vif.pstrb   = 4'h0;
+      vif.paddr   = REG_STATUS;
+      vif.now_offset  = -longint'(vif.cycle);
+      env.reset_cycle = vif.cycle - 1;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      if (vif.pslverr !== 1'b0 || vif.prdata !== STATUS_CLEARING) begin
+        env.fail($sformatf("STATUS in the first clock after reset: 0x%08h, PSLVERR %b, expected 0x%08h",
+                           vif.prdata, vif.pslverr, STATUS_CLEARING));
+      end
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      cg_lt.sample(LT_COVER_RESET);
+      env.apb.write(REG_TIME_PRESET_L, 32'h0100_0000);
+      env.apb.write(REG_CMD, 32'(1) << CMD_TIME_LOAD);
+      env.apb.read(REG_TBL_DATA, value, 1);
+      env.apb.read(REG_IRQ_STATUS, irq_status);
+      if (!irq_status[IRQ_TIME_IGNORED]) env.fail("time load during the clearing pass not refused");
+      env.wait_clearing_pass();
+      env.check_time();
+      env.apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_TIME_IGNORED);
+      lt_halt = 0;
+
+      // frames after reset, blocks 4 to 7 only
+      env.configure();
+      env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT);
+      lt_preset(AFTER - 30000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(30000 + LT_SHORT - 20000 - LT_QUIET, 600, 8'hf0);
+      lt_stop();
+      lt_expect("after reset", AFTER - LT_SHORT, 1, 0, longint'(AFTER - rise), AFTER - LT_SHORT, AFTER);
+      lt_expect("after reset, stop", AFTER, 0, 1, longint'(lt_fall - AFTER), AFTER, AFTER + LT_SHORT);
+      lt_finish();
+    endtask
+
+    // ---- idle run ---------------------------------------------------------------------------
+
+    // RUN and LT_EN set with lane noise alone and watermarks alone on eight imports: every
+    // frame gives its ten words, all counts zero.
+    task test_lt_idle();
+      localparam longint unsigned FIRST = 2 * LT_SHORT;
+      longint unsigned rise;
+      int others;
+      knobs.wm_cadence = int'(CLOCKS_PER_US);
+      lt_bring_up(LT_LOG2_SHORT, 8);
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      lt_preset(FIRST - 10000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_wait_until(FIRST + 3 * LT_SHORT - 20000);
+      lt_run(0);
+      lt_expect("idle opening", FIRST - LT_SHORT, 1, 0, longint'(FIRST - rise), FIRST - LT_SHORT, FIRST);
+      for (int k = 0; k < 2; k++) begin
+        lt_expect("idle", FIRST + k * LT_SHORT, 0, 0, LT_SHORT, FIRST + k * LT_SHORT,
+                  FIRST + (k + 1) * LT_SHORT);
+      end
+      lt_expect("idle stop", FIRST + 2 * LT_SHORT, 0, 1, longint'(lt_fall - (FIRST + 2 * LT_SHORT)),
+                FIRST + 2 * LT_SHORT, FIRST + 3 * LT_SHORT);
+      lt_finish();
+
+      others = env.lm.words.size();
+      foreach (lt_records[r]) begin
+        others -= 2 + NUM_BLOCKS + lt_records[r].pair_words;
+        if (lt_records[r].pair_words != 0) env.fail($sformatf("idle: record %0d has pair words", r));
+        foreach (lt_records[r].dead[b]) begin
+          if (lt_records[r].dead[b] != 0) env.fail($sformatf("idle: record %0d, block %0d dead", r, b));
+        end
+      end
+      if (others != 0) env.fail($sformatf("idle: %0d list-mode words besides the frame records", others));
+      if (env.counters[CNT_TRIGGERS] != 0 || env.counters[CNT_TAIL_TRIGGERS] != 0) begin
+        env.fail("idle: triggers on lane noise");
+      end
+      foreach (env.imp[i]) if (env.imp[i].singles != 0) env.fail($sformatf("idle: import %0d sent singles", i));
+    endtask
+
+    // ---- RUN edges --------------------------------------------------------------------------
+
+    // RUN falls just before a boundary, rises early in the next frame, falls in its middle
+    // and rises again before the stream has drained, then falls just after the next
+    // boundary. A last run in a frame of the parity of that boundary shows that no span
+    // of the short stretch after it is left behind.
+    task test_lt_run_edges();
+      localparam longint unsigned FRAME = 4 * LT_SHORT;
+      localparam longint unsigned NEXT  = FRAME + LT_SHORT;
+      localparam longint unsigned LATER = FRAME + 3 * LT_SHORT;
+      longint unsigned rise;
+      longint unsigned fall;
+      longint span;
+      bit [31:0] status;
+
+      lt_bring_up();
+      lt_preset(FRAME - 40000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(40000 - 200 - LT_QUIET - 2000, 600);
+      lt_wait_until(FRAME - 203);
+      lt_run(0);
+      lt_expect("before the boundary", FRAME - LT_SHORT, 1, 1, longint'(lt_fall - rise),
+                FRAME - LT_SHORT, FRAME);
+      lt_idle();
+
+      // early in the frame, then a fall in its middle with a single held in the sorter
+      lt_wait_until(FRAME + 3000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 2 - 3000 - 2000, 600);
+      photon(5, 77, 511.0, FRAME + LT_SHORT / 2 - 400, 0);
+      lt_wait_until(FRAME + LT_SHORT / 2 - 3);
+      lt_run(0);
+      fall = lt_fall;
+      repeat (300) @(posedge vif.clk);
+      env.apb.read(REG_STATUS, status);
+      if (status[STATUS_UNIT_IDLE + U_LIVE]) begin
+        env.fail($sformatf("STATUS 0x%08h: brg_live idle before the stream drained", status));
+      end
+      lt_run(1);
+      cg_lt.sample(LT_COVER_CONTINUED);
+      span = longint'(fall - rise) + longint'(NEXT - lt_rise);
+
+      // just after the next boundary, with the stream still short of it
+      lt_traffic(LT_SHORT / 2 - 300 - LT_QUIET - 3000, 600);
+      lt_wait_until(NEXT + 297);
+      lt_run(0);
+      cg_lt.sample(LT_COVER_AFTER_EDGE);
+      lt_expect("continued", FRAME, 1, 1, span, FRAME, NEXT);
+      lt_expect("after the boundary", NEXT, 0, 1, longint'(lt_fall - NEXT), NEXT, NEXT + LT_SHORT,
+                LT_LOG2_SHORT, 1);
+      lt_idle(3 * LT_SHORT);
+
+      // a run in a later frame of the same parity
+      lt_preset(LATER + 1000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT - 1000 - 3000 - LT_QUIET, 600);
+      lt_wait_until(LATER + LT_SHORT - 3000);
+      lt_run(0);
+      lt_expect("later", LATER, 1, 1, longint'(lt_fall - rise), LATER, LATER + LT_SHORT);
+      lt_finish();
+    endtask
+
+    // ---- retriggering block ------------------------------------------------------------------
+
+    // Block 3 triggers every 24 strobes through a whole frame, always within PILEUP_LEN of
+    // the trigger before, so every strobe of the frame is dead.
+    task test_lt_retrigger();
+      localparam longint unsigned FRAME  = 3 * LT_SHORT;
+      localparam int              PERIOD = 96;
+      longint unsigned rise;
+      longint unsigned t;
+      int r;
+      lt_bring_up();
+      lt_preset(FRAME - 30000);
+      lt_run(1);
+      rise = lt_rise;
+      fork
+        begin
+          t = vif.now + 400;
+          while (coarse_diff(t, FRAME + LT_SHORT + 2000) < 0) begin
+            while (coarse_diff(t, vif.now + 400) < 0) begin
+              photon(3, $urandom_range(0, 255), 511.0, t, $urandom_range(0, 4095));
+              t += PERIOD;
+            end
+            repeat (32) @(posedge vif.clk);
+          end
+        end
+        lt_traffic(30000 + LT_SHORT + 4000, 3000, 8'hf7);
+      join
+      lt_stop();
+      lt_expect("opening", FRAME - LT_SHORT, 1, 0, longint'(FRAME - rise), FRAME - LT_SHORT, FRAME);
+      lt_expect("retriggered", FRAME, 0, 0, LT_SHORT, FRAME, FRAME + LT_SHORT);
+      lt_expect("stop", FRAME + LT_SHORT, 0, 1, longint'(lt_fall - (FRAME + LT_SHORT)),
+                FRAME + LT_SHORT, FRAME + 2 * LT_SHORT);
+      lt_finish();
+
+      r = -1;
+      foreach (lt_records[i]) if (lt_records[i].start == FRAME) r = i;
+      if (r < 0) return;
+      $display("retrigger: block 3 dead %0d strobes, span %0d", lt_records[r].dead[3], lt_records[r].span);
+      if (lt_records[r].dead[3] + 1 < longint'(lt_records[r].span / 4) ||
+          lt_records[r].dead[3] > longint'(lt_records[r].span / 4) + 1) begin
+        env.fail($sformatf("retrigger: block 3 dead %0d, span / 4 is %0d", lt_records[r].dead[3],
+                           lt_records[r].span / 4));
+      end
+    endtask
+
+    // ---- frame boundary on the time-base wrap ------------------------------------------------
+
+    // The last frame below 2^44 ends at the wrap and frame 0 follows, with photons in the
+    // periods on either side of it.
+    task test_lt_coarse_wrap();
+      localparam longint unsigned LAST = (64'd1 << COARSE_W) - LT_SHORT;
+      longint unsigned rise;
+      lt_bring_up();
+      lt_preset(-64'sd30000);
+      lt_run(1);
+      rise = lt_rise;
+      for (int k = -3; k <= 2; k++) begin
+        photon(k + 3, 40 + k + 3, 511.0, longint'(k) & COARSE_MASK, (k == -1) ? 4095 : 2048);
+        remote(0, (longint'(k) + 1) & COARSE_MASK, 100, 505.0);
+      end
+      lt_traffic(30000 + LT_SHORT - 16000 - LT_QUIET, 900);
+      lt_stop();
+      lt_expect("last below the wrap", LAST, 1, 0, longint'(-longint'(rise) & COARSE_MASK), LAST, 0);
+      lt_expect("frame 0", 0, 0, 1, longint'(lt_fall), 0, LT_SHORT);
+      lt_finish();
+      if (lt_records.size() == 2 && lt_records[0].start == LAST && lt_records[1].start == 0) begin
+        cg_lt.sample(LT_COVER_WRAP);
+      end
+    endtask
+
+    // ---- scatter recovery --------------------------------------------------------------------
+
+    // A recovered single counts once, at the crystal of its larger deposit, and its
+    // partner's crystal gets nothing.
+    task test_lt_ics();
+      localparam longint unsigned EDGE    = 3 * LT_SHORT;
+      localparam int              SCATTER = 8;
+      localparam int              SPACING = 1500;
+      longint unsigned rise;
+      longint unsigned t;
+      int larger[$];
+      int smaller[$];
+      int block;
+      recovery_knobs(1);
+      lt_bring_up();
+      lt_preset(EDGE - 50000);
+      lt_run(1);
+      rise = lt_rise;
+      t = vif.now + 600;
+      for (int i = 0; i < SCATTER; i++) begin
+        block = i % (NUM_BLOCKS - 1);
+        if (i % 2 == 0) begin
+          env.place_scatter(block, 16 * i + 5, 5000, block + 1, 16 * i + 9, 3000, t);
+          larger.push_back(block * 256 + 16 * i + 5);
+          smaller.push_back((block + 1) * 256 + 16 * i + 9);
+        end else begin
+          env.place_scatter(block, 16 * i + 5, 2500, block + 1, 16 * i + 9, 4500, t);
+          larger.push_back((block + 1) * 256 + 16 * i + 9);
+          smaller.push_back(block * 256 + 16 * i + 5);
+        end
+        remote(0, t + 1, 300, 511.0);
+        photon((block + 4) % NUM_BLOCKS, 200 + i, 511.0, t + SPACING / 2, 1000);
+        t += SPACING;
+      end
+      lt_wait_until(t + 2000);
+      lt_stop();
+      lt_expect("recovery", EDGE - LT_SHORT, 1, 1, longint'(lt_fall - rise), EDGE - LT_SHORT, EDGE);
+      lt_finish();
+
+      env.check_counter(CNT_ICS_RECOVERED, SCATTER, "ICS_RECOVERED");
+      foreach (lt_records[r]) begin
+        foreach (larger[i]) begin
+          if (!lt_counts.exists(longint'(r) * LT_WORDS + larger[i])) begin
+            env.fail($sformatf("recovered single %0d not counted at crystal %0d", i, larger[i]));
+          end
+          if (lt_counts.exists(longint'(r) * LT_WORDS + smaller[i])) begin
+            env.fail($sformatf("recovered single %0d counted at its smaller deposit's crystal %0d", i,
+                               smaller[i]));
+          end
+        end
+      end
+      if (env.errors == 0) cg_lt.sample(LT_COVER_RECOVERED);
     endtask
   endclass
 
