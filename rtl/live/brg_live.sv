@@ -172,7 +172,7 @@ module brg_live
   frame_t  now_frame;
 
   assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && !frame_open;
-  assign now_mask        = open_now ? open_mask : meas_mask;
+  assign now_mask        = (meas_state == MEAS_OPEN) ? meas_mask : open_mask;
   assign now_frame_start = now & ~now_mask;
   assign now_frame_end   = (now | now_mask) + 1'b1;
   assign now_frame       = frame_of(now, now_mask);
@@ -393,7 +393,7 @@ module brg_live
 
   // amounts from before the opening clock are not counted
   assign dead_open      = (meas_state == MEAS_OPEN) || open_now;
-  assign dead_threshold = open_now ? now : open_time;
+  assign dead_threshold = (meas_state == MEAS_OPEN) ? open_time : now;
   assign dead_take      = dead.valid && dead_open && !coarse_lt(dead.coarse, dead_threshold);
 
   always_ff @(posedge gclk) begin
@@ -508,6 +508,7 @@ module brg_live
   coarse_t                          start_deadline;
   coarse_t                          expire_deadline;
   logic                             start_due;
+  logic                             start_ready;
   logic                             expired;
   logic                             out_valid;
   logic         [         LM_W-1:0] out_word;
@@ -522,14 +523,15 @@ module brg_live
   coarse_t                          start_offset;
   coarse_t                          expire_offset;
 
-  // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. The expiry
-  // deadline is held one below, because its compare is registered.
+  // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
+  // compares are registered, so the sweep starts a clock after its deadline
+  // and the expiry deadline is held one below.
   assign start_offset  = meas_length | coarse_t'(START_DELAY);
   assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
   assign start_due     = !coarse_lt(now, start_deadline);
 
   assign sweep_parity = job.frame[0];
-  assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_due && inc_empty;
+  assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_ready && inc_empty;
   assign span_take    = sweep_start;
   assign out_moves    = out_valid && (live.ready || expired);
   assign out_free     = !out_valid || out_moves;
@@ -581,8 +583,10 @@ module brg_live
       sweep_state <= SWEEP_IDLE;
       out_valid   <= 1'b0;
       expired     <= 1'b0;
+      start_ready <= 1'b0;
     end else begin
-      expired <= (sweep_state != SWEEP_IDLE) && !coarse_lt(now, expire_deadline);
+      expired     <= (sweep_state != SWEEP_IDLE) && !coarse_lt(now, expire_deadline);
+      start_ready <= (sweep_state == SWEEP_WAIT) && start_due;
 
       unique case (sweep_state)
         SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
