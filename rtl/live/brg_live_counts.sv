@@ -38,7 +38,7 @@ module brg_live_counts
   localparam int GROUPS          = WORDS / LT_GROUP_WORDS;
   localparam int GROUP_W         = $clog2(GROUPS);
   localparam int GROUP_PAIRS     = LT_GROUP_WORDS / 2;
-  localparam int PAIR_SLOT_W          = $clog2(GROUP_PAIRS);
+  localparam int PAIR_SLOT_W     = $clog2(GROUP_PAIRS);
   localparam int PAIR_DEPTH      = 4;
   localparam int PAIR_COUNT_W    = $clog2(PAIR_DEPTH + 1);
 
@@ -125,17 +125,17 @@ module brg_live_counts
   // ---------------------------------------------------------------------------
   // Sweep walk over the dirty groups
   // ---------------------------------------------------------------------------
-  logic [1:0][GROUPS-1:0] dirty;
+  logic [1:0][GROUPS-1:0]    dirty;
   logic                      walk_active;
   logic                      walk_parity;
-  logic      [ GROUP_W-1:0]  walk_group;
-  logic      [  PAIR_SLOT_W-1:0]  walk_slot;
+  logic [GROUP_W-1:0]        walk_group;
+  logic [PAIR_SLOT_W-1:0]    walk_slot;
   logic                      walk_half;
-  logic      [         1:0]  pairs_in_flight;
-  logic      [GROUPS-1:0] search;
+  logic [1:0]                pairs_in_flight;
+  logic [GROUPS-1:0]         search;
   logic                      next_found;
-  logic      [ GROUP_W-1:0]  next_group;
-  logic      [PAIR_COUNT_W-1:0] pair_count;
+  logic [GROUP_W-1:0]        next_group;
+  logic [PAIR_COUNT_W-1:0]   pair_count;
   logic                      pair_room;
   logic                      group_last;
 
