@@ -326,15 +326,17 @@ module brg_live
   logic                              span_take;
   logic    [LT_SPAN_W-1:0]           span_snapshot;
   logic                              sweep_parity;
+  logic                              span_close;
 
-  assign span_due = (meas_state == MEAS_OPEN) && cfg.run && !run_rise
-                  && !coarse_lt(now, span_end);
+  assign span_due   = (meas_state == MEAS_OPEN) && cfg.run && !run_rise
+                    && !coarse_lt(now, span_end);
+  assign span_close = run_fall && (meas_state == MEAS_OPEN);
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       span_add <= 1'b0;
     end else begin
-      span_add <= span_due || (run_fall && (meas_state == MEAS_OPEN));
+      span_add <= span_due || span_close;
     end
   end
 
@@ -350,7 +352,7 @@ module brg_live
     if (span_due) begin
       span_delta  <= span_end[LT_SPAN_W-1:0] - segment_start[LT_SPAN_W-1:0];
       span_parity <= parity_of(segment_start, meas_mask);
-    end else if (run_fall) begin
+    end else if (span_close) begin
       span_delta  <= now[LT_SPAN_W-1:0] - segment_start[LT_SPAN_W-1:0];
       span_parity <= parity_of(segment_start, meas_mask);
     end
