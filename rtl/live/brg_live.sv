@@ -180,6 +180,7 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Merged beats
   // ---------------------------------------------------------------------------
+  logic                    meas_active;
   coarse_t                 merged_time;
   logic                    merged_local;
   logic                    beat_capture;
@@ -191,11 +192,12 @@ module brg_live
 
   assign merged_time  = merged.data.single.ts[TIME_W-1:FRAC_W];
   assign merged_local = !merged.data.wm && (merged.data.origin == '0);
-  assign beat_capture = merged.valid && ((meas_state != MEAS_CLOSED) || start_request);
+  assign meas_active  = (meas_state == MEAS_OPEN) || ((meas_state == MEAS_WAITING) && cfg.run);
+  assign beat_capture = merged.valid && (meas_active || start_request);
 
   // Only local singles and beats that end the frame open the gate, so the
   // watermarks of an idle stream pass unseen.
-  assign beat_wake = merged.valid && (meas_state != MEAS_CLOSED)
+  assign beat_wake = merged.valid && meas_active
                    && (merged_local || (frame_open && !coarse_lt(merged_time, frame_end)));
 
   always_ff @(posedge gclk) begin
@@ -317,16 +319,16 @@ module brg_live
   // ---------------------------------------------------------------------------
   // The span deadline is the end of the frame that holds now. It is armed at
   // the opening and at each RUN rise, and moves at each crossing.
-  coarse_t                           segment_start;
-  logic                              span_due;
-  logic                              span_add;
-  logic                              span_parity;
-  logic    [LT_SPAN_W-1:0]           span_delta;
-  logic    [1:0][LT_SPAN_W-1:0]      span_count;
-  logic                              span_take;
-  logic    [LT_SPAN_W-1:0]           span_snapshot;
-  logic                              sweep_parity;
-  logic                              span_close;
+  coarse_t                      segment_start;
+  logic                         span_due;
+  logic                         span_close;
+  logic                         span_add;
+  logic                         span_parity;
+  logic [LT_SPAN_W-1:0]         span_delta;
+  logic [1:0][LT_SPAN_W-1:0]    span_count;
+  logic                         span_take;
+  logic [LT_SPAN_W-1:0]         span_snapshot;
+  logic                         sweep_parity;
 
   assign span_due   = (meas_state == MEAS_OPEN) && cfg.run && !run_rise
                     && !coarse_lt(now, span_end);
@@ -382,16 +384,16 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Dead strobes
   // ---------------------------------------------------------------------------
-  logic                                        dead_open;
-  coarse_t                                     dead_threshold;
-  logic                                        dead_take;
-  logic                                        dead_add;
-  logic                                        dead_parity;
-  logic    [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount;
-  logic    [1:0][NUM_BLOCKS-1:0][LT_DEAD_W-1:0] dead_count;
-  logic    [NUM_BLOCKS-1:0][LT_DEAD_W-1:0]     dead_sum;
-  logic                                        dead_read;
-  logic    [DEAD_IDX_W-1:0]                    dead_index;
+  logic                                         dead_open;
+  coarse_t                                      dead_threshold;
+  logic                                         dead_take;
+  logic                                         dead_add;
+  logic                                         dead_parity;
+  logic [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0]     dead_amount;
+  logic [1:0][NUM_BLOCKS-1:0][LT_DEAD_W-1:0]    dead_count;
+  logic [NUM_BLOCKS-1:0][LT_DEAD_W-1:0]         dead_sum;
+  logic                                         dead_read;
+  logic [DEAD_IDX_W-1:0]                        dead_index;
 
   // amounts from before the opening clock are not counted
   assign dead_open      = (meas_state == MEAS_OPEN) || open_now;
@@ -506,24 +508,24 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
-  sweep_state_e                     sweep_state;
-  coarse_t                          start_deadline;
-  coarse_t                          expire_deadline;
-  logic                             start_due;
-  logic                             start_ready;
-  logic                             expired;
-  logic                             out_valid;
-  logic         [         LM_W-1:0] out_word;
-  logic                             out_pair;
-  logic                             out_moves;
-  logic                             out_free;
-  logic                             out_load;
-  logic         [         LM_W-1:0] out_next;
+  sweep_state_e                       sweep_state;
+  coarse_t                            start_deadline;
+  coarse_t                            expire_deadline;
+  logic                               start_due;
+  logic                               start_ready;
+  logic                               expired;
+  logic                               out_valid;
+  logic         [LM_W-1:0]            out_word;
+  logic                               out_pair;
+  logic                               out_moves;
+  logic                               out_free;
+  logic                               out_load;
+  logic         [LM_W-1:0]            out_next;
   logic         [LT_PAIR_COUNT_W-1:0] pairs_written;
   logic         [LT_PAIR_COUNT_W-1:0] pairs_lost;
-  logic                             frame_saturated;
-  coarse_t                          start_offset;
-  coarse_t                          expire_offset;
+  logic                               frame_saturated;
+  coarse_t                            start_offset;
+  coarse_t                            expire_offset;
 
   // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
   // compares are registered, so the sweep starts a clock after its deadline
@@ -544,37 +546,37 @@ module brg_live
   always_comb begin
     out_load = 1'b0;
     out_next = '0;
-    out_next[LM_W-1-:2]                    = LM_TAG;
-    out_next[LM_W-3-:4]                    = TAG_FRAME;
-    out_next[LT_FRAME_LSB+:LT_FRAME_W]     = job.frame;
+    out_next[LM_W-1-:2]                             = LM_TAG;
+    out_next[LM_W-3-:4]                             = TAG_FRAME;
+    out_next[LT_FRAME_LSB+:LT_FRAME_W]              = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
-        out_load                           = out_free;
-        out_next[LT_OPEN_BIT]              = job.opened;
-        out_next[LT_STOP_BIT]              = job.stopped;
-        out_next[LT_LOG2_LSB+:LT_LOG2_W]   = meas_log2;
-        out_next[COARSE_W-1:0]             = job.start;
+        out_load                                    = out_free;
+        out_next[LT_OPEN_BIT]                       = job.opened;
+        out_next[LT_STOP_BIT]                       = job.stopped;
+        out_next[LT_LOG2_LSB+:LT_LOG2_W]            = meas_log2;
+        out_next[COARSE_W-1:0]                      = job.start;
       end
       SWEEP_DEAD: begin
-        out_load                           = out_free;
-        out_next[LM_W-3-:4]                = TAG_DEAD;
-        out_next[LT_BLOCK_LSB+:BLOCK_W]    = dead_index;
-        out_next[LT_DEAD_W-1:0]            = dead_count[sweep_parity][dead_index];
+        out_load                                    = out_free;
+        out_next[LM_W-3-:4]                         = TAG_DEAD;
+        out_next[LT_BLOCK_LSB+:BLOCK_W]             = dead_index;
+        out_next[LT_DEAD_W-1:0]                     = dead_count[sweep_parity][dead_index];
       end
       SWEEP_PAIRS: begin
-        out_load                           = pair_pop;
-        out_next[LM_W-3-:4]                = TAG_PAIR;
-        out_next[LT_PAIR_LSB+:LT_PAIR_W]   = pair_index;
-        out_next[LT_ODD_LSB+:LT_COUNT_W]   = pair_odd;
-        out_next[LT_COUNT_W-1:0]           = pair_even;
+        out_load                                    = pair_pop;
+        out_next[LM_W-3-:4]                         = TAG_PAIR;
+        out_next[LT_PAIR_LSB+:LT_PAIR_W]            = pair_index;
+        out_next[LT_ODD_LSB+:LT_COUNT_W]            = pair_odd;
+        out_next[LT_COUNT_W-1:0]                    = pair_even;
       end
       SWEEP_TRAILER: begin
-        out_load                                 = !out_valid;
-        out_next[LT_TRAILER_BIT]                 = 1'b1;
-        out_next[LT_SATURATED_BIT]               = frame_saturated;
-        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]   = pairs_lost;
-        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W] = pairs_written;
-        out_next[LT_SPAN_W-1:0]                  = span_snapshot;
+        out_load                                    = !out_valid;
+        out_next[LT_TRAILER_BIT]                    = 1'b1;
+        out_next[LT_SATURATED_BIT]                  = frame_saturated;
+        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]      = pairs_lost;
+        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W]   = pairs_written;
+        out_next[LT_SPAN_W-1:0]                     = span_snapshot;
       end
       default: ;
     endcase
