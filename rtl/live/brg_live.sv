@@ -165,13 +165,18 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Frame that holds now, for openings
   // ---------------------------------------------------------------------------
+  // A local single up to 8 periods ahead of now can end a frame before now
+  // leaves it. A RUN rise in those clocks opens the frame after it, because
+  // the ended frame waits for its sweep.
   logic    reopen_now;
+  logic    reopen_next;
   coarse_t now_mask;
   coarse_t now_frame_start;
   coarse_t now_frame_end;
   frame_t  now_frame;
 
   assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && !frame_open;
+  assign reopen_next     = coarse_lt(now, frame_end);
   assign now_mask        = (meas_state == MEAS_OPEN) ? meas_mask : open_mask;
   assign now_frame_start = now & ~now_mask;
   assign now_frame_end   = (now | now_mask) + 1'b1;
@@ -301,16 +306,16 @@ module brg_live
       open_time <= now;
     end
 
-    if (open_now || reopen_now) begin
+    if (open_now || (reopen_now && !reopen_next)) begin
       frame_start  <= now_frame_start;
       frame_end    <= now_frame_end;
       frame_number <= now_frame;
       frame_opened <= 1'b1;
-    end else if (frame_ends && frame_follows) begin
+    end else if (reopen_now || (frame_ends && frame_follows)) begin
       frame_start  <= frame_end;
       frame_end    <= frame_end + meas_length;
       frame_number <= frame_number + 1'b1;
-      frame_opened <= 1'b0;
+      frame_opened <= reopen_now;
     end
   end
 
