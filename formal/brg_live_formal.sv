@@ -4,7 +4,9 @@
 
 module brg_live_formal
   import brg_pkg::*;
-(
+#(
+    parameter int WORDS = LT_WORDS
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    inc_push,
@@ -15,7 +17,7 @@ module brg_live_formal
     input logic                    pair_pop
 );
 
-  localparam int ADDR_W = $clog2(LT_WORDS);
+  localparam int ADDR_W = $clog2(WORDS);
 
   typedef logic [LT_COUNT_W-1:0] count_t;
   typedef logic [LT_WORD_W-1:0]  word_t;
@@ -38,7 +40,9 @@ module brg_live_formal
   logic                    clearing;
   logic                    busy;
 
-  brg_live_counts u_counts (
+  brg_live_counts #(
+      .WORDS(WORDS)
+  ) u_counts (
       .clk            (clk),
       .rst_n          (rst_n),
       .inc_push       (inc_push),
@@ -208,7 +212,7 @@ module brg_live_formal
   always_comb begin
     if (rst_n && known) begin
       c_forward : cover (modify_stage.valid && modify_stage.hit && u_counts.modify_forward);
-      c_sweep_after_increment : cover (modify_stage.valid && modify_stage.hit
+      c_sweep_forwarded : cover (modify_stage.valid && modify_stage.hit
           && modify_stage.sweep && u_counts.modify_forward && shadow[modify_stage.parity] != '0);
       c_increment_in_sweep : cover (write_stage.valid && write_stage.hit && write_stage.sweep
           && read_stage.valid && read_stage.hit && !read_stage.sweep);

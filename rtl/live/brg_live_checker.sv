@@ -380,7 +380,9 @@ module brg_live_checker
 
 endmodule
 
-bind brg_live brg_live_checker u_live_checker (
+bind brg_live brg_live_checker #(
+    .WORDS(WORDS)
+) u_live_checker (
     .clk             (clk),
     .gclk            (gclk),
     .rst_n           (rst_n),
