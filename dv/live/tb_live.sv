@@ -77,6 +77,7 @@ module tb_live;
   logic   ready_random;
   int     ready_percent;
   int     next_record;
+  coarse_t first_drop_now;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -113,6 +114,7 @@ module tb_live;
         words.push_back('{word: live.word, dropped: 1'b0});
       end else if (live.valid && live.expired) begin
         words.push_back('{word: live.word, dropped: 1'b1});
+        if (count_dropped == 0) first_drop_now <= now;
         count_dropped <= count_dropped + 1;
       end
       if (held_valid && !live.valid) begin
@@ -203,6 +205,17 @@ module tb_live;
     @(negedge clk);
     merged.valid = 1'b0;
     @(negedge clk);
+  endtask
+
+  // local single in the next clock only, faster than the merge can give
+  task automatic single_now(input int index);
+    merged.valid               = 1'b1;
+    merged.data                = '0;
+    merged.data.single.ts      = coarse_to_time(now - 20);
+    merged.data.single.crystal = CRYSTAL_W'(index);
+    merged.data.single.energy  = 16'd511;
+    @(negedge clk);
+    merged.valid = 1'b0;
   endtask
 
   // local single a few periods behind now

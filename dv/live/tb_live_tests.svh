@@ -433,12 +433,43 @@ task automatic test_deadline();
   clocks(60);
   live.ready = 1'b1;
   if (count_dropped == 0) fail("no live word dropped past the deadline");
+  else if (first_drop_now != 6 * f - LT_DEADLINE_MARGIN) begin
+    fail($sformatf("first live word dropped at now %h, the deadline is %h", first_drop_now,
+                   6 * f - LT_DEADLINE_MARGIN));
+  end
   clocks(200);
   stop_and_drain(6 * f + 16);
 
   check_frame(late, "late frame");
   check_frame(next, "frame 5");
   check_done("deadline");
+endtask
+
+// ---------------------------------------------------------------------------
+// A full crystal FIFO under beats in every clock
+// ---------------------------------------------------------------------------
+// The merge never gives a beat in two clocks running, so this drives the
+// port beyond its contract to reach the drop of a full FIFO.
+task automatic test_fifo_full();
+  localparam int LOG2 = 18;
+  localparam int HOT  = 901;
+  coarse_t f;
+  frame_t  record;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  record = new_frame(4, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < 24; i++) single_now(HOT);
+  clocks(40);
+  if (count_drop == 0) fail("no single dropped for a full crystal FIFO");
+  add_count(record, HOT, 24 - count_drop);
+  stop_and_drain(5 * f + 16);
+
+  check_frame(record, "frame 4");
+  check_done("fifo_full");
 endtask
 
 task automatic run_test(input string name);
@@ -451,6 +482,7 @@ task automatic run_test(input string name);
     "clear_pass":       test_clear_pass();
     "open_after_sweep": test_open_after_sweep();
     "deadline":         test_deadline();
+    "fifo_full":        test_fifo_full();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
