@@ -472,6 +472,95 @@ task automatic test_fifo_full();
   check_done("fifo_full");
 endtask
 
+// ---------------------------------------------------------------------------
+// RUN clear for a while inside a frame, with the stream not drained
+// ---------------------------------------------------------------------------
+task automatic test_run_gap();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  gapped;
+  frame_t  last;
+  coarse_t opened;
+  coarse_t fall;
+  coarse_t rise;
+  coarse_t stopped;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 5 * f - 20_000);
+  gapped = new_frame(4, LOG2, 1'b1);
+  last   = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  opened = now;
+  clocks(100);
+  single(3);
+  add_count(gapped, 3);
+  set_run(1'b0);
+  fall = now;
+  clocks(500);
+  single(4);
+  add_count(gapped, 4);
+  set_run(1'b1);
+  rise = now;
+  gapped.span = longint'(fall - opened) + longint'(5 * f - rise);
+  run_until(5 * f + 4);
+  mark(5 * f);
+  single(5);
+  add_count(last, 5);
+  clocks(300);
+  set_run(1'b0);
+  stopped   = now;
+  last.span = longint'(stopped - 5 * f);
+  clocks(5);
+  stream_idle = 1'b1;
+  skip_to(6 * f + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(gapped, "frame 4");
+  check_frame(last, "frame 5");
+  check_done("run_gap");
+  check_counter("LT_DROP", count_drop, 0);
+endtask
+
+// ---------------------------------------------------------------------------
+// RUN past a frame's end, then a drain before any beat ends that frame
+// ---------------------------------------------------------------------------
+// The drain ends frame 4 as its end beat would, because RUN was set past its
+// end, and closes frame 5 in the next clock with the clocks RUN covered.
+task automatic test_drain_past_end();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  first;
+  frame_t  stopped;
+  coarse_t opened;
+  coarse_t fall;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 5 * f - 20_000);
+  first   = new_frame(4, LOG2, 1'b1);
+  stopped = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  opened = now;
+  clocks(10);
+  single(8);
+  add_count(first, 8);
+  run_until(5 * f + 100);
+  set_run(1'b0);
+  fall = now;
+  first.span   = longint'(5 * f - opened);
+  stopped.span = longint'(fall - 5 * f);
+  clocks(5);
+  stream_idle = 1'b1;
+  skip_to(6 * f + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(first, "frame 4");
+  check_frame(stopped, "frame 5");
+  check_done("drain_past_end");
+  check_counter("LT_FRAMES", count_frames, 2);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "frames":           test_frames();
@@ -483,6 +572,8 @@ task automatic run_test(input string name);
     "open_after_sweep": test_open_after_sweep();
     "deadline":         test_deadline();
     "fifo_full":        test_fifo_full();
+    "run_gap":          test_run_gap();
+    "drain_past_end":   test_drain_past_end();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
