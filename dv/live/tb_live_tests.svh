@@ -561,6 +561,55 @@ task automatic test_drain_past_end();
   check_counter("LT_FRAMES", count_frames, 2);
 endtask
 
+// ---------------------------------------------------------------------------
+// Singles of the next frame aimed at the words the sweep reads next
+// ---------------------------------------------------------------------------
+// The walk position is read from the count store, so that an increment and a
+// sweep meet on one word in both orders.
+task automatic test_sweep_race();
+  localparam int LOG2   = 18;
+  localparam int GROUPS = 8;
+  coarse_t f;
+  frame_t  swept;
+  frame_t  next;
+  int      aimed;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  swept = new_frame(4, LOG2, 1'b1);
+  next  = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < GROUPS * LT_GROUP_WORDS; i++) begin
+    single(i * 5 % (GROUPS * LT_GROUP_WORDS));
+    add_count(swept, i * 5 % (GROUPS * LT_GROUP_WORDS));
+  end
+
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  ready_random  = 1'b1;
+  ready_percent = 50;
+  aimed         = 0;
+  while (count_frames == 0 && aimed < 4000) begin
+    int index;
+    index = int'({dut.u_counts.walk_group, dut.u_counts.walk_slot, dut.u_counts.walk_half})
+          + $urandom_range(2);
+    index = index % LT_WORDS;
+    single(index);
+    add_count(next, index);
+    clocks($urandom_range(3));
+    aimed++;
+  end
+  ready_random = 1'b0;
+  live.ready   = 1'b1;
+  stop_and_drain(6 * f + 16);
+
+  check_frame(swept, "frame 4");
+  check_frame(next, "frame 5");
+  check_done("sweep_race");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "frames":           test_frames();
@@ -574,6 +623,7 @@ task automatic run_test(input string name);
     "fifo_full":        test_fifo_full();
     "run_gap":          test_run_gap();
     "drain_past_end":   test_drain_past_end();
+    "sweep_race":       test_sweep_race();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -349,13 +349,18 @@ module brg_live_checker
   c_live_forward :
   cover property (modify_valid && modify_forward);
 
+  // The operation forwarded from has left its write clock one clock before.
+  logic retired_sweep;
+
+  always_ff @(posedge gclk) begin
+    if (write_stage.valid) retired_sweep <= write_stage.sweep;
+  end
+
   c_live_increment_then_sweep :
-  cover property (modify_valid && modify_forward && modify_stage.sweep && write_stage.valid
-                  && !write_stage.sweep);
+  cover property (modify_valid && modify_forward && modify_stage.sweep && !retired_sweep);
 
   c_live_sweep_then_increment :
-  cover property (modify_valid && modify_forward && !modify_stage.sweep && write_stage.valid
-                  && write_stage.sweep);
+  cover property (modify_valid && modify_forward && !modify_stage.sweep && retired_sweep);
 
   c_live_sweep_held :
   cover property (sweep_running && live_valid && !live_ready && !live_expired);
