@@ -610,6 +610,39 @@ task automatic test_sweep_race();
   check_done("sweep_race");
 endtask
 
+// ---------------------------------------------------------------------------
+// Every crystal counted, so every pair word is written
+// ---------------------------------------------------------------------------
+task automatic test_all_pairs();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  full;
+  frame_t  next;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  full = new_frame(4, LOG2, 1'b1);
+  next = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < LT_WORDS; i++) begin
+    single(LT_WORDS - 1 - i);
+    add_count(full, LT_WORDS - 1 - i, 1 + i % 3);
+    if (i % 3 != 0) single(LT_WORDS - 1 - i);
+    if (i % 3 == 2) single(LT_WORDS - 1 - i);
+  end
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  single(17);
+  add_count(next, 17);
+  stop_and_drain(6 * f + 16);
+
+  check_frame(full, "frame 4");
+  check_frame(next, "frame 5");
+  check_done("all_pairs");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "frames":           test_frames();
@@ -624,6 +657,7 @@ task automatic run_test(input string name);
     "run_gap":          test_run_gap();
     "drain_past_end":   test_drain_past_end();
     "sweep_race":       test_sweep_race();
+    "all_pairs":        test_all_pairs();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
