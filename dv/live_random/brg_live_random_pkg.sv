@@ -237,7 +237,7 @@ package brg_live_random_pkg;
     int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
     int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
-    int           second_records, max_pairs;
+    int           second_records, max_pairs, exact_ends, near_ends;
 
     function new();
       in_reset    = 1;
@@ -401,6 +401,8 @@ package brg_live_random_pkg;
       b = seen.beat;
       if (meas == MEAS_OPEN && frame_open) begin
         next = frame_start + frame_length(log2);
+        if (b.single.ts == coarse_to_time(next)) exact_ends++;
+        if (b.single.ts == coarse_to_time(next) - 1) near_ends++;
         if (time_le(coarse_to_time(next), b.single.ts)) begin
           end_frame(0);
           if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
@@ -725,6 +727,7 @@ package brg_live_random_pkg;
                words_taken, words_dropped, expired_words, waited_words, pair_words, pairs_lost);
       $display("singles: %0d local, %0d counted, %0d dropped, %0d free to drop, %0d with no measurement",
                locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles);
+      $display("boundaries: %0d beats exactly at a frame end, %0d one step before", exact_ends, near_ends);
       $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
                dead_added, dead_before_open, dead_straddled);
       $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",

@@ -70,6 +70,7 @@ module brg_live_random_tb;
   int import_share   = 200;
   int ahead_share    = 20;
   int equal_share    = 40;
+  int boundary_share = 500;
   int hot_share      = 0;
   int hot[$];
   int burst_share    = 0;
@@ -85,6 +86,7 @@ module brg_live_random_tb;
   int near_share     = 0;
   int near_clocks    = 64;
   int decision_delay = 4;
+  int report_delay   = 0;
   int ready_share    = 900;
   int stall_share    = 2;
   int stall_max      = 300;
@@ -115,6 +117,7 @@ module brg_live_random_tb;
   strobe_t              strobes[$];
   int                   strobe_phase;
   int                   stall_left;
+  bit                   run_history[$];
   bit                   hold_low;
   bit                   hold_high;
   time_t                pokes[$];
@@ -144,14 +147,22 @@ module brg_live_random_tb;
     return pick(0, LT_WORDS - 1);
   endfunction
 
+  // A beat that would pass a frame boundary is often placed exactly on it,
+  // or one fraction step before it.
   function automatic time_t beat_time(bit local_single);
     coarse_t base;
+    coarse_t boundary;
     time_t   target;
     if (local_single && run_level && chance(ahead_share)) base = now + coarse_t'(pick(1, 8));
     else base = now - coarse_t'(lag);
     target = {base, FRAC_W'($urandom)};
     if (draining && time_lt(drain_cap, target)) target = drain_cap;
     if (time_lt(target, stream_ts) || chance(equal_share)) target = stream_ts;
+    boundary = frame_of(target[TIME_W-1:FRAC_W], active_log2());
+    if (time_lt(stream_ts, coarse_to_time(boundary)) && chance(boundary_share)) begin
+      target = coarse_to_time(boundary) - time_t'(chance(500));
+      if (time_lt(target, stream_ts)) target = stream_ts;
+    end
     return target;
   endfunction
 
@@ -260,6 +271,8 @@ module brg_live_random_tb;
     dead.valid  = 1'b0;
     dead.coarse = 'x;
     dead.amount = 'x;
+    run_history.push_front(run_level);
+    if (run_history.size() > 4) void'(run_history.pop_back());
     if (!rst_level) begin
       strobes.delete();
       return;
@@ -269,8 +282,9 @@ module brg_live_random_tb;
     if (strobes.size() == 0 || strobes[0].due != sample) return;
     strobe = strobes.pop_front();
 
-    // a strobe whose decision sees RUN clear reports nothing
-    if (!run_level || reference.dead_unsure(sample)) return;
+    // a strobe whose decision sees RUN clear reports nothing, and the report
+    // may come a few clocks after the decision
+    if (!run_history[report_delay] || reference.dead_unsure(sample)) return;
     boundary = frame_of(strobe.coarse + coarse_t'(near_clocks), active_log2());
     near     = strobe.coarse - (boundary - coarse_t'(near_clocks)) < coarse_t'(2 * near_clocks);
     any      = 0;
@@ -528,6 +542,8 @@ module brg_live_random_tb;
     if (chance(500)) load_time(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 60000)));
     start_run(0, 5'd18);
     tick(pick(5000, 20000));
+    enable_level = 1;
+    tick(pick(100, 5000));
     finish_run();
     start_run(1, 5'd18);
   endtask
@@ -660,6 +676,8 @@ module brg_live_random_tb;
     sector         = pick(0, NUM_SECTORS - 1);
     pileup_len     = pick(1, 255);
     decision_delay = pick(1, 8);
+    report_delay   = pick(0, 2);
+    if (decision_delay < report_delay) decision_delay = report_delay;
     lag_max        = pick(200, 3000);
     watchdog       = 2_000_000;
     case (test_name)
@@ -725,8 +743,8 @@ module brg_live_random_tb;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     lag = lag_min;
-    $display("test %s: PILEUP_LEN %0d, decision delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
-             test_name, pileup_len, decision_delay, lag_min, lag_max, rate, sector,
+    $display("test %s: PILEUP_LEN %0d, delays %0d and %0d, lag %0d to %0d, rate %0d, sector %0d%s",
+             test_name, pileup_len, decision_delay, report_delay, lag_min, lag_max, rate, sector,
              gate ? ", clock gating on" : "");
   endfunction
 
@@ -744,6 +762,8 @@ module brg_live_random_tb;
     case (test_name)
       "frames": begin
         require(reference.frames_beat >= 2, "frames ended by a beat");
+        require(reference.exact_ends > 0, "a beat exactly at a frame end");
+        require(reference.near_ends > 0, "a beat one step before a frame end");
         require(reference.frames_stop > 0, "a frame ended by the drain");
         require(reference.dead_added > 0, "dead amounts");
       end
