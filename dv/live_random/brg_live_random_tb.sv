@@ -70,7 +70,6 @@ module brg_live_random_tb;
   int import_share   = 200;
   int ahead_share    = 20;
   int equal_share    = 40;
-  int boundary_share = 500;
   int hot_share      = 0;
   int hot[$];
   int burst_share    = 0;
@@ -124,6 +123,7 @@ module brg_live_random_tb;
   int                   local_tokens;
   int                   token_clock;
   int                   beats_sent;
+  bit                   snap = 1;
   int                   bursts;
 
   function automatic int pick(int low, int high);
@@ -147,8 +147,8 @@ module brg_live_random_tb;
     return pick(0, LT_WORDS - 1);
   endfunction
 
-  // A beat that would pass a frame boundary is often placed exactly on it,
-  // or one fraction step before it.
+  // Every other beat that would pass a frame boundary is placed one fraction
+  // step before it, and the beat after that exactly on it.
   function automatic time_t beat_time(bit local_single);
     coarse_t base;
     coarse_t boundary;
@@ -159,9 +159,12 @@ module brg_live_random_tb;
     if (draining && time_lt(drain_cap, target)) target = drain_cap;
     if (time_lt(target, stream_ts) || chance(equal_share)) target = stream_ts;
     boundary = frame_of(target[TIME_W-1:FRAC_W], active_log2());
-    if (time_lt(stream_ts, coarse_to_time(boundary)) && chance(boundary_share)) begin
-      target = coarse_to_time(boundary) - time_t'(chance(500));
-      if (time_lt(target, stream_ts)) target = stream_ts;
+    if (time_lt(stream_ts, coarse_to_time(boundary))) begin
+      if (snap && time_lt(stream_ts, coarse_to_time(boundary) - 1)) target = coarse_to_time(boundary) - 1;
+      else begin
+        if (snap) target = coarse_to_time(boundary);
+        snap = !snap;
+      end
     end
     return target;
   endfunction
