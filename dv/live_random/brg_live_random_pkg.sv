@@ -187,6 +187,7 @@ package brg_live_random_pkg;
     bit           run_seen;
     coarse_t      last_run_now;
     bit           run_prev;
+    int           rise_log2;
     bit           wait_cancelled;
     longint       settle_until;
 
@@ -237,7 +238,7 @@ package brg_live_random_pkg;
     int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
     int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
-    int           second_records, max_pairs, exact_ends, near_ends;
+    int           second_records, max_pairs, exact_ends, near_ends, closed_ahead;
 
     function new();
       in_reset    = 1;
@@ -319,9 +320,10 @@ package brg_live_random_pkg;
       frame_opened = by_rise;
     endfunction
 
+    // LT_LOG2 is taken at the RUN rise, also when the opening waits
     function void open_measurement(observed_t seen, bit unsure);
       meas     = MEAS_OPEN;
-      log2     = clamp_log2(seen.lt_log2);
+      log2     = rise_log2;
       open_now = seen.now;
       run_seen = 0;
       opens++;
@@ -369,6 +371,7 @@ package brg_live_random_pkg;
     function void run_rise(observed_t seen);
       rises++;
       note($sformatf("RUN rises, measurement %s, LT_EN %b", meas.name(), seen.lt_enable));
+      if (meas != MEAS_OPEN) rise_log2 = clamp_log2(seen.lt_log2);
       if (meas == MEAS_OPEN) begin
         continuations++;
         if (!frame_open) begin
@@ -449,9 +452,18 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
+      // The specification does not say what the close does to a frame that
+      // RUN reached in now but the drained stream did not. The model ends
+      // the open frame as a beat at its end would, opens the next one, and
+      // ends that one at the close, which is how brg_live reads it.
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
+        while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
+          closed_ahead++;
+          end_frame(0);
+          open_frame(frame_start + frame_length(log2), 0);
+        end
         if (frame_open) end_frame(1);
         meas = MEAS_NONE;
       end
@@ -720,7 +732,8 @@ package brg_live_random_pkg;
     function void report();
       $display("measurements: %0d RUN rises, %0d opened (%0d exact, %0d after a wait), %0d waits, %0d cancelled",
                rises, opens, exact_opens, deferred_opens, waits, cancelled);
-      $display("              %0d continuations, %0d reopened frames, %0d closes", continuations, reopens, closes);
+      $display("              %0d continuations, %0d reopened frames, %0d closes, %0d frames ended ahead of the stream",
+               continuations, reopens, closes, closed_ahead);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
                frames_beat, frames_stop, frames_unopened, swept, max_pairs);
       $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",

@@ -118,6 +118,7 @@ module brg_live_random_tb;
   int                   stall_left;
   bit                   run_history[$];
   bit                   hold_low;
+  bit                   skip_final;
   bit                   hold_high;
   time_t                pokes[$];
   int                   local_tokens;
@@ -206,7 +207,7 @@ module brg_live_random_tb;
     else if (draining && sample - last_beat >= 2) begin
       draining = 0;
       settle   = pick(4, 40);
-      if (reference.meas == MEAS_OPEN && reference.run_seen
+      if (!skip_final && reference.meas == MEAS_OPEN && reference.run_seen
           && frame_of(stream_ts[TIME_W-1:FRAC_W], reference.log2)
              != frame_of(reference.last_run_now, reference.log2)
           && time_lt(stream_ts, coarse_to_time(reference.last_run_now))) begin
@@ -534,7 +535,33 @@ module brg_live_random_tb;
     tick(pick(0, 200));
     start_run(1, 5'd18);
     tick(pick(100, 3000));
+    enable_level = 1'($urandom);
+    log2_level   = 5'($urandom);
     ensure_open();
+  endtask
+
+  // RUN falls just after a boundary while the stream lags behind it, and the
+  // stream drains without reaching the boundary
+  task automatic episode_gap();
+    coarse_t boundary;
+    int      saved_min;
+    int      saved_max;
+    boundary  = next_boundary(reference.log2);
+    saved_min = lag_min;
+    saved_max = lag_max;
+    wait_now(boundary - 4000);
+    lag_min    = 3000;
+    lag_max    = 3000;
+    lag        = 3000;
+    wait_now(boundary + coarse_t'(pick(1, 500)));
+    skip_final = 1;
+    stop_run(pick(100, 1500));
+    wait_drained();
+    skip_final = 0;
+    lag_min    = saved_min;
+    lag_max    = saved_max;
+    wait_idle();
+    start_run(1, 5'd18);
   endtask
 
   task automatic episode_off();
@@ -561,9 +588,9 @@ module brg_live_random_tb;
   // every kind of episode once in a random order, then random ones
   task automatic test_edges(int episodes);
     int kinds[$];
-    kinds = '{0, 1, 2, 3, 4, 5};
+    kinds = '{0, 1, 2, 3, 4, 5, 6};
     kinds.shuffle();
-    while (kinds.size() < episodes) kinds.push_back(pick(0, 5));
+    while (kinds.size() < episodes) kinds.push_back(pick(0, 6));
     power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
     wait_idle();
     start_run(1, 5'd18);
@@ -575,6 +602,7 @@ module brg_live_random_tb;
         2: episode_unopened();
         3: episode_restart();
         4: episode_off();
+        5: episode_gap();
         default: episode_write();
       endcase
     end
@@ -780,6 +808,7 @@ module brg_live_random_tb;
         require(reference.waits > 0, "a measurement waiting to open");
         require(reference.dropped_singles > 0, "singles in LT_DROP");
         require(reference.closes > 1, "several measurements");
+        require(reference.closed_ahead > 0, "a frame ended at the close ahead of the stream");
       end
       "deadline": begin
         require(reference.pairs_lost > 0, "pair words lost at the deadline");
@@ -830,7 +859,7 @@ module brg_live_random_tb;
     case (test_name)
       "frames", "hot": test_frames(3);
       "saturate":      test_saturate();
-      "edges":         test_edges(10);
+      "edges":         test_edges(11);
       "deadline":      test_deadline();
       "reset":         test_reset();
       "wrap":          test_wrap();
