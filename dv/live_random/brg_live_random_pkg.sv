@@ -422,7 +422,10 @@ package brg_live_random_pkg;
       end else if (meas != MEAS_NONE) drop_single(1);
       // after RUN fell during a wait, the specification does not say
       // whether the measurement still waits, so LT_DROP may or may not count
-      else if (wait_cancelled) drop_single(0);
+      else if (wait_cancelled) begin
+        note("local single after a cancelled wait");
+        drop_single(0);
+      end
       else lt_off_singles++;
     endfunction
 

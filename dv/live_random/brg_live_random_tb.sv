@@ -537,6 +537,14 @@ module brg_live_random_tb;
     tick(pick(100, 3000));
     enable_level = 1'($urandom);
     log2_level   = 5'($urandom);
+
+    // now and then RUN falls again before the waiting measurement opens
+    if (chance(400) && reference.meas == MEAS_WAITING) begin
+      stop_run(pick(300, 2000));
+      wait_drained();
+      tick(pick(0, 200));
+      start_run(1, 5'd18);
+    end
     ensure_open();
   endtask
 
@@ -740,7 +748,7 @@ module brg_live_random_tb;
       end
       "edges": begin
         rate        = pick(200, 700);
-        watchdog    = 3_000_000;
+        watchdog    = 6_000_000;
       end
       "deadline": begin
         rate        = pick(600, 1000);
