@@ -1378,7 +1378,8 @@ package brg_model_pkg;
       set[IRQ_LM_DROP]      = in.cnt_inc[CNT_LM_DROP_PROMPT] != 0 ||
                               in.cnt_inc[CNT_LM_DROP_DELAYED] != 0 ||
                               in.cnt_inc[CNT_LM_DROP_TAG] != 0 ||
-                              in.cnt_inc[CNT_LM_DROP_SNAPSHOT] != 0;
+                              in.cnt_inc[CNT_LM_DROP_SNAPSHOT] != 0 ||
+                              in.cnt_inc[CNT_LM_DROP_LIVE] != 0;
       set[IRQ_QUEUE_OVF]    = in.cnt_inc[CNT_QUEUE_OVF] != 0;
       set[IRQ_SORT_LATE]    = in.cnt_inc[CNT_SORT_LATE] != 0;
       set[IRQ_IMPORT_ORDER] = in.cnt_inc[CNT_IMPORT_ORDER] != 0;

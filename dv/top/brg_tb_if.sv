@@ -68,6 +68,15 @@ interface brg_tb_if
 
   always @(posedge clk) if (sort_gate_enable === 1'b1) sort_gate_clocks <= sort_gate_clocks + 1;
 
+  // clocks with brg_live's core gate enable and its count RAM enabled
+  logic           live_gate_enable;
+  logic           live_ram_enable;
+  longint         live_gate_clocks = 0;
+  longint         live_ram_clocks = 0;
+
+  always @(posedge clk) if (live_gate_enable === 1'b1) live_gate_clocks <= live_gate_clocks + 1;
+  always @(posedge clk) if (live_ram_enable === 1'b1) live_ram_clocks <= live_ram_clocks + 1;
+
   // clock count and time base mirror
   logic    [63:0] cycle = '0;
   longint         now_offset = 0;

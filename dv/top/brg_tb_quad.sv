@@ -55,6 +55,8 @@ module brg_tb_quad;
     );
 
     assign tb_if[k].sort_gate_enable = u_dut.u_sort.u_clock_gate.enable;
+    assign tb_if[k].live_gate_enable = u_dut.u_live.u_clock_gate.enable;
+    assign tb_if[k].live_ram_enable  = u_dut.u_live.u_counts.ram_en;
   end
 
   // ---------------------------------------------------------------------------

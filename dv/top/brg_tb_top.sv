@@ -55,6 +55,8 @@ module brg_tb_top;
 
 `ifndef BRG_NETLIST
   assign tb_if.sort_gate_enable = u_dut.u_sort.u_clock_gate.enable;
+  assign tb_if.live_gate_enable = u_dut.u_live.u_clock_gate.enable;
+  assign tb_if.live_ram_enable  = u_dut.u_live.u_counts.ram_en;
 `endif
 
   // Port checks sit outside brg_top so that a random start state leaves them alone
