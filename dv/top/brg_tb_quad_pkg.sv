@@ -9,6 +9,7 @@ package brg_tb_quad_pkg;
   import brg_model_pkg::*;
   import brg_tb_pkg::*;
   import brg_tb_env_pkg::*;
+  import brg_tb_tests_pkg::*;
 
   localparam int CHIP_SECTORS   = 4;
   localparam int CHIP_LINKS    = CHIP_SECTORS - 1;
@@ -201,6 +202,7 @@ package brg_tb_quad_pkg;
           run_chip(100);
         end
         "four_instances_ics": run_recovery(100);
+        "four_instances_lt":  run_live(900);
         default:              $fatal(1, "unknown test %s", name);
       endcase
       report();
@@ -223,6 +225,68 @@ package brg_tb_quad_pkg;
         env[2].drain_and_check();
         env[3].drain_and_check();
       join
+      check_chip();
+    endtask
+
+    // Live time in every sector at the shortest frame, over one frame boundary. The
+    // sectors share the time base, so their records must start at the same times.
+    task run_live(int mean_gap);
+      brg_tests        live[CHIP_SECTORS];
+      longint unsigned rise[CHIP_SECTORS];
+      longint unsigned boundary;
+      foreach (knobs[k]) knobs[k].reject_both = 0;
+      fork
+        env[0].bring_up();
+        env[1].bring_up();
+        env[2].bring_up();
+        env[3].bring_up();
+      join
+      foreach (env[k]) wire_chip_one_time(k);
+      foreach (env[k]) start_links(k);
+      foreach (env[k]) begin
+        live[k]               = new(vif[k]);
+        live[k].env           = env[k];
+        live[k].knobs         = knobs[k];
+        live[k].lt_enable     = 1;
+        live[k].lt_dead_exact = 1;
+        env[k].reg_write(REG_LT_LOG2, LT_LOG2_MIN);
+      end
+      foreach (live[k]) begin
+        live[k].lt_run(1);
+        rise[k] = live[k].lt_rise;
+      end
+      boundary = (((vif[0].now >> LT_LOG2_MIN) + 1) << LT_LOG2_MIN) & COARSE_MASK;
+      traffic(int'(coarse_diff(boundary, vif[0].now)) + 20000, mean_gap);
+      repeat (DRAIN_CLOCKS) @(posedge vif[0].clk);
+      fork
+        env[0].check_all();
+        env[1].check_all();
+        env[2].check_all();
+        env[3].check_all();
+      join
+      foreach (live[k]) live[k].lt_run(0);
+      foreach (live[k]) begin
+        live[k].lt_idle(3 << LT_LOG2_MIN);
+        live[k].lt_expect("opening", boundary - (64'd1 << LT_LOG2_MIN), 1, 0,
+                          longint'(boundary - rise[k]), boundary - (64'd1 << LT_LOG2_MIN), boundary);
+        live[k].lt_expect("stop", boundary, 0, 1, longint'(live[k].lt_fall - boundary), boundary,
+                          boundary + (64'd1 << LT_LOG2_MIN));
+        live[k].lt_check();
+        $display("sector %0d: %0d live records", 4 * k, live[k].lt_records.size());
+      end
+      for (int k = 1; k < CHIP_SECTORS; k++) begin
+        if (live[k].lt_records.size() != live[0].lt_records.size()) begin
+          fail($sformatf("sector %0d: %0d live records, sector 0 %0d", 4 * k,
+                         live[k].lt_records.size(), live[0].lt_records.size()));
+          continue;
+        end
+        foreach (live[k].lt_records[r]) begin
+          if (live[k].lt_records[r].start != live[0].lt_records[r].start) begin
+            fail($sformatf("sector %0d: record %0d starts at 0x%011h, sector 0 at 0x%011h", 4 * k, r,
+                           live[k].lt_records[r].start, live[0].lt_records[r].start));
+          end
+        end
+      end
       check_chip();
     endtask
 
