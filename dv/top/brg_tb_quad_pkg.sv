@@ -271,6 +271,7 @@ package brg_tb_quad_pkg;
                           longint'(boundary - rise[k]), boundary - (64'd1 << LT_LOG2_MIN), boundary);
         live[k].lt_expect("stop", boundary, 0, 1, longint'(live[k].lt_fall - boundary), boundary,
                           boundary + (64'd1 << LT_LOG2_MIN));
+        env[k].check_live();
         live[k].lt_check();
         $display("sector %0d: %0d live records", 4 * k, live[k].lt_records.size());
       end

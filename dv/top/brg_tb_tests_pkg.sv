@@ -5571,8 +5571,8 @@ package brg_tb_tests_pkg;
       int              written;
       longint          span;
       bit              closed;
-      longint unsigned header_cycle;
-      longint unsigned trailer_cycle;
+      longint unsigned header_now;
+      longint unsigned trailer_now;
     } lt_record_t;
 
     // a record the test expects; singles and dead strobes are taken by coarse time
@@ -5625,25 +5625,28 @@ package brg_tb_tests_pkg;
     endtask
 
     // STATUS.IDLE waits for the last sweep, which starts only once now has left its frame
-    task lt_wait_idle(longint bound, output longint unsigned idle_cycle);
+    task lt_wait_idle(longint bound, output longint unsigned idle_now);
       bit [31:0] status;
       longint unsigned since;
       since = vif.cycle;
       forever begin
         env.apb.read(REG_STATUS, status);
-        if (status[STATUS_IDLE]) break;
+        if (status[STATUS_IDLE]) begin
+          env.model.live.idle_seen();
+          break;
+        end
         if (vif.cycle - since > bound) begin
           env.fail($sformatf("STATUS.IDLE not set within %0d clocks, STATUS 0x%08h", bound, status));
           break;
         end
         repeat (62) @(posedge vif.clk);
       end
-      idle_cycle = vif.cycle;
+      idle_now = env.apb.last_now;
     endtask
 
     task lt_idle(longint bound = 2 * LT_SHORT);
-      longint unsigned idle_cycle;
-      lt_wait_idle(bound, idle_cycle);
+      longint unsigned idle_now;
+      lt_wait_idle(bound, idle_now);
     endtask
 
     // Stops after the import partners are through, so that no pair is cut by the stop.
@@ -5750,7 +5753,6 @@ package brg_tb_tests_pkg;
     function void lt_scan(bit allow_open_end = 0);
       bit [63:0] w;
       int r;
-      int offset;
       int last_pair;
       int index;
       lt_record_t rec;
@@ -5758,10 +5760,12 @@ package brg_tb_tests_pkg;
       lt_counts.delete();
       r = -1;
       last_pair = -1;
-      offset = env.lm.cycles.size() - env.lm.words.size();
-      foreach (env.lm.words[i]) begin
-        w = env.lm.words[i];
-        if (w[63:62] != LM_TAG || !(w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})) continue;
+      foreach (env.lm.live_words[i]) begin
+        w = env.lm.live_words[i];
+        if (w[63:62] != LM_TAG || !(w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})) begin
+          env.fail($sformatf("word %016h among the live words", w));
+          continue;
+        end
 
         // header
         if (w[61:58] == TAG_FRAME && !w[LT_TRAILER_BIT]) begin
@@ -5772,7 +5776,7 @@ package brg_tb_tests_pkg;
           rec.stop         = w[LT_STOP_BIT];
           rec.log2         = int'(w[LT_LOG2_LSB+:5]);
           rec.start        = longint'(w[COARSE_W-1:0]);
-          rec.header_cycle = env.lm.cycles[offset+i];
+          rec.header_now   = env.lm.live_nows[i];
           lt_records.push_back(rec);
           r++;
           last_pair = -1;
@@ -5843,7 +5847,7 @@ package brg_tb_tests_pkg;
             lt_records[r].written       = int'(w[LT_WRITTEN_LSB+:11]);
             lt_records[r].span          = longint'(w[LT_SPAN_W-1:0]);
             lt_records[r].closed        = 1;
-            lt_records[r].trailer_cycle = env.lm.cycles[offset+i];
+            lt_records[r].trailer_now   = env.lm.live_nows[i];
             if (lt_records[r].written != lt_records[r].pair_words) begin
               lt_fail(r, $sformatf("trailer gives %0d pair words written, %0d seen",
                                    lt_records[r].written, lt_records[r].pair_words));
@@ -5961,9 +5965,9 @@ package brg_tb_tests_pkg;
       env.check_counter(CNT_LT_SATURATED, 0, "LT_SATURATED");
       env.check_counter(CNT_LM_DROP_LIVE, 0, "LM_DROP_LIVE");
       env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
-      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size())) begin
-        env.fail($sformatf("LM_WORDS reads %0d, %0d words left the port", env.counters[CNT_LM_WORDS],
-                           env.lm.words.size()));
+      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size() + env.lm.live_words.size())) begin
+        env.fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live words left the port",
+                           env.counters[CNT_LM_WORDS], env.lm.words.size(), env.lm.live_words.size()));
       end
       outcomes = longint'(env.counters[CNT_P_PAIRS]) + longint'(env.counters[CNT_P_ELSEWHERE]) +
                  longint'(env.counters[CNT_P_MULT_LOCAL]) +
@@ -5992,10 +5996,12 @@ package brg_tb_tests_pkg;
       foreach (env.imp[i]) env.imp[i].sent_any = 0;
     endtask
 
-    // every live word is checked once the last sweep is through
+    // every live word is checked once the last sweep is through, against the model and
+    // against the records the test expects
     task lt_finish(int dropped = 0, bit identity = 1);
       lt_idle();
       env.check_all();
+      env.check_live();
       lt_check(dropped, identity);
     endtask
 
@@ -6006,7 +6012,7 @@ package brg_tb_tests_pkg;
     // counts show in frame k + 2.
     task test_lt_restart_same_parity();
       localparam longint unsigned FIRST = 5 * LT_SHORT;
-      longint unsigned idle_cycle;
+      longint unsigned idle_now;
       longint unsigned rise;
       lt_bring_up();
       lt_preset(FIRST + 2000);
@@ -6016,7 +6022,7 @@ package brg_tb_tests_pkg;
       lt_stop();
       lt_expect("first run", FIRST, 1, 1, longint'(lt_fall - rise), FIRST, FIRST + LT_SHORT);
 
-      lt_wait_idle(2 * LT_SHORT, idle_cycle);
+      lt_wait_idle(2 * LT_SHORT, idle_now);
       if (coarse_diff(vif.now, FIRST + LT_SHORT + LT_SWEEP_LAG) < 0) begin
         env.fail($sformatf("STATUS.IDLE set at 0x%011h, before the sweep of frame 0x%011h may start",
                            vif.now, FIRST));
@@ -6025,7 +6031,7 @@ package brg_tb_tests_pkg;
       if (lt_records.size() != 1 || !lt_records[0].closed) begin
         env.fail($sformatf("%0d records before STATUS.IDLE set, expected the first run's frame",
                            lt_records.size()));
-      end else if (lt_records[0].trailer_cycle > idle_cycle) begin
+      end else if (coarse_diff(lt_records[0].trailer_now, idle_now) > 0) begin
         env.fail("the stopped frame's trailer left after STATUS.IDLE was read set");
       end
 
@@ -6152,11 +6158,11 @@ package brg_tb_tests_pkg;
 
       // wait for the sweep of the frame before EDGE to be under way at the port
       pair_words = 0;
-      taken = env.lm.words.size();
+      taken = env.lm.live_words.size();
       while (pair_words < PAIRS_SEEN && coarse_diff(vif.now, EDGE + 30000) < 0) begin
         @(posedge vif.clk);
-        for (; taken < env.lm.words.size(); taken++) begin
-          if (env.lm.words[taken][63:62] == LM_TAG && env.lm.words[taken][61:58] == TAG_PAIR) pair_words++;
+        for (; taken < env.lm.live_words.size(); taken++) begin
+          if (env.lm.live_words[taken][61:58] == TAG_PAIR) pair_words++;
         end
       end
       if (pair_words < PAIRS_SEEN) env.fail("no sweep under way after the frame end");
@@ -6238,8 +6244,11 @@ package brg_tb_tests_pkg;
       lt_finish();
 
       others = env.lm.words.size();
+      if (env.lm.live_words.size() != lt_records.size() * (2 + NUM_BLOCKS)) begin
+        env.fail($sformatf("idle: %0d live words in %0d records", env.lm.live_words.size(),
+                           lt_records.size()));
+      end
       foreach (lt_records[r]) begin
-        others -= 2 + NUM_BLOCKS + lt_records[r].pair_words;
         if (lt_records[r].pair_words != 0) env.fail($sformatf("idle: record %0d has pair words", r));
         foreach (lt_records[r].dead[b]) begin
           if (lt_records[r].dead[b] != 0) env.fail($sformatf("idle: record %0d, block %0d dead", r, b));
