@@ -6276,7 +6276,11 @@ package brg_tb_tests_pkg;
       longint span;
       bit [31:0] status;
 
+      // The merge must not pass the import's frontier during the short pause, or the
+      // import's first beats after it are older than the merge output (case C4), so the
+      // sorter latency is set above the link delay.
       lt_bring_up();
+      env.reg_write(REG_SORT_LATENCY, 2048);
       lt_preset(FRAME - 40000);
       lt_run(1);
       rise = lt_rise;
@@ -6291,7 +6295,7 @@ package brg_tb_tests_pkg;
       lt_wait_until(FRAME + 3000);
       lt_run(1);
       rise = lt_rise;
-      lt_traffic(LT_SHORT / 2 - 3000 - 2000, 600);
+      lt_traffic(LT_SHORT / 2 - 3000 - LT_QUIET, 600);
       photon(5, 77, 511.0, FRAME + LT_SHORT / 2 - 400, 0);
       lt_wait_until(FRAME + LT_SHORT / 2 - 3);
       lt_run(0);
