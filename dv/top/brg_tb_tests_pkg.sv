@@ -5522,6 +5522,10 @@ package brg_tb_tests_pkg;
     localparam int              LT_STOP_ANY   = 2;
     localparam int              LT_COUNT_MAX  = (1 << LT_COUNT_W) - 1;
 
+    // Clocks after a boundary of now by which the stream has passed it and the frame's
+    // sweep has ended at the default sorter latency and stale limit
+    localparam int              LT_GATE_SETTLE = 4000;
+
     localparam int LT_COVER_OPENED     = 0;
     localparam int LT_COVER_BEAT_END   = 1;
     localparam int LT_COVER_DRAIN_END  = 2;
@@ -6147,6 +6151,7 @@ package brg_tb_tests_pkg;
       longint unsigned rise;
       int pair_words;
       int taken;
+      longint ram_clocks;
 
       lt_bring_up();
       lt_preset(EDGE - 40000);
@@ -6185,6 +6190,7 @@ package brg_tb_tests_pkg;
       vif.paddr   = REG_STATUS;
       vif.now_offset  = -longint'(vif.cycle);
       env.reset_cycle = vif.cycle - 1;
+      ram_clocks      = vif.live_ram_clocks;
       @(posedge vif.clk);
       vif.penable <= 1'b1;
       do @(posedge vif.clk); while (vif.pready !== 1'b1);
@@ -6201,6 +6207,11 @@ package brg_tb_tests_pkg;
       env.apb.read(REG_IRQ_STATUS, irq_status);
       if (!irq_status[IRQ_TIME_IGNORED]) env.fail("time load during the clearing pass not refused");
       env.wait_clearing_pass();
+      ram_clocks = vif.live_ram_clocks - ram_clocks;
+      if (ram_clocks != LT_WORDS) begin
+        env.fail($sformatf("count RAM enabled in %0d clocks of the clearing pass, expected %0d",
+                           ram_clocks, LT_WORDS));
+      end
       env.check_time();
       env.apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_TIME_IGNORED);
       lt_halt = 0;
@@ -6225,14 +6236,34 @@ package brg_tb_tests_pkg;
     task test_lt_idle();
       localparam longint unsigned FIRST = 2 * LT_SHORT;
       longint unsigned rise;
+      longint ram_clocks;
       int others;
       knobs.wm_cadence = int'(CLOCKS_PER_US);
       lt_bring_up(LT_LOG2_SHORT, 8);
       env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
       lt_preset(FIRST - 10000);
+      ram_clocks = vif.live_ram_clocks;
       lt_run(1);
       rise = lt_rise;
-      lt_wait_until(FIRST + 3 * LT_SHORT - 20000);
+
+      // the gate stays shut from well after each boundary to just before the next
+      for (int k = 0; k < 3; k++) begin
+        longint unsigned quiet_from;
+        longint unsigned quiet_to;
+        longint gate;
+        quiet_from = FIRST + k * LT_SHORT + LT_GATE_SETTLE;
+        quiet_to   = FIRST + (k + 1) * LT_SHORT - ((k == 2) ? 20000 : LT_SWEEP_LAG);
+        lt_wait_until(quiet_from);
+        gate = vif.live_gate_clocks;
+        lt_wait_until(quiet_to);
+        gate = vif.live_gate_clocks - gate;
+        $display("idle: brg_live gate enable high in %0d clocks from 0x%011h to 0x%011h", gate,
+                 quiet_from, quiet_to);
+        if (gate != 0) begin
+          env.fail($sformatf("idle: brg_live gate enable high in %0d clocks between frame ends",
+                             gate));
+        end
+      end
       lt_run(0);
       lt_expect("idle opening", FIRST - LT_SHORT, 1, 0, longint'(FIRST - rise), FIRST - LT_SHORT, FIRST);
       for (int k = 0; k < 2; k++) begin
@@ -6242,6 +6273,10 @@ package brg_tb_tests_pkg;
       lt_expect("idle stop", FIRST + 2 * LT_SHORT, 0, 1, longint'(lt_fall - (FIRST + 2 * LT_SHORT)),
                 FIRST + 2 * LT_SHORT, FIRST + 3 * LT_SHORT);
       lt_finish();
+      ram_clocks = vif.live_ram_clocks - ram_clocks;
+      $display("idle: count RAM enabled in %0d clocks, brg_live gate in %0d clocks of the test",
+               ram_clocks, vif.live_gate_clocks);
+      if (ram_clocks != 0) env.fail($sformatf("idle: count RAM enabled in %0d clocks", ram_clocks));
 
       others = env.lm.words.size();
       if (env.lm.live_words.size() != lt_records.size() * (2 + NUM_BLOCKS)) begin
