@@ -233,6 +233,8 @@ package brg_tb_tests_pkg;
         "lt_retrigger":       test_lt_retrigger();
         "lt_coarse_wrap":     test_lt_coarse_wrap();
         "lt_ics":             test_lt_ics();
+        "lt_rise_in_sweep":   test_lt_rise_in_sweep();
+        "lt_run_in_clearing": test_lt_run_in_clearing();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -5539,6 +5541,8 @@ package brg_tb_tests_pkg;
     localparam int LT_COVER_PARITY     = 10;
     localparam int LT_COVER_LONG_TRAIL = 11;
     localparam int LT_COVER_AFTER_EDGE = 12;
+    localparam int LT_COVER_WAITED     = 13;
+    localparam int LT_COVER_CLEARING   = 14;
 
     covergroup cg_lt with function sample(int kind);
       cp_case : coverpoint kind {
@@ -5555,6 +5559,8 @@ package brg_tb_tests_pkg;
         bins same_parity      = {LT_COVER_PARITY};
         bins long_trail       = {LT_COVER_LONG_TRAIL};
         bins fall_after_edge  = {LT_COVER_AFTER_EDGE};
+        bins waited_for_sweep = {LT_COVER_WAITED};
+        bins run_in_clearing  = {LT_COVER_CLEARING};
       }
     endgroup
 
@@ -5589,6 +5595,7 @@ package brg_tb_tests_pkg;
       longint unsigned since;
       longint unsigned through;
       bit              optional;
+      bit              bounded;
       string           label;
     } lt_expect_t;
 
@@ -5695,7 +5702,7 @@ package brg_tb_tests_pkg;
 
     function void lt_expect(string label, longint unsigned start, bit open, int stop, longint span,
                             longint unsigned since, longint unsigned through,
-                            int log2 = LT_LOG2_SHORT, bit optional = 0);
+                            int log2 = LT_LOG2_SHORT, bit optional = 0, bit bounded = 0);
       lt_expect_t e;
       e.label    = label;
       e.start    = start & COARSE_MASK;
@@ -5706,6 +5713,7 @@ package brg_tb_tests_pkg;
       e.through  = through & COARSE_MASK;
       e.log2     = log2;
       e.optional = optional;
+      e.bounded  = bounded;
       lt_expected.push_back(e);
     endfunction
 
@@ -5889,11 +5897,12 @@ package brg_tb_tests_pkg;
       end
       if (lt_records[r].lost != 0) env.fail($sformatf("%s: %0d pair words lost", name, lt_records[r].lost));
 
-      // counts by crystal
+      // Counts by crystal. A record whose opening the test cannot place exactly holds at
+      // most the model's singles of its stretch.
       lt_model_counts(e.since, e.through, expected);
       foreach (expected[c]) begin
         seen = lt_counts.exists(longint'(r) * LT_WORDS + c) ? lt_counts[longint'(r) * LT_WORDS + c] : 0;
-        if (seen != expected[c]) begin
+        if (e.bounded ? seen > expected[c] : seen != expected[c]) begin
           env.fail($sformatf("%s: crystal %0d counts %0d, model %0d", name, c, seen, expected[c]));
         end
       end
@@ -5908,7 +5917,7 @@ package brg_tb_tests_pkg;
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         if (lt_dead_exact) begin
           dead = lt_model_dead(b, e.since, e.through);
-          if (lt_records[r].dead[b] != dead) begin
+          if (e.bounded ? lt_records[r].dead[b] > dead : lt_records[r].dead[b] != dead) begin
             env.fail($sformatf("%s: block %0d dead %0d, model %0d", name, b, lt_records[r].dead[b],
                                dead));
           end
@@ -5952,6 +5961,7 @@ package brg_tb_tests_pkg;
 
     // Live words against the expectation, the live-time counters and the identity of
     // section 11. A test that leaves singles outside every record passes dropped.
+    // LT_DROP is left unchecked when dropped is negative.
     task lt_check(int dropped = 0, bit identity = 1);
       longint singles;
       longint outcomes;
@@ -5968,7 +5978,7 @@ package brg_tb_tests_pkg;
       env.check_counter(CNT_LT_FRAMES, int'(frames), "LT_FRAMES");
       env.check_counter(CNT_LT_SATURATED, 0, "LT_SATURATED");
       env.check_counter(CNT_LM_DROP_LIVE, 0, "LM_DROP_LIVE");
-      env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
+      if (dropped >= 0) env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
       if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size() + env.lm.live_words.size())) begin
         env.fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live words left the port",
                            env.counters[CNT_LM_WORDS], env.lm.words.size(), env.lm.live_words.size()));
@@ -6487,6 +6497,111 @@ package brg_tb_tests_pkg;
         end
       end
       if (env.errors == 0) cg_lt.sample(LT_COVER_RECOVERED);
+    endtask
+    // ---- RUN rise while brg_live is busy ----------------------------------------------------
+
+    // RUN rises while the sweep of a stopped frame waits for now to pass the frame's end.
+    // The measurement opens once the sweep is done, with the LT_LOG2 of the rise although
+    // LT_LOG2 is written while it waits, and the singles that arrive before are in LT_DROP.
+    task test_lt_rise_in_sweep();
+      localparam longint unsigned FRAME = 3 * LT_SHORT;
+      localparam longint unsigned NEXT  = FRAME + LT_SHORT;
+      localparam int              WAIT_BOUND = 12000;
+      bit [31:0] status;
+      longint unsigned rise;
+      longint unsigned fall;
+      int r;
+
+      lt_bring_up();
+      lt_preset(FRAME + 1000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 2, 600);
+      lt_stop();
+      fall = lt_fall;
+      lt_expect("stopped", FRAME, 1, 1, longint'(fall - rise), FRAME, fall);
+
+      // units 0 to 7 idle, brg_live still busy with the waiting sweep
+      do begin
+        repeat (64) @(posedge vif.clk);
+        env.apb.read(REG_STATUS, status);
+      end while (status[STATUS_UNIT_IDLE+:8] != 8'hff);
+      if (status[STATUS_UNIT_IDLE + U_LIVE] || status[STATUS_IDLE]) begin
+        env.fail($sformatf("STATUS 0x%08h with the stopped frame's sweep waiting", status));
+      end
+
+      lt_wait_until(NEXT - 5000);
+      lt_run(1);
+      rise = lt_rise;
+      env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT + 1);
+      lt_traffic(LT_SHORT + 5000 - 3000 - LT_QUIET, 300);
+      lt_wait_until(NEXT + LT_SHORT - 3000);
+      lt_run(0);
+      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 0, 1);
+      lt_idle();
+      env.check_all();
+      env.check_live();
+      lt_check(-1);
+
+      foreach (lt_records[i]) if (lt_records[i].start == NEXT) r = i;
+      if (r < 0 || r >= lt_records.size()) return;
+      if (lt_records[r].span > longint'(lt_fall - (NEXT + LT_SWEEP_LAG)) ||
+          lt_records[r].span < longint'(lt_fall - (NEXT + LT_SWEEP_LAG + WAIT_BOUND))) begin
+        env.fail($sformatf("waited frame: span %0d, the sweep before it ended %0d clocks after the boundary",
+                           lt_records[r].span, longint'(lt_fall - NEXT) - lt_records[r].span));
+      end
+      $display("waited frame: opened %0d clocks after the boundary, LT_DROP %0d",
+               longint'(lt_fall - NEXT) - lt_records[r].span, env.counters[CNT_LT_DROP]);
+      if (env.counters[CNT_LT_DROP] == 0) env.fail("no single in LT_DROP while the measurement waited");
+      if (env.errors == 0) cg_lt.sample(LT_COVER_WAITED);
+    endtask
+
+    // After reset, LT_LOG2 written in the first clock and RUN with LT_EN set during the
+    // clearing pass: the measurement opens when the pass ends, 2,048 clocks after reset.
+    task test_lt_run_in_clearing();
+      localparam longint unsigned PASS_END = LT_WORDS;
+      longint ram_clocks;
+
+      lt_bring_up();
+      lt_run(1);
+      lt_traffic(20000, 600);
+      lt_stop();
+      lt_idle();
+
+      lt_halt = 1;
+      hold_reset();
+      foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
+      env.scanner.tdc_q.delete();
+      env.scanner.remote_q[0].delete();
+      env.ctrl_extra = '0;
+      env.model.check_registers_written(0);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      vif.now_offset  = -longint'(vif.cycle);
+      env.reset_cycle = vif.cycle - 1;
+      ram_clocks      = vif.live_ram_clocks;
+      // The import is enabled ahead of RUN, or the merge would run ahead of it on the
+      // local stream alone and drop its first beats (case C4).
+      env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT);
+      env.reg_write(REG_IMPORT_CFG, (32'd1 << IMPORT_EN) | (32'd1 << IMPORT_OWNED) |
+                                    (32'(env.scanner.sector_table[0]) << IMPORT_SECTOR_LSB));
+      lt_run(1);
+      if (coarse_diff(lt_rise, PASS_END) >= 0) env.fail("RUN written after the clearing pass");
+      lt_halt = 0;
+
+      // the pass runs on while RUN is set
+      lt_wait_until(PASS_END + 200);
+      if (vif.live_ram_clocks - ram_clocks != LT_WORDS) begin
+        env.fail($sformatf("count RAM enabled in %0d clocks after reset, expected %0d",
+                           vif.live_ram_clocks - ram_clocks, LT_WORDS));
+      end
+      env.configure();
+      lt_run(1);
+      lt_traffic(LT_SHORT - 20000 - PASS_END - LT_QUIET, 600);
+      lt_stop();
+      lt_expect("opened after the pass", 0, 1, 1, longint'(lt_fall - PASS_END), 0, LT_SHORT);
+      lt_finish();
+      if (env.errors == 0) cg_lt.sample(LT_COVER_CLEARING);
     endtask
   endclass
 
