@@ -230,7 +230,8 @@ package brg_tb_tests_pkg;
         "lt_reset_mid_sweep": test_lt_reset_mid_sweep();
         "lt_idle":            test_lt_idle();
         "lt_run_edges":       test_lt_run_edges();
-        "lt_retrigger":       test_lt_retrigger();
+        "lt_retrigger":       test_lt_retrigger(0);
+        "lt_retrigger_reject_both": test_lt_retrigger(1);
         "lt_coarse_wrap":     test_lt_coarse_wrap();
         "lt_ics":             test_lt_ics();
         "lt_rise_in_sweep":   test_lt_rise_in_sweep();
@@ -6378,14 +6379,20 @@ package brg_tb_tests_pkg;
     // ---- retriggering block ------------------------------------------------------------------
 
     // Block 3 triggers every 24 strobes through a whole frame, always within PILEUP_LEN of
-    // the trigger before, so every strobe of the frame is dead.
-    task test_lt_retrigger();
+    // the trigger before, so every strobe of the frame is dead. Under reject-both the
+    // look-back adds nothing, since every trigger but the first is close. The test's own
+    // dead strobes follow keep-first, so reject-both leaves them to the model.
+    task test_lt_retrigger(bit reject_both);
       localparam longint unsigned FRAME  = 3 * LT_SHORT;
       localparam int              PERIOD = 96;
       longint unsigned rise;
       longint unsigned t;
       int r;
       lt_bring_up();
+      if (reject_both) begin
+        knobs.reject_both = 1;
+        lt_dead_exact     = 0;
+      end
       lt_preset(FRAME - 30000);
       lt_run(1);
       rise = lt_rise;
