@@ -230,9 +230,12 @@ package brg_tb_tests_pkg;
         "lt_reset_mid_sweep": test_lt_reset_mid_sweep();
         "lt_idle":            test_lt_idle();
         "lt_run_edges":       test_lt_run_edges();
-        "lt_retrigger":       test_lt_retrigger();
+        "lt_retrigger":       test_lt_retrigger(0);
+        "lt_retrigger_reject_both": test_lt_retrigger(1);
         "lt_coarse_wrap":     test_lt_coarse_wrap();
         "lt_ics":             test_lt_ics();
+        "lt_rise_in_sweep":   test_lt_rise_in_sweep();
+        "lt_run_in_clearing": test_lt_run_in_clearing();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -5522,6 +5525,10 @@ package brg_tb_tests_pkg;
     localparam int              LT_STOP_ANY   = 2;
     localparam int              LT_COUNT_MAX  = (1 << LT_COUNT_W) - 1;
 
+    // Clocks after a boundary of now by which the stream has passed it and the frame's
+    // sweep has ended at the default sorter latency and stale limit
+    localparam int              LT_GATE_SETTLE = 4000;
+
     localparam int LT_COVER_OPENED     = 0;
     localparam int LT_COVER_BEAT_END   = 1;
     localparam int LT_COVER_DRAIN_END  = 2;
@@ -5535,6 +5542,8 @@ package brg_tb_tests_pkg;
     localparam int LT_COVER_PARITY     = 10;
     localparam int LT_COVER_LONG_TRAIL = 11;
     localparam int LT_COVER_AFTER_EDGE = 12;
+    localparam int LT_COVER_WAITED     = 13;
+    localparam int LT_COVER_CLEARING   = 14;
 
     covergroup cg_lt with function sample(int kind);
       cp_case : coverpoint kind {
@@ -5551,6 +5560,8 @@ package brg_tb_tests_pkg;
         bins same_parity      = {LT_COVER_PARITY};
         bins long_trail       = {LT_COVER_LONG_TRAIL};
         bins fall_after_edge  = {LT_COVER_AFTER_EDGE};
+        bins waited_for_sweep = {LT_COVER_WAITED};
+        bins run_in_clearing  = {LT_COVER_CLEARING};
       }
     endgroup
 
@@ -5571,8 +5582,8 @@ package brg_tb_tests_pkg;
       int              written;
       longint          span;
       bit              closed;
-      longint unsigned header_cycle;
-      longint unsigned trailer_cycle;
+      longint unsigned header_now;
+      longint unsigned trailer_now;
     } lt_record_t;
 
     // a record the test expects; singles and dead strobes are taken by coarse time
@@ -5585,6 +5596,7 @@ package brg_tb_tests_pkg;
       longint unsigned since;
       longint unsigned through;
       bit              optional;
+      bit              bounded;
       string           label;
     } lt_expect_t;
 
@@ -5625,25 +5637,28 @@ package brg_tb_tests_pkg;
     endtask
 
     // STATUS.IDLE waits for the last sweep, which starts only once now has left its frame
-    task lt_wait_idle(longint bound, output longint unsigned idle_cycle);
+    task lt_wait_idle(longint bound, output longint unsigned idle_now);
       bit [31:0] status;
       longint unsigned since;
       since = vif.cycle;
       forever begin
         env.apb.read(REG_STATUS, status);
-        if (status[STATUS_IDLE]) break;
+        if (status[STATUS_IDLE]) begin
+          env.model.live.idle_seen();
+          break;
+        end
         if (vif.cycle - since > bound) begin
           env.fail($sformatf("STATUS.IDLE not set within %0d clocks, STATUS 0x%08h", bound, status));
           break;
         end
         repeat (62) @(posedge vif.clk);
       end
-      idle_cycle = vif.cycle;
+      idle_now = env.apb.last_now;
     endtask
 
     task lt_idle(longint bound = 2 * LT_SHORT);
-      longint unsigned idle_cycle;
-      lt_wait_idle(bound, idle_cycle);
+      longint unsigned idle_now;
+      lt_wait_idle(bound, idle_now);
     endtask
 
     // Stops after the import partners are through, so that no pair is cut by the stop.
@@ -5688,7 +5703,7 @@ package brg_tb_tests_pkg;
 
     function void lt_expect(string label, longint unsigned start, bit open, int stop, longint span,
                             longint unsigned since, longint unsigned through,
-                            int log2 = LT_LOG2_SHORT, bit optional = 0);
+                            int log2 = LT_LOG2_SHORT, bit optional = 0, bit bounded = 0);
       lt_expect_t e;
       e.label    = label;
       e.start    = start & COARSE_MASK;
@@ -5699,6 +5714,7 @@ package brg_tb_tests_pkg;
       e.through  = through & COARSE_MASK;
       e.log2     = log2;
       e.optional = optional;
+      e.bounded  = bounded;
       lt_expected.push_back(e);
     endfunction
 
@@ -5750,7 +5766,6 @@ package brg_tb_tests_pkg;
     function void lt_scan(bit allow_open_end = 0);
       bit [63:0] w;
       int r;
-      int offset;
       int last_pair;
       int index;
       lt_record_t rec;
@@ -5758,10 +5773,12 @@ package brg_tb_tests_pkg;
       lt_counts.delete();
       r = -1;
       last_pair = -1;
-      offset = env.lm.cycles.size() - env.lm.words.size();
-      foreach (env.lm.words[i]) begin
-        w = env.lm.words[i];
-        if (w[63:62] != LM_TAG || !(w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})) continue;
+      foreach (env.lm.live_words[i]) begin
+        w = env.lm.live_words[i];
+        if (w[63:62] != LM_TAG || !(w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})) begin
+          env.fail($sformatf("word %016h among the live words", w));
+          continue;
+        end
 
         // header
         if (w[61:58] == TAG_FRAME && !w[LT_TRAILER_BIT]) begin
@@ -5772,7 +5789,7 @@ package brg_tb_tests_pkg;
           rec.stop         = w[LT_STOP_BIT];
           rec.log2         = int'(w[LT_LOG2_LSB+:5]);
           rec.start        = longint'(w[COARSE_W-1:0]);
-          rec.header_cycle = env.lm.cycles[offset+i];
+          rec.header_now   = env.lm.live_nows[i];
           lt_records.push_back(rec);
           r++;
           last_pair = -1;
@@ -5843,7 +5860,7 @@ package brg_tb_tests_pkg;
             lt_records[r].written       = int'(w[LT_WRITTEN_LSB+:11]);
             lt_records[r].span          = longint'(w[LT_SPAN_W-1:0]);
             lt_records[r].closed        = 1;
-            lt_records[r].trailer_cycle = env.lm.cycles[offset+i];
+            lt_records[r].trailer_now   = env.lm.live_nows[i];
             if (lt_records[r].written != lt_records[r].pair_words) begin
               lt_fail(r, $sformatf("trailer gives %0d pair words written, %0d seen",
                                    lt_records[r].written, lt_records[r].pair_words));
@@ -5881,11 +5898,12 @@ package brg_tb_tests_pkg;
       end
       if (lt_records[r].lost != 0) env.fail($sformatf("%s: %0d pair words lost", name, lt_records[r].lost));
 
-      // counts by crystal
+      // Counts by crystal. A record whose opening the test cannot place exactly holds at
+      // most the model's singles of its stretch.
       lt_model_counts(e.since, e.through, expected);
       foreach (expected[c]) begin
         seen = lt_counts.exists(longint'(r) * LT_WORDS + c) ? lt_counts[longint'(r) * LT_WORDS + c] : 0;
-        if (seen != expected[c]) begin
+        if (e.bounded ? seen > expected[c] : seen != expected[c]) begin
           env.fail($sformatf("%s: crystal %0d counts %0d, model %0d", name, c, seen, expected[c]));
         end
       end
@@ -5900,7 +5918,7 @@ package brg_tb_tests_pkg;
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         if (lt_dead_exact) begin
           dead = lt_model_dead(b, e.since, e.through);
-          if (lt_records[r].dead[b] != dead) begin
+          if (e.bounded ? lt_records[r].dead[b] > dead : lt_records[r].dead[b] != dead) begin
             env.fail($sformatf("%s: block %0d dead %0d, model %0d", name, b, lt_records[r].dead[b],
                                dead));
           end
@@ -5944,6 +5962,7 @@ package brg_tb_tests_pkg;
 
     // Live words against the expectation, the live-time counters and the identity of
     // section 11. A test that leaves singles outside every record passes dropped.
+    // LT_DROP is left unchecked when dropped is negative.
     task lt_check(int dropped = 0, bit identity = 1);
       longint singles;
       longint outcomes;
@@ -5960,10 +5979,10 @@ package brg_tb_tests_pkg;
       env.check_counter(CNT_LT_FRAMES, int'(frames), "LT_FRAMES");
       env.check_counter(CNT_LT_SATURATED, 0, "LT_SATURATED");
       env.check_counter(CNT_LM_DROP_LIVE, 0, "LM_DROP_LIVE");
-      env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
-      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size())) begin
-        env.fail($sformatf("LM_WORDS reads %0d, %0d words left the port", env.counters[CNT_LM_WORDS],
-                           env.lm.words.size()));
+      if (dropped >= 0) env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
+      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size() + env.lm.live_words.size())) begin
+        env.fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live words left the port",
+                           env.counters[CNT_LM_WORDS], env.lm.words.size(), env.lm.live_words.size()));
       end
       outcomes = longint'(env.counters[CNT_P_PAIRS]) + longint'(env.counters[CNT_P_ELSEWHERE]) +
                  longint'(env.counters[CNT_P_MULT_LOCAL]) +
@@ -5992,10 +6011,12 @@ package brg_tb_tests_pkg;
       foreach (env.imp[i]) env.imp[i].sent_any = 0;
     endtask
 
-    // every live word is checked once the last sweep is through
+    // every live word is checked once the last sweep is through, against the model and
+    // against the records the test expects
     task lt_finish(int dropped = 0, bit identity = 1);
       lt_idle();
       env.check_all();
+      env.check_live();
       lt_check(dropped, identity);
     endtask
 
@@ -6006,7 +6027,7 @@ package brg_tb_tests_pkg;
     // counts show in frame k + 2.
     task test_lt_restart_same_parity();
       localparam longint unsigned FIRST = 5 * LT_SHORT;
-      longint unsigned idle_cycle;
+      longint unsigned idle_now;
       longint unsigned rise;
       lt_bring_up();
       lt_preset(FIRST + 2000);
@@ -6016,7 +6037,7 @@ package brg_tb_tests_pkg;
       lt_stop();
       lt_expect("first run", FIRST, 1, 1, longint'(lt_fall - rise), FIRST, FIRST + LT_SHORT);
 
-      lt_wait_idle(2 * LT_SHORT, idle_cycle);
+      lt_wait_idle(2 * LT_SHORT, idle_now);
       if (coarse_diff(vif.now, FIRST + LT_SHORT + LT_SWEEP_LAG) < 0) begin
         env.fail($sformatf("STATUS.IDLE set at 0x%011h, before the sweep of frame 0x%011h may start",
                            vif.now, FIRST));
@@ -6025,7 +6046,7 @@ package brg_tb_tests_pkg;
       if (lt_records.size() != 1 || !lt_records[0].closed) begin
         env.fail($sformatf("%0d records before STATUS.IDLE set, expected the first run's frame",
                            lt_records.size()));
-      end else if (lt_records[0].trailer_cycle > idle_cycle) begin
+      end else if (coarse_diff(lt_records[0].trailer_now, idle_now) > 0) begin
         env.fail("the stopped frame's trailer left after STATUS.IDLE was read set");
       end
 
@@ -6141,6 +6162,7 @@ package brg_tb_tests_pkg;
       longint unsigned rise;
       int pair_words;
       int taken;
+      longint ram_clocks;
 
       lt_bring_up();
       lt_preset(EDGE - 40000);
@@ -6152,11 +6174,11 @@ package brg_tb_tests_pkg;
 
       // wait for the sweep of the frame before EDGE to be under way at the port
       pair_words = 0;
-      taken = env.lm.words.size();
+      taken = env.lm.live_words.size();
       while (pair_words < PAIRS_SEEN && coarse_diff(vif.now, EDGE + 30000) < 0) begin
         @(posedge vif.clk);
-        for (; taken < env.lm.words.size(); taken++) begin
-          if (env.lm.words[taken][63:62] == LM_TAG && env.lm.words[taken][61:58] == TAG_PAIR) pair_words++;
+        for (; taken < env.lm.live_words.size(); taken++) begin
+          if (env.lm.live_words[taken][61:58] == TAG_PAIR) pair_words++;
         end
       end
       if (pair_words < PAIRS_SEEN) env.fail("no sweep under way after the frame end");
@@ -6179,6 +6201,7 @@ package brg_tb_tests_pkg;
       vif.paddr   = REG_STATUS;
       vif.now_offset  = -longint'(vif.cycle);
       env.reset_cycle = vif.cycle - 1;
+      ram_clocks      = vif.live_ram_clocks;
       @(posedge vif.clk);
       vif.penable <= 1'b1;
       do @(posedge vif.clk); while (vif.pready !== 1'b1);
@@ -6195,6 +6218,11 @@ package brg_tb_tests_pkg;
       env.apb.read(REG_IRQ_STATUS, irq_status);
       if (!irq_status[IRQ_TIME_IGNORED]) env.fail("time load during the clearing pass not refused");
       env.wait_clearing_pass();
+      ram_clocks = vif.live_ram_clocks - ram_clocks;
+      if (ram_clocks != LT_WORDS) begin
+        env.fail($sformatf("count RAM enabled in %0d clocks of the clearing pass, expected %0d",
+                           ram_clocks, LT_WORDS));
+      end
       env.check_time();
       env.apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_TIME_IGNORED);
       lt_halt = 0;
@@ -6219,14 +6247,34 @@ package brg_tb_tests_pkg;
     task test_lt_idle();
       localparam longint unsigned FIRST = 2 * LT_SHORT;
       longint unsigned rise;
+      longint ram_clocks;
       int others;
       knobs.wm_cadence = int'(CLOCKS_PER_US);
       lt_bring_up(LT_LOG2_SHORT, 8);
       env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
       lt_preset(FIRST - 10000);
+      ram_clocks = vif.live_ram_clocks;
       lt_run(1);
       rise = lt_rise;
-      lt_wait_until(FIRST + 3 * LT_SHORT - 20000);
+
+      // the gate stays shut from well after each boundary to just before the next
+      for (int k = 0; k < 3; k++) begin
+        longint unsigned quiet_from;
+        longint unsigned quiet_to;
+        longint gate;
+        quiet_from = FIRST + k * LT_SHORT + LT_GATE_SETTLE;
+        quiet_to   = FIRST + (k + 1) * LT_SHORT - ((k == 2) ? 20000 : LT_SWEEP_LAG);
+        lt_wait_until(quiet_from);
+        gate = vif.live_gate_clocks;
+        lt_wait_until(quiet_to);
+        gate = vif.live_gate_clocks - gate;
+        $display("idle: brg_live gate enable high in %0d clocks from 0x%011h to 0x%011h", gate,
+                 quiet_from, quiet_to);
+        if (gate != 0) begin
+          env.fail($sformatf("idle: brg_live gate enable high in %0d clocks between frame ends",
+                             gate));
+        end
+      end
       lt_run(0);
       lt_expect("idle opening", FIRST - LT_SHORT, 1, 0, longint'(FIRST - rise), FIRST - LT_SHORT, FIRST);
       for (int k = 0; k < 2; k++) begin
@@ -6236,10 +6284,17 @@ package brg_tb_tests_pkg;
       lt_expect("idle stop", FIRST + 2 * LT_SHORT, 0, 1, longint'(lt_fall - (FIRST + 2 * LT_SHORT)),
                 FIRST + 2 * LT_SHORT, FIRST + 3 * LT_SHORT);
       lt_finish();
+      ram_clocks = vif.live_ram_clocks - ram_clocks;
+      $display("idle: count RAM enabled in %0d clocks, brg_live gate in %0d clocks of the test",
+               ram_clocks, vif.live_gate_clocks);
+      if (ram_clocks != 0) env.fail($sformatf("idle: count RAM enabled in %0d clocks", ram_clocks));
 
       others = env.lm.words.size();
+      if (env.lm.live_words.size() != lt_records.size() * (2 + NUM_BLOCKS)) begin
+        env.fail($sformatf("idle: %0d live words in %0d records", env.lm.live_words.size(),
+                           lt_records.size()));
+      end
       foreach (lt_records[r]) begin
-        others -= 2 + NUM_BLOCKS + lt_records[r].pair_words;
         if (lt_records[r].pair_words != 0) env.fail($sformatf("idle: record %0d has pair words", r));
         foreach (lt_records[r].dead[b]) begin
           if (lt_records[r].dead[b] != 0) env.fail($sformatf("idle: record %0d, block %0d dead", r, b));
@@ -6267,7 +6322,11 @@ package brg_tb_tests_pkg;
       longint span;
       bit [31:0] status;
 
+      // The merge must not pass the import's frontier during the short pause, or the
+      // import's first beats after it are older than the merge output (case C4), so the
+      // sorter latency is set above the link delay.
       lt_bring_up();
+      env.reg_write(REG_SORT_LATENCY, 2048);
       lt_preset(FRAME - 40000);
       lt_run(1);
       rise = lt_rise;
@@ -6282,7 +6341,7 @@ package brg_tb_tests_pkg;
       lt_wait_until(FRAME + 3000);
       lt_run(1);
       rise = lt_rise;
-      lt_traffic(LT_SHORT / 2 - 3000 - 2000, 600);
+      lt_traffic(LT_SHORT / 2 - 3000 - LT_QUIET, 600);
       photon(5, 77, 511.0, FRAME + LT_SHORT / 2 - 400, 0);
       lt_wait_until(FRAME + LT_SHORT / 2 - 3);
       lt_run(0);
@@ -6320,14 +6379,20 @@ package brg_tb_tests_pkg;
     // ---- retriggering block ------------------------------------------------------------------
 
     // Block 3 triggers every 24 strobes through a whole frame, always within PILEUP_LEN of
-    // the trigger before, so every strobe of the frame is dead.
-    task test_lt_retrigger();
+    // the trigger before, so every strobe of the frame is dead. Under reject-both the
+    // look-back adds nothing, since every trigger but the first is close. The test's own
+    // dead strobes follow keep-first, so reject-both leaves them to the model.
+    task test_lt_retrigger(bit reject_both);
       localparam longint unsigned FRAME  = 3 * LT_SHORT;
       localparam int              PERIOD = 96;
       longint unsigned rise;
       longint unsigned t;
       int r;
       lt_bring_up();
+      if (reject_both) begin
+        knobs.reject_both = 1;
+        lt_dead_exact     = 0;
+      end
       lt_preset(FRAME - 30000);
       lt_run(1);
       rise = lt_rise;
@@ -6439,6 +6504,111 @@ package brg_tb_tests_pkg;
         end
       end
       if (env.errors == 0) cg_lt.sample(LT_COVER_RECOVERED);
+    endtask
+    // ---- RUN rise while brg_live is busy ----------------------------------------------------
+
+    // RUN rises while the sweep of a stopped frame waits for now to pass the frame's end.
+    // The measurement opens once the sweep is done, with the LT_LOG2 of the rise although
+    // LT_LOG2 is written while it waits, and the singles that arrive before are in LT_DROP.
+    task test_lt_rise_in_sweep();
+      localparam longint unsigned FRAME = 3 * LT_SHORT;
+      localparam longint unsigned NEXT  = FRAME + LT_SHORT;
+      localparam int              WAIT_BOUND = 12000;
+      bit [31:0] status;
+      longint unsigned rise;
+      longint unsigned fall;
+      int r;
+
+      lt_bring_up();
+      lt_preset(FRAME + 1000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 2, 600);
+      lt_stop();
+      fall = lt_fall;
+      lt_expect("stopped", FRAME, 1, 1, longint'(fall - rise), FRAME, fall);
+
+      // units 0 to 7 idle, brg_live still busy with the waiting sweep
+      do begin
+        repeat (64) @(posedge vif.clk);
+        env.apb.read(REG_STATUS, status);
+      end while (status[STATUS_UNIT_IDLE+:8] != 8'hff);
+      if (status[STATUS_UNIT_IDLE + U_LIVE] || status[STATUS_IDLE]) begin
+        env.fail($sformatf("STATUS 0x%08h with the stopped frame's sweep waiting", status));
+      end
+
+      lt_wait_until(NEXT - 5000);
+      lt_run(1);
+      rise = lt_rise;
+      env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT + 1);
+      lt_traffic(LT_SHORT + 5000 - 3000 - LT_QUIET, 300);
+      lt_wait_until(NEXT + LT_SHORT - 3000);
+      lt_run(0);
+      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 0, 1);
+      lt_idle();
+      env.check_all();
+      env.check_live();
+      lt_check(-1);
+
+      foreach (lt_records[i]) if (lt_records[i].start == NEXT) r = i;
+      if (r < 0 || r >= lt_records.size()) return;
+      if (lt_records[r].span > longint'(lt_fall - (NEXT + LT_SWEEP_LAG)) ||
+          lt_records[r].span < longint'(lt_fall - (NEXT + LT_SWEEP_LAG + WAIT_BOUND))) begin
+        env.fail($sformatf("waited frame: span %0d, the sweep before it ended %0d clocks after the boundary",
+                           lt_records[r].span, longint'(lt_fall - NEXT) - lt_records[r].span));
+      end
+      $display("waited frame: opened %0d clocks after the boundary, LT_DROP %0d",
+               longint'(lt_fall - NEXT) - lt_records[r].span, env.counters[CNT_LT_DROP]);
+      if (env.counters[CNT_LT_DROP] == 0) env.fail("no single in LT_DROP while the measurement waited");
+      if (env.errors == 0) cg_lt.sample(LT_COVER_WAITED);
+    endtask
+
+    // After reset, LT_LOG2 written in the first clock and RUN with LT_EN set during the
+    // clearing pass: the measurement opens when the pass ends, 2,048 clocks after reset.
+    task test_lt_run_in_clearing();
+      localparam longint unsigned PASS_END = LT_WORDS;
+      longint ram_clocks;
+
+      lt_bring_up();
+      lt_run(1);
+      lt_traffic(20000, 600);
+      lt_stop();
+      lt_idle();
+
+      lt_halt = 1;
+      hold_reset();
+      foreach (env.scanner.pulses[b]) env.scanner.pulses[b].delete();
+      env.scanner.tdc_q.delete();
+      env.scanner.remote_q[0].delete();
+      env.ctrl_extra = '0;
+      env.model.check_registers_written(0);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      vif.now_offset  = -longint'(vif.cycle);
+      env.reset_cycle = vif.cycle - 1;
+      ram_clocks      = vif.live_ram_clocks;
+      // The import is enabled ahead of RUN, or the merge would run ahead of it on the
+      // local stream alone and drop its first beats (case C4).
+      env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT);
+      env.reg_write(REG_IMPORT_CFG, (32'd1 << IMPORT_EN) | (32'd1 << IMPORT_OWNED) |
+                                    (32'(env.scanner.sector_table[0]) << IMPORT_SECTOR_LSB));
+      lt_run(1);
+      if (coarse_diff(lt_rise, PASS_END) >= 0) env.fail("RUN written after the clearing pass");
+      lt_halt = 0;
+
+      // the pass runs on while RUN is set
+      lt_wait_until(PASS_END + 200);
+      if (vif.live_ram_clocks - ram_clocks != LT_WORDS) begin
+        env.fail($sformatf("count RAM enabled in %0d clocks after reset, expected %0d",
+                           vif.live_ram_clocks - ram_clocks, LT_WORDS));
+      end
+      env.configure();
+      lt_run(1);
+      lt_traffic(LT_SHORT - 20000 - PASS_END - LT_QUIET, 600);
+      lt_stop();
+      lt_expect("opened after the pass", 0, 1, 1, longint'(lt_fall - PASS_END), 0, LT_SHORT);
+      lt_finish();
+      if (env.errors == 0) cg_lt.sample(LT_COVER_CLEARING);
     endtask
   endclass
 
