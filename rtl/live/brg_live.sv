@@ -594,7 +594,8 @@ module brg_live
       expired     <= 1'b0;
       start_ready <= 1'b0;
     end else begin
-      expired     <= (sweep_state != SWEEP_IDLE) && !coarse_lt(now, expire_deadline);
+      expired     <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP)
+                   && !coarse_lt(now, expire_deadline);
       start_ready <= (sweep_state == SWEEP_WAIT) && start_due;
 
       unique case (sweep_state)
