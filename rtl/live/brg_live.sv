@@ -225,8 +225,8 @@ module brg_live
   // Frame ends
   // ---------------------------------------------------------------------------
   // run_past: RUN was set in a clock with now at or past the open frame's end,
-  // which moved the span deadline beyond it. The decision registers use run_q,
-  // the value of RUN in the clock the beat arrived.
+  // which moved the span deadline beyond it. A beat is decided in the clock
+  // after its arrival, so run_q holds RUN of the arrival clock.
   logic    run_past;
   logic    beat_ends;
   logic    frame_ends;

@@ -274,8 +274,8 @@ module brg_live_counts
     end
   end
 
-  // The operation two reads back writes in the read's data clock, after the
-  // RAM was read, so its word is taken from the write stage instead.
+  // An operation issued two clocks earlier writes its word in this read's data
+  // clock, after the RAM was read, so that word is taken from the write stage.
   always_ff @(posedge clk) begin
     if (issue_inc || issue_sweep) begin
       read_op <= issue_op;
