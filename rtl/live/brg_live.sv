@@ -167,15 +167,17 @@ module brg_live
   // ---------------------------------------------------------------------------
   // A local single up to 8 periods ahead of now can end a frame before now
   // leaves it. A RUN rise in those clocks opens the frame after it, because
-  // the ended frame waits for its sweep.
+  // the ended frame waits for its sweep. The rise also reopens when a beat
+  // decided in its own clock ends the frame without a successor.
   logic    reopen_now;
   logic    reopen_next;
+  logic    frame_gone;
   coarse_t now_mask;
   coarse_t now_frame_start;
   coarse_t now_frame_end;
   frame_t  now_frame;
 
-  assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && !frame_open;
+  assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && frame_gone;
   assign reopen_next     = coarse_lt(now, frame_end);
   assign now_mask        = (meas_state == MEAS_OPEN) ? meas_mask : open_mask;
   assign now_frame_start = now & ~now_mask;
@@ -253,6 +255,7 @@ module brg_live
   assign meas_close    = close_ready && !close_passes;
   assign frame_ends    = beat_ends || (close_ready && frame_open);
   assign frame_follows = beat_ends ? (run_q || run_past) : close_passes;
+  assign frame_gone    = !frame_open || (frame_ends && !frame_follows);
 
   assign single_seen    = beat_valid && beat_local;
   assign single_counted = (meas_state == MEAS_OPEN) && (beat_ends ? frame_follows : frame_open);
