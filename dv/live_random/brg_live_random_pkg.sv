@@ -124,6 +124,7 @@ package brg_live_random_pkg;
     int               lost_pairs;
     int               dropped_words;
     bit               late_told;
+    bit               stop_free;
 
     function coarse_t finish_time();
       return start + frame_length(log2);
@@ -188,6 +189,8 @@ package brg_live_random_pkg;
     coarse_t      last_run_now;
     bit           run_prev;
     int           rise_log2;
+    coarse_t      last_end;
+    bit           stop_free;
     bit           wait_cancelled;
     longint       settle_until;
 
@@ -239,6 +242,7 @@ package brg_live_random_pkg;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
     int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
     int           second_records, max_pairs, exact_ends, near_ends, closed_ahead;
+    int           early_reopens, fall_clock_singles;
 
     function new();
       in_reset    = 1;
@@ -346,6 +350,8 @@ package brg_live_random_pkg;
       record.opened = frame_opened;
       record.stop   = stop;
       record.ended  = sample;
+      record.stop_free = stop_free;
+      last_end      = frame_start + frame_length(log2);
       parity        = parity_of(frame_start, log2);
       note($sformatf("frame %h ends%s", frame_start, stop ? " at the drain" : ""));
       for (int pair = 0; pair < LT_WORDS / 2; pair++) begin
@@ -376,7 +382,10 @@ package brg_live_random_pkg;
         continuations++;
         if (!frame_open) begin
           reopens++;
-          open_frame(frame_of(seen.now, log2), 1);
+          if (coarse_lt(frame_of(seen.now, log2), last_end)) begin
+            early_reopens++;
+            open_frame(last_end, 1);
+          end else open_frame(frame_of(seen.now, log2), 1);
         end
       end else if (seen.lt_enable) begin
         if (surely_free(seen.sample)) open_measurement(seen, 0);
@@ -420,10 +429,11 @@ package brg_live_random_pkg;
         if (counts[parity][index] < COUNT_MAX) counts[parity][index]++;
         counted_singles++;
       end else if (meas != MEAS_NONE) drop_single(1);
-      // after RUN fell during a wait, the specification does not say
-      // whether the measurement still waits, so LT_DROP may or may not count
+      // A waiting measurement is given up when RUN falls. Whether a single
+      // in the clock of the fall still finds it waiting is not specified, so
+      // LT_DROP may count it or not.
       else if (wait_cancelled) begin
-        note("local single after a cancelled wait");
+        fall_clock_singles++;
         drop_single(0);
       end
       else lt_off_singles++;
@@ -445,6 +455,7 @@ package brg_live_random_pkg;
 
     function void inputs(observed_t seen);
       if (seen.run && !run_prev) run_rise(seen);
+      wait_cancelled = 0;
       if (!seen.run && run_prev) begin
         falls++;
         note("RUN falls");
@@ -455,22 +466,23 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
-      // The specification does not say what the close does to a frame that
-      // RUN reached in now but the drained stream did not. The model ends
-      // the open frame as a beat at its end would, opens the next one, and
-      // ends that one at the close, which is how brg_live reads it.
+      // When RUN has passed the end of the open frame, the close ends that
+      // frame and the next one, which gets the stop flag. The specification
+      // does not say whether the first of the two has the stop flag as well,
+      // so either value is taken.
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
           closed_ahead++;
+          stop_free = 1;
           end_frame(0);
+          stop_free = 0;
           open_frame(frame_start + frame_length(log2), 0);
         end
         if (frame_open) end_frame(1);
         meas = MEAS_NONE;
       end
-      if (meas == MEAS_NONE && seen.stream_idle) wait_cancelled = 0;
       if (meas == MEAS_OPEN && seen.run) begin
         run_seen     = 1;
         last_run_now = seen.now;
@@ -570,6 +582,7 @@ package brg_live_random_pkg;
         expected[30:0]  = seen.word[30:0];
         span_ok = longint'(seen.word[30:0]) >= record.span_low && longint'(seen.word[30:0]) <= record.span_high;
       end
+      if (kind == WORD_HEADER && record.stop_free) expected[LT_STOP_BIT] = seen.word[LT_STOP_BIT];
       if (seen.word !== expected || !span_ok) begin
         if (kind == WORD_TRAILER)
           fail($sformatf("%s word %0d: expected trailer span %0d to %0d, lost %0d, written %0d, saturated %b; seen %s",
@@ -735,8 +748,10 @@ package brg_live_random_pkg;
     function void report();
       $display("measurements: %0d RUN rises, %0d opened (%0d exact, %0d after a wait), %0d waits, %0d cancelled",
                rises, opens, exact_opens, deferred_opens, waits, cancelled);
-      $display("              %0d continuations, %0d reopened frames, %0d closes, %0d frames ended ahead of the stream",
-               continuations, reopens, closes, closed_ahead);
+      $display("              %0d continuations, %0d reopened frames (%0d after the frame holding now), %0d closes",
+               continuations, reopens, early_reopens, closes);
+      $display("              %0d frames ended at a close ahead of the stream, %0d singles in the clock of a given-up wait",
+               closed_ahead, fall_clock_singles);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
                frames_beat, frames_stop, frames_unopened, swept, max_pairs);
       $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",

@@ -6,7 +6,8 @@ module brg_live_random_tb;
   import brg_pkg::*;
   import brg_live_random_pkg::*;
 
-  localparam int RESET_CLOCKS = 4;
+  localparam int RESET_CLOCKS    = 4;
+  localparam int DECISION_CLOCKS = 4;
 
   logic clk = 1'b0;
 
@@ -59,6 +60,7 @@ module brg_live_random_tb;
   event          observed;
   longint        sample;
   longint        watchdog;
+  int            max_errors;
   string         test_name;
   bit            gate;
 
@@ -84,8 +86,8 @@ module brg_live_random_tb;
   int big_share      = 150;
   int near_share     = 0;
   int near_clocks    = 64;
-  int decision_delay = 4;
   int report_delay   = 0;
+  int reopen_share   = 300;
   int ready_share    = 900;
   int stall_share    = 2;
   int stall_max      = 300;
@@ -263,7 +265,8 @@ module brg_live_random_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Dead amounts, one strobe every fourth clock, decided a fixed delay later
+  // Dead amounts, one strobe every fourth clock, decided in the fourth clock
+  // after it and reported up to four clocks after the decision
   // ---------------------------------------------------------------------------
   function automatic void drive_dead();
     strobe_t strobe;
@@ -276,18 +279,17 @@ module brg_live_random_tb;
     dead.coarse = 'x;
     dead.amount = 'x;
     run_history.push_front(run_level);
-    if (run_history.size() > 4) void'(run_history.pop_back());
+    if (run_history.size() > DECISION_CLOCKS + 1) void'(run_history.pop_back());
     if (!rst_level) begin
       strobes.delete();
       return;
     end
-    if (strobe_phase == 0) strobes.push_back('{coarse: now, due: sample + decision_delay});
+    if (strobe_phase == 0) strobes.push_back('{coarse: now, due: sample + DECISION_CLOCKS + report_delay});
     strobe_phase = (strobe_phase + 1) % STROBE_PERIOD;
     if (strobes.size() == 0 || strobes[0].due != sample) return;
     strobe = strobes.pop_front();
 
-    // a strobe whose decision sees RUN clear reports nothing, and the report
-    // may come a few clocks after the decision
+    // a strobe whose decision sees RUN clear reports nothing
     if (!run_history[report_delay] || reference.dead_unsure(sample)) return;
     boundary = frame_of(strobe.coarse + coarse_t'(near_clocks), active_log2());
     near     = strobe.coarse - (boundary - coarse_t'(near_clocks)) < coarse_t'(2 * near_clocks);
@@ -402,13 +404,14 @@ module brg_live_random_tb;
     tick(1);
   endtask
 
+  // CTRL is written over APB, so RUN changes at most every second clock
   task automatic start_run(bit enable, logic [LT_LOG2_W-1:0] log2);
     enable_level = enable;
     log2_level   = log2;
     run_level    = 1;
     draining     = 0;
     settle       = 0;
-    tick(1);
+    tick(2);
   endtask
 
   task automatic stop_run(int drain);
@@ -417,7 +420,7 @@ module brg_live_random_tb;
     drain_left = drain;
     drain_cap  = {now_next + coarse_t'(7), {FRAC_W{1'b1}}};
     burst_left = 0;
-    tick(1);
+    tick(2);
   endtask
 
   task automatic wait_drained();
@@ -509,7 +512,11 @@ module brg_live_random_tb;
     wait_now(boundary - coarse_t'(pick(2, 6)));
     stop_run(pick(1500, 3000));
     pokes.push_back({boundary + coarse_t'(pick(0, 1)), FRAC_W'($urandom)});
-    if (chance(600)) begin
+    if (chance(reopen_share)) begin
+      // RUN rises while now is still inside the frame the single ended
+      while (reference.frame_open && reached(boundary, now_next + 1)) tick(1);
+      if (draining) start_run(1'($urandom), 5'($urandom));
+    end else if (chance(500)) begin
       wait_now(boundary + coarse_t'(pick(20, 800)));
       if (draining) start_run(1'($urandom), 5'($urandom));
       else begin
@@ -554,9 +561,12 @@ module brg_live_random_tb;
     coarse_t boundary;
     int      saved_min;
     int      saved_max;
+    int      saved_ahead;
     boundary  = next_boundary(reference.log2);
     saved_min = lag_min;
     saved_max = lag_max;
+    saved_ahead = ahead_share;
+    ahead_share = 0;
     wait_now(boundary - 4000);
     lag_min    = 3000;
     lag_max    = 3000;
@@ -566,8 +576,9 @@ module brg_live_random_tb;
     stop_run(pick(100, 1500));
     wait_drained();
     skip_final = 0;
-    lag_min    = saved_min;
-    lag_max    = saved_max;
+    lag_min     = saved_min;
+    lag_max     = saved_max;
+    ahead_share = saved_ahead;
     wait_idle();
     start_run(1, 5'd18);
   endtask
@@ -594,11 +605,12 @@ module brg_live_random_tb;
   endtask
 
   // every kind of episode once in a random order, then random ones
-  task automatic test_edges(int episodes);
+  task automatic test_edges(int episodes, bit reopen);
     int kinds[$];
     kinds = '{0, 1, 2, 3, 4, 5, 6};
     kinds.shuffle();
     while (kinds.size() < episodes) kinds.push_back(pick(0, 6));
+    if (reopen) kinds = '{2, 2, 2, 2, 2, 2};
     power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
     wait_idle();
     start_run(1, 5'd18);
@@ -714,9 +726,7 @@ module brg_live_random_tb;
     gate           = $test$plusargs("GATE");
     sector         = pick(0, NUM_SECTORS - 1);
     pileup_len     = pick(1, 255);
-    decision_delay = pick(1, 8);
-    report_delay   = pick(0, 2);
-    if (decision_delay < report_delay) decision_delay = report_delay;
+    report_delay   = pick(0, DECISION_CLOCKS);
     lag_max        = pick(200, 3000);
     watchdog       = 2_000_000;
     case (test_name)
@@ -750,6 +760,11 @@ module brg_live_random_tb;
         rate        = pick(200, 700);
         watchdog    = 6_000_000;
       end
+      "reopen": begin
+        rate         = pick(400, 700);
+        reopen_share = 1000;
+        watchdog     = 3_000_000;
+      end
       "deadline": begin
         rate        = pick(600, 1000);
         local_share = 800;
@@ -768,7 +783,7 @@ module brg_live_random_tb;
       end
       "straddle": begin
         rate           = pick(200, 600);
-        decision_delay = 8;
+        report_delay   = DECISION_CLOCKS;
         dead_share     = 100;
         near_share     = 800;
         big_share      = 600;
@@ -782,8 +797,8 @@ module brg_live_random_tb;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     lag = lag_min;
-    $display("test %s: PILEUP_LEN %0d, delays %0d and %0d, lag %0d to %0d, rate %0d, sector %0d%s",
-             test_name, pileup_len, decision_delay, report_delay, lag_min, lag_max, rate, sector,
+    $display("test %s: PILEUP_LEN %0d, report delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
+             test_name, pileup_len, report_delay, lag_min, lag_max, rate, sector,
              gate ? ", clock gating on" : "");
   endfunction
 
@@ -818,6 +833,7 @@ module brg_live_random_tb;
         require(reference.closes > 1, "several measurements");
         require(reference.closed_ahead > 0, "a frame ended at the close ahead of the stream");
       end
+      "reopen": require(reference.reopens > 0, "a RUN rise with no frame open");
       "deadline": begin
         require(reference.pairs_lost > 0, "pair words lost at the deadline");
         require(reference.expired_words > reference.pairs_lost, "expired words taken and lost");
@@ -847,6 +863,7 @@ module brg_live_random_tb;
     configure();
     reference = new();
     reference.verbose = $test$plusargs("EVENTS");
+    if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
     void'($value$plusargs("TRACE_FROM=%d", reference.trace_from));
     void'($value$plusargs("TRACE_TO=%d", reference.trace_to));
     rst_level = 0;
@@ -867,7 +884,8 @@ module brg_live_random_tb;
     case (test_name)
       "frames", "hot": test_frames(3);
       "saturate":      test_saturate();
-      "edges":         test_edges(11);
+      "edges":         test_edges(11, 0);
+      "reopen":        test_edges(6, 1);
       "deadline":      test_deadline();
       "reset":         test_reset();
       "wrap":          test_wrap();
