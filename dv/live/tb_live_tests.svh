@@ -643,6 +643,58 @@ task automatic test_all_pairs();
   check_done("all_pairs");
 endtask
 
+// ---------------------------------------------------------------------------
+// A waiting measurement cancelled, and LT_LOG2 clamped at both ends
+// ---------------------------------------------------------------------------
+task automatic test_clamp_cancel();
+  localparam int LOG2_LOW  = 12;
+  localparam int LOG2_HIGH = 31;
+  coarse_t f;
+  coarse_t f_high;
+  frame_t  low;
+  frame_t  high;
+
+  watchdog = 700_000;
+  f        = frame_len(LT_LOG2_MIN);
+  f_high   = frame_len(LT_LOG2_MAX);
+  start(LOG2_LOW, 4 * f + 100, 1'b0);
+
+  // RUN rises and falls in the clearing pass
+  set_run(1'b1);
+  clocks(100);
+  single(30);
+  clocks(100);
+  set_run(1'b0);
+  clocks(10);
+  single(31);
+  wait_idle(PASS_CLOCKS, "clearing pass");
+  check_counter("LT_DROP of the cancelled wait", count_drop, 1);
+
+  // LT_LOG2 below 18
+  low = new_frame(4, LT_LOG2_MIN, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(4);
+  single(32);
+  add_count(low, 32);
+  clocks(20);
+  stop_and_drain(5 * f + 16);
+
+  // LT_LOG2 above 30
+  cfg.lt_log2 = LT_LOG2_W'(LOG2_HIGH);
+  high = new_frame(longint'(now >> LT_LOG2_MAX), LT_LOG2_MAX, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(4);
+  single(33);
+  add_count(high, 33);
+  clocks(20);
+  stop_and_drain(coarse_t'(high.frame + 1) * f_high + 16);
+
+  check_frame(low, "frame of 2^18");
+  check_frame(high, "frame of 2^30");
+  check_done("clamp_cancel");
+  check_counter("LT_DROP", count_drop, 1);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "frames":           test_frames();
@@ -658,6 +710,7 @@ task automatic run_test(input string name);
     "drain_past_end":   test_drain_past_end();
     "sweep_race":       test_sweep_race();
     "all_pairs":        test_all_pairs();
+    "clamp_cancel":     test_clamp_cancel();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
