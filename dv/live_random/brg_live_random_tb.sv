@@ -85,6 +85,7 @@ module brg_live_random_tb;
   int near_share     = 0;
   int near_clocks    = 64;
   int decision_delay = 4;
+  int report_delay   = 0;
   int ready_share    = 900;
   int stall_share    = 2;
   int stall_max      = 300;
@@ -115,12 +116,15 @@ module brg_live_random_tb;
   strobe_t              strobes[$];
   int                   strobe_phase;
   int                   stall_left;
+  bit                   run_history[$];
   bit                   hold_low;
+  bit                   skip_final;
   bit                   hold_high;
   time_t                pokes[$];
   int                   local_tokens;
   int                   token_clock;
   int                   beats_sent;
+  bit                   snap = 1;
   int                   bursts;
 
   function automatic int pick(int low, int high);
@@ -144,14 +148,25 @@ module brg_live_random_tb;
     return pick(0, LT_WORDS - 1);
   endfunction
 
+  // Every other beat that would pass a frame boundary is placed one fraction
+  // step before it, and the beat after that exactly on it.
   function automatic time_t beat_time(bit local_single);
     coarse_t base;
+    coarse_t boundary;
     time_t   target;
     if (local_single && run_level && chance(ahead_share)) base = now + coarse_t'(pick(1, 8));
     else base = now - coarse_t'(lag);
     target = {base, FRAC_W'($urandom)};
     if (draining && time_lt(drain_cap, target)) target = drain_cap;
     if (time_lt(target, stream_ts) || chance(equal_share)) target = stream_ts;
+    boundary = frame_of(target[TIME_W-1:FRAC_W], active_log2());
+    if (time_lt(stream_ts, coarse_to_time(boundary))) begin
+      if (snap && time_lt(stream_ts, coarse_to_time(boundary) - 1)) target = coarse_to_time(boundary) - 1;
+      else begin
+        if (snap) target = coarse_to_time(boundary);
+        snap = !snap;
+      end
+    end
     return target;
   endfunction
 
@@ -192,7 +207,7 @@ module brg_live_random_tb;
     else if (draining && sample - last_beat >= 2) begin
       draining = 0;
       settle   = pick(4, 40);
-      if (reference.meas == MEAS_OPEN && reference.run_seen
+      if (!skip_final && reference.meas == MEAS_OPEN && reference.run_seen
           && frame_of(stream_ts[TIME_W-1:FRAC_W], reference.log2)
              != frame_of(reference.last_run_now, reference.log2)
           && time_lt(stream_ts, coarse_to_time(reference.last_run_now))) begin
@@ -260,6 +275,8 @@ module brg_live_random_tb;
     dead.valid  = 1'b0;
     dead.coarse = 'x;
     dead.amount = 'x;
+    run_history.push_front(run_level);
+    if (run_history.size() > 4) void'(run_history.pop_back());
     if (!rst_level) begin
       strobes.delete();
       return;
@@ -269,8 +286,9 @@ module brg_live_random_tb;
     if (strobes.size() == 0 || strobes[0].due != sample) return;
     strobe = strobes.pop_front();
 
-    // a strobe whose decision sees RUN clear reports nothing
-    if (!run_level || reference.dead_unsure(sample)) return;
+    // a strobe whose decision sees RUN clear reports nothing, and the report
+    // may come a few clocks after the decision
+    if (!run_history[report_delay] || reference.dead_unsure(sample)) return;
     boundary = frame_of(strobe.coarse + coarse_t'(near_clocks), active_log2());
     near     = strobe.coarse - (boundary - coarse_t'(near_clocks)) < coarse_t'(2 * near_clocks);
     any      = 0;
@@ -517,7 +535,41 @@ module brg_live_random_tb;
     tick(pick(0, 200));
     start_run(1, 5'd18);
     tick(pick(100, 3000));
+    enable_level = 1'($urandom);
+    log2_level   = 5'($urandom);
+
+    // now and then RUN falls again before the waiting measurement opens
+    if (chance(400) && reference.meas == MEAS_WAITING) begin
+      stop_run(pick(300, 2000));
+      wait_drained();
+      tick(pick(0, 200));
+      start_run(1, 5'd18);
+    end
     ensure_open();
+  endtask
+
+  // RUN falls just after a boundary while the stream lags behind it, and the
+  // stream drains without reaching the boundary
+  task automatic episode_gap();
+    coarse_t boundary;
+    int      saved_min;
+    int      saved_max;
+    boundary  = next_boundary(reference.log2);
+    saved_min = lag_min;
+    saved_max = lag_max;
+    wait_now(boundary - 4000);
+    lag_min    = 3000;
+    lag_max    = 3000;
+    lag        = 3000;
+    wait_now(boundary + coarse_t'(pick(1, 500)));
+    skip_final = 1;
+    stop_run(pick(100, 1500));
+    wait_drained();
+    skip_final = 0;
+    lag_min    = saved_min;
+    lag_max    = saved_max;
+    wait_idle();
+    start_run(1, 5'd18);
   endtask
 
   task automatic episode_off();
@@ -528,6 +580,8 @@ module brg_live_random_tb;
     if (chance(500)) load_time(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 60000)));
     start_run(0, 5'd18);
     tick(pick(5000, 20000));
+    enable_level = 1;
+    tick(pick(100, 5000));
     finish_run();
     start_run(1, 5'd18);
   endtask
@@ -542,9 +596,9 @@ module brg_live_random_tb;
   // every kind of episode once in a random order, then random ones
   task automatic test_edges(int episodes);
     int kinds[$];
-    kinds = '{0, 1, 2, 3, 4, 5};
+    kinds = '{0, 1, 2, 3, 4, 5, 6};
     kinds.shuffle();
-    while (kinds.size() < episodes) kinds.push_back(pick(0, 5));
+    while (kinds.size() < episodes) kinds.push_back(pick(0, 6));
     power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
     wait_idle();
     start_run(1, 5'd18);
@@ -556,6 +610,7 @@ module brg_live_random_tb;
         2: episode_unopened();
         3: episode_restart();
         4: episode_off();
+        5: episode_gap();
         default: episode_write();
       endcase
     end
@@ -660,6 +715,8 @@ module brg_live_random_tb;
     sector         = pick(0, NUM_SECTORS - 1);
     pileup_len     = pick(1, 255);
     decision_delay = pick(1, 8);
+    report_delay   = pick(0, 2);
+    if (decision_delay < report_delay) decision_delay = report_delay;
     lag_max        = pick(200, 3000);
     watchdog       = 2_000_000;
     case (test_name)
@@ -691,7 +748,7 @@ module brg_live_random_tb;
       end
       "edges": begin
         rate        = pick(200, 700);
-        watchdog    = 3_000_000;
+        watchdog    = 6_000_000;
       end
       "deadline": begin
         rate        = pick(600, 1000);
@@ -725,8 +782,8 @@ module brg_live_random_tb;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     lag = lag_min;
-    $display("test %s: PILEUP_LEN %0d, decision delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
-             test_name, pileup_len, decision_delay, lag_min, lag_max, rate, sector,
+    $display("test %s: PILEUP_LEN %0d, delays %0d and %0d, lag %0d to %0d, rate %0d, sector %0d%s",
+             test_name, pileup_len, decision_delay, report_delay, lag_min, lag_max, rate, sector,
              gate ? ", clock gating on" : "");
   endfunction
 
@@ -744,6 +801,8 @@ module brg_live_random_tb;
     case (test_name)
       "frames": begin
         require(reference.frames_beat >= 2, "frames ended by a beat");
+        require(reference.exact_ends > 0, "a beat exactly at a frame end");
+        require(reference.near_ends > 0, "a beat one step before a frame end");
         require(reference.frames_stop > 0, "a frame ended by the drain");
         require(reference.dead_added > 0, "dead amounts");
       end
@@ -757,6 +816,7 @@ module brg_live_random_tb;
         require(reference.waits > 0, "a measurement waiting to open");
         require(reference.dropped_singles > 0, "singles in LT_DROP");
         require(reference.closes > 1, "several measurements");
+        require(reference.closed_ahead > 0, "a frame ended at the close ahead of the stream");
       end
       "deadline": begin
         require(reference.pairs_lost > 0, "pair words lost at the deadline");
@@ -807,7 +867,7 @@ module brg_live_random_tb;
     case (test_name)
       "frames", "hot": test_frames(3);
       "saturate":      test_saturate();
-      "edges":         test_edges(10);
+      "edges":         test_edges(11);
       "deadline":      test_deadline();
       "reset":         test_reset();
       "wrap":          test_wrap();
