@@ -118,7 +118,8 @@ module brg_live_checker
   // Singles book-keeping
   // ---------------------------------------------------------------------------
   // Every local single that arrives while a measurement is open or waits
-  // ends as one increment or one LT_DROP count, and no other single does.
+  // ends as one increment or one LT_DROP count, and no other single does. A
+  // waiting measurement is given up in the clock in which RUN falls.
   longint singles_in;
   longint increments_out;
   longint drops_out;
@@ -130,7 +131,9 @@ module brg_live_checker
       increments_out <= 0;
       drops_out      <= 0;
     end else begin
-      if (local_single && (measuring || waiting || start_request)) singles_in <= singles_in + 1;
+      if (local_single && (measuring || (waiting && run) || start_request)) begin
+        singles_in <= singles_in + 1;
+      end
       if (issue_inc) increments_out <= increments_out + 1;
       drops_out <= drops_out + longint'(inc_lt_drop);
     end
