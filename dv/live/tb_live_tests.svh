@@ -371,6 +371,9 @@ task automatic test_open_after_sweep();
   single(9);
   single(10);
   clocks(20);
+
+  // LT_LOG2 is taken at the RUN rise, also while the opening waits
+  cfg.lt_log2 = LT_LOG2_W'(LOG2_NEXT + 2);
   if (idle) fail("unit idle while a measurement waits");
   check_counter("LT_DROP while waiting", count_drop, 2);
   live.ready = 1'b1;
