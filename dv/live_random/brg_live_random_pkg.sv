@@ -187,6 +187,7 @@ package brg_live_random_pkg;
     bit           run_seen;
     coarse_t      last_run_now;
     bit           run_prev;
+    int           rise_log2;
     bit           wait_cancelled;
     longint       settle_until;
 
@@ -237,7 +238,7 @@ package brg_live_random_pkg;
     int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
     int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
-    int           second_records, max_pairs;
+    int           second_records, max_pairs, exact_ends, near_ends, closed_ahead;
 
     function new();
       in_reset    = 1;
@@ -319,9 +320,10 @@ package brg_live_random_pkg;
       frame_opened = by_rise;
     endfunction
 
+    // LT_LOG2 is taken at the RUN rise, also when the opening waits
     function void open_measurement(observed_t seen, bit unsure);
       meas     = MEAS_OPEN;
-      log2     = clamp_log2(seen.lt_log2);
+      log2     = rise_log2;
       open_now = seen.now;
       run_seen = 0;
       opens++;
@@ -369,6 +371,7 @@ package brg_live_random_pkg;
     function void run_rise(observed_t seen);
       rises++;
       note($sformatf("RUN rises, measurement %s, LT_EN %b", meas.name(), seen.lt_enable));
+      if (meas != MEAS_OPEN) rise_log2 = clamp_log2(seen.lt_log2);
       if (meas == MEAS_OPEN) begin
         continuations++;
         if (!frame_open) begin
@@ -401,6 +404,8 @@ package brg_live_random_pkg;
       b = seen.beat;
       if (meas == MEAS_OPEN && frame_open) begin
         next = frame_start + frame_length(log2);
+        if (b.single.ts == coarse_to_time(next)) exact_ends++;
+        if (b.single.ts == coarse_to_time(next) - 1) near_ends++;
         if (time_le(coarse_to_time(next), b.single.ts)) begin
           end_frame(0);
           if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
@@ -417,7 +422,10 @@ package brg_live_random_pkg;
       end else if (meas != MEAS_NONE) drop_single(1);
       // after RUN fell during a wait, the specification does not say
       // whether the measurement still waits, so LT_DROP may or may not count
-      else if (wait_cancelled) drop_single(0);
+      else if (wait_cancelled) begin
+        note("local single after a cancelled wait");
+        drop_single(0);
+      end
       else lt_off_singles++;
     endfunction
 
@@ -447,9 +455,18 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
+      // The specification does not say what the close does to a frame that
+      // RUN reached in now but the drained stream did not. The model ends
+      // the open frame as a beat at its end would, opens the next one, and
+      // ends that one at the close, which is how brg_live reads it.
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
+        while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
+          closed_ahead++;
+          end_frame(0);
+          open_frame(frame_start + frame_length(log2), 0);
+        end
         if (frame_open) end_frame(1);
         meas = MEAS_NONE;
       end
@@ -718,13 +735,15 @@ package brg_live_random_pkg;
     function void report();
       $display("measurements: %0d RUN rises, %0d opened (%0d exact, %0d after a wait), %0d waits, %0d cancelled",
                rises, opens, exact_opens, deferred_opens, waits, cancelled);
-      $display("              %0d continuations, %0d reopened frames, %0d closes", continuations, reopens, closes);
+      $display("              %0d continuations, %0d reopened frames, %0d closes, %0d frames ended ahead of the stream",
+               continuations, reopens, closes, closed_ahead);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
                frames_beat, frames_stop, frames_unopened, swept, max_pairs);
       $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",
                words_taken, words_dropped, expired_words, waited_words, pair_words, pairs_lost);
       $display("singles: %0d local, %0d counted, %0d dropped, %0d free to drop, %0d with no measurement",
                locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles);
+      $display("boundaries: %0d beats exactly at a frame end, %0d one step before", exact_ends, near_ends);
       $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
                dead_added, dead_before_open, dead_straddled);
       $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",
