@@ -6311,8 +6311,9 @@ package brg_tb_tests_pkg;
 
     // RUN falls just before a boundary, rises early in the next frame, falls in its middle
     // and rises again before the stream has drained, then falls just after the next
-    // boundary. A last run in a frame of the parity of that boundary shows that no span
-    // of the short stretch after it is left behind.
+    // boundary, which the stream never reaches. The drain ends that frame and the next,
+    // which gets the short stretch after the boundary. A last run in a frame of the same
+    // parity shows that nothing of that stretch is left behind.
     task test_lt_run_edges();
       localparam longint unsigned FRAME = 4 * LT_SHORT;
       localparam longint unsigned NEXT  = FRAME + LT_SHORT;
@@ -6360,9 +6361,8 @@ package brg_tb_tests_pkg;
       lt_wait_until(NEXT + 297);
       lt_run(0);
       cg_lt.sample(LT_COVER_AFTER_EDGE);
-      lt_expect("continued", FRAME, 1, 1, span, FRAME, NEXT);
-      lt_expect("after the boundary", NEXT, 0, 1, longint'(lt_fall - NEXT), NEXT, NEXT + LT_SHORT,
-                LT_LOG2_SHORT, 1);
+      lt_expect("continued", FRAME, 1, 0, span, FRAME, NEXT);
+      lt_expect("after the boundary", NEXT, 0, 1, longint'(lt_fall - NEXT), NEXT, NEXT + LT_SHORT);
       lt_idle(3 * LT_SHORT);
 
       // a run in a later frame of the same parity
