@@ -236,6 +236,7 @@ package brg_tb_tests_pkg;
         "lt_ics":             test_lt_ics();
         "lt_rise_in_sweep":   test_lt_rise_in_sweep();
         "lt_run_in_clearing": test_lt_run_in_clearing();
+        "lt_fall_while_waiting": test_lt_fall_while_waiting();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -6609,6 +6610,60 @@ package brg_tb_tests_pkg;
       lt_expect("opened after the pass", 0, 1, 1, longint'(lt_fall - PASS_END), 0, LT_SHORT);
       lt_finish();
       if (env.errors == 0) cg_lt.sample(LT_COVER_CLEARING);
+    endtask
+    // RUN rises while the stopped frame's sweep waits and falls again before it is done:
+    // the waiting measurement is given up, its singles are in LT_DROP, and a later rise
+    // opens a measurement of its own in the next frame.
+    task test_lt_fall_while_waiting();
+      localparam longint unsigned FRAME = 3 * LT_SHORT;
+      localparam longint unsigned NEXT  = FRAME + LT_SHORT;
+      bit [31:0] status;
+      longint unsigned rise;
+      longint unsigned waited_rise;
+      longint unsigned waited_fall;
+      int dropped;
+      int counts[int];
+
+      lt_bring_up();
+      lt_preset(FRAME + 1000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 2, 600);
+      lt_stop();
+      lt_expect("stopped", FRAME, 1, 1, longint'(lt_fall - rise), FRAME, lt_fall);
+      do begin
+        repeat (64) @(posedge vif.clk);
+        env.apb.read(REG_STATUS, status);
+      end while (status[STATUS_UNIT_IDLE+:8] != 8'hff);
+
+      // Singles without partners, all through the merge well before the fall, so that
+      // each is in LT_DROP and no import single is cut by the fall.
+      lt_wait_until(NEXT - 8000);
+      lt_run(1);
+      waited_rise = lt_rise;
+      lt_traffic(2500, 300, 8'hff, 0);
+      lt_wait_until(NEXT - 3000);
+      lt_run(0);
+      waited_fall = lt_fall;
+      lt_idle();
+
+      lt_wait_until(NEXT + 20000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT - 20000 - 3000 - LT_QUIET, 600);
+      lt_wait_until(NEXT + LT_SHORT - 3000);
+      lt_run(0);
+      lt_expect("after the given-up wait", NEXT, 1, 1, longint'(lt_fall - rise), rise,
+                NEXT + LT_SHORT);
+      lt_idle();
+      env.check_all();
+      lt_model_counts(waited_rise, waited_fall, counts);
+      dropped = 0;
+      foreach (counts[c]) dropped += counts[c];
+      env.check_live();
+      lt_check(dropped);
+      $display("given-up measurement: %0d singles in LT_DROP", dropped);
+      if (dropped == 0) env.fail("stimulus: no single while the measurement waited");
     endtask
   endclass
 
