@@ -5523,7 +5523,6 @@ package brg_tb_tests_pkg;
     localparam longint unsigned LT_SHORT      = 64'd1 << LT_LOG2_SHORT;
     localparam int              LT_SWEEP_LAG  = 16;
     localparam int              LT_QUIET      = 6000;
-    localparam int              LT_STOP_ANY   = 2;
     localparam int              LT_COUNT_MAX  = (1 << LT_COUNT_W) - 1;
 
     // Clocks after a boundary of now by which the stream has passed it and the frame's
@@ -5592,11 +5591,10 @@ package brg_tb_tests_pkg;
       longint unsigned start;
       int              log2;
       bit              open;
-      int              stop;
+      bit              stop;
       longint          span;
       longint unsigned since;
       longint unsigned through;
-      bit              optional;
       bit              bounded;
       string           label;
     } lt_expect_t;
@@ -5604,7 +5602,6 @@ package brg_tb_tests_pkg;
     lt_record_t      lt_records[$];
     int              lt_counts[longint];
     lt_expect_t      lt_expected[$];
-    int              lt_checked;
     longint unsigned lt_rise;
     longint unsigned lt_fall;
     bit              lt_enable;
@@ -5702,9 +5699,9 @@ package brg_tb_tests_pkg;
 
     // ---- expectation ----------------------------------------------------------------------
 
-    function void lt_expect(string label, longint unsigned start, bit open, int stop, longint span,
+    function void lt_expect(string label, longint unsigned start, bit open, bit stop, longint span,
                             longint unsigned since, longint unsigned through,
-                            int log2 = LT_LOG2_SHORT, bit optional = 0, bit bounded = 0);
+                            int log2 = LT_LOG2_SHORT, bit bounded = 0);
       lt_expect_t e;
       e.label    = label;
       e.start    = start & COARSE_MASK;
@@ -5714,7 +5711,6 @@ package brg_tb_tests_pkg;
       e.since    = since & COARSE_MASK;
       e.through  = through & COARSE_MASK;
       e.log2     = log2;
-      e.optional = optional;
       e.bounded  = bounded;
       lt_expected.push_back(e);
     endfunction
@@ -5891,7 +5887,7 @@ package brg_tb_tests_pkg;
       if (lt_records[r].open != e.open) begin
         env.fail($sformatf("%s: open flag %0b, expected %0b", name, lt_records[r].open, e.open));
       end
-      if (e.stop != LT_STOP_ANY && lt_records[r].stop != e.stop[0]) begin
+      if (lt_records[r].stop != e.stop) begin
         env.fail($sformatf("%s: stop flag %0b, expected %0b", name, lt_records[r].stop, e.stop));
       end
       if (e.span >= 0 && lt_records[r].span != e.span) begin
@@ -5940,7 +5936,7 @@ package brg_tb_tests_pkg;
       if (lt_records[r].pair_words > 0) cg_lt.sample(LT_COVER_PAIR_WORDS);
     endfunction
 
-    // Records in the order expected; an optional one may be missing.
+    // records in the order expected
     function void lt_compare();
       int r;
       r = 0;
@@ -5948,8 +5944,6 @@ package brg_tb_tests_pkg;
         if (r < lt_records.size() && lt_records[r].start == lt_expected[k].start) begin
           lt_compare_record(r, lt_expected[k]);
           r++;
-        end else if (lt_expected[k].optional) begin
-          $display("%s frame 0x%011h: no record", lt_expected[k].label, lt_expected[k].start);
         end else begin
           env.fail($sformatf("%s frame 0x%011h: record missing, next seen %s", lt_expected[k].label,
                              lt_expected[k].start,
@@ -6545,7 +6539,7 @@ package brg_tb_tests_pkg;
       lt_traffic(LT_SHORT + 5000 - 3000 - LT_QUIET, 300);
       lt_wait_until(NEXT + LT_SHORT - 3000);
       lt_run(0);
-      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 0, 1);
+      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 1);
       lt_idle();
       env.check_all();
       env.check_live();
