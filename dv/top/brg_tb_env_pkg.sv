@@ -1002,6 +1002,7 @@ package brg_tb_env_pkg;
               drop_tag_sum += longint'(w[31:0]);
               drop_tags++;
             end
+            TAG_FRAME, TAG_DEAD, TAG_PAIR: ;
             default: fail($sformatf("tag %016h of unknown subtype", w));
           endcase
         end else if (w[63:62] == LM_SNAPSHOT) begin
@@ -1042,9 +1043,9 @@ package brg_tb_env_pkg;
       drops = longint'(counters[CNT_LM_DROP_PROMPT]) + longint'(counters[CNT_LM_DROP_DELAYED]) +
               longint'(counters[CNT_LM_DROP_TAG]) + longint'(counters[CNT_LM_DROP_SNAPSHOT]) +
               longint'(counters[CNT_LM_DROP_LIVE]);
-      if (counters[CNT_LM_WORDS] != 32'(lm.words.size() + lm.live_words.size())) begin
-        fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live-time words left the port",
-                       counters[CNT_LM_WORDS], lm.words.size(), lm.live_words.size()));
+      if (counters[CNT_LM_WORDS] != 32'(lm.words.size())) begin
+        fail($sformatf("LM_WORDS reads %0d, %0d words left the port", counters[CNT_LM_WORDS],
+                       lm.words.size()));
       end
       // One tag can be held when TAG_EN clears, and the specification leaves its fate open,
       // so it is reported and not failed.

@@ -1131,7 +1131,7 @@ package brg_tb_pkg;
     longint unsigned nows[$];
     longint unsigned cycles[$];
 
-    // live-time words, kept apart from the ordered words and cleared by reset
+    // live-time words again on their own, cleared by reset
     bit [LM_W-1:0]   live_words[$];
     longint unsigned live_nows[$];
 
@@ -1150,14 +1150,14 @@ package brg_tb_pkg;
         if (vif.rst_n !== 1'b1) begin
           live_words.delete();
           live_nows.delete();
-        end else if (vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1 &&
-                     is_live(vif.m_lm_tdata)) begin
-          live_words.push_back(vif.m_lm_tdata);
-          live_nows.push_back(vif.now);
         end else if (vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
           words.push_back(vif.m_lm_tdata);
           nows.push_back(vif.now);
           cycles.push_back(vif.cycle);
+          if (is_live(vif.m_lm_tdata)) begin
+            live_words.push_back(vif.m_lm_tdata);
+            live_nows.push_back(vif.now);
+          end
         end
         vif.m_lm_tready <= ($urandom_range(0, 99) < ready_percent);
       end
