@@ -5975,9 +5975,9 @@ package brg_tb_tests_pkg;
       env.check_counter(CNT_LT_SATURATED, 0, "LT_SATURATED");
       env.check_counter(CNT_LM_DROP_LIVE, 0, "LM_DROP_LIVE");
       if (dropped >= 0) env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
-      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size() + env.lm.live_words.size())) begin
-        env.fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live words left the port",
-                           env.counters[CNT_LM_WORDS], env.lm.words.size(), env.lm.live_words.size()));
+      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size())) begin
+        env.fail($sformatf("LM_WORDS reads %0d, %0d words left the port", env.counters[CNT_LM_WORDS],
+                           env.lm.words.size()));
       end
       outcomes = longint'(env.counters[CNT_P_PAIRS]) + longint'(env.counters[CNT_P_ELSEWHERE]) +
                  longint'(env.counters[CNT_P_MULT_LOCAL]) +
@@ -6284,7 +6284,7 @@ package brg_tb_tests_pkg;
                ram_clocks, vif.live_gate_clocks);
       if (ram_clocks != 0) env.fail($sformatf("idle: count RAM enabled in %0d clocks", ram_clocks));
 
-      others = env.lm.words.size();
+      others = env.lm.words.size() - env.lm.live_words.size();
       if (env.lm.live_words.size() != lt_records.size() * (2 + NUM_BLOCKS)) begin
         env.fail($sformatf("idle: %0d live words in %0d records", env.lm.live_words.size(),
                            lt_records.size()));
