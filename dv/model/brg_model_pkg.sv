@@ -2622,7 +2622,9 @@ package brg_model_pkg;
         if (amount[b] == 0) continue;
         dead_total[b] += amount[b];
         if (current == null || coarse_diff(coarse, current.open_now) < 0) continue;
-        key = (longint'(coarse) >> current.log2) * NUM_BLOCKS + b;
+        key = ((current.open_now >> current.log2) +
+               (coarse_diff(coarse, (current.open_now >> current.log2) << current.log2) >>> current.log2)) *
+              NUM_BLOCKS + b;
         if (current.dead.exists(key)) current.dead[key] += amount[b];
         else current.dead[key] = amount[b];
       end
@@ -2675,25 +2677,31 @@ package brg_model_pkg;
     endfunction
 
     function void predict(brg_live_measure ms, m_single_t stream[$], longint unsigned end_now);
-      longint unsigned f;
       longint first;
       longint last;
-      longint unsigned last_now;
+      longint unsigned base;
+      longint open_at;
+      longint last_at;
+      longint end_at;
       int counts[longint][int];
       longint k;
       int local_index;
       if (!ms.exact) return;
-      f        = longint'(1) << ms.log2;
-      last_now = ms.fallen ? ms.last_now : end_now;
-      first    = longint'(ms.open_now >> ms.log2);
-      last     = longint'(last_now >> ms.log2);
+
+      // times as offsets from the first frame's start, so that a wrap of now is no edge
+      first   = longint'(ms.open_now >> ms.log2);
+      base    = (ms.open_now >> ms.log2) << ms.log2;
+      open_at = coarse_diff(ms.open_now, base);
+      last_at = coarse_diff(ms.fallen ? ms.last_now : end_now, base);
+      end_at  = coarse_diff(end_now, base);
+      last    = first + (last_at >>> ms.log2);
 
       // local singles by the frame open at their arrival
       foreach (stream[i]) begin
         if (stream[i].origin != 0 || stream[i].trig_id < ms.first_id) continue;
         if (ms.end_id >= 0 && stream[i].trig_id >= ms.end_id) continue;
         if (ms.fallen && coarse_diff(stream[i].trig_coarse, ms.last_now) > 0) continue;
-        k = longint'((stream[i].ts >> FRAC_W) >> ms.log2);
+        k = first + (coarse_diff(stream[i].ts >> FRAC_W, base) >>> ms.log2);
         if (k < first) k = first;
         if (k > last) begin
           lt_drop++;
@@ -2706,20 +2714,20 @@ package brg_model_pkg;
 
       for (k = first; k <= last; k++) begin
         m_frame_t fr;
-        longint unsigned lo;
-        longint unsigned hi;
+        longint lo;
+        longint hi;
         bit sat;
         fr.frame     = k;
         fr.open_flag = (k == first);
         fr.stop_flag = ms.fallen && (k == last);
         // watermarks after the fall may pass the frame's end before the stream drains
-        fr.stop_open = fr.stop_flag &&
-                       longint'(((k + 1) << ms.log2) - last_now) <=
-                       LIVE_WM_TAIL + longint'(cfg.wm_interval);
-        fr.optional  = !ms.fallen && ((k + 1) << ms.log2) + 16 + 8192 > longint'(end_now);
-        lo = (longint'(k) << ms.log2 > longint'(ms.open_now)) ? longint'(k) << ms.log2 : ms.open_now;
-        hi = (((k + 1) << ms.log2) - 1 < last_now) ? ((k + 1) << ms.log2) - 1 : last_now;
-        fr.span    = hi - lo + 1;
+        lo = (k - first) << ms.log2;
+        hi = lo + (longint'(1) << ms.log2) - 1;
+        fr.stop_open = fr.stop_flag && hi + 1 - last_at <= LIVE_WM_TAIL + longint'(cfg.wm_interval);
+        fr.optional  = !ms.fallen && hi + 1 + 16 + 8192 > end_at;
+        if (lo < open_at) lo = open_at;
+        if (hi > last_at) hi = last_at;
+        fr.span    = longint'(hi - lo + 1);
         fr.singles = 0;
         fr.words.push_back(header_word(k, fr.open_flag, fr.stop_flag, ms.log2));
         for (int b = 0; b < NUM_BLOCKS; b++) begin
