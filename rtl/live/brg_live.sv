@@ -537,7 +537,8 @@ module brg_live
 
   // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
   // compares are registered, so the sweep starts a clock after its deadline
-  // and the expiry deadline is held one below.
+  // and the expiry deadline is held one below. A frame that the drain ended
+  // has all its span and dead amounts, and is swept without the wait.
   assign start_offset  = meas_length | coarse_t'(START_DELAY);
   assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
   assign start_due     = !coarse_lt(now, start_deadline);
@@ -599,7 +600,7 @@ module brg_live
     end else begin
       expired     <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP)
                    && !coarse_lt(now, expire_deadline);
-      start_ready <= (sweep_state == SWEEP_WAIT) && start_due;
+      start_ready <= (sweep_state == SWEEP_WAIT) && (start_due || job.stopped);
 
       unique case (sweep_state)
         SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
@@ -701,7 +702,7 @@ module brg_live
                   || span_due || span_add || close_ready
                   || ((meas_state == MEAS_WAITING) && !unit_busy)
                   || counts_busy || sweep_active || ((sweep_state == SWEEP_IDLE) && !job_empty)
-                  || ((sweep_state == SWEEP_WAIT) && start_due)
+                  || ((sweep_state == SWEEP_WAIT) && (start_due || job.stopped))
                   || strobes;
 
   assign idle = (meas_state == MEAS_CLOSED) && !unit_busy && !beat_valid && !strobes;
