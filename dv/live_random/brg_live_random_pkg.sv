@@ -240,8 +240,8 @@ package brg_live_random_pkg;
     int           swept, pair_words, words_taken, words_dropped, pairs_lost, saturated_counts;
     int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
-    int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
-    int           second_records, max_pairs, exact_ends, near_ends, closed_ahead;
+    int           resets_mid_frame, expired_words, waited_words, wraps;
+    int           max_pairs, exact_ends, near_ends, closed_ahead;
     int           early_reopens, fall_clock_singles;
 
     function new();
@@ -367,7 +367,6 @@ package brg_live_random_pkg;
         counts[parity][2 * pair + 1] = 0;
       end
       if (record.pair_index.size() > max_pairs) max_pairs = record.pair_index.size();
-      foreach (sweeps[i]) if (sweeps[i].start == record.start) second_records++;
       sweeps.push_back(record);
       frame_open = 0;
       if (stop) frames_stop++;
@@ -551,7 +550,6 @@ package brg_live_random_pkg;
           gap++;
           if (!gap_told && gap > (sweeps[0].next == 0 ? START_LIMIT : STALL_LIMIT) + 4 * gap_locals) begin
             gap_told = 1;
-            stalled_sweeps++;
             fail($sformatf("sweep of %s presents no word for %0d clocks (%0d of %0d words moved)",
                            sweeps[0].name(), gap, sweeps[0].next, sweeps[0].words.size()));
           end

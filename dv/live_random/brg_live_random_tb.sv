@@ -121,7 +121,6 @@ module brg_live_random_tb;
   bit                   run_history[$];
   bit                   hold_low;
   bit                   skip_final;
-  bit                   hold_high;
   time_t                pokes[$];
   int                   local_tokens;
   int                   token_clock;
@@ -309,7 +308,6 @@ module brg_live_random_tb;
 
   function automatic void drive_ready();
     if (hold_low) live.ready = 1'b0;
-    else if (hold_high) live.ready = 1'b1;
     else if (stall_left > 0) begin
       stall_left--;
       live.ready = 1'b0;
