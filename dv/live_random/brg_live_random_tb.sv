@@ -61,6 +61,7 @@ module brg_live_random_tb;
   longint        sample;
   longint        watchdog;
   int            max_errors;
+  int            frame_log2;
   string         test_name;
   bit            gate;
 
@@ -455,13 +456,13 @@ module brg_live_random_tb;
   // ---------------------------------------------------------------------------
   // Each run stops late in a frame, because a frame that ends at the drain
   // is swept only once now has left it.
-  task automatic test_frames(int frames);
+  task automatic test_frames(int frames, int log2);
     coarse_t boundary;
-    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 40000) + CLEAR_CLOCKS));
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), log2) - coarse_t'(pick(3000, 40000) + CLEAR_CLOCKS));
     wait_idle();
-    start_run(1, 5'd18);
-    boundary = next_boundary(18) + coarse_t'(frames - 1) * frame_length(18);
-    wait_now(boundary + frame_length(18) - coarse_t'(pick(2000, 40000)));
+    start_run(1, 5'(log2));
+    boundary = next_boundary(log2) + coarse_t'(frames - 1) * frame_length(log2);
+    wait_now(boundary + frame_length(log2) - coarse_t'(pick(2000, 40000)));
     finish_run();
   endtask
 
@@ -721,6 +722,7 @@ module brg_live_random_tb;
   // ---------------------------------------------------------------------------
   function automatic void configure();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "frames";
+    if (!$value$plusargs("LOG2=%d", frame_log2)) frame_log2 = LT_LOG2_MIN;
     gate           = $test$plusargs("GATE");
     sector         = pick(0, NUM_SECTORS - 1);
     pileup_len     = pick(1, 255);
@@ -730,7 +732,7 @@ module brg_live_random_tb;
     case (test_name)
       "frames": begin
         rate        = pick(300, 900);
-        watchdog    = 1_200_000;
+        watchdog    = 1_200_000 << (frame_log2 - LT_LOG2_MIN);
       end
       "hot": begin
         rate         = pick(600, 1000);
@@ -880,7 +882,7 @@ module brg_live_random_tb;
     join_none
 
     case (test_name)
-      "frames", "hot": test_frames(3);
+      "frames", "hot": test_frames(3, frame_log2);
       "saturate":      test_saturate();
       "edges":         test_edges(11, 0);
       "reopen":        test_edges(6, 1);
