@@ -236,6 +236,7 @@ package brg_tb_tests_pkg;
         "lt_ics":             test_lt_ics();
         "lt_rise_in_sweep":   test_lt_rise_in_sweep();
         "lt_run_in_clearing": test_lt_run_in_clearing();
+        "lt_fall_while_waiting": test_lt_fall_while_waiting();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -5522,7 +5523,6 @@ package brg_tb_tests_pkg;
     localparam longint unsigned LT_SHORT      = 64'd1 << LT_LOG2_SHORT;
     localparam int              LT_SWEEP_LAG  = 16;
     localparam int              LT_QUIET      = 6000;
-    localparam int              LT_STOP_ANY   = 2;
     localparam int              LT_COUNT_MAX  = (1 << LT_COUNT_W) - 1;
 
     // Clocks after a boundary of now by which the stream has passed it and the frame's
@@ -5591,11 +5591,10 @@ package brg_tb_tests_pkg;
       longint unsigned start;
       int              log2;
       bit              open;
-      int              stop;
+      bit              stop;
       longint          span;
       longint unsigned since;
       longint unsigned through;
-      bit              optional;
       bit              bounded;
       string           label;
     } lt_expect_t;
@@ -5603,7 +5602,6 @@ package brg_tb_tests_pkg;
     lt_record_t      lt_records[$];
     int              lt_counts[longint];
     lt_expect_t      lt_expected[$];
-    int              lt_checked;
     longint unsigned lt_rise;
     longint unsigned lt_fall;
     bit              lt_enable;
@@ -5701,9 +5699,9 @@ package brg_tb_tests_pkg;
 
     // ---- expectation ----------------------------------------------------------------------
 
-    function void lt_expect(string label, longint unsigned start, bit open, int stop, longint span,
+    function void lt_expect(string label, longint unsigned start, bit open, bit stop, longint span,
                             longint unsigned since, longint unsigned through,
-                            int log2 = LT_LOG2_SHORT, bit optional = 0, bit bounded = 0);
+                            int log2 = LT_LOG2_SHORT, bit bounded = 0);
       lt_expect_t e;
       e.label    = label;
       e.start    = start & COARSE_MASK;
@@ -5713,7 +5711,6 @@ package brg_tb_tests_pkg;
       e.since    = since & COARSE_MASK;
       e.through  = through & COARSE_MASK;
       e.log2     = log2;
-      e.optional = optional;
       e.bounded  = bounded;
       lt_expected.push_back(e);
     endfunction
@@ -5890,7 +5887,7 @@ package brg_tb_tests_pkg;
       if (lt_records[r].open != e.open) begin
         env.fail($sformatf("%s: open flag %0b, expected %0b", name, lt_records[r].open, e.open));
       end
-      if (e.stop != LT_STOP_ANY && lt_records[r].stop != e.stop[0]) begin
+      if (lt_records[r].stop != e.stop) begin
         env.fail($sformatf("%s: stop flag %0b, expected %0b", name, lt_records[r].stop, e.stop));
       end
       if (e.span >= 0 && lt_records[r].span != e.span) begin
@@ -5939,7 +5936,7 @@ package brg_tb_tests_pkg;
       if (lt_records[r].pair_words > 0) cg_lt.sample(LT_COVER_PAIR_WORDS);
     endfunction
 
-    // Records in the order expected; an optional one may be missing.
+    // records in the order expected
     function void lt_compare();
       int r;
       r = 0;
@@ -5947,8 +5944,6 @@ package brg_tb_tests_pkg;
         if (r < lt_records.size() && lt_records[r].start == lt_expected[k].start) begin
           lt_compare_record(r, lt_expected[k]);
           r++;
-        end else if (lt_expected[k].optional) begin
-          $display("%s frame 0x%011h: no record", lt_expected[k].label, lt_expected[k].start);
         end else begin
           env.fail($sformatf("%s frame 0x%011h: record missing, next seen %s", lt_expected[k].label,
                              lt_expected[k].start,
@@ -5980,9 +5975,9 @@ package brg_tb_tests_pkg;
       env.check_counter(CNT_LT_SATURATED, 0, "LT_SATURATED");
       env.check_counter(CNT_LM_DROP_LIVE, 0, "LM_DROP_LIVE");
       if (dropped >= 0) env.check_counter(CNT_LT_DROP, dropped, "LT_DROP");
-      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size() + env.lm.live_words.size())) begin
-        env.fail($sformatf("LM_WORDS reads %0d, %0d words and %0d live words left the port",
-                           env.counters[CNT_LM_WORDS], env.lm.words.size(), env.lm.live_words.size()));
+      if (env.counters[CNT_LM_WORDS] != 32'(env.lm.words.size())) begin
+        env.fail($sformatf("LM_WORDS reads %0d, %0d words left the port", env.counters[CNT_LM_WORDS],
+                           env.lm.words.size()));
       end
       outcomes = longint'(env.counters[CNT_P_PAIRS]) + longint'(env.counters[CNT_P_ELSEWHERE]) +
                  longint'(env.counters[CNT_P_MULT_LOCAL]) +
@@ -6289,7 +6284,7 @@ package brg_tb_tests_pkg;
                ram_clocks, vif.live_gate_clocks);
       if (ram_clocks != 0) env.fail($sformatf("idle: count RAM enabled in %0d clocks", ram_clocks));
 
-      others = env.lm.words.size();
+      others = env.lm.words.size() - env.lm.live_words.size();
       if (env.lm.live_words.size() != lt_records.size() * (2 + NUM_BLOCKS)) begin
         env.fail($sformatf("idle: %0d live words in %0d records", env.lm.live_words.size(),
                            lt_records.size()));
@@ -6311,8 +6306,9 @@ package brg_tb_tests_pkg;
 
     // RUN falls just before a boundary, rises early in the next frame, falls in its middle
     // and rises again before the stream has drained, then falls just after the next
-    // boundary. A last run in a frame of the parity of that boundary shows that no span
-    // of the short stretch after it is left behind.
+    // boundary, which the stream never reaches. The drain ends that frame and the next,
+    // which gets the short stretch after the boundary. A last run in a frame of the same
+    // parity shows that nothing of that stretch is left behind.
     task test_lt_run_edges();
       localparam longint unsigned FRAME = 4 * LT_SHORT;
       localparam longint unsigned NEXT  = FRAME + LT_SHORT;
@@ -6360,9 +6356,8 @@ package brg_tb_tests_pkg;
       lt_wait_until(NEXT + 297);
       lt_run(0);
       cg_lt.sample(LT_COVER_AFTER_EDGE);
-      lt_expect("continued", FRAME, 1, 1, span, FRAME, NEXT);
-      lt_expect("after the boundary", NEXT, 0, 1, longint'(lt_fall - NEXT), NEXT, NEXT + LT_SHORT,
-                LT_LOG2_SHORT, 1);
+      lt_expect("continued", FRAME, 1, 0, span, FRAME, NEXT);
+      lt_expect("after the boundary", NEXT, 0, 1, longint'(lt_fall - NEXT), NEXT, NEXT + LT_SHORT);
       lt_idle(3 * LT_SHORT);
 
       // a run in a later frame of the same parity
@@ -6544,7 +6539,7 @@ package brg_tb_tests_pkg;
       lt_traffic(LT_SHORT + 5000 - 3000 - LT_QUIET, 300);
       lt_wait_until(NEXT + LT_SHORT - 3000);
       lt_run(0);
-      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 0, 1);
+      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 1);
       lt_idle();
       env.check_all();
       env.check_live();
@@ -6609,6 +6604,60 @@ package brg_tb_tests_pkg;
       lt_expect("opened after the pass", 0, 1, 1, longint'(lt_fall - PASS_END), 0, LT_SHORT);
       lt_finish();
       if (env.errors == 0) cg_lt.sample(LT_COVER_CLEARING);
+    endtask
+    // RUN rises while the stopped frame's sweep waits and falls again before it is done:
+    // the waiting measurement is given up, its singles are in LT_DROP, and a later rise
+    // opens a measurement of its own in the next frame.
+    task test_lt_fall_while_waiting();
+      localparam longint unsigned FRAME = 3 * LT_SHORT;
+      localparam longint unsigned NEXT  = FRAME + LT_SHORT;
+      bit [31:0] status;
+      longint unsigned rise;
+      longint unsigned waited_rise;
+      longint unsigned waited_fall;
+      int dropped;
+      int counts[int];
+
+      lt_bring_up();
+      lt_preset(FRAME + 1000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT / 2, 600);
+      lt_stop();
+      lt_expect("stopped", FRAME, 1, 1, longint'(lt_fall - rise), FRAME, lt_fall);
+      do begin
+        repeat (64) @(posedge vif.clk);
+        env.apb.read(REG_STATUS, status);
+      end while (status[STATUS_UNIT_IDLE+:8] != 8'hff);
+
+      // Singles without partners, all through the merge well before the fall, so that
+      // each is in LT_DROP and no import single is cut by the fall.
+      lt_wait_until(NEXT - 8000);
+      lt_run(1);
+      waited_rise = lt_rise;
+      lt_traffic(2500, 300, 8'hff, 0);
+      lt_wait_until(NEXT - 3000);
+      lt_run(0);
+      waited_fall = lt_fall;
+      lt_idle();
+
+      lt_wait_until(NEXT + 20000);
+      lt_run(1);
+      rise = lt_rise;
+      lt_traffic(LT_SHORT - 20000 - 3000 - LT_QUIET, 600);
+      lt_wait_until(NEXT + LT_SHORT - 3000);
+      lt_run(0);
+      lt_expect("after the given-up wait", NEXT, 1, 1, longint'(lt_fall - rise), rise,
+                NEXT + LT_SHORT);
+      lt_idle();
+      env.check_all();
+      lt_model_counts(waited_rise, waited_fall, counts);
+      dropped = 0;
+      foreach (counts[c]) dropped += counts[c];
+      env.check_live();
+      lt_check(dropped);
+      $display("given-up measurement: %0d singles in LT_DROP", dropped);
+      if (dropped == 0) env.fail("stimulus: no single while the measurement waited");
     endtask
   endclass
 
