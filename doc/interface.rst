@@ -1346,9 +1346,9 @@ taken in the clock of the RUN rise, also when the opening waits, and hold for
 the whole measurement, so a write of either while RUN is set acts at a later
 RUN rise. When the unit is not idle at the
 RUN rise (a sweep or the clearing pass runs), the measurement opens in the
-first clock in which it is idle while RUN is still set, and it is given up
-when RUN falls first, so that local singles arriving after the fall are not
-counted. The frame that holds ``now`` of the opening clock is the first open
+first clock in which it is idle while RUN is still set. It is given up in
+the clock in which RUN falls, if it has not opened by then, and local singles
+arriving from that clock on are not counted. The frame that holds ``now`` of the opening clock is the first open
 frame.
 
 The open frame ``k`` ends when a beat of the merged stream (single or
@@ -1360,11 +1360,12 @@ at most one frame.
 
 The measurement closes in the first clock in which RUN is clear, units 0 to 7
 are idle and brg_live holds no merged beat. This is the drained stream: no
-merged beat can follow until RUN rises again. An open frame ends in that clock.
-When RUN was set in some clock with ``now`` at or past that frame's end, the
-next frame opens in the same clock and ends in the following one with the stop
-flag, so that the span and dead strobes after the boundary get a record of
-their own. That frame holds no singles.
+merged beat can follow until RUN rises again. An open frame ends in that clock
+with the stop flag. When RUN was set in some clock with ``now`` at or past
+that frame's end, it ends without the stop flag, as a beat at its end would
+end it, and the next frame opens in the same clock and ends in the following
+one with the stop flag, so that the span and dead strobes after the boundary
+get a record of their own. That frame holds no singles.
 A RUN rise while the measurement is still open continues it with its own
 LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens, or
 the frame after the last one that ended, if that is later.
@@ -1430,9 +1431,11 @@ counting the singles of the next frame. Clean groups are neither read nor
 written, so a frame without singles does not access the RAM. Increments take
 the RAM before the sweep. Sweeps run one at a time in the order in which
 their frames ended, and a frame that ends while another frame's sweep runs
-waits for it. A sweep starts no earlier than the clock in which ``now``
-reaches ``(k + 1) * F + 16``, so that the frame's last dead amounts and its
-span are in, since a local timestamp can be up to 8 periods ahead of ``now``.
+waits for it. The sweep of a frame that a beat ended starts no earlier than
+the clock in which ``now`` reaches ``(k + 1) * F + 16``, so that the frame's
+last dead amounts and its span are in, since a local timestamp can be up to 8
+periods ahead of ``now``. A frame that the drain ended is swept at once,
+because its span and dead amounts were complete when RUN fell.
 
 The words of a frame are its header, eight dead words in block order, its
 pair words in pair index order and its trailer (section 5.2). A frame without
@@ -1476,8 +1479,8 @@ of the next measurement align to the new time base.
 A RUN fall inside a frame ends it when the stream has drained. Its span holds
 the clocks before the fall and its header has the stop flag. A RUN rise after
 the measurement has closed opens a new one once the last frame has been
-swept. That sweep starts only after ``now`` has left the frame, so no frame
-gets two records.
+swept. When the new one opens in the frame of the stop, that frame gets a
+second record with the rest of its span, and software adds the two.
 
 9 Tables
 ========
