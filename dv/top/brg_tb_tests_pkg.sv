@@ -6018,8 +6018,8 @@ package brg_tb_tests_pkg;
     // ---- restart in a frame of the same parity ------------------------------------------
 
     // Stop in frame k, load the time base in the pause and start again in frame k + 2.
-    // Frame k ends at the drain and is swept before STATUS.IDLE sets, and none of its
-    // counts show in frame k + 2.
+    // Frame k ends at the drain and is swept at once, before STATUS.IDLE sets, and none
+    // of its counts show in frame k + 2.
     task test_lt_restart_same_parity();
       localparam longint unsigned FIRST = 5 * LT_SHORT;
       longint unsigned idle_now;
@@ -6033,9 +6033,9 @@ package brg_tb_tests_pkg;
       lt_expect("first run", FIRST, 1, 1, longint'(lt_fall - rise), FIRST, FIRST + LT_SHORT);
 
       lt_wait_idle(2 * LT_SHORT, idle_now);
-      if (coarse_diff(vif.now, FIRST + LT_SHORT + LT_SWEEP_LAG) < 0) begin
-        env.fail($sformatf("STATUS.IDLE set at 0x%011h, before the sweep of frame 0x%011h may start",
-                           vif.now, FIRST));
+      if (coarse_diff(idle_now, FIRST + LT_SHORT) >= 0) begin
+        env.fail($sformatf("STATUS.IDLE set at 0x%011h, after the stopped frame 0x%011h had passed",
+                           idle_now, FIRST));
       end
       lt_scan();
       if (lt_records.size() != 1 || !lt_records[0].closed) begin
@@ -6129,7 +6129,7 @@ package brg_tb_tests_pkg;
       lt_stop();
       lt_expect("long opening", EDGE - LONG, 1, 0, longint'(EDGE - rise), EDGE - LONG, EDGE,
                 LOG2_LONG);
-      lt_expect("long stop", EDGE, 0, 1, longint'(lt_fall - EDGE), EDGE, EDGE + LONG, LOG2_LONG);
+      lt_expect("long stop", EDGE, 0, 1, longint'(lt_fall - EDGE), EDGE, lt_fall, LOG2_LONG);
       lt_idle(2 * LONG);
 
       // LT_EN now clear: the next run measures nothing
@@ -6502,58 +6502,58 @@ package brg_tb_tests_pkg;
     endtask
     // ---- RUN rise while brg_live is busy ----------------------------------------------------
 
-    // RUN rises while the sweep of a stopped frame waits for now to pass the frame's end.
-    // The measurement opens once the sweep is done, with the LT_LOG2 of the rise although
-    // LT_LOG2 is written while it waits, and the singles that arrive before are in LT_DROP.
+    // RUN rises while the sweep of a stopped frame with many pair words runs. The
+    // measurement opens once the sweep is done, with the LT_LOG2 of the rise although
+    // LT_LOG2 is written while it waits, and gives the stopped frame a second record.
+    // The singles that arrive before the opening are in LT_DROP, which needs a short
+    // link delay so that the merge passes them while the sweep still runs.
     task test_lt_rise_in_sweep();
-      localparam longint unsigned FRAME = 3 * LT_SHORT;
-      localparam longint unsigned NEXT  = FRAME + LT_SHORT;
-      localparam int              WAIT_BOUND = 12000;
-      bit [31:0] status;
+      localparam longint unsigned FRAME      = 3 * LT_SHORT;
+      localparam int              WAIT_BOUND = 8000;
       longint unsigned rise;
       longint unsigned fall;
+      longint unsigned header_now;
+      longint unsigned trailer_now;
+      int seen;
       int r;
 
+      knobs.link_delay = 300;
       lt_bring_up();
       lt_preset(FRAME + 1000);
       lt_run(1);
       rise = lt_rise;
-      lt_traffic(LT_SHORT / 2, 600);
+      lt_traffic(LT_SHORT / 2, 100);
       lt_stop();
       fall = lt_fall;
       lt_expect("stopped", FRAME, 1, 1, longint'(fall - rise), FRAME, fall);
 
-      // units 0 to 7 idle, brg_live still busy with the waiting sweep
-      do begin
-        repeat (64) @(posedge vif.clk);
-        env.apb.read(REG_STATUS, status);
-      end while (status[STATUS_UNIT_IDLE+:8] != 8'hff);
-      if (status[STATUS_UNIT_IDLE + U_LIVE] || status[STATUS_IDLE]) begin
-        env.fail($sformatf("STATUS 0x%08h with the stopped frame's sweep waiting", status));
-      end
-
-      lt_wait_until(NEXT - 5000);
+      // the rise follows the stopped frame's header at the port
+      seen = env.lm.live_words.size();
+      while (env.lm.live_words.size() == seen) @(posedge vif.clk);
+      header_now = env.lm.live_nows[seen];
       lt_run(1);
       rise = lt_rise;
       env.reg_write(REG_LT_LOG2, LT_LOG2_SHORT + 1);
-      lt_traffic(LT_SHORT + 5000 - 3000 - LT_QUIET, 300);
-      lt_wait_until(NEXT + LT_SHORT - 3000);
+      lt_traffic(LT_SHORT / 2 - 20000, 100, 8'hff, 0);
+      lt_wait_until(FRAME + LT_SHORT - 3000);
       lt_run(0);
-      lt_expect("waited", NEXT, 1, 1, -1, rise, NEXT + LT_SHORT, LT_LOG2_SHORT, 1);
+      lt_expect("second record", FRAME, 1, 1, -1, rise, FRAME + LT_SHORT, LT_LOG2_SHORT, 1);
       lt_idle();
       env.check_all();
       env.check_live();
       lt_check(-1);
 
-      foreach (lt_records[i]) if (lt_records[i].start == NEXT) r = i;
-      if (r < 0 || r >= lt_records.size()) return;
-      if (lt_records[r].span > longint'(lt_fall - (NEXT + LT_SWEEP_LAG)) ||
-          lt_records[r].span < longint'(lt_fall - (NEXT + LT_SWEEP_LAG + WAIT_BOUND))) begin
-        env.fail($sformatf("waited frame: span %0d, the sweep before it ended %0d clocks after the boundary",
-                           lt_records[r].span, longint'(lt_fall - NEXT) - lt_records[r].span));
+      r = -1;
+      foreach (lt_records[i]) if (lt_records[i].start == FRAME) r = i;
+      if (r < 1) return;
+      trailer_now = lt_records[r-1].trailer_now;
+      $display("second record: header of the stopped frame at 0x%011h, trailer at 0x%011h, RUN rose at 0x%011h, span %0d, LT_DROP %0d",
+               header_now, trailer_now, rise, lt_records[r].span, env.counters[CNT_LT_DROP]);
+      if (lt_records[r].span > longint'(lt_fall - rise) ||
+          lt_records[r].span < longint'(lt_fall - rise) - WAIT_BOUND) begin
+        env.fail($sformatf("second record: span %0d, RUN was set for %0d clocks", lt_records[r].span,
+                           longint'(lt_fall - rise)));
       end
-      $display("waited frame: opened %0d clocks after the boundary, LT_DROP %0d",
-               longint'(lt_fall - NEXT) - lt_records[r].span, env.counters[CNT_LT_DROP]);
       if (env.counters[CNT_LT_DROP] == 0) env.fail("no single in LT_DROP while the measurement waited");
       if (env.errors == 0) cg_lt.sample(LT_COVER_WAITED);
     endtask
@@ -6605,38 +6605,37 @@ package brg_tb_tests_pkg;
       lt_finish();
       if (env.errors == 0) cg_lt.sample(LT_COVER_CLEARING);
     endtask
-    // RUN rises while the stopped frame's sweep waits and falls again before it is done:
+
+    // RUN rises while the stopped frame's sweep runs and falls again before it is done:
     // the waiting measurement is given up, its singles are in LT_DROP, and a later rise
     // opens a measurement of its own in the next frame.
     task test_lt_fall_while_waiting();
       localparam longint unsigned FRAME = 3 * LT_SHORT;
       localparam longint unsigned NEXT  = FRAME + LT_SHORT;
-      bit [31:0] status;
       longint unsigned rise;
+      int seen;
       longint unsigned waited_rise;
       longint unsigned waited_fall;
       int dropped;
       int counts[int];
 
+      knobs.link_delay = 300;
       lt_bring_up();
       lt_preset(FRAME + 1000);
       lt_run(1);
       rise = lt_rise;
-      lt_traffic(LT_SHORT / 2, 600);
+      lt_traffic(LT_SHORT / 2, 100);
       lt_stop();
       lt_expect("stopped", FRAME, 1, 1, longint'(lt_fall - rise), FRAME, lt_fall);
-      do begin
-        repeat (64) @(posedge vif.clk);
-        env.apb.read(REG_STATUS, status);
-      end while (status[STATUS_UNIT_IDLE+:8] != 8'hff);
 
-      // Singles without partners, all through the merge well before the fall, so that
-      // each is in LT_DROP and no import single is cut by the fall.
-      lt_wait_until(NEXT - 8000);
+      // A few singles without partners, all through the merge before the fall and the
+      // fall before the sweep ends, so that each single is in LT_DROP.
+      seen = env.lm.live_words.size();
+      while (env.lm.live_words.size() == seen) @(posedge vif.clk);
       lt_run(1);
       waited_rise = lt_rise;
-      lt_traffic(2500, 300, 8'hff, 0);
-      lt_wait_until(NEXT - 3000);
+      lt_traffic(400, 50, 8'hff, 0);
+      lt_wait_until(waited_rise + 2500);
       lt_run(0);
       waited_fall = lt_fall;
       lt_idle();
@@ -6657,6 +6656,9 @@ package brg_tb_tests_pkg;
       env.check_live();
       lt_check(dropped);
       $display("given-up measurement: %0d singles in LT_DROP", dropped);
+      if (lt_records.size() > 0 && coarse_diff(lt_records[0].trailer_now, waited_fall) <= 0) begin
+        env.fail("stimulus: the stopped frame's sweep had ended before RUN fell again");
+      end
       if (dropped == 0) env.fail("stimulus: no single while the measurement waited");
     endtask
   endclass
