@@ -1306,10 +1306,11 @@ Live-time words (section 8.12) wait in a 4-word staging FIFO, which brg_live
 fills through a handshake. A live word enters the output FIFO only in a clock
 in which the output FIFO holds fewer than 32 words and no other word is
 written, so drop tags, prompt words, tags, delayed words and snapshot words
-all go first and live words never fill more than half of the output FIFO. A
-consumer that keeps up with the other words therefore loses none of them to a
-sweep. While the consumer stalls, the other words find as few as 32 free
-entries and can be dropped earlier than without a sweep. Live words are not
+all go first and live words never fill more than half of the output FIFO.
+While the other words alone stay within 32 entries, none of them is lost to a
+sweep. While the consumer stalls, they find as few as 32 free entries and can
+be dropped earlier than without a sweep, and each live word dropped at a
+deadline is followed by a drop tag of its own when the FIFO has room. Live words are not
 ordered against any other kind. A live word that brg_live drops at a sweep's
 deadline is counted in LM_DROP_LIVE and in the next drop tag, and sets
 IRQ_STATUS.LM_DROP. Once in the staging FIFO, a live word is never dropped.
