@@ -341,7 +341,7 @@ Bits       Field        Meaning
 [57:56]    frame        ``k mod 4``
 [55]       trailer      0
 [54]       open         the frame was opened by a RUN rise, not by the previous frame's end
-[53]       stop         the frame ended when the stream drained after RUN fell
+[53]       stop         the last frame of a measurement, ended at the drain after RUN fell
 [52:48]    log2         LT_LOG2 of the measurement, 18 to 30
 [43:0]     start        frame start time ``k * 2^LT_LOG2`` (coarse)
 =========  ===========  ==================================================
