@@ -82,6 +82,7 @@ package brg_tb_tests_pkg;
       cg_ics_join   = new();
       cg_ics_reject = new();
       cg_ics_case   = new();
+      cg_lt_load    = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -223,6 +224,12 @@ package brg_tb_tests_pkg;
         "ics_full_buffer":   test_ics_full_buffer();
         "ics_coarse_wrap":   test_ics_coarse_wrap();
         "ics_reset":         test_ics_reset();
+        "lt_rated_keep_first":       test_lt_rated(0, 150, 0, 150);
+        "lt_rated_reject_both":      test_lt_rated(1, 150, 0, 150);
+        "lt_rated_keep_first_long":  test_lt_rated(0, 40, 2, 40);
+        "lt_rated_reject_both_long": test_lt_rated(1, 40, 2, 40);
+        "lt_slow_consumer":          test_lt_slow_consumer();
+        "lt_deadline":               test_lt_deadline();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -1619,7 +1626,6 @@ package brg_tb_tests_pkg;
       // one photon, three rises above PILEUP_STEP
       force_sums(FIRST, single_photon, 200);
       wait_forced(FIRST);
-      repeat (200) @(posedge vif.clk);
       expect_counter(CNT_TRIGGERS, 1, "TRIGGERS after one photon");
       expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS after one photon");
       if (env.model.ingest.triggers != 1 || env.model.ingest.tail_triggers != 0) begin
@@ -1630,7 +1636,6 @@ package brg_tb_tests_pkg;
       // a second photon rising by 400 and then 300 on the tail of the first
       force_sums(SECOND, tail_photon, 200);
       wait_forced(SECOND);
-      repeat (200) @(posedge vif.clk);
       expect_counter(CNT_TRIGGERS, 2, "TRIGGERS after the tail photon");
       expect_counter(CNT_TAIL_TRIGGERS, 1, "TAIL_TRIGGERS after the tail photon");
       if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 1) begin
@@ -1707,7 +1712,6 @@ package brg_tb_tests_pkg;
         end
         wait_forced(RUNNING);
       join
-      repeat (200) @(posedge vif.clk);
       expect_counter(CNT_TRIGGERS, 2, "TRIGGERS after the freeze was lifted");
       expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS");
       if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 0) begin
@@ -3260,7 +3264,6 @@ package brg_tb_tests_pkg;
 
       force_sums(RAMP, ramp_photon, 200);
       wait_forced(RAMP);
-      repeat (200) @(posedge vif.clk);
       expect_counter(CNT_TRIGGERS, 1, "TRIGGERS after the slow rise");
       expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS after the slow rise");
 
@@ -3325,7 +3328,6 @@ package brg_tb_tests_pkg;
         end
         wait_forced(BLOCK);
       join
-      repeat (200) @(posedge vif.clk);
       expect_counter(CNT_TRIGGERS, 2, "TRIGGERS after the freeze lifted");
       expect_counter(CNT_TAIL_TRIGGERS, 0, "TAIL_TRIGGERS");
       if (env.model.ingest.triggers != 2 || env.model.ingest.tail_triggers != 0) begin
@@ -4158,7 +4160,6 @@ package brg_tb_tests_pkg;
     task silence_import(output longint unsigned frontier);
       env.imp[1].silent_from  = longint'(vif.cycle);
       env.imp[1].silent_until = longint'(vif.cycle) + 64'd100000000;
-      repeat (200) @(posedge vif.clk);
       env.scanner.remote_q[1].delete();
       frontier = env.imp[1].last_beat;
     endtask
@@ -5501,6 +5502,403 @@ package brg_tb_tests_pkg;
       ics_wait_until(base + 3000);
       ics_cases_seen[4] = 1;
       ics_finish();
+    endtask
+
+    // =============================================================================
+    // Live time, load tests
+    // =============================================================================
+    localparam int              LT_LOAD_LOG2  = 18;
+    localparam longint unsigned LT_F          = longint'(1) << LT_LOAD_LOG2;
+    localparam longint unsigned LT_BOUNDARY   = 7 * LT_F;
+
+    // Poisson allowance: three standard deviations of the union of dead windows plus
+    // 10% for what the Poisson figure leaves out (tail triggers, the trigger's own
+    // strobe, the first window after RUN)
+    localparam real             LT_RELATIVE   = 0.10;
+
+    // block rate factors of even and odd frames, 200 to 800 k/s, 4 M/s in all
+    localparam block_rates_t LT_RATES_LOW_FIRST  = '{0.4, 0.6, 0.8, 1.0, 1.0, 1.2, 1.4, 1.6};
+    localparam block_rates_t LT_RATES_HIGH_FIRST = '{1.6, 1.4, 1.2, 1.0, 1.0, 0.8, 0.6, 0.4};
+
+    // slow consumer: about 14 M words/s against about 3.5 M prompt words/s
+    localparam int              LT_SLOW_READY = 4;
+    localparam int              LT_HALF_FULL  = 28;
+    localparam int              LT_FILL_STEP  = 256;
+
+    // deadline: clocks from the deadline to the consumer's return
+    localparam int              LT_RESUME     = 400;
+
+    localparam int LT_COVER_KEEP_FIRST  = 0;
+    localparam int LT_COVER_REJECT_BOTH = 1;
+    localparam int LT_COVER_RATE_CHANGE = 2;
+    localparam int LT_COVER_HALF_FULL   = 3;
+    localparam int LT_COVER_DEADLINE    = 4;
+    localparam int LT_COVER_CLEAN       = 5;
+
+    covergroup cg_lt_load with function sample(int kind);
+      cp_case : coverpoint kind {
+        bins keep_first   = {LT_COVER_KEEP_FIRST};
+        bins reject_both  = {LT_COVER_REJECT_BOTH};
+        bins rate_change  = {LT_COVER_RATE_CHANGE};
+        bins half_full    = {LT_COVER_HALF_FULL};
+        bins deadline     = {LT_COVER_DEADLINE};
+        bins parity_clean = {LT_COVER_CLEAN};
+      }
+    endgroup
+
+    // rated load of rated_run, with LT_LOG2 written and LT_EN left for the RUN write
+    task lt_rated_setup(bit reject_both);
+      imports(8, 8'hff);
+      knobs.local_rate_khz  = 4000;
+      knobs.import_rate_khz = 3600;
+      knobs.pileup_percent  = 2;
+      knobs.wm_cadence      = 300;
+      knobs.reject_both     = reject_both;
+      knobs.lt_enable       = 0;
+      knobs.lt_log2         = LT_LOAD_LOG2;
+      env.bring_up();
+      env.reg_write(REG_LT_LOG2, LT_LOAD_LOG2);
+    endtask
+
+    task lt_wait_now(longint unsigned target);
+      while (coarse_diff(vif.now, target) < 0) @(posedge vif.clk);
+    endtask
+
+    // words in the output FIFO: LM_WORDS less the words that left the port
+    task lt_fifo_fill(output int fill);
+      bit [31:0] written;
+      env.apb.read_counter(CNT_LM_WORDS, written);
+      fill = int'(written) - (env.lm.words.size() + env.lm.live_words.size());
+    endtask
+
+    // FIFO fill sampled on a fixed grid of now, so that two runs keep one timeline
+    task lt_sample_fill(longint unsigned stop_at, output int peak, output int high, output int samples);
+      longint unsigned next;
+      int fill;
+      peak    = 0;
+      high    = 0;
+      samples = 0;
+      next    = vif.now;
+      while (coarse_diff(next, stop_at) < 0) begin
+        lt_wait_now(next);
+        lt_fifo_fill(fill);
+        if (fill > peak) peak = fill;
+        if (fill >= LT_HALF_FULL) high++;
+        samples++;
+        next += LT_FILL_STEP;
+      end
+    endtask
+
+    task lt_rated_checks(string label);
+      $display("%s: late %0d, queue overflow %0d, stale %0d, local overflow %0d", label,
+               env.counters[CNT_SORT_LATE], env.counters[CNT_QUEUE_OVF],
+               env.counters[CNT_STALE], env.counters[CNT_LOCAL_OVF]);
+      if (env.counters[CNT_SORT_LATE] != 0) env.fail("late singles at rated load");
+      if (env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
+          env.counters[CNT_LOCAL_OVF] != 0) begin
+        env.fail("losses beyond counted pile-up rejects at rated load");
+      end
+    endtask
+
+    // Dead fraction of each block and frame against the Poisson figure of the policy in
+    // use. A trigger makes the next P - 1 strobes dead (keep-first), or also the P - 1
+    // before it (reject-both), so the dead strobes are the sum over trigger gaps X of
+    // min(X, c), c = P - 1 or 2(P - 1). With rate r per strobe, the mean of min(X, c)
+    // is (1 - e^(-rc)) / r and its mean square 2 (1 - e^(-rc) (1 + rc)) / r^2.
+    function void lt_poisson_check(string name, output int frames_checked);
+      lt_frame_summary_t rows[$];
+      bit reject_both;
+      real c;
+      env.lt_summary(rows);
+      reject_both    = env.mcfg.reject_both;
+      c              = real'(env.mcfg.pileup_len - 1) * (reject_both ? 2.0 : 1.0);
+      frames_checked = 0;
+      $display("%s: dead fraction per block against 1 - e^(-%s r tau), tau = %0d strobes, allowance 3 sigma + %.0f%%",
+               name, reject_both ? "2" : "", env.mcfg.pileup_len - 1, 100.0 * LT_RELATIVE);
+      foreach (rows[f]) begin
+        real strobes;
+        if (!rows[f].complete || rows[f].span < 4 * longint'(c) * 8) continue;
+        strobes = real'(rows[f].span) / 4.0;
+        frames_checked++;
+        for (int b = 0; b < NUM_BLOCKS; b++) begin
+          real rate;
+          real expected;
+          real mean;
+          real square;
+          real sigma;
+          real allowed;
+          real measured;
+          rate     = real'(rows[f].triggers[b]) / strobes;
+          measured = rows[f].dead_fraction[b];
+          expected = reject_both ? rows[f].poisson_reject[b] : rows[f].poisson_keep[b];
+          sigma    = 0.0;
+          if (rate > 0.0) begin
+            mean   = (1.0 - $exp(-rate * c)) / rate;
+            square = 2.0 * (1.0 - $exp(-rate * c) * (1.0 + rate * c)) / (rate * rate);
+            sigma  = $sqrt(real'(rows[f].triggers[b]) * (square - mean * mean)) / strobes;
+          end
+          allowed = 3.0 * sigma + LT_RELATIVE * expected;
+          $display("%s: frame 0x%011h block %0d: %0d dead of %.0f strobes, %.4f; %0d triggers (%.0f k/s); Poisson %.4f +- %.4f",
+                   name, rows[f].start, b, rows[f].dead[b], strobes, measured, rows[f].triggers[b],
+                   rate * 90000.0, expected, allowed);
+          if (measured > expected + allowed || measured < expected - allowed) begin
+            env.fail($sformatf("%s: frame 0x%011h block %0d dead fraction %.4f, Poisson %.4f +- %.4f",
+                               name, rows[f].start, b, measured, expected, allowed));
+          end
+        end
+        cg_lt_load.sample(reject_both ? LT_COVER_REJECT_BOTH : LT_COVER_KEEP_FIRST);
+      end
+    endfunction
+
+    // a block whose trigger count per strobe changed by a third between two frames
+    function void lt_cover_rates();
+      lt_frame_summary_t rows[$];
+      env.lt_summary(rows);
+      for (int f = 1; f < rows.size(); f++) begin
+        if (rows[f].span == 0 || rows[f-1].span == 0) continue;
+        for (int b = 0; b < NUM_BLOCKS; b++) begin
+          real rate_before;
+          real rate_after;
+          rate_before = real'(rows[f-1].triggers[b]) / real'(rows[f-1].span);
+          rate_after  = real'(rows[f].triggers[b]) / real'(rows[f].span);
+          if (rate_after > 1.33 * rate_before || rate_before > 1.33 * rate_after) begin
+            cg_lt_load.sample(LT_COVER_RATE_CHANGE);
+            return;
+          end
+        end
+      end
+    endfunction
+
+    // Frames of LT_LOG2 = 18 under rated load from lead_us before the boundary of frames
+    // 6 and 7 to tail_us into the frame after the whole ones.
+    task test_lt_rated(bit reject_both, int lead_us, int whole_frames, int tail_us);
+      longint unsigned start;
+      longint unsigned stop;
+      int frames_checked;
+      string label;
+      label = reject_both ? "live time, reject-both" : "live time, keep-first";
+      lt_rated_setup(reject_both);
+      knobs.rate_frame_log2 = LT_LOAD_LOG2;
+      env.scanner.rate_schedule.push_back(LT_RATES_LOW_FIRST);
+      env.scanner.rate_schedule.push_back(LT_RATES_HIGH_FIRST);
+      start = LT_BOUNDARY - longint'(lead_us) * CLOCKS_PER_US;
+      stop  = LT_BOUNDARY + longint'(whole_frames) * LT_F + longint'(tail_us) * CLOCKS_PER_US;
+      preset_time(start);
+      knobs.lt_enable = 1;
+      env.set_run(1);
+      env.run_traffic(int'(stop - start));
+      env.allow_losses = 1;
+      env.drain_and_check();
+      env.check_list_mode_totals();
+      lt_rated_checks(label);
+      if (!env.model.live.exact() || !env.model.sorter_known()) begin
+        env.fail("live words of the run not predicted by the model");
+      end
+      if (env.counters[CNT_LT_SATURATED] != 0 || env.counters[CNT_LM_DROP_LIVE] != 0 ||
+          !env.model.live.every_run_measured()) begin
+        env.fail("the live-time identity does not apply to the run");
+      end
+      if (env.counters[CNT_LT_FRAMES] != 32'(whole_frames + 2)) begin
+        env.fail($sformatf("LT_FRAMES reads %0d, %0d frames crossed", env.counters[CNT_LT_FRAMES],
+                           whole_frames + 2));
+      end
+      lt_poisson_check(label, frames_checked);
+      if (frames_checked != whole_frames + 2) begin
+        env.fail($sformatf("%0d frames compared with the Poisson figure, %0d expected",
+                           frames_checked, whole_frames + 2));
+      end
+      lt_cover_rates();
+    endtask
+
+    // One run of the slow-consumer pair: rated load across the boundary of frames 6 and
+    // 7 and a stop 60 us later, with the consumer slow over both sweeps.
+    task lt_slow_run(bit live, output int peak, output int high, output int samples);
+      string seed_state;
+      lt_rated_setup(0);
+      env.lm_drops = 1;
+      preset_time(LT_BOUNDARY - 100 * CLOCKS_PER_US);
+      knobs.lt_enable = live;
+
+      // The model opens a measurement as a new object, which takes a seed from this
+      // thread, so the random state is kept across the RUN write.
+      seed_state = process::self().get_randstate();
+      env.set_run(1);
+      process::self().set_randstate(seed_state);
+      fork
+        env.run_traffic(int'(160 * CLOCKS_PER_US));
+        begin
+          lt_wait_now(LT_BOUNDARY - 5 * CLOCKS_PER_US);
+          env.lm.ready_percent = LT_SLOW_READY;
+          lt_sample_fill(LT_BOUNDARY + 60 * CLOCKS_PER_US, peak, high, samples);
+          env.lm.ready_percent = 100;
+        end
+      join
+      env.allow_losses = 1;
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      env.check_all();
+      env.lm.ready_percent = LT_SLOW_READY;
+      env.set_run(0);
+      env.wait_idle(100000);
+      if (env.live_in_use()) env.check_live();
+      env.lm.ready_percent = 100;
+      repeat (2000) @(posedge vif.clk);
+      env.check_list_mode_totals();
+      lt_rated_checks(live ? "slow consumer, live time" : "slow consumer, no live time");
+    endtask
+
+    // The same stimulus twice, without and then with LT_EN: the random state of this
+    // thread is restored and a new environment built before the second run, so every
+    // stimulus thread starts from the same seed and both runs keep one timeline. The
+    // ADC agent strobes on the clock count mod 4, and the traffic thread draws photons
+    // and import singles in turn every 32 clocks, so the second run also starts at the
+    // same clock count mod 32.
+    task test_lt_slow_consumer();
+      process          self;
+      string           seed_state;
+      int              phase;
+      bit [63:0]       prompt_off[$];
+      bit [63:0]       prompt_on[$];
+      bit [31:0]       drops_off;
+      int              pairs_off;
+      int              errors_off;
+      int              peak_off;
+      int              high_off;
+      int              peak_on;
+      int              high_on;
+      int              samples;
+      lt_seen_t        groups[$];
+      int              lost;
+
+      @(posedge vif.clk);
+      phase      = int'(vif.cycle % 32);
+      self       = process::self();
+      seed_state = self.get_randstate();
+      env        = new(vif, knobs);
+      lt_slow_run(0, peak_off, high_off, samples);
+      foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == LM_PROMPT) prompt_off.push_back(env.lm.words[i]);
+      drops_off  = env.counters[CNT_LM_DROP_PROMPT];
+      pairs_off  = env.model.prompt.pairs.size();
+      errors_off = env.errors + env.apb.errors_seen;
+      if (env.lm.live_words.size() != 0 || env.counters[CNT_LT_FRAMES] != 0) begin
+        env.fail("live words or frames without LT_EN");
+        errors_off++;
+      end
+      disable fork;
+
+      do @(posedge vif.clk); while (int'(vif.cycle % 32) != phase);
+      self.set_randstate(seed_state);
+      env = new(vif, knobs);
+      lt_slow_run(1, peak_on, high_on, samples);
+      env.errors += errors_off;
+      foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == LM_PROMPT) prompt_on.push_back(env.lm.words[i]);
+
+      $display("slow consumer: LM_DROP_PROMPT %0d without live time, %0d with it; prompt words %0d and %0d",
+               drops_off, env.counters[CNT_LM_DROP_PROMPT], prompt_off.size(), prompt_on.size());
+      $display("slow consumer: output FIFO fill over the sweep, peak %0d and %0d of %0d samples at %0d or more without live time, peak %0d and %0d with it",
+               peak_off, high_off, samples, LT_HALF_FULL, peak_on, high_on);
+      if (env.model.prompt.pairs.size() != pairs_off) begin
+        env.fail($sformatf("the two runs diverged: %0d and %0d prompt pairs predicted", pairs_off,
+                           env.model.prompt.pairs.size()));
+      end
+      if (env.counters[CNT_LM_DROP_PROMPT] != drops_off || prompt_on != prompt_off) begin
+        env.fail($sformatf("prompt words dropped for live words: LM_DROP_PROMPT %0d with live time, %0d without",
+                           env.counters[CNT_LM_DROP_PROMPT], drops_off));
+      end
+      if (peak_on < LT_HALF_FULL || peak_on > 64) begin
+        env.fail($sformatf("output FIFO fill peaked at %0d over the sweep, not near half full", peak_on));
+      end else if (high_on > 0) begin
+        cg_lt_load.sample(LT_COVER_HALF_FULL);
+      end
+
+      // nothing reached a deadline, so nothing was lost
+      env.live_groups(groups);
+      lost = 0;
+      foreach (groups[g]) if (groups[g].has_trailer) lost += int'(groups[g].trailer[LT_LOST_LSB+:11]);
+      if (env.counters[CNT_LM_DROP_LIVE] != 0 || lost != 0) begin
+        env.fail($sformatf("LM_DROP_LIVE %0d and %0d lost in trailers with no deadline reached",
+                           env.counters[CNT_LM_DROP_LIVE], lost));
+      end
+      if (groups.size() != 2) env.fail($sformatf("%0d live frames seen, 2 expected", groups.size()));
+    endtask
+
+    // Frame 6 is swept into a stalled consumer, which returns LT_RESUME clocks after the
+    // sweep's deadline 8F - 8192. Frame 8, of the same parity, then takes new singles.
+    task test_lt_deadline();
+      longint unsigned deadline;
+      bit [31:0] drops_before;
+      bit [31:0] drops_after;
+      lt_seen_t  groups[$];
+      int        swept;
+      int        next_even;
+      int        lost;
+      int        dropped_marks;
+
+      lt_rated_setup(0);
+      env.lm_drops = 1;
+      deadline = LT_BOUNDARY + LT_F - LT_DEADLINE_MARGIN;
+      preset_time(LT_BOUNDARY - 60 * CLOCKS_PER_US);
+      knobs.lt_enable = 1;
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(60 * CLOCKS_PER_US));
+        begin
+          lt_wait_now(LT_BOUNDARY - 2 * CLOCKS_PER_US);
+          env.lm.ready_percent = 0;
+        end
+      join
+
+      // held up to the deadline, dropping after it
+      lt_wait_now(deadline - 200);
+      env.apb.read_counter(CNT_LM_DROP_LIVE, drops_before);
+      lt_wait_now(deadline + LT_RESUME - 100);
+      env.apb.read_counter(CNT_LM_DROP_LIVE, drops_after);
+      lt_wait_now(deadline + LT_RESUME);
+      env.lm.ready_percent = 100;
+      $display("deadline 0x%011h: LM_DROP_LIVE %0d before it, %0d after it", deadline, drops_before, drops_after);
+      if (drops_before != 0) env.fail($sformatf("LM_DROP_LIVE %0d before the sweep's deadline", drops_before));
+      if (drops_after == 0) env.fail("no live word dropped after the deadline with the consumer stalled");
+
+      // frame 8 with singles of its own
+      lt_wait_now(LT_BOUNDARY + LT_F + 2 * CLOCKS_PER_US);
+      env.run_traffic(int'(40 * CLOCKS_PER_US));
+      env.allow_losses = 1;
+      env.drain_and_check();
+      env.check_list_mode_totals();
+      lt_rated_checks("deadline");
+
+      env.live_groups(groups);
+      swept         = -1;
+      next_even     = -1;
+      foreach (groups[g]) begin
+        if (groups[g].frame_bits == 2 && swept < 0) swept = g;
+        else if (groups[g].frame_bits == 0) next_even = g;
+      end
+      if (swept < 0 || !groups[swept].has_trailer) begin
+        env.fail("the trailer of the frame swept past its deadline was not seen");
+      end else begin
+        lost          = int'(groups[swept].trailer[LT_LOST_LSB+:11]);
+        dropped_marks = (groups[swept].has_header ? 0 : 1) + NUM_BLOCKS - groups[swept].dead_words;
+        $display("deadline: frame 6 wrote %0d pair words and lost %0d, %0d header and dead words dropped, LM_DROP_LIVE %0d",
+                 groups[swept].pairs, lost, dropped_marks, env.counters[CNT_LM_DROP_LIVE]);
+        if (lost == 0) env.fail("no pair word lost in the trailer of the frame swept past its deadline");
+        if (int'(env.counters[CNT_LM_DROP_LIVE]) != lost + dropped_marks) begin
+          env.fail($sformatf("LM_DROP_LIVE %0d, trailer lost %0d and %0d header and dead words",
+                             env.counters[CNT_LM_DROP_LIVE], lost, dropped_marks));
+        end
+        if (lost > 0 && env.drop_tag_sum >= longint'(lost)) cg_lt_load.sample(LT_COVER_DEADLINE);
+      end
+      if (next_even < 0 || !groups[next_even].has_header || !groups[next_even].has_trailer) begin
+        env.fail("frame 8 not seen whole");
+      end else begin
+        $display("deadline: frame 8 holds %0d singles in %0d pair words, lost %0d",
+                 groups[next_even].singles, groups[next_even].pairs,
+                 groups[next_even].trailer[LT_LOST_LSB+:11]);
+        if (groups[next_even].trailer[LT_LOST_LSB+:11] != 0) env.fail("frame 8 lost pair words");
+        if (groups[next_even].singles == 0) env.fail("frame 8 took no singles");
+        if (env.model.live.exact() && env.model.sorter_known() && env.errors == 0) begin
+          cg_lt_load.sample(LT_COVER_CLEAN);
+        end
+      end
     endtask
   endclass
 
