@@ -238,7 +238,8 @@ package brg_tb_tests_pkg;
         "lt_rated_reject_both":      test_lt_rated(1, 150, 0, 150);
         "lt_rated_keep_first_long":  test_lt_rated(0, 40, 2, 40);
         "lt_rated_reject_both_long": test_lt_rated(1, 40, 2, 40);
-        "lt_slow_consumer":          test_lt_slow_consumer();
+        "lt_slow_consumer":          test_lt_slow_consumer(0);
+        "lt_stalled_consumer":       test_lt_slow_consumer(15);
         "lt_deadline":               test_lt_deadline();
         default:             $fatal(1, "unknown test %s", name);
       endcase
@@ -6510,13 +6511,10 @@ package brg_tb_tests_pkg;
     endtask
 
     // FIFO fill sampled on a fixed grid of now, so that two runs keep one timeline
-    task lt_sample_fill(longint unsigned stop_at, output int peak, output int high, output int samples);
+    task lt_sample_fill(longint unsigned stop_at, inout int peak, inout int high, inout int samples);
       longint unsigned next;
       int fill;
-      peak    = 0;
-      high    = 0;
-      samples = 0;
-      next    = vif.now;
+      next = vif.now;
       while (coarse_diff(next, stop_at) < 0) begin
         lt_wait_now(next);
         lt_fifo_fill(fill);
@@ -6649,9 +6647,13 @@ package brg_tb_tests_pkg;
     endtask
 
     // One run of the slow-consumer pair: rated load across the boundary of frames 6 and
-    // 7 and a stop 60 us later, with the consumer slow over both sweeps.
-    task lt_slow_run(bit live, output int peak, output int high, output int samples);
+    // 7 and a stop 60 us later, with the consumer slow over both sweeps. A stall, when
+    // asked for, starts 10 us into the first sweep.
+    task lt_slow_run(bit live, int stall_us, output int peak, output int high, output int samples);
       string seed_state;
+      peak    = 0;
+      high    = 0;
+      samples = 0;
       lt_rated_setup(0);
       env.lm_drops = 1;
       preset_time(LT_BOUNDARY - 100 * CLOCKS_PER_US);
@@ -6666,6 +6668,10 @@ package brg_tb_tests_pkg;
         env.run_traffic(int'(160 * CLOCKS_PER_US));
         begin
           lt_wait_now(LT_BOUNDARY - 5 * CLOCKS_PER_US);
+          env.lm.ready_percent = LT_SLOW_READY;
+          lt_sample_fill(LT_BOUNDARY + 10 * CLOCKS_PER_US, peak, high, samples);
+          if (stall_us > 0) env.lm.ready_percent = 0;
+          lt_sample_fill(LT_BOUNDARY + longint'(10 + stall_us) * CLOCKS_PER_US, peak, high, samples);
           env.lm.ready_percent = LT_SLOW_READY;
           lt_sample_fill(LT_BOUNDARY + 60 * CLOCKS_PER_US, peak, high, samples);
           env.lm.ready_percent = 100;
@@ -6690,13 +6696,14 @@ package brg_tb_tests_pkg;
     // ADC agent strobes on the clock count mod 4, and the traffic thread draws photons
     // and import singles in turn every 32 clocks, so the second run also starts at the
     // same clock count mod 32.
-    task test_lt_slow_consumer();
+    task test_lt_slow_consumer(int stall_us);
       process          self;
       string           seed_state;
       int              phase;
       bit [63:0]       prompt_off[$];
       bit [63:0]       prompt_on[$];
       bit [31:0]       drops_off;
+      bit [31:0]       delayed_off;
       int              pairs_off;
       int              errors_off;
       int              peak_off;
@@ -6712,11 +6719,12 @@ package brg_tb_tests_pkg;
       self       = process::self();
       seed_state = self.get_randstate();
       env        = new(vif, knobs);
-      lt_slow_run(0, peak_off, high_off, samples);
+      lt_slow_run(0, stall_us, peak_off, high_off, samples);
       foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == LM_PROMPT) prompt_off.push_back(env.lm.words[i]);
-      drops_off  = env.counters[CNT_LM_DROP_PROMPT];
-      pairs_off  = env.model.prompt.pairs.size();
-      errors_off = env.errors + env.apb.errors_seen;
+      drops_off   = env.counters[CNT_LM_DROP_PROMPT];
+      delayed_off = env.counters[CNT_LM_DROP_DELAYED];
+      pairs_off   = env.model.prompt.pairs.size();
+      errors_off  = env.errors + env.apb.errors_seen;
       if (env.lm.live_words.size() != 0 || env.counters[CNT_LT_FRAMES] != 0) begin
         env.fail("live words or frames without LT_EN");
         errors_off++;
@@ -6726,12 +6734,14 @@ package brg_tb_tests_pkg;
       do @(posedge vif.clk); while (int'(vif.cycle % 32) != phase);
       self.set_randstate(seed_state);
       env = new(vif, knobs);
-      lt_slow_run(1, peak_on, high_on, samples);
+      lt_slow_run(1, stall_us, peak_on, high_on, samples);
       env.errors += errors_off;
       foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == LM_PROMPT) prompt_on.push_back(env.lm.words[i]);
 
       $display("slow consumer: LM_DROP_PROMPT %0d without live time, %0d with it; prompt words %0d and %0d",
                drops_off, env.counters[CNT_LM_DROP_PROMPT], prompt_off.size(), prompt_on.size());
+      $display("slow consumer: LM_DROP_DELAYED %0d without live time, %0d with it; stall %0d us",
+               delayed_off, env.counters[CNT_LM_DROP_DELAYED], stall_us);
       $display("slow consumer: output FIFO fill over the sweep, peak %0d and %0d of %0d samples at %0d or more without live time, peak %0d and %0d with it",
                peak_off, high_off, samples, LT_HALF_FULL, peak_on, high_on);
       if (env.model.prompt.pairs.size() != pairs_off) begin
