@@ -6661,9 +6661,9 @@ package brg_tb_tests_pkg;
 
       // The model opens a measurement as a new object, which takes a seed from this
       // thread, so the random state is kept across the RUN write.
-      seed_state = process::self().get_randstate();
+      seed_state = std::process::self().get_randstate();
       env.set_run(1);
-      process::self().set_randstate(seed_state);
+      std::process::self().set_randstate(seed_state);
       fork
         env.run_traffic(int'(160 * CLOCKS_PER_US));
         begin
@@ -6697,7 +6697,7 @@ package brg_tb_tests_pkg;
     // and import singles in turn every 32 clocks, so the second run also starts at the
     // same clock count mod 32.
     task test_lt_slow_consumer(int stall_us);
-      process          self;
+      std::process     self;
       string           seed_state;
       int              phase;
       bit [63:0]       prompt_off[$];
@@ -6716,7 +6716,7 @@ package brg_tb_tests_pkg;
 
       @(posedge vif.clk);
       phase      = int'(vif.cycle % 32);
-      self       = process::self();
+      self       = std::process::self();
       seed_state = self.get_randstate();
       env        = new(vif, knobs);
       lt_slow_run(0, stall_us, peak_off, high_off, samples);
