@@ -1334,8 +1334,9 @@ shares the time base, so the frames of all sectors line up.
 
 A measurement opens in the first clock in which brg_live sees RUN set, when
 CTRL.LT_EN is set in that clock and the unit is idle. LT_EN and LT_LOG2 are
-taken in that clock and hold for the whole measurement, so a write of either
-while RUN is set acts at a later RUN rise. When the unit is not idle at the
+taken in the clock of the RUN rise, also when the opening waits, and hold for
+the whole measurement, so a write of either while RUN is set acts at a later
+RUN rise. When the unit is not idle at the
 RUN rise (a sweep or the clearing pass runs), the measurement opens in the
 first clock in which it is idle while RUN is still set. The frame that holds
 ``now`` of the opening clock is the first open frame.
@@ -1350,6 +1351,10 @@ at most one frame.
 The measurement closes in the first clock in which RUN is clear, units 0 to 7
 are idle and brg_live holds no merged beat. This is the drained stream: no
 merged beat can follow until RUN rises again. An open frame ends in that clock.
+When RUN was set in some clock with ``now`` at or past that frame's end, the
+next frame opens in the same clock and ends in the following one with the stop
+flag, so that the span and dead strobes after the boundary get a record of
+their own. That frame holds no singles.
 A RUN rise while the measurement is still open continues it with its own
 LT_LOG2, and if no frame is open then, the frame that holds ``now`` opens.
 
