@@ -240,6 +240,7 @@ package brg_tb_tests_pkg;
         "lt_rated_reject_both_long": test_lt_rated(1, 40, 2, 40);
         "lt_slow_consumer":          test_lt_slow_consumer(0);
         "lt_stalled_consumer":       test_lt_slow_consumer(15);
+        "lt_slow_consumer_long":     test_lt_slow_consumer(0, 600, 715, 1);
         "lt_deadline":               test_lt_deadline();
         default:             $fatal(1, "unknown test %s", name);
       endcase
@@ -6646,17 +6647,22 @@ package brg_tb_tests_pkg;
       lt_cover_rates();
     endtask
 
-    // One run of the slow-consumer pair: rated load across the boundary of frames 6 and
-    // 7 and a stop 60 us later, with the consumer slow over both sweeps. A stall, when
-    // asked for, starts 10 us into the first sweep.
-    task lt_slow_run(bit live, int stall_us, output int peak, output int high, output int samples);
+    // One run of the slow-consumer pair: rated load from lead_us before the boundary of
+    // frames 6 and 7 to after_us past it, with the consumer slow from just before the
+    // boundary and over the last sweep. At 4% a stall, when asked for, starts 10 us into
+    // the first sweep. The crawl alternates 1% and 2% (about 5 M words/s against 4.3 M
+    // prompt and delayed words/s) up to LT_RESUME clocks past the first sweep's deadline.
+    task lt_slow_run(bit live, int stall_us, int lead_us, int after_us, bit crawl,
+                     output int peak, output int high, output int samples);
       string seed_state;
+      longint unsigned resume;
       peak    = 0;
       high    = 0;
       samples = 0;
+      resume  = LT_BOUNDARY + LT_F - LT_DEADLINE_MARGIN + LT_RESUME;
       lt_rated_setup(0);
       env.lm_drops = 1;
-      preset_time(LT_BOUNDARY - 100 * CLOCKS_PER_US);
+      preset_time(LT_BOUNDARY - longint'(lead_us) * CLOCKS_PER_US);
       knobs.lt_enable = live;
 
       // The model opens a measurement as a new object, which takes a seed from this
@@ -6665,15 +6671,24 @@ package brg_tb_tests_pkg;
       env.set_run(1);
       std::process::self().set_randstate(seed_state);
       fork
-        env.run_traffic(int'(160 * CLOCKS_PER_US));
+        env.run_traffic(int'(longint'(lead_us + after_us) * CLOCKS_PER_US));
         begin
           lt_wait_now(LT_BOUNDARY - 5 * CLOCKS_PER_US);
-          env.lm.ready_percent = LT_SLOW_READY;
-          lt_sample_fill(LT_BOUNDARY + 10 * CLOCKS_PER_US, peak, high, samples);
-          if (stall_us > 0) env.lm.ready_percent = 0;
-          lt_sample_fill(LT_BOUNDARY + longint'(10 + stall_us) * CLOCKS_PER_US, peak, high, samples);
-          env.lm.ready_percent = LT_SLOW_READY;
-          lt_sample_fill(LT_BOUNDARY + 60 * CLOCKS_PER_US, peak, high, samples);
+          if (crawl) begin
+            while (coarse_diff(vif.now, resume) < 0) begin
+              env.lm.ready_percent = 1;
+              lt_sample_fill(vif.now + 6 * CLOCKS_PER_US, peak, high, samples);
+              env.lm.ready_percent = 2;
+              lt_sample_fill(vif.now + 4 * CLOCKS_PER_US, peak, high, samples);
+            end
+          end else begin
+            env.lm.ready_percent = LT_SLOW_READY;
+            lt_sample_fill(LT_BOUNDARY + 10 * CLOCKS_PER_US, peak, high, samples);
+            if (stall_us > 0) env.lm.ready_percent = 0;
+            lt_sample_fill(LT_BOUNDARY + longint'(10 + stall_us) * CLOCKS_PER_US, peak, high, samples);
+            env.lm.ready_percent = LT_SLOW_READY;
+            lt_sample_fill(LT_BOUNDARY + 60 * CLOCKS_PER_US, peak, high, samples);
+          end
           env.lm.ready_percent = 100;
         end
       join
@@ -6696,7 +6711,7 @@ package brg_tb_tests_pkg;
     // ADC agent strobes on the clock count mod 4, and the traffic thread draws photons
     // and import singles in turn every 32 clocks, so the second run also starts at the
     // same clock count mod 32.
-    task test_lt_slow_consumer(int stall_us);
+    task test_lt_slow_consumer(int stall_us, int lead_us = 100, int after_us = 60, bit crawl = 0);
       std::process     self;
       string           seed_state;
       int              phase;
@@ -6713,13 +6728,14 @@ package brg_tb_tests_pkg;
       int              samples;
       lt_seen_t        groups[$];
       int              lost;
+      int              marks;
 
       @(posedge vif.clk);
       phase      = int'(vif.cycle % 32);
       self       = std::process::self();
       seed_state = self.get_randstate();
       env        = new(vif, knobs);
-      lt_slow_run(0, stall_us, peak_off, high_off, samples);
+      lt_slow_run(0, stall_us, lead_us, after_us, crawl, peak_off, high_off, samples);
       foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == LM_PROMPT) prompt_off.push_back(env.lm.words[i]);
       drops_off   = env.counters[CNT_LM_DROP_PROMPT];
       delayed_off = env.counters[CNT_LM_DROP_DELAYED];
@@ -6734,7 +6750,7 @@ package brg_tb_tests_pkg;
       do @(posedge vif.clk); while (int'(vif.cycle % 32) != phase);
       self.set_randstate(seed_state);
       env = new(vif, knobs);
-      lt_slow_run(1, stall_us, peak_on, high_on, samples);
+      lt_slow_run(1, stall_us, lead_us, after_us, crawl, peak_on, high_on, samples);
       env.errors += errors_off;
       foreach (env.lm.words[i]) if (env.lm.words[i][63:62] == LM_PROMPT) prompt_on.push_back(env.lm.words[i]);
 
@@ -6758,15 +6774,24 @@ package brg_tb_tests_pkg;
         cg_lt_load.sample(LT_COVER_HALF_FULL);
       end
 
-      // nothing reached a deadline, so nothing was lost
+      // live words lost only past a deadline, each counted once
       env.live_groups(groups);
-      lost = 0;
-      foreach (groups[g]) if (groups[g].has_trailer) lost += int'(groups[g].trailer[LT_LOST_LSB+:11]);
-      if (env.counters[CNT_LM_DROP_LIVE] != 0 || lost != 0) begin
-        env.fail($sformatf("LM_DROP_LIVE %0d and %0d lost in trailers with no deadline reached",
-                           env.counters[CNT_LM_DROP_LIVE], lost));
+      lost  = 0;
+      marks = 0;
+      foreach (groups[g]) begin
+        if (groups[g].has_trailer) lost += int'(groups[g].trailer[LT_LOST_LSB+:11]);
+        marks += (groups[g].has_header ? 0 : 1) + (groups[g].has_trailer ? 0 : 1) +
+                 NUM_BLOCKS - groups[g].dead_words;
       end
-      if (groups.size() != 2) env.fail($sformatf("%0d live frames seen, 2 expected", groups.size()));
+      $display("slow consumer: LM_DROP_LIVE %0d, pair words lost in trailers %0d, frame marks and dead words dropped %0d",
+               env.counters[CNT_LM_DROP_LIVE], lost, marks);
+      if (int'(env.counters[CNT_LM_DROP_LIVE]) != lost + marks) begin
+        env.fail($sformatf("LM_DROP_LIVE %0d, %0d lost in trailers and %0d other live words missing",
+                           env.counters[CNT_LM_DROP_LIVE], lost, marks));
+      end
+      if (crawl && lost == 0) env.fail("no pair word lost with the consumer crawling past the deadline");
+      if (!crawl && env.counters[CNT_LM_DROP_LIVE] != 0) env.fail("live words dropped with no deadline reached");
+      if (!crawl && groups.size() != 2) env.fail($sformatf("%0d live frames seen, 2 expected", groups.size()));
     endtask
 
     // Frame 6 is swept into a stalled consumer, which returns LT_RESUME clocks after the
