@@ -6705,6 +6705,26 @@ package brg_tb_tests_pkg;
       lt_rated_checks(live ? "slow consumer, live time" : "slow consumer, no live time");
     endtask
 
+    // drop tags written before and after a sweep deadline, with the words they carry
+    function void lt_report_drop_tags(longint unsigned deadline);
+      int     tags[2];
+      longint carried[2];
+      longint unsigned first;
+      bit     late;
+      tags    = '{0, 0};
+      carried = '{0, 0};
+      first   = 0;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] != LM_TAG || env.lm.words[i][61:58] != TAG_DROP) continue;
+        late = coarse_diff(env.lm.nows[i], deadline) >= 0;
+        if (tags[0] + tags[1] == 0) first = env.lm.nows[i];
+        tags[late]++;
+        carried[late] += longint'(env.lm.words[i][31:0]);
+      end
+      $display("drop tags: %0d carrying %0d left the port before the deadline 0x%011h, %0d carrying %0d after it, first at 0x%011h",
+               tags[0], carried[0], deadline, tags[1], carried[1], first);
+    endfunction
+
     // The same stimulus twice, without and then with LT_EN: the random state of this
     // thread is restored and a new environment built before the second run, so every
     // stimulus thread starts from the same seed and both runs keep one timeline. The
@@ -6760,6 +6780,7 @@ package brg_tb_tests_pkg;
                delayed_off, env.counters[CNT_LM_DROP_DELAYED], stall_us);
       $display("slow consumer: output FIFO fill over the sweep, peak %0d and %0d of %0d samples at %0d or more without live time, peak %0d and %0d with it",
                peak_off, high_off, samples, LT_HALF_FULL, peak_on, high_on);
+      lt_report_drop_tags(LT_BOUNDARY + LT_F - LT_DEADLINE_MARGIN);
       if (env.model.prompt.pairs.size() != pairs_off) begin
         env.fail($sformatf("the two runs diverged: %0d and %0d prompt pairs predicted", pairs_off,
                            env.model.prompt.pairs.size()));
