@@ -433,12 +433,214 @@ task automatic test_deadline();
   clocks(60);
   live.ready = 1'b1;
   if (count_dropped == 0) fail("no live word dropped past the deadline");
+  else if (first_drop_now != 6 * f - LT_DEADLINE_MARGIN) begin
+    fail($sformatf("first live word dropped at now %h, the deadline is %h", first_drop_now,
+                   6 * f - LT_DEADLINE_MARGIN));
+  end
   clocks(200);
   stop_and_drain(6 * f + 16);
 
   check_frame(late, "late frame");
   check_frame(next, "frame 5");
   check_done("deadline");
+endtask
+
+// ---------------------------------------------------------------------------
+// A full crystal FIFO under beats in every clock
+// ---------------------------------------------------------------------------
+// The merge never gives a beat in two clocks running, so this drives the
+// port beyond its contract to reach the drop of a full FIFO.
+task automatic test_fifo_full();
+  localparam int LOG2 = 18;
+  localparam int HOT  = 901;
+  coarse_t f;
+  frame_t  record;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  record = new_frame(4, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < 24; i++) single_now(HOT);
+  clocks(40);
+  if (count_drop == 0) fail("no single dropped for a full crystal FIFO");
+  add_count(record, HOT, 24 - count_drop);
+  stop_and_drain(5 * f + 16);
+
+  check_frame(record, "frame 4");
+  check_done("fifo_full");
+endtask
+
+// ---------------------------------------------------------------------------
+// RUN clear for a while inside a frame, with the stream not drained
+// ---------------------------------------------------------------------------
+task automatic test_run_gap();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  gapped;
+  frame_t  last;
+  coarse_t opened;
+  coarse_t fall;
+  coarse_t rise;
+  coarse_t stopped;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 5 * f - 20_000);
+  gapped = new_frame(4, LOG2, 1'b1);
+  last   = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  opened = now;
+  clocks(100);
+  single(3);
+  add_count(gapped, 3);
+  set_run(1'b0);
+  fall = now;
+  clocks(500);
+  single(4);
+  add_count(gapped, 4);
+  set_run(1'b1);
+  rise = now;
+  gapped.span = longint'(fall - opened) + longint'(5 * f - rise);
+  run_until(5 * f + 4);
+  mark(5 * f);
+  single(5);
+  add_count(last, 5);
+  clocks(300);
+  set_run(1'b0);
+  stopped   = now;
+  last.span = longint'(stopped - 5 * f);
+  clocks(5);
+  stream_idle = 1'b1;
+  skip_to(6 * f + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(gapped, "frame 4");
+  check_frame(last, "frame 5");
+  check_done("run_gap");
+  check_counter("LT_DROP", count_drop, 0);
+endtask
+
+// ---------------------------------------------------------------------------
+// RUN past a frame's end, then a drain before any beat ends that frame
+// ---------------------------------------------------------------------------
+// The drain ends frame 4 as its end beat would, because RUN was set past its
+// end, and closes frame 5 in the next clock with the clocks RUN covered.
+task automatic test_drain_past_end();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  first;
+  frame_t  stopped;
+  coarse_t opened;
+  coarse_t fall;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 5 * f - 20_000);
+  first   = new_frame(4, LOG2, 1'b1);
+  stopped = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  opened = now;
+  clocks(10);
+  single(8);
+  add_count(first, 8);
+  run_until(5 * f + 100);
+  set_run(1'b0);
+  fall = now;
+  first.span   = longint'(5 * f - opened);
+  stopped.span = longint'(fall - 5 * f);
+  clocks(5);
+  stream_idle = 1'b1;
+  skip_to(6 * f + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(first, "frame 4");
+  check_frame(stopped, "frame 5");
+  check_done("drain_past_end");
+  check_counter("LT_FRAMES", count_frames, 2);
+endtask
+
+// ---------------------------------------------------------------------------
+// Singles of the next frame aimed at the words the sweep reads next
+// ---------------------------------------------------------------------------
+// The walk position is read from the count store, so that an increment and a
+// sweep meet on one word in both orders.
+task automatic test_sweep_race();
+  localparam int LOG2   = 18;
+  localparam int GROUPS = 8;
+  coarse_t f;
+  frame_t  swept;
+  frame_t  next;
+  int      aimed;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  swept = new_frame(4, LOG2, 1'b1);
+  next  = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < GROUPS * LT_GROUP_WORDS; i++) begin
+    single(i * 5 % (GROUPS * LT_GROUP_WORDS));
+    add_count(swept, i * 5 % (GROUPS * LT_GROUP_WORDS));
+  end
+
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  ready_random  = 1'b1;
+  ready_percent = 50;
+  aimed         = 0;
+  while (count_frames == 0 && aimed < 4000) begin
+    int index;
+    index = int'({dut.u_counts.walk_group, dut.u_counts.walk_slot, dut.u_counts.walk_half})
+          + $urandom_range(2);
+    index = index % LT_WORDS;
+    single(index);
+    add_count(next, index);
+    clocks($urandom_range(3));
+    aimed++;
+  end
+  ready_random = 1'b0;
+  live.ready   = 1'b1;
+  stop_and_drain(6 * f + 16);
+
+  check_frame(swept, "frame 4");
+  check_frame(next, "frame 5");
+  check_done("sweep_race");
+endtask
+
+// ---------------------------------------------------------------------------
+// Every crystal counted, so every pair word is written
+// ---------------------------------------------------------------------------
+task automatic test_all_pairs();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  full;
+  frame_t  next;
+
+  watchdog = 700_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  full = new_frame(4, LOG2, 1'b1);
+  next = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < LT_WORDS; i++) begin
+    single(LT_WORDS - 1 - i);
+    add_count(full, LT_WORDS - 1 - i, 1 + i % 3);
+    if (i % 3 != 0) single(LT_WORDS - 1 - i);
+    if (i % 3 == 2) single(LT_WORDS - 1 - i);
+  end
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  single(17);
+  add_count(next, 17);
+  stop_and_drain(6 * f + 16);
+
+  check_frame(full, "frame 4");
+  check_frame(next, "frame 5");
+  check_done("all_pairs");
 endtask
 
 task automatic run_test(input string name);
@@ -451,6 +653,11 @@ task automatic run_test(input string name);
     "clear_pass":       test_clear_pass();
     "open_after_sweep": test_open_after_sweep();
     "deadline":         test_deadline();
+    "fifo_full":        test_fifo_full();
+    "run_gap":          test_run_gap();
+    "drain_past_end":   test_drain_past_end();
+    "sweep_race":       test_sweep_race();
+    "all_pairs":        test_all_pairs();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
