@@ -237,9 +237,10 @@ seed 101 (``top_rated_load_long``) and about 30% at seed 103
 (``top_doi_rated_load_long``). The difference is the pile-up policy, which is
 a random knob (``reject_both`` in ``brg_knobs``) drawn as keep-first at seed
 101 and as reject-both at seed 103. The rated-load traffic is otherwise fixed
-at 500 k/s per block with 2% extra pile-up photons. With PILEUP_LEN = 32
-samples (128 clocks), ``r * tau`` is about 0.18 per block, and the Poisson
-loss is ``1 - e^(-r tau)``, about 16%, for keep-first and
+at 500 k/s per block with 2% extra pile-up photons, which gives about 510 k
+triggers/s per block. A trigger is close within PILEUP_LEN - 1 = 31 strobes
+(124 clocks) of the one before, so ``r * tau`` is about 0.18 per block, and
+the Poisson loss is ``1 - e^(-r tau)``, about 16%, for keep-first and
 ``1 - e^(-2 r tau)``, about 30%, for reject-both. The knob is drawn before
 the test is chosen, so the 200 us run at each seed draws the same one, and
 these rejected 125 of 816 triggers (15.3%) at seed 101 and 257 of 857
