@@ -6635,6 +6635,9 @@ package brg_tb_tests_pkg;
     localparam int              LT_HALF_FULL  = 28;
     localparam int              LT_FILL_STEP  = 256;
 
+    // RUN fall to the last trailer: the drain, one sweep of 4,100 clocks and margin
+    localparam longint          LT_STOP_SWEEP = 20000;
+
     // deadline: clocks from the deadline to the consumer's return
     localparam int              LT_RESUME     = 400;
 
@@ -6678,7 +6681,7 @@ package brg_tb_tests_pkg;
     task lt_fifo_fill(output int fill);
       bit [31:0] written;
       env.apb.read_counter(CNT_LM_WORDS, written);
-      fill = int'(written) - (env.lm.words.size() + env.lm.live_words.size());
+      fill = int'(written) - env.lm.words.size();
     endtask
 
     // FIFO fill sampled on a fixed grid of now, so that two runs keep one timeline
@@ -6815,6 +6818,7 @@ package brg_tb_tests_pkg;
                            frames_checked, whole_frames + 2));
       end
       lt_cover_rates();
+      lt_check_stop_sweep(label);
     endtask
 
     // One run of the slow-consumer pair: rated load from lead_us before the boundary of
@@ -6874,6 +6878,44 @@ package brg_tb_tests_pkg;
       env.check_list_mode_totals();
       lt_rated_checks(live ? "slow consumer, live time" : "slow consumer, no live time");
     endtask
+
+    // The frame that the drain ended is swept at once, so with the consumer keeping up
+    // its trailer leaves within the drain and one sweep of the RUN fall.
+    function void lt_check_stop_sweep(string name);
+      longint unsigned fall;
+      longint          delay;
+      int              last;
+      if (env.model.live.measures.size() == 0) begin
+        env.fail($sformatf("%s: no closed measurement", name));
+        return;
+      end
+      fall = env.model.live.measures[env.model.live.measures.size() - 1].last_now;
+      last = -1;
+      foreach (env.lm.live_words[i]) begin
+        if (env.lm.live_words[i][61:58] == TAG_FRAME && env.lm.live_words[i][LT_TRAILER_BIT]) last = i;
+      end
+      if (last < 0) begin
+        env.fail($sformatf("%s: no trailer seen", name));
+        return;
+      end
+      delay = coarse_diff(env.lm.live_nows[last], fall);
+      $display("%s: trailer of the stopped frame left the port %0d clocks after the RUN fall", name, delay);
+      if (delay > LT_STOP_SWEEP) begin
+        env.fail($sformatf("%s: stopped frame swept %0d clocks after the RUN fall, more than %0d",
+                           name, delay, LT_STOP_SWEEP));
+      end
+    endfunction
+
+    // clocks in which each frame's header and trailer left the port
+    function void lt_report_sweeps();
+      bit [63:0] w;
+      foreach (env.lm.live_words[i]) begin
+        w = env.lm.live_words[i];
+        if (w[63:62] != LM_TAG || w[61:58] != TAG_FRAME) continue;
+        $display("live frame %0d (mod 4): %s left the port at 0x%011h", w[LT_FRAME_LSB+:LT_FRAME_W],
+                 w[LT_TRAILER_BIT] ? "trailer" : "header", env.lm.live_nows[i]);
+      end
+    endfunction
 
     // drop tags written before and after a sweep deadline, with the words they carry
     function void lt_report_drop_tags(longint unsigned deadline);
@@ -6952,6 +6994,7 @@ package brg_tb_tests_pkg;
       $display("slow consumer: output FIFO fill over the sweep, peak %0d and %0d of %0d samples at %0d or more without live time, peak %0d and %0d with it",
                peak_off, high_off, samples, LT_HALF_FULL, peak_on, high_on);
       lt_report_drop_tags(LT_BOUNDARY + LT_F - LT_DEADLINE_MARGIN);
+      lt_report_sweeps();
       if (env.model.prompt.pairs.size() != pairs_off) begin
         env.fail($sformatf("the two runs diverged: %0d and %0d prompt pairs predicted", pairs_off,
                            env.model.prompt.pairs.size()));
@@ -7044,6 +7087,7 @@ package brg_tb_tests_pkg;
       env.drain_and_check();
       env.check_list_mode_totals();
       lt_rated_checks("deadline");
+      lt_check_stop_sweep("deadline");
 
       env.live_groups(groups);
       swept         = -1;
