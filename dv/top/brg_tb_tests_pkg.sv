@@ -245,6 +245,7 @@ package brg_tb_tests_pkg;
         "lt_stalled_consumer":       test_lt_slow_consumer(15);
         "lt_slow_consumer_long":     test_lt_slow_consumer(0, 600, 715, 1);
         "lt_deadline":               test_lt_deadline();
+        "lt_stop_sweep":             test_lt_stop_sweep();
         default:             $fatal(1, "unknown test %s", name);
       endcase
       env.report();
@@ -6630,7 +6631,7 @@ package brg_tb_tests_pkg;
     localparam block_rates_t LT_RATES_LOW_FIRST  = '{0.4, 0.6, 0.8, 1.0, 1.0, 1.2, 1.4, 1.6};
     localparam block_rates_t LT_RATES_HIGH_FIRST = '{1.6, 1.4, 1.2, 1.0, 1.0, 0.8, 0.6, 0.4};
 
-    // slow consumer: about 14 M words/s against about 3.5 M prompt words/s
+    // slow consumer: about 14 M words/s against about 4.3 M prompt and delayed words/s
     localparam int              LT_SLOW_READY = 4;
     localparam int              LT_HALF_FULL  = 28;
     localparam int              LT_FILL_STEP  = 256;
@@ -6818,7 +6819,22 @@ package brg_tb_tests_pkg;
                            frames_checked, whole_frames + 2));
       end
       lt_cover_rates();
-      lt_check_stop_sweep(label);
+    endtask
+
+    // Rated load from 30 us before the boundary of frames 6 and 7 to 30 us after it,
+    // and the sweep of frame 7, which the drain ends, timed from the RUN fall.
+    task test_lt_stop_sweep();
+      lt_rated_setup(0);
+      preset_time(LT_BOUNDARY - 30 * CLOCKS_PER_US);
+      knobs.lt_enable = 1;
+      env.set_run(1);
+      env.run_traffic(int'(60 * CLOCKS_PER_US));
+      env.allow_losses = 1;
+      env.drain_and_check();
+      env.check_list_mode_totals();
+      lt_rated_checks("stop sweep");
+      lt_report_sweeps();
+      lt_check_stop_sweep("stop sweep");
     endtask
 
     // One run of the slow-consumer pair: rated load from lead_us before the boundary of
@@ -7087,7 +7103,6 @@ package brg_tb_tests_pkg;
       env.drain_and_check();
       env.check_list_mode_totals();
       lt_rated_checks("deadline");
-      lt_check_stop_sweep("deadline");
 
       env.live_groups(groups);
       swept         = -1;
