@@ -124,6 +124,7 @@ package brg_live_random_pkg;
     int               lost_pairs;
     int               dropped_words;
     bit               late_told;
+    bit               stop_free;
 
     function coarse_t finish_time();
       return start + frame_length(log2);
@@ -187,6 +188,9 @@ package brg_live_random_pkg;
     bit           run_seen;
     coarse_t      last_run_now;
     bit           run_prev;
+    int           rise_log2;
+    coarse_t      last_end;
+    bit           stop_free;
     bit           wait_cancelled;
     longint       settle_until;
 
@@ -236,8 +240,9 @@ package brg_live_random_pkg;
     int           swept, pair_words, words_taken, words_dropped, pairs_lost, saturated_counts;
     int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
-    int           resets_mid_frame, expired_words, waited_words, wraps, stalled_sweeps;
-    int           second_records, max_pairs;
+    int           resets_mid_frame, expired_words, waited_words, wraps;
+    int           max_pairs, exact_ends, near_ends, closed_ahead;
+    int           early_reopens, fall_clock_singles;
 
     function new();
       in_reset    = 1;
@@ -319,9 +324,10 @@ package brg_live_random_pkg;
       frame_opened = by_rise;
     endfunction
 
+    // LT_LOG2 is taken at the RUN rise, also when the opening waits
     function void open_measurement(observed_t seen, bit unsure);
       meas     = MEAS_OPEN;
-      log2     = clamp_log2(seen.lt_log2);
+      log2     = rise_log2;
       open_now = seen.now;
       run_seen = 0;
       opens++;
@@ -344,6 +350,8 @@ package brg_live_random_pkg;
       record.opened = frame_opened;
       record.stop   = stop;
       record.ended  = sample;
+      record.stop_free = stop_free;
+      last_end      = frame_start + frame_length(log2);
       parity        = parity_of(frame_start, log2);
       note($sformatf("frame %h ends%s", frame_start, stop ? " at the drain" : ""));
       for (int pair = 0; pair < LT_WORDS / 2; pair++) begin
@@ -359,7 +367,6 @@ package brg_live_random_pkg;
         counts[parity][2 * pair + 1] = 0;
       end
       if (record.pair_index.size() > max_pairs) max_pairs = record.pair_index.size();
-      foreach (sweeps[i]) if (sweeps[i].start == record.start) second_records++;
       sweeps.push_back(record);
       frame_open = 0;
       if (stop) frames_stop++;
@@ -369,11 +376,15 @@ package brg_live_random_pkg;
     function void run_rise(observed_t seen);
       rises++;
       note($sformatf("RUN rises, measurement %s, LT_EN %b", meas.name(), seen.lt_enable));
+      if (meas != MEAS_OPEN) rise_log2 = clamp_log2(seen.lt_log2);
       if (meas == MEAS_OPEN) begin
         continuations++;
         if (!frame_open) begin
           reopens++;
-          open_frame(frame_of(seen.now, log2), 1);
+          if (coarse_lt(frame_of(seen.now, log2), last_end)) begin
+            early_reopens++;
+            open_frame(last_end, 1);
+          end else open_frame(frame_of(seen.now, log2), 1);
         end
       end else if (seen.lt_enable) begin
         if (surely_free(seen.sample)) open_measurement(seen, 0);
@@ -401,6 +412,8 @@ package brg_live_random_pkg;
       b = seen.beat;
       if (meas == MEAS_OPEN && frame_open) begin
         next = frame_start + frame_length(log2);
+        if (b.single.ts == coarse_to_time(next)) exact_ends++;
+        if (b.single.ts == coarse_to_time(next) - 1) near_ends++;
         if (time_le(coarse_to_time(next), b.single.ts)) begin
           end_frame(0);
           if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
@@ -415,9 +428,13 @@ package brg_live_random_pkg;
         if (counts[parity][index] < COUNT_MAX) counts[parity][index]++;
         counted_singles++;
       end else if (meas != MEAS_NONE) drop_single(1);
-      // after RUN fell during a wait, the specification does not say
-      // whether the measurement still waits, so LT_DROP may or may not count
-      else if (wait_cancelled) drop_single(0);
+      // A waiting measurement is given up when RUN falls. Whether a single
+      // in the clock of the fall still finds it waiting is not specified, so
+      // LT_DROP may count it or not.
+      else if (wait_cancelled) begin
+        fall_clock_singles++;
+        drop_single(0);
+      end
       else lt_off_singles++;
     endfunction
 
@@ -437,6 +454,7 @@ package brg_live_random_pkg;
 
     function void inputs(observed_t seen);
       if (seen.run && !run_prev) run_rise(seen);
+      wait_cancelled = 0;
       if (!seen.run && run_prev) begin
         falls++;
         note("RUN falls");
@@ -447,13 +465,23 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
+      // When RUN has passed the end of the open frame, the close ends that
+      // frame and the next one, which gets the stop flag. The specification
+      // does not say whether the first of the two has the stop flag as well,
+      // so either value is taken.
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
+        while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
+          closed_ahead++;
+          stop_free = 1;
+          end_frame(0);
+          stop_free = 0;
+          open_frame(frame_start + frame_length(log2), 0);
+        end
         if (frame_open) end_frame(1);
         meas = MEAS_NONE;
       end
-      if (meas == MEAS_NONE && seen.stream_idle) wait_cancelled = 0;
       if (meas == MEAS_OPEN && seen.run) begin
         run_seen     = 1;
         last_run_now = seen.now;
@@ -522,7 +550,6 @@ package brg_live_random_pkg;
           gap++;
           if (!gap_told && gap > (sweeps[0].next == 0 ? START_LIMIT : STALL_LIMIT) + 4 * gap_locals) begin
             gap_told = 1;
-            stalled_sweeps++;
             fail($sformatf("sweep of %s presents no word for %0d clocks (%0d of %0d words moved)",
                            sweeps[0].name(), gap, sweeps[0].next, sweeps[0].words.size()));
           end
@@ -553,6 +580,7 @@ package brg_live_random_pkg;
         expected[30:0]  = seen.word[30:0];
         span_ok = longint'(seen.word[30:0]) >= record.span_low && longint'(seen.word[30:0]) <= record.span_high;
       end
+      if (kind == WORD_HEADER && record.stop_free) expected[LT_STOP_BIT] = seen.word[LT_STOP_BIT];
       if (seen.word !== expected || !span_ok) begin
         if (kind == WORD_TRAILER)
           fail($sformatf("%s word %0d: expected trailer span %0d to %0d, lost %0d, written %0d, saturated %b; seen %s",
@@ -718,13 +746,17 @@ package brg_live_random_pkg;
     function void report();
       $display("measurements: %0d RUN rises, %0d opened (%0d exact, %0d after a wait), %0d waits, %0d cancelled",
                rises, opens, exact_opens, deferred_opens, waits, cancelled);
-      $display("              %0d continuations, %0d reopened frames, %0d closes", continuations, reopens, closes);
+      $display("              %0d continuations, %0d reopened frames (%0d after the frame holding now), %0d closes",
+               continuations, reopens, early_reopens, closes);
+      $display("              %0d frames ended at a close ahead of the stream, %0d singles in the clock of a given-up wait",
+               closed_ahead, fall_clock_singles);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
                frames_beat, frames_stop, frames_unopened, swept, max_pairs);
       $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",
                words_taken, words_dropped, expired_words, waited_words, pair_words, pairs_lost);
       $display("singles: %0d local, %0d counted, %0d dropped, %0d free to drop, %0d with no measurement",
                locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles);
+      $display("boundaries: %0d beats exactly at a frame end, %0d one step before", exact_ends, near_ends);
       $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
                dead_added, dead_before_open, dead_straddled);
       $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",

@@ -6,7 +6,8 @@ module brg_live_random_tb;
   import brg_pkg::*;
   import brg_live_random_pkg::*;
 
-  localparam int RESET_CLOCKS = 4;
+  localparam int RESET_CLOCKS    = 4;
+  localparam int DECISION_CLOCKS = 4;
 
   logic clk = 1'b0;
 
@@ -59,6 +60,8 @@ module brg_live_random_tb;
   event          observed;
   longint        sample;
   longint        watchdog;
+  int            max_errors;
+  int            frame_log2;
   string         test_name;
   bit            gate;
 
@@ -84,7 +87,8 @@ module brg_live_random_tb;
   int big_share      = 150;
   int near_share     = 0;
   int near_clocks    = 64;
-  int decision_delay = 4;
+  int report_delay   = 0;
+  int reopen_share   = 300;
   int ready_share    = 900;
   int stall_share    = 2;
   int stall_max      = 300;
@@ -115,12 +119,14 @@ module brg_live_random_tb;
   strobe_t              strobes[$];
   int                   strobe_phase;
   int                   stall_left;
+  bit                   run_history[$];
   bit                   hold_low;
-  bit                   hold_high;
+  bit                   skip_final;
   time_t                pokes[$];
   int                   local_tokens;
   int                   token_clock;
   int                   beats_sent;
+  bit                   snap = 1;
   int                   bursts;
 
   function automatic int pick(int low, int high);
@@ -144,14 +150,25 @@ module brg_live_random_tb;
     return pick(0, LT_WORDS - 1);
   endfunction
 
+  // Every other beat that would pass a frame boundary is placed one fraction
+  // step before it, and the beat after that exactly on it.
   function automatic time_t beat_time(bit local_single);
     coarse_t base;
+    coarse_t boundary;
     time_t   target;
     if (local_single && run_level && chance(ahead_share)) base = now + coarse_t'(pick(1, 8));
     else base = now - coarse_t'(lag);
     target = {base, FRAC_W'($urandom)};
     if (draining && time_lt(drain_cap, target)) target = drain_cap;
     if (time_lt(target, stream_ts) || chance(equal_share)) target = stream_ts;
+    boundary = frame_of(target[TIME_W-1:FRAC_W], active_log2());
+    if (time_lt(stream_ts, coarse_to_time(boundary))) begin
+      if (snap && time_lt(stream_ts, coarse_to_time(boundary) - 1)) target = coarse_to_time(boundary) - 1;
+      else begin
+        if (snap) target = coarse_to_time(boundary);
+        snap = !snap;
+      end
+    end
     return target;
   endfunction
 
@@ -192,7 +209,7 @@ module brg_live_random_tb;
     else if (draining && sample - last_beat >= 2) begin
       draining = 0;
       settle   = pick(4, 40);
-      if (reference.meas == MEAS_OPEN && reference.run_seen
+      if (!skip_final && reference.meas == MEAS_OPEN && reference.run_seen
           && frame_of(stream_ts[TIME_W-1:FRAC_W], reference.log2)
              != frame_of(reference.last_run_now, reference.log2)
           && time_lt(stream_ts, coarse_to_time(reference.last_run_now))) begin
@@ -248,7 +265,8 @@ module brg_live_random_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Dead amounts, one strobe every fourth clock, decided a fixed delay later
+  // Dead amounts, one strobe every fourth clock, decided in the fourth clock
+  // after it and reported up to four clocks after the decision
   // ---------------------------------------------------------------------------
   function automatic void drive_dead();
     strobe_t strobe;
@@ -260,17 +278,19 @@ module brg_live_random_tb;
     dead.valid  = 1'b0;
     dead.coarse = 'x;
     dead.amount = 'x;
+    run_history.push_front(run_level);
+    if (run_history.size() > DECISION_CLOCKS + 1) void'(run_history.pop_back());
     if (!rst_level) begin
       strobes.delete();
       return;
     end
-    if (strobe_phase == 0) strobes.push_back('{coarse: now, due: sample + decision_delay});
+    if (strobe_phase == 0) strobes.push_back('{coarse: now, due: sample + DECISION_CLOCKS + report_delay});
     strobe_phase = (strobe_phase + 1) % STROBE_PERIOD;
     if (strobes.size() == 0 || strobes[0].due != sample) return;
     strobe = strobes.pop_front();
 
     // a strobe whose decision sees RUN clear reports nothing
-    if (!run_level || reference.dead_unsure(sample)) return;
+    if (!run_history[report_delay] || reference.dead_unsure(sample)) return;
     boundary = frame_of(strobe.coarse + coarse_t'(near_clocks), active_log2());
     near     = strobe.coarse - (boundary - coarse_t'(near_clocks)) < coarse_t'(2 * near_clocks);
     any      = 0;
@@ -289,7 +309,6 @@ module brg_live_random_tb;
 
   function automatic void drive_ready();
     if (hold_low) live.ready = 1'b0;
-    else if (hold_high) live.ready = 1'b1;
     else if (stall_left > 0) begin
       stall_left--;
       live.ready = 1'b0;
@@ -384,13 +403,14 @@ module brg_live_random_tb;
     tick(1);
   endtask
 
+  // CTRL is written over APB, so RUN changes at most every second clock
   task automatic start_run(bit enable, logic [LT_LOG2_W-1:0] log2);
     enable_level = enable;
     log2_level   = log2;
     run_level    = 1;
     draining     = 0;
     settle       = 0;
-    tick(1);
+    tick(2);
   endtask
 
   task automatic stop_run(int drain);
@@ -399,7 +419,7 @@ module brg_live_random_tb;
     drain_left = drain;
     drain_cap  = {now_next + coarse_t'(7), {FRAC_W{1'b1}}};
     burst_left = 0;
-    tick(1);
+    tick(2);
   endtask
 
   task automatic wait_drained();
@@ -436,13 +456,13 @@ module brg_live_random_tb;
   // ---------------------------------------------------------------------------
   // Each run stops late in a frame, because a frame that ends at the drain
   // is swept only once now has left it.
-  task automatic test_frames(int frames);
+  task automatic test_frames(int frames, int log2);
     coarse_t boundary;
-    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 40000) + CLEAR_CLOCKS));
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), log2) - coarse_t'(pick(3000, 40000) + CLEAR_CLOCKS));
     wait_idle();
-    start_run(1, 5'd18);
-    boundary = next_boundary(18) + coarse_t'(frames - 1) * frame_length(18);
-    wait_now(boundary + frame_length(18) - coarse_t'(pick(2000, 40000)));
+    start_run(1, 5'(log2));
+    boundary = next_boundary(log2) + coarse_t'(frames - 1) * frame_length(log2);
+    wait_now(boundary + frame_length(log2) - coarse_t'(pick(2000, 40000)));
     finish_run();
   endtask
 
@@ -491,7 +511,11 @@ module brg_live_random_tb;
     wait_now(boundary - coarse_t'(pick(2, 6)));
     stop_run(pick(1500, 3000));
     pokes.push_back({boundary + coarse_t'(pick(0, 1)), FRAC_W'($urandom)});
-    if (chance(600)) begin
+    if (chance(reopen_share)) begin
+      // RUN rises while now is still inside the frame the single ended
+      while (reference.frame_open && reached(boundary, now_next + 1)) tick(1);
+      if (draining) start_run(1'($urandom), 5'($urandom));
+    end else if (chance(500)) begin
       wait_now(boundary + coarse_t'(pick(20, 800)));
       if (draining) start_run(1'($urandom), 5'($urandom));
       else begin
@@ -517,7 +541,45 @@ module brg_live_random_tb;
     tick(pick(0, 200));
     start_run(1, 5'd18);
     tick(pick(100, 3000));
+    enable_level = 1'($urandom);
+    log2_level   = 5'($urandom);
+
+    // now and then RUN falls again before the waiting measurement opens
+    if (chance(400) && reference.meas == MEAS_WAITING) begin
+      stop_run(pick(300, 2000));
+      wait_drained();
+      tick(pick(0, 200));
+      start_run(1, 5'd18);
+    end
     ensure_open();
+  endtask
+
+  // RUN falls just after a boundary while the stream lags behind it, and the
+  // stream drains without reaching the boundary
+  task automatic episode_gap();
+    coarse_t boundary;
+    int      saved_min;
+    int      saved_max;
+    int      saved_ahead;
+    boundary  = next_boundary(reference.log2);
+    saved_min = lag_min;
+    saved_max = lag_max;
+    saved_ahead = ahead_share;
+    ahead_share = 0;
+    wait_now(boundary - 4000);
+    lag_min    = 3000;
+    lag_max    = 3000;
+    lag        = 3000;
+    wait_now(boundary + coarse_t'(pick(1, 500)));
+    skip_final = 1;
+    stop_run(pick(100, 1500));
+    wait_drained();
+    skip_final = 0;
+    lag_min     = saved_min;
+    lag_max     = saved_max;
+    ahead_share = saved_ahead;
+    wait_idle();
+    start_run(1, 5'd18);
   endtask
 
   task automatic episode_off();
@@ -528,6 +590,8 @@ module brg_live_random_tb;
     if (chance(500)) load_time(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 60000)));
     start_run(0, 5'd18);
     tick(pick(5000, 20000));
+    enable_level = 1;
+    tick(pick(100, 5000));
     finish_run();
     start_run(1, 5'd18);
   endtask
@@ -540,11 +604,12 @@ module brg_live_random_tb;
   endtask
 
   // every kind of episode once in a random order, then random ones
-  task automatic test_edges(int episodes);
+  task automatic test_edges(int episodes, bit reopen);
     int kinds[$];
-    kinds = '{0, 1, 2, 3, 4, 5};
+    kinds = '{0, 1, 2, 3, 4, 5, 6};
     kinds.shuffle();
-    while (kinds.size() < episodes) kinds.push_back(pick(0, 5));
+    while (kinds.size() < episodes) kinds.push_back(pick(0, 6));
+    if (reopen) kinds = '{2, 2, 2, 2, 2, 2};
     power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
     wait_idle();
     start_run(1, 5'd18);
@@ -556,6 +621,7 @@ module brg_live_random_tb;
         2: episode_unopened();
         3: episode_restart();
         4: episode_off();
+        5: episode_gap();
         default: episode_write();
       endcase
     end
@@ -656,16 +722,17 @@ module brg_live_random_tb;
   // ---------------------------------------------------------------------------
   function automatic void configure();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "frames";
+    if (!$value$plusargs("LOG2=%d", frame_log2)) frame_log2 = LT_LOG2_MIN;
     gate           = $test$plusargs("GATE");
     sector         = pick(0, NUM_SECTORS - 1);
     pileup_len     = pick(1, 255);
-    decision_delay = pick(1, 8);
+    report_delay   = pick(0, DECISION_CLOCKS);
     lag_max        = pick(200, 3000);
     watchdog       = 2_000_000;
     case (test_name)
       "frames": begin
         rate        = pick(300, 900);
-        watchdog    = 1_200_000;
+        watchdog    = 1_200_000 << (frame_log2 - LT_LOG2_MIN);
       end
       "hot": begin
         rate         = pick(600, 1000);
@@ -691,7 +758,12 @@ module brg_live_random_tb;
       end
       "edges": begin
         rate        = pick(200, 700);
-        watchdog    = 3_000_000;
+        watchdog    = 6_000_000;
+      end
+      "reopen": begin
+        rate         = pick(400, 700);
+        reopen_share = 1000;
+        watchdog     = 3_000_000;
       end
       "deadline": begin
         rate        = pick(600, 1000);
@@ -711,7 +783,7 @@ module brg_live_random_tb;
       end
       "straddle": begin
         rate           = pick(200, 600);
-        decision_delay = 8;
+        report_delay   = DECISION_CLOCKS;
         dead_share     = 100;
         near_share     = 800;
         big_share      = 600;
@@ -725,8 +797,8 @@ module brg_live_random_tb;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     lag = lag_min;
-    $display("test %s: PILEUP_LEN %0d, decision delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
-             test_name, pileup_len, decision_delay, lag_min, lag_max, rate, sector,
+    $display("test %s: PILEUP_LEN %0d, report delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
+             test_name, pileup_len, report_delay, lag_min, lag_max, rate, sector,
              gate ? ", clock gating on" : "");
   endfunction
 
@@ -744,6 +816,8 @@ module brg_live_random_tb;
     case (test_name)
       "frames": begin
         require(reference.frames_beat >= 2, "frames ended by a beat");
+        require(reference.exact_ends > 0, "a beat exactly at a frame end");
+        require(reference.near_ends > 0, "a beat one step before a frame end");
         require(reference.frames_stop > 0, "a frame ended by the drain");
         require(reference.dead_added > 0, "dead amounts");
       end
@@ -757,7 +831,9 @@ module brg_live_random_tb;
         require(reference.waits > 0, "a measurement waiting to open");
         require(reference.dropped_singles > 0, "singles in LT_DROP");
         require(reference.closes > 1, "several measurements");
+        require(reference.closed_ahead > 0, "a frame ended at the close ahead of the stream");
       end
+      "reopen": require(reference.reopens > 0, "a RUN rise with no frame open");
       "deadline": begin
         require(reference.pairs_lost > 0, "pair words lost at the deadline");
         require(reference.expired_words > reference.pairs_lost, "expired words taken and lost");
@@ -787,6 +863,7 @@ module brg_live_random_tb;
     configure();
     reference = new();
     reference.verbose = $test$plusargs("EVENTS");
+    if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
     void'($value$plusargs("TRACE_FROM=%d", reference.trace_from));
     void'($value$plusargs("TRACE_TO=%d", reference.trace_to));
     rst_level = 0;
@@ -805,9 +882,10 @@ module brg_live_random_tb;
     join_none
 
     case (test_name)
-      "frames", "hot": test_frames(3);
+      "frames", "hot": test_frames(3, frame_log2);
       "saturate":      test_saturate();
-      "edges":         test_edges(10);
+      "edges":         test_edges(11, 0);
+      "reopen":        test_edges(6, 1);
       "deadline":      test_deadline();
       "reset":         test_reset();
       "wrap":          test_wrap();

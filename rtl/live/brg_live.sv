@@ -165,13 +165,20 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Frame that holds now, for openings
   // ---------------------------------------------------------------------------
+  // A local single up to 8 periods ahead of now can end a frame before now
+  // leaves it. A RUN rise in those clocks opens the frame after it, because
+  // the ended frame waits for its sweep. The rise also reopens when a beat
+  // decided in its own clock ends the frame without a successor.
   logic    reopen_now;
+  logic    reopen_next;
+  logic    frame_gone;
   coarse_t now_mask;
   coarse_t now_frame_start;
   coarse_t now_frame_end;
   frame_t  now_frame;
 
-  assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && !frame_open;
+  assign reopen_now      = run_rise && (meas_state == MEAS_OPEN) && frame_gone;
+  assign reopen_next     = coarse_lt(now, frame_end);
   assign now_mask        = (meas_state == MEAS_OPEN) ? meas_mask : open_mask;
   assign now_frame_start = now & ~now_mask;
   assign now_frame_end   = (now | now_mask) + 1'b1;
@@ -180,6 +187,7 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Merged beats
   // ---------------------------------------------------------------------------
+  logic                    meas_active;
   coarse_t                 merged_time;
   logic                    merged_local;
   logic                    beat_capture;
@@ -191,11 +199,12 @@ module brg_live
 
   assign merged_time  = merged.data.single.ts[TIME_W-1:FRAC_W];
   assign merged_local = !merged.data.wm && (merged.data.origin == '0);
-  assign beat_capture = merged.valid && ((meas_state != MEAS_CLOSED) || start_request);
+  assign meas_active  = (meas_state == MEAS_OPEN) || ((meas_state == MEAS_WAITING) && cfg.run);
+  assign beat_capture = merged.valid && (meas_active || start_request);
 
   // Only local singles and beats that end the frame open the gate, so the
   // watermarks of an idle stream pass unseen.
-  assign beat_wake = merged.valid && (meas_state != MEAS_CLOSED)
+  assign beat_wake = merged.valid && meas_active
                    && (merged_local || (frame_open && !coarse_lt(merged_time, frame_end)));
 
   always_ff @(posedge gclk) begin
@@ -218,8 +227,8 @@ module brg_live
   // Frame ends
   // ---------------------------------------------------------------------------
   // run_past: RUN was set in a clock with now at or past the open frame's end,
-  // which moved the span deadline beyond it. The decision registers use run_q,
-  // the value of RUN in the clock the beat arrived.
+  // which moved the span deadline beyond it. A beat is decided in the clock
+  // after its arrival, so run_q holds RUN of the arrival clock.
   logic    run_past;
   logic    beat_ends;
   logic    frame_ends;
@@ -246,6 +255,7 @@ module brg_live
   assign meas_close    = close_ready && !close_passes;
   assign frame_ends    = beat_ends || (close_ready && frame_open);
   assign frame_follows = beat_ends ? (run_q || run_past) : close_passes;
+  assign frame_gone    = !frame_open || (frame_ends && !frame_follows);
 
   assign single_seen    = beat_valid && beat_local;
   assign single_counted = (meas_state == MEAS_OPEN) && (beat_ends ? frame_follows : frame_open);
@@ -299,16 +309,16 @@ module brg_live
       open_time <= now;
     end
 
-    if (open_now || reopen_now) begin
+    if (open_now || (reopen_now && !reopen_next)) begin
       frame_start  <= now_frame_start;
       frame_end    <= now_frame_end;
       frame_number <= now_frame;
       frame_opened <= 1'b1;
-    end else if (frame_ends && frame_follows) begin
+    end else if (reopen_now || (frame_ends && frame_follows)) begin
       frame_start  <= frame_end;
       frame_end    <= frame_end + meas_length;
       frame_number <= frame_number + 1'b1;
-      frame_opened <= 1'b0;
+      frame_opened <= reopen_now;
     end
   end
 
@@ -317,24 +327,26 @@ module brg_live
   // ---------------------------------------------------------------------------
   // The span deadline is the end of the frame that holds now. It is armed at
   // the opening and at each RUN rise, and moves at each crossing.
-  coarse_t                           segment_start;
-  logic                              span_due;
-  logic                              span_add;
-  logic                              span_parity;
-  logic    [LT_SPAN_W-1:0]           span_delta;
-  logic    [1:0][LT_SPAN_W-1:0]      span_count;
-  logic                              span_take;
-  logic    [LT_SPAN_W-1:0]           span_snapshot;
-  logic                              sweep_parity;
+  coarse_t                      segment_start;
+  logic                         span_due;
+  logic                         span_close;
+  logic                         span_add;
+  logic                         span_parity;
+  logic [LT_SPAN_W-1:0]         span_delta;
+  logic [1:0][LT_SPAN_W-1:0]    span_count;
+  logic                         span_take;
+  logic [LT_SPAN_W-1:0]         span_snapshot;
+  logic                         sweep_parity;
 
-  assign span_due = (meas_state == MEAS_OPEN) && cfg.run && !run_rise
-                  && !coarse_lt(now, span_end);
+  assign span_due   = (meas_state == MEAS_OPEN) && cfg.run && !run_rise
+                    && !coarse_lt(now, span_end);
+  assign span_close = run_fall && (meas_state == MEAS_OPEN);
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       span_add <= 1'b0;
     end else begin
-      span_add <= span_due || (run_fall && (meas_state == MEAS_OPEN));
+      span_add <= span_due || span_close;
     end
   end
 
@@ -350,7 +362,7 @@ module brg_live
     if (span_due) begin
       span_delta  <= span_end[LT_SPAN_W-1:0] - segment_start[LT_SPAN_W-1:0];
       span_parity <= parity_of(segment_start, meas_mask);
-    end else if (run_fall) begin
+    end else if (span_close) begin
       span_delta  <= now[LT_SPAN_W-1:0] - segment_start[LT_SPAN_W-1:0];
       span_parity <= parity_of(segment_start, meas_mask);
     end
@@ -380,16 +392,16 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Dead strobes
   // ---------------------------------------------------------------------------
-  logic                                        dead_open;
-  coarse_t                                     dead_threshold;
-  logic                                        dead_take;
-  logic                                        dead_add;
-  logic                                        dead_parity;
-  logic    [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount;
-  logic    [1:0][NUM_BLOCKS-1:0][LT_DEAD_W-1:0] dead_count;
-  logic    [NUM_BLOCKS-1:0][LT_DEAD_W-1:0]     dead_sum;
-  logic                                        dead_read;
-  logic    [DEAD_IDX_W-1:0]                    dead_index;
+  logic                                         dead_open;
+  coarse_t                                      dead_threshold;
+  logic                                         dead_take;
+  logic                                         dead_add;
+  logic                                         dead_parity;
+  logic [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0]     dead_amount;
+  logic [1:0][NUM_BLOCKS-1:0][LT_DEAD_W-1:0]    dead_count;
+  logic [NUM_BLOCKS-1:0][LT_DEAD_W-1:0]         dead_sum;
+  logic                                         dead_read;
+  logic [DEAD_IDX_W-1:0]                        dead_index;
 
   // amounts from before the opening clock are not counted
   assign dead_open      = (meas_state == MEAS_OPEN) || open_now;
@@ -504,28 +516,29 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
-  sweep_state_e                     sweep_state;
-  coarse_t                          start_deadline;
-  coarse_t                          expire_deadline;
-  logic                             start_due;
-  logic                             start_ready;
-  logic                             expired;
-  logic                             out_valid;
-  logic         [         LM_W-1:0] out_word;
-  logic                             out_pair;
-  logic                             out_moves;
-  logic                             out_free;
-  logic                             out_load;
-  logic         [         LM_W-1:0] out_next;
+  sweep_state_e                       sweep_state;
+  coarse_t                            start_deadline;
+  coarse_t                            expire_deadline;
+  logic                               start_due;
+  logic                               start_ready;
+  logic                               expired;
+  logic                               out_valid;
+  logic         [LM_W-1:0]            out_word;
+  logic                               out_pair;
+  logic                               out_moves;
+  logic                               out_free;
+  logic                               out_load;
+  logic         [LM_W-1:0]            out_next;
   logic         [LT_PAIR_COUNT_W-1:0] pairs_written;
   logic         [LT_PAIR_COUNT_W-1:0] pairs_lost;
-  logic                             frame_saturated;
-  coarse_t                          start_offset;
-  coarse_t                          expire_offset;
+  logic                               frame_saturated;
+  coarse_t                            start_offset;
+  coarse_t                            expire_offset;
 
   // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
   // compares are registered, so the sweep starts a clock after its deadline
-  // and the expiry deadline is held one below.
+  // and the expiry deadline is held one below. A frame that the drain ended
+  // has all its span and dead amounts, and is swept without the wait.
   assign start_offset  = meas_length | coarse_t'(START_DELAY);
   assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
   assign start_due     = !coarse_lt(now, start_deadline);
@@ -542,37 +555,37 @@ module brg_live
   always_comb begin
     out_load = 1'b0;
     out_next = '0;
-    out_next[LM_W-1-:2]                    = LM_TAG;
-    out_next[LM_W-3-:4]                    = TAG_FRAME;
-    out_next[LT_FRAME_LSB+:LT_FRAME_W]     = job.frame;
+    out_next[LM_W-1-:2]                             = LM_TAG;
+    out_next[LM_W-3-:4]                             = TAG_FRAME;
+    out_next[LT_FRAME_LSB+:LT_FRAME_W]              = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
-        out_load                           = out_free;
-        out_next[LT_OPEN_BIT]              = job.opened;
-        out_next[LT_STOP_BIT]              = job.stopped;
-        out_next[LT_LOG2_LSB+:LT_LOG2_W]   = meas_log2;
-        out_next[COARSE_W-1:0]             = job.start;
+        out_load                                    = out_free;
+        out_next[LT_OPEN_BIT]                       = job.opened;
+        out_next[LT_STOP_BIT]                       = job.stopped;
+        out_next[LT_LOG2_LSB+:LT_LOG2_W]            = meas_log2;
+        out_next[COARSE_W-1:0]                      = job.start;
       end
       SWEEP_DEAD: begin
-        out_load                           = out_free;
-        out_next[LM_W-3-:4]                = TAG_DEAD;
-        out_next[LT_BLOCK_LSB+:BLOCK_W]    = dead_index;
-        out_next[LT_DEAD_W-1:0]            = dead_count[sweep_parity][dead_index];
+        out_load                                    = out_free;
+        out_next[LM_W-3-:4]                         = TAG_DEAD;
+        out_next[LT_BLOCK_LSB+:BLOCK_W]             = dead_index;
+        out_next[LT_DEAD_W-1:0]                     = dead_count[sweep_parity][dead_index];
       end
       SWEEP_PAIRS: begin
-        out_load                           = pair_pop;
-        out_next[LM_W-3-:4]                = TAG_PAIR;
-        out_next[LT_PAIR_LSB+:LT_PAIR_W]   = pair_index;
-        out_next[LT_ODD_LSB+:LT_COUNT_W]   = pair_odd;
-        out_next[LT_COUNT_W-1:0]           = pair_even;
+        out_load                                    = pair_pop;
+        out_next[LM_W-3-:4]                         = TAG_PAIR;
+        out_next[LT_PAIR_LSB+:LT_PAIR_W]            = pair_index;
+        out_next[LT_ODD_LSB+:LT_COUNT_W]            = pair_odd;
+        out_next[LT_COUNT_W-1:0]                    = pair_even;
       end
       SWEEP_TRAILER: begin
-        out_load                                 = !out_valid;
-        out_next[LT_TRAILER_BIT]                 = 1'b1;
-        out_next[LT_SATURATED_BIT]               = frame_saturated;
-        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]   = pairs_lost;
-        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W] = pairs_written;
-        out_next[LT_SPAN_W-1:0]                  = span_snapshot;
+        out_load                                    = !out_valid;
+        out_next[LT_TRAILER_BIT]                    = 1'b1;
+        out_next[LT_SATURATED_BIT]                  = frame_saturated;
+        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]      = pairs_lost;
+        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W]   = pairs_written;
+        out_next[LT_SPAN_W-1:0]                     = span_snapshot;
       end
       default: ;
     endcase
@@ -585,8 +598,9 @@ module brg_live
       expired     <= 1'b0;
       start_ready <= 1'b0;
     end else begin
-      expired     <= (sweep_state != SWEEP_IDLE) && !coarse_lt(now, expire_deadline);
-      start_ready <= (sweep_state == SWEEP_WAIT) && start_due;
+      expired     <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP)
+                   && !coarse_lt(now, expire_deadline);
+      start_ready <= (sweep_state == SWEEP_WAIT) && (start_due || job.stopped);
 
       unique case (sweep_state)
         SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
@@ -688,7 +702,7 @@ module brg_live
                   || span_due || span_add || close_ready
                   || ((meas_state == MEAS_WAITING) && !unit_busy)
                   || counts_busy || sweep_active || ((sweep_state == SWEEP_IDLE) && !job_empty)
-                  || ((sweep_state == SWEEP_WAIT) && start_due)
+                  || ((sweep_state == SWEEP_WAIT) && (start_due || job.stopped))
                   || strobes;
 
   assign idle = (meas_state == MEAS_CLOSED) && !unit_busy && !beat_valid && !strobes;

@@ -118,7 +118,8 @@ module brg_live_checker
   // Singles book-keeping
   // ---------------------------------------------------------------------------
   // Every local single that arrives while a measurement is open or waits
-  // ends as one increment or one LT_DROP count, and no other single does.
+  // ends as one increment or one LT_DROP count, and no other single does. A
+  // waiting measurement is given up in the clock in which RUN falls.
   longint singles_in;
   longint increments_out;
   longint drops_out;
@@ -130,7 +131,9 @@ module brg_live_checker
       increments_out <= 0;
       drops_out      <= 0;
     end else begin
-      if (local_single && (measuring || waiting || start_request)) singles_in <= singles_in + 1;
+      if (local_single && (measuring || (waiting && run) || start_request)) begin
+        singles_in <= singles_in + 1;
+      end
       if (issue_inc) increments_out <= increments_out + 1;
       drops_out <= drops_out + longint'(inc_lt_drop);
     end
@@ -349,13 +352,18 @@ module brg_live_checker
   c_live_forward :
   cover property (modify_valid && modify_forward);
 
+  // The operation forwarded from has left its write clock one clock before.
+  logic retired_sweep;
+
+  always_ff @(posedge gclk) begin
+    if (write_stage.valid) retired_sweep <= write_stage.sweep;
+  end
+
   c_live_increment_then_sweep :
-  cover property (modify_valid && modify_forward && modify_stage.sweep && write_stage.valid
-                  && !write_stage.sweep);
+  cover property (modify_valid && modify_forward && modify_stage.sweep && !retired_sweep);
 
   c_live_sweep_then_increment :
-  cover property (modify_valid && modify_forward && !modify_stage.sweep && write_stage.valid
-                  && write_stage.sweep);
+  cover property (modify_valid && modify_forward && !modify_stage.sweep && retired_sweep);
 
   c_live_sweep_held :
   cover property (sweep_running && live_valid && !live_ready && !live_expired);
@@ -380,7 +388,9 @@ module brg_live_checker
 
 endmodule
 
-bind brg_live brg_live_checker u_live_checker (
+bind brg_live brg_live_checker #(
+    .WORDS(WORDS)
+) u_live_checker (
     .clk             (clk),
     .gclk            (gclk),
     .rst_n           (rst_n),
