@@ -390,8 +390,8 @@ package brg_model_pkg;
     bit           last_close[NUM_BLOCKS];
     int           dead_amount[NUM_BLOCKS];
     bit           dead_valid;
-    // amount if the strobe just before a RUN rise had its decision see RUN set
-    int           dead_rise[NUM_BLOCKS];
+    // A strobe's decision sees RUN four clocks after its accept clock, so the strobe
+    // before the first one accepted with RUN set counts in R as well.
     bit           rise_stretch[NUM_BLOCKS];
 
     function new(brg_model_cfg cfg);
@@ -412,7 +412,6 @@ package brg_model_pkg;
         run_strobes[b]   = 0;
         last_close[b]    = 0;
         dead_amount[b]   = 0;
-        dead_rise[b]     = 0;
         rise_stretch[b]  = 0;
       end
       dead_valid    = 0;
@@ -430,14 +429,14 @@ package brg_model_pkg;
 
     // Dead amount of one block and strobe: keep-first dead strobes plus the reject-both
     // look-back settled at a trigger. R counts strobes seen with RUN set.
-    function int dead_strobes(int b, int g, bit fire, bit one_more);
+    function int dead_strobes(int b, int g, bit fire);
       int keep;
       int look;
       int p;
       int r;
       p = cfg.pileup_len;
-      if (!one_more && run_strobes[b] < 255) run_strobes[b]++;
-      r    = run_strobes[b] + (one_more ? 1 : 0);
+      if (run_strobes[b] < 255) run_strobes[b]++;
+      r    = run_strobes[b] + (rise_stretch[b] ? 1 : 0);
       if (r > 255) r = 255;
       keep = (g < p) ? 1 : 0;
       look = 0;
@@ -502,8 +501,7 @@ package brg_model_pkg;
         else if (rise <= sext(cfg.pileup_step, 16)) step_enable[b] = 1;
         if (!was_armed && sum < rearm) armed[b] = 1;
         if (gap[b] < 255) gap[b]++;
-        dead_amount[b] = run ? dead_strobes(b, gap[b], fire, 0) : 0;
-        dead_rise[b]   = (run && rise_stretch[b]) ? dead_strobes(b, gap[b], fire, 1) : dead_amount[b];
+        dead_amount[b] = run ? dead_strobes(b, gap[b], fire) : 0;
         close = 0;
         if (fire) begin
           close         = gap[b] < cfg.pileup_len;
@@ -2509,7 +2507,7 @@ package brg_model_pkg;
   // ---------------------------------------------------------------------------
   localparam int     LIVE_COUNT_MAX = (1 << LT_COUNT_W) - 1;
   localparam longint LIVE_WM_TAIL   = 1056 + 16;
-  // clocks between a strobe's accept clock and its trigger decision that the model allows
+  // clocks from a strobe's accept clock to its trigger decision
   localparam longint EDGE_CLOCKS    = 4;
 
   typedef struct {
@@ -2521,8 +2519,6 @@ package brg_model_pkg;
     bit              stop_flag;
     longint unsigned span;
     longint          dead[NUM_BLOCKS];
-    longint          dead_low[NUM_BLOCKS];
-    longint          dead_high[NUM_BLOCKS];
     int              singles;
     bit              optional;
   } m_frame_t;
@@ -2537,8 +2533,6 @@ package brg_model_pkg;
     int              first_id;
     int              end_id;
     longint          dead[longint];
-    longint          dead_low[longint];
-    longint          dead_high[longint];
   endclass
 
   class brg_live_model;
@@ -2636,7 +2630,7 @@ package brg_model_pkg;
         current.fallen   = 1;
         foreach (recent_coarse[i]) begin
           if (coarse_diff(current.last_now, recent_coarse[i]) < EDGE_CLOCKS) begin
-            add_to(current.dead_low, recent_key[i], recent_amount[i]);
+            add_to(current.dead, recent_key[i], -recent_amount[i]);
           end
         end
       end
@@ -2647,28 +2641,24 @@ package brg_model_pkg;
       else counts[key] = amount;
     endfunction
 
-    // Dead amounts of one strobe, with now of its accept clock. The ingest decides a
-    // strobe some clocks after accepting it, and the specification does not say how
-    // many, so the strobe before a RUN rise may count in R and the strobes accepted in
-    // the last clocks before a fall may report nothing. The model counts by the accept
-    // clock and keeps the difference either way as slack of the frame's dead count.
-    function void strobe(int amount[NUM_BLOCKS], int rise_amount[NUM_BLOCKS],
-                         longint unsigned coarse, bit run);
+    // Dead amounts of one strobe, with now of its accept clock and RUN of that clock.
+    // The decision sees RUN four clocks later, so the strobe accepted in the last four
+    // clocks before RUN is seen clear reports nothing; whichever of it and the fall's
+    // write the model meets first, its amount is taken out.
+    function void strobe(int amount[NUM_BLOCKS], longint unsigned coarse, bit run);
       longint key;
       if (!run) return;
       run_strobe_total++;
       foreach (amount[b]) begin
-        if (amount[b] == 0 && rise_amount[b] == 0) continue;
+        if (amount[b] == 0) continue;
+        if (current != null && current.fallen &&
+            coarse_diff(current.last_now, coarse) < EDGE_CLOCKS) continue;
         dead_total[b] += amount[b];
         if (current == null || coarse_diff(coarse, current.open_now) < 0) continue;
         key = ((current.open_now >> current.log2) +
                (coarse_diff(coarse, (current.open_now >> current.log2) << current.log2) >>> current.log2)) *
               NUM_BLOCKS + b;
         add_to(current.dead, key, amount[b]);
-        if (rise_amount[b] > amount[b]) add_to(current.dead_high, key, rise_amount[b] - amount[b]);
-        if (current.fallen && coarse_diff(current.last_now, coarse) < EDGE_CLOCKS) begin
-          add_to(current.dead_low, key, amount[b]);
-        end
         recent_coarse.push_back(coarse);
         recent_key.push_back(key);
         recent_amount.push_back(amount[b]);
@@ -2783,8 +2773,6 @@ package brg_model_pkg;
         for (int b = 0; b < NUM_BLOCKS; b++) begin
           bit [63:0] w;
           fr.dead[b] = ms.dead.exists(k * NUM_BLOCKS + b) ? ms.dead[k * NUM_BLOCKS + b] : 0;
-          fr.dead_low[b]  = ms.dead_low.exists(k * NUM_BLOCKS + b) ? ms.dead_low[k * NUM_BLOCKS + b] : 0;
-          fr.dead_high[b] = ms.dead_high.exists(k * NUM_BLOCKS + b) ? ms.dead_high[k * NUM_BLOCKS + b] : 0;
           w = tag(TAG_DEAD, k);
           w[LT_BLOCK_LSB+:3] = 3'(b);
           w[LT_DEAD_W-1:0]   = LT_DEAD_W'(fr.dead[b]);
@@ -3099,7 +3087,7 @@ package brg_model_pkg;
     // stimulus as the block accepts it
     function void strobe(int raw[NUM_LANES], longint unsigned coarse, bit run);
       ingest.strobe(raw, coarse, run);
-      live.strobe(ingest.dead_amount, ingest.dead_rise, coarse, run);
+      live.strobe(ingest.dead_amount, coarse, run);
       while (ingest.out_q.size() > 0) pulse.push(ingest.out_q.pop_front());
       pulse.step(coarse);
       while (pulse.out_q.size() > 0) to_energy(pulse.out_q.pop_front());

@@ -1144,26 +1144,11 @@ package brg_tb_env_pkg;
       if (open) groups.push_back(g);
     endfunction
 
-    // a live word against the model's, with the stop flag free where the model leaves it
-    // open and a dead count within the slack of the RUN edges
+    // a live word against the model's, with the stop flag free where the model leaves it open
     function bit live_word_matches(bit [63:0] seen, bit [63:0] expected, bit stop_open,
-                                   bit mask_loss, m_frame_t fr);
+                                   bit mask_loss);
       bit [63:0] mask;
-      longint    dead;
-      int        b;
       mask = '1;
-      if (seen[61:58] == TAG_DEAD && expected[61:58] == TAG_DEAD &&
-          seen[LT_BLOCK_LSB+:3] == expected[LT_BLOCK_LSB+:3]) begin
-        b    = int'(seen[LT_BLOCK_LSB+:3]);
-        dead = longint'(seen[LT_DEAD_W-1:0]);
-        if (dead >= fr.dead[b] - fr.dead_low[b] && dead <= fr.dead[b] + fr.dead_high[b]) begin
-          if (dead != fr.dead[b]) begin
-            $display("live frame %0d block %0d: dead %0d, model %0d within the RUN-edge slack -%0d +%0d",
-                     fr.frame, b, dead, fr.dead[b], fr.dead_low[b], fr.dead_high[b]);
-          end
-          mask[LT_DEAD_W-1:0] = '0;
-        end
-      end
       if (stop_open && seen[61:58] == TAG_FRAME && !seen[LT_TRAILER_BIT]) mask[LT_STOP_BIT] = 0;
       if (mask_loss && seen[61:58] == TAG_FRAME && seen[LT_TRAILER_BIT]) begin
         mask[LT_LOST_LSB+:11]    = '0;
@@ -1250,8 +1235,7 @@ package brg_tb_env_pkg;
           foreach (groups[next].words[i]) begin
             while (k < expected[e].words.size() &&
                    !live_word_matches(groups[next].words[i], expected[e].words[k],
-                                      expected[e].stop_open, counters[CNT_LM_DROP_LIVE] > 0,
-                                      expected[e])) begin
+                                      expected[e].stop_open, counters[CNT_LM_DROP_LIVE] > 0)) begin
               k++;
               missing++;
             end
