@@ -390,6 +390,9 @@ package brg_model_pkg;
     bit           last_close[NUM_BLOCKS];
     int           dead_amount[NUM_BLOCKS];
     bit           dead_valid;
+    // A strobe's decision sees RUN four clocks after its accept clock, so the strobe
+    // before the first one accepted with RUN set counts in R as well.
+    bit           rise_stretch[NUM_BLOCKS];
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
@@ -409,6 +412,7 @@ package brg_model_pkg;
         run_strobes[b]   = 0;
         last_close[b]    = 0;
         dead_amount[b]   = 0;
+        rise_stretch[b]  = 0;
       end
       dead_valid    = 0;
       index         = -1;
@@ -432,7 +436,8 @@ package brg_model_pkg;
       int r;
       p = cfg.pileup_len;
       if (run_strobes[b] < 255) run_strobes[b]++;
-      r    = run_strobes[b];
+      r    = run_strobes[b] + (rise_stretch[b] ? 1 : 0);
+      if (r > 255) r = 255;
       keep = (g < p) ? 1 : 0;
       look = 0;
       if (cfg.reject_both && fire) begin
@@ -463,7 +468,10 @@ package brg_model_pkg;
       index++;
       foreach (raw[l]) history[int'(index % HISTORY)][l] = raw[l] - 2048;
       dead_valid = run;
-      if (!run) foreach (run_strobes[b]) run_strobes[b] = 0;
+      if (!run) begin
+        foreach (run_strobes[b]) run_strobes[b] = 0;
+        foreach (rise_stretch[b]) rise_stretch[b] = 1;
+      end
 
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         // block sum
@@ -2499,6 +2507,8 @@ package brg_model_pkg;
   // ---------------------------------------------------------------------------
   localparam int     LIVE_COUNT_MAX = (1 << LT_COUNT_W) - 1;
   localparam longint LIVE_WM_TAIL   = 1056 + 16;
+  // clocks from a strobe's accept clock to its trigger decision
+  localparam longint EDGE_CLOCKS    = 4;
 
   typedef struct {
     longint          frame;
@@ -2543,6 +2553,11 @@ package brg_model_pkg;
     longint          dead_total[NUM_BLOCKS];
     longint          run_strobe_total;
 
+    // last amounts added, for a RUN fall that comes after them in the same clock
+    longint unsigned recent_coarse[$];
+    longint          recent_key[$];
+    int              recent_amount[$];
+
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
       reset();
@@ -2560,6 +2575,9 @@ package brg_model_pkg;
       saturated  = 0;
       foreach (dead_total[b]) dead_total[b] = 0;
       run_strobe_total = 0;
+      recent_coarse.delete();
+      recent_key.delete();
+      recent_amount.delete();
     endfunction
 
     function void cannot_predict(string reason);
@@ -2610,23 +2628,45 @@ package brg_model_pkg;
       end else if (current != null) begin
         current.last_now = access_now & COARSE_MASK;
         current.fallen   = 1;
+        foreach (recent_coarse[i]) begin
+          if (coarse_diff(current.last_now, recent_coarse[i]) < EDGE_CLOCKS) begin
+            add_to(current.dead, recent_key[i], -recent_amount[i]);
+          end
+        end
       end
     endfunction
 
-    // dead amounts of one strobe, with now of its accept clock
+    static function void add_to(ref longint counts[longint], input longint key, longint amount);
+      if (counts.exists(key)) counts[key] += amount;
+      else counts[key] = amount;
+    endfunction
+
+    // Dead amounts of one strobe, with now of its accept clock and RUN of that clock.
+    // The decision sees RUN four clocks later, so the strobe accepted in the last four
+    // clocks before RUN is seen clear reports nothing; whichever of it and the fall's
+    // write the model meets first, its amount is taken out.
     function void strobe(int amount[NUM_BLOCKS], longint unsigned coarse, bit run);
       longint key;
       if (!run) return;
       run_strobe_total++;
       foreach (amount[b]) begin
         if (amount[b] == 0) continue;
+        if (current != null && current.fallen &&
+            coarse_diff(current.last_now, coarse) < EDGE_CLOCKS) continue;
         dead_total[b] += amount[b];
         if (current == null || coarse_diff(coarse, current.open_now) < 0) continue;
         key = ((current.open_now >> current.log2) +
                (coarse_diff(coarse, (current.open_now >> current.log2) << current.log2) >>> current.log2)) *
               NUM_BLOCKS + b;
-        if (current.dead.exists(key)) current.dead[key] += amount[b];
-        else current.dead[key] = amount[b];
+        add_to(current.dead, key, amount[b]);
+        recent_coarse.push_back(coarse);
+        recent_key.push_back(key);
+        recent_amount.push_back(amount[b]);
+        if (recent_coarse.size() > 2 * NUM_BLOCKS * 2) begin
+          void'(recent_coarse.pop_front());
+          void'(recent_key.pop_front());
+          void'(recent_amount.pop_front());
+        end
       end
     endfunction
 
