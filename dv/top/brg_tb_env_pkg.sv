@@ -572,8 +572,9 @@ package brg_tb_env_pkg;
       $display("STATUS 0x%08h %s", status, when);
     endtask
 
-    // The bound is stretched while a stopped live-time frame waits for now to pass its
-    // end, since its sweep starts no earlier.
+    // The bound is stretched while a live-time measurement is open, up to the end of its
+    // last frame and one full sweep, because a frame that a beat ends is swept only once
+    // now has passed it.
     task wait_idle(int bound = 20000);
       bit [31:0] status;
       longint    limit;
