@@ -125,6 +125,7 @@ package brg_live_random_pkg;
     int               dropped_words;
     bit               late_told;
     bit               stop_free;
+    bit               drained;
 
     function coarse_t finish_time();
       return start + frame_length(log2);
@@ -191,6 +192,7 @@ package brg_live_random_pkg;
     int           rise_log2;
     coarse_t      last_end;
     bit           stop_free;
+    bit           drained;
     bit           wait_cancelled;
     longint       settle_until;
 
@@ -243,6 +245,11 @@ package brg_live_random_pkg;
     int           resets_mid_frame, expired_words, waited_words, wraps;
     int           max_pairs, exact_ends, near_ends, closed_ahead;
     int           early_reopens, fall_clock_singles;
+    int           second_records, drain_sweep_rises;
+    longint       stop_latency, ahead_latency;
+    bit           stopped_valid;
+    coarse_t      stopped_start;
+    int           stopped_log2;
 
     function new();
       in_reset    = 1;
@@ -264,6 +271,7 @@ package brg_live_random_pkg;
       run_seen        = 0;
       run_prev        = 0;
       wait_cancelled  = 0;
+      stopped_valid   = 0;
       settle_until    = -1;
       foreach (counts[p, w]) counts[p][w] = 0;
       foreach (dead[p, b]) dead[p][b] = 0;
@@ -332,6 +340,7 @@ package brg_live_random_pkg;
       run_seen = 0;
       opens++;
       open_frame(frame_of(seen.now, log2), 1);
+      if (stopped_valid && stopped_log2 == log2 && frame_start == stopped_start) second_records++;
       if (unsure) begin
         // the span of the first frame may start up to OPEN_SLACK clocks later
         deferred_opens++;
@@ -351,6 +360,7 @@ package brg_live_random_pkg;
       record.stop   = stop;
       record.ended  = sample;
       record.stop_free = stop_free;
+      record.drained   = drained;
       last_end      = frame_start + frame_length(log2);
       parity        = parity_of(frame_start, log2);
       note($sformatf("frame %h ends%s", frame_start, stop ? " at the drain" : ""));
@@ -368,7 +378,10 @@ package brg_live_random_pkg;
       end
       if (record.pair_index.size() > max_pairs) max_pairs = record.pair_index.size();
       sweeps.push_back(record);
-      frame_open = 0;
+      frame_open    = 0;
+      stopped_valid = stop;
+      stopped_start = frame_start;
+      stopped_log2  = log2;
       if (stop) frames_stop++;
       else frames_beat++;
     endfunction
@@ -377,6 +390,7 @@ package brg_live_random_pkg;
       rises++;
       note($sformatf("RUN rises, measurement %s, LT_EN %b", meas.name(), seen.lt_enable));
       if (meas != MEAS_OPEN) rise_log2 = clamp_log2(seen.lt_log2);
+      if (meas == MEAS_NONE && sweeps.size() > 0 && sweeps[sweeps.size() - 1].drained) drain_sweep_rises++;
       if (meas == MEAS_OPEN) begin
         continuations++;
         if (!frame_open) begin
@@ -472,6 +486,7 @@ package brg_live_random_pkg;
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
+        drained = 1;
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
           closed_ahead++;
           stop_free = 1;
@@ -480,6 +495,7 @@ package brg_live_random_pkg;
           open_frame(frame_start + frame_length(log2), 0);
         end
         if (frame_open) end_frame(1);
+        drained = 0;
         meas = MEAS_NONE;
       end
       if (meas == MEAS_OPEN && seen.run) begin
@@ -515,11 +531,17 @@ package brg_live_random_pkg;
       gap_locals = 0;
     endfunction
 
+    // Both frames ended at a close past a boundary were ended by the drain
+    // and may start at once. The start gap limit bounds how late they do.
+    function bit start_due(frame_record record);
+      return record.drained || reached(now, record.finish_time() + START_MARGIN);
+    endfunction
+
     function void schedule();
       frame_record record;
       if (sweeps.size() == 0 || sweeps[0].started) return;
       record = sweeps[0];
-      if (reached(now, record.finish_time() + START_MARGIN) && sample > last_trailer_at) start_sweep(record);
+      if (start_due(record) && sample > last_trailer_at) start_sweep(record);
     endfunction
 
     function void check_deadlines();
@@ -569,6 +591,11 @@ package brg_live_random_pkg;
                        record.name(), record.ended, record.finish_time() + START_MARGIN,
                        word_text(seen.word)));
         start_sweep(record);
+      end
+
+      if (record.next == 0 && record.drained && sample - record.ended > (record.stop ? stop_latency : ahead_latency)) begin
+        if (record.stop) stop_latency = sample - record.ended;
+        else ahead_latency = sample - record.ended;
       end
 
       kind     = record.kinds[record.next];
@@ -750,6 +777,10 @@ package brg_live_random_pkg;
                continuations, reopens, early_reopens, closes);
       $display("              %0d frames ended at a close ahead of the stream, %0d singles in the clock of a given-up wait",
                closed_ahead, fall_clock_singles);
+      $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
+               drain_sweep_rises, second_records);
+      $display("              first word of a drained frame at most %0d clocks after the close (%0d for frame k of a close ahead)",
+               stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
                frames_beat, frames_stop, frames_unopened, swept, max_pairs);
       $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",

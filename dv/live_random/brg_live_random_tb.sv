@@ -454,8 +454,6 @@ module brg_live_random_tb;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
-  // Each run stops late in a frame, because a frame that ends at the drain
-  // is swept only once now has left it.
   task automatic test_frames(int frames, int log2);
     coarse_t boundary;
     power_up(frame_of(coarse_t'({$urandom, $urandom}), log2) - coarse_t'(pick(3000, 40000) + CLEAR_CLOCKS));
@@ -530,15 +528,22 @@ module brg_live_random_tb;
     end
   endtask
 
-  // RUN rises again in the frame the last measurement closed in, so the new
-  // one waits for the sweep, which waits for the frame to end in now
+  // RUN rises again in the frame the last measurement closed in, either while
+  // the stopped frame is swept or once the unit is idle, and the new
+  // measurement gives that frame a second record
   task automatic episode_restart();
     coarse_t boundary;
     boundary = next_boundary(reference.log2);
     wait_now(boundary - coarse_t'(pick(6000, 40000)));
     stop_run(pick(200, 2500));
-    wait_drained();
-    tick(pick(0, 200));
+    if (reference.drain_sweep_rises == 0 || chance(500)) begin
+      while (reference.meas == MEAS_OPEN) tick(1);
+      tick(pick(0, 8));
+    end else begin
+      wait_drained();
+      if (chance(500)) wait_idle();
+      tick(pick(0, 200));
+    end
     start_run(1, 5'd18);
     tick(pick(100, 3000));
     enable_level = 1'($urandom);
@@ -832,6 +837,8 @@ module brg_live_random_tb;
         require(reference.dropped_singles > 0, "singles in LT_DROP");
         require(reference.closes > 1, "several measurements");
         require(reference.closed_ahead > 0, "a frame ended at the close ahead of the stream");
+        require(reference.drain_sweep_rises > 0, "a RUN rise in the sweep of a drained frame");
+        require(reference.second_records > 0, "a second record of a stopped frame");
       end
       "reopen": require(reference.reopens > 0, "a RUN rise with no frame open");
       "deadline": begin
