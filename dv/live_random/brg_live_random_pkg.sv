@@ -12,6 +12,9 @@ package brg_live_random_pkg;
   localparam int     IDLE_SLACK    = 4;
   localparam int     COUNT_LAG     = 8;
   localparam int     START_LIMIT   = 64;
+  // A drained frame is swept at once, after the crystal FIFO (four entries,
+  // two clocks each) and a few clocks of pipeline.
+  localparam int     DRAIN_LIMIT   = 12;
   // between two pair words a sweep may read the rest of one dirty group and
   // most of the next
   localparam int     STALL_LIMIT   = 200;
@@ -124,8 +127,8 @@ package brg_live_random_pkg;
     int               lost_pairs;
     int               dropped_words;
     bit               late_told;
-    bit               stop_free;
     bit               drained;
+    bit               presented;
 
     function coarse_t finish_time();
       return start + frame_length(log2);
@@ -191,7 +194,6 @@ package brg_live_random_pkg;
     bit           run_prev;
     int           rise_log2;
     coarse_t      last_end;
-    bit           stop_free;
     bit           drained;
     bit           wait_cancelled;
     longint       settle_until;
@@ -240,7 +242,7 @@ package brg_live_random_pkg;
     int           rises, falls, opens, exact_opens, deferred_opens, waits, continuations;
     int           reopens, cancelled, closes, frames_beat, frames_stop, frames_unopened;
     int           swept, pair_words, words_taken, words_dropped, pairs_lost, saturated_counts;
-    int           locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles;
+    int           locals, counted_singles, dropped_singles, lt_off_singles;
     int           dead_added, dead_before_open, dead_straddled, resets, resets_mid_sweep;
     int           resets_mid_frame, expired_words, waited_words, wraps;
     int           max_pairs, exact_ends, near_ends, closed_ahead;
@@ -359,7 +361,6 @@ package brg_live_random_pkg;
       record.opened = frame_opened;
       record.stop   = stop;
       record.ended  = sample;
-      record.stop_free = stop_free;
       record.drained   = drained;
       last_end      = frame_start + frame_length(log2);
       parity        = parity_of(frame_start, log2);
@@ -410,12 +411,10 @@ package brg_live_random_pkg;
       end
     endfunction
 
-    function void drop_single(bit certain);
+    function void drop_single();
+      expect_low[C_DROP]++;
       expect_high[C_DROP]++;
-      if (certain) begin
-        expect_low[C_DROP]++;
-        dropped_singles++;
-      end else maybe_dropped++;
+      dropped_singles++;
     endfunction
 
     function void beat(observed_t seen);
@@ -441,14 +440,8 @@ package brg_live_random_pkg;
         parity = parity_of(frame_start, log2);
         if (counts[parity][index] < COUNT_MAX) counts[parity][index]++;
         counted_singles++;
-      end else if (meas != MEAS_NONE) drop_single(1);
-      // A waiting measurement is given up when RUN falls. Whether a single
-      // in the clock of the fall still finds it waiting is not specified, so
-      // LT_DROP may count it or not.
-      else if (wait_cancelled) begin
-        fall_clock_singles++;
-        drop_single(0);
-      end
+      end else if (meas != MEAS_NONE) drop_single();
+      else if (wait_cancelled) fall_clock_singles++;
       else lt_off_singles++;
     endfunction
 
@@ -479,19 +472,14 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
-      // When RUN has passed the end of the open frame, the close ends that
-      // frame and the next one, which gets the stop flag. The specification
-      // does not say whether the first of the two has the stop flag as well,
-      // so either value is taken.
+      // close past a boundary RUN has reached
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
         drained = 1;
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
           closed_ahead++;
-          stop_free = 1;
           end_frame(0);
-          stop_free = 0;
           open_frame(frame_start + frame_length(log2), 0);
         end
         if (frame_open) end_frame(1);
@@ -569,11 +557,15 @@ package brg_live_random_pkg;
       if (seen.beat_valid && !seen.beat.wm && seen.beat.origin == 0) gap_locals++;
       if (!seen.valid) begin
         if (sweeps.size() > 0 && sweeps[0].started) begin
+          int limit;
           gap++;
-          if (!gap_told && gap > (sweeps[0].next == 0 ? START_LIMIT : STALL_LIMIT) + 4 * gap_locals) begin
+          limit = sweeps[0].next > 0 ? STALL_LIMIT : sweeps[0].drained ? DRAIN_LIMIT : START_LIMIT;
+          if (!gap_told && gap > limit + 4 * gap_locals) begin
             gap_told = 1;
-            fail($sformatf("sweep of %s presents no word for %0d clocks (%0d of %0d words moved)",
-                           sweeps[0].name(), gap, sweeps[0].next, sweeps[0].words.size()));
+            fail($sformatf("sweep of %s presents no word for %0d clocks (%0d of %0d words moved, %s, now %0d past the frame end)",
+                           sweeps[0].name(), gap, sweeps[0].next, sweeps[0].words.size(),
+                           sweeps[0].drained ? (sweeps[0].stop ? "drained, stop" : "drained ahead") : "ended by a beat",
+                           longint'(now - sweeps[0].finish_time())));
           end
         end
         return;
@@ -593,10 +585,12 @@ package brg_live_random_pkg;
         start_sweep(record);
       end
 
-      if (record.next == 0 && record.drained && sample - record.ended > (record.stop ? stop_latency : ahead_latency)) begin
-        if (record.stop) stop_latency = sample - record.ended;
-        else ahead_latency = sample - record.ended;
+      if (!record.presented && record.drained && sample - record.started_at > (record.stop ? stop_latency : ahead_latency)) begin
+        if (record.stop) stop_latency = sample - record.started_at;
+        else ahead_latency = sample - record.started_at;
       end
+
+      record.presented = 1;
 
       kind     = record.kinds[record.next];
       expected = record.words[record.next];
@@ -607,7 +601,6 @@ package brg_live_random_pkg;
         expected[30:0]  = seen.word[30:0];
         span_ok = longint'(seen.word[30:0]) >= record.span_low && longint'(seen.word[30:0]) <= record.span_high;
       end
-      if (kind == WORD_HEADER && record.stop_free) expected[LT_STOP_BIT] = seen.word[LT_STOP_BIT];
       if (seen.word !== expected || !span_ok) begin
         if (kind == WORD_TRAILER)
           fail($sformatf("%s word %0d: expected trailer span %0d to %0d, lost %0d, written %0d, saturated %b; seen %s",
@@ -779,14 +772,14 @@ package brg_live_random_pkg;
                closed_ahead, fall_clock_singles);
       $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
                drain_sweep_rises, second_records);
-      $display("              first word of a drained frame at most %0d clocks after the close (%0d for frame k of a close ahead)",
+      $display("              first word of a drained frame at most %0d clocks after its sweep may start (%0d for frame k of a close ahead)",
                stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
                frames_beat, frames_stop, frames_unopened, swept, max_pairs);
       $display("words: %0d taken, %0d dropped, %0d expired, %0d waits; %0d pair words, %0d lost",
                words_taken, words_dropped, expired_words, waited_words, pair_words, pairs_lost);
-      $display("singles: %0d local, %0d counted, %0d dropped, %0d free to drop, %0d with no measurement",
-               locals, counted_singles, dropped_singles, maybe_dropped, lt_off_singles);
+      $display("singles: %0d local, %0d counted, %0d dropped, %0d with no measurement",
+               locals, counted_singles, dropped_singles, lt_off_singles);
       $display("boundaries: %0d beats exactly at a frame end, %0d one step before", exact_ends, near_ends);
       $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
                dead_added, dead_before_open, dead_straddled);

@@ -545,12 +545,14 @@ module brg_live_random_tb;
       tick(pick(0, 200));
     end
     start_run(1, 5'd18);
-    tick(pick(100, 3000));
+    tick(pick(0, 300));
     enable_level = 1'($urandom);
     log2_level   = 5'($urandom);
 
-    // now and then RUN falls again before the waiting measurement opens
+    // now and then RUN falls again before the waiting measurement opens, with
+    // a local single in the clock of the fall
     if (chance(400) && reference.meas == MEAS_WAITING) begin
+      pokes.push_back({now_next, FRAC_W'($urandom)});
       stop_run(pick(300, 2000));
       wait_drained();
       tick(pick(0, 200));
