@@ -247,7 +247,7 @@ package brg_live_random_pkg;
     int           resets_mid_frame, expired_words, waited_words, wraps;
     int           max_pairs, exact_ends, near_ends, closed_ahead;
     int           early_reopens, fall_clock_singles;
-    int           second_records, drain_sweep_rises;
+    int           second_records, drain_sweep_rises, early_closes;
     longint       stop_latency, ahead_latency;
     bit           stopped_valid;
     coarse_t      stopped_start;
@@ -479,6 +479,7 @@ package brg_live_random_pkg;
         drained = 1;
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
           closed_ahead++;
+          if (!reached(now, frame_start + frame_length(log2) + START_MARGIN)) early_closes++;
           end_frame(0);
           open_frame(frame_start + frame_length(log2), 0);
         end
@@ -772,6 +773,7 @@ package brg_live_random_pkg;
                closed_ahead, fall_clock_singles);
       $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
                drain_sweep_rises, second_records);
+      $display("              %0d closes past a boundary before now reaches it + %0d", early_closes, START_MARGIN);
       $display("              first word of a drained frame at most %0d clocks after its sweep may start (%0d for frame k of a close ahead)",
                stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",

@@ -111,6 +111,7 @@ module brg_live_random_tb;
   longint               drain_left;
   time_t                drain_cap;
   int                   settle;
+  int                   settle_max = 40;
   time_t                stream_ts;
   longint               last_beat;
   int                   lag;
@@ -208,7 +209,7 @@ module brg_live_random_tb;
     if (draining && drain_left > 0) drain_left--;
     else if (draining && sample - last_beat >= 2) begin
       draining = 0;
-      settle   = pick(4, 40);
+      settle   = pick(settle_max / 10, settle_max);
       if (!skip_final && reference.meas == MEAS_OPEN && reference.run_seen
           && frame_of(stream_ts[TIME_W-1:FRAC_W], reference.log2)
              != frame_of(reference.last_run_now, reference.log2)
@@ -545,7 +546,7 @@ module brg_live_random_tb;
       tick(pick(0, 200));
     end
     start_run(1, 5'd18);
-    tick(pick(0, 300));
+    tick(chance(500) ? pick(0, 4) : pick(0, 300));
     enable_level = 1'($urandom);
     log2_level   = 5'($urandom);
 
@@ -562,7 +563,9 @@ module brg_live_random_tb;
   endtask
 
   // RUN falls just after a boundary while the stream lags behind it, and the
-  // stream drains without reaching the boundary
+  // stream drains without reaching the boundary. In the short variant the
+  // close comes before now reaches the boundary + 16, where a sweep that
+  // waited as for a frame ended by a beat would show.
   task automatic episode_gap();
     coarse_t boundary;
     int      saved_min;
@@ -577,10 +580,17 @@ module brg_live_random_tb;
     lag_min    = 3000;
     lag_max    = 3000;
     lag        = 3000;
-    wait_now(boundary + coarse_t'(pick(1, 500)));
     skip_final = 1;
-    stop_run(pick(100, 1500));
+    if (reference.early_closes == 0 || chance(500)) begin
+      settle_max = 2;
+      wait_now(boundary + coarse_t'(pick(1, 3)));
+      stop_run(pick(0, 3));
+    end else begin
+      wait_now(boundary + coarse_t'(pick(1, 500)));
+      stop_run(pick(100, 1500));
+    end
     wait_drained();
+    settle_max = 40;
     skip_final = 0;
     lag_min     = saved_min;
     lag_max     = saved_max;
@@ -841,6 +851,7 @@ module brg_live_random_tb;
         require(reference.closed_ahead > 0, "a frame ended at the close ahead of the stream");
         require(reference.drain_sweep_rises > 0, "a RUN rise in the sweep of a drained frame");
         require(reference.second_records > 0, "a second record of a stopped frame");
+        require(reference.early_closes > 0, "a close past a boundary before now reaches it + 16");
       end
       "reopen": require(reference.reopens > 0, "a RUN rise with no frame open");
       "deadline": begin
