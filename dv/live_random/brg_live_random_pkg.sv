@@ -472,7 +472,7 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
-      // close past a boundary RUN has reached
+      // close at the drain, past a boundary RUN has reached or not
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
