@@ -1435,8 +1435,10 @@ their frames ended, and a frame that ends while another frame's sweep runs
 waits for it. The sweep of a frame that a beat ended starts no earlier than
 the clock in which ``now`` reaches ``(k + 1) * F + 16``, so that the frame's
 last dead amounts and its span are in, since a local timestamp can be up to 8
-periods ahead of ``now``. A frame that the drain ended is swept at once,
-because its span and dead amounts were complete when RUN fell.
+periods ahead of ``now``. A frame that the drain ended with the stop flag is
+swept as soon as the crystal FIFO is empty and the sweeps before it have
+ended, because its span and dead amounts were complete when RUN fell. The
+first frame of a close past a boundary waits as a frame ended by a beat.
 
 The words of a frame are its header, eight dead words in block order, its
 pair words in pair index order and its trailer (section 5.2). A frame without

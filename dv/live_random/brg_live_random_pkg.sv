@@ -247,7 +247,7 @@ package brg_live_random_pkg;
     int           resets_mid_frame, expired_words, waited_words, wraps;
     int           max_pairs, exact_ends, near_ends, closed_ahead;
     int           early_reopens, fall_clock_singles;
-    int           second_records, drain_sweep_rises;
+    int           second_records, drain_sweep_rises, early_closes;
     longint       stop_latency, ahead_latency;
     bit           stopped_valid;
     coarse_t      stopped_start;
@@ -472,14 +472,18 @@ package brg_live_random_pkg;
         end
       end
       if (meas == MEAS_WAITING && seen.run && free_at(seen.sample)) open_measurement(seen, 1);
-      // close past a boundary RUN has reached
+      // close at the drain, past a boundary RUN has reached or not
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
         note("measurement closes");
         drained = 1;
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
           closed_ahead++;
+          if (!reached(now, frame_start + frame_length(log2) + START_MARGIN)) early_closes++;
+          // frame k ends as a beat at its end would end it, and its sweep waits as such a frame's
+          drained = 0;
           end_frame(0);
+          drained = 1;
           open_frame(frame_start + frame_length(log2), 0);
         end
         if (frame_open) end_frame(1);
@@ -519,8 +523,8 @@ package brg_live_random_pkg;
       gap_locals = 0;
     endfunction
 
-    // Both frames ended at a close past a boundary were ended by the drain
-    // and may start at once. The start gap limit bounds how late they do.
+    // A frame that the drain ended with the stop flag may start at once. The
+    // start gap limit bounds how late it does.
     function bit start_due(frame_record record);
       return record.drained || reached(now, record.finish_time() + START_MARGIN);
     endfunction
@@ -772,6 +776,7 @@ package brg_live_random_pkg;
                closed_ahead, fall_clock_singles);
       $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
                drain_sweep_rises, second_records);
+      $display("              %0d closes past a boundary before now reaches it + %0d", early_closes, START_MARGIN);
       $display("              first word of a drained frame at most %0d clocks after its sweep may start (%0d for frame k of a close ahead)",
                stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
