@@ -182,6 +182,31 @@ rated load, recovery on and off    top_ics_rated_load,           cg_ics.cp_outco
                                    top_ics_rated_off             .recovered_pair
 idle gate with ICS_EN set          top_ics_idle_gate             none
 four instances with recovery       top_four_instances_ics        none
+live-time frames at rated load,    top_lt_rated_keep_first,      cg_lt_load.cp_case.keep_first,
+both policies, rates changing      top_lt_rated_reject_both      .reject_both, .rate_change
+between frames
+stop and restart in a frame of     top_lt_restart_same_parity    cg_lt.cp_case.same_parity,
+the same parity, time load (F1)                                  .ended_by_drain
+largest SORT_LATENCY and           top_lt_latency_limits         cg_lt.cp_case.long_trail
+STALE_LIMIT at the shortest frame
+LT_EN and LT_LOG2 written while    top_lt_log2_write             cg_lt.cp_case.deferred_write
+running
+reset in a sweep, clearing pass    top_lt_reset_mid_sweep,       cg_lt.cp_case.reset_in_sweep,
+(F2)                               top_lt_run_in_clearing        .run_in_clearing
+slow and stalled list-mode         top_lt_slow_consumer,         cg_lt_load.cp_case.half_full, .deadline,
+consumer, sweep deadline (F3)      top_lt_stalled_consumer,      .parity_clean
+                                   top_lt_deadline
+idle run with LT_EN set (F4)       top_lt_idle                   none
+RUN edges in a frame (F5), a fall  top_lt_run_edges,             cg_lt.cp_case.opened_by_run,
+after a boundary, a rise in a      top_lt_rise_in_sweep,         .fall_after_edge, .waited_for_sweep,
+sweep, a fall while waiting        top_lt_fall_while_waiting,    .run_continued
+                                   top_lt_stop_sweep
+a block dead throughout a frame    top_lt_retrigger,             cg_lt.cp_case.dead_counted
+(F6)                               top_lt_retrigger_reject_both
+frame boundary on the 2^44 wrap    top_lt_coarse_wrap            cg_lt.cp_case.coarse_wrap
+scatter recovery with live time    top_lt_ics                    cg_lt.cp_case.recovered_single
+(F7)
+four instances with live time      top_four_instances_lt         cg_lt.cp_case.ended_by_beat, .pair_words
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -246,6 +271,30 @@ the test is chosen, so the 200 us run at each seed draws the same one, and
 these rejected 125 of 816 triggers (15.3%) at seed 101 and 257 of 857
 (30.0%) at seed 103.
 
+The live-time tests rest on the following points:
+
+* The block model makes every live-time word of every frame, and the
+  environment compares each word that leaves the block with it. Where the
+  words depend on clock timing that the specification leaves free (a
+  measurement that waits to open or continues across a RUN pause, words
+  dropped past a sweep's deadline), the model says so and the environment
+  checks the identities instead: written and lost pair words against the
+  frame's pair count, each written word against the model's word of that
+  index, and the identity of section 11 of the specification.
+* The dead amounts come from the model's ingest, with the strobe decision in
+  the fourth clock after its accept clock. The rated-load tests report the
+  dead fraction of each block against the Poisson figure of its policy,
+  ``1 - e^(-r tau)`` for keep-first and ``1 - e^(-2 r tau)`` for reject-both
+  with ``tau`` = PILEUP_LEN - 1 strobes, within three standard deviations
+  plus 10%.
+* ``top_lt_slow_consumer`` and ``top_lt_stalled_consumer`` run the same
+  stimulus twice in one simulation, first without and then with LT_EN, from
+  one saved random state on the same clock phase, and compare the prompt and
+  delayed drops of the two runs.
+* ``top_lt_idle`` and ``top_lt_reset_mid_sweep`` count brg_live's gate-enable
+  clocks and the count RAM's enabled clocks through probes of the testbench
+  interface.
+
 2.2 Closure
 -----------
 
@@ -269,6 +318,20 @@ does not reach the cases it is written for. All four take every expected value
 from the stages of the block model in ``dv/model/brg_model_pkg.sv``, which the
 top-level tests also use and which was written from the specification without
 reference to the RTL.
+
+The live-time unit brg_live has two testbenches. The directed one in
+``dv/live`` drives its ports with chosen frames and checks the dead-count limit
+(2^28 strobes at LT_LOG2 = 30, with ``now`` stepped 255 periods per clock),
+a count saturating at 2^19 - 1, forwarding bursts on one word, a sweep while
+the next frame counts the same words, the clearing pass over random RAM
+contents, the exact first drop at a sweep's deadline and all 1,024 pair words
+of a frame. The random one in ``dv/live_random`` checks every live word,
+counter strobe and the idle output against a reference written from the
+specification alone, with random frames, hot crystals, RUN edges with
+restarts before and after the drain, backpressure up to and past the
+deadline, resets in a sweep, the time wrap and dead amounts across frame
+boundaries. The coincidence testbench drives random live words into brg_lm's
+live port and checks their order, the half-full admission and the drops.
 
 The checks of the exchange and coincidence testbenches are listed in the
 following table. The scoreboard column holds the checks that compare observed
@@ -424,7 +487,8 @@ that runs ``make test``.
 
 SymbiYosys proves the properties that simulation reaches least easily, on
 harnesses in ``formal/``: occupancy and data order of brg_fifo, output order,
-the single outcome and the scatter recovery join of brg_sort, order, exactly-once emission and progress
+the single outcome and the scatter recovery join of brg_sort, the counts of
+brg_live's count store through its read-modify-write, order, exactly-once emission and progress
 of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
 order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
 proof that fails, times out or ends undecided. Every harness has a cover task
@@ -432,7 +496,9 @@ that must reach the cases its properties are about. Every proved property is
 also stated as a concurrent assertion in the bound checker of its unit, which
 runs in each simulation test, and the property table names that twin.
 
-The FIFO proof and the sorter's join proof (by induction) are unbounded. The
+The FIFO proof, the sorter's join proof and the live-time count proof (by
+induction) are unbounded. The count proof tracks one word of the 2,048, chosen
+freely, with increments free in every clock of the read-modify-write. The
 other proofs run at full width and bounded in depth, so for them a full sorter
 and a stale import are left to simulation.
 The property table, the constraints, the depths and the measured run times
