@@ -790,7 +790,7 @@ the amount is ``keep + look``:
 * and when ``g >= P``, ``look = min(P - 1, g - P, R - 1)``.
 
 The amount is 0 to PILEUP_LEN, and it is non-zero only within PILEUP_LEN
-strobes of a trigger. A strobe accepted in the three clocks before the
+strobes of a trigger. A strobe accepted in the four clocks before the
 measurement opens can be seen with RUN set, so it counts in ``R`` and can fall
 in a look-back, although it lies before the measured span. A strobe whose decision sees RUN clear reports nothing
 and sets ``R`` to 0. The look-back is exact for PILEUP_LEN up to 128. Above

@@ -1098,6 +1098,7 @@ package brg_tb_env_pkg;
     // observed live words split into frames by their frame number and trailer
     function void live_groups(output lt_seen_t groups[$]);
       lt_seen_t g;
+      lt_seen_t blank;
       bit open;
       groups.delete();
       open = 0;
@@ -1111,8 +1112,8 @@ package brg_tb_env_pkg;
           open = 0;
         end
         if (!open) begin
-          g = '{default: 0};
-          g.words.delete();
+          // a struct that holds a queue takes no default pattern in every simulator
+          g = blank;
           g.frame_bits = int'(w[LT_FRAME_LSB+:LT_FRAME_W]);
           open = 1;
         end

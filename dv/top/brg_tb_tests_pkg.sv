@@ -3979,7 +3979,7 @@ package brg_tb_tests_pkg;
       knobs.lm_doi    = 0;
       env.bring_up();
       env.apb.read(REG_VERSION, version);
-      if (version != 32'h0000_0103) env.fail($sformatf("VERSION reads 0x%08h", version));
+      if (version != 32'h0000_0104) env.fail($sformatf("VERSION reads 0x%08h", version));
       env.set_run(1);
       env.run_traffic(int'(120 * CLOCKS_PER_US));
       env.drain_and_check();
