@@ -20,10 +20,12 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
  s_imp_*[8] ──────► brg_xchg ◄──────────────────────────────────────────── brg_sort
                      export, imports, tournament merge                   ordered buffer
                         │
-                        ▼
+                        ├─────────────► brg_live ◄──── dead strobes from brg_adc_ingest
+                        │               live time per block and crystal
+                        ▼                  │
                      brg_coinc ──────► brg_lm ──────► m_lm_*
                      prompt and        list-mode words, tags,
-                     delayed windows   snapshots, drop tags
+                     delayed windows   snapshots, drop tags, live-time words
 
  APB4 ◄──► brg_csr: registers, counters, table window, time base, clock gates, irq
 ```
@@ -61,6 +63,15 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
   larger deposit. An unpaired partial leaves a watermark in its place, so the
   stream never falls silent, and ICS_RECOVERED and ICS_UNPAIRED count both
   outcomes.
+- Per-crystal live time: with CTRL.LT_EN set, brg_live counts the local
+  singles of each crystal (one 2048 x 39 RAM word per crystal, even and odd
+  frames) and the dead strobes of each block, which the ingest reports under
+  the pile-up policy in use, over frames of 2^LT_LOG2 periods aligned to the
+  time base. At each frame end it writes a header, eight dead words, a pair
+  word for every pair of crystals with a count and a trailer with the
+  measured span to list mode, where live words take at most half of the
+  output FIFO. Dirty bits per group of 32 words keep an idle frame off the
+  RAM, and a clearing pass zeroes the RAM after reset.
 - Prompt and delayed window comparators with fan acceptance and
   earliest-winner pairing, TOF from timestamp subtraction.
 - List-mode words with time tags, gating tags, counter snapshots and counted
@@ -93,9 +104,9 @@ is missing when a tool cannot be found or installed.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 197 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 247 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
-| `mutants` | the 34 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `mutants` | the 38 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
 | `formal` | SymbiYosys proofs of `formal/` |
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
@@ -146,29 +157,23 @@ The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
 section 5.
 
-## Release 1.3
+## Release 1.4
 
-This revision is release 1.3 of the block, and the VERSION register reads
-0x00000103. It adds inter-crystal scatter recovery to release 1.2, which
-brought depth of interaction. brg_energy keeps an event between ICS_E_LOW and
-E_LOW as a partial while CTRL.ICS_EN is set, brg_match carries the partial
-flag, and brg_sort joins two partials at its release when their blocks are
-adjacent in ICS_ADJ, the later one is at most ICS_WINDOW periods behind and
-their energies add up to a value inside the energy window. The pair check of
-the two oldest entries is registered and loads only after they change, so the
-sorter's gate opens in the same clocks with recovery on as with it off. A
-partial never leaves the sorter, and an unpaired one leaves a watermark in its
-place. No unit and no macro was added, so the block still holds 14 macros, and
-with ICS_EN clear the block behaves as release 1.2. The specification's rules
-of the sorter's watermark count and of SORT_EARLY were also stated more
-exactly, from what the random sorter testbench observed. The release passes
-`make lint test elab mutants coverage formal`, and `make pnr`, `make gls`,
-`make test-long` and `make model` were run on it with the figures above.
-`.ci/run` took 21 minutes on a clean clone, with the protocol models running
-beside it for part of that time, above the ten-minute aim, mostly because of
-the 45 new tests and their coverage run. The idle power target
-stays missed (see the known issues), and the known issues below hold no data
-corruption and no hang.
+This revision is release 1.4 of the block, and the VERSION register reads
+0x00000104. It adds per-crystal live time to release 1.3, which brought
+inter-crystal scatter recovery, and release 1.2, which brought depth of
+interaction. brg_adc_ingest reports a dead amount per block and strobe from
+its gap counter under the pile-up policy in use, a new unit brg_live (unit 11)
+counts the local singles of the merged stream per crystal and the dead strobes
+per block over frames aligned to the time base, and brg_lm writes its frame
+records as tag subtypes 3 to 5 through a staging FIFO that admits them only
+below half of the output FIFO. The unit adds one 2048 x 39 macro, so the block
+holds 15 macros, and with LT_EN clear the block behaves as release 1.3 except
+that STATUS.IDLE sets 2,048 clocks after reset, when the clearing pass of the
+count RAM has ended. The release passes `make lint test elab mutants coverage
+formal`, and `make pnr` and `make gls` were run on it with the figures above.
+`make test-long` and `make model` were not run on this release (see the known
+issues).
 
 ## Known issues
 
@@ -278,12 +283,54 @@ corruption and no hang.
   left the table because its line is gone, and M23 and M29 left because the
   store and the ingest baseline stage were rewritten. M31 was drawn as a
   control row and M32 and M33 as data rows. M34 (control) and M35 to M37
-  (data) were drawn over the lines that scatter recovery added, so the table
-  holds 17 control and 17 data rows.
-- The 2 ms rated-load run rejects 30% of its triggers as pile-up at seed 103
-  and 16% at seed 101, with one layer or two. The cause in the scanner's
-  stimulus was not looked for, and the RTL agrees with the model at both.
-- Of the later features, per-crystal live time, list-mode compression and
-  singles-rate randoms estimation are not built.
+  (data) were drawn over the lines that scatter recovery added, and M38 and
+  M39 (control) and M40 and M41 (data) over the lines of brg_live and the
+  ingest's dead amounts, so the table holds 19 control and 19 data rows. Six
+  older rows follow their lines, which moved with the new ports and fields.
+- A recovered scatter single is counted at its own crystal and corrected by
+  its own block's live time, although it needed the partner block to be live
+  as well, about a 3% bias for edge crystals at rated load with reject-both.
+  This is a limit stated in the specification (section 8.12.2), and
+  ICS_RECOVERED gives the number of recovered singles.
+- The reject-both look-back of the dead amounts is exact for PILEUP_LEN up to
+  128, since the gap counter saturates at 255. A strobe accepted in the four
+  clocks before a measurement opens is decided with RUN set, so it can fall
+  in a look-back although it lies before the measured span. Both are stated
+  in the specification.
+- STATUS.IDLE is clear for the 2,048 clocks of the clearing pass after every
+  reset, so software waits for it before loading tables or the time base.
+  A stop with LT_EN set keeps STATUS.IDLE clear until the last frame has
+  been swept, which takes up to about 4,100 clocks while list mode keeps up
+  and up to the next frame of the same parity while it does not. The first
+  frame of a close past a frame boundary waits until 16 clocks after that
+  boundary, as a frame ended by a beat does.
+- Live words may fill half of the output FIFO. While the list-mode consumer
+  stalls, the other words then find as few as 32 free entries and can be
+  dropped earlier than without a sweep, and each live word dropped at a
+  deadline is followed by a drop tag of its own (top_lt_stalled_consumer).
+- brg_live keeps two frame ends, the sweep that runs and one that waits. A
+  third would be lost without a count. It cannot occur while the merged stream
+  trails `now` by less than a frame, which SORT_LATENCY and STALE_LIMIT
+  guarantee at LT_LOG2 18 and above.
+- The block model predicts the live-time words exactly except where the
+  specification leaves clock timing free: a measurement that waits to open,
+  one that RUN enters again before the stream has drained, and pair words
+  dropped past a sweep's deadline. There the environment checks the word
+  format and the identities only. The model's ingest takes RUN of a strobe's
+  accept clock for its trigger and freeze rules, where the block decides four
+  clocks later, so a trigger on the strobe just before a RUN edge would differ
+  in TRIGGERS. This was not seen in any test.
+- The count proof of brg_live (`formal/brg_live.sby`) covers its count store,
+  the crystal FIFO and the read-modify-write with forwarding. Frames, spans,
+  dead counts, the sweep's words, the deadline and the dirty bits are checked
+  in simulation only. A full crystal FIFO (LT_DROP for a full FIFO) and the
+  reopening of a frame at a RUN rise before the drain are reached by the
+  unit testbenches only, not from the block's ports.
+- `make test-long` and `make model` were not run on release 1.4. The three
+  new live-time runs of `dv/top/long.list` passed on an earlier state of
+  brg_live and were not run again on the final one, and the protocol that the
+  Murphi models cover did not change.
+- Of the later features, list-mode compression and singles-rate randoms
+  estimation are not built.
 - The RTL is about 11,600 lines plus 3,500 lines of bound checkers, below
   the customer's guide of 16,000 to 19,000 lines.
