@@ -1980,9 +1980,12 @@ package brg_tb_tests_pkg;
         end
       end
 
-      // time tags alone, one per TAG_INTERVAL from TAG_EN
-      others = env.lm.words.size() - env.time_tags.size();
-      if (others != 0) env.fail($sformatf("idle: %0d list-mode words other than time tags", others));
+      // time tags alone, one per TAG_INTERVAL from TAG_EN, and the frame records of live time
+      others = env.lm.words.size() - env.time_tags.size() - env.lm.live_words.size();
+      if (others != 0) begin
+        env.fail($sformatf("idle: %0d list-mode words other than time tags and live-time words",
+                           others));
+      end
       if (env.time_tags.size() < MIN_TAGS) begin
         env.fail($sformatf("idle: %0d time tags, expected at least %0d", env.time_tags.size(),
                            MIN_TAGS));
