@@ -4,7 +4,9 @@
 # =============================================================================
 # usage: tools/pnr_activity.sh ; VCDs in build/pnr/activity/
 # The tests top_idle and top_rated_load come from dv/top/tests.list and dump
-# the unit ports from time 0 until +VCD_US after the clock that sets RUN.
+# the unit ports from time 0 until +VCD_US after the clock that sets RUN. Both
+# run with live time on at the shortest frame (+LT_LOG2=18), the setting
+# under which brg_live does most work.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -22,7 +24,7 @@ run_activity() {
   args=()
   for list in $lists; do args+=(-f "$list"); done
   rm -f "$out/$kind.vcd"
-  if ! poppy sim "${args[@]}" $extra +VCD="$out/$kind.vcd" +VCD_US="$vcd_us" \
+  if ! poppy sim "${args[@]}" $extra +LT_LOG2=18 +VCD="$out/$kind.vcd" +VCD_US="$vcd_us" \
          --top "$top" --seed "$seed" > "$out/$kind.log" 2>&1; then
     echo "$test: simulation failed, see $out/$kind.log"
     return 1
