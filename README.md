@@ -137,6 +137,13 @@ Each figure below names the make target that measured it.
 | Scatter recovery at rated load, 30% of photons scattering into an adjacent block, 200 us | no late singles, latency within 8 us, recovered fraction reported against the scanner model | late 0; ICS_RECOVERED 40 and ICS_UNPAIRED 294, both equal to the model; 40 of 231 scatter photons recovered (17%), against 56 joins that the scanner's estimate leaves after pile-up (tolerance 28); latency 4.40 us, and 4.57 us with recovery off | `test` (top_ics_rated_load, top_ics_rated_off) |
 | Train of unpaired partials, one every 200 clocks | export beats within WM_INTERVAL, latency within 8 us | ICS_UNPAIRED 270 of 270; widest export gap 258 clocks at WM_INTERVAL 256, the watermark leaving two clocks after its count; latency 3.98 us | `test` (top_ics_unpaired_train) |
 | Sorter gate in the idle run with ICS_EN set | the count with ICS_EN clear | 333 clocks in both runs, of 21,504 | `test` (top_ics_idle_gate) |
+| Live time at rated load, LT_LOG2 = 18, block rates redrawn at each frame (200 to 800 k/s), keep-first and reject-both | every live word equal to the model, dead fraction against the Poisson figure | every header, dead, pair and trailer word equal to the model; pair-word singles plus LT_DROP equal to the local prompt outcomes; each block's dead fraction within three standard deviations plus 10% of `1 - e^(-r tau)` (keep-first) or `1 - e^(-2 r tau)` (reject-both), for example 0.2634 against 0.2581 and 0.4058 against 0.3883 at about 850 k/s and 700 k/s | `test` (top_lt_rated_keep_first, top_lt_rated_reject_both) |
+| Slow list-mode consumer (4% ready) across frame ends, the same stimulus without and with LT_EN | no prompt word dropped for a live word | 0 prompt and 0 delayed words dropped in both runs, the same 440 prompt words; output FIFO at most 34 words during the sweep. With a 15 us stall during the sweep, 17 more prompt and delayed words dropped with LT_EN, within the 32 entries that live words may hold | `test` (top_lt_slow_consumer, top_lt_stalled_consumer) |
+| Sweep held by backpressure past its deadline | the rest dropped and counted, the next frame of the parity clean | LM_DROP_LIVE 0 before the deadline and 24 in all; the frame wrote 154 pair words and lost 23, as its trailer says; the next frame of that parity equal to the model | `test` (top_lt_deadline) |
+| Idle run with LT_EN set, LT_LOG2 = 18, four frames | no count RAM access outside the clearing pass, brg_live's gate open only at frame ends | frames of 10 words; the count RAM enabled in 0 clocks after the clearing pass; brg_live's gate open in 2,139 clocks of the test, 2,048 of them in the clearing pass | `test` (top_lt_idle) |
+| A block retriggering throughout a frame | dead for the whole frame | 65,536 dead strobes in a span of 262,144 periods | `test` (top_lt_retrigger) |
+| Dead-count limit and saturation | 2^28 dead strobes at LT_LOG2 = 30 reported, counts stop at 2^19 - 1 | both exact in the unit testbench | `test` (live_dead_limit, live_saturate) |
+| Stop with LT_EN set | last frame swept at once | its trailer left the block 3,275 clocks after RUN fell | `test` (top_lt_stop_sweep) |
 | Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms; with two layers 5.03 us (200 us) and 4.28 us (2 ms) | `test` (top_rated_load, top_doi_rated_load), `test-long` (top_rated_load_long, top_import_silent_long, top_doi_rated_load_long) |
 | Photopeak energy against the double-precision model | within 0.25% | at most 0.027% | `test` (accuracy check) |
 | Crystal and layer identity | equal except within one map bin of a boundary | 0 crystal and 0 layer misses (1,420 singles, 258 of them in layer 1) | `test` (accuracy check) |
