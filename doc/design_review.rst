@@ -474,15 +474,16 @@ to T7 are taken in section 2. They are listed below.
        UNIT_IDLE[11] stays clear until its sweep ends. LT_EN and LT_LOG2 are
        taken when a measurement opens. LT_LOG2 starts at 18, so the shortest
        frame exceeds SORT_LATENCY plus STALE_LIMIT.
-     - top_lt_restart_same_parity, top_lt_latency_limits, top_lt_log2_write
+     - top_lt_restart_same_parity, top_lt_latency_limits, top_lt_log2_write,
+       the sweep-parity assertions of brg_live_checker
    * - F2
      - Power-up, or a reset in mid-sweep: the count RAM holds random or old
        counts, which the next frames of each parity report as singles.
      - high
      - After reset brg_live writes every word to zero with UNIT_IDLE[11]
        clear and the measurement held off, and reset clears the dead counts.
-     - top_lt_reset_mid_sweep, the clearing-pass tests of dv/live and
-       dv/live_random
+     - top_lt_reset_mid_sweep, top_lt_run_in_clearing, live_clear_pass,
+       live_random_reset, live_random_reset_state
    * - F3
      - A sweep pushes about 1,033 words in about 4,100 clocks in every
        instance at once. With a slow list-mode consumer the output FIFO stays
@@ -494,8 +495,8 @@ to T7 are taken in section 2. They are listed below.
        other kind. Each pair word carries its pair index and zero pairs are
        skipped. A sweep still held at its deadline drops the rest and counts
        it in LM_DROP_LIVE and in the trailer.
-     - top_lt_slow_consumer, top_lt_deadline, the list-mode checker's
-       admission assertions
+     - top_lt_slow_consumer, top_lt_stalled_consumer, top_lt_deadline,
+       live_random_deadline, the list-mode checker's admission assertions
    * - F4
      - Every frame sweeps all 2,048 words and writes 1,033 words even at
        idle, which clocks the macro and loads brg_live and brg_lm at idle.
@@ -512,13 +513,14 @@ to T7 are taken in section 2. They are listed below.
      - The trailer gives the measured span, the clocks of the frame in which
        RUN was set, and live strobes are the span over four less the dead
        strobes.
-     - top_lt_run_edges
+     - top_lt_run_edges, top_lt_stop_sweep, top_lt_rise_in_sweep,
+       top_lt_fall_while_waiting, live_random_edges
    * - F6
      - At LT_LOG2 = 30 a block dead for the whole frame has 2^28 dead
        strobes, and a 28-bit count wraps to zero.
      - low
      - Dead counts are 29 bits.
-     - top_lt_retrigger, and the dead-count limit test of dv/live
+     - top_lt_retrigger, top_lt_retrigger_reject_both, live_dead_limit
    * - F7
      - A recovered scatter single needed both blocks to be live but is
        corrected by one block's live time, about a 3% bias for edge crystals
