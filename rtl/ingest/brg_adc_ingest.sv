@@ -401,10 +401,42 @@ module brg_adc_ingest
   // Dead strobes
   // ---------------------------------------------------------------------------
 
-  // Shown in the decision clock, when coarse_q still holds the strobe's time.
-  assign dead.valid  = |dead_amount;
-  assign dead.coarse = coarse_q;
-  assign dead.amount = dead_amount;
+  // The amounts of a decision are registered before they leave the unit, so
+  // the trigger compares do not reach into brg_live's gate enable. They load
+  // only near a trigger, and coarse_q still holds the strobe's time then.
+  logic                                   dead_clk;
+  logic                                   dead_decided;
+  logic                                   dead_valid_q;
+  coarse_t                                dead_coarse_q;
+  logic [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount_q;
+
+  assign dead_decided = |dead_amount;
+
+  brg_clock_gate u_dead_gate (
+      .clk        (clk),
+      .enable     (dead_decided || dead_valid_q || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (dead_clk)
+  );
+
+  always_ff @(posedge dead_clk) begin
+    if (!rst_n) begin
+      dead_valid_q <= 1'b0;
+    end else begin
+      dead_valid_q <= dead_decided;
+    end
+  end
+
+  always_ff @(posedge dead_clk) begin
+    if (dead_decided) begin
+      dead_coarse_q <= coarse_q;
+      dead_amount_q <= dead_amount;
+    end
+  end
+
+  assign dead.valid  = dead_valid_q;
+  assign dead.coarse = dead_coarse_q;
+  assign dead.amount = dead_valid_q ? dead_amount_q : '0;
 
   // ---------------------------------------------------------------------------
   // Unused inputs

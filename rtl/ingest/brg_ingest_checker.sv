@@ -112,10 +112,10 @@ module brg_ingest_checker
   else $error("dead valid does not match the amounts");
 
   a_dead_decided :
-  assert property (dead_valid |-> sum_valid && run);
+  assert property (dead_valid |-> $past(sum_valid && run));
 
   a_dead_time :
-  assert property (dead_valid |-> dead_coarse == accept_time)
+  assert property (dead_valid |-> dead_coarse == $past(accept_time))
   else $error("dead strobe time is not the accept time of its strobe");
 
   a_run_count :
