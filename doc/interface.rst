@@ -1772,9 +1772,10 @@ Unit            Gates and the clocks in which they open
 brg_adc_ingest  one per pipeline stage group (sample, difference, pair, sum,
                 block state), each in the one clock of each strobe in which it
                 loads, gates for the decided index, the pending records and
-                the picker, which open only for trigger decisions, and one for
+                the picker, which open only for trigger decisions, one for
                 the count ``R`` of strobes seen with RUN set (8.1.1), which
-                opens only in a clock that changes it
+                opens only in a clock that changes it, and one for the
+                registered dead amounts, which opens only near a trigger
 brg_pulse_eng   core (trigger start to result, table access), trigger queue
                 (arrival, head check, pop), write tracking (each store write),
                 retire order (record push and pop), and one per store macro
