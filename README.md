@@ -150,12 +150,12 @@ Each figure below names the make target that measured it.
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
 | Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 38.2% of triples over two sector pairs share a single (a property of the partitioning), 33.3% with two-layer maps, 8.8% with scatter recovery on (13 to 18 recovered singles per sector, latency at most 4.29 us) | `test` (top_four_instances, top_four_instances_doi, top_four_instances_ics) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.8% of line points, 99.6% of branch points, 86 of 86 cover points | `coverage` |
-| Mutants | every mutant killed, at most two waived | 32 killed, 2 waived, of 34 (17 control and 17 data rows) | `mutants` |
-| Formal proofs | proved, bounded depth stated | 13 of 13 pass: FIFO and the sorter's scatter recovery join unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
-| Protocol models | no error, no deadlock | both pass (87 s and 119 s); they model no partials | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 256,454 cells, 61,505 flops, 71 clock gates, 14 macros (nine 2048 x 39, four 256 x 256, one 256 x 32), 298 ps to spare | `synth` (the same script, run by `gls`) |
-| Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 239,069 after release | `gls` |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.5% of line points, 99.2% of branch points (brg_live 97.5% and 95.8%), 126 of 126 cover points of the plan | `coverage` |
+| Mutants | every mutant killed, at most two waived | 36 killed, 2 waived, of 38 (19 control and 19 data rows) | `mutants` |
+| Formal proofs | proved, bounded depth stated | 15 of 15 pass: FIFO, the sorter's scatter recovery join and the live-time count store unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
+| Protocol models | no error, no deadlock | both pass (87 s and 119 s) in release 1.3, not run on release 1.4; they model no partials and no live time | `model` |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 266,213 cells, 63,777 flops, 76 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 191 ps to spare | `synth` (the same script, run by `gls`) |
+| Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 57.5 ps (WC, brg_xchg), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 30.4% (4.15 mW idle, 13.6 mW rated load, WC, 50 us windows of top_idle and top_rated_load), missed after two attempts; 30.4% in release 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` |
