@@ -156,8 +156,8 @@ Each figure below names the make target that measured it.
 | Protocol models | no error, no deadlock | both pass (87 s and 119 s) in release 1.3, not run on release 1.4; they model no partials and no live time | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 266,213 cells, 63,777 flops, 76 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 191 ps to spare | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass at full size: every net routed, 0 DRC, worst setup slack 57.5 ps (WC, brg_xchg), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` |
-| Routed unit netlists against the RTL | proved equal | 11 of 11 proved | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, brg_live with its 2048 x 39 macro: every net routed, 0 DRC, worst setup slack 37.7 ps (WC, brg_live), worst hold slack 10.1 ps (BC, brg_coinc and brg_csr) | `pnr` |
+| Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 30.4% (4.15 mW idle, 13.6 mW rated load, WC, 50 us windows of top_idle and top_rated_load), missed after two attempts; 30.4% in release 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
