@@ -619,7 +619,7 @@ vary with that load.
 ``make pnr`` lays out each unit that brg_top instantiates on its own, because
 the whole design (about 260,000 cells and 61,000 flops) is too large for one
 run. The unit netlists come from one synthesis of brg_top at the slow corner in
-which the eleven units keep their borders and the ports of their text. Each
+which the twelve units keep their borders and the ports of their text. Each
 unit is then placed, given a clock tree and routed at 360 MHz with the stock
 OpenROAD-flow-scripts stages for ASAP7, with its clock gates and memory macros
 inside. The routed netlist is timed again at each corner from its extracted
@@ -716,36 +716,41 @@ The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
-rows come from one run of ``make pnr`` over the eleven units on the RTL of
-release 1.3, which took 27 minutes on eight cores with three layouts at once
-while the test suite shared the machine.
+rows come from one run of ``make pnr`` over the twelve units on the RTL of
+release 1.4, which took 63 minutes on eight cores with three layouts at once
+while the test suite and the coverage run shared the machine. That run found
+brg_adc_ingest 239 ps short of setup at WC on its new dead-amount outputs,
+which were combinational from the trigger compares. They are now registered
+in the unit, and its row comes from a second layout of brg_adc_ingest alone
+(``tools/pnr.sh brg_adc_ingest``) on that RTL.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    28,862       0   208.6   441.2     74.5     10.4    0         0      5,094
-brg_pulse_eng     44,989       5   148.6   481.5     81.8     12.8    0         0     39,738
-brg_anger         12,827       4   362.1   582.5     80.9     14.8    0         0     37,965
-brg_energy        11,241       3   133.9   463.6     86.3     20.3    0         0     45,334
-brg_tdc           24,216       1   108.4   387.2    102.7     24.8    0         0     38,423
-brg_match         39,011       1    90.0   940.3     85.6     18.8    0         0     37,950
-brg_sort          27,834       0    66.0   920.9    111.3     26.3    0         0      6,453
-brg_xchg         124,719       0    57.5   407.0     78.5     12.4    0         0     23,199
-brg_coinc         50,240       0   156.5   536.6     82.5     11.9    0         0      9,355
-brg_lm            36,445       0    62.3   563.6     83.8     12.7    0         0      7,354
-brg_csr           41,575       0   187.1   686.0     65.5     10.1    0         0      6,762
+brg_adc_ingest    30,314       0   159.5   456.1     72.1     10.6    0         0      5,357
+brg_pulse_eng     47,381       5   109.9   463.6     79.2     10.5    0         0     39,740
+brg_anger         13,509       4   285.9   543.6     91.0     12.5    0         0     37,984
+brg_energy        12,075       3   149.3   458.6     79.3     12.4    0         0     45,321
+brg_tdc           24,346       1   123.0   393.8     88.3     15.3    0         0     38,425
+brg_match         38,536       1    58.0   920.6     86.7     20.4    0         0     37,937
+brg_sort          28,713       0   103.2   943.4    105.8     25.6    0         0      6,540
+brg_xchg         124,617       0    56.0   422.9     73.7     12.3    0         0     23,312
+brg_coinc         49,932       0    60.8   519.8     72.4     10.1    0         0      9,352
+brg_lm            38,211       0   105.4   542.9     78.9     11.1    0         0      7,662
+brg_csr           43,765       0   169.3   621.5     72.4     10.1    0         0      7,089
+brg_live          14,001       1    37.7   907.8    102.4     23.5    0         0     46,974
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The power step failed the run on the idle power ratio, as the next
 section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). Scatter recovery adds no macro and no
-unit. brg_sort, which holds the join, has 66.0 ps of setup slack at WC against
-27.6 ps in release 1.2, although the join added a leg to every entry's
-insertion mux, so the two figures show the spread between layouts more than
-the cost of the join. Depth of interaction adds no macro either. The position
-maps keep four 2048 x 39 macros with 9-bit entries, and GAIN and SKEW keep one
-each with both layers of a crystal in one word, so the block holds 14 macros.
+was then run on its own (section 4.4). Live time adds the unit brg_live with
+one 2048 x 39 macro, so the block holds 15 macros. brg_live is laid out at 10%
+utilization so that its core holds the 167 um tall macro, and its setup slack
+of 37.7 ps at WC (205.1 ps in an earlier layout of the unit alone) is the
+smallest of the block. Its tightest paths run from the dead-amount input
+ports into the amount registers, timed against the 35% budget of an input
+from another unit, which the ingest's registered outputs now leave unused.
 
 5.5 Idle power
 --------------
