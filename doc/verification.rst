@@ -759,47 +759,47 @@ The power of each unit at WC over the two windows of this revision is listed
 below, in mW. The tests are top_idle (RUN set with clock gating on, lane noise
 alone, every import carrying one watermark a microsecond, time tags on) and
 top_rated_load (4 M/s of local singles with physical pile-up, and 32 M/s of
-import singles over the eight imports). The rated-load window runs from clock
-229,786 to 247,786 of its test, starting 1,842 clocks after the clock that
-sets RUN, at the first list-mode handshake. The idle window runs from clock
-229,792 to 247,792 of top_idle, the same 1,842 clocks after its RUN clock.
-The method is given in section 5.3.
+import singles over the eight imports), both with live time on at
+LT_LOG2 = 18 (``+LT_LOG2=18``, set by ``tools/pnr_activity.sh``). The
+rated-load window runs from clock 231,826 to 249,826 of its test, starting
+1,830 clocks after the clock that sets RUN, at the first list-mode handshake.
+The idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
+clocks after its RUN clock. Neither window holds a frame end, which falls at
+clock 262,144. The method is given in section 5.3. The last column is the
+idle figure of release 1.3, which had no brg_live.
 
 ===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.2
+Unit             Idle    Rated load   Idle, rel. 1.3
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.693        0.702           0.680
-brg_pulse_eng     1.334        3.112           1.360
-brg_anger         0.546        0.638           0.546
-brg_energy        0.415        0.462           0.414
-brg_tdc           0.184        0.269           0.185
-brg_match         0.202        2.194           0.200
-brg_sort          0.069        1.640           0.065
-brg_xchg          0.331        2.205           0.335
-brg_coinc         0.121        1.980           0.121
-brg_lm            0.080        0.197           0.078
-brg_csr           0.174        0.238           0.161
-total             4.150       13.635           4.143
+brg_adc_ingest    0.694        0.728           0.693
+brg_pulse_eng     1.430        3.285           1.334
+brg_anger         0.545        0.645           0.546
+brg_energy        0.414        0.463           0.415
+brg_tdc           0.185        0.272           0.184
+brg_match         0.200        2.214           0.202
+brg_sort          0.069        1.628           0.069
+brg_xchg          0.341        2.249           0.331
+brg_coinc         0.122        1.981           0.121
+brg_lm            0.084        0.217           0.080
+brg_csr           0.177        0.242           0.174
+brg_live          0.161        0.519            none
+total             4.421       14.444           4.150
 ===============  ======  ===========  ==============
 
-Idle power is 30.4% of rated-load power, so the requirement of 25% is still
-missed, as it was after the two attempts below (30.1% in release 1.1). Scatter
-recovery moved idle power by 0.007 mW from release 1.2. brg_sort rose by
-4 uW with the partial flags, the pair check and the shift by two (1,700 more
-cells, all gated), and top_ics_idle_gate shows that its gate opens in the same
-clocks with ICS_EN set as with it clear. brg_csr rose by 13 uW. It gained 84 register bits, two counters with their
-snapshot copies (128 bits) and the gate of the new counter group, and its
-clock tree above the gates went from 47 to 56 uW in the new layout.
-brg_adc_ingest rose by 13 uW and brg_pulse_eng fell by 26 uW without any RTL
-change, which is the spread of synthesis and layout when the shared
-configuration port grows. In release 1.2 idle power grew by 0.072 mW from
-release 1.1, 0.050 mW of it in brg_pulse_eng for the same reason and
-0.011 mW in the exchange's stale-limit gate. The idle figure is below the
-plan's idle budget of 4.7 mW, but the rated-load figure fell with it. The
-gates that cut idle power also cut the clocks of queues, FIFOs and counters at
-rated load, and rated-load power came to 13.6 mW where the plan expected about
-19 mW. The attempts are
-listed below.
+Idle power is 30.6% of rated-load power, so the requirement of 25% is still
+missed, as it was after the two attempts below (30.1% in release 1.1). Live
+time raised idle power by 0.271 mW from release 1.3. brg_live takes 0.161 mW,
+of which 0.131 mW is its macro and most of the rest the leakage of its
+14,000 cells.
+Its gate stays shut at idle between frame ends, and the same layout gave
+0.161 mW idle with LT_EN clear, in the first power step of the same
+``make pnr``, so live time adds no load at idle beyond the unit's leakage.
+brg_pulse_eng rose by 0.096 mW without an RTL change, which is the
+spread of synthesis and layout when the shared configuration port grows, as
+in the releases before. brg_adc_ingest, with the dead amounts, the count R
+and their gates, moved by 1 uW at idle. At rated load brg_live takes 0.519 mW for one
+read-modify-write of its RAM per local single, against 0.163 mW with LT_EN
+clear. The attempts are listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -816,6 +816,8 @@ the stage gates work
 release 1.2: depth of interaction, stale        4.143  13.617  30.4%
 limits behind a gate of their own
 release 1.3: scatter recovery                   4.150  13.635  30.4%
+release 1.4: live time, 15 macros, measured     4.421  14.444  30.6%
+with LT_EN set
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -824,15 +826,15 @@ specification's rated load of 32 M/s. The test now carries 32 M/s, and the
 rated-load figure barely changed, because at rated load the exchange's gates
 are open for most clocks with either import rate.
 
-What remains at idle is listed below. The fourteen macros leak 1.81 mW
+What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
-strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
-baselines and trigger state that are loaded once a strobe. These are 3.0 mW
-of the 4.15 mW. The rest is cell leakage, clock roots above the gates, one
+strobe for about 0.53 mW, and the ingest takes 0.69 mW for the lanes, sums,
+baselines and trigger state that are loaded once a strobe. These are 3.2 mW
+of the 4.42 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
-Below 25% would need idle power under 3.4 mW at this rated-load figure, so
-everything besides those 3.0 mW would have to fit in 0.4 mW, where it takes
-1.1 mW now.
+Below 25% would need idle power under 3.6 mW at this rated-load figure, so
+everything besides those 3.2 mW would have to fit in 0.5 mW, where it takes
+1.3 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
 per-cell report of the same runs, in uW with their leakage. Registers are
@@ -841,106 +843,106 @@ group whose inputs they feed ("logic of several groups" where they feed more
 than one), clock buffers by the clock gate above them ("clock tree" above
 every gate), and each macro stands alone.
 
-brg_adc_ingest, 0.693 mW in the idle window:
+brg_adc_ingest, 0.694 mW in the idle window:
 
 ============  ========  =========
 Consumer            uW    Leakage
 ============  ========  =========
-sample_q         84.92       9.95
-g_block[7]       45.84       2.20
-g_block[2]       45.37       1.85
-g_block[3]       45.37       2.00
-g_block[1]       45.23       1.85
-g_block[5]       45.18       2.22
-g_block[4]       45.07       1.97
-g_block[0]       44.90       1.86
-g_block[6]       44.16       1.94
-output ports     39.64       8.09
+sample_q         85.42       9.46
+g_block[4]       46.28       1.91
+g_block[3]       45.95       1.88
+g_block[6]       45.13       1.89
+g_block[1]       45.07       1.91
+g_block[2]       44.94       1.89
+g_block[7]       44.69       1.86
+g_block[5]       44.64       1.86
+g_block[0]       44.45       1.89
+output ports     39.33       8.00
 ============  ========  =========
 
-brg_pulse_eng, 1.334 mW in the idle window:
+brg_pulse_eng, 1.430 mW in the idle window:
 
 =======================================================================  ========  =========
 Consumer                                                                       uW    Leakage
 =======================================================================  ========  =========
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    262.25     128.97
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    259.72     129.00
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    258.85     129.01
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    256.38     128.95
-macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram           130.81     128.95
-logic of several groups                                                     73.28       9.39
-u_queue                                                                     24.19      20.31
-clock tree                                                                  21.67       0.03
-u_retire                                                                    10.75      10.75
-u_peak                                                                       9.95       9.95
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    279.75     130.36
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    268.50     129.03
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    265.63     129.02
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    260.92     129.02
+macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram           132.85     128.95
+logic of several groups                                                    123.76      13.29
+clock tree                                                                  29.33       0.05
+u_queue                                                                     27.93      23.89
+u_retire                                                                     8.13       8.13
+u_peak                                                                       8.09       8.09
 =======================================================================  ========  =========
 
-brg_anger, 0.546 mW in the idle window:
+brg_anger, 0.545 mW in the idle window:
 
 ===============================================================  ========  =========
 Consumer                                                               uW    Leakage
 ===============================================================  ========  =========
-macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    131.52     128.94
-macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.87     128.94
-macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    129.98     128.90
-macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    129.98     128.90
-head                                                                 4.47       4.47
-logic of several groups                                              4.31       1.91
-clock tree                                                           3.06       0.01
-sum_q                                                                1.22       1.22
-u_posmap                                                             1.15       0.76
-output ports                                                         0.85       0.85
+macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    130.96     128.93
+macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    130.80     128.91
+macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    130.67     128.91
+macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.16     128.90
+logic of several groups                                              5.24       2.63
+head                                                                 4.63       4.63
+u_posmap                                                             1.30       0.91
+sum_q                                                                1.27       1.27
+clock gate u_clock_gate                                              0.82       0.65
+result                                                               0.70       0.68
 ===============================================================  ========  =========
 
-brg_energy, 0.415 mW in the idle window:
+brg_energy, 0.414 mW in the idle window:
 
 =================================================================  ========  =========
 Consumer                                                                 uW    Leakage
 =================================================================  ========  =========
-macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    133.53     129.03
-macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        132.97     128.97
-macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      130.61     129.01
-match_s1                                                               3.11       3.11
-head                                                                   3.08       3.08
-logic of several groups                                                2.84       2.84
-u_flood                                                                2.29       2.29
-u_spectra                                                              2.11       2.11
-clock gate u_clock_gate                                                0.69       0.60
-u_gain                                                                 0.65       0.64
+macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    133.08     129.01
+macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        131.87     128.97
+macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      130.84     129.00
+head                                                                   3.39       3.39
+logic of several groups                                                2.73       2.73
+u_flood                                                                2.66       2.66
+match_s1                                                               2.58       2.58
+u_spectra                                                              2.29       2.29
+output ports                                                           0.78       0.78
+u_gain                                                                 0.70       0.69
 =================================================================  ========  =========
 
-brg_tdc, 0.184 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.01     128.99
-u_density                                                             44.23      44.23
-logic of several groups                                                3.91       3.91
-clock gate u_clock_gate                                                1.71       1.60
-now_q                                                                  1.25       0.81
-output ports                                                           0.64       0.64
-word_q                                                                 0.59       0.59
-density_wdata_q                                                        0.41       0.40
-u_fine_ram                                                             0.39       0.39
-extend_coarse                                                          0.34       0.34
-=================================================================  ========  =========
-
-brg_match, 0.202 mW in the idle window:
+brg_tdc, 0.185 mW in the idle window:
 
 =================================================================  ========  =========
 Consumer                                                                 uW    Leakage
 =================================================================  ========  =========
-macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.06     128.91
-expire_time                                                            8.40       1.93
-logic of several groups                                                7.88       7.88
-hit_low_stage                                                          5.15       5.15
-g_fifo[1]                                                              4.45       4.45
-g_fifo[2]                                                              4.37       4.37
-g_fifo[4]                                                              4.33       4.33
-g_fifo[6]                                                              4.33       4.33
-g_fifo[5]                                                              4.32       4.32
-g_fifo[7]                                                              4.25       4.25
+macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.77     128.98
+u_density                                                             44.20      44.20
+logic of several groups                                                4.14       4.14
+clock gate u_clock_gate                                                1.61       1.49
+now_q                                                                  1.22       0.83
+word_q                                                                 0.61       0.61
+output ports                                                           0.51       0.51
+density_wdata_q                                                        0.40       0.40
+u_fine_ram                                                             0.36       0.35
+extend_coarse                                                          0.29       0.29
+=================================================================  ========  =========
+
+brg_match, 0.200 mW in the idle window:
+
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.87     128.92
+logic of several groups                                                7.85       7.85
+expire_time                                                            7.26       1.59
+hit_low_stage                                                          5.20       5.20
+g_fifo[1]                                                              4.30       4.30
+g_fifo[2]                                                              4.27       4.27
+g_fifo[7]                                                              4.23       4.23
+g_fifo[5]                                                              4.18       4.18
+g_fifo[0]                                                              4.13       4.13
+g_fifo[6]                                                              4.13       4.13
 =================================================================  ========  =========
 
 brg_sort, 0.069 mW in the idle window:
@@ -948,85 +950,103 @@ brg_sort, 0.069 mW in the idle window:
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-entry                       38.02      24.88
-clock gate u_clock_gate      9.48       1.48
-logic of several groups      9.41       7.53
-release_coarse               3.61       0.46
+entry                       36.83      23.70
+logic of several groups      9.30       7.17
+clock gate u_clock_gate      9.21       1.40
+release_coarse               3.89       0.48
 in_single                    1.64       1.23
-entry_due                    1.36       0.95
-wm_deadline                  1.18       0.54
-out_beat                     1.17       0.70
-drain_until                  0.80       0.53
-last_time                    0.60       0.32
+entry_due                    1.39       1.01
+wm_deadline                  1.26       0.61
+out_beat                     1.11       0.67
+drain_until                  0.80       0.54
+entry_partial                0.58       0.43
 =======================  ========  =========
 
-brg_xchg, 0.331 mW in the idle window:
+brg_xchg, 0.341 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-clock tree                  40.40       0.06
-u_local_queue               31.00      23.24
-logic of several groups     29.94      16.10
-g_import[1]                 21.06      15.99
-g_import[4]                 20.90      15.84
-g_import[5]                 20.59      15.56
-g_import[3]                 20.39      15.36
-g_import[2]                 20.39      15.31
-g_import[6]                 20.30      15.28
-g_import[0]                 20.22      15.18
+clock tree                  45.33       0.07
+u_local_queue               31.09      23.34
+logic of several groups     30.94      16.83
+g_import[0]                 21.11      16.08
+g_import[5]                 21.01      15.96
+g_import[1]                 20.77      15.75
+g_import[2]                 20.73      15.71
+g_import[4]                 20.72      15.71
+g_import[6]                 20.66      15.63
+g_import[3]                 20.59      15.55
 =======================  ========  =========
 
-brg_coinc, 0.121 mW in the idle window:
+brg_coinc, 0.122 mW in the idle window:
 
 ===========================  ========  =========
 Consumer                           uW    Leakage
 ===========================  ========  =========
-u_delay                         40.45      35.60
-u_prompt                        26.75      12.48
-u_delayed                       23.76      11.11
-clock gate u_clock_gate         16.39       1.55
-logic of several groups          9.67       9.40
-clock gate u_delay               1.96       1.96
-output ports                     1.34       1.32
-flush_left                       0.24       0.18
+u_delay                         39.90      35.05
+u_prompt                        26.13      11.92
+u_delayed                       23.55      10.87
+clock gate u_clock_gate         16.64       1.63
+logic of several groups         10.37      10.06
+output ports                     3.49       3.45
+clock gate u_delay               1.84       1.84
+flush_left                       0.23       0.16
 inc_delay_flush                  0.10       0.06
 fill, tap and row-end cells      0.00       0.00
 ===========================  ========  =========
 
-brg_lm, 0.080 mW in the idle window:
+brg_lm, 0.084 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-u_out_fifo                  36.48      29.91
-clock tree                   9.37       0.03
-output ports                 7.22       6.93
-clock gate u_clock_gate      6.52       2.34
-u_prompt_stage               4.24       3.55
-logic of several groups      3.52       1.68
-u_delayed_stage              2.40       1.99
-prompt_in                    2.03       1.83
-snap_deadline                1.96       0.77
-tag_deadline                 1.39       0.83
+u_out_fifo                  36.47      29.90
+clock tree                   8.21       0.02
+output ports                 7.39       7.09
+clock gate u_clock_gate      6.73       2.42
+u_prompt_stage               4.23       3.54
+logic of several groups      3.99       2.00
+u_live_stage                 3.74       3.32
+snap_deadline                2.48       0.92
+u_delayed_stage              2.47       2.05
+prompt_in                    2.07       1.87
 =======================  ========  =========
 
-brg_csr, 0.174 mW in the idle window:
+brg_csr, 0.177 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-clock tree                  56.26       0.10
-logic of several groups     25.47      23.05
-u_snapshot                  23.97      12.02
-u_counters                  22.70      22.64
-u_timebase                  17.20       0.39
-u_events                     9.53       0.54
-output ports                 7.48       6.17
-u_regs                       7.24       8.20
-clock gate u_counters        2.11       1.09
-u_apb                        1.19       1.29
+clock tree                  53.86       0.09
+u_counters                  27.08      27.02
+u_snapshot                  24.83      12.86
+logic of several groups     21.82      20.98
+u_timebase                  17.33       0.42
+u_events                     9.71       0.69
+output ports                 9.13       7.43
+u_regs                       8.02       8.96
+clock gate u_counters        2.45       1.33
+u_apb                        1.30       1.39
 =======================  ========  =========
+
+brg_live, 0.161 mW in the idle window:
+
+===============================================================  ========  =========
+Consumer                                                               uW    Leakage
+===============================================================  ========  =========
+macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.80     128.96
+dead_count                                                           7.08       7.08
+logic of several groups                                              6.23       2.99
+u_counts                                                             5.58       5.58
+dead_amount                                                          2.18       2.18
+out_word                                                             1.01       1.01
+clock gate u_clock_gate                                              0.88       0.78
+span_count                                                           0.72       0.72
+beat_time                                                            0.60       0.43
+u_job_fifo                                                           0.55       0.55
+===============================================================  ========  =========
+
 
 5.6 Constant registers
 ----------------------
