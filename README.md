@@ -158,7 +158,7 @@ Each figure below names the make target that measured it.
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, brg_live with its 2048 x 39 macro: every net routed, 0 DRC, worst setup slack 37.7 ps (WC, brg_live), worst hold slack 10.1 ps (BC, brg_coinc and brg_csr) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.4% (4.15 mW idle, 13.6 mW rated load, WC, 50 us windows of top_idle and top_rated_load), missed after two attempts; 30.4% in release 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` |
+| Idle power against rated-load power | under 25% | 30.6% (4.42 mW idle, 14.4 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18), missed after two attempts; 30.4% in releases 1.3 and 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
@@ -184,22 +184,26 @@ issues).
 
 ## Known issues
 
-- Idle power is 30.4% of rated-load power in `make pnr` (4.15 mW against
-  13.6 mW at WC), against the 25% required. It was missed after two attempts
-  in release 1.1 (30.1% at best). The idle figure is within the 4.7 mW budget
-  of the design, but the gates that cut it also cut rated-load power, which
-  came to 13.6 mW where about 19 mW was expected. Of the idle figure, 1.8 mW
-  is the leakage of the 14 macros in their Liberty models, 0.5 mW the store
-  writes and 0.7 mW the ingest's sample-rate registers.
-- Idle power grew by 0.007 mW from release 1.2, and by 0.079 mW (1.9%) from
-  release 1.1. A replay repeats its power exactly, so the change comes from
-  the netlists and their layouts. In this release brg_sort gained 4 uW with
-  the join and brg_csr 13 uW with the new registers, counters and a larger
-  clock tree, while brg_adc_ingest (+13 uW) and brg_pulse_eng (-26 uW) moved
-  without an RTL change, as the shared configuration port grew again. In
-  release 1.2, 0.050 mW went to brg_pulse_eng in the same way and 0.011 mW to
-  the exchange's stale-limit gate. `doc/verification.rst`, section 5.5, lists
-  the figure of each unit and its ten largest idle consumers.
+- Idle power is 30.6% of rated-load power in `make pnr` (4.42 mW against
+  14.4 mW at WC, with LT_EN set), against the 25% required. It was missed
+  after two attempts in release 1.1 (30.1% at best). The gates that cut idle
+  power also cut rated-load power, which came to 14.4 mW where about 19 mW
+  was expected. Of the idle figure, 1.9 mW is the leakage of the 15 macros in
+  their Liberty models, 0.5 mW the store writes and 0.7 mW the ingest's
+  sample-rate registers.
+- Idle power grew by 0.271 mW from release 1.3. brg_live takes 0.161 mW, of
+  which 0.131 mW is its macro, the same with LT_EN set as clear, since its
+  gate stays shut at idle between frame ends. brg_pulse_eng rose by 0.096 mW
+  without an RTL change, as the shared configuration port grew again; a
+  replay repeats its power exactly, so such changes come from the netlists and
+  their layouts. `doc/verification.rst`, section 5.5, lists the figure of each
+  unit and its ten largest idle consumers.
+- In the full `make pnr` run brg_adc_ingest missed setup by 239 ps at WC on
+  its dead-amount outputs, then combinational. They are registered now, and
+  the unit was laid out again alone on the final RTL (159.5 ps of slack);
+  the power step was then run again for all units (`tools/pnr.sh
+  --power-only`). The other eleven layouts are from the full run, on RTL that
+  differs only in brg_adc_ingest.
 - The power figures replay each unit's input ports through its routed netlist.
   Activity inside the macros comes only from their Liberty models, and glitch
   power is not counted. The window is the difference of two replays from time
@@ -339,5 +343,6 @@ issues).
   Murphi models cover did not change.
 - Of the later features, list-mode compression and singles-rate randoms
   estimation are not built.
-- The RTL is about 11,600 lines plus 3,500 lines of bound checkers, below
-  the customer's guide of 16,000 to 19,000 lines.
+- The RTL is about 13,000 lines of synthesized code plus 4,200 lines of
+  bound checkers, 17,200 together. The synthesized part alone is below the
+  customer's guide of 16,000 to 19,000 lines.
