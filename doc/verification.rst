@@ -468,7 +468,7 @@ other bin of its word fails at once.
 
 The top testbench writes a VCD file of the unit ports when it is given
 ``+VCD=<file>``. The dump starts at time 0, so that reset, configuration and
-table loading are in it, and holds the eleven unit instances and the interface
+table loading are in it, and holds the twelve unit instances and the interface
 instances between them at one level, with ``clk``, RUN and the list-mode
 handshake of the testbench. It stops ``+VCD_US=<n>`` microseconds (100 unless
 given) after the clock that sets CTRL.RUN, or earlier when RUN clears. The

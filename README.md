@@ -112,7 +112,7 @@ is missing when a tool cannot be found or installed.
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 27 minutes with three layouts at once) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 27 minutes with three layouts at once on an otherwise free machine, 63 minutes on a shared one) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI) |
 
 Tests that fail against the RTL and stay in the suite are named in
@@ -180,7 +180,11 @@ that STATUS.IDLE sets 2,048 clocks after reset, when the clearing pass of the
 count RAM has ended. The release passes `make lint test elab mutants coverage
 formal`, and `make pnr` and `make gls` were run on it with the figures above.
 `make test-long` and `make model` were not run on this release (see the known
-issues).
+issues). `.ci/run` passed on a clean clone with an empty HOME in 40 minutes,
+with layouts running beside it, above the ten-minute aim. That run was on the
+RTL before the ingest's dead-amount outputs were registered. After that
+change, lint, the elaboration check, `make gls` and the whole test suite were
+run again (see the closing figures in the known issues).
 
 ## Known issues
 
