@@ -183,8 +183,9 @@ formal`, and `make pnr` and `make gls` were run on it with the figures above.
 issues). `.ci/run` passed on a clean clone with an empty HOME in 40 minutes,
 with layouts running beside it, above the ten-minute aim. That run was on the
 RTL before the ingest's dead-amount outputs were registered. After that
-change, lint, the elaboration check, `make gls` and the whole test suite were
-run again (see the closing figures in the known issues).
+change, lint, the elaboration check, `make gls`, the 247 tests of `make test`
+(all passing) and its accuracy check were run again; coverage, mutants and
+formal were not, and their figures above come from the CI run.
 
 ## Known issues
 
