@@ -35,7 +35,7 @@ brg_match           join of events and hits, orphans, skew
 brg_sort            32-entry ordered buffer, watermark release
 brg_xchg            export, eight imports, ownership, tournament merge
 brg_coinc           prompt and delayed window comparators, TOF
-brg_lm              list-mode words, tags, snapshots, drop accounting
+brg_lm              list-mode words, tags, snapshots, drop accounting, packing
 brg_csr             APB4 registers, counters, tables, time base, clock gates
 brg_live            dead strobes per block and singles per crystal in frames
 ==================  ==========================================================
@@ -224,6 +224,8 @@ IMPORT_DISCARD.
 
 ``m_lm_tvalid`` is high while the 64-entry output FIFO holds a word. A word
 stays stable until it moves. The output follows the same AXI4-Stream subset.
+With CTRL.LM_COMPRESS set at the last RUN rise, coincidences leave in packed
+words (section 8.13).
 
 3.8 Interrupt
 -------------
@@ -307,7 +309,9 @@ Bits       Field        Meaning
 =========  ===========  ==================================================
 
 The format in use is the value of CTRL.LM_DOI at the last rising edge of
-CTRL.RUN, and the standard format from reset until then. Every coincidence
+CTRL.RUN, and the standard format from reset until then. With CTRL.LM_COMPRESS
+set at that edge, the coincidence words are coded as records in packed words
+of kind 00 (section 8.13), and no word of kind 01 is written. Every coincidence
 word and time tag written to the output FIFO from the clock after that edge
 uses it, so the format never changes while RUN stays set. A word of a pair
 that was formed before a stop and is written after the next start takes the
@@ -320,12 +324,14 @@ Bits not listed are zero.
 =======  ===========  ===================================================
 Subtype  Name         Payload
 =======  ===========  ===================================================
-0        time tag     [56] format (1 layer, 0 standard), [43:0] tag time T (coarse)
+0        time tag     [56] format (1 layer, 0 standard), [55] packed (1 compressed),
+                      [43:0] tag time T (coarse)
 1        gating tag   [57] edge (1 rising, 0 falling), [43:0] coarse time
 2        drop tag     [31:0] words dropped since the previous drop tag
 3        frame mark   live-time frame header or trailer (below)
 4        dead word    live-time dead strobes of one block (below)
 5        pair word    live-time singles of two crystals (below)
+6        format word  settings of the run from a RUN rise (section 8.13.5)
 =======  ===========  ===================================================
 
 The drop count saturates at 2^32 - 1.
@@ -406,7 +412,7 @@ Address        Name             Access  Reset         Content
 0x000C         CMD              WO      0x00000000    commands, write one to act
 0x0010         IRQ_STATUS       W1C     0x00000000    interrupt causes
 0x0014         IRQ_MASK         RW      0x00000000    interrupt enables
-0x0018         SECTOR_ID        RW      0x00000000    [3:0] local sector
+0x0018         SECTOR_ID        RW      0x00000000    [3:0] local sector, written while idle
 0x001C         CG_CTRL          RW      0x00000001    clock-gate control
 0x0020         TIME_PRESET_L    RW      0x00000000    [31:0] preset, coarse bits 31:0
 0x0024         TIME_PRESET_H    RW      0x00000000    [11:0] preset, coarse bits 43:32
@@ -435,7 +441,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000104    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000105    release, major [15:8], minor [7:0]
 0x0090         ICS_E_LOW        RW      0x00000000    [15:0] lower energy limit of a partial
 0x0094         ICS_WINDOW       RW      0x00000001    [2:0] recovery window, periods, 1 to 4
 0x0098 + 4k    ICS_ADJ[k]       RW      0x00000000    block adjacency rows ``4k`` to ``4k + 3``, k = 0, 1
@@ -446,6 +452,12 @@ Address        Name             Access  Reset         Content
 0x0104         TBL_ADDR         RW      0x00000000    [15:0] table address, auto-increment
 0x0108         TBL_DATA         RW      n/a           table data port
 0x010C         LT_LOG2          RW      0x00000018    [4:0] log2 of the live-time frame, periods
+0x0110         LM_TOF_SHIFT     RW      0x00000000    [2:0] TOF shift of a record, 0 to 7
+0x0114         LM_TOF_SHORT     RW      0x0000000C    [3:0] short TOF width, 4 to 15
+0x0118         LM_E_DROP        RW      0x00000000    [0] energies left out of records
+0x011C         LM_E_SHORT       RW      0x00000007    [2:0] short energy width, 1 to 7
+0x0120         LM_E_BASE        RW      0x00000000    [7:0] base of the short energy code
+0x0124         LM_FLUSH         RW      0x00000200    [15:0] flush timeout, periods, 1 to 65535
 0x0180 + 4i    SPEC_SEL[i]      RW      0x00000000    spectrum select ``i``, i = 0 to 31
 0x0200 + 4i    COUNTER[i]       RO      0x00000000    counter ``i``, i = 0 to 63
 =============  ===============  ======  ============  ===================================
@@ -456,8 +468,10 @@ listed field of a register read as zero and are ignored on write. A write of a
 value outside the stated range of WINDOW, DELAY_OFFSET or ICS_WINDOW is
 stored, and the behaviour that follows is not specified. CD_LOG2 stores and reads back the
 written value, and the TDC uses it clamped to 12 to 24. LT_LOG2 likewise
-reads back as written, and brg_live uses it clamped to 18 to 30. VERSION holds
-the release of the design, 1.4.
+reads back as written, and brg_live uses it clamped to 18 to 30. LM_TOF_SHORT
+and LM_E_SHORT read back as written and are used clamped to 4 to 15 and 1 to
+7, and LM_FLUSH is used as 1 when written 0. VERSION holds the release of the
+design, 1.5.
 
 6.2 Register fields
 -------------------
@@ -479,6 +493,7 @@ Bit    Field              Function when set
 9      LM_DOI             layer format of coincidence words from the next RUN rise (5.2)
 10     ICS_EN             events with ICS_E_LOW <= E < E_LOW become partials (8.7.1)
 11     LT_EN              live-time measurement from the next RUN rise (8.12)
+12     LM_COMPRESS        packed coincidence records from the next RUN rise (8.13)
 =====  =================  ==========================================================
 
 The fields of STATUS are listed below. After reset STATUS reads 0x07FF0000
@@ -611,6 +626,7 @@ An access ends with PSLVERR in these cases, and has no other effect:
 * an address that is not a multiple of four,
 * a write to an RO register,
 * a TBL_DATA access while STATUS.IDLE is clear,
+* a SECTOR_ID write while STATUS.IDLE is clear,
 * a TBL_DATA write with ``pstrb`` other than ``4'hF``,
 * a TBL_DATA access with an unknown TBL_SEL or with TBL_ADDR at or beyond the
   size of the selected table.
@@ -624,7 +640,7 @@ not advance TBL_ADDR. ``pprot`` is ignored.
 Each counter is 32 bits, wraps at 2^32 and is read at COUNTER[i]. A unit adds
 an amount of 0 to 31 in one clock. CMD.CNT_CLEAR zeroes every counter, and a
 clear and an increment in one clock leave the counter at the increment. The
-counters are listed below. Indices 57 to 63 read as zero. The counters sit
+counters are listed below. Indices 59 to 63 read as zero. The counters sit
 behind clock gates by group. A group's gate opens only in a clock with an
 increment to one of its counters or a clear, and reset, CG_ENABLE clear or the
 CG_FORCE bit of brg_csr hold it open.
@@ -682,6 +698,8 @@ Index  Name                   Counts
 54     LT_SATURATED           live-time counts read by a sweep at 2^19 - 1
 55     LT_DROP                local singles not counted for live time (8.12.2)
 56     LM_DROP_LIVE           live-time words dropped at a sweep's deadline (8.12.4)
+57     LM_COUNT_RECORDS       records packed (8.13)
+58     LM_PACKED_WORDS        packed words written (8.13)
 =====  =====================  ==================================================================
 
 8 Processing
@@ -1485,6 +1503,198 @@ the measurement has closed opens a new one once the last frame has been
 swept. When the new one opens in the frame of the stop, that frame gets a
 second record with the rest of its span, and software adds the two.
 
+8.13 List-mode compression
+--------------------------
+
+With CTRL.LM_COMPRESS set at a RUN rise, brg_lm codes each prompt and delayed
+pair as a variable-length record and packs the records into 64-bit packed
+words, in place of the coincidence words of section 5.2. Tags, snapshot words
+and live-time words keep their formats and are never packed. With the
+LM_TOF_SHIFT at 0 and LM_E_DROP clear, decoding a record gives
+back exactly the coincidence word that the plain stream would have carried.
+
+8.13.1 Settings
+^^^^^^^^^^^^^^^
+
+The settings below are latched at each RUN rise, together with LM_DOI and
+SECTOR_ID, and hold until the next rise. A write while RUN is set takes
+effect at the next rise.
+
+==============  ===========  ===================================================
+Setting         Used as      Function
+==============  ===========  ===================================================
+LM_COMPRESS     0 or 1       CTRL bit 12, records in packed words
+LM_TOF_SHIFT    0 to 7       ``S_t``, right shift of the TOF before coding
+LM_TOF_SHORT    4 to 15      ``W_t``, width of the short TOF code (clamped)
+LM_E_DROP       0 or 1       energies left out of every record
+LM_E_SHORT      1 to 7       ``W_e``, width of the short energy code (clamped)
+LM_E_BASE       0 to 255     ``B_e``, base of the short energy code
+LM_FLUSH        1 to 65535   flush timeout in periods (0 is used as 1)
+==============  ===========  ===================================================
+
+SECTOR_ID can be written only while STATUS.IDLE is set, and a write at
+another time ends with PSLVERR and changes nothing (section 6.4), so the
+sector of every single and every record stays fixed through a run.
+
+8.13.2 Records
+^^^^^^^^^^^^^^
+
+A record is a string of at most 63 bits. Its fields are listed below in the
+order in which they are written, and each field is written most significant
+bit first. The energy value ``v`` of a member is its 8-bit energy field in
+the standard format, or its 7-bit energy field in the layer format, as the
+coincidence word in the format in use would carry it.
+
+==========  ==========  ======================================================
+Field       Bits        Content
+==========  ==========  ======================================================
+header      2           1, then the kind (0 prompt, 1 delayed)
+local       11          local crystal index of the local member
+remote      15          crystal address of the other member
+layers      2           layer A, then layer B (layer format only)
+TOF         5 to 17     ``t = TOF >>> S_t``; 0 and ``t[W_t-1:0]`` when
+                        ``-2^(W_t-1) <= t < 2^(W_t-1)``, else 1 and ``t[15:0]``
+energy A    2 to 9      ``d = v_A - B_e``; 0 and ``d[W_e-1:0]`` when
+                        ``0 <= d < 2^W_e``, else 1 and ``v_A`` (8 or 7 bits)
+energy B    2 to 9      the same for ``v_B``
+==========  ==========  ======================================================
+
+TOF is the signed 16-bit field of the coincidence word, and the shift is
+arithmetic. The energy fields are absent with LM_E_DROP set. The local member
+is the member whose sector bits [14:11] equal SECTOR_ID, and crystal A when
+both do, which FAN bit 0 allows. Exactly one member of every pair is local
+otherwise.
+
+A decoder restores the word as follows. The local address is ``L = {SECTOR_ID,
+local}`` and the other is ``R``. Crystal A is the lower of ``L`` and ``R`` and
+crystal B the higher, so no order bit is needed. TOF is ``t << S_t``, whose low
+``S_t`` bits are lost, and an energy is ``B_e + d`` or ``v``. With LM_E_DROP
+set the energies are not recorded.
+
+A record of the standard format is 28 bits plus its TOF and energy codes, and
+63 bits when every code is long. The layer format adds the two layer bits and
+shortens each long energy code by one bit, so its longest record is also 63
+bits. With ``W_t = 12`` and ``W_e = 6`` a standard record whose codes are all
+short is 55 bits, and with ``W_t = 8`` and LM_E_DROP set it is 37 bits.
+
+8.13.3 Packed words
+^^^^^^^^^^^^^^^^^^^
+
+A packed word is laid out as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[63:62]    kind         00
+[61]       start        bit 60 begins a record
+[60:0]     payload      record bits, from bit 60 down
+=========  ===========  ==================================================
+
+Records are written into the payload one after another from bit 60 down. A
+record that does not fit continues at bit 60 of the next packed word. A flush
+fills the rest of the payload with zeros.
+
+A decoder concatenates the payloads of the packed words in the order written,
+skipping every other word, and reads records. A 0 where a header begins means
+that the rest of that word's payload is padding, and the next record begins
+at bit 60 of the next packed word. A decoder can begin at any packed word with
+the start flag set. A start flag that arrives while a record is incomplete
+marks a break, and the incomplete record is discarded. Only a reset makes a
+break (section 8.13.7).
+
+8.13.4 Flushes
+^^^^^^^^^^^^^^
+
+A flush pads the partial word and writes it, and a flush of an empty partial
+word writes nothing. The packer flushes in four cases.
+
+1. A time tag or gating tag. In compressed mode each tag enters the packer in
+   the prompt order of section 8.10, behind the prompt records taken before
+   it, and passes through the packer's stages as a marker. When the marker
+   reaches the partial word, the packer flushes, and the tag word is the next
+   word that the packer writes. Every prompt record taken before the tag is
+   therefore in a packed word written before it, and every later one in a
+   packed word written after it, also when records were still in the
+   packer's stages as the tag fell due.
+2. A timeout. The partial word is flushed LM_FLUSH periods after the clock in
+   which its first bit entered it, and written within 8 clocks of that when
+   the output FIFO has room.
+3. A RUN rise, ahead of the format word of section 8.13.5.
+4. A drain. When RUN is clear and brg_lm's prompt and delayed stages and the
+   packer's stages hold nothing, the partial word is flushed. STATUS.IDLE
+   waits for that flush.
+
+No record therefore straddles a tag or a format word.
+
+8.13.5 Format word
+^^^^^^^^^^^^^^^^^^
+
+At every RUN rise, in both modes, after the flush of case 3, brg_lm writes a
+format word (tag subtype 6), so that a list-mode stream can be decoded
+without the registers. Every coincidence word, record and time tag written
+after it uses its settings, and every one before it the settings of the
+previous format word (from reset, the standard format, uncompressed). This
+includes the words and records of pairs formed before a stop that leave after
+the rise. The format word is laid out as follows. Bits not listed are zero.
+
+=========  =============  ==================================================
+Bits       Field          Meaning
+=========  =============  ==================================================
+[63:62]    kind           10
+[61:58]    subtype        6
+[56]       format         1 layer, 0 standard
+[55]       packed         LM_COMPRESS
+[51:48]    sector         SECTOR_ID
+[47:44]    eshift         LM_ESHIFT at the rise
+[42:40]    TOF shift      ``S_t``
+[39:36]    TOF short      ``W_t``, as used
+[32]       energy drop    LM_E_DROP
+[30:28]    energy short   ``W_e``, as used
+[27:20]    energy base    ``B_e``
+[15:0]     flush          LM_FLUSH, as used
+=========  =============  ==================================================
+
+LM_ESHIFT is applied when a pair reaches brg_lm, so the format word shows it
+as at the rise, and software changes it only while RUN is clear.
+
+8.13.6 Losses and order
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Packed words, the tag words that follow markers and format words are never
+dropped, because a lost packed word would corrupt the records on both sides
+of it. They wait for room in the output FIFO, behind drop tags and ahead of
+snapshot and live words, and the packer stops taking input while they wait.
+A prompt or delayed pair that then finds its 4-entry stage full is dropped
+and counted in LM_DROP_PROMPT or LM_DROP_DELAYED, and a gating edge that
+finds a gating tag held is dropped and counted in LM_DROP_TAG as in section
+8.10. A time tag is never dropped in compressed mode, because its deadline
+waits while it is held. Every loss in compressed mode is thus a whole record
+or a whole tag, and it is counted in the next drop tag. Snapshot words can
+still be dropped at a full output FIFO.
+
+Between two packed words the stream can hold drop tags, snapshot words and
+live-time words, and, after a flush, time tags, gating tags and format words.
+Delayed records are not ordered against prompt records or tags, as delayed
+words are not.
+
+The packer takes one record or marker per clock. It holds its input for one
+clock when a record completes two packed words. LM_COUNT_RECORDS counts the
+records packed, LM_PACKED_WORDS the packed words written, and LM_WORDS every
+word written, packed words included.
+
+8.13.7 Reset and RUN
+^^^^^^^^^^^^^^^^^^^^
+
+A reset loses the partial word and the records and markers in the packer's
+stages, as it loses the words in brg_lm's FIFOs. The first packed word after
+the next RUN rise begins a record at bit 60 and has the start flag set, so a
+decoder discards a record that the reset left incomplete.
+
+A pair formed before a stop and packed after the next RUN rise is coded with
+the settings of that rise and follows its format word. Software that needs
+every record of a run in that run's settings waits for STATUS.IDLE before it
+sets RUN again.
+
 9 Tables
 ========
 
@@ -1625,10 +1835,11 @@ waits for the slowest import (link plus watermark gap, up to 1.5 us).
 A coincidence is emitted after the remote L (2.84 us), the link (assumed
 under 0.5 us), the wait for the slowest import watermark (at most 1 us) and
 the window and pipelines (under 0.2 us), about 4.6 us against the 8 us
-target.
+target. In compressed mode a record can wait in the partial word for up to
+LM_FLUSH periods (1.4 us at the reset value), about 6.0 us in all.
 
 10.4 Live time
--------------
+--------------
 
 A single takes one read-modify-write of the count RAM, one per two clocks, and
 the merge gives brg_live at most one beat per two clocks, so the crystal FIFO
@@ -1682,6 +1893,9 @@ count of its crystal or in LT_DROP. For a run that a measurement covers from
 its opening, with no count saturated and no pair word lost, the counts of all
 its pair words and LT_DROP therefore add up to
 ``P_PAIRS + P_ELSEWHERE + P_MULT_LOCAL + P_UNPAIRED_LOCAL + P_OVF_LOCAL``.
+
+In compressed mode a list-mode loss is a whole record or tag (section
+8.13.6), and it is counted as in plain mode.
 
 12 Meeting Requests
 ===================
@@ -1743,6 +1957,14 @@ increment and sweep on one word                both act, by forwarding between t
 staging FIFO full past a sweep's deadline      live word dropped, LM_DROP_LIVE and the next drop tag
 time load or table access in the clearing      refused as while busy (STATUS.IDLE clear)
 pass
+SECTOR_ID written while STATUS.IDLE is clear   PSLVERR, SECTOR_ID unchanged
+LM_COMPRESS or a packing setting written,      takes effect at the next RUN rise
+RUN set
+tag falls due with records in the packer       tag word after the packed words of those records
+RUN rise with records in the packer            they keep the old settings, flush, format word, then new
+flush timeout and marker in one clock          one flush
+packed word and snapshot or live word waiting  packed word first
+record completing two packed words             packer input held for one clock
 SORT_LATENCY or STALE_LIMIT written, RUN set   stale marks use the new values from the second clock after
                                                the access phase, and from the third for an import whose
                                                frontier is invalid
@@ -1753,7 +1975,8 @@ SORT_LATENCY or STALE_LIMIT written, RUN set   stale marks use the new values fr
 
 Reset clears all control state: registers to their reset values, counters,
 the time base, every valid flag, queues, FIFOs, the sorter, the merge and the
-comparators, pending tags and snapshots, the code-density bins, the
+comparators, pending tags and snapshots, the packer's partial word and
+stages, the code-density bins, the
 baselines (to 2048.0) and the live-time state other than its RAM, which
 brg_live then clears in a pass of 2,048 clocks (section 8.12.5). It clears no
 other table and no data register. The port
@@ -1786,6 +2009,8 @@ brg_xchg        core (beats, a moved frontier, due deadlines, stop), one for
                 and one for the copies of the stale limits (a write that
                 changes SORT_LATENCY or STALE_LIMIT)
 brg_coinc       core, the delay FIFO and the import queue
+brg_lm          core, and the packer, which loads only on records, markers,
+                flushes and the format word
 brg_sort        core (singles, held entries, beats, due deadlines); the
                 registered pair check of scatter recovery loads only in the
                 clock after the two oldest entries change
@@ -1870,6 +2095,12 @@ No.   Change                                                      Reason
 20    header and trailer of a frame share tag subtype 3           the plan has four live-time words and three subtypes
 21    the span of a frame is taken at the frame's boundary of     the frame ends in the merged stream later than ``now`` leaves
       ``now`` and at RUN edges                                     it, and a long run covers many frames
+22    the format word is written at every RUN rise, also          a packed word and a plain prompt word share kind 00, so the
+      with LM_COMPRESS clear                                      decoder must learn the mode at every rise
+23    the local member of a record is the one in SECTOR_ID, and   FAN bit 0 admits imports of the local sector, so both members
+      crystal A when both are                                     can carry SECTOR_ID
+24    LM_TOF_SHORT and LM_E_SHORT are used clamped, and           every written value then has a defined record
+      LM_FLUSH 0 as 1
 ====  ==========================================================  ================================================================
 
 15 Protocol Models

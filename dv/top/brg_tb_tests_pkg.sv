@@ -247,7 +247,13 @@ package brg_tb_tests_pkg;
         "lt_slow_consumer_long":     test_lt_slow_consumer(0, 600, 715, 1);
         "lt_deadline":               test_lt_deadline();
         "lt_stop_sweep":             test_lt_stop_sweep();
-        default:             $fatal(1, "unknown test %s", name);
+        default: begin
+          bit known;
+          known = 0;
+          pack_tests(name, known);
+          if (!known) pack_cases(name, known);
+          if (!known) $fatal(1, "unknown test %s", name);
+        end
       endcase
       env.report();
     endtask
@@ -7192,6 +7198,9 @@ package brg_tb_tests_pkg;
         end
       end
     endtask
+
+`include "brg_tb_pack_tests.svh"
+`include "brg_tb_pack_cases.svh"
   endclass
 
 endpackage

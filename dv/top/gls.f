@@ -1,4 +1,5 @@
 +define+BRG_NETLIST
++incdir+dv/top
 rtl/common/brg_pkg.sv
 rtl/common/brg_reg_pkg.sv
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v

@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/brg_sim.f
 dv/model/brg_model_pkg.sv
 dv/top/brg_tb_if.sv

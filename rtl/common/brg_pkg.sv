@@ -147,14 +147,41 @@ package brg_pkg;
   localparam logic [3:0] TAG_FRAME   = 4'd3;
   localparam logic [3:0] TAG_DEAD    = 4'd4;
   localparam logic [3:0] TAG_PAIR    = 4'd5;
+  localparam logic [3:0] TAG_FORMAT  = 4'd6;
 
-  // time tag payload bit: words that follow use the layer format
+  // time tag and format word bits: words that follow use the layer format,
+  // and coincidences that follow are packed
   localparam int TAG_FORMAT_BIT      = 56;
+  localparam int TAG_PACKED_BIT      = 55;
 
   // layer bits of a coincidence word in the layer format
   localparam int LM_LAYER_A_BIT      = 15;
   localparam int LM_LAYER_B_BIT      = 7;
   localparam int LM_DOI_ENERGY_W     = LM_ENERGY_W - 1;
+
+  // ---------------------------------------------------------------------------
+  // List-mode compression
+  // ---------------------------------------------------------------------------
+  localparam int PACK_PAYLOAD_W     = 61;
+  localparam int PACK_START_BIT     = 61;
+  localparam int PACK_RECORD_MAX    = 63;
+  localparam int PACK_TOF_SHIFT_W   = 3;
+  localparam int PACK_TOF_SHORT_W   = 4;
+  localparam int PACK_TOF_SHORT_MIN = 4;
+  localparam int PACK_E_SHORT_W     = 3;
+  localparam int PACK_E_SHORT_MIN   = 1;
+  localparam int PACK_E_BASE_W      = 8;
+  localparam int PACK_FLUSH_W       = 16;
+
+  // format word fields
+  localparam int FMT_SECTOR_LSB     = 48;
+  localparam int FMT_ESHIFT_LSB     = 44;
+  localparam int FMT_TOF_SHIFT_LSB  = 40;
+  localparam int FMT_TOF_SHORT_LSB  = 36;
+  localparam int FMT_E_DROP_BIT     = 32;
+  localparam int FMT_E_SHORT_LSB    = 28;
+  localparam int FMT_E_BASE_LSB     = 20;
+  localparam int FMT_FLUSH_LSB      = 0;
 
   // ---------------------------------------------------------------------------
   // Live time
@@ -367,8 +394,10 @@ package brg_pkg;
   localparam int CNT_LT_SATURATED       = 54;
   localparam int CNT_LT_DROP            = 55;
   localparam int CNT_LM_DROP_LIVE       = 56;
+  localparam int CNT_LM_COUNT_RECORDS   = 57;
+  localparam int CNT_LM_PACKED_WORDS    = 58;
   // counters above the last one used are not built and read zero
-  localparam int NUM_CNT_USED           = CNT_LM_DROP_LIVE + 1;
+  localparam int NUM_CNT_USED           = CNT_LM_PACKED_WORDS + 1;
 
   // comparator counter block, prompt at CNT_P_PAIRS, delayed at CNT_D_PAIRS
   localparam int COINC_CNT_PAIRS        = 0;
@@ -486,7 +515,31 @@ package brg_pkg;
     logic [31:0]                          snap_interval;
     // live time, frame length as written (used clamped)
     logic [LT_LOG2_W-1:0]                 lt_log2;
+    // list-mode compression, as written (brg_lm clamps at the RUN rise)
+    logic                                 lm_compress;
+    logic [PACK_TOF_SHIFT_W-1:0]          lm_tof_shift;
+    logic [PACK_TOF_SHORT_W-1:0]          lm_tof_short;
+    logic                                 lm_e_drop;
+    logic [PACK_E_SHORT_W-1:0]            lm_e_short;
+    logic [PACK_E_BASE_W-1:0]             lm_e_base;
+    logic [PACK_FLUSH_W-1:0]              lm_flush;
   } cfg_t;
+
+  // packer input: a record of a pair, a tag marker carrying its tag word, or
+  // the RUN-rise entry carrying the format word of the new settings
+  typedef enum logic [1:0] {
+    PACK_RECORD = 2'd0,
+    PACK_MARKER = 2'd1,
+    PACK_RISE   = 2'd2
+  } pack_kind_e;
+
+  typedef struct packed {
+    pack_kind_e              kind;
+    logic                    delayed;
+    logic                    layer_a;
+    logic                    layer_b;
+    logic [LM_W-1:0]         word;
+  } pack_in_t;
 
   // one-clock command pulses from brg_csr
   typedef struct packed {

@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0104;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0105;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -61,6 +61,12 @@ package brg_reg_pkg;
   localparam reg_addr_t REG_TBL_ADDR      = 16'h0104;
   localparam reg_addr_t REG_TBL_DATA      = 16'h0108;
   localparam reg_addr_t REG_LT_LOG2       = 16'h010C;
+  localparam reg_addr_t REG_LM_TOF_SHIFT  = 16'h0110;
+  localparam reg_addr_t REG_LM_TOF_SHORT  = 16'h0114;
+  localparam reg_addr_t REG_LM_E_DROP     = 16'h0118;
+  localparam reg_addr_t REG_LM_E_SHORT    = 16'h011C;
+  localparam reg_addr_t REG_LM_E_BASE     = 16'h0120;
+  localparam reg_addr_t REG_LM_FLUSH      = 16'h0124;
   localparam reg_addr_t REG_SPEC_SEL      = 16'h0180;
   localparam reg_addr_t REG_COUNTER       = 16'h0200;
 
@@ -80,6 +86,7 @@ package brg_reg_pkg;
   localparam int CTRL_LM_DOI            = 9;
   localparam int CTRL_ICS_EN            = 10;
   localparam int CTRL_LT_EN             = 11;
+  localparam int CTRL_LM_COMPRESS       = 12;
 
   // STATUS
   localparam int STATUS_IDLE            = 0;
@@ -156,5 +163,8 @@ package brg_reg_pkg;
   localparam logic [31:0] RST_TRIG_THRESH   = 32'd200;
   localparam logic [31:0] RST_REARM_THRESH  = 32'd100;
   localparam logic [31:0] RST_LT_LOG2       = 32'd24;
+  localparam logic [31:0] RST_LM_TOF_SHORT  = 32'd12;
+  localparam logic [31:0] RST_LM_E_SHORT    = 32'd7;
+  localparam logic [31:0] RST_LM_FLUSH      = 32'd512;
 
 endpackage

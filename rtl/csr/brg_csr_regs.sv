@@ -432,6 +432,13 @@ module brg_csr_regs
     cfg.tag_interval      = tag_interval_q;
     cfg.snap_interval     = snap_interval_q;
     cfg.lt_log2           = lt_log2_q;
+    cfg.lm_compress       = 1'b0;
+    cfg.lm_tof_shift      = '0;
+    cfg.lm_tof_short      = PACK_TOF_SHORT_W'(RST_LM_TOF_SHORT);
+    cfg.lm_e_drop         = 1'b0;
+    cfg.lm_e_short        = PACK_E_SHORT_W'(RST_LM_E_SHORT);
+    cfg.lm_e_base         = '0;
+    cfg.lm_flush          = PACK_FLUSH_W'(RST_LM_FLUSH);
   end
 
   assign irq_mask    = irq_mask_q;
