@@ -1303,7 +1303,11 @@ TAG_EN was set or at the last time load. No tag time is skipped, and the next
 deadline is armed when a tag is written. TIME_TAGS counts each tag as it falls
 due. A gating tag has the time of its edge. A time or gating tag with time T
 is written once the prompt watermark, or the time of a prompt pair that
-arrives, is at or beyond ``T << 12``, and before that pair. Every prompt word before the tag is thus earlier than T and
+arrives, is at or beyond ``T << 12``, and before that pair. A prompt pair at or
+beyond the armed tag time waits for that tag, so the order also holds when
+several tags fall due in turn. In the clock of a prompt pair the prompt
+watermark is at most that pair's time, and the watermark that closed its group
+follows in a later clock. Every prompt word before the tag is thus earlier than T and
 every prompt word after it is not. One tag of each kind is held. A gating
 edge that finds one held is dropped and counted (LM_DROP_TAG), and GATE_TAGS
 counts every enabled edge, dropped or not. When both are due at the same T,

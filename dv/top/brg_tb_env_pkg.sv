@@ -467,8 +467,10 @@ package brg_tb_env_pkg;
       table_write(TBL_FINE, 0, data);
     endtask
 
-    task configure();
-      reg_write(REG_SECTOR_ID, 32'(knobs.sector_id));
+    // SECTOR_ID takes a write only while STATUS.IDLE is set, so a test that
+    // configures with RUN set keeps the sector it already holds.
+    task configure(bit write_sector = 1);
+      if (write_sector) reg_write(REG_SECTOR_ID, 32'(knobs.sector_id));
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         reg_write(reg_addr_t'(REG_TRIG_THRESH + 4 * b), 32'd120);
         reg_write(reg_addr_t'(REG_REARM_THRESH + 4 * b), 32'd60);

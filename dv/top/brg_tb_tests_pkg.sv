@@ -6577,6 +6577,9 @@ package brg_tb_tests_pkg;
       localparam longint unsigned PASS_END = LT_WORDS;
       longint ram_clocks;
 
+      // RUN rises in the clearing pass, when SECTOR_ID cannot be written, so the
+      // test keeps the sector that reset gives.
+      knobs.sector_id = 0;
       lt_bring_up();
       lt_run(1);
       lt_traffic(20000, 600);
@@ -6610,7 +6613,7 @@ package brg_tb_tests_pkg;
         env.fail($sformatf("count RAM enabled in %0d clocks after reset, expected %0d",
                            vif.live_ram_clocks - ram_clocks, LT_WORDS));
       end
-      env.configure();
+      env.configure(0);
       lt_run(1);
       lt_traffic(LT_SHORT - 20000 - PASS_END - LT_QUIET, 600);
       lt_stop();
