@@ -45,6 +45,8 @@ module brg_coinc_tb;
   cnt_inc_t                     inc_time_tags;
   cnt_inc_t                     inc_gate_tags;
   cnt_inc_t                     inc_snapshots;
+  cnt_inc_t                     inc_records;
+  cnt_inc_t                     inc_packed_words;
   logic                         coinc_idle;
   logic                         lm_idle;
 
@@ -120,6 +122,8 @@ module brg_coinc_tb;
       .inc_time_tags    (inc_time_tags),
       .inc_gate_tags    (inc_gate_tags),
       .inc_snapshots    (inc_snapshots),
+      .inc_records      (inc_records),
+      .inc_packed_words (inc_packed_words),
       .idle             (lm_idle)
   );
 
@@ -159,6 +163,8 @@ module brg_coinc_tb;
       counter[CNT_TIME_TAGS] += longint'(inc_time_tags);
       counter[CNT_GATE_TAGS] += longint'(inc_gate_tags);
       counter[CNT_SNAPSHOTS] += longint'(inc_snapshots);
+      counter[CNT_LM_COUNT_RECORDS] += longint'(inc_records);
+      counter[CNT_LM_PACKED_WORDS] += longint'(inc_packed_words);
     end
   end
 
@@ -233,6 +239,22 @@ module brg_coinc_tb;
   always @(posedge clk) begin
     if (!rst_n && m_lm_tvalid) reset_port_errors++;
     if (rst_n && u_lm.drop_written && u_lm.drops_now != '0) drops_at_drop_tag++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RUN rises and their settings
+  // ---------------------------------------------------------------------------
+  // The unit sees a rise in the first clock after reset when RUN is already
+  // set, and at every later rise of cfg.run.
+  bit run_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_seen <= 1'b0;
+    end else begin
+      run_seen <= cfg.run;
+      if (cfg.run && !run_seen) scoreboard.formats_expected.push_back(format_word(cfg));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -479,6 +501,10 @@ module brg_coinc_tb;
     if (reset_port_errors != 0) begin
       scoreboard.fail($sformatf("m_lm_tvalid high in %0d reset clocks", reset_port_errors));
     end
+    if (delta[CNT_LM_COUNT_RECORDS] != 0 || delta[CNT_LM_PACKED_WORDS] != 0) begin
+      scoreboard.fail($sformatf("plain mode counted %0d records and %0d packed words",
+                                delta[CNT_LM_COUNT_RECORDS], delta[CNT_LM_PACKED_WORDS]));
+    end
     if (delta[CNT_DELAY_DROP] != 0) begin
       scoreboard.fail($sformatf("%0d delay FIFO drops", delta[CNT_DELAY_DROP]));
     end
@@ -568,6 +594,7 @@ module brg_coinc_tb;
     load_request = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    foreach (counter[i]) counter_start[i] = counter[i];
     @(posedge clk);
     cmd.time_load <= 1'b1;
     load_request  <= 1'b1;
@@ -576,7 +603,6 @@ module brg_coinc_tb;
     cmd.time_load <= 1'b0;
     load_request  <= 1'b0;
     repeat (4) @(posedge clk);
-    foreach (counter[i]) counter_start[i] = counter[i];
     live_on = 1;
   endtask
 
@@ -602,6 +628,7 @@ module brg_coinc_tb;
     random_stream(250, t + 40 * 4096, 6, next);
     beat_seen = 0;
     scoreboard.words.delete();
+    scoreboard.formats_expected.delete();
     live_sent.delete();
     live_got.delete();
     live_dropped = 0;

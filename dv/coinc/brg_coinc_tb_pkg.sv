@@ -68,6 +68,25 @@ package brg_coinc_tb_pkg;
         && observed.tof === TOF_W'(expected.tof) && observed.ts === time_t'(expected.t_open);
   endfunction
 
+  // format word of the settings at a RUN rise, with the clamps of the settings
+  function automatic logic [LM_W-1:0] format_word(cfg_t cfg);
+    logic [LM_W-1:0] word;
+    word                          = '0;
+    word[63:62]                   = LM_TAG;
+    word[61:58]                   = TAG_FORMAT;
+    word[56]                      = cfg.lm_doi;
+    word[55]                      = cfg.lm_compress;
+    word[51:48]                   = cfg.sector_id;
+    word[47:44]                   = cfg.lm_eshift;
+    word[42:40]                   = cfg.lm_tof_shift;
+    word[39:36]                   = (cfg.lm_tof_short < 4) ? 4'd4 : cfg.lm_tof_short;
+    word[32]                      = cfg.lm_e_drop;
+    word[30:28]                   = (cfg.lm_e_short == 0) ? 3'd1 : cfg.lm_e_short;
+    word[27:20]                   = cfg.lm_e_base;
+    word[15:0]                    = (cfg.lm_flush == 0) ? 16'd1 : cfg.lm_flush;
+    return word;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // List-mode scoreboard
   // ---------------------------------------------------------------------------
@@ -78,6 +97,7 @@ package brg_coinc_tb_pkg;
     longint              snapshot_values[int]    [NUM_CNT];
     coarse_t             gate_times          [$];
     bit                  gate_rising         [$];
+    logic     [LM_W-1:0] formats_expected    [$];
     int                  errors;
     longint              prompt_missing;
     longint              delayed_missing;
@@ -130,6 +150,8 @@ package brg_coinc_tb_pkg;
       longint  snap_sequence;
       longint  snap_index;
       bit      snap_open;
+      int      formats;
+      bit      coincidence_seen;
 
       prompt_missing   = match_pairs(LM_PROMPT, prompt_expected, prompt_stamp);
       delayed_missing  = match_pairs(LM_DELAYED, delayed_expected, delayed_stamp);
@@ -144,6 +166,8 @@ package brg_coinc_tb_pkg;
       time_tag_seen    = 0;
       gate_next        = 0;
       snap_open        = 0;
+      formats          = 0;
+      coincidence_seen = 0;
 
       foreach (words[i]) begin
         logic [LM_W-1:0] word;
@@ -189,11 +213,25 @@ package brg_coinc_tb_pkg;
               if (word[57:32] != 0) fail($sformatf("drop tag %016h has stray bits", word));
               drop_tag_sum += longint'(word[31:0]);
             end
+            // Every rise is followed by its format word ahead of any
+            // coincidence word or tag of the run.
+            TAG_FORMAT: begin
+              if (formats >= formats_expected.size()) begin
+                fail($sformatf("format word %016h without a RUN rise", word));
+              end else if (word != formats_expected[formats]) begin
+                fail($sformatf("format word %016h, expected %016h", word,
+                               formats_expected[formats]));
+              end
+              if (coincidence_seen || time_tags != 0 || gate_tags != 0) begin
+                fail($sformatf("format word %016h after words of its run", word));
+              end
+              formats++;
+            end
             default: fail($sformatf("unknown tag %016h", word));
           endcase
 
           // prompt neighbours of a time or gating tag
-          if (word[61:58] != TAG_DROP) begin
+          if (word[61:58] == TAG_TIME || word[61:58] == TAG_GATE) begin
             for (int j = i - 1; j >= 0; j--) begin
               if (prompt_stamp.exists(j)) begin
                 if (coarse_distance(prompt_stamp[j][TIME_W-1:FRAC_W], tag_time) >= 0) begin
@@ -221,6 +259,8 @@ package brg_coinc_tb_pkg;
               end
             end
           end
+        end else if (word[63:62] == LM_PROMPT || word[63:62] == LM_DELAYED) begin
+          coincidence_seen = 1;
         end else if (word[63:62] == LM_SNAPSHOT) begin
           longint snap_number;
           longint index;
@@ -251,6 +291,9 @@ package brg_coinc_tb_pkg;
         end
       end
       if (snap_open) snapshot_missing += longint'(NUM_CNT) - 1 - snap_index;
+      if (formats != formats_expected.size()) begin
+        fail($sformatf("%0d format words for %0d RUN rises", formats, formats_expected.size()));
+      end
       gate_missing += longint'(gate_times.size()) - gate_next;
     endfunction
   endclass

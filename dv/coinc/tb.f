@@ -11,6 +11,7 @@ rtl/common/brg_fifo_checker.sv
 rtl/coinc/brg_coinc_window.sv
 rtl/coinc/brg_coinc_delay.sv
 rtl/coinc/brg_coinc.sv
+rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv

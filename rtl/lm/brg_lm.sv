@@ -33,6 +33,8 @@ module brg_lm
     output cnt_inc_t                        inc_time_tags,
     output cnt_inc_t                        inc_gate_tags,
     output cnt_inc_t                        inc_snapshots,
+    output cnt_inc_t                        inc_records,
+    output cnt_inc_t                        inc_packed_words,
     output logic                            idle
 );
 
@@ -51,6 +53,8 @@ module brg_lm
   localparam int SETTLE_CLOCKS = 3;
   localparam int ORDER_SETTLE = 2;
   localparam int ORDER_SETTLE_W = 2;
+  localparam int PACK_QUEUE_DEPTH = 2;
+  localparam int RISES_W = 4;
 
   typedef enum logic [1:0] {
     SNAP_IDLE  = 2'd0,
@@ -59,15 +63,16 @@ module brg_lm
     SNAP_WORD  = 2'd3
   } snap_state_e;
 
-  typedef enum logic [2:0] {
-    SRC_NONE     = 3'd0,
-    SRC_DROP     = 3'd1,
-    SRC_PROMPT   = 3'd2,
-    SRC_TIME     = 3'd3,
-    SRC_GATE     = 3'd4,
-    SRC_DELAYED  = 3'd5,
-    SRC_SNAPSHOT = 3'd6,
-    SRC_LIVE     = 3'd7
+  typedef enum logic [3:0] {
+    SRC_NONE     = 4'd0,
+    SRC_DROP     = 4'd1,
+    SRC_PACK     = 4'd2,
+    SRC_PROMPT   = 4'd3,
+    SRC_TIME     = 4'd4,
+    SRC_GATE     = 4'd5,
+    SRC_DELAYED  = 4'd6,
+    SRC_SNAPSHOT = 4'd7,
+    SRC_LIVE     = 4'd8
   } source_e;
 
   // Stage entries hold the standard payload and the two layers. The output
@@ -132,27 +137,70 @@ module brg_lm
   );
 
   // ---------------------------------------------------------------------------
-  // Word format
+  // Word format and packing settings
   // ---------------------------------------------------------------------------
-  // Both flops sit behind the unit gate. A change of RUN opens the gate, so
-  // run_q never misses an edge and the format loads with the gate open.
-  logic run_q;
-  logic run_rise;
-  logic layer_format;
+  // These flops sit behind the unit gate. A change of RUN opens the gate, so
+  // run_q never misses an edge and the settings load with the gate open.
+  logic                  run_q;
+  logic                  run_rise;
+  logic                  layer_format;
+  logic                  packed_mode;
+  logic [      LM_W-1:0] format_word;
+  logic [      LM_W-1:0] format_next;
+  logic [   RISES_W-1:0] rises_waiting;
+  logic                  rise_pending;
+  logic                  rise_push;
 
   assign run_rise = cfg.run && !run_q;
 
+  always_comb begin
+    format_next                                       = '0;
+    format_next[LM_W-1-:2]                            = LM_TAG;
+    format_next[LM_W-3-:4]                            = TAG_FORMAT;
+    format_next[TAG_FORMAT_BIT]                       = cfg.lm_doi;
+    format_next[TAG_PACKED_BIT]                       = cfg.lm_compress;
+    format_next[FMT_SECTOR_LSB+:SECTOR_W]             = cfg.sector_id;
+    format_next[FMT_ESHIFT_LSB+:4]                    = cfg.lm_eshift;
+    format_next[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = cfg.lm_tof_shift;
+    format_next[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W]  =
+        (cfg.lm_tof_short < PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN))
+        ? PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN) : cfg.lm_tof_short;
+    format_next[FMT_E_DROP_BIT]                       = cfg.lm_e_drop;
+    format_next[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]      =
+        (cfg.lm_e_short < PACK_E_SHORT_W'(PACK_E_SHORT_MIN))
+        ? PACK_E_SHORT_W'(PACK_E_SHORT_MIN) : cfg.lm_e_short;
+    format_next[FMT_E_BASE_LSB+:PACK_E_BASE_W]        = cfg.lm_e_base;
+    format_next[FMT_FLUSH_LSB+:PACK_FLUSH_W]          =
+        (cfg.lm_flush == '0) ? PACK_FLUSH_W'(1) : cfg.lm_flush;
+  end
+
+  // A rise waits here until its format word enters the packer queue. A rise
+  // that meets an older one still waiting, which needs RUN toggled against a
+  // stalled packer, lends its settings to both format words. No word is
+  // written between the two, so the stream still decodes.
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      run_q        <= 1'b0;
-      layer_format <= 1'b0;
+      run_q         <= 1'b0;
+      layer_format  <= 1'b0;
+      packed_mode   <= 1'b0;
+      rises_waiting <= '0;
     end else begin
       run_q <= cfg.run;
       if (run_rise) begin
         layer_format <= cfg.lm_doi;
+        packed_mode  <= cfg.lm_compress;
       end
+      rises_waiting <= rises_waiting + RISES_W'(run_rise) - RISES_W'(rise_push);
     end
   end
+
+  always_ff @(posedge gclk) begin
+    if (run_rise) begin
+      format_word <= format_next;
+    end
+  end
+
+  assign rise_pending = (rises_waiting != '0);
 
   // ---------------------------------------------------------------------------
   // Pair input and staging
@@ -301,7 +349,7 @@ module brg_lm
   logic    tag_due;
   logic    time_held;
   coarse_t tag_deadline;
-  logic    time_written;
+  logic    time_taken;
 
   assign tag_arm = cfg.tag_enable && (cfg.tag_interval != '0) && !tag_armed && !time_held;
   assign tag_due = tag_armed && !time_held && !coarse_lt(now, tag_deadline);
@@ -319,7 +367,7 @@ module brg_lm
       end
       if (tag_due) begin
         time_held <= 1'b1;
-      end else if (time_written) begin
+      end else if (time_taken) begin
         time_held <= 1'b0;
       end
     end
@@ -328,7 +376,7 @@ module brg_lm
   always_ff @(posedge gclk) begin
     if (tag_arm) begin
       tag_deadline <= now + COARSE_W'(cfg.tag_interval);
-    end else if (time_written) begin
+    end else if (time_taken) begin
       tag_deadline <= tag_deadline + COARSE_W'(cfg.tag_interval);
     end
   end
@@ -339,23 +387,23 @@ module brg_lm
   logic    gate_held;
   logic    gate_rising;
   coarse_t gate_time;
-  logic    gate_written;
+  logic    gate_taken;
   logic    gate_tag_drop;
 
-  assign gate_tag_drop = gate_event && gate_held && !gate_written;
+  assign gate_tag_drop = gate_event && gate_held && !gate_taken;
 
   always_ff @(posedge gclk) begin
     if (!rst_n || cmd.time_load) begin
       gate_held <= 1'b0;
-    end else if (gate_event && (!gate_held || gate_written)) begin
+    end else if (gate_event && (!gate_held || gate_taken)) begin
       gate_held <= 1'b1;
-    end else if (gate_written) begin
+    end else if (gate_taken) begin
       gate_held <= 1'b0;
     end
   end
 
   always_ff @(posedge gclk) begin
-    if (gate_event && (!gate_held || gate_written)) begin
+    if (gate_event && (!gate_held || gate_taken)) begin
       gate_time   <= now;
       gate_rising <= gate_sync;
     end
@@ -519,6 +567,137 @@ module brg_lm
   );
 
   // ---------------------------------------------------------------------------
+  // Tag words
+  // ---------------------------------------------------------------------------
+  logic [LM_W-1:0] time_word;
+  logic [LM_W-1:0] gate_word;
+
+  always_comb begin
+    time_word                 = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
+    time_word[TAG_FORMAT_BIT] = layer_format;
+    time_word[TAG_PACKED_BIT] = packed_mode;
+  end
+
+  assign gate_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
+
+  // ---------------------------------------------------------------------------
+  // Packer queue
+  // ---------------------------------------------------------------------------
+  // The rise entry goes first, then the prompt order, then delayed records in
+  // the clocks that the prompt order leaves free. The queue decouples these
+  // choices from the packer's ready.
+  logic     pack_queue_full;
+  logic     pack_queue_empty;
+  logic     pack_push;
+  pack_in_t pack_push_entry;
+  pack_in_t pack_head;
+  logic     pack_in_ready;
+  logic     pack_transfer;
+  logic     order_to_pack;
+  logic     pack_prompt;
+  logic     pack_time;
+  logic     pack_gate;
+  logic     pack_delayed;
+
+  assign rise_push     = rise_pending && !pack_queue_full;
+  assign order_to_pack = packed_mode && !rise_pending && !pack_queue_full;
+  assign pack_prompt   = order_to_pack && take_prompt;
+  assign pack_time     = order_to_pack && take_time;
+  assign pack_gate     = order_to_pack && take_gate;
+  assign pack_delayed  = order_to_pack && !take_prompt && !take_time && !take_gate
+                       && !delayed_empty;
+  assign pack_push     = rise_push || pack_prompt || pack_time || pack_gate || pack_delayed;
+
+  always_comb begin
+    pack_push_entry      = '0;
+    pack_push_entry.kind = PACK_RECORD;
+    if (rise_pending) begin
+      pack_push_entry.kind = PACK_RISE;
+      pack_push_entry.word = format_word;
+    end else if (take_prompt) begin
+      pack_push_entry.word    = {LM_PROMPT, prompt_head.word.payload};
+      pack_push_entry.layer_a = prompt_head.word.layer_a;
+      pack_push_entry.layer_b = prompt_head.word.layer_b;
+    end else if (take_time) begin
+      pack_push_entry.kind = PACK_MARKER;
+      pack_push_entry.word = time_word;
+    end else if (take_gate) begin
+      pack_push_entry.kind = PACK_MARKER;
+      pack_push_entry.word = gate_word;
+    end else begin
+      pack_push_entry.delayed = 1'b1;
+      pack_push_entry.word    = {LM_DELAYED, delayed_head.payload};
+      pack_push_entry.layer_a = delayed_head.layer_a;
+      pack_push_entry.layer_b = delayed_head.layer_b;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  brg_fifo #(
+      .DEPTH(PACK_QUEUE_DEPTH),
+      .WIDTH($bits(pack_in_t))
+  ) u_pack_queue (
+      .clk      (gclk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (pack_push),
+      .push_data(pack_push_entry),
+      .full     (pack_queue_full),
+      .pop      (pack_transfer),
+      .pop_data (pack_head),
+      .empty    (pack_queue_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign pack_transfer = !pack_queue_empty && pack_in_ready;
+
+  // ---------------------------------------------------------------------------
+  // Packer
+  // ---------------------------------------------------------------------------
+  logic            pack_drain;
+  logic            pack_out_valid;
+  logic            pack_out_ready;
+  logic [LM_W-1:0] pack_out_word;
+  logic            pack_out_packed;
+  logic            record_packed;
+  logic            pack_active;
+  logic            pack_empty;
+  logic            pack_quiet;
+
+  assign pack_drain = !cfg.run && !pairs.prompt_valid && !pairs.delayed_valid
+                    && !prompt_in_valid && !delayed_in_valid && prompt_empty && delayed_empty
+                    && pack_queue_empty && !rise_pending;
+
+  brg_lm_pack u_pack (
+      .clk          (gclk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .in_valid     (!pack_queue_empty),
+      .in_ready     (pack_in_ready),
+      .in_entry     (pack_head),
+      .drain        (pack_drain),
+      .out_valid    (pack_out_valid),
+      .out_ready    (pack_out_ready),
+      .out_word     (pack_out_word),
+      .out_packed   (pack_out_packed),
+      .record_packed(record_packed),
+      .active       (pack_active),
+      .empty        (pack_empty)
+  );
+
+  // Plain words written directly must not overtake what the packer holds. The
+  // packer's empty is registered here to keep it off the arbiter path, and a
+  // transfer clears it at once, so the flag is never set early.
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      pack_quiet <= 1'b1;
+    end else begin
+      pack_quiet <= pack_empty && !pack_transfer;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output arbiter and drop accounting
   // ---------------------------------------------------------------------------
   logic                      out_full;
@@ -529,20 +708,26 @@ module brg_lm
   logic    [      CNT_W-1:0] drop_count;
   logic                      drop_written;
   source_e                   source;
+  logic                      direct_ok;
   logic                      word_drop;
   logic    [            2:0] drops_now;
   logic    [        CNT_W:0] drop_sum;
 
+  assign direct_ok = !packed_mode && pack_quiet && pack_queue_empty && !rise_pending;
+
+  // Packer words wait for room and are never dropped.
   always_comb begin
     if ((drop_count != '0) && !out_full) begin
       source = SRC_DROP;
-    end else if (take_prompt) begin
+    end else if (pack_out_valid && !out_full) begin
+      source = SRC_PACK;
+    end else if (direct_ok && take_prompt) begin
       source = SRC_PROMPT;
-    end else if (take_time) begin
+    end else if (direct_ok && take_time) begin
       source = SRC_TIME;
-    end else if (take_gate) begin
+    end else if (direct_ok && take_gate) begin
       source = SRC_GATE;
-    end else if (!delayed_empty) begin
+    end else if (direct_ok && !delayed_empty) begin
       source = SRC_DELAYED;
     end else if (snap_state == SNAP_WORD) begin
       source = SRC_SNAPSHOT;
@@ -556,12 +741,10 @@ module brg_lm
   always_comb begin
     unique case (source)
       SRC_DROP:     out_word = {LM_TAG, TAG_DROP, 26'd0, drop_count};
+      SRC_PACK:     out_word = pack_out_word;
       SRC_PROMPT:   out_word = {LM_PROMPT, coincidence_payload(prompt_head.word, layer_format)};
-      SRC_TIME: begin
-        out_word                 = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
-        out_word[TAG_FORMAT_BIT] = layer_format;
-      end
-      SRC_GATE:     out_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
+      SRC_TIME:     out_word = time_word;
+      SRC_GATE:     out_word = gate_word;
       SRC_DELAYED:  out_word = {LM_DELAYED, coincidence_payload(delayed_head, layer_format)};
       SRC_SNAPSHOT: out_word = {LM_SNAPSHOT, snap_index, snap_sequence, 16'd0, snap_value};
       SRC_LIVE:     out_word = live_head;
@@ -572,13 +755,14 @@ module brg_lm
   assign out_push = (source != SRC_NONE) && !out_full;
   assign word_drop = (source != SRC_NONE) && (source != SRC_DROP) && out_full;
   assign drop_written = (source == SRC_DROP);
-  assign prompt_pop = (source == SRC_PROMPT);
-  assign time_written = (source == SRC_TIME);
-  assign gate_written = (source == SRC_GATE);
-  assign delayed_pop = (source == SRC_DELAYED);
+  assign pack_out_ready = (source == SRC_PACK);
+  assign prompt_pop = (source == SRC_PROMPT) || pack_prompt;
+  assign time_taken = (source == SRC_TIME) || pack_time;
+  assign gate_taken = (source == SRC_GATE) || pack_gate;
+  assign delayed_pop = (source == SRC_DELAYED) || pack_delayed;
   assign snap_taken = (source == SRC_SNAPSHOT);
   assign live_pop = (source == SRC_LIVE);
-  assign order_taken = prompt_pop || time_written || gate_written;
+  assign order_taken = prompt_pop || time_taken || gate_taken;
 
   assign drops_now = 3'(prompt_stage_drop) + 3'(delayed_stage_drop) + 3'(gate_tag_drop)
                    + 3'(word_drop) + 3'(live_drop);
@@ -631,6 +815,8 @@ module brg_lm
   logic       time_tags_q;
   logic       gate_tags_q;
   logic       snapshots_q;
+  logic       records_q;
+  logic       packed_words_q;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -643,16 +829,21 @@ module brg_lm
       time_tags_q     <= 1'b0;
       gate_tags_q     <= 1'b0;
       snapshots_q     <= 1'b0;
+      records_q       <= 1'b0;
+      packed_words_q  <= 1'b0;
     end else begin
       words_q         <= out_push;
-      drop_prompt_q   <= 2'(prompt_stage_drop) + 2'(word_drop && prompt_pop);
-      drop_delayed_q  <= 2'(delayed_stage_drop) + 2'(word_drop && delayed_pop);
-      drop_tag_q      <= 2'(gate_tag_drop) + 2'(word_drop && (time_written || gate_written));
+      drop_prompt_q   <= 2'(prompt_stage_drop) + 2'(word_drop && (source == SRC_PROMPT));
+      drop_delayed_q  <= 2'(delayed_stage_drop) + 2'(word_drop && (source == SRC_DELAYED));
+      drop_tag_q      <= 2'(gate_tag_drop)
+                       + 2'(word_drop && ((source == SRC_TIME) || (source == SRC_GATE)));
       drop_snapshot_q <= word_drop && snap_taken;
       drop_live_q     <= live_drop;
       time_tags_q     <= tag_due;
       gate_tags_q     <= gate_event;
       snapshots_q     <= snap_latch;
+      records_q       <= record_packed;
+      packed_words_q  <= pack_out_ready && pack_out_packed;
     end
   end
 
@@ -665,6 +856,8 @@ module brg_lm
   assign inc_time_tags     = cnt_inc_t'(time_tags_q);
   assign inc_gate_tags     = cnt_inc_t'(gate_tags_q);
   assign inc_snapshots     = cnt_inc_t'(snapshots_q);
+  assign inc_records       = cnt_inc_t'(records_q);
+  assign inc_packed_words  = cnt_inc_t'(packed_words_q);
 
   // ---------------------------------------------------------------------------
   // Activity and idle
@@ -676,11 +869,12 @@ module brg_lm
 
   assign counting = words_q || (drop_prompt_q != '0) || (drop_delayed_q != '0)
                   || (drop_tag_q != '0) || drop_snapshot_q || drop_live_q || time_tags_q
-                  || gate_tags_q || snapshots_q;
+                  || gate_tags_q || snapshots_q || records_q || packed_words_q;
 
   assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
-                    || (snap_state != SNAP_IDLE) || snap_request || (live_count != '0);
+                    || (snap_state != SNAP_IDLE) || snap_request || (live_count != '0)
+                    || rise_pending || !pack_queue_empty;
 
   // A held tag waits for the prompt watermark, which at idle moves once per
   // sorter watermark. The gate opens when its coarse part moves and for
@@ -705,8 +899,11 @@ module brg_lm
                   || gate_event || tag_due || tag_arm
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load
                   || (tag_armed && !cfg.tag_enable) || (snap_armed && !cfg.snap_periodic)
-                  || (pairs.wm_valid && !wm_valid);
+                  || (pairs.wm_valid && !wm_valid)
+                  || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
 
-  assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid && !live.valid;
+  // A partial word waiting for its timeout keeps the unit busy but not the gate.
+  assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid && !live.valid
+              && pack_empty;
 
 endmodule

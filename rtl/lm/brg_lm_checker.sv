@@ -12,6 +12,30 @@ module brg_lm_checker
     input logic                 run,
     input logic                 lm_doi,
     input logic                 layer_format,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                 cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 packed_mode,
+    input logic     [ LM_W-1:0] time_word,
+    input logic     [      3:0] rises_waiting,
+    input logic                 pack_push,
+    input pack_in_t             pack_push_entry,
+    input logic                 pack_queue_empty,
+    input logic                 pack_in_valid,
+    input logic                 pack_in_ready,
+    input pack_in_t             pack_in_entry,
+    input logic                 pack_out_valid,
+    input logic                 pack_out_ready,
+    input logic     [ LM_W-1:0] pack_out_word,
+    input logic                 pack_out_packed,
+    input logic                 pack_empty,
+    input logic                 record_packed,
+    input cnt_inc_t             inc_records,
+    input cnt_inc_t             inc_packed_words,
+    input logic                 pack_source,
+    input logic                 direct_source,
+    input logic                 word_drop,
+    input logic                 out_full,
     input logic                 out_push,
     input logic     [ LM_W-1:0] out_word,
     input logic                 m_lm_tvalid,
@@ -22,9 +46,9 @@ module brg_lm_checker
     input time_t                delayed_time,
     input logic                 prompt_pop,
     input coarse_t              prompt_coarse,
-    input logic                 time_written,
+    input logic                 time_taken,
     input coarse_t              time_tag,
-    input logic                 gate_written,
+    input logic                 gate_taken,
     input coarse_t              gate_tag,
     input logic                 drop_written,
     input logic     [CNT_W-1:0] drop_count,
@@ -43,9 +67,9 @@ module brg_lm_checker
     input logic     [ LM_W-1:0] live_head,
     input logic     [      2:0] live_count,
     input logic     [      6:0] out_count,
-    input logic                 take_prompt,
-    input logic                 take_time,
-    input logic                 take_gate,
+    input logic                 prompt_waiting,
+    input logic                 time_waiting,
+    input logic                 gate_waiting,
     input logic                 delayed_waiting,
     input logic                 snapshot_waiting,
     input logic                 drop_waiting
@@ -81,15 +105,18 @@ module brg_lm_checker
   // ---------------------------------------------------------------------------
   logic run_last;
   logic format_expected;
+  logic packed_expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run_last        <= 1'b0;
       format_expected <= 1'b0;
+      packed_expected <= 1'b0;
     end else begin
       run_last <= run;
       if (run && !run_last) begin
         format_expected <= lm_doi;
+        packed_expected <= cfg.lm_compress;
       end
     end
   end
@@ -108,10 +135,174 @@ module brg_lm_checker
   assert property (@(posedge clk) disable iff (!rst_n) layer_format == format_expected)
   else $error("word format differs from LM_DOI at the last RUN rise");
 
+  a_packed_value :
+  assert property (@(posedge clk) disable iff (!rst_n) packed_mode == packed_expected)
+  else $error("packing differs from LM_COMPRESS at the last RUN rise");
+
   a_tag_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_push && time_written |-> out_word[TAG_FORMAT_BIT] == layer_format)
+    time_taken |-> time_word[TAG_FORMAT_BIT] == layer_format
+                   && time_word[TAG_PACKED_BIT] == packed_mode)
   else $error("time tag without the format in use");
+
+  // ---------------------------------------------------------------------------
+  // Format words
+  // ---------------------------------------------------------------------------
+  // The expected word is built here from the registers at the rise, with the
+  // clamps of the settings table.
+  logic [LM_W-1:0] format_rise;
+  longint unsigned rises_seen;
+  longint unsigned rise_pushed;
+  longint unsigned rise_accepted;
+  logic            rise_entry_pushed;
+  logic            rise_entry_accepted;
+
+  assign rise_entry_pushed   = pack_push && pack_push_entry.kind == PACK_RISE;
+  assign rise_entry_accepted = pack_in_valid && pack_in_ready && pack_in_entry.kind == PACK_RISE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rises_seen    <= 0;
+      rise_pushed   <= 0;
+      rise_accepted <= 0;
+    end else begin
+      if (run && !run_last) begin
+        rises_seen <= rises_seen + 1;
+        format_rise <= {LM_TAG, TAG_FORMAT, 1'b0, lm_doi, cfg.lm_compress, 3'd0, cfg.sector_id,
+                        cfg.lm_eshift, 1'b0, cfg.lm_tof_shift,
+                        (cfg.lm_tof_short < 4'd4) ? 4'd4 : cfg.lm_tof_short, 3'd0,
+                        cfg.lm_e_drop, 1'b0, (cfg.lm_e_short == 3'd0) ? 3'd1 : cfg.lm_e_short,
+                        cfg.lm_e_base, 4'd0, (cfg.lm_flush == 16'd0) ? 16'd1 : cfg.lm_flush};
+      end
+      rise_pushed   <= rise_pushed + longint'(rise_entry_pushed);
+      rise_accepted <= rise_accepted + longint'(rise_entry_accepted);
+    end
+  end
+
+  a_rise_entries :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    rises_seen == rise_pushed + longint'(rises_waiting))
+  else $error("a RUN rise without exactly one format entry");
+
+  a_rise_accepted :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    rise_accepted <= rise_pushed && (!pack_queue_empty || rise_accepted == rise_pushed))
+  else $error("format entries lost or repeated in the packer queue");
+
+  a_rise_word :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    rise_entry_pushed |-> pack_push_entry.word == format_rise)
+  else $error("format entry differs from the settings at the RUN rise");
+
+  a_rises_bounded :
+  assert property (@(posedge gclk) disable iff (!rst_n) rises_waiting != '1)
+  else $error("RUN rises waiting for the packer queue reached the counter's limit");
+
+  // ---------------------------------------------------------------------------
+  // Packer handshake
+  // ---------------------------------------------------------------------------
+  a_pack_in_hold :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_in_valid && !pack_in_ready |=> pack_in_valid && $stable(pack_in_entry))
+  else $error("packer input changed before it was taken");
+
+  a_pack_in_known :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_in_valid |-> !$isunknown(pack_in_entry));
+
+  a_pack_out_hold :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_out_valid && !pack_out_ready |=> pack_out_valid && $stable(pack_out_word)
+                                          && $stable(pack_out_packed))
+  else $error("packer word changed before it was written");
+
+  a_pack_out_known :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_out_valid |-> !$isunknown({pack_out_word, pack_out_packed}));
+
+  a_pack_out_written :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_out_ready |-> pack_out_valid && out_push && out_word == pack_out_word)
+  else $error("packer word taken but not written");
+
+  a_pack_out_first :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_out_valid && !out_full && !drop_waiting |-> pack_out_ready)
+  else $error("packer word waits behind a word other than a drop tag");
+
+  a_pack_never_dropped :
+  assert property (@(posedge gclk) disable iff (!rst_n) word_drop |-> !pack_source)
+  else $error("a packed, format or tag word from the packer was dropped");
+
+  a_pack_out_kind :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    pack_out_valid |-> pack_out_packed == (pack_out_word[LM_W-1-:2] == LM_PROMPT))
+  else $error("packed flag disagrees with the word kind");
+
+  // In compressed mode every prompt, delayed, time and gating word goes
+  // through the packer, so none can be dropped at the output FIFO.
+  a_packed_no_direct :
+  assert property (@(posedge gclk) disable iff (!rst_n) packed_mode |-> !direct_source)
+  else $error("plain word written in compressed mode");
+
+  a_time_never_dropped :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    packed_mode && time_taken |-> pack_push && pack_push_entry.kind == PACK_MARKER
+                                  && pack_push_entry.word == time_word)
+  else $error("time tag left the prompt order without entering the packer");
+
+  a_direct_after_packer :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    direct_source |-> pack_empty && pack_queue_empty && rises_waiting == '0)
+  else $error("plain word written while the packer holds words");
+
+  // Markers and format entries come back out of the packer in order, as the
+  // words that they carry.
+  logic [LM_W-1:0] marked[$];
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      marked.delete();
+    end else begin
+      if (pack_out_ready && !pack_out_packed) begin
+        if (marked.size() == 0) begin
+          $error("packer wrote tag word %016h that it was never given", pack_out_word);
+        end else begin
+          if (pack_out_word != marked[0]) begin
+            $error("packer wrote tag word %016h, expected %016h", pack_out_word, marked[0]);
+          end
+          void'(marked.pop_front());
+        end
+      end
+      if (pack_in_valid && pack_in_ready && pack_in_entry.kind != PACK_RECORD) begin
+        marked.push_back(pack_in_entry.word);
+      end
+    end
+  end
+
+  a_records_counted :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    1'b1 |=> inc_records == cnt_inc_t'($past(record_packed)))
+  else $error("LM_COUNT_RECORDS differs from the records packed");
+
+  a_packed_words_counted :
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    1'b1 |=> inc_packed_words == cnt_inc_t'($past(pack_out_ready && pack_out_packed)))
+  else $error("LM_PACKED_WORDS differs from the packed words written");
+
+  c_lm_pack_wait_room :
+  cover property (@(posedge gclk) disable iff (!rst_n) pack_out_valid && out_full);
+
+  c_lm_pack_input_held :
+  cover property (@(posedge gclk) disable iff (!rst_n) pack_in_valid && !pack_in_ready);
+
+  c_lm_direct_wait :
+  cover property (@(posedge gclk) disable iff (!rst_n)
+    !packed_mode && !pack_empty && (prompt_waiting || delayed_waiting));
+
+  c_lm_rise_compressed :
+  cover property (@(posedge gclk) disable iff (!rst_n)
+    rise_entry_pushed && pack_push_entry.word[TAG_PACKED_BIT]);
 
   // ---------------------------------------------------------------------------
   // Delayed pairs in time order
@@ -145,8 +336,8 @@ module brg_lm_checker
   logic    tag_now;
   coarse_t tag_time;
 
-  assign tag_now  = time_written || gate_written;
-  assign tag_time = time_written ? time_tag : gate_tag;
+  assign tag_now  = time_taken || gate_taken;
+  assign tag_time = time_taken ? time_tag : gate_tag;
 
   always_ff @(posedge gclk) begin
     if (!rst_n || time_load) begin
@@ -187,7 +378,7 @@ module brg_lm_checker
 
   a_one_order_word :
   assert property (@(posedge gclk) disable iff (!rst_n) $onehot0(
-      {prompt_pop, time_written, gate_written}
+      {prompt_pop, time_taken, gate_taken}
   ));
 
   // ---------------------------------------------------------------------------
@@ -269,13 +460,13 @@ module brg_lm_checker
 
   a_live_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    live_pop |-> !take_prompt && !take_time && !take_gate && !delayed_waiting
-                 && !snapshot_waiting && !drop_waiting)
+    live_pop |-> !prompt_waiting && !time_waiting && !gate_waiting && !delayed_waiting
+                 && !snapshot_waiting && !drop_waiting && !pack_out_valid)
   else $error("live word written ahead of a waiting word");
 
   a_live_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    live_pop |-> !prompt_pop && !time_written && !gate_written && !drop_written);
+    live_pop |-> !direct_source && !pack_source && !drop_written);
 
   a_live_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -322,6 +513,29 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .run              (cfg.run),
     .lm_doi           (cfg.lm_doi),
     .layer_format     (layer_format),
+    .cfg              (cfg),
+    .packed_mode      (packed_mode),
+    .time_word        (time_word),
+    .rises_waiting    (rises_waiting),
+    .pack_push        (pack_push),
+    .pack_push_entry  (pack_push_entry),
+    .pack_queue_empty (pack_queue_empty),
+    .pack_in_valid    (!pack_queue_empty),
+    .pack_in_ready    (pack_in_ready),
+    .pack_in_entry    (pack_head),
+    .pack_out_valid   (pack_out_valid),
+    .pack_out_ready   (pack_out_ready),
+    .pack_out_word    (pack_out_word),
+    .pack_out_packed  (pack_out_packed),
+    .pack_empty       (pack_empty),
+    .record_packed    (record_packed),
+    .inc_records      (inc_records),
+    .inc_packed_words (inc_packed_words),
+    .pack_source      (source == SRC_PACK),
+    .direct_source    ((source == SRC_PROMPT) || (source == SRC_TIME) || (source == SRC_GATE)
+                       || (source == SRC_DELAYED)),
+    .word_drop        (word_drop),
+    .out_full         (out_full),
     .out_push         (out_push),
     .out_word         (out_word),
     .m_lm_tvalid      (m_lm_tvalid),
@@ -332,9 +546,9 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .delayed_time     (pairs.delayed.ts),
     .prompt_pop       (prompt_pop),
     .prompt_coarse    (prompt_head.coarse),
-    .time_written     (time_written),
+    .time_taken       (time_taken),
     .time_tag         (tag_deadline),
-    .gate_written     (gate_written),
+    .gate_taken       (gate_taken),
     .gate_tag         (gate_time),
     .drop_written     (drop_written),
     .drop_count       (drop_count),
@@ -353,10 +567,10 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .live_head        (live_head),
     .live_count       (live_count),
     .out_count        (out_count),
-    .take_prompt      (take_prompt),
-    .take_time        (take_time),
-    .take_gate        (take_gate),
-    .delayed_waiting  (!delayed_empty),
+    .prompt_waiting   (direct_ok && take_prompt),
+    .time_waiting     (direct_ok && take_time),
+    .gate_waiting     (direct_ok && take_gate),
+    .delayed_waiting  (direct_ok && !delayed_empty),
     .snapshot_waiting (snap_state == SNAP_WORD),
     .drop_waiting     (drop_count != '0)
 );
