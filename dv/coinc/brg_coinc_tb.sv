@@ -436,7 +436,11 @@ module brg_coinc_tb;
     longint     drops;
     time_t      last;
     int         quiet;
+    longint     discarded;
+    longint     clears;
 
+    // A time tag held at the clear of TAG_EN is discarded.
+    clears            = longint'(cfg.tag_enable);
     cfg.tag_enable    = 1'b0;
     cfg.snap_periodic = 1'b0;
     gate_running      = 0;
@@ -536,8 +540,9 @@ module brg_coinc_tb;
                       delta[CNT_LM_DROP_TAG]
                       ));
     end
-    if (scoreboard.time_tags + scoreboard.gate_tags + delta[CNT_LM_DROP_TAG]
-        != delta[CNT_TIME_TAGS] + delta[CNT_GATE_TAGS]) begin
+    discarded = delta[CNT_TIME_TAGS] + delta[CNT_GATE_TAGS] - scoreboard.time_tags
+              - scoreboard.gate_tags - delta[CNT_LM_DROP_TAG];
+    if (discarded < 0 || discarded > clears) begin
       scoreboard.fail($sformatf(
                       "%0d time and %0d gating tags written, %0d dropped, %0d generated",
                       scoreboard.time_tags,
@@ -571,8 +576,8 @@ module brg_coinc_tb;
              scoreboard.words.size(), drops);
     $display("prompt counters %p, delayed counters %p", prompt_model.count,
              delayed_model.count);
-    $display("time tags %0d, gating tags %0d, snapshots %0d", scoreboard.time_tags,
-             scoreboard.gate_tags, delta[CNT_SNAPSHOTS]);
+    $display("time tags %0d, gating tags %0d, discarded %0d, snapshots %0d",
+             scoreboard.time_tags, scoreboard.gate_tags, discarded, delta[CNT_SNAPSHOTS]);
     $display("drops in the clock of a drop tag %0d", drops_at_drop_tag);
     if (need_drop_at_tag && drops_at_drop_tag == 0) begin
       scoreboard.fail("no drop met the writing of a drop tag");

@@ -352,9 +352,11 @@ module brg_lm
   logic    time_taken;
 
   assign tag_arm = cfg.tag_enable && (cfg.tag_interval != '0) && !tag_armed && !time_held;
-  assign tag_due = tag_armed && !time_held && !coarse_lt(now, tag_deadline);
+  assign tag_due = cfg.tag_enable && tag_armed && !time_held && !coarse_lt(now, tag_deadline);
 
   // The deadline register holds the tag time until the tag is written.
+  // Clearing TAG_EN discards a held tag, and the next setting arms a fresh
+  // deadline from now.
   always_ff @(posedge gclk) begin
     if (!rst_n || cmd.time_load) begin
       tag_armed <= 1'b0;
@@ -365,7 +367,9 @@ module brg_lm
       end else if (tag_arm) begin
         tag_armed <= 1'b1;
       end
-      if (tag_due) begin
+      if (!cfg.tag_enable) begin
+        time_held <= 1'b0;
+      end else if (tag_due) begin
         time_held <= 1'b1;
       end else if (time_taken) begin
         time_held <= 1'b0;
@@ -454,7 +458,7 @@ module brg_lm
   assign take_prompt = order_fresh && order_prompt
                      && (!order_time || prompt_before_time)
                      && (!order_gate || prompt_before_gate);
-  assign take_time   = order_fresh && order_time
+  assign take_time   = order_fresh && order_time && time_held
                      && (!order_prompt || !prompt_before_time)
                      && (!order_gate || time_before_gate)
                      && (time_reached || order_prompt);
@@ -898,7 +902,8 @@ module brg_lm
                   || (tag_held && (wm_moved || (order_settle != '0)))
                   || gate_event || tag_due || tag_arm
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load
-                  || (tag_armed && !cfg.tag_enable) || (snap_armed && !cfg.snap_periodic)
+                  || ((tag_armed || time_held) && !cfg.tag_enable)
+                  || (snap_armed && !cfg.snap_periodic)
                   || (pairs.wm_valid && !wm_valid)
                   || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
 
