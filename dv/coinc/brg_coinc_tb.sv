@@ -438,6 +438,7 @@ module brg_coinc_tb;
     int         quiet;
     longint     discarded;
     longint     clears;
+    longint     words_written;
 
     // A time tag held at the clear of TAG_EN is discarded.
     clears            = longint'(cfg.tag_enable);
@@ -481,11 +482,22 @@ module brg_coinc_tb;
     end
     model_pairs(prompt_model.pairs, scoreboard.prompt_expected);
     model_pairs(delayed_model.pairs, scoreboard.delayed_expected);
+    foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
+    words_written = scoreboard.words.size();
+    if (cfg.lm_compress) begin
+      scoreboard.unpack(scoreboard.formats_expected[$]);
+      if (scoreboard.packed_words != delta[CNT_LM_PACKED_WORDS]
+          || scoreboard.records != delta[CNT_LM_COUNT_RECORDS]) begin
+        scoreboard.fail($sformatf("%0d packed words holding %0d records, %0d and %0d counted",
+                                  scoreboard.packed_words, scoreboard.records,
+                                  delta[CNT_LM_PACKED_WORDS], delta[CNT_LM_COUNT_RECORDS]));
+      end
+      $display("packed words %0d, records %0d", scoreboard.packed_words, scoreboard.records);
+    end
     scoreboard.check();
     compare_pairs("prompt", prompt_model.pairs, prompt_seen);
     if (delayed_checked) compare_pairs("delayed", delayed_model.pairs, delayed_seen);
 
-    foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
     for (int i = 0; i < COINC_NUM_CNT; i++) begin
       if (delta[CNT_P_PAIRS+i] != prompt_model.count[i]) begin
         scoreboard.fail(
@@ -505,7 +517,7 @@ module brg_coinc_tb;
     if (reset_port_errors != 0) begin
       scoreboard.fail($sformatf("m_lm_tvalid high in %0d reset clocks", reset_port_errors));
     end
-    if (delta[CNT_LM_COUNT_RECORDS] != 0 || delta[CNT_LM_PACKED_WORDS] != 0) begin
+    if (!cfg.lm_compress && (delta[CNT_LM_COUNT_RECORDS] != 0 || delta[CNT_LM_PACKED_WORDS] != 0)) begin
       scoreboard.fail($sformatf("plain mode counted %0d records and %0d packed words",
                                 delta[CNT_LM_COUNT_RECORDS], delta[CNT_LM_PACKED_WORDS]));
     end
@@ -565,10 +577,9 @@ module brg_coinc_tb;
       scoreboard.fail($sformatf("drop tags carry %0d, %0d dropped", scoreboard.drop_tag_sum, drops
                       ));
     end
-    if (longint'(scoreboard.words.size() + live_got.size()) != delta[CNT_LM_WORDS]) begin
-      scoreboard.fail(
-          $sformatf("%0d words received, %0d counted", scoreboard.words.size() + live_got.size(),
-                    delta[CNT_LM_WORDS]));
+    if (words_written + longint'(live_got.size()) != delta[CNT_LM_WORDS]) begin
+      scoreboard.fail($sformatf("%0d words received, %0d counted",
+                                words_written + longint'(live_got.size()), delta[CNT_LM_WORDS]));
     end
 
     $display("singles %0d, prompt pairs %0d, delayed pairs %0d, words %0d, drops %0d",
@@ -908,6 +919,34 @@ module brg_coinc_tb;
               repeat ($urandom_range(1500, 600)) @(posedge clk);
               stall = 1;
               repeat ($urandom_range(1200, 400)) @(posedge clk);
+              stall = 0;
+            end
+          end
+        join_none
+        drive(singles);
+      end
+
+      "compressed": begin
+        // Records in packed words, restored and checked as coincidence words.
+        cfg.lm_compress  = 1'b1;
+        cfg.lm_tof_short = 4'd9;
+        cfg.lm_e_short   = 3'd6;
+        cfg.lm_e_base    = 8'd20;
+        cfg.lm_flush     = 16'd300;
+        cfg.gate_rise    = 1'b1;
+        cfg.gate_fall    = 1'b1;
+        ready_percent    = 70;
+        reset_and_load(start);
+        enable_tags(89);
+        random_stream(600, coarse_to_time(start + 10), 6, singles);
+        gate_running = 1;
+        fork
+          gate_toggles();
+          begin
+            repeat (3) begin
+              repeat ($urandom_range(1500, 600)) @(posedge clk);
+              stall = 1;
+              repeat ($urandom_range(600, 200)) @(posedge clk);
               stall = 0;
             end
           end

@@ -119,6 +119,130 @@ package brg_coinc_tb_pkg;
       $error("%s", message);
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Packed words
+    // -------------------------------------------------------------------------
+    // Replaces the packed words by the coincidence words that their records
+    // restore, each in the place of the packed word in which it ends. No record
+    // straddles a tag, so the order checks below apply unchanged.
+    longint packed_words;
+    longint records;
+    bit     stream_bits[$];
+    int     stream_pos;
+
+    function logic [63:0] take_bits(int count);
+      logic [63:0] value;
+      value = '0;
+      for (int i = 0; i < count; i++) begin
+        if (stream_pos >= stream_bits.size()) return value;
+        value = {value[62:0], stream_bits[stream_pos]};
+        stream_pos++;
+      end
+      return value;
+    endfunction
+
+    function void unpack(logic [LM_W-1:0] format);
+      logic [LM_W-1:0] restored[int][$];
+      logic [LM_W-1:0] kept    [$];
+      int              word_at [$];
+      bit              layer;
+      int              tof_shift;
+      int              tof_short;
+      bit              e_drop;
+      int              e_short;
+      int              e_base;
+      int              e_long;
+      logic [3:0]      sector;
+
+      layer     = format[TAG_FORMAT_BIT];
+      sector    = format[FMT_SECTOR_LSB+:4];
+      tof_shift = int'(format[FMT_TOF_SHIFT_LSB+:3]);
+      tof_short = int'(format[FMT_TOF_SHORT_LSB+:4]);
+      e_drop    = format[FMT_E_DROP_BIT];
+      e_short   = int'(format[FMT_E_SHORT_LSB+:3]);
+      e_base    = int'(format[FMT_E_BASE_LSB+:8]);
+      e_long    = layer ? 7 : 8;
+
+      // payload bits in the order written
+      stream_bits.delete();
+      foreach (words[i]) begin
+        if (words[i][63:62] != LM_PROMPT) continue;
+        word_at.push_back(i);
+        for (int b = PACK_PAYLOAD_W - 1; b >= 0; b--) stream_bits.push_back(words[i][b]);
+      end
+      packed_words = word_at.size();
+      records      = 0;
+      stream_pos   = 0;
+
+      while (stream_pos < stream_bits.size()) begin
+        logic [14:0]     local_address;
+        logic [14:0]     remote;
+        logic [14:0]     crystal_a;
+        logic [14:0]     crystal_b;
+        logic [1:0]      layers;
+        logic [15:0]     tof;
+        logic [63:0]     code;
+        logic [7:0]      energy  [2];
+        logic [LM_W-1:0] word;
+        bit              kind;
+        int              first;
+
+        first = stream_pos / PACK_PAYLOAD_W;
+        if (stream_pos % PACK_PAYLOAD_W == 0 && !words[word_at[first]][PACK_START_BIT]) begin
+          fail($sformatf("packed word %016h begins a record without its start flag",
+                         words[word_at[first]]));
+        end
+
+        // a 0 header pads the rest of the word
+        if (take_bits(1) == 0) begin
+          stream_pos = (first + 1) * PACK_PAYLOAD_W;
+          continue;
+        end
+        kind          = take_bits(1);
+        local_address = {sector, 11'(take_bits(11))};
+        remote        = 15'(take_bits(15));
+        layers        = layer ? 2'(take_bits(2)) : 2'b00;
+        if (take_bits(1) == 0) begin
+          code = take_bits(tof_short) << (64 - tof_short);
+          tof  = 16'($signed(code) >>> (64 - tof_short));
+        end else begin
+          tof = 16'(take_bits(16));
+        end
+        tof = tof << tof_shift;
+        foreach (energy[m]) begin
+          if (e_drop) energy[m] = 0;
+          else if (take_bits(1) == 0) energy[m] = 8'(e_base + int'(take_bits(e_short)));
+          else energy[m] = 8'(take_bits(e_long));
+        end
+        if (stream_pos > stream_bits.size()) begin
+          fail("packed stream ends inside a record");
+          break;
+        end
+        for (int w = first + 1; w <= (stream_pos - 1) / PACK_PAYLOAD_W; w++) begin
+          if (words[word_at[w]][PACK_START_BIT]) begin
+            fail($sformatf("start flag of %016h inside a record", words[word_at[w]]));
+          end
+        end
+
+        crystal_a = (local_address < remote) ? local_address : remote;
+        crystal_b = (local_address < remote) ? remote : local_address;
+        if (layer) begin
+          word = {1'b0, kind, crystal_a, crystal_b, tof, layers[1], energy[0][6:0], layers[0],
+                  energy[1][6:0]};
+        end else begin
+          word = {1'b0, kind, crystal_a, crystal_b, tof, energy[0], energy[1]};
+        end
+        restored[word_at[(stream_pos-1)/PACK_PAYLOAD_W]].push_back(word);
+        records++;
+      end
+
+      foreach (words[i]) begin
+        if (words[i][63:62] != LM_PROMPT) kept.push_back(words[i]);
+        else if (restored.exists(i)) kept = {kept, restored[i]};
+      end
+      words = kept;
+    endfunction
+
     // received words of one kind must be the expected ones in order, some missing
     function longint match_pairs(logic [1:0] kind, tb_pair_t expected[$], ref time_t stamp[int]);
       longint next;
@@ -152,6 +276,7 @@ package brg_coinc_tb_pkg;
       bit      snap_open;
       int      formats;
       bit      coincidence_seen;
+      bit [1:0] format_bits;
 
       prompt_missing   = match_pairs(LM_PROMPT, prompt_expected, prompt_stamp);
       delayed_missing  = match_pairs(LM_DELAYED, delayed_expected, delayed_stamp);
@@ -168,6 +293,7 @@ package brg_coinc_tb_pkg;
       snap_open        = 0;
       formats          = 0;
       coincidence_seen = 0;
+      format_bits      = 2'b00;
 
       foreach (words[i]) begin
         logic [LM_W-1:0] word;
@@ -178,7 +304,12 @@ package brg_coinc_tb_pkg;
           unique case (word[61:58])
             TAG_TIME: begin
               time_tags++;
-              if (word[57:44] != 0) fail($sformatf("time tag %016h has stray bits", word));
+              if (word[57] != 0 || word[54:44] != 0) begin
+                fail($sformatf("time tag %016h has stray bits", word));
+              end
+              if (word[56:55] != format_bits) begin
+                fail($sformatf("time tag %016h without the format in use", word));
+              end
               if (time_tag_seen) begin
                 longint step;
                 step = coarse_distance(tag_time, last_time_tag);
@@ -226,6 +357,7 @@ package brg_coinc_tb_pkg;
                 fail($sformatf("format word %016h after words of its run", word));
               end
               formats++;
+              format_bits = word[56:55];
             end
             default: fail($sformatf("unknown tag %016h", word));
           endcase
