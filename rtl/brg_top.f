@@ -48,6 +48,7 @@ rtl/xchg/brg_xchg_queue.sv
 rtl/coinc/brg_coinc.sv
 rtl/coinc/brg_coinc_delay.sv
 rtl/coinc/brg_coinc_window.sv
+rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/live/brg_live_counts.sv
