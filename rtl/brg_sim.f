@@ -14,6 +14,7 @@ rtl/energy/brg_energy_hist_checker.sv
 rtl/ingest/brg_ingest_checker.sv
 rtl/ingest/brg_ingest_block_checker.sv
 rtl/lm/brg_lm_checker.sv
+rtl/lm/brg_lm_pack_checker.sv
 rtl/live/brg_live_checker.sv
 rtl/match/brg_match_checker.sv
 rtl/pulse/brg_pe_agen_checker.sv
