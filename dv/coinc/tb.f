@@ -11,11 +11,13 @@ rtl/common/brg_fifo_checker.sv
 rtl/coinc/brg_coinc_window.sv
 rtl/coinc/brg_coinc_delay.sv
 rtl/coinc/brg_coinc.sv
+rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv
 rtl/lm/brg_lm_checker.sv
+rtl/lm/brg_lm_pack_checker.sv
 dv/model/brg_model_pkg.sv
 dv/coinc/brg_coinc_tb_pkg.sv
 dv/coinc/brg_coinc_tb.sv
