@@ -421,6 +421,7 @@ module brg_lm
   logic order_fresh;
   logic order_prompt;
   logic order_time;
+  logic order_armed;
   logic order_gate;
   logic prompt_before_time;
   logic prompt_before_gate;
@@ -438,11 +439,13 @@ module brg_lm
       order_fresh  <= 1'b0;
       order_prompt <= 1'b0;
       order_time   <= 1'b0;
+      order_armed  <= 1'b0;
       order_gate   <= 1'b0;
     end else begin
       order_fresh  <= !order_taken;
       order_prompt <= !prompt_empty;
       order_time   <= time_held;
+      order_armed  <= tag_armed || time_held;
       order_gate   <= gate_held;
     end
   end
@@ -455,8 +458,11 @@ module brg_lm
     gate_reached       <= wm_valid && !coarse_lt(wm_coarse, gate_time);
   end
 
+  // A pair at or beyond an armed deadline waits for its tag even before the
+  // tag falls due. Several tags can fall due in turn, and the next one is
+  // held only some clocks after the previous one is written.
   assign take_prompt = order_fresh && order_prompt
-                     && (!order_time || prompt_before_time)
+                     && (!order_armed || prompt_before_time)
                      && (!order_gate || prompt_before_gate);
   assign take_time   = order_fresh && order_time && time_held
                      && (!order_prompt || !prompt_before_time)

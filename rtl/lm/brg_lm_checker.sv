@@ -280,6 +280,11 @@ module brg_lm_checker
     end
   end
 
+  // An empty packer has written every tag and format word that it was given.
+  a_marked_written :
+  assert property (@(posedge gclk) disable iff (!rst_n) pack_empty |-> marked.size() == 0)
+  else $error("packer empty with a tag or format word never written");
+
   a_records_counted :
   assert property (@(posedge gclk) disable iff (!rst_n)
     1'b1 |=> inc_records == cnt_inc_t'($past(record_packed)))
