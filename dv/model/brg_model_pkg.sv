@@ -167,6 +167,15 @@ package brg_model_pkg;
     bit [63:0] ics_adj;
     bit     lt_enable;
     int     lt_log2;
+    // list-mode compression registers as written, and CTRL.LM_COMPRESS
+    bit     lm_compress;
+    bit     lm_packed;
+    int     lm_tof_shift;
+    int     lm_tof_short;
+    bit     lm_e_drop;
+    int     lm_e_short;
+    int     lm_e_base;
+    int     lm_flush;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -231,6 +240,14 @@ package brg_model_pkg;
       ics_adj    = '0;
       lt_enable  = 0;
       lt_log2    = int'(RST_LT_LOG2);
+      lm_compress  = 0;
+      lm_packed    = 0;
+      lm_tof_shift = 0;
+      lm_tof_short = int'(RST_LM_TOF_SHORT);
+      lm_e_drop    = 0;
+      lm_e_short   = int'(RST_LM_E_SHORT);
+      lm_e_base    = 0;
+      lm_flush     = int'(RST_LM_FLUSH);
     endfunction
 
     // LT_LOG2 as brg_live uses it
@@ -337,9 +354,12 @@ package brg_model_pkg;
       endcase
     endfunction
 
-    // CTRL fields; a RUN rise latches the list-mode format from LM_DOI
+    // CTRL fields; a RUN rise latches the list-mode format from LM_DOI and LM_COMPRESS
     function void take_ctrl(bit [31:0] ctrl);
-      if (ctrl[CTRL_RUN] && !run) lm_format = ctrl[CTRL_LM_DOI];
+      if (ctrl[CTRL_RUN] && !run) begin
+        lm_format = ctrl[CTRL_LM_DOI];
+        lm_packed = ctrl[CTRL_LM_COMPRESS];
+      end
       run               = ctrl[CTRL_RUN];
       reject_both       = ctrl[CTRL_REJECT_BOTH];
       flood_window_only = ctrl[CTRL_FLOOD_WINDOW_ONLY];
@@ -348,6 +368,7 @@ package brg_model_pkg;
       lm_doi            = ctrl[CTRL_LM_DOI];
       ics_enable        = ctrl[CTRL_ICS_EN];
       lt_enable         = ctrl[CTRL_LT_EN];
+      lm_compress       = ctrl[CTRL_LM_COMPRESS];
     endfunction
 
     // layered crystal index of the GAIN and SKEW tables
@@ -1896,6 +1917,556 @@ package brg_model_pkg;
           q.push_back(shifted.pop_front());
         end else begin
           q.push_back(imports.pop_front());
+        end
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // List-mode compression: settings, records, packer and decoder
+  // ---------------------------------------------------------------------------
+  // settings of a run as the format word carries them, widths and flush as used
+  typedef struct {
+    bit compress;
+    bit layer_format;
+    int sector;
+    int eshift;
+    int tof_shift;
+    int tof_short;
+    bit e_drop;
+    int e_short;
+    int e_base;
+    int flush;
+  } pack_settings_t;
+
+  // record bits right-aligned, the first bit written at bits[length-1]
+  typedef struct {
+    bit [PACK_RECORD_MAX-1:0] bits;
+    int                       length;
+  } pack_record_t;
+
+  // one step of a packer sequence
+  typedef struct {
+    bit           flush;
+    pack_record_t record;
+  } pack_item_t;
+
+  // a word of the plain-equivalent stream
+  typedef struct {
+    bit [LM_W-1:0]  word;
+    bit             from_record;
+    int             source;
+    int             words_touched;
+    int             words_completed;
+    bit             ends_at_word_end;
+    bit [2:0]       long_codes;
+    pack_settings_t settings;
+  } pack_plain_t;
+
+  typedef class brg_packer;
+  typedef class brg_pack_decoder;
+
+  class brg_pack_codec;
+
+    // standard format, uncompressed: the stream from reset until the first format word
+    static function pack_settings_t plain_settings(int eshift = int'(RST_LM_ESHIFT));
+      pack_settings_t s;
+      s = settings(0, 0, 0, eshift, 0, int'(RST_LM_TOF_SHORT), 0, int'(RST_LM_E_SHORT), 0,
+                   int'(RST_LM_FLUSH));
+      return s;
+    endfunction
+
+    // register values as written, clamped as the block uses them
+    static function pack_settings_t settings(bit compress, bit layer_format, int sector,
+                                             int eshift, int tof_shift, int tof_short, bit e_drop,
+                                             int e_short, int e_base, int flush);
+      pack_settings_t s;
+      s.compress     = compress;
+      s.layer_format = layer_format;
+      s.sector       = sector & 15;
+      s.eshift       = eshift & 15;
+      s.tof_shift    = tof_shift & 7;
+      s.tof_short    = tof_short & 15;
+      s.e_drop       = e_drop;
+      s.e_short      = e_short & 7;
+      s.e_base       = e_base & 255;
+      s.flush        = flush & 16'hffff;
+      if (s.tof_short < PACK_TOF_SHORT_MIN) s.tof_short = PACK_TOF_SHORT_MIN;
+      if (s.e_short < PACK_E_SHORT_MIN) s.e_short = PACK_E_SHORT_MIN;
+      if (s.flush == 0) s.flush = 1;
+      return s;
+    endfunction
+
+    static function string text(pack_settings_t s);
+      return $sformatf("packed %0b layer %0b sector %0d eshift %0d S_t %0d W_t %0d drop %0b W_e %0d B_e %0d flush %0d",
+                       s.compress, s.layer_format, s.sector, s.eshift, s.tof_shift, s.tof_short,
+                       s.e_drop, s.e_short, s.e_base, s.flush);
+    endfunction
+
+    // ---- format word ------------------------------------------------------------
+    static function bit [LM_W-1:0] format_word(pack_settings_t s);
+      bit [LM_W-1:0] w;
+      w = '0;
+      w[63:62]                             = LM_TAG;
+      w[61:58]                             = TAG_FORMAT;
+      w[TAG_FORMAT_BIT]                    = s.layer_format;
+      w[TAG_PACKED_BIT]                    = s.compress;
+      w[FMT_SECTOR_LSB+:4]                 = 4'(s.sector);
+      w[FMT_ESHIFT_LSB+:4]                 = 4'(s.eshift);
+      w[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W] = PACK_TOF_SHIFT_W'(s.tof_shift);
+      w[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W] = PACK_TOF_SHORT_W'(s.tof_short);
+      w[FMT_E_DROP_BIT]                    = s.e_drop;
+      w[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]   = PACK_E_SHORT_W'(s.e_short);
+      w[FMT_E_BASE_LSB+:PACK_E_BASE_W]     = PACK_E_BASE_W'(s.e_base);
+      w[FMT_FLUSH_LSB+:PACK_FLUSH_W]       = PACK_FLUSH_W'(s.flush);
+      return w;
+    endfunction
+
+    static function bit is_format_word(bit [LM_W-1:0] w);
+      return w[63:62] == LM_TAG && w[61:58] == TAG_FORMAT;
+    endfunction
+
+    // fields of a format word; 0 when a reserved bit is set or a width is out of range
+    static function bit parse_format(bit [LM_W-1:0] w, output pack_settings_t s);
+      bit [LM_W-1:0] fields;
+      s.compress     = w[TAG_PACKED_BIT];
+      s.layer_format = w[TAG_FORMAT_BIT];
+      s.sector       = int'(w[FMT_SECTOR_LSB+:4]);
+      s.eshift       = int'(w[FMT_ESHIFT_LSB+:4]);
+      s.tof_shift    = int'(w[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]);
+      s.tof_short    = int'(w[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W]);
+      s.e_drop       = w[FMT_E_DROP_BIT];
+      s.e_short      = int'(w[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]);
+      s.e_base       = int'(w[FMT_E_BASE_LSB+:PACK_E_BASE_W]);
+      s.flush        = int'(w[FMT_FLUSH_LSB+:PACK_FLUSH_W]);
+      fields = format_word(s);
+      return fields == w && s.tof_short >= PACK_TOF_SHORT_MIN && s.e_short >= PACK_E_SHORT_MIN &&
+             s.flush != 0;
+    endfunction
+
+    // ---- records ----------------------------------------------------------------
+    static function void append(ref pack_record_t r, input longint unsigned value, input int n);
+      for (int i = n - 1; i >= 0; i--) begin
+        r.bits = {r.bits[PACK_RECORD_MAX-2:0], value[i]};
+        r.length++;
+      end
+    endfunction
+
+    static function int energy_value(bit [LM_W-1:0] word, bit member_b, bit layer_format);
+      if (layer_format) return member_b ? int'(word[6:0]) : int'(word[14:8]);
+      return member_b ? int'(word[7:0]) : int'(word[15:8]);
+    endfunction
+
+    static function void append_energy(ref pack_record_t r, input int v, input pack_settings_t s);
+      int d;
+      d = v - s.e_base;
+      if (d >= 0 && d < (1 << s.e_short)) begin
+        append(r, 0, 1);
+        append(r, longint'(d), s.e_short);
+      end else begin
+        append(r, 1, 1);
+        append(r, longint'(v), s.layer_format ? LM_DOI_ENERGY_W : LM_ENERGY_W);
+      end
+    endfunction
+
+    // The plain word's crystal whose sector is SECTOR_ID is the local one, crystal A
+    // when both are. A word with neither gives a record of length 0.
+    static function pack_record_t encode(bit [LM_W-1:0] word, bit delayed, pack_settings_t s);
+      pack_record_t r;
+      int crystal_a;
+      int crystal_b;
+      int local_crystal;
+      int remote_crystal;
+      int t;
+      r.bits   = '0;
+      r.length = 0;
+      crystal_a = int'(word[61:47]);
+      crystal_b = int'(word[46:32]);
+      if ((crystal_a >> 11) == s.sector) begin
+        local_crystal  = crystal_a;
+        remote_crystal = crystal_b;
+      end else if ((crystal_b >> 11) == s.sector) begin
+        local_crystal  = crystal_b;
+        remote_crystal = crystal_a;
+      end else begin
+        return r;
+      end
+      append(r, 1, 1);
+      append(r, longint'(delayed), 1);
+      append(r, longint'(local_crystal & 11'h7ff), 11);
+      append(r, longint'(remote_crystal), CRYSTAL_W);
+      if (s.layer_format) begin
+        append(r, longint'(word[LM_LAYER_A_BIT]), 1);
+        append(r, longint'(word[LM_LAYER_B_BIT]), 1);
+      end
+      t = sext(int'(word[31:16]), TOF_W) >>> s.tof_shift;
+      if (t >= -(1 << (s.tof_short - 1)) && t < (1 << (s.tof_short - 1))) begin
+        append(r, 0, 1);
+        append(r, longint'(t), s.tof_short);
+      end else begin
+        append(r, 1, 1);
+        append(r, longint'(t), TOF_W);
+      end
+      if (!s.e_drop) begin
+        append_energy(r, energy_value(word, 0, s.layer_format), s);
+        append_energy(r, energy_value(word, 1, s.layer_format), s);
+      end
+      return r;
+    endfunction
+
+    // bits a record needs, from the bits read so far
+    static function int record_needs(bit b[$], pack_settings_t s);
+      int n;
+      int v_width;
+      n = 2 + 11 + CRYSTAL_W + (s.layer_format ? 2 : 0);
+      if (b.size() <= n) return n + 1;
+      n += 1 + (b[n] ? TOF_W : s.tof_short);
+      if (s.e_drop) return n;
+      v_width = s.layer_format ? LM_DOI_ENERGY_W : LM_ENERGY_W;
+      for (int e = 0; e < 2; e++) begin
+        if (b.size() <= n) return n + 1;
+        n += 1 + (b[n] ? v_width : s.e_short);
+      end
+      return n;
+    endfunction
+
+    static function longint unsigned field(bit b[$], ref int pos, input int n);
+      longint unsigned v;
+      v = 0;
+      for (int i = 0; i < n; i++) begin
+        v = (v << 1) | longint'(b[pos]);
+        pos++;
+      end
+      return v;
+    endfunction
+
+    static function int read_energy(bit b[$], ref int pos, input pack_settings_t s);
+      int v_width;
+      v_width = s.layer_format ? LM_DOI_ENERGY_W : LM_ENERGY_W;
+      if (field(b, pos, 1)) return int'(field(b, pos, v_width));
+      return (s.e_base + int'(field(b, pos, s.e_short))) & ((1 << v_width) - 1);
+    endfunction
+
+    // long codes of a whole record: TOF in bit 2, energy A in bit 0, energy B in bit 1
+    static function bit [2:0] record_codes(bit b[$], pack_settings_t s);
+      bit [2:0] codes;
+      int n;
+      int v_width;
+      codes = '0;
+      n = 2 + 11 + CRYSTAL_W + (s.layer_format ? 2 : 0);
+      codes[2] = b[n];
+      n += 1 + (b[n] ? TOF_W : s.tof_short);
+      if (s.e_drop) return codes;
+      v_width = s.layer_format ? LM_DOI_ENERGY_W : LM_ENERGY_W;
+      codes[0] = b[n];
+      n += 1 + (b[n] ? v_width : s.e_short);
+      codes[1] = b[n];
+      return codes;
+    endfunction
+
+    // plain-equivalent word of one whole record
+    static function bit [LM_W-1:0] record_word(bit b[$], pack_settings_t s);
+      bit [LM_W-1:0] w;
+      int pos;
+      int local_crystal;
+      int remote_crystal;
+      int crystal_a;
+      int crystal_b;
+      bit layer_a;
+      bit layer_b;
+      int t;
+      int energy_a;
+      int energy_b;
+      pos = 1;
+      w = '0;
+      w[63:62] = field(b, pos, 1) ? LM_DELAYED : LM_PROMPT;
+      local_crystal  = (s.sector << 11) | int'(field(b, pos, 11));
+      remote_crystal = int'(field(b, pos, CRYSTAL_W));
+      crystal_a = (local_crystal <= remote_crystal) ? local_crystal : remote_crystal;
+      crystal_b = (local_crystal <= remote_crystal) ? remote_crystal : local_crystal;
+      layer_a = 0;
+      layer_b = 0;
+      if (s.layer_format) begin
+        layer_a = b[pos];
+        layer_b = b[pos + 1];
+        pos += 2;
+      end
+      if (field(b, pos, 1)) t = sext(int'(field(b, pos, TOF_W)), TOF_W);
+      else t = sext(int'(field(b, pos, s.tof_short)), s.tof_short);
+      energy_a = 0;
+      energy_b = 0;
+      if (!s.e_drop) begin
+        energy_a = read_energy(b, pos, s);
+        energy_b = read_energy(b, pos, s);
+      end
+      w[61:47] = 15'(crystal_a);
+      w[46:32] = 15'(crystal_b);
+      w[31:16] = 16'(t << s.tof_shift);
+      if (s.layer_format) begin
+        w[LM_LAYER_A_BIT] = layer_a;
+        w[14:8]           = 7'(energy_a);
+        w[LM_LAYER_B_BIT] = layer_b;
+        w[6:0]            = 7'(energy_b);
+      end else begin
+        w[15:8] = 8'(energy_a);
+        w[7:0]  = 8'(energy_b);
+      end
+      return w;
+    endfunction
+
+    // A coincidence word less the fields that the settings lose: the low S_t TOF
+    // bits, and the energies with LM_E_DROP (the layer bits stay).
+    static function bit [LM_W-1:0] mask(bit [LM_W-1:0] word, pack_settings_t s);
+      if (!s.compress || word[63:62] inside {LM_TAG, LM_SNAPSHOT}) return word;
+      word[16+:8] = word[16+:8] & ~8'((1 << s.tof_shift) - 1);
+      if (s.e_drop) begin
+        if (s.layer_format) begin
+          word[14:8] = '0;
+          word[6:0]  = '0;
+        end else begin
+          word[15:0] = '0;
+        end
+      end
+      return word;
+    endfunction
+
+    // a model pair in the format and settings of the run that writes it
+    static function bit [LM_W-1:0] expected_word(m_pair_t pair, pack_settings_t s);
+      brg_coinc_model::format_word(pair, s.layer_format, s.eshift);
+      return mask(pair.word, s);
+    endfunction
+
+    // ---- whole sequences ---------------------------------------------------------
+    static function void pack(pack_item_t items[$], output bit [LM_W-1:0] words[$]);
+      brg_packer p;
+      p = new();
+      foreach (items[i]) begin
+        if (items[i].flush) p.flush();
+        else p.add(items[i].record);
+      end
+      words = p.words;
+    endfunction
+
+    static function void decode(bit [LM_W-1:0] words[$], output pack_plain_t plain[$],
+                                output string errors[$]);
+      brg_pack_decoder d;
+      d = new();
+      foreach (words[i]) d.take(words[i], i);
+      plain  = d.out;
+      errors = d.errors;
+    endfunction
+  endclass
+
+  // Packed words from records and flush points, with the counts the coverage needs
+  class brg_packer;
+    bit [PACK_PAYLOAD_W-1:0] payload;
+    int                      fill;
+    bit                      start;
+    bit [LM_W-1:0]           words[$];
+    int                      records;
+    int                      splits;
+    int                      double_completions;
+    int                      exact_ends;
+    int                      flushes;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      payload = '0;
+      fill    = 0;
+      start   = 0;
+      records = 0;
+      splits  = 0;
+      double_completions = 0;
+      exact_ends = 0;
+      flushes = 0;
+      words.delete();
+    endfunction
+
+    function void emit();
+      words.push_back({LM_PROMPT, start, payload});
+      payload = '0;
+      fill    = 0;
+    endfunction
+
+    function void add(pack_record_t r);
+      int completed;
+      int touched;
+      completed = 0;
+      touched   = 1;
+      for (int i = r.length - 1; i >= 0; i--) begin
+        if (fill == 0) begin
+          start = (i == r.length - 1);
+          if (i != r.length - 1) touched++;
+        end
+        payload[PACK_PAYLOAD_W-1-fill] = r.bits[i];
+        fill++;
+        if (fill == PACK_PAYLOAD_W) begin
+          emit();
+          completed++;
+          if (i == 0) exact_ends++;
+        end
+      end
+      records++;
+      if (touched > 1) splits++;
+      if (completed == 2) double_completions++;
+    endfunction
+
+    function void flush();
+      if (fill == 0) return;
+      flushes++;
+      emit();
+    endfunction
+
+    // bits left in the partial word
+    function int room();
+      return PACK_PAYLOAD_W - fill;
+    endfunction
+  endclass
+
+  // Plain-equivalent stream from list-mode words in stream order. Settings come from
+  // each format word; packed words are read by the padding and break rules.
+  class brg_pack_decoder;
+    pack_settings_t settings;
+    bit             pending[$];
+    int             pending_source;
+    int             pending_touched;
+    bit             synced;
+    pack_plain_t    out[$];
+    string          errors[$];
+    int             records;
+    int             packed_words;
+    int             padded_words;
+    int             format_words;
+    int             breaks;
+    int             splits;
+    int             double_completions;
+    int             exact_ends;
+    int             pending_ends;
+    int             padded_sources[$];
+
+    function new(int eshift = int'(RST_LM_ESHIFT));
+      reset(eshift);
+      records = 0;
+      packed_words = 0;
+      padded_words = 0;
+      format_words = 0;
+      breaks = 0;
+      splits = 0;
+      double_completions = 0;
+      exact_ends = 0;
+    endfunction
+
+    // a reset of the block: plain settings, incomplete record lost
+    function void reset(int eshift = int'(RST_LM_ESHIFT));
+      settings = brg_pack_codec::plain_settings(eshift);
+      pending.delete();
+      pending_touched = 0;
+      pending_ends    = 0;
+      synced = 1;
+    endfunction
+
+    // decoding from a word in the middle of a stream waits for a start flag
+    function void begin_unsynced(pack_settings_t s);
+      settings = s;
+      pending.delete();
+      synced = 0;
+    endfunction
+
+    function void pass(bit [LM_W-1:0] w, int index);
+      pack_plain_t p;
+      p.word             = w;
+      p.from_record      = 0;
+      p.source           = index;
+      p.words_touched    = 0;
+      p.words_completed  = 0;
+      p.ends_at_word_end = 0;
+      p.long_codes       = '0;
+      p.settings         = settings;
+      out.push_back(p);
+    endfunction
+
+    function void take(bit [LM_W-1:0] w, int index);
+      pack_settings_t s;
+      if (brg_pack_codec::is_format_word(w)) begin
+        format_words++;
+        if (!brg_pack_codec::parse_format(w, s)) begin
+          errors.push_back($sformatf("word %0d: format word %016h with reserved bits set or a field out of range",
+                                     index, w));
+        end
+        if (pending.size() > 0) begin
+          errors.push_back($sformatf("word %0d: format word %016h while a record of %0d bits is incomplete",
+                                     index, w, pending.size()));
+        end
+        pending.delete();
+        synced   = 1;
+        settings = s;
+        pass(w, index);
+      end else if (settings.compress && w[63:62] == LM_PROMPT) begin
+        take_packed(w, index);
+      end else begin
+        if (settings.compress && w[63:62] == LM_DELAYED) begin
+          errors.push_back($sformatf("word %0d: delayed word %016h in compressed mode", index, w));
+        end
+        pass(w, index);
+      end
+    endfunction
+
+    function void take_packed(bit [LM_W-1:0] w, int index);
+      int pos;
+      pack_plain_t p;
+      packed_words++;
+      if (!synced) begin
+        if (!w[PACK_START_BIT]) return;
+        synced = 1;
+      end
+      if (w[PACK_START_BIT] && pending.size() > 0) begin
+        breaks++;
+        errors.push_back($sformatf("word %0d: start flag while a record of %0d bits is incomplete (break)",
+                                   index, pending.size()));
+        pending.delete();
+      end
+      if (!w[PACK_START_BIT] && pending.size() == 0) begin
+        errors.push_back($sformatf("word %0d: packed word %016h continues no record", index, w));
+        synced = 0;
+        return;
+      end
+      if (pending.size() > 0) pending_touched++;
+      pos = PACK_PAYLOAD_W - 1;
+      while (pos >= 0) begin
+        if (pending.size() == 0) begin
+          if (!w[pos]) begin
+            padded_words++;
+            padded_sources.push_back(index);
+            if ((w & ((64'd1 << (pos + 1)) - 1)) != 0) begin
+              errors.push_back($sformatf("word %0d: packed word %016h has padding that is not zero from bit %0d",
+                                         index, w, pos));
+            end
+            break;
+          end
+          pending_touched = 1;
+          pending_ends    = 0;
+        end
+        pending.push_back(w[pos]);
+        if (pos == 0) pending_ends++;
+        pos--;
+        if (pending.size() == brg_pack_codec::record_needs(pending, settings)) begin
+          p.word             = brg_pack_codec::record_word(pending, settings);
+          p.from_record      = 1;
+          p.source           = index;
+          p.words_touched    = pending_touched;
+          p.words_completed  = pending_ends;
+          p.ends_at_word_end = (pos < 0);
+          p.long_codes       = brg_pack_codec::record_codes(pending, settings);
+          p.settings         = settings;
+          out.push_back(p);
+          records++;
+          if (pending_touched > 1) splits++;
+          if (pending_ends == 2) double_completions++;
+          if (pos < 0) exact_ends++;
+          pending.delete();
         end
       end
     endfunction
