@@ -56,6 +56,26 @@ package brg_tb_env_pkg;
     real       poisson_reject[NUM_BLOCKS];
   } lt_frame_summary_t;
 
+  // cases of the compressed stream that the coverage counts
+  typedef enum int {
+    PACK_COVER_TOF_SHORT,
+    PACK_COVER_TOF_LONG,
+    PACK_COVER_ENERGY_SHORT,
+    PACK_COVER_ENERGY_LONG,
+    PACK_COVER_ENERGY_DROP,
+    PACK_COVER_LAYER,
+    PACK_COVER_DELAYED,
+    PACK_COVER_SPLIT,
+    PACK_COVER_TWO_WORDS,
+    PACK_COVER_WORD_END,
+    PACK_COVER_FLUSH_TAG,
+    PACK_COVER_FLUSH_TIMEOUT,
+    PACK_COVER_FLUSH_RISE,
+    PACK_COVER_FLUSH_DRAIN,
+    PACK_COVER_FORMAT_PLAIN,
+    PACK_COVER_FORMAT_PACKED
+  } pack_cover_e;
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -90,6 +110,26 @@ package brg_tb_env_pkg;
     // list-mode format from each RUN rise and reset, by clock
     longint unsigned   format_cycles[$];
     bit                format_values[$];
+
+    // settings latched at each RUN rise, and RUN as written, by clock
+    longint unsigned   rise_cycles[$];
+    pack_settings_t    rise_settings[$];
+    longint unsigned   run_write_cycles[$];
+    bit                run_write_values[$];
+
+    // plain-equivalent view of the list-mode stream, with the settings that the
+    // environment expects for each word and the clock the word left the port
+    brg_pack_decoder   decoder;
+    pack_plain_t       plain[$];
+    pack_settings_t    plain_expect[$];
+    longint unsigned   plain_nows[$];
+    longint unsigned   plain_cycles[$];
+    pack_settings_t    word_expect[$];
+    int                word_rise[$];
+    int                decoded_size;
+    longint unsigned   decoded_last_cycle;
+    int                format_words_seen;
+    int                padded_flushes[4];
 
     // ---- cover points ---------------------------------------------------------
     covergroup cg_energy_edge with function sample(int edge_kind);
@@ -137,6 +177,27 @@ package brg_tb_env_pkg;
       cp_saturated : coverpoint half {bins low = {0}; bins high = {1};}
     endgroup
 
+    covergroup cg_pack with function sample(pack_cover_e kind);
+      cp_case : coverpoint kind {
+        bins tof_short      = {PACK_COVER_TOF_SHORT};
+        bins tof_long       = {PACK_COVER_TOF_LONG};
+        bins energy_short   = {PACK_COVER_ENERGY_SHORT};
+        bins energy_long    = {PACK_COVER_ENERGY_LONG};
+        bins energy_drop    = {PACK_COVER_ENERGY_DROP};
+        bins layer_record   = {PACK_COVER_LAYER};
+        bins delayed_record = {PACK_COVER_DELAYED};
+        bins split          = {PACK_COVER_SPLIT};
+        bins two_words      = {PACK_COVER_TWO_WORDS};
+        bins word_end       = {PACK_COVER_WORD_END};
+        bins flush_tag      = {PACK_COVER_FLUSH_TAG};
+        bins flush_timeout  = {PACK_COVER_FLUSH_TIMEOUT};
+        bins flush_rise     = {PACK_COVER_FLUSH_RISE};
+        bins flush_drain    = {PACK_COVER_FLUSH_DRAIN};
+        bins format_plain   = {PACK_COVER_FORMAT_PLAIN};
+        bins format_packed  = {PACK_COVER_FORMAT_PACKED};
+      }
+    endgroup
+
     function new(vif_t vif, brg_knobs knobs);
       this.vif     = vif;
       this.knobs   = knobs;
@@ -158,6 +219,8 @@ package brg_tb_env_pkg;
       cg_run_edge      = new();
       cg_delayed_flush = new();
       cg_hist_word     = new();
+      cg_pack          = new();
+      decoded_size     = -1;
     endfunction
 
     // pile-ups since the last call, under the policy that was set
@@ -316,6 +379,12 @@ package brg_tb_env_pkg;
           if (data[CTRL_RUN] && !mcfg.run) begin
             format_cycles.push_back(vif.cycle);
             format_values.push_back(data[CTRL_LM_DOI]);
+            rise_cycles.push_back(vif.cycle);
+            rise_settings.push_back(settings_written(data));
+          end
+          if (data[CTRL_RUN] != mcfg.run) begin
+            run_write_cycles.push_back(vif.cycle);
+            run_write_values.push_back(data[CTRL_RUN]);
           end
           if (data[CTRL_ICS_EN] != mcfg.ics_enable) model.ics_enable_written(apb.last_now);
           mcfg.take_ctrl(data);
@@ -324,6 +393,12 @@ package brg_tb_env_pkg;
           end
         end
         REG_LT_LOG2:       mcfg.lt_log2       = int'(data[LT_LOG2_W-1:0]);
+        REG_LM_TOF_SHIFT:  mcfg.lm_tof_shift  = int'(data[PACK_TOF_SHIFT_W-1:0]);
+        REG_LM_TOF_SHORT:  mcfg.lm_tof_short  = int'(data[PACK_TOF_SHORT_W-1:0]);
+        REG_LM_E_DROP:     mcfg.lm_e_drop     = data[0];
+        REG_LM_E_SHORT:    mcfg.lm_e_short    = int'(data[PACK_E_SHORT_W-1:0]);
+        REG_LM_E_BASE:     mcfg.lm_e_base     = int'(data[PACK_E_BASE_W-1:0]);
+        REG_LM_FLUSH:      mcfg.lm_flush      = int'(data[PACK_FLUSH_W-1:0]);
         REG_ICS_E_LOW:     mcfg.ics_e_low     = int'(data[15:0]);
         REG_ICS_WINDOW:    mcfg.ics_window    = int'(data[ICS_WINDOW_W-1:0]);
         REG_ICS_ADJ:       mcfg.ics_adj[31:0]  = data;
@@ -551,7 +626,226 @@ package brg_tb_env_pkg;
       if (knobs.lm_doi) ctrl[CTRL_LM_DOI] = 1'b1;
       if (knobs.ics_enable) ctrl[CTRL_ICS_EN] = 1'b1;
       if (knobs.lt_enable) ctrl[CTRL_LT_EN] = 1'b1;
+      if (knobs.lm_compress) ctrl[CTRL_LM_COMPRESS] = 1'b1;
       return ctrl;
+    endfunction
+
+    // ---- list-mode compression ----------------------------------------------------
+    // settings that a CTRL write with RUN rising latches
+    function pack_settings_t settings_written(bit [31:0] ctrl);
+      return brg_pack_codec::settings(ctrl[CTRL_LM_COMPRESS], ctrl[CTRL_LM_DOI], mcfg.sector_id,
+                                      mcfg.lm_eshift, mcfg.lm_tof_shift, mcfg.lm_tof_short,
+                                      mcfg.lm_e_drop, mcfg.lm_e_short, mcfg.lm_e_base,
+                                      mcfg.lm_flush);
+    endfunction
+
+    // registers and CTRL.LM_COMPRESS, which take effect at the next RUN rise
+    task set_packing(bit compress, int tof_shift = 0, int tof_short = int'(RST_LM_TOF_SHORT),
+                     bit e_drop = 0, int e_short = int'(RST_LM_E_SHORT), int e_base = 0,
+                     int flush = int'(RST_LM_FLUSH));
+      knobs.lm_compress = compress;
+      reg_write(REG_LM_TOF_SHIFT, 32'(tof_shift));
+      reg_write(REG_LM_TOF_SHORT, 32'(tof_short));
+      reg_write(REG_LM_E_DROP, 32'(e_drop));
+      reg_write(REG_LM_E_SHORT, 32'(e_short));
+      reg_write(REG_LM_E_BASE, 32'(e_base));
+      reg_write(REG_LM_FLUSH, 32'(flush));
+      reg_write(REG_CTRL, ctrl_value(mcfg.run));
+    endtask
+
+    // RUN as written at a clock
+    function bit run_at(longint unsigned cycle);
+      bit value;
+      value = 0;
+      foreach (run_write_cycles[k]) if (run_write_cycles[k] <= cycle) value = run_write_values[k];
+      return value;
+    endfunction
+
+    function bit reset_between(longint unsigned after, longint unsigned through);
+      foreach (lm.reset_cycles[k]) begin
+        if (lm.reset_cycles[k] >= after && lm.reset_cycles[k] < through) return 1;
+      end
+      return 0;
+    endfunction
+
+    // settings latched at the last RUN rise before a clock, plain since a reset
+    function pack_settings_t settings_at(longint unsigned cycle);
+      longint unsigned last_reset;
+      pack_settings_t  s;
+      int              r;
+      last_reset = 0;
+      foreach (lm.reset_cycles[k]) if (lm.reset_cycles[k] < cycle) last_reset = lm.reset_cycles[k];
+      r = -1;
+      foreach (rise_cycles[k]) if (rise_cycles[k] <= cycle && rise_cycles[k] > last_reset) r = k;
+      if (r >= 0) return rise_settings[r];
+      s = brg_pack_codec::plain_settings(mcfg.lm_eshift);
+      s.layer_format = format_at(cycle);
+      return s;
+    endfunction
+
+    // clock index of a held word; tests clear words and nows, not the clocks
+    function int cycle_index(int index);
+      return lm.cycles.size() - lm.words.size() + index;
+    endfunction
+
+    // The latest RUN rise at or before a format word, with no reset between, is the
+    // one that wrote it.
+    function int rise_of(longint unsigned cycle);
+      int r;
+      r = -1;
+      foreach (rise_cycles[k]) if (rise_cycles[k] <= cycle) r = k;
+      if (r >= 0 && reset_between(rise_cycles[r], cycle)) r = -1;
+      return r;
+    endfunction
+
+    // Decodes the stream into the plain view and checks every format word and packed
+    // word on the way. A rise without a format word fails unless a reset followed it
+    // before one could leave.
+    function void decode_list_mode();
+      int              k0;
+      int              cur;
+      int              r;
+      bit              matched[int];
+      longint unsigned window_start;
+      longint unsigned previous;
+      longint unsigned c;
+      bit [63:0]       w;
+      if (decoded_size == lm.words.size() &&
+          (lm.cycles.size() == 0 || decoded_last_cycle == lm.cycles[$])) begin
+        return;
+      end
+      decoded_size       = lm.words.size();
+      decoded_last_cycle = (lm.cycles.size() > 0) ? lm.cycles[$] : 0;
+      plain.delete();
+      plain_expect.delete();
+      plain_nows.delete();
+      plain_cycles.delete();
+      word_expect.delete();
+      word_rise.delete();
+      format_words_seen = 0;
+      foreach (padded_flushes[i]) padded_flushes[i] = 0;
+      decoder = new(mcfg.lm_eshift);
+      k0 = cycle_index(0);
+      window_start = (k0 > 0) ? lm.cycles[k0-1] + 1 : 0;
+      if (k0 > 0 && lm.words.size() > 0) decoder.begin_unsynced(settings_at(lm.cycles[k0]));
+      cur = -1;
+      previous = window_start;
+      foreach (lm.words[i]) begin
+        w = lm.words[i];
+        c = lm.cycles[k0 + i];
+        if (reset_between(previous, c)) begin
+          decoder.reset(mcfg.lm_eshift);
+          cur = -1;
+        end
+        previous = c;
+        r = -1;
+        if (brg_pack_codec::is_format_word(w)) begin
+          format_words_seen++;
+          r = rise_of(c);
+          if (r < 0 || rise_cycles[r] < window_start) begin
+            fail($sformatf("format word %016h at word %0d follows no RUN rise", w, i));
+          end else if (matched.exists(r)) begin
+            fail($sformatf("format word %016h at word %0d is the second after the RUN rise at clock %0d",
+                           w, i, rise_cycles[r]));
+          end else begin
+            matched[r] = 1;
+            cur = r;
+            if (w != brg_pack_codec::format_word(rise_settings[r])) begin
+              fail($sformatf("format word %016h at word %0d, expected %016h (%s)", w, i,
+                             brg_pack_codec::format_word(rise_settings[r]),
+                             brg_pack_codec::text(rise_settings[r])));
+            end
+            cg_pack.sample(rise_settings[r].compress ? PACK_COVER_FORMAT_PACKED :
+                                                       PACK_COVER_FORMAT_PLAIN);
+          end
+        end
+        word_rise.push_back(cur);
+        word_expect.push_back((cur >= 0) ? rise_settings[cur] : settings_at(c));
+        decoder.take(w, i);
+      end
+      foreach (rise_cycles[k]) begin
+        if (rise_cycles[k] < window_start || matched.exists(k)) continue;
+        if (lm.words.size() > 0 && rise_cycles[k] > lm.cycles[$]) begin
+          fail($sformatf("no format word after the RUN rise at clock %0d (none written since)",
+                         rise_cycles[k]));
+        end else if (!reset_between(rise_cycles[k], (k + 1 < rise_cycles.size()) ?
+                                    rise_cycles[k+1] : vif.cycle)) begin
+          fail($sformatf("no format word after the RUN rise at clock %0d", rise_cycles[k]));
+        end
+      end
+      foreach (decoder.errors[i]) begin
+        if (i < 8) fail($sformatf("list-mode decode: %s", decoder.errors[i]));
+      end
+      if (decoder.errors.size() > 8) fail($sformatf("list-mode decode: %0d errors", decoder.errors.size()));
+      foreach (decoder.out[j]) begin
+        plain.push_back(decoder.out[j]);
+        plain_expect.push_back(word_expect[decoder.out[j].source]);
+        plain_nows.push_back(lm.nows[decoder.out[j].source]);
+        plain_cycles.push_back(lm.cycles[k0 + decoder.out[j].source]);
+      end
+      cover_packing();
+    endfunction
+
+    // padded packed words by what ended them: a tag, the timeout, a RUN rise, a drain
+    function void cover_packing();
+      int k0;
+      k0 = cycle_index(0);
+      foreach (plain[j]) begin
+        if (!plain[j].from_record) continue;
+        if (plain[j].settings.e_drop) cg_pack.sample(PACK_COVER_ENERGY_DROP);
+        if (plain[j].settings.layer_format) cg_pack.sample(PACK_COVER_LAYER);
+        if (plain[j].word[63:62] == LM_DELAYED) cg_pack.sample(PACK_COVER_DELAYED);
+        if (plain[j].words_touched > 1) cg_pack.sample(PACK_COVER_SPLIT);
+        if (plain[j].words_completed == 2) cg_pack.sample(PACK_COVER_TWO_WORDS);
+        if (plain[j].ends_at_word_end) cg_pack.sample(PACK_COVER_WORD_END);
+        cg_pack.sample(plain[j].long_codes[2] ? PACK_COVER_TOF_LONG : PACK_COVER_TOF_SHORT);
+        if (!plain[j].settings.e_drop) begin
+          for (int e = 0; e < 2; e++) begin
+            cg_pack.sample(plain[j].long_codes[e] ? PACK_COVER_ENERGY_LONG :
+                                                    PACK_COVER_ENERGY_SHORT);
+          end
+        end
+      end
+      foreach (decoder.padded_sources[p]) begin
+        int i;
+        int next;
+        i = decoder.padded_sources[p];
+        next = -1;
+        for (int n = i + 1; n < lm.words.size(); n++) begin
+          if (lm.words[n][63:62] == LM_TAG && !(lm.words[n][61:58] inside {TAG_TIME, TAG_GATE,
+                                                                            TAG_FORMAT})) continue;
+          if (lm.words[n][63:62] == LM_SNAPSHOT) continue;
+          next = n;
+          break;
+        end
+        if (next >= 0 && lm.words[next][63:62] == LM_TAG && lm.words[next][61:58] == TAG_FORMAT) begin
+          padded_flushes[2]++;
+          cg_pack.sample(PACK_COVER_FLUSH_RISE);
+        end else if (next >= 0 && lm.words[next][63:62] == LM_TAG &&
+                     lm.cycles[k0 + next] - lm.cycles[k0 + i] <= 16) begin
+          padded_flushes[0]++;
+          cg_pack.sample(PACK_COVER_FLUSH_TAG);
+        end else if (!run_at(lm.cycles[k0 + i])) begin
+          padded_flushes[3]++;
+          cg_pack.sample(PACK_COVER_FLUSH_DRAIN);
+        end else begin
+          padded_flushes[1]++;
+          cg_pack.sample(PACK_COVER_FLUSH_TIMEOUT);
+        end
+      end
+    endfunction
+
+    // plain-view words of one kind, with the settings expected for each
+    function void plain_of_kind(bit [1:0] kind, output bit [63:0] words[$],
+                                output pack_settings_t settings[$]);
+      decode_list_mode();
+      words.delete();
+      settings.delete();
+      foreach (plain[j]) begin
+        if (plain[j].word[63:62] != kind) continue;
+        words.push_back(plain[j].word);
+        settings.push_back(plain_expect[j]);
+      end
     endfunction
 
     task set_run(bit run);
@@ -797,12 +1091,17 @@ package brg_tb_env_pkg;
                x.fraction, x.expected_joins, x.surviving_joins, counters[CNT_ICS_RECOVERED]);
     endfunction
 
+    // Prompt words of the plain view, records decoded, against the model's pairs in the
+    // settings of the run that wrote each word.
     task compare_prompt();
       bit [63:0] seen[$];
+      pack_settings_t settings[$];
+      bit [63:0] expected;
       int shown;
-      foreach (lm.words[i]) if (lm.words[i][63:62] == LM_PROMPT) seen.push_back(lm.words[i]);
+      plain_of_kind(LM_PROMPT, seen, settings);
       if (lm_drops) begin
-        compare_with_drops(seen, model.prompt.pairs, int'(counters[CNT_LM_DROP_PROMPT]), "prompt");
+        compare_with_drops_in(seen, settings, model.prompt.pairs,
+                              int'(counters[CNT_LM_DROP_PROMPT]), "prompt");
         return;
       end
       if (seen.size() > 0 && model.prompt.pairs.size() == 0) fail("prompt words with none predicted");
@@ -812,9 +1111,10 @@ package brg_tb_env_pkg;
       end
       shown = 0;
       for (int i = 0; i < seen.size() && i < model.prompt.pairs.size(); i++) begin
-        if (seen[i] != model.prompt.pairs[i].word && shown < 8) begin
+        expected = brg_pack_codec::expected_word(model.prompt.pairs[i], settings[i]);
+        if (seen[i] != expected && shown < 8) begin
           fail($sformatf("prompt word %0d: seen %016h, expected %016h (t_open 0x%014h)", i,
-                         seen[i], model.prompt.pairs[i].word, model.prompt.pairs[i].t_open));
+                         seen[i], expected, model.prompt.pairs[i].t_open));
           shown++;
         end
       end
@@ -822,9 +1122,20 @@ package brg_tb_env_pkg;
 
     // seen words are the predicted ones in order, less the counted drops
     task compare_with_drops(bit [63:0] seen[$], m_pair_t pairs[$], int dropped, string kind);
+      pack_settings_t settings[$];
+      foreach (seen[k]) settings.push_back(brg_pack_codec::plain_settings(mcfg.lm_eshift));
+      foreach (seen[k]) settings[k].layer_format = mcfg.lm_format;
+      compare_with_drops_in(seen, settings, pairs, dropped, kind);
+    endtask
+
+    // the same, each seen word in the settings of its run
+    task compare_with_drops_in(bit [63:0] seen[$], pack_settings_t settings[$],
+                               m_pair_t pairs[$], int dropped, string kind);
       int k;
       k = 0;
-      foreach (pairs[i]) if (k < seen.size() && seen[k] == pairs[i].word) k++;
+      foreach (pairs[i]) begin
+        if (k < seen.size() && seen[k] == brg_pack_codec::expected_word(pairs[i], settings[k])) k++;
+      end
       if (k != seen.size()) begin
         fail($sformatf("%s word %0d (%016h) not predicted in order", kind, k, seen[k]));
       end
@@ -834,20 +1145,24 @@ package brg_tb_env_pkg;
       end
     endtask
 
+    // Delayed words are not ordered, so they are matched as a multiset, in the settings
+    // of the last run that wrote one.
     task compare_delayed();
       int expected[bit [63:0]];
       int extra;
       int missing;
-      foreach (model.delayed.pairs[i]) expected[model.delayed.pairs[i].word]++;
+      bit [63:0] seen[$];
+      pack_settings_t settings[$];
+      pack_settings_t last;
+      plain_of_kind(LM_DELAYED, seen, settings);
+      last = (settings.size() > 0) ? settings[$] : settings_at(vif.cycle);
+      foreach (model.delayed.pairs[i]) begin
+        expected[brg_pack_codec::expected_word(model.delayed.pairs[i], last)]++;
+      end
       extra = 0;
-      foreach (lm.words[i]) begin
-        if (lm.words[i][63:62] == LM_DELAYED) begin
-          if (expected.exists(lm.words[i]) && expected[lm.words[i]] > 0) begin
-            expected[lm.words[i]]--;
-          end else begin
-            extra++;
-          end
-        end
+      foreach (seen[i]) begin
+        if (expected.exists(seen[i]) && expected[seen[i]] > 0) expected[seen[i]]--;
+        else extra++;
       end
       if (extra > 0) fail($sformatf("%0d delayed words not predicted", extra));
       missing = 0;
@@ -917,17 +1232,19 @@ package brg_tb_env_pkg;
       p = 0;
       have_tag = 0;
       if (lm_drops) return;
-      foreach (lm.words[i]) begin
-        if (lm.words[i][63:62] == LM_PROMPT) begin
+      decode_list_mode();
+      foreach (plain[j]) begin
+        bit [63:0] w;
+        w = plain[j].word;
+        if (w[63:62] == LM_PROMPT) begin
           if (have_tag && p < model.prompt.pairs.size() &&
               time_diff(model.prompt.pairs[p].t_open, last_tag << FRAC_W) < 0) begin
             fail($sformatf("prompt word %0d (t_open 0x%014h) after tag 0x%011h", p,
                            model.prompt.pairs[p].t_open, last_tag));
           end
           p++;
-        end else if (lm.words[i][63:62] == LM_TAG &&
-                     lm.words[i][61:58] inside {TAG_TIME, TAG_GATE}) begin
-          t_tag = longint'(lm.words[i][COARSE_W-1:0]);
+        end else if (w[63:62] == LM_TAG && w[61:58] inside {TAG_TIME, TAG_GATE}) begin
+          t_tag = longint'(w[COARSE_W-1:0]);
           if (p < model.prompt.pairs.size() &&
               time_diff(model.prompt.pairs[p].t_open, t_tag << FRAC_W) < 0) begin
             fail($sformatf("tag 0x%011h written before prompt word %0d (t_open 0x%014h)", t_tag,
@@ -981,15 +1298,18 @@ package brg_tb_env_pkg;
       drop_tags      = 0;
       snapshot_words = 0;
       expected_index = 0;
+      decode_list_mode();
       foreach (lm.words[i]) begin
         w = lm.words[i];
         if (w[63:62] == LM_TAG) begin
           case (w[61:58])
             TAG_TIME: begin
-              if (w[57] || w[55:44] != 0) fail($sformatf("time tag %016h: reserved bits set", w));
-              if (w[TAG_FORMAT_BIT] != format_of_word(i)) begin
-                fail($sformatf("time tag %016h: format bit %0b, format in use %0b", w,
-                               w[TAG_FORMAT_BIT], format_of_word(i)));
+              if (w[57] || w[54:44] != 0) fail($sformatf("time tag %016h: reserved bits set", w));
+              if (w[TAG_FORMAT_BIT] != word_expect[i].layer_format ||
+                  w[TAG_PACKED_BIT] != word_expect[i].compress) begin
+                fail($sformatf("time tag %016h: format bit %0b and packed bit %0b, in use %0b and %0b",
+                               w, w[TAG_FORMAT_BIT], w[TAG_PACKED_BIT],
+                               word_expect[i].layer_format, word_expect[i].compress));
               end
               time_tags.push_back(longint'(w[43:0]));
             end
@@ -1003,7 +1323,7 @@ package brg_tb_env_pkg;
               drop_tag_sum += longint'(w[31:0]);
               drop_tags++;
             end
-            TAG_FRAME, TAG_DEAD, TAG_PAIR: ;
+            TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_FORMAT: ;
             default: fail($sformatf("tag %016h of unknown subtype", w));
           endcase
         end else if (w[63:62] == LM_SNAPSHOT) begin
@@ -1032,6 +1352,9 @@ package brg_tb_env_pkg;
       $display("list mode: %0d words, %0d time tags, %0d gating tags, %0d drop tags (sum %0d), %0d snapshot words",
                lm.words.size(), time_tags.size(), gate_tags.size(), drop_tags, drop_tag_sum,
                snapshot_words);
+      $display("list mode: %0d format words, %0d packed words, %0d records, %0d padded (tag %0d, timeout %0d, rise %0d, drain %0d)",
+               format_words_seen, decoder.packed_words, decoder.records, decoder.padded_words,
+               padded_flushes[0], padded_flushes[1], padded_flushes[2], padded_flushes[3]);
     endtask
 
     // every word written reached the port once the block is idle and the tags are off
@@ -1047,6 +1370,14 @@ package brg_tb_env_pkg;
       if (counters[CNT_LM_WORDS] != 32'(lm.words.size())) begin
         fail($sformatf("LM_WORDS reads %0d, %0d words left the port", counters[CNT_LM_WORDS],
                        lm.words.size()));
+      end
+      if (counters[CNT_LM_PACKED_WORDS] != 32'(decoder.packed_words)) begin
+        fail($sformatf("LM_PACKED_WORDS reads %0d, %0d packed words left the port",
+                       counters[CNT_LM_PACKED_WORDS], decoder.packed_words));
+      end
+      if (counters[CNT_LM_COUNT_RECORDS] != 32'(decoder.records)) begin
+        fail($sformatf("LM_COUNT_RECORDS reads %0d, %0d records decoded",
+                       counters[CNT_LM_COUNT_RECORDS], decoder.records));
       end
       // One tag can be held when TAG_EN clears, and the specification leaves its fate open,
       // so it is reported and not failed.

@@ -107,6 +107,7 @@ package brg_tb_pkg;
     bit               random_init;
     bit               two_layer;
     bit               lm_doi;
+    bit               lm_compress;
 
     // Energy window, inter-block scatter and its recovery. None of these is rand,
     // so that the solver gives every existing test the knob values it had.
@@ -143,6 +144,7 @@ package brg_tb_pkg;
       random_init    = 0;
       two_layer      = 0;
       lm_doi         = 0;
+      lm_compress    = 0;
       e_low           = 1000;
       e_high          = 40000;
       scatter_percent = 0;
@@ -1131,6 +1133,9 @@ package brg_tb_pkg;
     longint unsigned nows[$];
     longint unsigned cycles[$];
 
+    // last clock of every reset, so that a decoder of the stream can restart
+    longint unsigned reset_cycles[$];
+
     // live-time words again on their own, cleared by reset
     bit [LM_W-1:0]   live_words[$];
     longint unsigned live_nows[$];
@@ -1148,6 +1153,11 @@ package brg_tb_pkg;
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
+          if (reset_cycles.size() == 0 || reset_cycles[$] != vif.cycle - 1) begin
+            reset_cycles.push_back(vif.cycle);
+          end else begin
+            reset_cycles[$] = vif.cycle;
+          end
           live_words.delete();
           live_nows.delete();
         end else if (vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
