@@ -1056,7 +1056,7 @@ package brg_model_pkg;
 
     function void build_map();
       add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
-      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_0FFF, 32'h0000_0000);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_1FFF, 32'h0000_0000);
       add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
       add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
       add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
@@ -1090,7 +1090,7 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0104);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0105);
       add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
       add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
@@ -1101,6 +1101,12 @@ package brg_model_pkg;
       add("TBL_ADDR",      'h0104, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("TBL_DATA",      'h0108, 1,  ACCESS_TABLE, 32'hFFFF_FFFF, 32'h0000_0000);
       add("LT_LOG2",       'h010C, 1,  ACCESS_RW,    32'h0000_001F, 32'h0000_0018);
+      add("LM_TOF_SHIFT",  'h0110, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0000);
+      add("LM_TOF_SHORT",  'h0114, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_000C);
+      add("LM_E_DROP",     'h0118, 1,  ACCESS_RW,    32'h0000_0001, 32'h0000_0000);
+      add("LM_E_SHORT",    'h011C, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0007);
+      add("LM_E_BASE",     'h0120, 1,  ACCESS_RW,    32'h0000_00FF, 32'h0000_0000);
+      add("LM_FLUSH",      'h0124, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0200);
       add("SPEC_SEL",      'h0180, 32, ACCESS_RW,    32'h0001_0FFF, 32'h0000_0000);
       add("COUNTER",       'h0200, 64, ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
     endfunction
@@ -1237,6 +1243,7 @@ package brg_model_pkg;
       c.lm_doi            = ctrl[9];
       c.ics_enable        = ctrl[10];
       c.lt_enable         = ctrl[11];
+      c.lm_compress       = ctrl[12];
       c.sector_id         = reg_value("SECTOR_ID")[3:0];
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];
@@ -1281,6 +1288,12 @@ package brg_model_pkg;
       c.tag_interval  = reg_value("TAG_INTERVAL");
       c.snap_interval = reg_value("SNAP_INTERVAL");
       c.lt_log2       = reg_value("LT_LOG2")[LT_LOG2_W-1:0];
+      c.lm_tof_shift  = reg_value("LM_TOF_SHIFT")[2:0];
+      c.lm_tof_short  = reg_value("LM_TOF_SHORT")[3:0];
+      c.lm_e_drop     = reg_value("LM_E_DROP")[0];
+      c.lm_e_short    = reg_value("LM_E_SHORT")[2:0];
+      c.lm_e_base     = reg_value("LM_E_BASE")[7:0];
+      c.lm_flush      = reg_value("LM_FLUSH")[15:0];
       return c;
     endfunction
 
@@ -1300,7 +1313,11 @@ package brg_model_pkg;
         return;
       end
       case (r.access)
-        ACCESS_RW:  data = value[addr];
+        ACCESS_RW: begin
+          data  = value[addr];
+          // SECTOR_ID is written only while idle (6.4)
+          error = in.pwrite && r.name == "SECTOR_ID" && !idle_now;
+        end
         ACCESS_WO:  data = '0;
         ACCESS_W1C: data = 32'(irq_status);
         ACCESS_RO: begin
