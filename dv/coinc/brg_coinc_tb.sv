@@ -45,6 +45,8 @@ module brg_coinc_tb;
   cnt_inc_t                     inc_time_tags;
   cnt_inc_t                     inc_gate_tags;
   cnt_inc_t                     inc_snapshots;
+  cnt_inc_t                     inc_records;
+  cnt_inc_t                     inc_packed_words;
   logic                         coinc_idle;
   logic                         lm_idle;
 
@@ -120,6 +122,8 @@ module brg_coinc_tb;
       .inc_time_tags    (inc_time_tags),
       .inc_gate_tags    (inc_gate_tags),
       .inc_snapshots    (inc_snapshots),
+      .inc_records      (inc_records),
+      .inc_packed_words (inc_packed_words),
       .idle             (lm_idle)
   );
 
@@ -159,6 +163,8 @@ module brg_coinc_tb;
       counter[CNT_TIME_TAGS] += longint'(inc_time_tags);
       counter[CNT_GATE_TAGS] += longint'(inc_gate_tags);
       counter[CNT_SNAPSHOTS] += longint'(inc_snapshots);
+      counter[CNT_LM_COUNT_RECORDS] += longint'(inc_records);
+      counter[CNT_LM_PACKED_WORDS] += longint'(inc_packed_words);
     end
   end
 
@@ -233,6 +239,22 @@ module brg_coinc_tb;
   always @(posedge clk) begin
     if (!rst_n && m_lm_tvalid) reset_port_errors++;
     if (rst_n && u_lm.drop_written && u_lm.drops_now != '0) drops_at_drop_tag++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RUN rises and their settings
+  // ---------------------------------------------------------------------------
+  // The unit sees a rise in the first clock after reset when RUN is already
+  // set, and at every later rise of cfg.run.
+  bit run_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_seen <= 1'b0;
+    end else begin
+      run_seen <= cfg.run;
+      if (cfg.run && !run_seen) scoreboard.formats_expected.push_back(format_word(cfg));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -414,7 +436,12 @@ module brg_coinc_tb;
     longint     drops;
     time_t      last;
     int         quiet;
+    longint     discarded;
+    longint     clears;
+    longint     words_written;
 
+    // A time tag held at the clear of TAG_EN is discarded.
+    clears            = longint'(cfg.tag_enable);
     cfg.tag_enable    = 1'b0;
     cfg.snap_periodic = 1'b0;
     gate_running      = 0;
@@ -455,11 +482,22 @@ module brg_coinc_tb;
     end
     model_pairs(prompt_model.pairs, scoreboard.prompt_expected);
     model_pairs(delayed_model.pairs, scoreboard.delayed_expected);
+    foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
+    words_written = scoreboard.words.size();
+    if (cfg.lm_compress) begin
+      scoreboard.unpack(scoreboard.formats_expected[$]);
+      if (scoreboard.packed_words != delta[CNT_LM_PACKED_WORDS]
+          || scoreboard.records != delta[CNT_LM_COUNT_RECORDS]) begin
+        scoreboard.fail($sformatf("%0d packed words holding %0d records, %0d and %0d counted",
+                                  scoreboard.packed_words, scoreboard.records,
+                                  delta[CNT_LM_PACKED_WORDS], delta[CNT_LM_COUNT_RECORDS]));
+      end
+      $display("packed words %0d, records %0d", scoreboard.packed_words, scoreboard.records);
+    end
     scoreboard.check();
     compare_pairs("prompt", prompt_model.pairs, prompt_seen);
     if (delayed_checked) compare_pairs("delayed", delayed_model.pairs, delayed_seen);
 
-    foreach (delta[i]) delta[i] = counter[i] - counter_start[i];
     for (int i = 0; i < COINC_NUM_CNT; i++) begin
       if (delta[CNT_P_PAIRS+i] != prompt_model.count[i]) begin
         scoreboard.fail(
@@ -478,6 +516,10 @@ module brg_coinc_tb;
     end
     if (reset_port_errors != 0) begin
       scoreboard.fail($sformatf("m_lm_tvalid high in %0d reset clocks", reset_port_errors));
+    end
+    if (!cfg.lm_compress && (delta[CNT_LM_COUNT_RECORDS] != 0 || delta[CNT_LM_PACKED_WORDS] != 0)) begin
+      scoreboard.fail($sformatf("plain mode counted %0d records and %0d packed words",
+                                delta[CNT_LM_COUNT_RECORDS], delta[CNT_LM_PACKED_WORDS]));
     end
     if (delta[CNT_DELAY_DROP] != 0) begin
       scoreboard.fail($sformatf("%0d delay FIFO drops", delta[CNT_DELAY_DROP]));
@@ -510,8 +552,9 @@ module brg_coinc_tb;
                       delta[CNT_LM_DROP_TAG]
                       ));
     end
-    if (scoreboard.time_tags + scoreboard.gate_tags + delta[CNT_LM_DROP_TAG]
-        != delta[CNT_TIME_TAGS] + delta[CNT_GATE_TAGS]) begin
+    discarded = delta[CNT_TIME_TAGS] + delta[CNT_GATE_TAGS] - scoreboard.time_tags
+              - scoreboard.gate_tags - delta[CNT_LM_DROP_TAG];
+    if (discarded < 0 || discarded > clears) begin
       scoreboard.fail($sformatf(
                       "%0d time and %0d gating tags written, %0d dropped, %0d generated",
                       scoreboard.time_tags,
@@ -534,10 +577,9 @@ module brg_coinc_tb;
       scoreboard.fail($sformatf("drop tags carry %0d, %0d dropped", scoreboard.drop_tag_sum, drops
                       ));
     end
-    if (longint'(scoreboard.words.size() + live_got.size()) != delta[CNT_LM_WORDS]) begin
-      scoreboard.fail(
-          $sformatf("%0d words received, %0d counted", scoreboard.words.size() + live_got.size(),
-                    delta[CNT_LM_WORDS]));
+    if (words_written + longint'(live_got.size()) != delta[CNT_LM_WORDS]) begin
+      scoreboard.fail($sformatf("%0d words received, %0d counted",
+                                words_written + longint'(live_got.size()), delta[CNT_LM_WORDS]));
     end
 
     $display("singles %0d, prompt pairs %0d, delayed pairs %0d, words %0d, drops %0d",
@@ -545,8 +587,8 @@ module brg_coinc_tb;
              scoreboard.words.size(), drops);
     $display("prompt counters %p, delayed counters %p", prompt_model.count,
              delayed_model.count);
-    $display("time tags %0d, gating tags %0d, snapshots %0d", scoreboard.time_tags,
-             scoreboard.gate_tags, delta[CNT_SNAPSHOTS]);
+    $display("time tags %0d, gating tags %0d, discarded %0d, snapshots %0d",
+             scoreboard.time_tags, scoreboard.gate_tags, discarded, delta[CNT_SNAPSHOTS]);
     $display("drops in the clock of a drop tag %0d", drops_at_drop_tag);
     if (need_drop_at_tag && drops_at_drop_tag == 0) begin
       scoreboard.fail("no drop met the writing of a drop tag");
@@ -568,6 +610,7 @@ module brg_coinc_tb;
     load_request = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    foreach (counter[i]) counter_start[i] = counter[i];
     @(posedge clk);
     cmd.time_load <= 1'b1;
     load_request  <= 1'b1;
@@ -576,7 +619,6 @@ module brg_coinc_tb;
     cmd.time_load <= 1'b0;
     load_request  <= 1'b0;
     repeat (4) @(posedge clk);
-    foreach (counter[i]) counter_start[i] = counter[i];
     live_on = 1;
   endtask
 
@@ -602,6 +644,7 @@ module brg_coinc_tb;
     random_stream(250, t + 40 * 4096, 6, next);
     beat_seen = 0;
     scoreboard.words.delete();
+    scoreboard.formats_expected.delete();
     live_sent.delete();
     live_got.delete();
     live_dropped = 0;
@@ -876,6 +919,34 @@ module brg_coinc_tb;
               repeat ($urandom_range(1500, 600)) @(posedge clk);
               stall = 1;
               repeat ($urandom_range(1200, 400)) @(posedge clk);
+              stall = 0;
+            end
+          end
+        join_none
+        drive(singles);
+      end
+
+      "compressed": begin
+        // Records in packed words, restored and checked as coincidence words.
+        cfg.lm_compress  = 1'b1;
+        cfg.lm_tof_short = 4'd9;
+        cfg.lm_e_short   = 3'd6;
+        cfg.lm_e_base    = 8'd20;
+        cfg.lm_flush     = 16'd300;
+        cfg.gate_rise    = 1'b1;
+        cfg.gate_fall    = 1'b1;
+        ready_percent    = 70;
+        reset_and_load(start);
+        enable_tags(89);
+        random_stream(600, coarse_to_time(start + 10), 6, singles);
+        gate_running = 1;
+        fork
+          gate_toggles();
+          begin
+            repeat (3) begin
+              repeat ($urandom_range(1500, 600)) @(posedge clk);
+              stall = 1;
+              repeat ($urandom_range(600, 200)) @(posedge clk);
               stall = 0;
             end
           end
