@@ -1,0 +1,1044 @@
+// =============================================================================
+// brg_lm_random_pkg.sv : list-mode reference, record coder and checks
+// =============================================================================
+
+package brg_lm_random_pkg;
+  import brg_pkg::*;
+
+  // upper bound of a timeout flush beyond LM_FLUSH + 8, from a pair's arrival
+  // to its packed word at the port: the wait in the stages and the FIFO
+  localparam int FLUSH_SLACK   = 32;
+  // clocks of a ready consumer ahead of a word before the bound applies
+  localparam int KEEP_UP       = 80;
+  // clocks from the arrival of a pair to its stage, for the drain rule
+  localparam int STAGE_LATENCY = 3;
+  // a first time tag may fall one clock either side of T0 + TAG_INTERVAL
+  localparam int T0_SLACK      = 1;
+  localparam int SEARCH_DEPTH  = 4096;
+
+  typedef bit bits_t[$];
+
+  // ---------------------------------------------------------------------------
+  // Settings of a run
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit doi;
+    bit compress;
+    int sector;
+    int eshift;
+    int tof_shift;
+    int tof_short;
+    bit e_drop;
+    int e_short;
+    int e_base;
+    int flush;
+  } settings_t;
+
+  function automatic settings_t settings_of(cfg_t cfg);
+    settings_t s;
+    s.doi       = cfg.lm_doi;
+    s.compress  = cfg.lm_compress;
+    s.sector    = int'(cfg.sector_id);
+    s.eshift    = int'(cfg.lm_eshift);
+    s.tof_shift = int'(cfg.lm_tof_shift);
+    s.tof_short = cfg.lm_tof_short < PACK_TOF_SHORT_MIN ? PACK_TOF_SHORT_MIN : int'(cfg.lm_tof_short);
+    s.e_drop    = cfg.lm_e_drop;
+    s.e_short   = cfg.lm_e_short < PACK_E_SHORT_MIN ? PACK_E_SHORT_MIN : int'(cfg.lm_e_short);
+    s.e_base    = int'(cfg.lm_e_base);
+    s.flush     = cfg.lm_flush == 0 ? 1 : int'(cfg.lm_flush);
+    return s;
+  endfunction
+
+  // from reset until the first format word: standard and uncompressed
+  function automatic settings_t reset_settings();
+    settings_t s;
+    s = '{default: 0};
+    s.tof_short = PACK_TOF_SHORT_MIN;
+    s.e_short   = PACK_E_SHORT_MIN;
+    s.flush     = 1;
+    return s;
+  endfunction
+
+  function automatic logic [LM_W-1:0] format_word(settings_t s);
+    logic [LM_W-1:0] word;
+    word                                       = '0;
+    word[63:62]                                = LM_TAG;
+    word[61:58]                                = TAG_FORMAT;
+    word[TAG_FORMAT_BIT]                       = s.doi;
+    word[TAG_PACKED_BIT]                       = s.compress;
+    word[FMT_SECTOR_LSB+:SECTOR_W]             = SECTOR_W'(s.sector);
+    word[FMT_ESHIFT_LSB+:4]                    = 4'(s.eshift);
+    word[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = PACK_TOF_SHIFT_W'(s.tof_shift);
+    word[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W]  = PACK_TOF_SHORT_W'(s.tof_short);
+    word[FMT_E_DROP_BIT]                       = s.e_drop;
+    word[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]      = PACK_E_SHORT_W'(s.e_short);
+    word[FMT_E_BASE_LSB+:PACK_E_BASE_W]        = PACK_E_BASE_W'(s.e_base);
+    word[FMT_FLUSH_LSB+:PACK_FLUSH_W]          = PACK_FLUSH_W'(s.flush);
+    return word;
+  endfunction
+
+  function automatic string settings_text(settings_t s);
+    return $sformatf("%s%s sector %0d eshift %0d S_t %0d W_t %0d drop %0d W_e %0d B_e %0d flush %0d",
+                     s.compress ? "packed" : "plain", s.doi ? " layer" : "", s.sector, s.eshift,
+                     s.tof_shift, s.tof_short, s.e_drop, s.e_short, s.e_base, s.flush);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pairs as sent, with the energy fields of both formats at arrival
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    pair_t  pair;
+    bit     delayed;
+    longint arrival;
+    longint number;
+    int     v8a;
+    int     v8b;
+    int     v7a;
+    int     v7b;
+  } sent_t;
+
+  function automatic int energy_field(logic [ENERGY_W-1:0] energy, int eshift, bit doi);
+    int value;
+    if (doi) begin
+      value = int'(energy >> (eshift + 1));
+      return value > 127 ? 127 : value;
+    end
+    value = int'(energy >> eshift);
+    return value > 255 ? 255 : value;
+  endfunction
+
+  function automatic sent_t make_sent(pair_t pair, bit delayed, longint arrival, longint number,
+                                      int eshift);
+    sent_t p;
+    p.pair    = pair;
+    p.delayed = delayed;
+    p.arrival = arrival;
+    p.number  = number;
+    p.v8a     = energy_field(pair.energy_a, eshift, 0);
+    p.v8b     = energy_field(pair.energy_b, eshift, 0);
+    p.v7a     = energy_field(pair.energy_a, eshift, 1);
+    p.v7b     = energy_field(pair.energy_b, eshift, 1);
+    return p;
+  endfunction
+
+  function automatic logic [LM_W-1:0] plain_word(sent_t p, settings_t s);
+    logic [LM_W-1:0] word;
+    word[63:62] = p.delayed ? LM_DELAYED : LM_PROMPT;
+    word[61:47] = p.pair.crystal_a;
+    word[46:32] = p.pair.crystal_b;
+    word[31:16] = p.pair.tof;
+    if (s.doi) begin
+      word[15]   = p.pair.layer_a;
+      word[14:8] = 7'(p.v7a);
+      word[7]    = p.pair.layer_b;
+      word[6:0]  = 7'(p.v7b);
+    end else begin
+      word[15:8] = 8'(p.v8a);
+      word[7:0]  = 8'(p.v8b);
+    end
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record coder
+  // ---------------------------------------------------------------------------
+  function automatic void put(ref bits_t q, input longint value, input int width);
+    for (int i = width - 1; i >= 0; i--) q.push_back(value[i]);
+  endfunction
+
+  function automatic logic signed [TOF_W-1:0] tof_code(logic signed [TOF_W-1:0] tof, int shift);
+    return tof >>> shift;
+  endfunction
+
+  function automatic bits_t encode(sent_t p, settings_t s);
+    bits_t                   q;
+    logic [CRYSTAL_W-1:0]    local_crystal;
+    logic [CRYSTAL_W-1:0]    remote;
+    logic signed [TOF_W-1:0] t;
+    int                      half;
+    int                      v[2];
+
+    if (int'(p.pair.crystal_a[14:11]) == s.sector) begin
+      local_crystal = p.pair.crystal_a;
+      remote        = p.pair.crystal_b;
+    end else begin
+      local_crystal = p.pair.crystal_b;
+      remote        = p.pair.crystal_a;
+    end
+    put(q, 1, 1);
+    put(q, p.delayed, 1);
+    put(q, longint'(local_crystal[LOCAL_XTAL_W-1:0]), LOCAL_XTAL_W);
+    put(q, longint'(remote), CRYSTAL_W);
+    if (s.doi) begin
+      put(q, p.pair.layer_a, 1);
+      put(q, p.pair.layer_b, 1);
+    end
+
+    t    = tof_code(p.pair.tof, s.tof_shift);
+    half = 1 << (s.tof_short - 1);
+    if (int'(t) >= -half && int'(t) < half) begin
+      put(q, 0, 1);
+      put(q, longint'(t), s.tof_short);
+    end else begin
+      put(q, 1, 1);
+      put(q, longint'(t), TOF_W);
+    end
+
+    if (!s.e_drop) begin
+      v[0] = s.doi ? p.v7a : p.v8a;
+      v[1] = s.doi ? p.v7b : p.v8b;
+      foreach (v[i]) begin
+        int d;
+        d = v[i] - s.e_base;
+        if (d >= 0 && d < (1 << s.e_short)) begin
+          put(q, 0, 1);
+          put(q, longint'(d), s.e_short);
+        end else begin
+          put(q, 1, 1);
+          put(q, longint'(v[i]), s.doi ? LM_DOI_ENERGY_W : LM_ENERGY_W);
+        end
+      end
+    end
+    return q;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record reader
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit                      delayed;
+    logic [CRYSTAL_W-1:0]    crystal_a;
+    logic [CRYSTAL_W-1:0]    crystal_b;
+    bit                      layer_a;
+    bit                      layer_b;
+    logic signed [TOF_W-1:0] tof;
+    int                      va;
+    int                      vb;
+  } record_t;
+
+  function automatic longint take(const ref bits_t q, ref int pos, input int width);
+    longint value;
+    value = 0;
+    repeat (width) begin
+      value = (value << 1) | longint'(q[pos]);
+      pos++;
+    end
+    return value;
+  endfunction
+
+  // length of the record at pos, or 0 while its bits are not all there
+  function automatic int record_length(const ref bits_t q, input int pos, input settings_t s);
+    int length;
+    int at;
+    length = 2 + LOCAL_XTAL_W + CRYSTAL_W + (s.doi ? 2 : 0);
+    at     = pos + length;
+    if (at >= q.size()) return 0;
+    length += 1 + (q[at] ? TOF_W : s.tof_short);
+    if (!s.e_drop) begin
+      for (int i = 0; i < 2; i++) begin
+        at = pos + length;
+        if (at >= q.size()) return 0;
+        length += 1 + (q[at] ? (s.doi ? LM_DOI_ENERGY_W : LM_ENERGY_W) : s.e_short);
+      end
+    end
+    if (pos + length > q.size()) return 0;
+    return length;
+  endfunction
+
+  function automatic record_t decode(const ref bits_t q, input int pos, input settings_t s);
+    record_t                 r;
+    logic [CRYSTAL_W-1:0]    l;
+    logic [CRYSTAL_W-1:0]    remote;
+    logic signed [TOF_W-1:0] t;
+    int                      at;
+    at        = pos + 1;
+    r.delayed = q[at];
+    at++;
+    l         = {SECTOR_W'(s.sector), LOCAL_XTAL_W'(take(q, at, LOCAL_XTAL_W))};
+    remote    = CRYSTAL_W'(take(q, at, CRYSTAL_W));
+    r.crystal_a = l <= remote ? l : remote;
+    r.crystal_b = l <= remote ? remote : l;
+    r.layer_a = 0;
+    r.layer_b = 0;
+    if (s.doi) begin
+      r.layer_a = q[at];
+      r.layer_b = q[at+1];
+      at += 2;
+    end
+    if (take(q, at, 1) == 0) begin
+      t = TOF_W'(take(q, at, s.tof_short));
+      // sign extension of the short code
+      if (t[s.tof_short-1]) t = t | ~((TOF_W'(1) << s.tof_short) - 1);
+    end else t = TOF_W'(take(q, at, TOF_W));
+    r.tof = t <<< s.tof_shift;
+    r.va  = -1;
+    r.vb  = -1;
+    if (!s.e_drop) begin
+      r.va = take(q, at, 1) == 0 ? s.e_base + int'(take(q, at, s.e_short))
+                                 : int'(take(q, at, s.doi ? LM_DOI_ENERGY_W : LM_ENERGY_W));
+      r.vb = take(q, at, 1) == 0 ? s.e_base + int'(take(q, at, s.e_short))
+                                 : int'(take(q, at, s.doi ? LM_DOI_ENERGY_W : LM_ENERGY_W));
+    end
+    return r;
+  endfunction
+
+  // the pair as the record may carry it, with the low S_t bits of TOF lost
+  function automatic bit record_matches(record_t r, sent_t p, settings_t s);
+    logic signed [TOF_W-1:0] tof;
+    tof = tof_code(p.pair.tof, s.tof_shift) <<< s.tof_shift;
+    if (r.delayed != p.delayed || r.crystal_a != p.pair.crystal_a
+        || r.crystal_b != p.pair.crystal_b || r.tof != tof) return 0;
+    if (s.doi && (r.layer_a != p.pair.layer_a || r.layer_b != p.pair.layer_b)) return 0;
+    if (!s.e_drop && (r.va != (s.doi ? p.v7a : p.v8a) || r.vb != (s.doi ? p.v7b : p.v8b))) return 0;
+    return 1;
+  endfunction
+
+  function automatic string record_text(record_t r);
+    return $sformatf("%s %h-%h layers %0d%0d tof %0d energies %0d %0d",
+                     r.delayed ? "delayed" : "prompt", r.crystal_a, r.crystal_b, r.layer_a,
+                     r.layer_b, r.tof, r.va, r.vb);
+  endfunction
+
+  function automatic string pair_text(sent_t p);
+    return $sformatf("%s #%0d %h-%h layers %0d%0d tof %0d E %0d %0d ts %h at %0d",
+                     p.delayed ? "delayed" : "prompt", p.number, p.pair.crystal_a,
+                     p.pair.crystal_b, p.pair.layer_a, p.pair.layer_b, p.pair.tof,
+                     p.pair.energy_a, p.pair.energy_b, p.pair.ts, p.arrival);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clock as seen at the ports
+  // ---------------------------------------------------------------------------
+  localparam int NUM_INCS      = 11;
+  localparam int I_WORDS       = 0;
+  localparam int I_PROMPT      = 1;
+  localparam int I_DELAYED     = 2;
+  localparam int I_TAG         = 3;
+  localparam int I_SNAPSHOT    = 4;
+  localparam int I_LIVE        = 5;
+  localparam int I_TIME_TAGS   = 6;
+  localparam int I_GATE_TAGS   = 7;
+  localparam int I_SNAPSHOTS   = 8;
+  localparam int I_RECORDS     = 9;
+  localparam int I_PACKED      = 10;
+  localparam string INC_NAME[NUM_INCS] = '{
+      "LM_WORDS", "LM_DROP_PROMPT", "LM_DROP_DELAYED", "LM_DROP_TAG", "LM_DROP_SNAPSHOT",
+      "LM_DROP_LIVE", "TIME_TAGS", "GATE_TAGS", "SNAPSHOTS", "LM_COUNT_RECORDS",
+      "LM_PACKED_WORDS"};
+
+  typedef struct {
+    longint          sample;
+    bit              rst_n;
+    coarse_t         now;
+    cfg_t            cfg;
+    bit              prompt_valid;
+    pair_t           prompt;
+    bit              delayed_valid;
+    pair_t           delayed;
+    bit              wm_valid;
+    time_t           wm;
+    bit              valid;
+    bit              ready;
+    logic [LM_W-1:0] word;
+    int              inc[NUM_INCS];
+    bit              idle;
+    bit              unknown;
+  } observed_t;
+
+  // ---------------------------------------------------------------------------
+  // A packed word on its way through the checks
+  // ---------------------------------------------------------------------------
+  class packed_info;
+    longint number;
+    longint out;
+    longint not_ready;
+    int     flush;
+    bit     padded;
+    bit     first_known;
+    longint first_arrival;
+    longint last_arrival;
+    bit     has_record;
+  endclass
+
+  // a time-tag episode, from a TAG_EN rise to its fall
+  class tag_episode;
+    coarse_t t0;
+    coarse_t interval;
+    coarse_t next;
+    bit      started;
+    int      due;
+    int      written;
+    int      gaps;
+    bit      closed;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Reference
+  // ---------------------------------------------------------------------------
+  class lm_reference;
+    int        errors;
+    int        max_errors = 20;
+    string     first_error;
+    bit        verbose;
+    observed_t last;
+    bit        have_last;
+
+    // stream state
+    settings_t current;
+    settings_t rises[$];
+    int        formats_seen;
+    sent_t     prompt_q[$];
+    sent_t     delayed_q[$];
+    longint    pair_number;
+    bits_t     carry;
+    packed_info carry_words[$];
+    bit        carry_from_top;
+    bit        break_allowed;
+    packed_info open_padded;
+    bit        tag_seen;
+    coarse_t   tag_last;
+    bit        prompt_seen_since_tag;
+    time_t     prompt_max;
+    bit        prompt_floor_valid;
+    time_t     prompt_floor;
+    tag_episode episodes[$];
+    tag_episode tag_current;
+    longint    last_not_ready;
+    bit        run_level;
+    longint    clear_from;
+    longint    clear_start[$];
+    longint    clear_end[$];
+    bit        in_reset;
+
+    // per reset epoch
+    longint    inc_total[NUM_INCS];
+    longint    words_out;
+    longint    packed_out;
+    longint    records_out;
+    longint    prompt_out;
+    longint    delayed_out;
+    longint    prompt_missing;
+    longint    delayed_missing;
+    longint    time_tags_out;
+    longint    drop_tag_sum;
+    longint    tag_gaps;
+    longint    tag_discards;
+
+    // statistics and cases reached
+    longint    prompt_sent;
+    longint    delayed_sent;
+    longint    total_records;
+    longint    total_plain;
+    longint    total_packed;
+    longint    total_formats;
+    longint    total_time_tags;
+    longint    total_drop_tags;
+    longint    total_prompt_drops;
+    longint    total_delayed_drops;
+    longint    padded_tag;
+    longint    padded_rise;
+    longint    padded_timeout;
+    longint    padded_drain;
+    longint    timeouts_checked;
+    longint    longest_timeout;
+    longint    breaks;
+    longint    resets;
+    longint    rises_total;
+    longint    rises_pending;
+    longint    long_tof;
+    longint    short_tof;
+    longint    long_energy;
+    longint    short_energy;
+    longint    three_word_records;
+    longint    tags_in_packed;
+    longint    clamped_rises;
+    longint    shifted_rises;
+    longint    drop_rises;
+    longint    layer_rises;
+
+    function new();
+      current        = reset_settings();
+      open_padded    = null;
+      tag_current    = null;
+      last_not_ready = -1;
+      clear_from     = 0;
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      if (errors == 1) first_error = $sformatf("%0d: %s", last.sample, what);
+      if (errors <= max_errors) $display("ERROR %0d: %s", last.sample, what);
+    endfunction
+
+    function void note(string what);
+      if (verbose) $display("%0d: %s", last.sample, what);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Epochs
+    // -------------------------------------------------------------------------
+    function void clear_epoch();
+      foreach (inc_total[i]) inc_total[i] = 0;
+      words_out       = 0;
+      packed_out      = 0;
+      records_out     = 0;
+      prompt_out      = 0;
+      delayed_out     = 0;
+      prompt_missing  = 0;
+      delayed_missing = 0;
+      time_tags_out   = 0;
+      drop_tag_sum    = 0;
+      tag_gaps        = 0;
+      tag_discards    = 0;
+      formats_seen    = 0;
+      rises.delete();
+      prompt_q.delete();
+      delayed_q.delete();
+      episodes.delete();
+      tag_current        = null;
+      tag_seen           = 0;
+      prompt_seen_since_tag = 0;
+      prompt_floor_valid = 0;
+      open_padded        = null;
+    endfunction
+
+    // Words written before a reset may be lost with the FIFO, so an epoch that
+    // a reset ends is held only to bounds.
+    function void end_epoch_at_reset();
+      if (words_out > inc_total[I_WORDS])
+        fail($sformatf("%0d words out but LM_WORDS rose by %0d", words_out, inc_total[I_WORDS]));
+      if (packed_out > inc_total[I_PACKED])
+        fail($sformatf("%0d packed words out but LM_PACKED_WORDS rose by %0d", packed_out,
+                       inc_total[I_PACKED]));
+      if (records_out > inc_total[I_RECORDS])
+        fail($sformatf("%0d records out but LM_COUNT_RECORDS rose by %0d", records_out,
+                       inc_total[I_RECORDS]));
+      if (formats_seen > rises.size())
+        fail($sformatf("%0d format words for %0d RUN rises", formats_seen, rises.size()));
+      if (drop_tag_sum > drops_total())
+        fail($sformatf("drop tags carry %0d, drops counted %0d", drop_tag_sum, drops_total()));
+      resets++;
+      // a record left open by the reset is discarded at the next start flag
+      if (carry.size() > 0) break_allowed = 1;
+      current = reset_settings();
+      clear_epoch();
+    endfunction
+
+    function longint drops_total();
+      return inc_total[I_PROMPT] + inc_total[I_DELAYED] + inc_total[I_TAG]
+             + inc_total[I_SNAPSHOT] + inc_total[I_LIVE];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Inputs
+    // -------------------------------------------------------------------------
+    function void take_inputs(observed_t o);
+      if (o.cfg.run && !run_level) begin
+        settings_t s;
+        s = settings_of(o.cfg);
+        rises.push_back(s);
+        rises_total++;
+        if (prompt_q.size() + delayed_q.size() > 0 || carry.size() > 0) rises_pending++;
+        if (o.cfg.lm_tof_short < PACK_TOF_SHORT_MIN || o.cfg.lm_e_short < PACK_E_SHORT_MIN
+            || o.cfg.lm_flush == 0) clamped_rises++;
+        if (s.tof_shift > 0) shifted_rises++;
+        if (s.e_drop) drop_rises++;
+        if (s.doi) layer_rises++;
+        note($sformatf("RUN rise, %s", settings_text(s)));
+      end
+      if (o.cfg.run && !run_level) begin
+        clear_start.push_back(clear_from);
+        clear_end.push_back(o.sample - 1);
+      end
+      if (!o.cfg.run && run_level) clear_from = o.sample;
+      run_level = o.cfg.run;
+
+      // time-tag episodes
+      if (o.cfg.tag_enable && o.cfg.tag_interval != 0 && tag_current == null) begin
+        tag_current          = new();
+        tag_current.t0       = o.now;
+        tag_current.interval = coarse_t'(o.cfg.tag_interval);
+        tag_current.next     = o.now + coarse_t'(o.cfg.tag_interval);
+        episodes.push_back(tag_current);
+        note($sformatf("TAG_EN set, T0 %h interval %0d", o.now, o.cfg.tag_interval));
+      end else if (!(o.cfg.tag_enable && o.cfg.tag_interval != 0) && tag_current != null) begin
+        tag_current.closed = 1;
+        tag_current = null;
+        note($sformatf("TAG_EN clear, watermark %h", prompt_floor >> FRAC_W));
+      end
+      if (o.inc[I_TIME_TAGS] > 0) begin
+        if (episodes.size() == 0) fail("TIME_TAGS counted with no tag enabled");
+        else episodes[$].due += o.inc[I_TIME_TAGS];
+        note("TIME_TAGS");
+      end
+
+      if (o.prompt_valid) begin
+        if (prompt_floor_valid && time_lt(o.prompt.ts, prompt_floor))
+          fail("stimulus: prompt pair below the watermark");
+        prompt_q.push_back(make_sent(o.prompt, 0, o.sample, pair_number++, int'(o.cfg.lm_eshift)));
+        prompt_sent++;
+      end
+      if (o.delayed_valid) begin
+        delayed_q.push_back(make_sent(o.delayed, 1, o.sample, pair_number++, int'(o.cfg.lm_eshift)));
+        delayed_sent++;
+      end
+      if (o.wm_valid && (!prompt_floor_valid || o.wm != prompt_floor))
+        note($sformatf("watermark %h", o.wm));
+      if (o.prompt_valid) note($sformatf("prompt pair at %h", o.prompt.ts));
+      if (o.wm_valid) begin
+        prompt_floor       = o.wm;
+        prompt_floor_valid = 1;
+      end
+      if (o.prompt_valid) begin
+        prompt_floor       = o.prompt.ts;
+        prompt_floor_valid = 1;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Prompt order against time tags
+    // -------------------------------------------------------------------------
+    function void prompt_item(sent_t p);
+      if (tag_seen && time_lt(p.pair.ts, coarse_to_time(tag_last)))
+        fail($sformatf("prompt pair at %h after the time tag %h: %s", p.pair.ts, tag_last,
+                       pair_text(p)));
+      if (!prompt_seen_since_tag || time_lt(prompt_max, p.pair.ts)) prompt_max = p.pair.ts;
+      prompt_seen_since_tag = 1;
+    endfunction
+
+    // the first queued pair that gives this word or record; the pairs
+    // before it are missing
+    function int find_plain(const ref sent_t q[$], input logic [LM_W-1:0] word);
+      for (int i = 0; i < q.size() && i < SEARCH_DEPTH; i++)
+        if (plain_word(q[i], current) == word) return i;
+      return -1;
+    endfunction
+
+    function int find_record(const ref sent_t q[$], const ref bits_t bits, input int pos,
+                             input int length);
+      for (int i = 0; i < q.size() && i < SEARCH_DEPTH; i++) begin
+        bits_t code;
+        bit    same;
+        code = encode(q[i], current);
+        if (code.size() != length) continue;
+        same = 1;
+        foreach (code[k]) if (code[k] != bits[pos+k]) begin
+          same = 0;
+          break;
+        end
+        if (same) return i;
+      end
+      return -1;
+    endfunction
+
+    function sent_t accept(bit delayed, int index);
+      sent_t p;
+      if (delayed) begin
+        p = delayed_q[index];
+        delayed_missing += index;
+        repeat (index + 1) void'(delayed_q.pop_front());
+        delayed_out++;
+      end else begin
+        p = prompt_q[index];
+        prompt_missing += index;
+        repeat (index + 1) void'(prompt_q.pop_front());
+        prompt_out++;
+        prompt_item(p);
+      end
+      return p;
+    endfunction
+
+    function void plain_coincidence(logic [LM_W-1:0] word);
+      int index;
+      bit delayed;
+      delayed = word[63:62] == LM_DELAYED;
+      if (current.compress) begin
+        fail($sformatf("coincidence word %h in compressed mode", word));
+        return;
+      end
+      index = delayed ? find_plain(delayed_q, word) : find_plain(prompt_q, word);
+      if (index < 0) begin
+        fail($sformatf("%s word %h matches no pair sent (%s)", delayed ? "delayed" : "prompt",
+                       word, settings_text(current)));
+        return;
+      end
+      void'(accept(delayed, index));
+      total_plain++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Packed words
+    // -------------------------------------------------------------------------
+    // A padded word needs a flush: a tag or a format word next from the
+    // packer, a timeout, or a drain.
+    function void settle_padded(string next);
+      packed_info w;
+      if (open_padded == null) return;
+      w = open_padded;
+      open_padded = null;
+      if (next == "tag") begin
+        padded_tag++;
+        return;
+      end
+      if (next == "format") begin
+        padded_rise++;
+        return;
+      end
+      if (w.out - w.first_arrival >= longint'(w.flush)) begin
+        padded_timeout++;
+        return;
+      end
+      if (drained_between(w.last_arrival, w.out)) begin
+        padded_drain++;
+        return;
+      end
+      fail($sformatf("packed word %0d padded at %0d with no flush: first record at %0d, flush %0d, RUN set",
+                     w.number, w.out, w.first_arrival, w.flush));
+    endfunction
+
+    // RUN clear in some clock from the last record's arrival to the word
+    function bit drained_between(longint from, longint to);
+      foreach (clear_start[i]) if (clear_start[i] <= to && clear_end[i] >= from) return 1;
+      return !run_level && clear_from <= to;
+    endfunction
+
+    function void word_first(packed_info w, sent_t p);
+      if (w.first_known) return;
+      w.first_known   = 1;
+      w.first_arrival = p.arrival;
+      check_timeout(w);
+    endfunction
+
+    function void check_timeout(packed_info w);
+      longint late;
+      if (w.not_ready >= w.first_arrival - KEEP_UP) return;
+      late = w.out - w.first_arrival - longint'(w.flush);
+      timeouts_checked++;
+      if (late > longest_timeout) longest_timeout = late;
+      if (late > 8 + FLUSH_SLACK)
+        fail($sformatf("packed word %0d out at %0d, %0d clocks past LM_FLUSH %0d after its first record at %0d",
+                       w.number, w.out, late, w.flush, w.first_arrival));
+    endfunction
+
+    function void packed_word(logic [LM_W-1:0] word, longint sample);
+      packed_info w;
+      bits_t      bits;
+      int         pos;
+      bit         start;
+
+      if (!current.compress) begin
+        plain_coincidence(word);
+        return;
+      end
+      if (word[63:62] != LM_PROMPT) begin
+        fail($sformatf("word %h of kind 01 in compressed mode", word));
+        return;
+      end
+      settle_padded("packed");
+      packed_out++;
+      total_packed++;
+      w           = new();
+      w.number    = total_packed;
+      w.out       = sample;
+      w.not_ready = last_not_ready;
+      w.flush     = current.flush;
+      start       = word[PACK_START_BIT];
+
+      // start flag against the record state
+      if (carry.size() > 0 && start) begin
+        if (!break_allowed) fail($sformatf("start flag in packed word %0d inside a record", w.number));
+        else breaks++;
+        carry.delete();
+        carry_words.delete();
+      end else if (carry.size() == 0 && !start) begin
+        fail($sformatf("packed word %0d %h continues no record but its start flag is clear",
+                       w.number, word));
+        return;
+      end
+      if (start) break_allowed = 0;
+      if (start && !word[60]) fail($sformatf("packed word %0d %h begins with padding", w.number, word));
+
+      bits = carry;
+      for (int i = PACK_PAYLOAD_W - 1; i >= 0; i--) bits.push_back(word[i]);
+      if (carry.size() == 0) begin
+        carry_words.delete();
+        carry_from_top = 1;
+      end
+      carry_words.push_back(w);
+      pos = 0;
+      while (pos < bits.size()) begin
+        int      length;
+        int      index;
+        record_t r;
+        sent_t   p;
+        bit      delayed;
+
+        // padding to the end of the word
+        if (!bits[pos]) begin
+          for (int i = pos; i < bits.size(); i++) if (bits[i]) begin
+            fail($sformatf("packed word %0d %h has a set bit in its padding", w.number, word));
+            break;
+          end
+          w.padded = 1;
+          pos      = bits.size();
+          break;
+        end
+        length = record_length(bits, pos, current);
+        if (length == 0) break;
+
+        r       = decode(bits, pos, current);
+        delayed = r.delayed;
+        index   = delayed ? find_record(delayed_q, bits, pos, length)
+                          : find_record(prompt_q, bits, pos, length);
+        if (index < 0) begin
+          fail($sformatf("record %s (%0d bits) in packed word %0d matches no pair sent (%s)",
+                         record_text(r), length, w.number, settings_text(current)));
+        end else begin
+          p = accept(delayed, index);
+          if (!record_matches(r, p, current))
+            fail($sformatf("record %s decodes other than %s", record_text(r), pair_text(p)));
+          records_out++;
+          total_records++;
+          if (carry_words.size() > 2) three_word_records++;
+          count_codes(bits, pos, length);
+          // the record holds bit 60 of every later word it spans, and of the
+          // first when it begins there
+          foreach (carry_words[k]) begin
+            if (k > 0 || carry_from_top) word_first(carry_words[k], p);
+            carry_words[k].has_record   = 1;
+            carry_words[k].last_arrival = p.arrival;
+          end
+        end
+        pos += length;
+        carry_words.delete();
+        carry_words.push_back(w);
+        carry_from_top = 0;
+      end
+
+      carry.delete();
+      if (pos < bits.size()) for (int i = pos; i < bits.size(); i++) carry.push_back(bits[i]);
+      else carry_words.delete();
+      if (w.padded && w.first_known) open_padded = w;
+    endfunction
+
+    function void count_codes(const ref bits_t bits, input int pos, input int length);
+      int at;
+      at = pos + 2 + LOCAL_XTAL_W + CRYSTAL_W + (current.doi ? 2 : 0);
+      if (bits[at]) long_tof++;
+      else short_tof++;
+      if (current.e_drop) return;
+      at += 1 + (bits[at] ? TOF_W : current.tof_short);
+      for (int i = 0; i < 2; i++) begin
+        if (bits[at]) long_energy++;
+        else short_energy++;
+        at += 1 + (bits[at] ? (current.doi ? LM_DOI_ENERGY_W : LM_ENERGY_W) : current.e_short);
+      end
+    endfunction
+
+    // No record straddles a tag or a format word.
+    function void flushed_before(string what, logic [LM_W-1:0] word);
+      if (carry.size() == 0) return;
+      if (break_allowed) return;
+      fail($sformatf("%s %h inside a record of %0d bits", what, word, carry.size()));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Tags
+    // -------------------------------------------------------------------------
+    function void time_tag(logic [LM_W-1:0] word);
+      coarse_t t;
+      logic [LM_W-1:0] expected;
+      t        = word[COARSE_W-1:0];
+      expected = '0;
+      expected[63:62]         = LM_TAG;
+      expected[61:58]         = TAG_TIME;
+      expected[TAG_FORMAT_BIT] = current.doi;
+      expected[TAG_PACKED_BIT] = current.compress;
+      expected[COARSE_W-1:0]  = t;
+      if (word != expected)
+        fail($sformatf("time tag %h, expected the bits %h (%s)", word, expected, settings_text(current)));
+      if (current.compress) begin
+        flushed_before("time tag", word);
+        settle_padded("tag");
+        tags_in_packed++;
+      end
+      time_tags_out++;
+      total_time_tags++;
+      note($sformatf("time tag %h", t));
+      place_tag(t);
+
+      // prompt words on either side
+      if (prompt_seen_since_tag && !time_lt(prompt_max, coarse_to_time(t)))
+        fail($sformatf("time tag %h after a prompt pair at %h", t, prompt_max));
+      tag_seen              = 1;
+      tag_last              = t;
+      prompt_seen_since_tag = 0;
+    endfunction
+
+    // The tag is the next of the oldest episode that is still open, or the
+    // first of a later one. A tag dropped at a full FIFO in plain mode leaves
+    // a gap.
+    function void place_tag(coarse_t t);
+      while (episodes.size() > 0) begin
+        tag_episode e;
+        coarse_t    step;
+        e    = episodes[0];
+        step = t - e.next;
+        if (!e.started) begin
+          if (step <= coarse_t'(T0_SLACK) || -step <= coarse_t'(T0_SLACK)) begin
+            e.started = 1;
+            e.next    = t + e.interval;
+            e.written++;
+            return;
+          end
+        end else if (step == 0) begin
+          e.next = t + e.interval;
+          e.written++;
+          return;
+        end else if (!coarse_lt(t, e.next) && step % e.interval == 0 && step / e.interval < 64) begin
+          if (current.compress) fail($sformatf("time tag %h follows a gap in compressed mode", t));
+          e.gaps   += int'(step / e.interval);
+          tag_gaps += longint'(step / e.interval);
+          e.next    = t + e.interval;
+          e.written++;
+          return;
+        end
+        if (!e.closed) break;
+        close_episode(e);
+        void'(episodes.pop_front());
+      end
+      fail($sformatf("time tag %h out of the expected sequence", t));
+
+      // the sequence goes on from this tag
+      if (episodes.size() > 0) begin
+        tag_episode e;
+        e = episodes[$];
+        e.started = 1;
+        e.next    = t + e.interval;
+        e.written = e.due;
+        while (episodes.size() > 1) void'(episodes.pop_front());
+      end
+    endfunction
+
+    // At most the one tag held when TAG_EN cleared is discarded.
+    function void close_episode(tag_episode e);
+      int lost;
+      lost = e.due - e.written - e.gaps;
+      if (lost < 0) fail($sformatf("%0d time tags written of %0d counted due", e.written + e.gaps, e.due));
+      else if (lost > 1) fail($sformatf("%0d time tags lost at a TAG_EN clear (from T0 %h)", lost, e.t0));
+      tag_discards += lost;
+    endfunction
+
+    function void format_tag(logic [LM_W-1:0] word);
+      flushed_before("format word", word);
+      settle_padded("format");
+      if (formats_seen >= rises.size()) begin
+        fail($sformatf("format word %h with no RUN rise", word));
+        return;
+      end
+      if (word != format_word(rises[formats_seen]))
+        fail($sformatf("format word %h, expected %h for %s", word, format_word(rises[formats_seen]),
+                       settings_text(rises[formats_seen])));
+      current = rises[formats_seen];
+      formats_seen++;
+      total_formats++;
+      note($sformatf("format word: %s", settings_text(current)));
+    endfunction
+
+    function void drop_tag(logic [LM_W-1:0] word);
+      if (word[61:32] != {TAG_DROP, 26'd0}) fail($sformatf("drop tag %h has stray bits", word));
+      drop_tag_sum += longint'(word[31:0]);
+      total_drop_tags++;
+      if (drop_tag_sum > drops_total())
+        fail($sformatf("drop tags carry %0d, drops counted %0d", drop_tag_sum, drops_total()));
+    endfunction
+
+    function void take_word(logic [LM_W-1:0] word, longint sample);
+      words_out++;
+      note($sformatf("word %h", word));
+      case (word[63:62])
+        LM_PROMPT:   packed_word(word, sample);
+        LM_DELAYED:  plain_coincidence(word);
+        LM_TAG:
+          case (word[61:58])
+            TAG_TIME:   time_tag(word);
+            TAG_DROP:   drop_tag(word);
+            TAG_FORMAT: format_tag(word);
+            default:    fail($sformatf("unexpected tag %h", word));
+          endcase
+        default: fail($sformatf("unexpected snapshot word %h", word));
+      endcase
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Each clock
+    // -------------------------------------------------------------------------
+    function void observe(observed_t o);
+      if (have_last && last.rst_n && last.valid && !last.ready && o.rst_n
+          && (!o.valid || o.word != last.word))
+        fail($sformatf("word %h changed before it moved", last.word));
+      last      = o;
+      have_last = 1;
+      if (!o.rst_n) begin
+        if (!in_reset) end_epoch_at_reset();
+        in_reset = 1;
+        if (o.valid) fail("m_lm_tvalid high in reset");
+        if (run_level) clear_from = o.sample;
+        run_level = 0;
+        return;
+      end
+      in_reset = 0;
+      if (o.unknown) fail("unknown value on an output");
+      if (!o.ready) last_not_ready = o.sample;
+      take_inputs(o);
+      foreach (o.inc[i]) inc_total[i] += o.inc[i];
+      total_prompt_drops  += o.inc[I_PROMPT];
+      total_delayed_drops += o.inc[I_DELAYED];
+      if (o.valid && o.ready) take_word(o.word, o.sample);
+    endfunction
+
+    function bit busy();
+      return prompt_q.size() + delayed_q.size() > 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // End of test, with the stream drained
+    // -------------------------------------------------------------------------
+    function void expect_equal(longint seen, longint counted, string what);
+      if (seen != counted) fail($sformatf("%s: %0d seen, %0d counted", what, seen, counted));
+    endfunction
+
+    function void finish();
+      settle_padded("end");
+      if (carry.size() > 0 && !break_allowed) fail($sformatf("%0d record bits left at the end", carry.size()));
+      expect_equal(words_out, inc_total[I_WORDS], "words out against LM_WORDS");
+      expect_equal(packed_out, inc_total[I_PACKED], "packed words against LM_PACKED_WORDS");
+      expect_equal(records_out, inc_total[I_RECORDS], "records against LM_COUNT_RECORDS");
+      expect_equal(prompt_missing + prompt_q.size(), inc_total[I_PROMPT], "prompt pairs missing against LM_DROP_PROMPT");
+      expect_equal(delayed_missing + delayed_q.size(), inc_total[I_DELAYED], "delayed pairs missing against LM_DROP_DELAYED");
+      expect_equal(drop_tag_sum, drops_total(), "drop tag sum against the drop counts");
+      expect_equal(formats_seen, rises.size(), "format words against RUN rises");
+      expect_equal(tag_gaps, inc_total[I_TAG], "time tags missing against LM_DROP_TAG");
+      foreach (episodes[i]) close_episode(episodes[i]);
+      expect_equal(inc_total[I_GATE_TAGS] + inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT]
+                   + inc_total[I_LIVE], 0, "gating, snapshot and live counts");
+    endfunction
+
+    function void report();
+      $display("pairs sent: %0d prompt, %0d delayed; dropped %0d prompt, %0d delayed",
+               prompt_sent, delayed_sent, total_prompt_drops, total_delayed_drops);
+      $display("out: %0d records in %0d packed words, %0d plain words, %0d format words, %0d time tags (%0d in packed runs), %0d drop tags",
+               total_records, total_packed, total_plain, total_formats, total_time_tags,
+               tags_in_packed, total_drop_tags);
+      $display("padded words by flush: %0d tag, %0d rise, %0d timeout, %0d drain; %0d timeouts bounded, latest %0d clocks past LM_FLUSH",
+               padded_tag, padded_rise, padded_timeout, padded_drain, timeouts_checked,
+               longest_timeout);
+      $display("codes: TOF %0d short %0d long, energy %0d short %0d long; %0d records over three words",
+               short_tof, long_tof, short_energy, long_energy, three_word_records);
+      $display("RUN rises %0d (%0d with pairs pending, %0d clamped, %0d shifted, %0d energy drop, %0d layer), resets %0d, breaks %0d",
+               rises_total, rises_pending, clamped_rises, shifted_rises, drop_rises, layer_rises,
+               resets, breaks);
+    endfunction
+  endclass
+
+endpackage

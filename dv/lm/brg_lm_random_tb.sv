@@ -1,0 +1,735 @@
+// =============================================================================
+// brg_lm_random_tb.sv : random testbench of brg_lm and its packer
+// =============================================================================
+
+module brg_lm_random_tb;
+  import brg_pkg::*;
+  import brg_lm_random_pkg::*;
+
+  localparam int RESET_CLOCKS = 4;
+  localparam int QUIET_CLOCKS = 40;
+  // the drain flush, not the timeout, must end a stream within this bound
+  localparam int DRAIN_BOUND  = 200;
+
+  logic clk = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic            rst_n = 1'b0;
+  logic            cg_open = 1'b1;
+  cfg_t            cfg;
+  cmd_t            cmd;
+  coarse_t         now;
+  logic            m_lm_tvalid;
+  logic            m_lm_tready;
+  logic [LM_W-1:0] m_lm_tdata;
+  logic            snap_latch;
+  logic [CNT_IDX_W-1:0] snap_index;
+  cnt_inc_t        inc_words;
+  cnt_inc_t        inc_drop_prompt;
+  cnt_inc_t        inc_drop_delayed;
+  cnt_inc_t        inc_drop_tag;
+  cnt_inc_t        inc_drop_snapshot;
+  cnt_inc_t        inc_drop_live;
+  cnt_inc_t        inc_time_tags;
+  cnt_inc_t        inc_gate_tags;
+  cnt_inc_t        inc_snapshots;
+  cnt_inc_t        inc_records;
+  cnt_inc_t        inc_packed_words;
+  logic            idle;
+
+  brg_coinc_if pairs ();
+  brg_live_if  live ();
+
+  assign live.valid   = 1'b0;
+  assign live.word    = '0;
+  assign live.expired = 1'b0;
+
+  brg_lm u_lm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cg_open          (cg_open),
+      .test_cg_en       (1'b0),
+      .cfg              (cfg),
+      .cmd              (cmd),
+      .now              (now),
+      .gate_in          (1'b0),
+      .pairs            (pairs.dst),
+      .live             (live.dst),
+      .m_lm_tvalid      (m_lm_tvalid),
+      .m_lm_tready      (m_lm_tready),
+      .m_lm_tdata       (m_lm_tdata),
+      .snap_latch       (snap_latch),
+      .snap_index       (snap_index),
+      .snap_value       ('0),
+      .inc_words        (inc_words),
+      .inc_drop_prompt  (inc_drop_prompt),
+      .inc_drop_delayed (inc_drop_delayed),
+      .inc_drop_tag     (inc_drop_tag),
+      .inc_drop_snapshot(inc_drop_snapshot),
+      .inc_drop_live    (inc_drop_live),
+      .inc_time_tags    (inc_time_tags),
+      .inc_gate_tags    (inc_gate_tags),
+      .inc_snapshots    (inc_snapshots),
+      .inc_records      (inc_records),
+      .inc_packed_words (inc_packed_words),
+      .idle             (idle)
+  );
+
+  clocking mon @(posedge clk);
+    input rst_n, now, cfg, m_lm_tvalid, m_lm_tready, m_lm_tdata, idle;
+    input prompt_valid = pairs.prompt_valid, prompt = pairs.prompt;
+    input delayed_valid = pairs.delayed_valid, delayed = pairs.delayed;
+    input wm_valid = pairs.wm_valid, wm = pairs.wm;
+    input inc_words, inc_drop_prompt, inc_drop_delayed, inc_drop_tag, inc_drop_snapshot;
+    input inc_drop_live, inc_time_tags, inc_gate_tags, inc_snapshots, inc_records;
+    input inc_packed_words, snap_latch;
+  endclocking
+
+  lm_reference reference;
+  event        observed;
+  longint      sample;
+  longint      watchdog;
+  longint      length;
+  int          max_errors;
+  string       test_name;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus settings
+  // ---------------------------------------------------------------------------
+  int prompt_rate    = 150;
+  int delayed_rate   = 80;
+  int burst_share    = 0;
+  int burst_min      = 2;
+  int burst_max      = 12;
+  int wm_rate        = 300;
+  int lag_max        = 400;
+  int run_min        = 2000;
+  int run_max        = 20000;
+  int drain_max      = 200;
+  int quick_share    = 300;
+  int gap_max        = 500;
+  int write_share    = 5;
+  int compress_share = 800;
+  int doi_share      = 300;
+  int shift_share    = 0;
+  int e_drop_share   = 0;
+  int clamp_share    = 100;
+  int flush_low      = 1;
+  int flush_high     = 300;
+  int flush_big      = 50;
+  int tag_share      = 2;
+  int tag_min        = 16;
+  int tag_max        = 2000;
+  int ready_share    = 1000;
+  int stall_share    = 0;
+  int stall_max      = 200;
+  int reset_share    = 0;
+  int near_share     = 300;
+  bit wrap;
+
+  // ---------------------------------------------------------------------------
+  // Driver state
+  // ---------------------------------------------------------------------------
+  bit      rst_level;
+  cfg_t    cfg_level;
+  coarse_t now_next;
+  int      write_gap;
+  int      drain_left;
+  bit      pairs_quiet;
+  int      prompt_burst;
+  int      delayed_burst;
+  int      stall_left;
+  bit      hold_ready;
+  time_t   prompt_floor;
+  time_t   delayed_floor;
+  time_t   wm_level;
+  bit      wm_level_valid;
+  int      lag;
+  int      resets_done;
+  longint  last_pair;
+  longint  bursts;
+
+  function automatic int pick(int low, int high);
+    return int'($urandom_range(high, low));
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return $urandom_range(999) < per_mille;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pairs
+  // ---------------------------------------------------------------------------
+  // Pair times lag now, so that a tag due at T is due before any pair or
+  // watermark reaches T.
+  function automatic time_t time_cap();
+    return coarse_to_time(now_next - coarse_t'(4 + lag));
+  endfunction
+
+  function automatic time_t advance(time_t floor);
+    time_t cap;
+    time_t span;
+    cap  = time_cap();
+    if (!time_lt(floor, cap)) return floor;
+    span = cap - floor;
+    if (chance(300)) return floor;
+    if (span > time_t'(64'h7fff_ffff)) return cap - time_t'($urandom_range(32'h7fff_ffff));
+    return floor + time_t'($urandom_range(int'(span)));
+  endfunction
+
+  function automatic logic signed [TOF_W-1:0] pick_tof();
+    int shift;
+    int width;
+    int half;
+    int t;
+    shift = int'(cfg_level.lm_tof_shift);
+    width = cfg_level.lm_tof_short < PACK_TOF_SHORT_MIN ? PACK_TOF_SHORT_MIN : int'(cfg_level.lm_tof_short);
+    half  = 1 << (width - 1);
+    case (pick(0, 9))
+      0, 1, 2, 3: t = pick(0, 2 * half - 1) - half;
+      4, 5: begin
+        case (pick(0, 3))
+          0: t = -half;
+          1: t = -half - 1;
+          2: t = half - 1;
+          default: t = half;
+        endcase
+      end
+      6, 7: return TOF_W'($urandom);
+      8: return chance(500) ? -16'sd32768 : 16'sd32767;
+      default: t = pick(0, 16) - 8;
+    endcase
+    return TOF_W'((t << shift) | pick(0, (1 << shift) - 1));
+  endfunction
+
+  function automatic logic [ENERGY_W-1:0] pick_energy();
+    int shift;
+    int width;
+    int v;
+    shift = int'(cfg_level.lm_eshift) + (cfg_level.lm_doi ? 1 : 0);
+    width = cfg_level.lm_e_short < PACK_E_SHORT_MIN ? PACK_E_SHORT_MIN : int'(cfg_level.lm_e_short);
+    if (chance(near_share)) begin
+      v = int'(cfg_level.lm_e_base) + pick(0, (1 << width) + 1) - (chance(200) ? 2 : 0);
+      if (chance(100)) v = chance(500) ? int'(cfg_level.lm_e_base) - 1 : int'(cfg_level.lm_e_base) + (1 << width);
+      if (v < 0) v = 0;
+      return ENERGY_W'((longint'(v) << shift) | longint'(pick(0, (1 << shift) - 1)));
+    end
+    if (chance(100)) return ENERGY_W'(16'hffff - pick(0, 3));
+    return ENERGY_W'($urandom);
+  endfunction
+
+  function automatic pair_t make_pair(time_t ts);
+    pair_t                pair;
+    logic [CRYSTAL_W-1:0] local_crystal;
+    logic [CRYSTAL_W-1:0] remote;
+    logic [SECTOR_W-1:0]  sector;
+    sector        = cfg_level.sector_id;
+    local_crystal = {sector, LOCAL_XTAL_W'($urandom)};
+    // now and then both members are local, which FAN bit 0 allows
+    if (chance(30)) remote = chance(300) ? local_crystal : {sector, LOCAL_XTAL_W'($urandom)};
+    else remote = {sector + SECTOR_W'(pick(1, NUM_SECTORS - 1)), LOCAL_XTAL_W'($urandom)};
+    pair.crystal_a = local_crystal <= remote ? local_crystal : remote;
+    pair.crystal_b = local_crystal <= remote ? remote : local_crystal;
+    pair.tof       = pick_tof();
+    pair.energy_a  = pick_energy();
+    pair.energy_b  = pick_energy();
+    pair.layer_a   = 1'($urandom);
+    pair.layer_b   = 1'($urandom);
+    pair.ts        = ts;
+    return pair;
+  endfunction
+
+  function automatic void drive_pairs();
+    bit on;
+    pairs.prompt_valid  = 1'b0;
+    pairs.delayed_valid = 1'b0;
+    pairs.prompt        = pair_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    pairs.delayed       = pair_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    if (!rst_level) begin
+      pairs.wm_valid = 1'b0;
+      pairs.wm       = 'x;
+      return;
+    end
+    if (sample % 256 == 0) lag = pick(0, lag_max);
+    if (drain_left > 0) drain_left--;
+    on = (cfg_level.run || drain_left > 0) && !pairs_quiet;
+
+    if (on && burst_share > 0 && prompt_burst == 0 && delayed_burst == 0 && chance(burst_share)) begin
+      prompt_burst  = chance(700) ? pick(burst_min, burst_max) : 0;
+      delayed_burst = chance(700) ? pick(burst_min, burst_max) : 0;
+      bursts++;
+    end
+    if (on && (prompt_burst > 0 || chance(prompt_rate))) begin
+      if (prompt_burst > 0) prompt_burst--;
+      prompt_floor        = advance(prompt_floor);
+      pairs.prompt_valid  = 1'b1;
+      pairs.prompt        = make_pair(prompt_floor);
+      last_pair           = sample;
+    end
+    if (on && (delayed_burst > 0 || chance(delayed_rate))) begin
+      if (delayed_burst > 0) delayed_burst--;
+      delayed_floor       = advance(delayed_floor);
+      pairs.delayed_valid = 1'b1;
+      pairs.delayed       = make_pair(delayed_floor);
+      last_pair           = sample;
+    end
+    if (!on) begin
+      prompt_burst  = 0;
+      delayed_burst = 0;
+    end
+
+    // The watermark is held and moves past the prompt stream, but never in
+    // the clock of a prompt pair, because a comparator writes its pair
+    // before the watermark that closed the group.
+    if (!pairs.prompt_valid && chance(wm_rate)) begin
+      prompt_floor   = advance(prompt_floor);
+      wm_level       = prompt_floor;
+      wm_level_valid = 1;
+    end
+    pairs.wm_valid = wm_level_valid;
+    pairs.wm       = wm_level_valid ? wm_level : time_t'({$urandom, $urandom});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register writes, at most one every second clock as over APB
+  // ---------------------------------------------------------------------------
+  function automatic logic [PACK_FLUSH_W-1:0] pick_flush();
+    if (chance(clamp_share / 4)) return '0;
+    if (chance(flush_big)) return PACK_FLUSH_W'(pick(flush_high, 65535));
+    return PACK_FLUSH_W'(pick(flush_low, flush_high));
+  endfunction
+
+  // one packing setting, at random
+  function automatic void write_setting();
+    case (pick(0, 7))
+      0: cfg_level.lm_tof_shift = chance(shift_share) ? PACK_TOF_SHIFT_W'(pick(1, 7)) : '0;
+      1: cfg_level.lm_tof_short = chance(clamp_share) ? PACK_TOF_SHORT_W'(pick(0, 3))
+                                                      : PACK_TOF_SHORT_W'(pick(4, 15));
+      2: cfg_level.lm_e_drop    = chance(e_drop_share);
+      3: cfg_level.lm_e_short   = chance(clamp_share) ? '0 : PACK_E_SHORT_W'(pick(1, 7));
+      4: cfg_level.lm_e_base    = PACK_E_BASE_W'(chance(500) ? pick(0, 40) : pick(0, 255));
+      5: cfg_level.lm_flush     = pick_flush();
+      6: cfg_level.lm_compress  = chance(compress_share);
+      default: cfg_level.lm_doi = chance(doi_share);
+    endcase
+  endfunction
+
+  function automatic void write_all_settings();
+    cfg_level.lm_compress  = chance(compress_share);
+    cfg_level.lm_doi       = chance(doi_share);
+    cfg_level.lm_tof_shift = chance(shift_share) ? PACK_TOF_SHIFT_W'(pick(1, 7)) : '0;
+    cfg_level.lm_tof_short = chance(clamp_share) ? PACK_TOF_SHORT_W'(pick(0, 3)) : PACK_TOF_SHORT_W'(pick(4, 15));
+    cfg_level.lm_e_drop    = chance(e_drop_share);
+    cfg_level.lm_e_short   = chance(clamp_share) ? '0 : PACK_E_SHORT_W'(pick(1, 7));
+    cfg_level.lm_e_base    = PACK_E_BASE_W'(chance(500) ? pick(0, 40) : pick(0, 255));
+    cfg_level.lm_flush     = pick_flush();
+  endfunction
+
+  function automatic void drive_writes();
+    if (write_gap > 0) begin
+      write_gap--;
+      return;
+    end
+    if (!rst_level) return;
+    if (chance(write_share)) begin
+      write_setting();
+      write_gap = 1;
+    end else if (chance(tag_share)) begin
+      if (cfg_level.tag_enable) cfg_level.tag_enable = 1'b0;
+      else begin
+        if (chance(300)) cfg_level.tag_interval = 32'(pick(tag_min, tag_max));
+        cfg_level.tag_enable = 1'b1;
+      end
+      write_gap = 1;
+    end
+  endfunction
+
+  task automatic write_run(bit run);
+    while (write_gap > 0) tick(1);
+    cfg_level.run = run;
+    write_gap     = 1;
+    if (!run) drain_left = pick(0, drain_max);
+    tick(1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Consumer
+  // ---------------------------------------------------------------------------
+  function automatic void drive_ready();
+    if (hold_ready) m_lm_tready = 1'b1;
+    else if (stall_left > 0) begin
+      stall_left--;
+      m_lm_tready = 1'b0;
+    end else if ($urandom_range(9999) < stall_share) begin
+      stall_left  = pick(1, stall_max);
+      m_lm_tready = 1'b0;
+    end else m_lm_tready = chance(ready_share);
+  endfunction
+
+  function automatic void drive();
+    rst_n    = rst_level;
+    cg_open  = 1'b1;
+    now      = now_next;
+    now_next = now_next + 1;
+    cmd      = '0;
+    drive_writes();
+    cfg      = cfg_level;
+    drive_pairs();
+    drive_ready();
+  endfunction
+
+  function automatic observed_t collect();
+    observed_t seen;
+    seen.sample        = sample;
+    seen.rst_n         = mon.rst_n;
+    seen.now           = mon.now;
+    seen.cfg           = mon.cfg;
+    seen.prompt_valid  = mon.prompt_valid === 1'b1;
+    seen.prompt        = mon.prompt;
+    seen.delayed_valid = mon.delayed_valid === 1'b1;
+    seen.delayed       = mon.delayed;
+    seen.wm_valid      = mon.wm_valid === 1'b1;
+    seen.wm            = mon.wm;
+    seen.valid         = mon.m_lm_tvalid === 1'b1;
+    seen.ready         = mon.m_lm_tready === 1'b1;
+    seen.word          = mon.m_lm_tdata;
+    seen.inc[I_WORDS]     = int'(mon.inc_words);
+    seen.inc[I_PROMPT]    = int'(mon.inc_drop_prompt);
+    seen.inc[I_DELAYED]   = int'(mon.inc_drop_delayed);
+    seen.inc[I_TAG]       = int'(mon.inc_drop_tag);
+    seen.inc[I_SNAPSHOT]  = int'(mon.inc_drop_snapshot);
+    seen.inc[I_LIVE]      = int'(mon.inc_drop_live);
+    seen.inc[I_TIME_TAGS] = int'(mon.inc_time_tags);
+    seen.inc[I_GATE_TAGS] = int'(mon.inc_gate_tags);
+    seen.inc[I_SNAPSHOTS] = int'(mon.inc_snapshots);
+    seen.inc[I_RECORDS]   = int'(mon.inc_records);
+    seen.inc[I_PACKED]    = int'(mon.inc_packed_words);
+    seen.idle          = mon.idle === 1'b1;
+    seen.unknown       = $isunknown({mon.m_lm_tvalid, mon.idle, mon.snap_latch, mon.inc_words,
+                                     mon.inc_drop_prompt, mon.inc_drop_delayed, mon.inc_drop_tag,
+                                     mon.inc_drop_snapshot, mon.inc_drop_live, mon.inc_time_tags,
+                                     mon.inc_gate_tags, mon.inc_snapshots, mon.inc_records,
+                                     mon.inc_packed_words})
+                         || (mon.m_lm_tvalid === 1'b1 && $isunknown(mon.m_lm_tdata));
+    return seen;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenario steps
+  // ---------------------------------------------------------------------------
+  task automatic tick(longint clocks = 1);
+    repeat (clocks) @(observed);
+  endtask
+
+  // registers at their reset values, apart from the fields brg_lm does not read
+  function automatic void reset_cfg();
+    cfg_level                = cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    cfg_level.run            = 1'b0;
+    cfg_level.delayed_enable = 1'b1;
+    cfg_level.tag_enable     = 1'b0;
+    cfg_level.snap_periodic  = 1'b0;
+    cfg_level.gate_rise      = 1'b0;
+    cfg_level.gate_fall      = 1'b0;
+    cfg_level.lm_doi         = 1'b0;
+    cfg_level.lt_enable      = 1'b0;
+    cfg_level.sector_id      = SECTOR_W'(pick(0, NUM_SECTORS - 1));
+    cfg_level.lm_eshift      = 4'd8;
+    cfg_level.tag_interval   = 32'(pick(tag_min, tag_max));
+    cfg_level.snap_interval  = '0;
+    cfg_level.lm_compress    = 1'b0;
+    cfg_level.lm_tof_shift   = '0;
+    cfg_level.lm_tof_short   = 4'd12;
+    cfg_level.lm_e_drop      = 1'b0;
+    cfg_level.lm_e_short     = 3'd7;
+    cfg_level.lm_e_base      = '0;
+    cfg_level.lm_flush       = 16'd512;
+  endfunction
+
+  task automatic power_up();
+    rst_level = 0;
+    reset_cfg();
+    drain_left     = 0;
+    wm_level_valid = 0;
+    tick(RESET_CLOCKS);
+    rst_level     = 1;
+    prompt_floor  = time_cap();
+    delayed_floor = time_cap();
+    tick(2);
+  endtask
+
+  // pairs stopped and the unit idle for a while, with a bound on the wait
+  task automatic wait_quiet(int limit);
+    int calm;
+    int waited;
+    calm   = 0;
+    waited = 0;
+    while (calm < QUIET_CLOCKS && waited < limit) begin
+      tick(1);
+      waited++;
+      calm = (idle === 1'b1 && m_lm_tvalid !== 1'b1 && drain_left == 0) ? calm + 1 : 0;
+    end
+  endtask
+
+  // eshift and the sector change only while nothing is in flight
+  task automatic idle_writes();
+    pairs_quiet = 1;
+    tick(4);
+    if (chance(500)) begin
+      while (write_gap > 0) tick(1);
+      cfg_level.lm_eshift = 4'(chance(700) ? pick(5, 10) : pick(0, 15));
+      write_gap = 1;
+    end
+    if (chance(300) && idle === 1'b1) begin
+      while (write_gap > 0) tick(1);
+      cfg_level.sector_id = SECTOR_W'(pick(0, NUM_SECTORS - 1));
+      write_gap = 1;
+    end
+    tick(4);
+    pairs_quiet = 0;
+  endtask
+
+  task automatic one_run();
+    longint run_end;
+    if (chance(500)) begin
+      while (write_gap > 0) tick(1);
+      write_all_settings();
+      write_gap = 1;
+    end
+    write_run(1);
+    run_end = sample + longint'(pick(run_min, run_max));
+    while (sample < run_end) begin
+      tick(1);
+      if (reset_share > 0 && $urandom_range(99999) < reset_share) begin
+        power_up();
+        resets_done++;
+        return;
+      end
+    end
+    write_run(0);
+    if (chance(quick_share)) tick(pick(1, 40));
+    else begin
+      tick(drain_left);
+      wait_quiet(20000);
+      if (chance(500)) idle_writes();
+      tick(pick(0, gap_max));
+    end
+  endtask
+
+  // RUN falls, the comparators drain, tags stop and the watermark catches up
+  task automatic finish_stream();
+    longint stop;
+    longint limit;
+    hold_ready = 1;
+    if (cfg_level.run) write_run(0);
+    while (drain_left > 0) tick(1);
+    while (write_gap > 0) tick(1);
+    lag = 0;
+    tick(16);
+    wm_level       = time_cap();
+    wm_level_valid = 1;
+    prompt_floor   = wm_level;
+    tick(16);
+    cfg_level.tag_enable = 1'b0;
+    write_gap = 1;
+    stop  = sample;
+    limit = sample + 4 * 65536 + 1000;
+    while (!(idle === 1'b1 && m_lm_tvalid !== 1'b1) && sample < limit) tick(1);
+    if (sample >= limit) reference.fail("the unit did not drain");
+    else if (sample - stop > DRAIN_BOUND)
+      reference.fail($sformatf("idle %0d clocks after the stream ended", sample - stop));
+    $display("drained %0d clocks after the stream ended", sample - stop);
+    repeat (200) begin
+      tick(1);
+      if (idle !== 1'b1 || m_lm_tvalid === 1'b1) begin
+        reference.fail("the unit left idle with no input");
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_test();
+    power_up();
+    while (sample < length) one_run();
+    finish_stream();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings of each test
+  // ---------------------------------------------------------------------------
+  function automatic void configure();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "lossless";
+    length   = 150_000;
+    case (test_name)
+      "lossless": begin
+        prompt_rate  = pick(50, 250);
+        delayed_rate = pick(20, 150);
+        clamp_share  = 0;
+      end
+      "plain": begin
+        compress_share = 0;
+        stall_share    = 20;
+        ready_share    = 800;
+      end
+      "reduced": begin
+        shift_share  = 800;
+        e_drop_share = 500;
+        clamp_share  = 300;
+        prompt_rate  = pick(100, 400);
+        ready_share  = 950;
+      end
+      "layer": begin
+        doi_share    = 1000;
+        shift_share  = 300;
+        e_drop_share = 200;
+        prompt_rate  = pick(100, 300);
+      end
+      "stalls": begin
+        prompt_rate  = pick(200, 500);
+        delayed_rate = pick(100, 300);
+        ready_share  = 600;
+        stall_share  = 30;
+        stall_max    = 2000;
+        flush_high   = 60;
+      end
+      "bursts": begin
+        prompt_rate  = 50;
+        delayed_rate = 30;
+        burst_share  = 10;
+        burst_min    = 4;
+        burst_max    = 40;
+        flush_high   = 100;
+      end
+      "run_edges": begin
+        run_min     = 20;
+        run_max     = 1500;
+        drain_max   = 60;
+        quick_share = 600;
+        gap_max     = 100;
+        write_share = 40;
+        tag_share   = 10;
+        tag_min     = 8;
+        tag_max     = 300;
+      end
+      "reset": begin
+        reset_share = 10;
+        run_max     = 6000;
+        stall_share = 5;
+        ready_share = 900;
+      end
+      "drain": begin
+        flush_low   = 3000;
+        flush_high  = 65535;
+        flush_big   = 0;
+        clamp_share = 0;
+        prompt_rate = 10;
+        delayed_rate = 5;
+        tag_share   = 1;
+        tag_min     = 500;
+        tag_max     = 5000;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    wrap     = $test$plusargs("WRAP");
+    watchdog = length + 1_500_000;
+    $display("test %s: prompt %0d, delayed %0d per mille, bursts %0d, ready %0d, stalls %0d, resets %0d",
+             test_name, prompt_rate, delayed_rate, burst_share, ready_share, stall_share, reset_share);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cases each test must reach
+  // ---------------------------------------------------------------------------
+  function automatic void require(bit reached_case, string what);
+    if (!reached_case) reference.fail($sformatf("test did not reach: %s", what));
+  endfunction
+
+  function automatic void require_cases();
+    require(reference.total_formats > 3, "several format words");
+    require(reference.total_time_tags > 0, "time tags");
+    if (test_name != "plain") begin
+      require(reference.total_records > 100, "packed records");
+      require(reference.padded_tag > 0, "a flush at a time tag");
+      require(reference.padded_rise + reference.rises_pending > 0, "a RUN rise with records pending");
+      require(reference.short_tof > 0 && reference.long_tof > 0, "short and long TOF codes");
+    end else require(reference.total_plain > 100, "plain words");
+    case (test_name)
+      "lossless": begin
+        require(reference.total_prompt_drops + reference.total_delayed_drops == 0, "no drop");
+        require(reference.padded_timeout > 0, "a timeout flush");
+        require(reference.timeouts_checked > 0, "a bounded timeout");
+      end
+      "plain": require(reference.total_drop_tags > 0, "drop tags");
+      "reduced": begin
+        require(reference.shifted_rises > 0 && reference.drop_rises > 0, "a TOF shift and the energy drop");
+        require(reference.clamped_rises > 0, "clamped settings");
+      end
+      "layer": require(reference.short_energy > 0 && reference.long_energy > 0, "short and long energy codes");
+      "stalls": begin
+        require(reference.total_prompt_drops > 0, "prompt records dropped");
+        require(reference.total_drop_tags > 0, "drop tags");
+      end
+      "bursts": begin
+        require(bursts > 0, "bursts");
+        require(reference.total_delayed_drops + reference.total_prompt_drops > 0, "records dropped at a full stage");
+      end
+      "run_edges": begin
+        require(reference.rises_pending > 5, "RUN rises with pairs in flight");
+        require(reference.padded_rise > 0, "a flush at a RUN rise");
+      end
+      "reset": begin
+        require(resets_done > 1, "resets");
+        require(reference.breaks > 0, "a record broken by a reset");
+      end
+      "drain": require(reference.padded_drain > 0, "a drain flush");
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    configure();
+    reference = new();
+    reference.verbose = $test$plusargs("EVENTS");
+    if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
+    rst_level = 0;
+    now_next  = wrap ? -coarse_t'(length / 2) : coarse_t'({$urandom, $urandom});
+    reset_cfg();
+    sample = 0;
+    fork
+      forever begin
+        @(negedge clk);
+        drive();
+        @(mon);
+        reference.observe(collect());
+        sample++;
+        ->observed;
+      end
+    join_none
+
+    run_test();
+    reference.finish();
+    reference.report();
+    $display("stimulus: %0d clocks, %0d bursts, %0d resets", sample, bursts, resets_done);
+    require_cases();
+    if (reference.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, first at %s", reference.errors, reference.first_error);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    #1;
+    repeat (watchdog) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d clocks", watchdog);
+    if (reference != null) reference.report();
+    $fatal(1, "watchdog: %0d clocks", watchdog);
+  end
+
+endmodule

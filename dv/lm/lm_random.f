@@ -1,0 +1,14 @@
+rtl/common/brg_pkg.sv
+rtl/common/brg_reg_pkg.sv
+rtl/if/brg_coinc_if.sv
+rtl/if/brg_live_if.sv
+rtl/common/brg_sync.sv
+rtl/common/brg_clock_gate.sv
+rtl/common/brg_fifo.sv
+rtl/sim/ICGx1_ASAP7_75t_R.sv
+rtl/common/brg_fifo_checker.sv
+rtl/lm/brg_lm_pack.sv
+rtl/lm/brg_lm.sv
+rtl/lm/brg_lm_checker.sv
+dv/lm/brg_lm_random_pkg.sv
+dv/lm/brg_lm_random_tb.sv
