@@ -404,6 +404,7 @@ package brg_lm_random_pkg;
     tag_episode episodes[$];
     tag_episode tag_current;
     longint    last_not_ready;
+    longint    last_packed_out;
     bit        run_level;
     longint    clear_from;
     longint    clear_start[$];
@@ -737,6 +738,7 @@ package brg_lm_random_pkg;
       settle_padded("packed");
       packed_out++;
       total_packed++;
+      last_packed_out = sample;
       w           = new();
       w.number    = total_packed;
       w.out       = sample;
@@ -1040,5 +1042,91 @@ package brg_lm_random_pkg;
                resets, breaks);
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // Self-check of the coder and the stream reader
+  // ---------------------------------------------------------------------------
+  // Random records are coded, packed into words with random flushes and read
+  // back by a second reference, before the testbench trusts either.
+  function automatic int self_check(int records);
+    lm_reference     probe;
+    settings_t       s;
+    bits_t           payload;
+    int              errors;
+    logic [LM_W-1:0] word;
+    bit              start;
+
+    probe = new();
+    probe.max_errors = 5;
+    s = settings_of(cfg_t'('0));
+    s.compress  = 1;
+    s.doi       = 1'($urandom);
+    s.sector    = int'($urandom_range(15));
+    s.tof_shift = int'($urandom_range(7));
+    s.tof_short = int'($urandom_range(15, 4));
+    s.e_drop    = $urandom_range(3) == 0;
+    s.e_short   = int'($urandom_range(7, 1));
+    s.e_base    = int'($urandom_range(255));
+    s.flush     = 1000;
+    probe.current = s;
+    start = 1;
+    for (int n = 0; n < records; n++) begin
+      pair_t                pair;
+      sent_t                p;
+      bits_t                code;
+      record_t              r;
+      logic [CRYSTAL_W-1:0] l;
+      logic [CRYSTAL_W-1:0] remote;
+      l      = {SECTOR_W'(s.sector), LOCAL_XTAL_W'($urandom)};
+      remote = {SECTOR_W'(s.sector + int'($urandom_range(15, $urandom_range(1) ? 0 : 1))),
+                LOCAL_XTAL_W'($urandom)};
+      pair           = pair_t'('0);
+      pair.crystal_a = l <= remote ? l : remote;
+      pair.crystal_b = l <= remote ? remote : l;
+      pair.tof       = $urandom_range(1) ? TOF_W'($urandom) : TOF_W'(int'($urandom_range(40)) - 20);
+      pair.energy_a  = ENERGY_W'($urandom_range(1) ? $urandom : $urandom_range(3000));
+      pair.energy_b  = ENERGY_W'($urandom);
+      pair.layer_a   = 1'($urandom);
+      pair.layer_b   = 1'($urandom);
+      p    = make_sent(pair, 1'($urandom), n, n, int'($urandom_range(9)));
+      code = encode(p, s);
+      if (code.size() > PACK_RECORD_MAX || record_length(code, 0, s) != code.size()) begin
+        $display("ERROR self-check: record of %0d bits, read as %0d", code.size(),
+                 record_length(code, 0, s));
+        errors++;
+      end
+      r = decode(code, 0, s);
+      if (!record_matches(r, p, s)) begin
+        $display("ERROR self-check: %s read as %s", pair_text(p), record_text(r));
+        errors++;
+      end
+      if (p.delayed) probe.delayed_q.push_back(p);
+      else probe.prompt_q.push_back(p);
+      foreach (code[k]) payload.push_back(code[k]);
+
+      // full words, then now and then a flush
+      while (payload.size() >= PACK_PAYLOAD_W || (payload.size() > 0 && $urandom_range(9) == 0)) begin
+        word      = '0;
+        word[PACK_START_BIT] = start;
+        for (int i = 0; i < PACK_PAYLOAD_W && payload.size() > 0; i++)
+          word[PACK_PAYLOAD_W-1-i] = payload.pop_front();
+        start = payload.size() == 0;
+        probe.last.sample = n;
+        probe.packed_word(word, n);
+      end
+    end
+    if (payload.size() > 0) begin
+      word = '0;
+      word[PACK_START_BIT] = start;
+      for (int i = 0; payload.size() > 0; i++) word[PACK_PAYLOAD_W-1-i] = payload.pop_front();
+      probe.packed_word(word, records);
+    end
+    if (probe.records_out != records || probe.errors > 0) begin
+      $display("ERROR self-check: %0d of %0d records read back, %0d errors (%s)",
+               probe.records_out, records, probe.errors, settings_text(s));
+      errors++;
+    end
+    return errors;
+  endfunction
 
 endpackage

@@ -519,13 +519,15 @@ module brg_lm_random_tb;
     end
   endtask
 
-  // RUN falls, the comparators drain, tags stop and the watermark catches up
+  // RUN falls, the comparators drain, tags stop and the watermark catches up.
+  // The last packed word must follow the last pair within the drain bound.
   task automatic finish_stream();
     longint stop;
     longint limit;
     hold_ready = 1;
     if (cfg_level.run) write_run(0);
     while (drain_left > 0) tick(1);
+    stop = sample;
     while (write_gap > 0) tick(1);
     lag = 0;
     tick(16);
@@ -535,13 +537,14 @@ module brg_lm_random_tb;
     tick(16);
     cfg_level.tag_enable = 1'b0;
     write_gap = 1;
-    stop  = sample;
     limit = sample + 4 * 65536 + 1000;
     while (!(idle === 1'b1 && m_lm_tvalid !== 1'b1) && sample < limit) tick(1);
     if (sample >= limit) reference.fail("the unit did not drain");
-    else if (sample - stop > DRAIN_BOUND)
-      reference.fail($sformatf("idle %0d clocks after the stream ended", sample - stop));
-    $display("drained %0d clocks after the stream ended", sample - stop);
+    if (reference.last_packed_out > stop + DRAIN_BOUND)
+      reference.fail($sformatf("last packed word %0d clocks after the last pair, LM_FLUSH %0d",
+                               reference.last_packed_out - stop, reference.current.flush));
+    $display("idle %0d clocks after the last pair, last packed word after %0d",
+             sample - stop, reference.last_packed_out - stop);
     repeat (200) begin
       tick(1);
       if (idle !== 1'b1 || m_lm_tvalid === 1'b1) begin
@@ -694,6 +697,7 @@ module brg_lm_random_tb;
   initial begin
     configure();
     reference = new();
+    repeat (20) reference.errors += self_check(500);
     reference.verbose = $test$plusargs("EVENTS");
     if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
     rst_level = 0;
