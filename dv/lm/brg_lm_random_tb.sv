@@ -149,6 +149,7 @@ module brg_lm_random_tb;
   time_t   wm_level;
   bit      wm_level_valid;
   int      lag;
+  int      lag_target;
   int      resets_done;
   longint  last_pair;
   longint  bursts;
@@ -254,7 +255,11 @@ module brg_lm_random_tb;
       pairs.wm       = 'x;
       return;
     end
-    if (sample % 256 == 0) lag = pick(0, lag_max);
+    // The lag moves slowly, because a watermark that jumps by more than
+    // TAG_INTERVAL leaves several tags due in turn while pairs pass them.
+    if (sample % 256 == 0) lag_target = pick(0, lag_max);
+    if (lag < lag_target) lag++;
+    else if (lag > lag_target && sample % 4 == 0) lag--;
     if (drain_left > 0) drain_left--;
     on = (cfg_level.run || drain_left > 0) && !pairs_quiet;
 
@@ -529,8 +534,9 @@ module brg_lm_random_tb;
     while (drain_left > 0) tick(1);
     stop = sample;
     while (write_gap > 0) tick(1);
-    lag = 0;
-    tick(16);
+    lag_max    = 0;
+    lag_target = 0;
+    while (lag > 0) tick(1);
     wm_level       = time_cap();
     wm_level_valid = 1;
     prompt_floor   = wm_level;

@@ -7,8 +7,10 @@ rtl/common/brg_clock_gate.sv
 rtl/common/brg_fifo.sv
 rtl/sim/ICGx1_ASAP7_75t_R.sv
 rtl/common/brg_fifo_checker.sv
+rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/lm/brg_lm_checker.sv
+rtl/lm/brg_lm_pack_checker.sv
 dv/lm/brg_lm_random_pkg.sv
 dv/lm/brg_lm_random_tb.sv
