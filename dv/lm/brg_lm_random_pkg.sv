@@ -5,9 +5,8 @@
 package brg_lm_random_pkg;
   import brg_pkg::*;
 
-  // upper bound of a timeout flush beyond LM_FLUSH + 8, from a pair's arrival
-  // to its packed word at the port: the wait in the stages and the FIFO
-  localparam int FLUSH_SLACK   = 32;
+  // from the increment of LM_COUNT_RECORDS to the port, beyond the 8 clocks
+  localparam int ENTRY_SLACK   = 4;
   // clocks of a ready consumer ahead of a word before the bound applies
   localparam int KEEP_UP       = 80;
   // clocks from the arrival of a pair to its stage, for the drain rule
@@ -356,6 +355,7 @@ package brg_lm_random_pkg;
     bit     padded;
     bit     first_known;
     longint first_arrival;
+    longint first_entry;
     longint last_arrival;
     bit     has_record;
   endclass
@@ -369,6 +369,7 @@ package brg_lm_random_pkg;
     int      due;
     int      written;
     int      gaps;
+    int      dropped;
     bit      closed;
   endclass
 
@@ -405,6 +406,8 @@ package brg_lm_random_pkg;
     tag_episode tag_current;
     longint    last_not_ready;
     longint    last_packed_out;
+    longint    last_drop_tag_out;
+    longint    entries[$];
     bit        run_level;
     longint    clear_from;
     longint    clear_start[$];
@@ -462,6 +465,7 @@ package brg_lm_random_pkg;
       open_padded    = null;
       tag_current    = null;
       last_not_ready = -1;
+      last_drop_tag_out = -1;
       clear_from     = 0;
     endfunction
 
@@ -501,6 +505,7 @@ package brg_lm_random_pkg;
       prompt_seen_since_tag = 0;
       prompt_floor_valid = 0;
       open_padded        = null;
+      entries.delete();
     endfunction
 
     // Words written before a reset may be lost with the FIFO, so an epoch that
@@ -572,6 +577,7 @@ package brg_lm_random_pkg;
         else episodes[$].due += o.inc[I_TIME_TAGS];
         note("TIME_TAGS");
       end
+      if (o.inc[I_TAG] > 0 && episodes.size() > 0) episodes[$].dropped += o.inc[I_TAG];
 
       if (o.prompt_valid) begin
         if (prompt_floor_valid && time_lt(o.prompt.ts, prompt_floor))
@@ -685,7 +691,7 @@ package brg_lm_random_pkg;
         padded_rise++;
         return;
       end
-      if (w.out - w.first_arrival >= longint'(w.flush)) begin
+      if (w.out - (w.first_entry >= 0 ? w.first_entry : w.first_arrival) >= longint'(w.flush)) begin
         padded_timeout++;
         return;
       end
@@ -703,22 +709,27 @@ package brg_lm_random_pkg;
       return !run_level && clear_from <= to;
     endfunction
 
-    function void word_first(packed_info w, sent_t p);
+    function void word_first(packed_info w, sent_t p, longint entry);
       if (w.first_known) return;
       w.first_known   = 1;
       w.first_arrival = p.arrival;
+      w.first_entry   = entry;
       check_timeout(w);
     endfunction
 
+    // The bound runs from the record's increment of LM_COUNT_RECORDS, the
+    // clock in which it entered the partial word.
     function void check_timeout(packed_info w);
       longint late;
-      if (w.not_ready >= w.first_arrival - KEEP_UP) return;
-      late = w.out - w.first_arrival - longint'(w.flush);
+      // packed words wait behind drop tags, which may fill every clock
+      if (w.first_entry < 0 || w.not_ready >= w.first_entry - KEEP_UP
+          || last_drop_tag_out >= w.first_entry) return;
+      late = w.out - w.first_entry - longint'(w.flush);
       timeouts_checked++;
       if (late > longest_timeout) longest_timeout = late;
-      if (late > 8 + FLUSH_SLACK)
-        fail($sformatf("packed word %0d out at %0d, %0d clocks past LM_FLUSH %0d after its first record at %0d",
-                       w.number, w.out, late, w.flush, w.first_arrival));
+      if (late > 8 + ENTRY_SLACK)
+        fail($sformatf("packed word %0d out at %0d, %0d clocks past LM_FLUSH %0d after its first record entered at %0d (arrived at %0d)",
+                       w.number, w.out, late, w.flush, w.first_entry, w.first_arrival));
     endfunction
 
     function void packed_word(logic [LM_W-1:0] word, longint sample);
@@ -771,6 +782,7 @@ package brg_lm_random_pkg;
       while (pos < bits.size()) begin
         int      length;
         int      index;
+        longint  entry;
         record_t r;
         sent_t   p;
         bit      delayed;
@@ -797,6 +809,8 @@ package brg_lm_random_pkg;
                          record_text(r), length, w.number, settings_text(current)));
         end else begin
           p = accept(delayed, index);
+          entry = entries.size() > 0 ? entries.pop_front() : -1;
+          if (entry < 0) fail($sformatf("record %s out before LM_COUNT_RECORDS counted it", record_text(r)));
           if (!record_matches(r, p, current))
             fail($sformatf("record %s decodes other than %s", record_text(r), pair_text(p)));
           records_out++;
@@ -806,7 +820,7 @@ package brg_lm_random_pkg;
           // the record holds bit 60 of every later word it spans, and of the
           // first when it begins there
           foreach (carry_words[k]) begin
-            if (k > 0 || carry_from_top) word_first(carry_words[k], p);
+            if (k > 0 || carry_from_top) word_first(carry_words[k], p, entry);
             carry_words[k].has_record   = 1;
             carry_words[k].last_arrival = p.arrival;
           end
@@ -877,37 +891,49 @@ package brg_lm_random_pkg;
       prompt_seen_since_tag = 0;
     endfunction
 
+    function bit tag_fits(tag_episode e, coarse_t t);
+      coarse_t step;
+      step = t - e.next;
+      if (e.started) return step == 0;
+      return step <= coarse_t'(T0_SLACK) || -step <= coarse_t'(T0_SLACK);
+    endfunction
+
     // The tag is the next of the oldest episode that is still open, or the
     // first of a later one. A tag dropped at a full FIFO in plain mode leaves
     // a gap.
     function void place_tag(coarse_t t);
-      while (episodes.size() > 0) begin
-        tag_episode e;
-        coarse_t    step;
-        e    = episodes[0];
-        step = t - e.next;
-        if (!e.started) begin
-          if (step <= coarse_t'(T0_SLACK) || -step <= coarse_t'(T0_SLACK)) begin
-            e.started = 1;
-            e.next    = t + e.interval;
-            e.written++;
-            return;
-          end
-        end else if (step == 0) begin
-          e.next = t + e.interval;
-          e.written++;
-          return;
-        end else if (!coarse_lt(t, e.next) && step % e.interval == 0 && step / e.interval < 64) begin
+      coarse_t step;
+      int      fit;
+      fit = -1;
+      foreach (episodes[i]) begin
+        if (tag_fits(episodes[i], t)) begin
+          fit = i;
+          break;
+        end
+        if (!episodes[i].closed) break;
+      end
+      if (fit >= 0) begin
+        repeat (fit) begin
+          close_episode(episodes[0]);
+          void'(episodes.pop_front());
+        end
+        episodes[0].started = 1;
+        episodes[0].next    = t + episodes[0].interval;
+        episodes[0].written++;
+        return;
+      end
+
+      if (episodes.size() > 0 && episodes[0].started) begin
+        step = t - episodes[0].next;
+        if (!coarse_lt(t, episodes[0].next) && step % episodes[0].interval == 0
+            && step / episodes[0].interval < 64) begin
           if (current.compress) fail($sformatf("time tag %h follows a gap in compressed mode", t));
-          e.gaps   += int'(step / e.interval);
-          tag_gaps += longint'(step / e.interval);
-          e.next    = t + e.interval;
-          e.written++;
+          episodes[0].gaps += int'(step / episodes[0].interval);
+          tag_gaps         += longint'(step / episodes[0].interval);
+          episodes[0].next  = t + episodes[0].interval;
+          episodes[0].written++;
           return;
         end
-        if (!e.closed) break;
-        close_episode(e);
-        void'(episodes.pop_front());
       end
       fail($sformatf("time tag %h out of the expected sequence", t));
 
@@ -922,12 +948,15 @@ package brg_lm_random_pkg;
       end
     endfunction
 
-    // At most the one tag held when TAG_EN cleared is discarded.
+    // Every tag that fell due is written, dropped and counted, or is the one
+    // held tag discarded when TAG_EN cleared.
     function void close_episode(tag_episode e);
       int lost;
-      lost = e.due - e.written - e.gaps;
-      if (lost < 0) fail($sformatf("%0d time tags written of %0d counted due", e.written + e.gaps, e.due));
-      else if (lost > 1) fail($sformatf("%0d time tags lost at a TAG_EN clear (from T0 %h)", lost, e.t0));
+      lost = e.due - e.written - e.dropped;
+      if (lost < 0)
+        fail($sformatf("%0d time tags written and %0d dropped of %0d counted due (T0 %h)", e.written,
+                       e.dropped, e.due, e.t0));
+      else if (lost > 1) fail($sformatf("%0d time tags lost at a TAG_EN clear (T0 %h)", lost, e.t0));
       tag_discards += lost;
     endfunction
 
@@ -951,6 +980,7 @@ package brg_lm_random_pkg;
       if (word[61:32] != {TAG_DROP, 26'd0}) fail($sformatf("drop tag %h has stray bits", word));
       drop_tag_sum += longint'(word[31:0]);
       total_drop_tags++;
+      last_drop_tag_out = last.sample;
       if (drop_tag_sum > drops_total())
         fail($sformatf("drop tags carry %0d, drops counted %0d", drop_tag_sum, drops_total()));
     endfunction
@@ -994,6 +1024,7 @@ package brg_lm_random_pkg;
       if (!o.ready) last_not_ready = o.sample;
       take_inputs(o);
       foreach (o.inc[i]) inc_total[i] += o.inc[i];
+      repeat (o.inc[I_RECORDS]) entries.push_back(o.sample);
       total_prompt_drops  += o.inc[I_PROMPT];
       total_delayed_drops += o.inc[I_DELAYED];
       if (o.valid && o.ready) take_word(o.word, o.sample);
@@ -1020,8 +1051,9 @@ package brg_lm_random_pkg;
       expect_equal(delayed_missing + delayed_q.size(), inc_total[I_DELAYED], "delayed pairs missing against LM_DROP_DELAYED");
       expect_equal(drop_tag_sum, drops_total(), "drop tag sum against the drop counts");
       expect_equal(formats_seen, rises.size(), "format words against RUN rises");
-      expect_equal(tag_gaps, inc_total[I_TAG], "time tags missing against LM_DROP_TAG");
       foreach (episodes[i]) close_episode(episodes[i]);
+      if (tag_gaps > inc_total[I_TAG])
+        fail($sformatf("%0d time tags missing between others, LM_DROP_TAG %0d", tag_gaps, inc_total[I_TAG]));
       expect_equal(inc_total[I_GATE_TAGS] + inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT]
                    + inc_total[I_LIVE], 0, "gating, snapshot and live counts");
     endfunction
@@ -1100,6 +1132,7 @@ package brg_lm_random_pkg;
         $display("ERROR self-check: %s read as %s", pair_text(p), record_text(r));
         errors++;
       end
+      probe.entries.push_back(n);
       if (p.delayed) probe.delayed_q.push_back(p);
       else probe.prompt_q.push_back(p);
       foreach (code[k]) payload.push_back(code[k]);

@@ -620,7 +620,7 @@ module brg_lm_random_tb;
         gap_max     = 100;
         write_share = 40;
         tag_share   = 10;
-        tag_min     = 8;
+        tag_min     = 40;
         tag_max     = 300;
       end
       "reset": begin
