@@ -893,6 +893,8 @@ package brg_lm_random_pkg;
 
     function bit tag_fits(tag_episode e, coarse_t t);
       coarse_t step;
+      // TIME_TAGS counts a tag when it falls due, ahead of its word
+      if (e.due <= e.written + e.gaps) return 0;
       step = t - e.next;
       if (e.started) return step == 0;
       return step <= coarse_t'(T0_SLACK) || -step <= coarse_t'(T0_SLACK);

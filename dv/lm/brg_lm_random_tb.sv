@@ -107,6 +107,7 @@ module brg_lm_random_tb;
   int burst_max      = 12;
   int wm_rate        = 300;
   int lag_max        = 400;
+  int jump_share     = 0;
   int run_min        = 2000;
   int run_max        = 20000;
   int drain_max      = 200;
@@ -255,9 +256,10 @@ module brg_lm_random_tb;
       pairs.wm       = 'x;
       return;
     end
-    // The lag moves slowly, because a watermark that jumps by more than
-    // TAG_INTERVAL leaves several tags due in turn while pairs pass them.
+    // The lag moves slowly, and jumps now and then, so that several tags
+    // fall due in turn while pairs pass them.
     if (sample % 256 == 0) lag_target = pick(0, lag_max);
+    if (chance(jump_share)) lag = lag_target;
     if (lag < lag_target) lag++;
     else if (lag > lag_target && sample % 4 == 0) lag--;
     if (drain_left > 0) drain_left--;
@@ -287,11 +289,10 @@ module brg_lm_random_tb;
       delayed_burst = 0;
     end
 
-    // The watermark is held and moves past the prompt stream, but never in
-    // the clock of a prompt pair, because a comparator writes its pair
-    // before the watermark that closed the group.
-    if (!pairs.prompt_valid && chance(wm_rate)) begin
-      prompt_floor   = advance(prompt_floor);
+    // In the clock of a prompt pair the watermark reaches at most the pair's
+    // time, because the watermark that closed its group follows a clock later.
+    if (chance(wm_rate)) begin
+      if (!pairs.prompt_valid) prompt_floor = advance(prompt_floor);
       wm_level       = prompt_floor;
       wm_level_valid = 1;
     end
@@ -529,7 +530,9 @@ module brg_lm_random_tb;
   task automatic finish_stream();
     longint stop;
     longint limit;
-    hold_ready = 1;
+    hold_ready  = 1;
+    write_share = 0;
+    tag_share   = 0;
     if (cfg_level.run) write_run(0);
     while (drain_left > 0) tick(1);
     stop = sample;
@@ -595,6 +598,14 @@ module brg_lm_random_tb;
         shift_share  = 300;
         e_drop_share = 200;
         prompt_rate  = pick(100, 300);
+      end
+      "backlog": begin
+        prompt_rate  = pick(200, 500);
+        jump_share   = 20;
+        lag_max      = 1500;
+        tag_min      = 16;
+        tag_max      = 200;
+        tag_share    = 5;
       end
       "stalls": begin
         prompt_rate  = pick(200, 500);
@@ -676,6 +687,14 @@ module brg_lm_random_tb;
         require(reference.clamped_rises > 0, "clamped settings");
       end
       "layer": require(reference.short_energy > 0 && reference.long_energy > 0, "short and long energy codes");
+      "backlog": begin
+        prompt_rate  = pick(200, 500);
+        jump_share   = 20;
+        lag_max      = 1500;
+        tag_min      = 16;
+        tag_max      = 200;
+        tag_share    = 5;
+      end
       "stalls": begin
         require(reference.total_prompt_drops > 0, "prompt records dropped");
         require(reference.total_drop_tags > 0, "drop tags");
