@@ -1304,8 +1304,8 @@ deadline is armed when a tag is written. TIME_TAGS counts each tag as it falls
 due. A gating tag has the time of its edge. A time or gating tag with time T
 is written once the prompt watermark, or the time of a prompt pair that
 arrives, is at or beyond ``T << 12``, and before that pair. A prompt pair at or
-beyond the armed tag time waits for that tag, so the order also holds when
-several tags fall due in turn. In the clock of a prompt pair the prompt
+beyond the armed tag time waits for that tag, and so does a gating tag, so the
+order also holds when several tags fall due in turn. In the clock of a prompt pair the prompt
 watermark is at most that pair's time, and the watermark that closed its group
 follows in a later clock. Every prompt word before the tag is thus earlier than T and
 every prompt word after it is not. One tag of each kind is held. A gating
@@ -1619,7 +1619,9 @@ word writes nothing. The packer flushes in four cases.
    word that the packer writes. Every prompt record taken before the tag is
    therefore in a packed word written before it, and every later one in a
    packed word written after it, also when records were still in the
-   packer's stages as the tag fell due.
+   packer's stages as the tag fell due. A tag counts as written for the
+   arming of the next deadline (section 8.10) when its marker enters the
+   packer.
 2. A timeout. The partial word is flushed LM_FLUSH periods after the clock in
    which its first bit entered it, and written within 8 clocks of that when
    the output FIFO has room.

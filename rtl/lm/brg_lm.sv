@@ -458,9 +458,10 @@ module brg_lm
     gate_reached       <= wm_valid && !coarse_lt(wm_coarse, gate_time);
   end
 
-  // A pair at or beyond an armed deadline waits for its tag even before the
-  // tag falls due. Several tags can fall due in turn, and the next one is
-  // held only some clocks after the previous one is written.
+  // A pair or gating tag at or beyond an armed deadline waits for its time
+  // tag even before that tag falls due. Several tags can fall due in turn,
+  // and the next one is held only some clocks after the previous one is
+  // taken.
   assign take_prompt = order_fresh && order_prompt
                      && (!order_armed || prompt_before_time)
                      && (!order_gate || prompt_before_gate);
@@ -470,7 +471,7 @@ module brg_lm
                      && (time_reached || order_prompt);
   assign take_gate   = order_fresh && order_gate
                      && (!order_prompt || !prompt_before_gate)
-                     && (!order_time || !time_before_gate)
+                     && (!order_armed || !time_before_gate)
                      && (gate_reached || order_prompt);
 
   // ---------------------------------------------------------------------------
