@@ -22,6 +22,7 @@ module brg_csr_apb
     input logic                  addr_mapped,
     input logic                  addr_read_only,
     input logic                  addr_tbl_data,
+    input logic                  addr_idle_write,
     input logic                  tbl_in_range,
     input logic                  idle,
 
@@ -64,6 +65,9 @@ module brg_csr_apb
 
   always_comb begin
     error = !addr_mapped || (pwrite && addr_read_only);
+    if (pwrite && addr_idle_write && !idle) begin
+      error = 1'b1;
+    end
     if (addr_tbl_data) begin
       if (!idle || !tbl_in_range || (pwrite && (pstrb != FULL_STROBE))) begin
         error = 1'b1;

@@ -4,6 +4,7 @@
 
 module brg_csr_checker
   import brg_pkg::*;
+  import brg_reg_pkg::*;
 #(
     localparam int NUM_OWNERS = 6
 ) (
@@ -27,6 +28,9 @@ module brg_csr_checker
     input logic                  tbl_ack,
     input logic [NUM_OWNERS-1:0] tbl_req,
     input logic [NUM_OWNERS-1:0] tbl_unit_ack,
+
+    // sector
+    input logic [SECTOR_W-1:0] sector_id,
 
     // commands and time
     input cmd_t                    cmd,
@@ -100,6 +104,19 @@ module brg_csr_checker
   a_table_advance_ok :
   assert property (tbl_advance |-> !pslverr)
   else $error("table access that went ahead ended with PSLVERR");
+
+  // ---------------------------------------------------------------------------
+  // Sector
+  // ---------------------------------------------------------------------------
+  a_sector_write_busy :
+  assert property (psel && !penable && pwrite && (paddr == REG_SECTOR_ID) && !idle |=> pslverr)
+  else $error("SECTOR_ID write while not idle went ahead");
+
+  a_sector_stable :
+  assert property (!$stable(sector_id) |-> $past(
+      !rst_n || (psel && penable && pready && !pslverr && pwrite && (paddr == REG_SECTOR_ID))
+  ))
+  else $error("SECTOR_ID changed without an accepted write");
 
   // ---------------------------------------------------------------------------
   // Table handshake
@@ -186,6 +203,7 @@ bind brg_csr brg_csr_checker u_csr_checker (
     .tbl_unit_ack({
       tbl_match.ack, tbl_tdc.ack, tbl_energy.ack, tbl_anger.ack, tbl_pulse.ack, tbl_ingest.ack
     }),
+    .sector_id(cfg.sector_id),
     .cmd(cmd),
     .now(now),
     .time_preset(time_preset),

@@ -24,7 +24,7 @@ module brg_csr_counters
   // counts in about half the clocks at rated load, clocks no other counter.
   // Reads and snapshots take the counters as they stand and need no edge.
   localparam int NUM_USED = NUM_CNT_USED;
-  localparam int NUM_GROUPS = 11;
+  localparam int NUM_GROUPS = 12;
   localparam int GROUP_FIRST[NUM_GROUPS+1] = '{
       CNT_TRIGGERS,
       CNT_STALE,
@@ -37,6 +37,7 @@ module brg_csr_counters
       CNT_LM_WORDS,
       CNT_ICS_RECOVERED,
       CNT_LT_FRAMES,
+      CNT_LM_COUNT_RECORDS,
       NUM_USED
   };
 
@@ -81,8 +82,8 @@ module brg_csr_counters
   // ---------------------------------------------------------------------------
   // Reserved indices
   // ---------------------------------------------------------------------------
-  // No unit drives an increment above ICS_UNPAIRED, so no counter is built there
-  // and those indices read zero.
+  // No unit drives an increment above LM_PACKED_WORDS, so no counter is built
+  // there and those indices read zero.
   assign counters[NUM_CNT-1:NUM_USED] = '0;
 
 endmodule

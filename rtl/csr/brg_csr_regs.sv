@@ -21,6 +21,7 @@ module brg_csr_regs
     output logic                       addr_mapped,
     output logic                       addr_read_only,
     output logic                       addr_tbl_data,
+    output logic                       addr_idle_write,
 
     // read-only sources
     input logic                                 idle,
@@ -48,7 +49,7 @@ module brg_csr_regs
     output coarse_t                 time_preset
 );
 
-  localparam int CTRL_W = CTRL_LT_EN + 1;
+  localparam int CTRL_W = CTRL_LM_COMPRESS + 1;
   localparam int PRESET_H_W = COARSE_W - APB_DATA_W;
   localparam int SPEC_XTAL_W = LOCAL_XTAL_W;
   localparam int KERNEL_MAP_W = NUM_BLOCKS * SLOT_W;
@@ -97,6 +98,12 @@ module brg_csr_regs
   logic        [            31:0]                  tag_interval_q;
   logic        [            31:0]                  snap_interval_q;
   logic        [   LT_LOG2_W-1:0]                  lt_log2_q;
+  logic        [PACK_TOF_SHIFT_W-1:0]              lm_tof_shift_q;
+  logic        [PACK_TOF_SHORT_W-1:0]              lm_tof_short_q;
+  logic                                            lm_e_drop_q;
+  logic        [PACK_E_SHORT_W-1:0]                lm_e_short_q;
+  logic        [PACK_E_BASE_W-1:0]                 lm_e_base_q;
+  logic        [PACK_FLUSH_W-1:0]                  lm_flush_q;
   logic        [  NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh_q;
   logic        [  NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] rearm_thresh_q;
   import_cfg_t [ NUM_IMPORTS-1:0]                  import_q;
@@ -151,10 +158,11 @@ module brg_csr_regs
   // Read mux
   // ---------------------------------------------------------------------------
   always_comb begin
-    read_data      = '0;
-    addr_mapped    = aligned;
-    addr_read_only = 1'b0;
-    addr_tbl_data  = 1'b0;
+    read_data       = '0;
+    addr_mapped     = aligned;
+    addr_read_only  = 1'b0;
+    addr_tbl_data   = 1'b0;
+    addr_idle_write = 1'b0;
 
     if (in_trig) begin
       read_data = APB_DATA_W'(trig_thresh_q[thresh_index]);
@@ -185,7 +193,10 @@ module brg_csr_regs
         REG_CMD:           read_data = '0;
         REG_IRQ_STATUS:    read_data = APB_DATA_W'(irq_status);
         REG_IRQ_MASK:      read_data = APB_DATA_W'(irq_mask_q);
-        REG_SECTOR_ID:     read_data = APB_DATA_W'(sector_id_q);
+        REG_SECTOR_ID: begin
+          read_data       = APB_DATA_W'(sector_id_q);
+          addr_idle_write = 1'b1;
+        end
         REG_CG_CTRL: begin
           read_data[CG_ENABLE]               = cg_enable_q;
           read_data[CG_FORCE_LSB+:NUM_UNITS] = cg_force_q;
@@ -222,6 +233,12 @@ module brg_csr_regs
         REG_DELAY_OFFSET:  read_data = APB_DATA_W'(delay_offset_q);
         REG_LM_ESHIFT:     read_data = APB_DATA_W'(lm_eshift_q);
         REG_LT_LOG2:       read_data = APB_DATA_W'(lt_log2_q);
+        REG_LM_TOF_SHIFT:  read_data = APB_DATA_W'(lm_tof_shift_q);
+        REG_LM_TOF_SHORT:  read_data = APB_DATA_W'(lm_tof_short_q);
+        REG_LM_E_DROP:     read_data = APB_DATA_W'(lm_e_drop_q);
+        REG_LM_E_SHORT:    read_data = APB_DATA_W'(lm_e_short_q);
+        REG_LM_E_BASE:     read_data = APB_DATA_W'(lm_e_base_q);
+        REG_LM_FLUSH:      read_data = APB_DATA_W'(lm_flush_q);
         REG_TAG_INTERVAL:  read_data = tag_interval_q;
         REG_SNAP_INTERVAL: read_data = snap_interval_q;
         REG_ICS_E_LOW:     read_data = APB_DATA_W'(ics_e_low_q);
@@ -297,6 +314,12 @@ module brg_csr_regs
       delay_offset_q  <= RST_DELAY_OFFSET[DELAY_W-1:0];
       lm_eshift_q     <= RST_LM_ESHIFT[3:0];
       lt_log2_q       <= RST_LT_LOG2[LT_LOG2_W-1:0];
+      lm_tof_shift_q  <= '0;
+      lm_tof_short_q  <= RST_LM_TOF_SHORT[PACK_TOF_SHORT_W-1:0];
+      lm_e_drop_q     <= 1'b0;
+      lm_e_short_q    <= RST_LM_E_SHORT[PACK_E_SHORT_W-1:0];
+      lm_e_base_q     <= '0;
+      lm_flush_q      <= RST_LM_FLUSH[PACK_FLUSH_W-1:0];
       tag_interval_q  <= '0;
       snap_interval_q <= '0;
       ics_e_low_q     <= '0;
@@ -359,6 +382,12 @@ module brg_csr_regs
         REG_DELAY_OFFSET:  delay_offset_q <= merged[DELAY_W-1:0];
         REG_LM_ESHIFT:     lm_eshift_q <= merged[3:0];
         REG_LT_LOG2:       lt_log2_q <= merged[LT_LOG2_W-1:0];
+        REG_LM_TOF_SHIFT:  lm_tof_shift_q <= merged[PACK_TOF_SHIFT_W-1:0];
+        REG_LM_TOF_SHORT:  lm_tof_short_q <= merged[PACK_TOF_SHORT_W-1:0];
+        REG_LM_E_DROP:     lm_e_drop_q <= merged[0];
+        REG_LM_E_SHORT:    lm_e_short_q <= merged[PACK_E_SHORT_W-1:0];
+        REG_LM_E_BASE:     lm_e_base_q <= merged[PACK_E_BASE_W-1:0];
+        REG_LM_FLUSH:      lm_flush_q <= merged[PACK_FLUSH_W-1:0];
         REG_TAG_INTERVAL:  tag_interval_q <= merged;
         REG_SNAP_INTERVAL: snap_interval_q <= merged;
         REG_ICS_E_LOW:     ics_e_low_q <= merged[ENERGY_W-1:0];
@@ -400,6 +429,7 @@ module brg_csr_regs
     cfg.lm_doi            = ctrl_q[CTRL_LM_DOI];
     cfg.ics_enable        = ctrl_q[CTRL_ICS_EN];
     cfg.lt_enable         = ctrl_q[CTRL_LT_EN];
+    cfg.lm_compress       = ctrl_q[CTRL_LM_COMPRESS];
     cfg.sector_id         = sector_id_q;
     cfg.trig_thresh       = trig_thresh_q;
     cfg.rearm_thresh      = rearm_thresh_q;
@@ -432,13 +462,12 @@ module brg_csr_regs
     cfg.tag_interval      = tag_interval_q;
     cfg.snap_interval     = snap_interval_q;
     cfg.lt_log2           = lt_log2_q;
-    cfg.lm_compress       = 1'b0;
-    cfg.lm_tof_shift      = '0;
-    cfg.lm_tof_short      = PACK_TOF_SHORT_W'(RST_LM_TOF_SHORT);
-    cfg.lm_e_drop         = 1'b0;
-    cfg.lm_e_short        = PACK_E_SHORT_W'(RST_LM_E_SHORT);
-    cfg.lm_e_base         = '0;
-    cfg.lm_flush          = PACK_FLUSH_W'(RST_LM_FLUSH);
+    cfg.lm_tof_shift      = lm_tof_shift_q;
+    cfg.lm_tof_short      = lm_tof_short_q;
+    cfg.lm_e_drop         = lm_e_drop_q;
+    cfg.lm_e_short        = lm_e_short_q;
+    cfg.lm_e_base         = lm_e_base_q;
+    cfg.lm_flush          = lm_flush_q;
   end
 
   assign irq_mask    = irq_mask_q;
