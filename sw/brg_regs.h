@@ -6,7 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
-#define BRG_VERSION_VALUE           0x00000104u
+#define BRG_VERSION_VALUE           0x00000105u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -57,6 +57,12 @@
 #define BRG_REG_TBL_ADDR            0x0104u
 #define BRG_REG_TBL_DATA            0x0108u
 #define BRG_REG_LT_LOG2             0x010Cu
+#define BRG_REG_LM_TOF_SHIFT        0x0110u
+#define BRG_REG_LM_TOF_SHORT        0x0114u
+#define BRG_REG_LM_E_DROP           0x0118u
+#define BRG_REG_LM_E_SHORT          0x011Cu
+#define BRG_REG_LM_E_BASE           0x0120u
+#define BRG_REG_LM_FLUSH            0x0124u
 #define BRG_REG_SPEC_SEL            0x0180u
 #define BRG_REG_COUNTER             0x0200u
 
@@ -91,7 +97,8 @@
 #define BRG_CTRL_LM_DOI             9u
 #define BRG_CTRL_ICS_EN             10u
 #define BRG_CTRL_LT_EN              11u
-#define BRG_CTRL_MASK               0x00000FFFu
+#define BRG_CTRL_LM_COMPRESS        12u
+#define BRG_CTRL_MASK               0x00001FFFu
 
 /* STATUS */
 #define BRG_STATUS_IDLE             0u
@@ -199,10 +206,21 @@
 #define BRG_TBL_SEL_MASK            0x0000000Fu
 #define BRG_TBL_ADDR_MASK           0x0000FFFFu
 #define BRG_LT_LOG2_MASK            0x0000001Fu
+#define BRG_LM_TOF_SHIFT_MASK       0x00000007u
+#define BRG_LM_TOF_SHORT_MASK       0x0000000Fu
+#define BRG_LM_E_DROP_MASK          0x00000001u
+#define BRG_LM_E_SHORT_MASK         0x00000007u
+#define BRG_LM_E_BASE_MASK          0x000000FFu
+#define BRG_LM_FLUSH_MASK           0x0000FFFFu
 
 /* LT_LOG2 is used clamped to this range */
 #define BRG_LT_LOG2_MIN             18u
 #define BRG_LT_LOG2_MAX             30u
+
+/* packing widths are used clamped up to these, and LM_FLUSH 0 as 1 */
+#define BRG_LM_TOF_SHORT_MIN        4u
+#define BRG_LM_E_SHORT_MIN          1u
+#define BRG_LM_FLUSH_MIN            1u
 
 /* ---------------------------------------------------------------------------
  * Reset values (registers not listed reset to zero)
@@ -227,6 +245,9 @@
 #define BRG_RST_TRIG_THRESH         200u
 #define BRG_RST_REARM_THRESH        100u
 #define BRG_RST_LT_LOG2             24u
+#define BRG_RST_LM_TOF_SHORT        12u
+#define BRG_RST_LM_E_SHORT          7u
+#define BRG_RST_LM_FLUSH            512u
 
 /* STATUS while brg_live clears its RAM after reset, and from then on */
 #define BRG_RST_STATUS_CLEARING     0x07FF0000u
@@ -345,6 +366,8 @@
 #define BRG_CNT_LT_SATURATED        54u
 #define BRG_CNT_LT_DROP             55u
 #define BRG_CNT_LM_DROP_LIVE        56u
+#define BRG_CNT_LM_COUNT_RECORDS    57u
+#define BRG_CNT_LM_PACKED_WORDS     58u
 
 /* ---------------------------------------------------------------------------
  * Link beat, 128 bits
@@ -400,10 +423,27 @@
 #define BRG_LM_TAG_FRAME            3u
 #define BRG_LM_TAG_DEAD             4u
 #define BRG_LM_TAG_PAIR             5u
+#define BRG_LM_TAG_SETTINGS         6u
 #define BRG_LM_TAG_EDGE             57u
 #define BRG_LM_TAG_FORMAT           56u
+#define BRG_LM_TAG_PACKED           55u
 #define BRG_LM_TAG_TIME_WIDTH       44u
 #define BRG_LM_TAG_DROP_WIDTH       32u
+
+/* format word, written at every RUN rise, tag subtype BRG_LM_TAG_SETTINGS */
+#define BRG_LM_FMT_SECTOR_LSB       48u
+#define BRG_LM_FMT_ESHIFT_LSB       44u
+#define BRG_LM_FMT_TOF_SHIFT_LSB    40u
+#define BRG_LM_FMT_TOF_SHORT_LSB    36u
+#define BRG_LM_FMT_E_DROP           32u
+#define BRG_LM_FMT_E_SHORT_LSB      28u
+#define BRG_LM_FMT_E_BASE_LSB       20u
+#define BRG_LM_FMT_FLUSH_LSB        0u
+
+/* packed word, kind prompt, records from bit 60 down */
+#define BRG_LM_PACK_START           61u
+#define BRG_LM_PACK_PAYLOAD_WIDTH   61u
+#define BRG_LM_PACK_RECORD_MAX      63u
 
 /* live-time words, every one with the frame number mod 4 */
 #define BRG_LM_LT_FRAME_LSB         56u
