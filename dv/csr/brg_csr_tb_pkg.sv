@@ -27,8 +27,8 @@ package brg_csr_tb_pkg;
 
   localparam int APB_WAIT_LIMIT = 32;
 
-  // Counters above LM_DROP_LIVE are not built and read zero, and brg_top ties
-  // their increments to zero, so the drivers leave them at zero as well.
+  // Counters above LM_PACKED_WORDS are not built and read zero, and brg_top
+  // ties their increments to zero, so the drivers leave them at zero as well.
   localparam int NUM_BUILT_CNT = NUM_CNT_USED;
 
   // pins in one clock, as sampled at its closing edge
@@ -499,6 +499,9 @@ package brg_csr_tb_pkg;
         "ics_counters": test_ics_counters();
         "lt_regs":  test_lt_regs();
         "lt_counters": test_lt_counters();
+        "lm_regs":  test_lm_regs();
+        "sector_id": test_sector_id();
+        "lm_counters": test_lm_counters();
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
@@ -521,7 +524,7 @@ package brg_csr_tb_pkg;
           16'h008C,
           16'h0090,
           16'h009C,
-          16'h0110,
+          16'h0128,
           16'h017C,
           16'h0300,
           16'h03FC,
@@ -1229,7 +1232,7 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       env.check(!env.bus.cfg.ics_enable, "CTRL.ICS_EN not cleared by its byte");
       env.write(REG_CTRL, '1);
-      ics_expect(REG_CTRL, field_mask(CTRL_LT_EN + 1, 0), "CTRL all ones");
+      ics_expect(REG_CTRL, field_mask(CTRL_LM_COMPRESS + 1, 0), "CTRL all ones");
       env.write(REG_CTRL, ~(32'h1 << CTRL_ICS_EN));
       env.clocks(1);
       env.check(!env.bus.cfg.ics_enable && env.bus.cfg.lm_doi, "CTRL.ICS_EN beside LM_DOI");
@@ -1355,7 +1358,7 @@ package brg_csr_tb_pkg;
 
       ics_expect(REG_LT_LOG2, RST_LT_LOG2, "after reset");
       ics_expect(REG_LT_LOG2, 32'h18, "after reset");
-      ics_expect(REG_VERSION, 32'h0000_0104, "after reset");
+      ics_expect(REG_VERSION, 32'h0000_0105, "after reset");
       env.check(env.bus.cfg.lt_log2 == LT_LOG2_W'(RST_LT_LOG2) && !env.bus.cfg.lt_enable,
                 "live-time configuration not at its reset values");
 
@@ -1405,7 +1408,7 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       env.check(!env.bus.cfg.lt_enable, "CTRL.LT_EN not cleared by its byte");
       env.write(REG_CTRL, '1);
-      ics_expect(REG_CTRL, 32'h0000_0FFF, "CTRL all ones");
+      ics_expect(REG_CTRL, 32'h0000_1FFF, "CTRL all ones");
       env.write(REG_CTRL, ~(32'h1 << CTRL_LT_EN));
       env.clocks(1);
       env.check(!env.bus.cfg.lt_enable && env.bus.cfg.ics_enable, "CTRL.LT_EN beside ICS_EN");
@@ -1475,7 +1478,7 @@ package brg_csr_tb_pkg;
       env.clocks(2);
       lt_counter_expect(total, "after increments");
 
-      // other counters leave them alone, and 57 to 63 read zero
+      // other counters leave them alone, and 59 to 63 read zero
       others = '0;
       for (int i = 0; i < NUM_BUILT_CNT; i++) others[i] = cnt_inc_t'($urandom_range(1, 31));
       for (int i = 0; i < 4; i++) others[CNT_LT_FRAMES + i] = '0;
@@ -1484,8 +1487,8 @@ package brg_csr_tb_pkg;
       env.bus.cnt_inc <= '0;
       env.clocks(2);
       lt_counter_expect(total, "after other counters counted");
-      env.check(NUM_CNT_USED == 57, $sformatf("%0d counters built", NUM_CNT_USED));
-      for (int i = 57; i < NUM_CNT; i++) begin
+      env.check(NUM_CNT_USED == 59, $sformatf("%0d counters built", NUM_CNT_USED));
+      for (int i = 59; i < NUM_CNT; i++) begin
         env.read(entry(REG_COUNTER, i), data);
         env.check(data == 0, $sformatf("reserved counter %0d reads %0d", i, data));
       end
@@ -1535,6 +1538,340 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       total = '{default: 0};
       lt_counter_expect(total, "after a clear");
+      env.inc_mode = 0;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // List-mode packing registers
+    // -------------------------------------------------------------------------
+    task lm_reset_values(input string what);
+      ics_expect(REG_LM_TOF_SHIFT, 32'h0000_0000, what);
+      ics_expect(REG_LM_TOF_SHORT, 32'h0000_000C, what);
+      ics_expect(REG_LM_E_DROP, 32'h0000_0000, what);
+      ics_expect(REG_LM_E_SHORT, 32'h0000_0007, what);
+      ics_expect(REG_LM_E_BASE, 32'h0000_0000, what);
+      ics_expect(REG_LM_FLUSH, 32'h0000_0200, what);
+      ics_expect(REG_CTRL, 32'h0000_0000, what);
+      env.check(env.bus.cfg.lm_tof_shift == 0 && env.bus.cfg.lm_tof_short == 12
+                && !env.bus.cfg.lm_e_drop && env.bus.cfg.lm_e_short == 7
+                && env.bus.cfg.lm_e_base == 0 && env.bus.cfg.lm_flush == 512
+                && !env.bus.cfg.lm_compress,
+                $sformatf("%s: packing configuration not at its reset values", what));
+    endtask
+
+    task test_lm_regs();
+      logic [15:0] address[6];
+      logic [31:0] field  [6];
+      logic [31:0] initial_value[6];
+      logic [31:0] start;
+      logic [31:0] value;
+      logic [31:0] want;
+      logic [ 3:0] strobe;
+
+      address = '{REG_LM_TOF_SHIFT, REG_LM_TOF_SHORT, REG_LM_E_DROP, REG_LM_E_SHORT,
+                  REG_LM_E_BASE, REG_LM_FLUSH};
+      field   = '{32'h7, 32'hF, 32'h1, 32'h7, 32'hFF, 32'hFFFF};
+      initial_value = '{32'h0, 32'hC, 32'h0, 32'h7, 32'h0, 32'h200};
+      lm_reset_values("after reset");
+      ics_expect(REG_VERSION, 32'h0000_0105, "after reset");
+
+      // field widths, bits above each field read zero
+      foreach (address[i]) begin
+        env.write(address[i], '1);
+        ics_expect(address[i], field[i], "all ones");
+        env.write(address[i], '0);
+        ics_expect(address[i], '0, "all zeros");
+        for (int b = 0; b < 32; b++) begin
+          env.write(address[i], 32'h1 << b);
+          ics_expect(address[i], (32'h1 << b) & field[i], $sformatf("bit %0d alone", b));
+        end
+        repeat (8) begin
+          value = $urandom();
+          env.write(address[i], value);
+          ics_expect(address[i], value & field[i], "read-back");
+        end
+      end
+
+      // values outside the used ranges read back and reach brg_lm unclamped
+      for (int v = 0; v < 16; v++) begin
+        env.write(REG_LM_TOF_SHIFT, 32'hFFFF_FFF0 | v);
+        env.write(REG_LM_TOF_SHORT, 32'hFFFF_FFF0 | v);
+        env.write(REG_LM_E_SHORT, 32'hFFFF_FFF0 | v);
+        env.clocks(1);
+        env.check(int'(env.bus.cfg.lm_tof_shift) == v % 8, $sformatf(
+                  "LM_TOF_SHIFT %0d passed on as %0d", v, env.bus.cfg.lm_tof_shift));
+        env.check(int'(env.bus.cfg.lm_tof_short) == v, $sformatf(
+                  "LM_TOF_SHORT %0d passed on as %0d", v, env.bus.cfg.lm_tof_short));
+        env.check(int'(env.bus.cfg.lm_e_short) == v % 8, $sformatf(
+                  "LM_E_SHORT %0d passed on as %0d", v, env.bus.cfg.lm_e_short));
+        ics_expect(REG_LM_TOF_SHORT, v, "LM_TOF_SHORT value");
+        ics_expect(REG_LM_E_SHORT, v % 8, "LM_E_SHORT value");
+      end
+      env.write(REG_LM_FLUSH, 0);
+      env.clocks(1);
+      env.check(env.bus.cfg.lm_flush == 0, "LM_FLUSH 0 not passed on as written");
+      ics_expect(REG_LM_FLUSH, 0, "LM_FLUSH 0");
+      env.write(REG_LM_FLUSH, 32'hABCD_FFFF);
+      env.write(REG_LM_E_BASE, 32'h1234_56A5);
+      env.write(REG_LM_E_DROP, 32'hFFFF_FFFF);
+      env.clocks(1);
+      env.check(env.bus.cfg.lm_flush == 16'hFFFF && env.bus.cfg.lm_e_base == 8'hA5
+                && env.bus.cfg.lm_e_drop, "LM_FLUSH, LM_E_BASE or LM_E_DROP not passed on");
+      env.write(REG_LM_E_DROP, 32'hFFFF_FFFE);
+      env.clocks(1);
+      env.check(!env.bus.cfg.lm_e_drop, "LM_E_DROP set by a write of bit 0 clear");
+
+      // byte strobes, every pattern on every register
+      foreach (address[i]) begin
+        for (int pattern = 0; pattern < 16; pattern++) begin
+          strobe = 4'(pattern);
+          start  = $urandom();
+          value  = $urandom();
+          env.write(address[i], start);
+          env.write(address[i], value, strobe);
+          want = ((start & ~strobe_mask(strobe)) | (value & strobe_mask(strobe))) & field[i];
+          ics_expect(address[i], want, $sformatf("strobe %b", strobe));
+        end
+      end
+
+      // CTRL.LM_COMPRESS alone, by its byte, and beside the other bits
+      env.write(REG_CTRL, 32'h1 << CTRL_LM_COMPRESS);
+      env.clocks(1);
+      env.check(env.bus.cfg.lm_compress && !env.bus.cfg.run && !env.bus.cfg.lt_enable
+                && !env.bus.cfg.lm_doi, "CTRL.LM_COMPRESS not passed on alone");
+      ics_expect(REG_CTRL, 32'h0000_1000, "CTRL.LM_COMPRESS");
+      env.write(REG_CTRL, 0, 4'hD);
+      env.clocks(1);
+      env.check(env.bus.cfg.lm_compress, "CTRL.LM_COMPRESS cleared by a write without its byte");
+      env.write(REG_CTRL, 0, 4'h2);
+      env.clocks(1);
+      env.check(!env.bus.cfg.lm_compress, "CTRL.LM_COMPRESS not cleared by its byte");
+      env.write(REG_CTRL, '1);
+      ics_expect(REG_CTRL, 32'h0000_1FFF, "CTRL all ones");
+      env.write(REG_CTRL, ~(32'h1 << CTRL_LM_COMPRESS));
+      env.clocks(1);
+      env.check(!env.bus.cfg.lm_compress && env.bus.cfg.lt_enable && env.bus.cfg.lm_doi,
+                "CTRL.LM_COMPRESS beside LT_EN and LM_DOI");
+      env.write(REG_CTRL, 0);
+
+      // writes while RUN is set are stored, brg_lm takes them at the next rise
+      env.write(REG_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_LM_COMPRESS));
+      foreach (address[i]) begin
+        value = $urandom();
+        env.write(address[i], value);
+        ics_expect(address[i], value & field[i], "written while RUN is set");
+      end
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.clocks(1);
+      env.check(!env.bus.cfg.lm_compress && env.bus.cfg.run,
+                "CTRL.LM_COMPRESS not cleared while RUN is set");
+      env.write(REG_CTRL, 0);
+
+      // reset returns every field
+      foreach (address[i]) env.write(address[i], initial_value[i] ^ field[i]);
+      env.write(REG_CTRL, 32'h1 << CTRL_LM_COMPRESS);
+      env.reset(3);
+      @(posedge env.bus.clk);
+      lm_reset_values("after a second reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SECTOR_ID, written only while idle
+    // -------------------------------------------------------------------------
+    task sector_refused(input logic [31:0] held, input string what);
+      env.expect_error(1'b1, REG_SECTOR_ID, 4'($urandom_range(0, 15)));
+      env.expect_error(1'b1, REG_SECTOR_ID);
+      env.check(env.bus.cfg.sector_id == SECTOR_W'(held), $sformatf(
+                "%s: SECTOR_ID passed on as %0d after a refused write", what,
+                env.bus.cfg.sector_id));
+      ics_expect(REG_SECTOR_ID, held, what);
+    endtask
+
+    task test_sector_id();
+      logic [31:0] data;
+
+      ics_expect(REG_SECTOR_ID, 0, "after reset");
+
+      // every value while idle, bits above the field ignored
+      for (int v = 0; v < 16; v++) begin
+        env.write(REG_SECTOR_ID, 32'hFFFF_FFF0 | v);
+        env.clocks(1);
+        env.check(int'(env.bus.cfg.sector_id) == v, $sformatf("SECTOR_ID %0d not passed on", v));
+        ics_expect(REG_SECTOR_ID, v, "written while idle");
+      end
+      env.write(REG_SECTOR_ID, 32'h5);
+
+      // refused while RUN is set, reads still answered
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      repeat (4) sector_refused(5, "RUN set");
+      env.write(REG_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_LM_COMPRESS));
+      sector_refused(5, "RUN set with LM_COMPRESS");
+
+      // accepted in the first transfer after RUN clears
+      env.write(REG_CTRL, 0);
+      env.write(REG_SECTOR_ID, 32'hA);
+      ics_expect(REG_SECTOR_ID, 32'hA, "written after RUN cleared");
+      env.read(REG_STATUS, data);
+      env.check(data[STATUS_IDLE], $sformatf("STATUS 0x%0h with RUN clear", data));
+
+      // refused while any one unit holds work, then while several do
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        env.bus.unit_idle    <= '1;
+        env.bus.unit_idle[u] <= 1'b0;
+        @(posedge env.bus.clk);
+        sector_refused(32'hA, $sformatf("unit %0d busy", u));
+      end
+      repeat (4) begin
+        env.bus.unit_idle <= NUM_UNITS'($urandom()) & ~NUM_UNITS'(1 << $urandom_range(0, 11));
+        @(posedge env.bus.clk);
+        sector_refused(32'hA, "several units busy");
+      end
+      env.bus.unit_idle <= '1;
+      @(posedge env.bus.clk);
+      env.write(REG_SECTOR_ID, 32'h3);
+      ics_expect(REG_SECTOR_ID, 32'h3, "written once every unit is idle");
+
+      // refused in the settle clocks after an accepted clearing command
+      env.write(REG_CMD, 32'h1 << CMD_FLOOD_CLEAR);
+      env.expect_error(1'b1, REG_SECTOR_ID);
+      env.clocks(4);
+      env.write(REG_SECTOR_ID, 32'hC);
+      ics_expect(REG_SECTOR_ID, 32'hC, "written after the settle clocks");
+
+      // the refusal leaves the registers beside it alone
+      env.write(REG_CG_CTRL, RST_CG_CTRL);
+      env.write(REG_IRQ_MASK, 32'h1);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b1, REG_SECTOR_ID);
+      ics_expect(REG_CG_CTRL, RST_CG_CTRL, "beside a refused SECTOR_ID write");
+      ics_expect(REG_IRQ_MASK, 32'h1, "beside a refused SECTOR_ID write");
+      ics_expect(REG_IRQ_STATUS, 0, "a refused SECTOR_ID write raises no interrupt");
+      env.write(REG_IRQ_MASK, 0);
+      env.write(REG_CTRL, 0);
+
+      // reset returns the field
+      env.write(REG_SECTOR_ID, 32'h7);
+      env.reset(3);
+      @(posedge env.bus.clk);
+      ics_expect(REG_SECTOR_ID, 0, "after a second reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Packing counters
+    // -------------------------------------------------------------------------
+    task lm_counter_expect(input longint expected[2], input string what);
+      logic [31:0] data;
+      for (int i = 0; i < 2; i++) begin
+        env.read(entry(REG_COUNTER, CNT_LM_COUNT_RECORDS + i), data);
+        env.check(data == 32'(expected[i]), $sformatf("%s: counter %0d reads %0d, expected %0d",
+                                                      what, CNT_LM_COUNT_RECORDS + i, data,
+                                                      expected[i]));
+      end
+    endtask
+
+    task test_lm_counters();
+      logic     [       31:0] data;
+      longint                 total [2];
+      cnt_inc_t [NUM_CNT-1:0] others;
+      cnt_inc_t               amount;
+
+      env.inc_mode = 3;
+      env.check(CNT_LM_COUNT_RECORDS == 57 && CNT_LM_PACKED_WORDS == 58 && NUM_CNT_USED == 59,
+                "packing counters not at indices 57 and 58");
+      total = '{default: 0};
+      lm_counter_expect(total, "after reset");
+
+      // each alone with idle clocks between, then both at once
+      for (int step = 0; step < 400; step++) begin
+        env.bus.cnt_inc <= '0;
+        for (int i = 0; i < 2; i++) begin
+          if (step < 40 ? (step % 4 == i) : ($urandom_range(0, 3) != 0)) begin
+            amount = cnt_inc_t'($urandom_range(0, 31));
+            env.bus.cnt_inc[CNT_LM_COUNT_RECORDS + i] <= amount;
+            total[i] += amount;
+          end
+        end
+        @(posedge env.bus.clk);
+        if (step == 39) begin
+          env.bus.cnt_inc <= '0;
+          env.clocks(2);
+          lm_counter_expect(total, "after single increments");
+        end
+      end
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      lm_counter_expect(total, "after increments");
+
+      // other counters leave them alone, and 59 to 63 read zero
+      others = '0;
+      for (int i = 0; i < NUM_BUILT_CNT; i++) others[i] = cnt_inc_t'($urandom_range(1, 31));
+      others[CNT_LM_COUNT_RECORDS] = '0;
+      others[CNT_LM_PACKED_WORDS]  = '0;
+      env.bus.cnt_inc <= others;
+      env.clocks(20);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      lm_counter_expect(total, "after other counters counted");
+      for (int i = 59; i < NUM_CNT; i++) begin
+        env.read(entry(REG_COUNTER, i), data);
+        env.check(data == 0, $sformatf("reserved counter %0d reads %0d", i, data));
+      end
+
+      // snapshot words of the latch clock
+      env.bus.snap_latch <= 1'b1;
+      @(posedge env.bus.clk);
+      env.bus.snap_latch <= 1'b0;
+      env.bus.cnt_inc[CNT_LM_COUNT_RECORDS] <= 5'd3;
+      env.bus.cnt_inc[CNT_LM_PACKED_WORDS]  <= 5'd2;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      for (int i = 0; i < 2; i++) begin
+        ics_snapshot_expect(CNT_LM_COUNT_RECORDS + i, total[i], "latched");
+      end
+      ics_snapshot_expect(NUM_CNT_USED, 0, "reserved");
+      total[0] += 3;
+      total[1] += 2;
+      lm_counter_expect(total, "after the latch");
+
+      // neither raises an interrupt
+      env.write(REG_IRQ_STATUS, '1);
+      env.write(REG_IRQ_MASK, '1);
+      env.bus.cnt_inc[CNT_LM_COUNT_RECORDS] <= 5'd31;
+      env.bus.cnt_inc[CNT_LM_PACKED_WORDS]  <= 5'd31;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      total[0] += 31;
+      total[1] += 31;
+      env.read(REG_IRQ_STATUS, data);
+      env.check(data == 0, $sformatf("IRQ_STATUS 0x%0h from the packing counters", data));
+      env.check(!env.bus.irq, "irq raised by the packing counters");
+      env.write(REG_IRQ_MASK, 0);
+      lm_counter_expect(total, "after the interrupt check");
+
+      // counting with the counter gates held open by CG_ENABLE clear
+      env.write(REG_CG_CTRL, 0);
+      env.bus.cnt_inc[CNT_LM_PACKED_WORDS] <= 5'd1;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      total[1] += 1;
+      lm_counter_expect(total, "with CG_ENABLE clear");
+      env.write(REG_CG_CTRL, RST_CG_CTRL);
+
+      // clear, then a clear in the clock of an increment
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.clocks(1);
+      total = '{default: 0};
+      lm_counter_expect(total, "after a clear");
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      env.bus.cnt_inc[CNT_LM_COUNT_RECORDS] <= 5'd17;
+      env.bus.cnt_inc[CNT_LM_PACKED_WORDS]  <= 5'd4;
+      @(posedge env.bus.clk);
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      total = '{17, 4};
+      lm_counter_expect(total, "clear in the clock of an increment");
       env.inc_mode = 0;
     endtask
 
@@ -1606,6 +1943,12 @@ package brg_csr_tb_pkg;
       header_value("BRG_REG_TBL_ADDR", int'(REG_TBL_ADDR));
       header_value("BRG_REG_TBL_DATA", int'(REG_TBL_DATA));
       header_value("BRG_REG_LT_LOG2", int'(REG_LT_LOG2));
+      header_value("BRG_REG_LM_TOF_SHIFT", int'(REG_LM_TOF_SHIFT));
+      header_value("BRG_REG_LM_TOF_SHORT", int'(REG_LM_TOF_SHORT));
+      header_value("BRG_REG_LM_E_DROP", int'(REG_LM_E_DROP));
+      header_value("BRG_REG_LM_E_SHORT", int'(REG_LM_E_SHORT));
+      header_value("BRG_REG_LM_E_BASE", int'(REG_LM_E_BASE));
+      header_value("BRG_REG_LM_FLUSH", int'(REG_LM_FLUSH));
       header_value("BRG_REG_SPEC_SEL", int'(REG_SPEC_SEL));
       header_value("BRG_REG_COUNTER", int'(REG_COUNTER));
       header_value("BRG_NUM_BLOCKS", int'(NUM_BLOCKS));
@@ -1626,7 +1969,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_CTRL_LM_DOI", int'(CTRL_LM_DOI));
       header_value("BRG_CTRL_ICS_EN", int'(CTRL_ICS_EN));
       header_value("BRG_CTRL_LT_EN", int'(CTRL_LT_EN));
-      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_LT_EN + 1, 0)));
+      header_value("BRG_CTRL_LM_COMPRESS", int'(CTRL_LM_COMPRESS));
+      header_value("BRG_CTRL_MASK", int'(field_mask(CTRL_LM_COMPRESS + 1, 0)));
       header_value("BRG_STATUS_IDLE", int'(STATUS_IDLE));
       header_value("BRG_STATUS_CD_DONE", int'(STATUS_CD_DONE));
       header_value("BRG_STATUS_SNAP_BUSY", int'(STATUS_SNAP_BUSY));
@@ -1705,6 +2049,15 @@ package brg_csr_tb_pkg;
       header_value("BRG_LT_LOG2_MASK", int'(field_mask($bits(probe.lt_log2), 0)));
       header_value("BRG_LT_LOG2_MIN", LT_LOG2_MIN);
       header_value("BRG_LT_LOG2_MAX", LT_LOG2_MAX);
+      header_value("BRG_LM_TOF_SHIFT_MASK", int'(field_mask($bits(probe.lm_tof_shift), 0)));
+      header_value("BRG_LM_TOF_SHORT_MASK", int'(field_mask($bits(probe.lm_tof_short), 0)));
+      header_value("BRG_LM_E_DROP_MASK", int'(field_mask($bits(probe.lm_e_drop), 0)));
+      header_value("BRG_LM_E_SHORT_MASK", int'(field_mask($bits(probe.lm_e_short), 0)));
+      header_value("BRG_LM_E_BASE_MASK", int'(field_mask($bits(probe.lm_e_base), 0)));
+      header_value("BRG_LM_FLUSH_MASK", int'(field_mask($bits(probe.lm_flush), 0)));
+      header_value("BRG_LM_TOF_SHORT_MIN", PACK_TOF_SHORT_MIN);
+      header_value("BRG_LM_E_SHORT_MIN", PACK_E_SHORT_MIN);
+      header_value("BRG_LM_FLUSH_MIN", 1);
       header_value("BRG_RST_CG_CTRL", int'(RST_CG_CTRL));
       header_value("BRG_RST_BASELINE_HOLD", int'(RST_BASELINE_HOLD));
       header_value("BRG_RST_PILEUP_STEP", int'(RST_PILEUP_STEP));
@@ -1725,6 +2078,9 @@ package brg_csr_tb_pkg;
       header_value("BRG_RST_TRIG_THRESH", int'(RST_TRIG_THRESH));
       header_value("BRG_RST_REARM_THRESH", int'(RST_REARM_THRESH));
       header_value("BRG_RST_LT_LOG2", int'(RST_LT_LOG2));
+      header_value("BRG_RST_LM_TOF_SHORT", int'(RST_LM_TOF_SHORT));
+      header_value("BRG_RST_LM_E_SHORT", int'(RST_LM_E_SHORT));
+      header_value("BRG_RST_LM_FLUSH", int'(RST_LM_FLUSH));
       header_value("BRG_RST_STATUS_CLEARING", int'(field_mask(NUM_UNITS - 1, STATUS_UNIT_IDLE)));
       header_value("BRG_RST_STATUS", int'(field_mask(NUM_UNITS, STATUS_UNIT_IDLE) | (32'd1 << STATUS_IDLE)));
       header_value("BRG_TBL_COEF", int'(TBL_COEF));
@@ -1817,6 +2173,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_CNT_LT_SATURATED", int'(CNT_LT_SATURATED));
       header_value("BRG_CNT_LT_DROP", int'(CNT_LT_DROP));
       header_value("BRG_CNT_LM_DROP_LIVE", int'(CNT_LM_DROP_LIVE));
+      header_value("BRG_CNT_LM_COUNT_RECORDS", int'(CNT_LM_COUNT_RECORDS));
+      header_value("BRG_CNT_LM_PACKED_WORDS", int'(CNT_LM_PACKED_WORDS));
       header_value("BRG_LINK_TYPE_LSB", int'(LINK_TYPE_LSB));
       header_value("BRG_LINK_TYPE_SINGLE", int'(LINK_SINGLE));
       header_value("BRG_LINK_TYPE_WATERMARK", int'(LINK_WATERMARK));
@@ -1856,10 +2214,23 @@ package brg_csr_tb_pkg;
       header_value("BRG_LM_TAG_FRAME", int'(TAG_FRAME));
       header_value("BRG_LM_TAG_DEAD", int'(TAG_DEAD));
       header_value("BRG_LM_TAG_PAIR", int'(TAG_PAIR));
+      header_value("BRG_LM_TAG_SETTINGS", int'(TAG_FORMAT));
       header_value("BRG_LM_TAG_EDGE", int'(LM_W - 2 - 4 - 1));
       header_value("BRG_LM_TAG_FORMAT", int'(TAG_FORMAT_BIT));
+      header_value("BRG_LM_TAG_PACKED", int'(TAG_PACKED_BIT));
       header_value("BRG_LM_TAG_TIME_WIDTH", int'(COARSE_W));
       header_value("BRG_LM_TAG_DROP_WIDTH", int'(CNT_W));
+      header_value("BRG_LM_FMT_SECTOR_LSB", FMT_SECTOR_LSB);
+      header_value("BRG_LM_FMT_ESHIFT_LSB", FMT_ESHIFT_LSB);
+      header_value("BRG_LM_FMT_TOF_SHIFT_LSB", FMT_TOF_SHIFT_LSB);
+      header_value("BRG_LM_FMT_TOF_SHORT_LSB", FMT_TOF_SHORT_LSB);
+      header_value("BRG_LM_FMT_E_DROP", FMT_E_DROP_BIT);
+      header_value("BRG_LM_FMT_E_SHORT_LSB", FMT_E_SHORT_LSB);
+      header_value("BRG_LM_FMT_E_BASE_LSB", FMT_E_BASE_LSB);
+      header_value("BRG_LM_FMT_FLUSH_LSB", FMT_FLUSH_LSB);
+      header_value("BRG_LM_PACK_START", PACK_START_BIT);
+      header_value("BRG_LM_PACK_PAYLOAD_WIDTH", PACK_PAYLOAD_W);
+      header_value("BRG_LM_PACK_RECORD_MAX", PACK_RECORD_MAX);
       header_value("BRG_LM_LT_FRAME_LSB", LT_FRAME_LSB);
       header_value("BRG_LM_LT_FRAME_WIDTH", LT_FRAME_W);
       header_value("BRG_LM_LT_TRAILER", LT_TRAILER_BIT);
