@@ -5,6 +5,7 @@ rtl/sim/fakeram7_256x256.sv
 rtl/sim/fakeram7_256x32.sv
 rtl/common/brg_fifo_checker.sv
 rtl/common/brg_tbl_ram_checker.sv
+rtl/common/brg_delay_checker.sv
 rtl/anger/brg_anger_checker.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv

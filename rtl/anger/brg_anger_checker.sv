@@ -41,19 +41,19 @@ module brg_anger_checker
   // Delay line
   // ---------------------------------------------------------------------------
   logic      [LATENCY-1:0] sent;
-  pe_event_t               sent_data[LATENCY];
+  pe_event_t               sent_last;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sent <= '0;
-    end else begin
-      sent <= {sent[LATENCY-2:0], in_valid};
-    end
-    sent_data[0] <= in_data;
-    for (int s = 1; s < LATENCY; s++) begin
-      sent_data[s] <= sent_data[s-1];
-    end
-  end
+  brg_delay_checker #(
+      .LATENCY(LATENCY),
+      .WIDTH  ($bits(pe_event_t))
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_data  (in_data),
+      .sent     (sent),
+      .sent_last(sent_last)
+  );
 
   // ---------------------------------------------------------------------------
   // Fixed latency
@@ -64,9 +64,9 @@ module brg_anger_checker
 
   a_header_kept :
   assert property (
-    out_valid |-> (out_data.status == sent_data[LATENCY-1].status)
-        && (out_data.block == sent_data[LATENCY-1].block)
-        && (out_data.coarse == sent_data[LATENCY-1].coarse)
+    out_valid |-> (out_data.status == sent_last.status)
+        && (out_data.block == sent_last.block)
+        && (out_data.coarse == sent_last.coarse)
   )
   else $error("status, block or coarse changed in the pipeline");
 

@@ -41,19 +41,19 @@ module brg_energy_checker
   // Delay line
   // ---------------------------------------------------------------------------
   logic         [LATENCY-1:0] sent;
-  anger_event_t               sent_data[LATENCY];
+  anger_event_t               sent_last;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sent <= '0;
-    end else begin
-      sent <= {sent[LATENCY-2:0], in_valid};
-    end
-    sent_data[0] <= in_data;
-    for (int s = 1; s < LATENCY; s++) begin
-      sent_data[s] <= sent_data[s-1];
-    end
-  end
+  brg_delay_checker #(
+      .LATENCY(LATENCY),
+      .WIDTH  ($bits(anger_event_t))
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_data  (in_data),
+      .sent     (sent),
+      .sent_last(sent_last)
+  );
 
   // ---------------------------------------------------------------------------
   // Fixed latency
@@ -64,10 +64,10 @@ module brg_energy_checker
 
   a_header_kept :
   assert property (
-    out_valid |-> (out_data.block == sent_data[LATENCY-1].block)
-        && (out_data.coarse == sent_data[LATENCY-1].coarse)
-        && (out_data.crystal == sent_data[LATENCY-1].crystal)
-        && (out_data.layer == sent_data[LATENCY-1].layer)
+    out_valid |-> (out_data.block == sent_last.block)
+        && (out_data.coarse == sent_last.coarse)
+        && (out_data.crystal == sent_last.crystal)
+        && (out_data.layer == sent_last.layer)
   )
   else $error("block, coarse, crystal or layer changed in the pipeline");
 
@@ -95,7 +95,7 @@ module brg_energy_checker
     flood_block_q       <= flood_block;
   end
 
-  assign was_ok = sent_data[LATENCY-1].status == EV_OK;
+  assign was_ok = sent_last.status == EV_OK;
   assign full_event = (out_data.energy >= e_low_q) && (out_data.energy <= e_high_q);
   assign partial_event = ics_enable_q && (out_data.energy >= ics_e_low_q)
       && (out_data.energy < e_low_q) && (out_data.energy <= e_high_q);
@@ -104,7 +104,7 @@ module brg_energy_checker
   assert property (
     out_valid |-> was_ok ?
         (out_data.status inside {EV_OK, EV_ENERGY}) :
-        ((out_data.status == sent_data[LATENCY-1].status) && (out_data.energy == '0)
+        ((out_data.status == sent_last.status) && (out_data.energy == '0)
             && !out_data.partial)
   )
   else $error("status changed other than by the window");
@@ -165,7 +165,7 @@ module brg_energy_checker
   a_reject_count :
   assert property (
     inc_energy_reject == cnt_inc_t'(out_valid && (out_data.status == EV_ENERGY)
-        && (sent_data[LATENCY-1].status == EV_OK))
+        && (sent_last.status == EV_OK))
   )
   else $error("energy reject not counted once");
 
@@ -214,10 +214,10 @@ module brg_energy_checker
   end
 
   assign gain_key = int'({
-    sent_data[LATENCY-1].layer, sent_data[LATENCY-1].block, sent_data[LATENCY-1].crystal
+    sent_last.layer, sent_last.block, sent_last.crystal
   });
-  assign gain_checked = out_valid && (sent_data[LATENCY-1].status == EV_OK) && gain_known(gain_key);
-  assign expected_product = PRODUCT_W'(sent_data[LATENCY-1].sum) * PRODUCT_W'(gain_entry(gain_key));
+  assign gain_checked = out_valid && (sent_last.status == EV_OK) && gain_known(gain_key);
+  assign expected_product = PRODUCT_W'(sent_last.sum) * PRODUCT_W'(gain_entry(gain_key));
   assign expected_energy = (expected_product[PRODUCT_W-1:GAIN_FRAC_W+ENERGY_W] != '0) ? '1
       : expected_product[GAIN_FRAC_W+:ENERGY_W];
 

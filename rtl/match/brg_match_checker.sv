@@ -118,34 +118,34 @@ module brg_match_single_checker
   // Delay line
   // ---------------------------------------------------------------------------
   logic          [LATENCY-1:0] sent;
-  energy_event_t               sent_data[LATENCY];
+  energy_event_t               sent_last;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sent <= '0;
-    end else begin
-      sent <= {sent[LATENCY-2:0], in_valid};
-    end
-    sent_data[0] <= in_data;
-    for (int s = 1; s < LATENCY; s++) begin
-      sent_data[s] <= sent_data[s-1];
-    end
-  end
+  brg_delay_checker #(
+      .LATENCY(LATENCY),
+      .WIDTH  ($bits(energy_event_t))
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_data  (in_data),
+      .sent     (sent),
+      .sent_last(sent_last)
+  );
 
   // ---------------------------------------------------------------------------
   // Record kept
   // ---------------------------------------------------------------------------
   a_single_from_ok :
-  assert property (out_valid |-> sent[LATENCY-1] && (sent_data[LATENCY-1].status == EV_OK))
+  assert property (out_valid |-> sent[LATENCY-1] && (sent_last.status == EV_OK))
   else $error("single without an ok record %0d clocks before", LATENCY);
 
   a_single_fields :
   assert property (
-    out_valid |-> (out_data.crystal[LOCAL_XTAL_W-1:0] == {sent_data[LATENCY-1].block,
-                                                         sent_data[LATENCY-1].crystal})
-        && (out_data.layer == sent_data[LATENCY-1].layer)
-        && (out_data.energy == sent_data[LATENCY-1].energy)
-        && (out_partial == sent_data[LATENCY-1].partial)
+    out_valid |-> (out_data.crystal[LOCAL_XTAL_W-1:0] == {sent_last.block,
+                                                         sent_last.crystal})
+        && (out_data.layer == sent_last.layer)
+        && (out_data.energy == sent_last.energy)
+        && (out_partial == sent_last.partial)
   )
   else $error("crystal, layer, energy or partial flag changed in the matcher");
 
@@ -157,7 +157,7 @@ module brg_match_single_checker
   // ADC orphan one clock earlier.
   a_ok_outcome :
   assert property (
-    sent[LATENCY-1] && (sent_data[LATENCY-1].status == EV_OK) |->
+    sent[LATENCY-1] && (sent_last.status == EV_OK) |->
         out_valid != $past(inc_adc_orphan != '0)
   )
   else $error("ok record neither a single nor an ADC orphan");
@@ -165,7 +165,7 @@ module brg_match_single_checker
   c_match_partial_single :
   cover property (out_valid && out_partial);
   c_match_partial_orphan :
-  cover property (sent[LATENCY-1] && sent_data[LATENCY-1].partial && !out_valid);
+  cover property (sent[LATENCY-1] && sent_last.partial && !out_valid);
 
 endmodule
 
