@@ -132,6 +132,8 @@ module brg_top
   cnt_inc_t inc_gate_tags;
   cnt_inc_t inc_snapshots;
   cnt_inc_t inc_lm_drop_live;
+  cnt_inc_t inc_lm_records;
+  cnt_inc_t inc_lm_packed_words;
   cnt_inc_t inc_lt_frames;
   cnt_inc_t inc_lt_saturated;
   cnt_inc_t inc_lt_drop;
@@ -186,6 +188,8 @@ module brg_top
     cnt_inc[CNT_LT_SATURATED]      = inc_lt_saturated;
     cnt_inc[CNT_LT_DROP]           = inc_lt_drop;
     cnt_inc[CNT_LM_DROP_LIVE]      = inc_lm_drop_live;
+    cnt_inc[CNT_LM_COUNT_RECORDS]  = inc_lm_records;
+    cnt_inc[CNT_LM_PACKED_WORDS]   = inc_lm_packed_words;
   end
 
   // ---------------------------------------------------------------------------
@@ -379,6 +383,8 @@ module brg_top
     .inc_time_tags        (inc_time_tags),
     .inc_gate_tags        (inc_gate_tags),
     .inc_snapshots        (inc_snapshots),
+    .inc_records          (inc_lm_records),
+    .inc_packed_words     (inc_lm_packed_words),
     .idle                 (unit_idle[U_LM])
   );
 

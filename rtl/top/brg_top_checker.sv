@@ -61,7 +61,8 @@ module brg_top_checker
   );
 
   a_lm_strobes: assert property (
-    (|{cnt_inc[CNT_SNAPSHOTS:CNT_LM_WORDS], cnt_inc[CNT_LM_DROP_LIVE]}) |-> lm_enable
+    (|{cnt_inc[CNT_SNAPSHOTS:CNT_LM_WORDS], cnt_inc[CNT_LM_PACKED_WORDS:CNT_LM_DROP_LIVE]})
+        |-> lm_enable
   );
 
   a_live_strobes: assert property (
