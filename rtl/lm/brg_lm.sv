@@ -33,8 +33,6 @@ module brg_lm
     output cnt_inc_t                        inc_time_tags,
     output cnt_inc_t                        inc_gate_tags,
     output cnt_inc_t                        inc_snapshots,
-    output cnt_inc_t                        inc_records,
-    output cnt_inc_t                        inc_packed_words,
     output logic                            idle
 );
 
@@ -710,9 +708,5 @@ module brg_lm
                   || (pairs.wm_valid && !wm_valid);
 
   assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid && !live.valid;
-
-  // The packer is not connected yet, so nothing is counted.
-  assign inc_records      = '0;
-  assign inc_packed_words = '0;
 
 endmodule
