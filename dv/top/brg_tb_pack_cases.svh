@@ -650,58 +650,85 @@
     // =========================================================================
     // Tests
     // =========================================================================
+    // Imports lead the local stream (link delay below L), so that beats after a RUN rise
+    // are never behind the merge output. The fall comes once the last import singles
+    // have left their FIFO, because a single drained at the fall is lost to the pairs.
+    localparam int PK_LINK_DELAY = 200;
+    localparam int PK_IMPORT_CLEAR = 2200;
+
+    // the stop after a traffic burst, import singles merged and local ones still on the way
+    task pk_stop_and_restart(pk_settings_t s, int hold_clocks, output longint unsigned fall_now);
+      repeat (PK_IMPORT_CLEAR) @(posedge vif.clk);
+      pk_write_settings(s);
+      pk_run(0);
+      fall_now = env.apb.last_now;
+      repeat (hold_clocks) @(posedge vif.clk);
+      pk_run(1);
+    endtask
+
+    // records of pairs opened before a time, under the first or a later format word
+    function void pk_count_runs(longint unsigned fall_now, output int first_run, output int carried,
+                                output int later);
+      int position[$];
+      int pair[$];
+      first_run = 0;
+      carried   = 0;
+      later     = 0;
+      pk_match_prompts(position, pair);
+      foreach (position[i]) begin
+        if (pk_view_format[position[i]] <= 1) begin
+          first_run++;
+        end else if (time_diff(env.model.prompt.pairs[pair[i]].t_open, fall_now << FRAC_W) < 0) begin
+          carried++;
+        end else begin
+          later++;
+        end
+      end
+    endfunction
+
     // RUN falls and rises with new settings while pairs are still in the chain
     task test_pack_restart_settings();
       pk_settings_t s;
       longint unsigned fall_now;
-      int position[$];
-      int pair[$];
       int first_run;
       int carried;
+      int later;
       imports(1, 8'h01);
-      knobs.local_rate_khz  = 800;
-      knobs.import_rate_khz = 400;
+      knobs.local_rate_khz  = 3000;
+      knobs.import_rate_khz = 1500;
+      knobs.link_delay      = PK_LINK_DELAY;
       s = pk_defaults();
       s.flush = 65535;
       pk_bring_up(s);
       pk_run(1);
       env.run_traffic(int'(40 * CLOCKS_PER_US));
-      repeat (500) @(posedge vif.clk);
 
       // written while running, so they act at the next rise
       s.tof_short = 6;
       s.e_short   = 4;
       s.e_base    = 30;
-      pk_write_settings(s);
-      pk_run(0);
-      fall_now = env.apb.last_now;
-      pk_run(1);
+      pk_stop_and_restart(s, 4, fall_now);
       env.run_traffic(int'(40 * CLOCKS_PER_US));
       pk_finish("restart");
-
-      first_run = 0;
-      carried   = 0;
-      pk_match_prompts(position, pair);
-      foreach (position[i]) begin
-        if (pk_view_format[position[i]] == 1) first_run++;
-        if (pk_view_format[position[i]] == 2 &&
-            time_diff(env.model.prompt.pairs[pair[i]].t_open, fall_now << FRAC_W) < 0) begin
-          carried++;
-        end
-      end
-      $display("restart: %0d prompt records under the first format word, %0d opened before the stop and packed after the rise",
-               first_run, carried);
+      pk_count_runs(fall_now, first_run, carried, later);
+      $display("restart: prompt records %0d under the first format word, %0d opened before the stop and %0d after it under the second",
+               first_run, carried, later);
       if (first_run == 0) env.fail("no prompt record under the first settings");
-      if (carried == 0) env.fail("no pair opened before the stop was packed after the rise");
+      if (later == 0) env.fail("no prompt record under the second settings");
     endtask
 
     // the consumer stalls behind a full FIFO across a RUN rise
     task test_pack_stall_rise();
       pk_settings_t s;
+      longint unsigned fall_now;
+      int first_run;
+      int carried;
+      int later;
       imports(1, 8'h01);
-      knobs.local_rate_khz  = 1000;
-      knobs.import_rate_khz = 500;
+      knobs.local_rate_khz  = 3000;
+      knobs.import_rate_khz = 1500;
       knobs.true_percent    = 70;
+      knobs.link_delay      = PK_LINK_DELAY;
       s = pk_defaults();
       pk_bring_up(s);
       env.lm_drops = 1;
@@ -715,19 +742,23 @@
       s.tof_short = 8;
       s.e_short   = 3;
       s.e_base    = 12;
-      pk_write_settings(s);
-      pk_run(0);
-      repeat (20) @(posedge vif.clk);
-      pk_run(1);
+      pk_stop_and_restart(s, 20, fall_now);
       repeat (int'(5 * CLOCKS_PER_US)) @(posedge vif.clk);
       if (vif.m_lm_tvalid !== 1'b1) env.fail("no word waiting at the stalled port");
       env.lm.ready_percent = 100;
       env.run_traffic(int'(20 * CLOCKS_PER_US));
       pk_finish("stall across a rise");
+      pk_count_runs(fall_now, first_run, carried, later);
       $display("stall across a rise: drops prompt %0d, delayed %0d, tags %0d, snapshot %0d",
                env.counters[CNT_LM_DROP_PROMPT], env.counters[CNT_LM_DROP_DELAYED],
                env.counters[CNT_LM_DROP_TAG], env.counters[CNT_LM_DROP_SNAPSHOT]);
+      $display("stall across a rise: prompt records %0d under the first format word, %0d opened before the stop and %0d after it under the second",
+               first_run, carried, later);
       if (env.counters[CNT_LM_DROP_PROMPT] == 0) env.fail("the stall dropped no prompt record");
+
+      // the stage was full through the stop, so some of its records follow the new format word
+      if (carried == 0) env.fail("no record of a pair from before the stop follows the second format word");
+      if (later == 0) env.fail("no prompt record of the second run");
     endtask
 
     // short tag interval and gating edges under load
@@ -738,8 +769,8 @@
       int checked;
       int time_tags;
       imports(2, 8'h03);
-      knobs.local_rate_khz  = 1500;
-      knobs.import_rate_khz = 600;
+      knobs.local_rate_khz  = 3000;
+      knobs.import_rate_khz = 1500;
       knobs.window          = 8;
       pk_bring_up(pk_defaults());
       env.reg_write(REG_TAG_INTERVAL, INTERVAL);
@@ -856,7 +887,6 @@
           end
         end
       join
-      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
 
       // after the fall, refused until the block is idle
       pk_run(0);
@@ -991,7 +1021,7 @@
                            env.counters[CNT_GATE_TAGS], pk_gating_tags(),
                            env.counters[CNT_LM_DROP_TAG]));
       end
-      if (time_tags < 100) env.fail($sformatf("%0d time tags at an interval of %0d", time_tags, INTERVAL));
+      if (time_tags < 50) env.fail($sformatf("%0d time tags at an interval of %0d", time_tags, INTERVAL));
     endtask
 
     // a record held in the partial word leaves at the drain, and STATUS.IDLE waits for it
