@@ -62,6 +62,7 @@
 
     task pk_write_settings(pk_settings_t s);
       pk_next = s;
+      knobs.lm_compress = s.compress;
       env.reg_write(REG_LM_TOF_SHIFT, 32'(s.tof_shift));
       env.reg_write(REG_LM_TOF_SHORT, 32'(s.tof_short));
       env.reg_write(REG_LM_E_DROP, 32'(s.e_drop));
@@ -97,7 +98,6 @@
     task pk_run(bit run);
       bit rising;
       rising = run && !env.mcfg.run;
-      env.ctrl_extra[CTRL_LM_COMPRESS] = pk_next.compress;
       env.set_run(run);
       if (rising) begin
         pk_expected.push_back(pk_format_word(pk_next));
@@ -515,21 +515,10 @@
       end
     endtask
 
-    // the scoreboard's checks on the decoded stream
-    task pk_compare();
-      bit [63:0]       raw_words[$];
-      longint unsigned raw_nows[$];
-      longint unsigned raw_cycles[$];
-      raw_words  = env.lm.words;
-      raw_nows   = env.lm.nows;
-      raw_cycles = env.lm.cycles;
-      env.lm.words  = pk_view;
-      env.lm.nows   = pk_view_nows;
-      env.lm.cycles = pk_view_cycles;
+    // the scoreboard's checks, which decode the stream on their own
+    task pk_compare(bit totals);
       env.check_all();
-      env.lm.words  = raw_words;
-      env.lm.nows   = raw_nows;
-      env.lm.cycles = raw_cycles;
+      if (totals) env.check_list_mode_totals();
     endtask
 
     // decoded prompt words against the model's pairs, in order, less the dropped ones
@@ -632,7 +621,7 @@
       pk_report(name);
       pk_check_formats();
       pk_check_integrity(breaks_allowed);
-      pk_compare();
+      pk_compare(breaks_allowed == 0);
       pk_check_counters();
     endtask
 
