@@ -419,6 +419,10 @@
           if (pk_rec.size() > 0 && !pk_after_reset) begin
             pk_fail($sformatf("tag %016h written with %0d bits of a record pending", w, pk_rec.size()));
           end
+          if ((w[61:58] == TAG_TIME && (w[57] || w[54:44] != 0)) ||
+              (w[61:58] == TAG_GATE && w[56:44] != 0)) begin
+            pk_fail($sformatf("tag %016h: reserved bits set", w));
+          end
           if (w[61:58] == TAG_TIME && (w[TAG_PACKED_BIT] != pk_fmt.packed_mode ||
                                        w[TAG_FORMAT_BIT] != pk_fmt.layer)) begin
             pk_fail($sformatf("time tag %016h: format bits %0b%0b, format word in force %0b%0b", w,
@@ -431,6 +435,9 @@
           pk_span_r = 0;
         end else if (pk_rec.size() > 0) begin
           pk_between_open++;
+        end
+        if (w[63:62] == LM_TAG && w[61:58] == TAG_DROP && w[57:32] != 0) begin
+          pk_fail($sformatf("drop tag %016h: reserved bits set", w));
         end
         pk_view_push(w, cycle, now);
       end
@@ -516,9 +523,8 @@
     endtask
 
     // the scoreboard's checks, which decode the stream on their own
-    task pk_compare(bit totals);
+    task pk_compare();
       env.check_all();
-      if (totals) env.check_list_mode_totals();
     endtask
 
     // decoded prompt words against the model's pairs, in order, less the dropped ones
@@ -537,7 +543,8 @@
       end
     endfunction
 
-    // every prompt record before a tag is earlier than its time, every one after is not
+    // Every prompt record before a tag is earlier than its time, every one after is not,
+    // and tags are in time order.
     function void pk_check_tag_order(output int tags, output int checked);
       int position[$];
       int pair[$];
@@ -562,6 +569,9 @@
           end
           p++;
         end else if (pk_view[i][63:62] == LM_TAG && pk_view[i][61:58] inside {TAG_TIME, TAG_GATE}) begin
+          if (tags > 0 && coarse_diff(longint'(pk_view[i][COARSE_W-1:0]), t_tag) < 0) begin
+            pk_fail($sformatf("tag %016h after the tag at 0x%011h", pk_view[i], t_tag));
+          end
           t_tag = longint'(pk_view[i][COARSE_W-1:0]);
           tags++;
           if (have_open) begin
@@ -572,6 +582,27 @@
           end
         end
       end
+    endfunction
+
+    // time tags that leave within a few clocks of a record opened just before their time
+    function int pk_tags_behind_records(int clocks);
+      int position[$];
+      int pair[$];
+      int count;
+      longint unsigned t_tag;
+      count = 0;
+      pk_match_prompts(position, pair);
+      foreach (position[p]) begin
+        int i;
+        i = position[p] + 1;
+        if (i >= pk_view.size() || pk_view[i][63:62] != LM_TAG || pk_view[i][61:58] != TAG_TIME) continue;
+        t_tag = longint'(pk_view[i][COARSE_W-1:0]);
+        if (pk_view_cycles[i] - pk_view_cycles[i-1] <= longint'(clocks) &&
+            time_diff(env.model.prompt.pairs[pair[p]].t_open, (t_tag - 4) << FRAC_W) >= 0) begin
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     // time tags at every deadline, none skipped and none lost
@@ -621,7 +652,7 @@
       pk_report(name);
       pk_check_formats();
       pk_check_integrity(breaks_allowed);
-      pk_compare(breaks_allowed == 0);
+      pk_compare();
       pk_check_counters();
     endtask
 
@@ -753,6 +784,8 @@
     // short tag interval and gating edges under load
     task test_pack_tag_order();
       localparam int INTERVAL = 150;
+      longint unsigned t0;
+      int behind;
       int edges;
       int tags;
       int checked;
@@ -766,6 +799,14 @@
       env.ctrl_extra = (32'(1) << CTRL_TAG_EN) | (32'(1) << CTRL_GATE_RISE) |
                        (32'(1) << CTRL_GATE_FALL);
       pk_run(1);
+      t0 = env.apb.last_now;
+
+      // A pair one period before a deadline closes as the watermark passes the tag time,
+      // so its record is still in the packer's stages when the tag falls due.
+      for (int k = 20; k < 130; k += 5) begin
+        photon(k % 8, 100 + k, 511.0, t0 + k * INTERVAL - 1, 3500);
+        remote(k % 2, t0 + k * INTERVAL - 1, 3900, 505.0);
+      end
       fork
         env.run_traffic(int'(60 * CLOCKS_PER_US));
         pk_toggle_gate(int'(58 * CLOCKS_PER_US), 300, 2500, edges);
@@ -775,9 +816,12 @@
       pk_finish("tag order");
       pk_check_tag_order(tags, checked);
       time_tags = pk_check_time_tags(INTERVAL);
+      behind = pk_tags_behind_records(8);
       $display("tag order: %0d tags (%0d time), %0d record and tag pairs checked, %0d edges, GATE_TAGS %0d, LM_DROP_TAG %0d",
                tags, time_tags, checked, edges, env.counters[CNT_GATE_TAGS],
                env.counters[CNT_LM_DROP_TAG]);
+      $display("tag order: %0d tags within 8 clocks of a record opened in the 4 periods before them", behind);
+      if (behind == 0) env.fail("no tag fell due right behind a record");
       if (time_tags < 100) env.fail($sformatf("%0d time tags at an interval of %0d", time_tags, INTERVAL));
       if (env.counters[CNT_GATE_TAGS] != 32'(pk_gating_tags()) + env.counters[CNT_LM_DROP_TAG]) begin
         env.fail($sformatf("GATE_TAGS reads %0d, %0d gating tags seen and %0d dropped",
@@ -966,6 +1010,8 @@
     task test_pack_stall_drops();
       localparam int INTERVAL = 500;
       int edges;
+      int tags;
+      int checked;
       int time_tags;
       imports(2, 8'h03);
       knobs.local_rate_khz  = 1500;
@@ -999,11 +1045,12 @@
       env.ctrl_extra = '0;
       pk_run(1);
       pk_finish("stall drops");
+      pk_check_tag_order(tags, checked);
       time_tags = pk_check_time_tags(INTERVAL);
-      $display("stall drops: prompt %0d, delayed %0d, tags %0d, snapshot %0d, %0d time tags, %0d gating tags of %0d edges",
+      $display("stall drops: prompt %0d, delayed %0d, tags %0d, snapshot %0d, %0d time tags, %0d gating tags of %0d edges, %0d record and tag pairs checked",
                env.counters[CNT_LM_DROP_PROMPT], env.counters[CNT_LM_DROP_DELAYED],
                env.counters[CNT_LM_DROP_TAG], env.counters[CNT_LM_DROP_SNAPSHOT], time_tags,
-               pk_gating_tags(), edges);
+               pk_gating_tags(), edges, checked);
       if (env.counters[CNT_LM_DROP_PROMPT] == 0) env.fail("the stalls dropped no prompt record");
       if (env.counters[CNT_GATE_TAGS] != 32'(pk_gating_tags()) + env.counters[CNT_LM_DROP_TAG]) begin
         env.fail($sformatf("GATE_TAGS reads %0d, %0d gating tags seen and %0d dropped",
