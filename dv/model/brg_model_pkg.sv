@@ -1975,8 +1975,10 @@ package brg_model_pkg;
     int             source;
     int             words_touched;
     int             words_completed;
+    bit             begins_word;
     bit             ends_at_word_end;
     bit [2:0]       long_codes;
+    pack_record_t   record;
     pack_settings_t settings;
   } pack_plain_t;
 
@@ -2362,6 +2364,7 @@ package brg_model_pkg;
     int             double_completions;
     int             exact_ends;
     int             pending_ends;
+    bit             pending_begins;
     int             padded_sources[$];
 
     function new(int eshift = int'(RST_LM_ESHIFT));
@@ -2399,8 +2402,11 @@ package brg_model_pkg;
       p.source           = index;
       p.words_touched    = 0;
       p.words_completed  = 0;
+      p.begins_word      = 0;
       p.ends_at_word_end = 0;
       p.long_codes       = '0;
+      p.record.bits      = '0;
+      p.record.length    = 0;
       p.settings         = settings;
       out.push_back(p);
     endfunction
@@ -2428,6 +2434,18 @@ package brg_model_pkg;
           errors.push_back($sformatf("word %0d: delayed word %016h in compressed mode", index, w));
         end
         pass(w, index);
+      end
+    endfunction
+
+    // A record coded again from its own decoded word gives the same bits only when every
+    // code was short where the value fits and the local member was taken by the rule.
+    function void canonical_check(pack_plain_t p, int index);
+      pack_record_t again;
+      again = brg_pack_codec::encode(p.word, p.word[62], settings);
+      if (again.length != p.record.length || again.bits != p.record.bits) begin
+        errors.push_back($sformatf("word %0d: record of %0d bits %016h is not coded as the rule codes its word %016h (%0d bits %016h)",
+                                   index, p.record.length, 64'(p.record.bits), p.word,
+                                   again.length, 64'(again.bits)));
       end
     endfunction
 
@@ -2465,6 +2483,7 @@ package brg_model_pkg;
           end
           pending_touched = 1;
           pending_ends    = 0;
+          pending_begins  = (pos == PACK_PAYLOAD_W - 1);
         end
         pending.push_back(w[pos]);
         if (pos == 0) pending_ends++;
@@ -2475,9 +2494,14 @@ package brg_model_pkg;
           p.source           = index;
           p.words_touched    = pending_touched;
           p.words_completed  = pending_ends;
+          p.begins_word      = pending_begins;
           p.ends_at_word_end = (pos < 0);
           p.long_codes       = brg_pack_codec::record_codes(pending, settings);
           p.settings         = settings;
+          p.record.bits      = '0;
+          p.record.length    = pending.size();
+          foreach (pending[k]) p.record.bits[pending.size()-1-k] = pending[k];
+          canonical_check(p, index);
           out.push_back(p);
           records++;
           if (pending_touched > 1) splits++;

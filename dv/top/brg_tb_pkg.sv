@@ -109,6 +109,12 @@ package brg_tb_pkg;
     bit               lm_doi;
     bit               lm_compress;
 
+    // Remote sectors that export only singles inside their own energy window, on the
+    // local energy scale. Off by default, which keeps the stimulus of other tests.
+    bit               remote_windowed;
+    real              remote_kev_low;
+    real              remote_kev_high;
+
     // Energy window, inter-block scatter and its recovery. None of these is rand,
     // so that the solver gives every existing test the knob values it had.
     int               e_low;
@@ -145,6 +151,9 @@ package brg_tb_pkg;
       two_layer      = 0;
       lm_doi         = 0;
       lm_compress    = 0;
+      remote_windowed = 0;
+      remote_kev_low  = 0.0;
+      remote_kev_high = 0.0;
       e_low           = 1000;
       e_high          = 40000;
       scatter_percent = 0;
@@ -714,9 +723,12 @@ package brg_tb_pkg;
 
     function void add_remote(int i, int sector, longint unsigned t_fx, real kev);
       remote_t r;
+      if (knobs.remote_windowed && (kev < knobs.remote_kev_low || kev > knobs.remote_kev_high)) begin
+        return;
+      end
       r.ts      = t_fx & TIME_MASK;
       r.crystal = (sector << 11) | int'($urandom_range(0, 2047));
-      r.energy  = int'(kev * 32.0);
+      r.energy  = knobs.remote_windowed ? energy_of(kev) : int'(kev * 32.0);
       r.layer   = knobs.two_layer ? draw_layer() : 0;
       remote_q[i].push_back(r);
     endfunction
