@@ -835,6 +835,22 @@ package brg_tb_env_pkg;
       end
     endfunction
 
+    // every RUN rise of the held stream latched LM_COMPRESS
+    function bit all_runs_packed();
+      longint unsigned window_start;
+      int k0;
+      bit any;
+      k0 = cycle_index(0);
+      window_start = (k0 > 0) ? lm.cycles[k0-1] + 1 : 0;
+      any = 0;
+      foreach (rise_cycles[k]) begin
+        if (rise_cycles[k] < window_start) continue;
+        if (!rise_settings[k].compress) return 0;
+        any = 1;
+      end
+      return any;
+    endfunction
+
     // plain-view words of one kind, with the settings expected for each
     function void plain_of_kind(bit [1:0] kind, output bit [63:0] words[$],
                                 output pack_settings_t settings[$]);
@@ -1361,6 +1377,7 @@ package brg_tb_env_pkg;
     task check_list_mode_totals();
       bit [31:0] value;
       longint drops;
+      longint dropped_time_tags;
       read_counters();
       cover_counters();
       scan_list_mode();
@@ -1380,15 +1397,18 @@ package brg_tb_env_pkg;
                        counters[CNT_LM_COUNT_RECORDS], decoder.records));
       end
       // One tag can be held when TAG_EN clears, and the specification leaves its fate open,
-      // so it is reported and not failed.
-      value = 32'(time_tags.size()) + counters[CNT_LM_DROP_TAG];
-      if (counters[CNT_TIME_TAGS] == value + 1) begin
+      // so it is reported and not failed. LM_DROP_TAG also counts gating tags, and in
+      // compressed mode it counts only them, because a time tag is never dropped there.
+      value = 32'(time_tags.size());
+      dropped_time_tags = all_runs_packed() ? 0 : longint'(counters[CNT_LM_DROP_TAG]);
+      if (counters[CNT_TIME_TAGS] < value ||
+          longint'(counters[CNT_TIME_TAGS]) > longint'(value) + dropped_time_tags + 1) begin
+        fail($sformatf("TIME_TAGS reads %0d, %0d time tags seen, LM_DROP_TAG %0d%s",
+                       counters[CNT_TIME_TAGS], time_tags.size(), counters[CNT_LM_DROP_TAG],
+                       all_runs_packed() ? ", compressed" : ""));
+      end else if (longint'(counters[CNT_TIME_TAGS]) == longint'(value) + dropped_time_tags + 1) begin
         $display("note: TIME_TAGS reads %0d, one more than seen and dropped (held at TAG_EN clear)",
                  counters[CNT_TIME_TAGS]);
-      end else if (counters[CNT_TIME_TAGS] != value &&
-                   counters[CNT_TIME_TAGS] != 32'(time_tags.size())) begin
-        fail($sformatf("TIME_TAGS reads %0d, %0d time tags seen, LM_DROP_TAG %0d",
-                       counters[CNT_TIME_TAGS], time_tags.size(), counters[CNT_LM_DROP_TAG]));
       end
       if (drop_tag_sum != drops) begin
         fail($sformatf("drop tags carry %0d, list-mode drop counters sum to %0d", drop_tag_sum,

@@ -1276,7 +1276,9 @@ package brg_tb_tests_pkg;
       int        tag_at;
       int        gap;
       int        dropped;
+      int        waiting;
       longint unsigned t;
+      longint unsigned stall_cycle;
 
       imports(1, 8'h01);
       knobs.pileup_percent = 0;
@@ -1284,6 +1286,7 @@ package brg_tb_tests_pkg;
       env.lm_drops = 1;
       env.set_run(1);
       env.lm.ready_percent = 0;
+      stall_cycle = vif.cycle;
 
       // each import single meets its local partner only after DELAY_OFFSET
       t = vif.now + 200;
@@ -1330,7 +1333,15 @@ package brg_tb_tests_pkg;
         end
       end
       $display("delayed words: %0d before the drops, %0d after", gap, seen.size() - gap);
-      if (gap < 64) env.fail($sformatf("first drop after %0d delayed words, the FIFO holds 64", gap));
+      // words that waited in the FIFO through the stall, such as the format word of the rise
+      waiting = 0;
+      for (int i = 0; position.size() > 0 && i < position[0]; i++) begin
+        if (env.lm.cycles[env.cycle_index(i)] > stall_cycle) waiting++;
+      end
+      if (gap < 64 - waiting) begin
+        env.fail($sformatf("first drop after %0d delayed words, the FIFO holds 64 and %0d words waited in it",
+                           gap, waiting));
+      end
       if (gap == seen.size()) env.fail("no delayed word formed after the stall");
       if (env.drop_tags != 1 || env.drop_tag_sum != longint'(dropped)) begin
         env.fail($sformatf("%0d drop tags carrying %0d, expected one carrying %0d", env.drop_tags,
