@@ -5,6 +5,7 @@ rtl/sim/fakeram7_256x256.sv
 rtl/sim/fakeram7_256x32.sv
 rtl/common/brg_fifo_checker.sv
 rtl/common/brg_tbl_ram_checker.sv
+rtl/common/brg_delay_checker.sv
 rtl/anger/brg_anger_checker.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv
@@ -14,6 +15,7 @@ rtl/energy/brg_energy_hist_checker.sv
 rtl/ingest/brg_ingest_checker.sv
 rtl/ingest/brg_ingest_block_checker.sv
 rtl/lm/brg_lm_checker.sv
+rtl/lm/brg_lm_pack_checker.sv
 rtl/live/brg_live_checker.sv
 rtl/match/brg_match_checker.sv
 rtl/pulse/brg_pe_agen_checker.sv
