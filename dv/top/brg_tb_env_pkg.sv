@@ -786,7 +786,8 @@ package brg_tb_env_pkg;
       cover_packing();
     endfunction
 
-    // padded packed words by what ended them: a tag, the timeout, a RUN rise, a drain
+    // Record cases, and padded packed words by what ended them: a tag or format word
+    // that follows within 16 clocks, a drain when RUN is clear, the timeout otherwise.
     function void cover_packing();
       int k0;
       k0 = cycle_index(0);
@@ -818,11 +819,11 @@ package brg_tb_env_pkg;
           next = n;
           break;
         end
+        if (next >= 0 && lm.cycles[k0 + next] - lm.cycles[k0 + i] > 16) next = -1;
         if (next >= 0 && lm.words[next][63:62] == LM_TAG && lm.words[next][61:58] == TAG_FORMAT) begin
           padded_flushes[2]++;
           cg_pack.sample(PACK_COVER_FLUSH_RISE);
-        end else if (next >= 0 && lm.words[next][63:62] == LM_TAG &&
-                     lm.cycles[k0 + next] - lm.cycles[k0 + i] <= 16) begin
+        end else if (next >= 0 && lm.words[next][63:62] == LM_TAG) begin
           padded_flushes[0]++;
           cg_pack.sample(PACK_COVER_FLUSH_TAG);
         end else if (!run_at(lm.cycles[k0 + i])) begin

@@ -73,6 +73,9 @@
       $display("%s: %0d packed words, %0d records (%0d prompt, %0d delayed), packed words per coincidence %.4f, %.1f payload bits per record",
                label, env.decoder.packed_words, env.decoder.records, pack_count(LM_PROMPT),
                pack_count(LM_DELAYED), ratio, ratio * real'(PACK_PAYLOAD_W));
+      $display("%s: mean record %.1f bits, %.3f packed words per coincidence if every word were full, %0d words padded",
+               label, pack_mean_bits(), pack_mean_bits() / real'(PACK_PAYLOAD_W),
+               env.decoder.padded_words);
       if (env.decoder.records == 0) env.fail($sformatf("%s: no record", label));
       if (target > 0.0) begin
         $display("%s: target %.2f packed words per coincidence", label, target);
@@ -81,6 +84,19 @@
                              target));
         end
       end
+    endfunction
+
+    function real pack_mean_bits();
+      longint bits;
+      int n;
+      bits = 0;
+      n = 0;
+      foreach (env.plain[j]) begin
+        if (!env.plain[j].from_record) continue;
+        bits += env.plain[j].record.length;
+        n++;
+      end
+      return (n > 0) ? real'(bits) / real'(n) : 0.0;
     endfunction
 
     function int pack_count(bit [1:0] kind);
@@ -291,6 +307,10 @@
         end
         opened++;
         wait_clocks = coarse_diff(nows[1][0][i], nows[0][0][i]);
+        if (i < 12) begin
+          $display("flush timeout: prompt record %0d left %0d clocks after its plain word%s", i,
+                   wait_clocks, padded.exists(p.source) ? ", padded" : "");
+        end
         if (wait_clocks < low) low = wait_clocks;
         if (wait_clocks > high) high = wait_clocks;
         if (padded.exists(p.source) && wait_clocks < FLUSH - 2) begin
