@@ -530,3 +530,79 @@ to T7 are taken in section 2. They are listed below.
        ICS_RECOVERED gives the number of recovered singles.
      - none, listed in the README known issues; top_lt_ics checks that a
        recovered single is counted once at its own crystal
+
+6 Review of List-Mode Compression
+=================================
+
+The amendment for list-mode compression (variable-length records packed into
+64-bit words by a packer in brg_lm) was worked through against the
+requirements and the whole plan before its design started. Its findings C1 to
+C5 are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The plan's figures did not hold as first stated. A lossless record is
+       55 bits (0.90 words at perfect packing), 57 in the layer format, and
+       41 bits in the reduced setting with a 12-bit TOF code, over the 0.65
+       figure. At a low rate the flush timeout pads almost every word. The
+       longest record is 63 bits, not 64.
+     - high
+     - The figures are for the standard format at rated load with a 435 to
+       650 keV window, and the reduced one uses LM_TOF_SHORT = 8. The layer
+       format and low rates are reported without a target. The longest
+       record is 63 bits in both formats.
+     - top_pack_rated_lossless, top_pack_rated_reduced and
+       top_pack_rated_layer report the words per coincidence (both targets
+       missed, see the README known issues); top_pack_word_end places a
+       record ending exactly at a word end and a 63-bit record at the last
+       payload bit; top_pack_flush_timeout reports a low rate
+   * - C2
+     - RUN falls, LM_TOF_SHORT is rewritten and RUN rises before the streams
+       drain. New records are appended to a partial word of the old code, so
+       a decoder misreads everything up to the next start flag. A stalled
+       consumer drops the format word, and the run cannot be decoded.
+     - high
+     - Every RUN rise flushes the partial word before the format word.
+       Packed words and the format word are never dropped and wait for room,
+       and records and tag markers are dropped at their stages instead. Time
+       tags carry the packed flag.
+     - top_pack_restart_settings, top_pack_stall_rise, lm_random_run_edges,
+       lm_random_stalls, the list-mode checker's no-drop assertions
+   * - C3
+     - A prompt pair is in the packer's stages when the watermark that closed
+       its group releases a time tag, and the partial word is empty, so the
+       tag is written first and the pair after it, against the prompt order.
+     - high
+     - Time and gating tags enter the packer in the prompt order as markers.
+       When a marker reaches the partial word the packer flushes, and the tag
+       follows.
+     - top_pack_tag_order (random order of records against time and gating
+       tags), top_pack_tag_empty_flush, lm_random_backlog, the packer
+       checker's marker-order assertion
+   * - C4
+     - Reset while a record straddles two words. After the next RUN rise a
+       decoder that concatenates payloads completes the old record with the
+       first bits of the new run.
+     - medium
+     - A start flag that arrives while a record is incomplete marks a break,
+       and the record is discarded. A reset loses the partial word and the
+       packer's records, as the specification states.
+     - top_pack_reset_mid_record (with an access in the first clock after
+       reset), lm_random_reset
+   * - C5
+     - SECTOR_ID is written during a run. Plain words show the new sector,
+       while the decoder restores records with the sector of the format word,
+       and where the order of A and B flips, energies, layers and the TOF sign
+       attach to the wrong crystals.
+     - medium
+     - SECTOR_ID can be written only while STATUS.IDLE is set, and otherwise
+       the write ends with PSLVERR. The packer latches it at the RUN rise.
+     - top_pack_sector_write, csr_sector_id

@@ -207,6 +207,31 @@ frame boundary on the 2^44 wrap    top_lt_coarse_wrap            cg_lt.cp_case.c
 scatter recovery with live time    top_lt_ics                    cg_lt.cp_case.recovered_single
 (F7)
 four instances with live time      top_four_instances_lt         cg_lt.cp_case.ended_by_beat, .pair_words
+one stimulus plain and packed,     top_pack_plain_packed         cg_pack.cp_case.format_plain,
+decoded words equal                                              .format_packed
+packed words per coincidence at    top_pack_rated_lossless,      cg_pack.cp_case.tof_short, .tof_long,
+rated load, 435 to 650 keV (C1)    top_pack_rated_reduced,       .energy_short, .energy_long,
+                                   top_pack_rated_layer          .energy_drop, .layer_record, .delayed_record
+record ending at a word end,       top_pack_word_end             cg_pack.cp_case.word_end, .split,
+63-bit record at the last                                        .two_words
+payload bit (C1)
+flush timeout at a low rate        top_pack_flush_timeout        cg_pack.cp_case.flush_timeout
+records on consecutive clocks      top_pack_back_to_back         none
+every field on each side of its    top_pack_field_limits         none
+limits, clamped settings
+RUN falling and rising before the  top_pack_restart_settings,    cg_pack.cp_case.flush_rise
+drain, stalled consumer across a   top_pack_stall_rise
+rise (C2)
+tag due with records in the        top_pack_tag_order,           cg_pack.cp_case.flush_tag
+packer, random tag order (C3),     top_pack_tag_empty_flush
+tag at an empty partial word
+reset in a straddling record (C4)  top_pack_reset_mid_record     none
+SECTOR_ID written while running    top_pack_sector_write         none
+(C5)
+stalled consumer with stage drops  top_pack_stall_drops          none
+flush at the drain after RUN falls top_pack_drain_flush          cg_pack.cp_case.flush_drain
+live and snapshot words between    top_pack_live_time            none
+packed words
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -295,6 +320,27 @@ The live-time tests rest on the following points:
   clocks and the count RAM's enabled clocks through probes of the testbench
   interface.
 
+The compression tests rest on the following points:
+
+* The model codes and packs records and decodes packed words on its own
+  (``brg_pack_codec`` in ``dv/model/brg_model_pkg.sv``). The environment takes
+  the settings of each format word, decodes the stream into the words that
+  the plain stream would carry and runs every existing comparison on them,
+  with the fields that a setting loses masked on both sides. The decoder also
+  codes every decoded word again and fails on a record whose bits differ, so
+  a long code where a short one fits, or the wrong local member, is found.
+  ``brg_tb_pack_cases.svh`` holds a second decoder, written apart from the
+  first, which the review-case tests use for their own checks.
+* The rated-load compression tests raise the import rate so that the singles
+  left after the 435 to 650 keV window reach the plain rated-load test's
+  import rate. The local photons keep the scanner's spectrum (60% in the
+  photopeak), so about 1.8 M local singles/s pass the window and the test
+  forms about 2.1 M coincidences/s, half the figure that the plan assumed.
+  The coincidences are randoms of independent streams, so their TOF is spread
+  evenly over the window.
+* ``top_pack_plain_packed`` runs the same stimulus twice in one simulation,
+  plain and then packed, from one saved random state on the same clock phase.
+
 2.2 Closure
 -----------
 
@@ -332,6 +378,18 @@ restarts before and after the drain, backpressure up to and past the
 deadline, resets in a sweep, the time wrap and dead amounts across frame
 boundaries. The coincidence testbench drives random live words into brg_lm's
 live port and checks their order, the half-full admission and the drops.
+
+The list-mode unit brg_lm, with its packer, has a random testbench in
+``dv/lm``, written from the specification alone. It drives prompt and delayed
+pairs at up to one per clock, a moving prompt watermark that can jump by
+hundreds of periods, RUN edges before and after the drain with random packing
+settings (clamped values included), time tags, consumer stalls and resets. Its
+own coder and decoder check every record against a pair that was sent, the
+order of prompt records and tags, the drop counts, the record and packed-word
+counters, one format word per RUN rise with the settings latched there, the
+start flag, padding only after a flush, the timeout bound and the drain
+flush. The coincidence testbench runs two compressed tests that decode the
+packed words and apply its own order, drop and tag checks to them.
 
 The checks of the exchange and coincidence testbenches are listed in the
 following table. The scoreboard column holds the checks that compare observed
@@ -488,7 +546,8 @@ that runs ``make test``.
 SymbiYosys proves the properties that simulation reaches least easily, on
 harnesses in ``formal/``: occupancy and data order of brg_fifo, output order,
 the single outcome and the scatter recovery join of brg_sort, the counts of
-brg_live's count store through its read-modify-write, order, exactly-once emission and progress
+brg_live's count store through its read-modify-write, the bit stream of the
+packer's accumulator, order, exactly-once emission and progress
 of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
 order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
 proof that fails, times out or ends undecided. Every harness has a cover task
@@ -496,9 +555,13 @@ that must reach the cases its properties are about. Every proved property is
 also stated as a concurrent assertion in the bound checker of its unit, which
 runs in each simulation test, and the property table names that twin.
 
-The FIFO proof, the sorter's join proof and the live-time count proof (by
-induction) are unbounded. The count proof tracks one word of the 2,048, chosen
-freely, with increments free in every clock of the read-modify-write. The
+The FIFO proof, the sorter's join proof, the live-time count proof and the
+packer's stream proof (by induction) are unbounded. The count proof tracks one
+word of the 2,048, chosen freely, with increments free in every clock of the
+read-modify-write. The stream proof follows one freely chosen record bit and
+one padding bit to the packed word that writes them out, at a 5-bit payload
+with 7-bit records and at the full 61-bit payload with 63-bit records. The
+record coding stages ahead of the accumulator are checked in simulation. The
 other proofs run at full width and bounded in depth, so for them a full sorter
 and a stale import are left to simulation.
 The property table, the constraints, the depths and the measured run times
