@@ -150,6 +150,16 @@ package brg_tb_tests_pkg;
       if (max_latency > 8 * CLOCKS_PER_US) env.fail("coincidence latency above 8 us");
     endtask
 
+    // format words of the RUN rises, which the environment checks on its own
+    function int format_words();
+      int count;
+      count = 0;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] == LM_TAG && env.lm.words[i][61:58] == TAG_FORMAT) count++;
+      end
+      return count;
+    endfunction
+
     // ---- tests -------------------------------------------------------------------
     task run(string name);
       env = new(vif, knobs);
@@ -1998,7 +2008,8 @@ package brg_tb_tests_pkg;
       end
 
       // time tags alone, one per TAG_INTERVAL from TAG_EN, and the frame records of live time
-      others = env.lm.words.size() - env.time_tags.size() - env.lm.live_words.size();
+      others = env.lm.words.size() - env.time_tags.size() - env.lm.live_words.size()
+             - format_words();
       if (others != 0) begin
         env.fail($sformatf("idle: %0d list-mode words other than time tags and live-time words",
                            others));
@@ -3560,7 +3571,8 @@ package brg_tb_tests_pkg;
       others = 0;
       foreach (env.lm.words[i]) begin
         if (!(env.lm.words[i][63:62] == LM_SNAPSHOT ||
-              (env.lm.words[i][63:62] == LM_TAG && env.lm.words[i][61:58] == TAG_TIME))) begin
+              (env.lm.words[i][63:62] == LM_TAG &&
+               env.lm.words[i][61:58] inside {TAG_TIME, TAG_FORMAT}))) begin
           others++;
         end
       end
@@ -3999,7 +4011,7 @@ package brg_tb_tests_pkg;
       knobs.lm_doi    = 0;
       env.bring_up();
       env.apb.read(REG_VERSION, version);
-      if (version != 32'h0000_0104) env.fail($sformatf("VERSION reads 0x%08h", version));
+      if (version != BRG_VERSION_VALUE) env.fail($sformatf("VERSION reads 0x%08h", version));
       env.set_run(1);
       env.run_traffic(int'(120 * CLOCKS_PER_US));
       env.drain_and_check();
@@ -6308,7 +6320,7 @@ package brg_tb_tests_pkg;
                ram_clocks, vif.live_gate_clocks);
       if (ram_clocks != 0) env.fail($sformatf("idle: count RAM enabled in %0d clocks", ram_clocks));
 
-      others = env.lm.words.size() - env.lm.live_words.size();
+      others = env.lm.words.size() - env.lm.live_words.size() - format_words();
       if (env.lm.live_words.size() != lt_records.size() * (2 + NUM_BLOCKS)) begin
         env.fail($sformatf("idle: %0d live words in %0d records", env.lm.live_words.size(),
                            lt_records.size()));
