@@ -925,17 +925,38 @@ package brg_lm_random_pkg;
         return;
       end
 
-      if (episodes.size() > 0 && episodes[0].started) begin
-        step = t - episodes[0].next;
-        if (!coarse_lt(t, episodes[0].next) && step % episodes[0].interval == 0
-            && step / episodes[0].interval < 64) begin
-          if (current.compress) fail($sformatf("time tag %h follows a gap in compressed mode", t));
-          episodes[0].gaps += int'(step / episodes[0].interval);
-          tag_gaps         += longint'(step / episodes[0].interval);
-          episodes[0].next  = t + episodes[0].interval;
-          episodes[0].written++;
-          return;
+      // A gap can follow in the oldest started episode that is still open, or
+      // in a closed one ahead of it, as for a tag that fits.
+      // The first tags of an episode can be the ones dropped, and its first
+      // deadline is known within T0_SLACK.
+      foreach (episodes[i]) begin
+        if (!episodes[i].started && !coarse_lt(t, episodes[i].next)) begin
+          for (int slack = -T0_SLACK; slack <= T0_SLACK; slack++) begin
+            step = t - episodes[i].next - coarse_t'(slack);
+            if (step != 0 && step % episodes[i].interval == 0 && step / episodes[i].interval < 64
+                && !episodes[i].started) begin
+              episodes[i].started = 1;
+              episodes[i].next    = episodes[i].next + coarse_t'(slack);
+            end
+          end
         end
+        if (episodes[i].started) begin
+          step = t - episodes[i].next;
+          if (!coarse_lt(t, episodes[i].next) && step % episodes[i].interval == 0
+              && step / episodes[i].interval < 64) begin
+            if (current.compress) fail($sformatf("time tag %h follows a gap in compressed mode", t));
+            repeat (i) begin
+              close_episode(episodes[0]);
+              void'(episodes.pop_front());
+            end
+            episodes[0].gaps += int'(step / episodes[0].interval);
+            tag_gaps         += longint'(step / episodes[0].interval);
+            episodes[0].next  = t + episodes[0].interval;
+            episodes[0].written++;
+            return;
+          end
+        end
+        if (!episodes[i].closed) break;
       end
       fail($sformatf("time tag %h out of the expected sequence", t));
 

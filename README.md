@@ -25,7 +25,8 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
                         ▼                  │
                      brg_coinc ──────► brg_lm ──────► m_lm_*
                      prompt and        list-mode words, tags,
-                     delayed windows   snapshots, drop tags, live-time words
+                     delayed windows   snapshots, drop tags, live-time words,
+                                       record packer
 
  APB4 ◄──► brg_csr: registers, counters, table window, time base, clock gates, irq
 ```
@@ -75,7 +76,18 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
 - Prompt and delayed window comparators with fan acceptance and
   earliest-winner pairing, TOF from timestamp subtraction.
 - List-mode words with time tags, gating tags, counter snapshots and counted
-  drops under backpressure.
+  drops under backpressure, and a format word at every RUN rise that holds
+  the settings of the run.
+- List-mode compression: with CTRL.LM_COMPRESS set, brg_lm codes each prompt
+  and delayed pair as a record of at most 63 bits (local crystal, remote
+  address, TOF and energies in short or long codes, the sector implied by
+  SECTOR_ID) and a pipelined packer, brg_lm_pack, packs the records into
+  64-bit words with a start flag. It is lossless unless a TOF shift or the
+  dropping of energies is set. Tags pass the packer as markers, so the prompt
+  order holds, and a partial word is flushed at a tag, at a timeout
+  (LM_FLUSH), at each RUN rise and when the streams have drained. Packed
+  words, tag words and format words are never dropped, so every loss is a
+  whole record. The packer adds no macro and loads only on records.
 - A clock gate per unit and further gates on the sample-rate register groups,
   queues, FIFOs, imports, merge groups and counter groups, so that only the
   time base counts on the free clock. Operand isolation, single-port memories
