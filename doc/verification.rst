@@ -780,40 +780,36 @@ gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
 rows come from one run of ``make pnr`` over the twelve units on the RTL of
-release 1.4, which took 63 minutes on eight cores with three layouts at once
-while the test suite and the coverage run shared the machine. That run found
-brg_adc_ingest 239 ps short of setup at WC on its new dead-amount outputs,
-which were combinational from the trigger compares. They are now registered
-in the unit, and its row comes from a second layout of brg_adc_ingest alone
-(``tools/pnr.sh brg_adc_ingest``) on that RTL.
+release 1.5, which took 51 minutes on eight cores with three layouts at once
+while the CI run of the test suite, mutants and coverage shared the machine.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,314       0   159.5   456.1     72.1     10.6    0         0      5,357
-brg_pulse_eng     47,381       5   109.9   463.6     79.2     10.5    0         0     39,740
-brg_anger         13,509       4   285.9   543.6     91.0     12.5    0         0     37,984
-brg_energy        12,075       3   149.3   458.6     79.3     12.4    0         0     45,321
-brg_tdc           24,346       1   123.0   393.8     88.3     15.3    0         0     38,425
-brg_match         38,536       1    58.0   920.6     86.7     20.4    0         0     37,937
-brg_sort          28,713       0   103.2   943.4    105.8     25.6    0         0      6,540
-brg_xchg         124,617       0    56.0   422.9     73.7     12.3    0         0     23,312
-brg_coinc         49,932       0    60.8   519.8     72.4     10.1    0         0      9,352
-brg_lm            38,211       0   105.4   542.9     78.9     11.1    0         0      7,662
-brg_csr           43,765       0   169.3   621.5     72.4     10.1    0         0      7,089
-brg_live          14,001       1    37.7   907.8    102.4     23.5    0         0     46,974
+brg_adc_ingest    30,157       0   166.2   456.4     72.2     10.5    0         0      5,361
+brg_pulse_eng     44,935       5   296.2   545.1     86.4     14.0    0         0     39,729
+brg_anger         12,792       4   389.2   600.9     89.2     15.1    0         0     37,969
+brg_energy        10,969       3   167.3   485.5    100.9     24.1    0         0     45,324
+brg_tdc           24,704       1   133.8   391.2     88.3     15.8    0         0     38,453
+brg_match         38,395       1   148.3   976.2     81.2     24.0    0         0     37,959
+brg_sort          27,962       0    65.5   935.6    104.9     28.0    0         0      6,478
+brg_xchg         123,586       0   105.4   429.3     83.2     14.9    0         0     23,193
+brg_coinc         49,858       0   114.7   529.1     75.5     11.0    0         0      9,353
+brg_lm            44,520       0    56.0   487.2     81.4     10.8    0         0      8,852
+brg_csr           44,262       0   287.9   665.6     74.2     10.9    0         0      7,247
+brg_live          14,081       1    31.4   908.5     97.5     25.3    0         0     46,967
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The power step failed the run on the idle power ratio, as the next
 section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). Live time adds the unit brg_live with
-one 2048 x 39 macro, so the block holds 15 macros. brg_live is laid out at 10%
-utilization so that its core holds the 167 um tall macro, and its setup slack
-of 37.7 ps at WC (205.1 ps in an earlier layout of the unit alone) is the
-smallest of the block. Its tightest paths run from the dead-amount input
-ports into the amount registers, timed against the 35% budget of an input
-from another unit, which the ingest's registered outputs now leave unused.
+was then run on its own (section 4.4). The packer of list-mode compression
+sits in brg_lm, which grew from 38,211 to 44,520 cells and keeps 56.0 ps of
+setup slack at WC. It adds no macro, so the block holds 15 macros. brg_live
+keeps the smallest setup slack of the block, 31.4 ps at WC (37.7 ps in
+release 1.4, without an RTL change), on paths from its dead-amount input
+ports timed against the 35% budget of an input from another unit, which the
+ingest's registered outputs leave unused.
 
 5.5 Idle power
 --------------

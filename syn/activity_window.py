@@ -4,8 +4,9 @@
 # =============================================================================
 """Find the power window in the rated-load and idle activity dumps.
 
-The window of the rated-load test starts at the first list-mode handshake
-after the clock that sets RUN. The idle window starts the same number of
+The window of the rated-load test starts at the first handshake of a
+coincidence word (kind 00 or 01) after the clock that sets RUN, so the format
+word written at the rise does not move it. The idle window starts the same number of
 clocks after its own RUN clock, and both are equally long.
 """
 
@@ -20,6 +21,7 @@ CLOCK = "brg_tb_top/clk"
 RUN = "brg_tb_top/tb_if/run"
 VALID = "brg_tb_top/tb_if/m_lm_tvalid"
 READY = "brg_tb_top/tb_if/m_lm_tready"
+DATA = "brg_tb_top/u_dut/u_lm/m_lm_tdata"
 CLOCKS_PER_US = 360
 
 
@@ -30,18 +32,20 @@ class WindowError(Exception):
 def header_codes(handle, path):
     _, variables = read_header(handle)
     codes = {name: code for name, (code, _) in variables.items()}
-    missing = [name for name in (CLOCK, RUN, VALID, READY) if name not in codes]
+    missing = [name for name in (CLOCK, RUN, VALID, READY, DATA) if name not in codes]
     if missing:
         raise WindowError(f"{path}: no signal {', '.join(missing)}")
     return codes
 
 
 def scan(path):
-    """Rising clock edges with the values of RUN and the handshake before each."""
+    """Rising clock edges with RUN, the handshake and the word kind before each."""
     with open(path) as handle:
         codes = header_codes(handle, path)
         watched = {codes[name]: name for name in (CLOCK, RUN, VALID, READY)}
+        data_code = codes[DATA]
         values = {name: "x" for name in watched.values()}
+        values[DATA] = "xx"
         sampled = dict(values)
         time = None
         edges = []
@@ -59,8 +63,14 @@ def scan(path):
                 if code in watched:
                     name = watched[code]
                     if name == CLOCK and line[0] == "1" and values[CLOCK] != "1":
-                        edges.append((time, sampled[RUN], sampled[VALID] + sampled[READY]))
+                        edges.append((time, sampled[RUN], sampled[VALID] + sampled[READY],
+                                      sampled[DATA]))
                     values[name] = line[0]
+            elif line[0] in "bB":
+                bits, code = line[1:].split()
+                if code == data_code:
+                    # kind bits [63:62], with the leading zeros that the dump leaves out
+                    values[DATA] = bits.rjust(64, "0")[:2]
         if time is None:
             raise WindowError(f"{path}: no value section")
         if dump_end is None:
@@ -121,11 +131,12 @@ def main():
         rated_run = run_edge(rated_edges, args.rated)
         offset = None
         for index in range(rated_run + 1, len(rated_edges)):
-            if rated_edges[index][1] == "1" and rated_edges[index][2] == "11":
+            if (rated_edges[index][1] == "1" and rated_edges[index][2] == "11"
+                    and rated_edges[index][3] in ("00", "01")):
                 offset = index - rated_run
                 break
         if offset is None:
-            raise WindowError(f"{args.rated}: no list-mode handshake after RUN is set")
+            raise WindowError(f"{args.rated}: no coincidence word after RUN is set")
 
         length = round(args.length_us * CLOCKS_PER_US)
         result = {
