@@ -640,16 +640,16 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on this revision, whose synthesis gives 256,454
-cells, are listed below.
+The results of ``make gls`` on this revision, whose synthesis gives 275,518
+cells (64,738 of them registers), are listed below.
 
 ===============================  ==============================================
 Figure                           Result
 ===============================  ==============================================
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
-clocks checked after reset       239,069, every control output known
-synthesis and simulation         182 s and 93 s, beside the layout runs
+clocks checked after reset       241,119, every control output known
+synthesis and simulation         144 s and 241 s, beside the CI run
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
@@ -819,46 +819,44 @@ below, in mW. The tests are top_idle (RUN set with clock gating on, lane noise
 alone, every import carrying one watermark a microsecond, time tags on) and
 top_rated_load (4 M/s of local singles with physical pile-up, and 32 M/s of
 import singles over the eight imports), both with live time on at
-LT_LOG2 = 18 (``+LT_LOG2=18``, set by ``tools/pnr_activity.sh``). The
-rated-load window runs from clock 231,826 to 249,826 of its test, starting
-1,830 clocks after the clock that sets RUN, at the first list-mode handshake.
-The idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
-clocks after its RUN clock. Neither window holds a frame end, which falls at
-clock 262,144. The method is given in section 5.3. The last column is the
-idle figure of release 1.3, which had no brg_live.
+LT_LOG2 = 18 (``+LT_LOG2=18``, set by ``tools/pnr_activity.sh``) and plain
+list mode. The rated-load window runs from clock 231,826 to 249,826 of its
+test, starting 1,830 clocks after the clock that sets RUN, at the first
+coincidence word. The format word written at the RUN rise is not counted as
+the start, because it leaves 8 clocks after the rise and the first run of
+``make pnr`` on this release, which started there, measured the ramp of the
+traffic (13.884 mW rated, 31.4%). The idle window runs from clock 231,832 to
+249,832 of top_idle, the same 1,830 clocks after its RUN clock. The method is
+given in section 5.3. The figures come from ``tools/pnr.sh --power-only`` on
+the layouts of that run. The last column is the idle figure of release 1.4.
 
 ===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.3
+Unit             Idle    Rated load   Idle, rel. 1.4
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.694        0.728           0.693
-brg_pulse_eng     1.430        3.285           1.334
-brg_anger         0.545        0.645           0.546
-brg_energy        0.414        0.463           0.415
-brg_tdc           0.185        0.272           0.184
-brg_match         0.200        2.214           0.202
-brg_sort          0.069        1.628           0.069
-brg_xchg          0.341        2.249           0.331
-brg_coinc         0.122        1.981           0.121
-brg_lm            0.084        0.217           0.080
-brg_csr           0.177        0.242           0.174
-brg_live          0.161        0.519            none
-total             4.421       14.444           4.150
+brg_adc_ingest    0.684        0.718           0.694
+brg_pulse_eng     1.386        3.207           1.430
+brg_anger         0.542        0.641           0.545
+brg_energy        0.411        0.460           0.414
+brg_tdc           0.183        0.271           0.185
+brg_match         0.198        2.205           0.200
+brg_sort          0.070        1.631           0.069
+brg_xchg          0.326        2.217           0.341
+brg_coinc         0.121        1.997           0.122
+brg_lm            0.098        0.249           0.084
+brg_csr           0.178        0.241           0.177
+brg_live          0.163        0.518           0.161
+total             4.363       14.353           4.421
 ===============  ======  ===========  ==============
 
-Idle power is 30.6% of rated-load power, so the requirement of 25% is still
-missed, as it was after the two attempts below (30.1% in release 1.1). Live
-time raised idle power by 0.271 mW from release 1.3. brg_live takes 0.161 mW,
-of which 0.131 mW is its macro and most of the rest the leakage of its
-14,000 cells.
-Its gate stays shut at idle between frame ends, and the same layout gave
-0.161 mW idle with LT_EN clear, in the first power step of the same
-``make pnr``, so live time adds no load at idle beyond the unit's leakage.
-brg_pulse_eng rose by 0.096 mW without an RTL change, which is the
-spread of synthesis and layout when the shared configuration port grows, as
-in the releases before. brg_adc_ingest, with the dead amounts, the count R
-and their gates, moved by 1 uW at idle. At rated load brg_live takes 0.519 mW for one
-read-modify-write of its RAM per local single, against 0.163 mW with LT_EN
-clear. The attempts are listed below.
+Idle power is 30.4% of rated-load power, so the requirement of 25% is still
+missed, as it was after the two attempts below (30.1% in release 1.1). The
+packer adds 4,515 cells to brg_lm, which take 7.9 uW at idle, 6.6 uW of it
+leakage, since the packer loads only on records, markers and flushes behind
+brg_lm's gate. brg_lm rose by 14 uW at idle, and the block fell by 58 uW,
+which is the spread of synthesis and layout (brg_pulse_eng 44 uW and
+brg_xchg 15 uW lower without an RTL change). At rated load brg_lm takes
+0.249 mW in plain mode, against 0.217 mW in release 1.4. The attempts are
+listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -877,6 +875,8 @@ limits behind a gate of their own
 release 1.3: scatter recovery                   4.150  13.635  30.4%
 release 1.4: live time, 15 macros, measured     4.421  14.444  30.6%
 with LT_EN set
+release 1.5: list-mode compression, packer     4.363  14.353  30.4%
+in brg_lm, no macro
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -887,9 +887,9 @@ are open for most clocks with either import rate.
 
 What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
-strobe for about 0.53 mW, and the ingest takes 0.69 mW for the lanes, sums,
+strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.2 mW
-of the 4.42 mW. The rest is cell leakage, clock roots above the gates, one
+of the 4.36 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
 Below 25% would need idle power under 3.6 mW at this rated-load figure, so
 everything besides those 3.2 mW would have to fit in 0.5 mW, where it takes
