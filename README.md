@@ -116,19 +116,21 @@ is missing when a tool cannot be found or installed.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 247 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 281 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
-| `mutants` | the 38 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `mutants` | the 40 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
 | `formal` | SymbiYosys proofs of `formal/` |
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 27 minutes with three layouts at once on an otherwise free machine, 63 minutes on a shared one) |
-| `test-long` | longer runs of `dv/top/long.list` (outside CI) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 27 minutes with three layouts at once on an otherwise free machine, 51 to 63 minutes on a shared one) |
+| `test-long` | longer runs of `dv/top/long.list` (outside CI, 8 minutes with four at once) |
 
 Tests that fail against the RTL and stay in the suite are named in
-`dv/known_failures.list`, each with its reason; the list is empty. The tools
+`dv/known_failures.list`, each with its reason. It holds the two rated-load
+compression tests, which miss the plan's packed-words figures (see the known
+issues). The tools
 that run each step, and their versions, are listed in `tools/README.rst`. The
 RTL files are listed in `rtl/brg_top.f` (synthesis) and `rtl/brg_sim.f`
 (simulation models and bound checkers added).
@@ -143,9 +145,9 @@ Each figure below names the make target that measured it.
 | Pulse engine core enable duty at 10% load | under 20% | 6.0% at top level, 5.7% in the unit testbench | `test` (top_power_10pct, pe_duty) |
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
-| Rated load over 2 ms | as above | 7,962 triggers, 6,725 singles; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
-| Scatter recovery at rated load over 2 ms | as above, recovered fraction reported | late 0; ICS_RECOVERED 366 and ICS_UNPAIRED 2,960, both equal to the model; 366 of 2,415 scatter photons recovered (15%), against 361 joins that the scanner's estimate leaves after pile-up (tolerance 93); latency 4.64 us | `test-long` (top_ics_rated_load_long) |
-| Rated load with two-layer blocks and the layer format, 200 us and 2 ms | as above | late 0, queue overflow 0, stale 0, local merge overflow 0 in both; 8,000 triggers in 2 ms, 65% of photons in the front layer | `test` (top_doi_rated_load), `test-long` (top_doi_rated_load_long) |
+| Rated load over 2 ms | as above | 8,082 triggers, 6,735 coincidence outcomes; late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
+| Scatter recovery at rated load over 2 ms | as above, recovered fraction reported | late 0; ICS_RECOVERED 338, equal to the model; 338 of 2,391 scatter photons recovered (14%), against 344 joins that the scanner's estimate leaves after pile-up (tolerance 90); latency 4.64 us | `test-long` (top_ics_rated_load_long) |
+| Rated load with two-layer blocks and the layer format, 200 us and 2 ms | as above | late 0, queue overflow 0, stale 0, local merge overflow 0 in both; 7,981 triggers in 2 ms, 64% of photons in the front layer | `test` (top_doi_rated_load), `test-long` (top_doi_rated_load_long) |
 | Scatter recovery at rated load, 30% of photons scattering into an adjacent block, 200 us | no late singles, latency within 8 us, recovered fraction reported against the scanner model | late 0; ICS_RECOVERED 40 and ICS_UNPAIRED 294, both equal to the model; 40 of 231 scatter photons recovered (17%), against 56 joins that the scanner's estimate leaves after pile-up (tolerance 28); latency 4.40 us, and 4.57 us with recovery off | `test` (top_ics_rated_load, top_ics_rated_off) |
 | Train of unpaired partials, one every 200 clocks | export beats within WM_INTERVAL, latency within 8 us | ICS_UNPAIRED 270 of 270; widest export gap 258 clocks at WM_INTERVAL 256, the watermark leaving two clocks after its count; latency 3.98 us | `test` (top_ics_unpaired_train) |
 | Sorter gate in the idle run with ICS_EN set | the count with ICS_EN clear | 333 clocks in both runs, of 21,504 | `test` (top_ics_idle_gate) |
@@ -156,71 +158,73 @@ Each figure below names the make target that measured it.
 | A block retriggering throughout a frame | dead for the whole frame | 65,536 dead strobes in a span of 262,144 periods | `test` (top_lt_retrigger) |
 | Dead-count limit and saturation | 2^28 dead strobes at LT_LOG2 = 30 reported, counts stop at 2^19 - 1 | both exact in the unit testbench | `test` (live_dead_limit, live_saturate) |
 | Stop with LT_EN set | last frame swept at once | its trailer left the block 3,275 clocks after RUN fell | `test` (top_lt_stop_sweep) |
-| Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.31 us with one import silent for 3 ms; with two layers 5.03 us (200 us) and 4.28 us (2 ms) | `test` (top_rated_load, top_doi_rated_load), `test-long` (top_rated_load_long, top_import_silent_long, top_doi_rated_load_long) |
+| Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.32 us with one import silent for 3 ms; with two layers 5.03 us (200 us) and 4.29 us (2 ms) | `test` (top_rated_load, top_doi_rated_load), `test-long` (top_rated_load_long, top_import_silent_long, top_doi_rated_load_long) |
 | Photopeak energy against the double-precision model | within 0.25% | at most 0.027% | `test` (accuracy check) |
 | Crystal and layer identity | equal except within one map bin of a boundary | 0 crystal and 0 layer misses (1,420 singles, 258 of them in layer 1) | `test` (accuracy check) |
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
 | Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice; 38.2% of triples over two sector pairs share a single (a property of the partitioning), 33.3% with two-layer maps, 8.8% with scatter recovery on (13 to 18 recovered singles per sector, latency at most 4.29 us) | `test` (top_four_instances, top_four_instances_doi, top_four_instances_ics) |
+| List-mode compression at rated load, 435 to 650 keV, lossless (LM_TOF_SHORT 12, LM_E_SHORT 5 from LM_E_BASE 33) | at most 0.93 packed words per coincidence | 0.943, missed (419 records in 395 packed words; mean record 55.7 bits, 0.913 with every word full; 27 words padded by the timeout); every record decodes to the model's word | `test` (top_pack_rated_lossless, a listed known failure) |
+| List-mode compression at rated load, reduced (LM_TOF_SHIFT 5, LM_TOF_SHORT 8, LM_E_DROP) | at most 0.65 | 0.743, missed (303 records in 225 packed words; mean record 40.3 bits, 0.660 with every word full) | `test` (top_pack_rated_reduced, a listed known failure) |
+| List-mode compression, layer format at rated load and a low rate | reported | 0.952 at rated load (mean record 55.7 bits); 1.044 at a low rate with LM_FLUSH 100 | `test` (top_pack_rated_layer, top_pack_flush_timeout) |
+| Coincidence latency with compression on | within 8 us | at most 5.87 us (lossless), 5.86 us (reduced), 6.06 us (layer format), LM_FLUSH 512 | `test` (top_pack_rated_*) |
+| Packed stream against the plain one | equal decoded words | the same stimulus plain and packed gives equal words; packed words bit for bit equal to the model's where records end at a word end and a 63-bit record starts at the last payload bit | `test` (top_pack_plain_packed, top_pack_word_end) |
 | Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.5% of line points, 99.2% of branch points (brg_live 97.5% and 95.8%), 126 of 126 cover points of the plan | `coverage` |
 | Mutants | every mutant killed, at most two waived | 36 killed, 2 waived, of 38 (19 control and 19 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 15 of 15 pass: FIFO, the sorter's scatter recovery join and the live-time count store unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
-| Protocol models | no error, no deadlock | both pass (87 s and 119 s) in release 1.3, not run on release 1.4; they model no partials and no live time | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 266,213 cells, 63,777 flops, 76 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 191 ps to spare | `synth` (the same script, run by `gls`) |
+| Protocol models | no error, no deadlock | both pass on release 1.5 (83 s and 122 s); they model no partials, no live time and no packing | `model` |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 275,518 cells, 64,738 flops, 77 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 5 ps to spare by the synthesis tool's layout estimate (285.9 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, brg_live with its 2048 x 39 macro: every net routed, 0 DRC, worst setup slack 37.7 ps (WC, brg_live), worst hold slack 10.1 ps (BC, brg_coinc and brg_csr) | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size: every net routed, 0 DRC, worst setup slack 31.4 ps (WC, brg_live), brg_lm with its packer 56.0 ps, worst hold slack 10.5 ps (BC, brg_adc_ingest) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.6% (4.42 mW idle, 14.4 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18), missed after two attempts; 30.4% in releases 1.3 and 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` |
+| Idle power against rated-load power | under 25% | 30.4% (4.36 mW idle, 14.35 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18), missed after two attempts; 30.6% in release 1.4, 30.4% in releases 1.3 and 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` (power step run again with `tools/pnr.sh --power-only`) |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
 section 5.
 
-## Release 1.4
+## Release 1.5
 
-This revision is release 1.4 of the block, and the VERSION register reads
-0x00000104. It adds per-crystal live time to release 1.3, which brought
-inter-crystal scatter recovery, and release 1.2, which brought depth of
-interaction. brg_adc_ingest reports a dead amount per block and strobe from
-its gap counter under the pile-up policy in use, a new unit brg_live (unit 11)
-counts the local singles of the merged stream per crystal and the dead strobes
-per block over frames aligned to the time base, and brg_lm writes its frame
-records as tag subtypes 3 to 5 through a staging FIFO that admits them only
-below half of the output FIFO. The unit adds one 2048 x 39 macro, so the block
-holds 15 macros, and with LT_EN clear the block behaves as release 1.3 except
-that STATUS.IDLE sets 2,048 clocks after reset, when the clearing pass of the
-count RAM has ended. The release passes `make lint test elab mutants coverage
-formal`, and `make pnr` and `make gls` were run on it with the figures above.
-`make test-long` and `make model` were not run on this release (see the known
-issues). `.ci/run` passed on a clean clone with an empty HOME in 40 minutes,
-with layouts running beside it, above the ten-minute aim. That run was on the
-RTL before the ingest's dead-amount outputs were registered. After that
-change, lint, the elaboration check, `make gls`, the 247 tests of `make test`
-(all passing) and its accuracy check were run again; coverage, mutants and
-formal were not, and their figures above come from the CI run.
+This revision is release 1.5 of the block, and the VERSION register reads
+0x00000105. It adds list-mode compression to release 1.4, which brought
+per-crystal live time, release 1.3, which brought inter-crystal scatter
+recovery, and release 1.2, which brought depth of interaction. brg_lm has a
+new submodule, brg_lm_pack, with its accumulator brg_lm_pack_acc. The
+registers LM_TOF_SHIFT, LM_TOF_SHORT, LM_E_DROP, LM_E_SHORT, LM_E_BASE and
+LM_FLUSH (0x0110 to 0x0124), CTRL.LM_COMPRESS (bit 12) and the counters 57
+LM_COUNT_RECORDS and 58 LM_PACKED_WORDS are new, and SECTOR_ID now takes a
+write only while STATUS.IDLE is set. The block holds 15 macros, as before.
+With LM_COMPRESS clear the block behaves as release 1.4, except that a format
+word (tag subtype 6) follows every RUN rise, a held time tag is now
+discarded when TAG_EN clears, as the specification required and release 1.4
+did not do, and a pair or gating tag at or beyond an armed tag time waits for
+that tag, so that the tag order also holds when several tags fall due in
+turn. The release passes `make
+lint test elab mutants coverage formal` with the two rated-load compression
+tests listed as known failures, and `make pnr`, `make gls`, `make test-long`
+(7 of 7) and `make model` were run on it with the figures above.
 
 ## Known issues
 
-- Idle power is 30.6% of rated-load power in `make pnr` (4.42 mW against
-  14.4 mW at WC, with LT_EN set), against the 25% required. It was missed
+- Idle power is 30.4% of rated-load power in `make pnr` (4.36 mW against
+  14.35 mW at WC, with LT_EN set), against the 25% required. It was missed
   after two attempts in release 1.1 (30.1% at best). The gates that cut idle
-  power also cut rated-load power, which came to 14.4 mW where about 19 mW
+  power also cut rated-load power, which came to 14.35 mW where about 19 mW
   was expected. Of the idle figure, 1.9 mW is the leakage of the 15 macros in
   their Liberty models, 0.5 mW the store writes and 0.7 mW the ingest's
   sample-rate registers.
-- Idle power grew by 0.271 mW from release 1.3. brg_live takes 0.161 mW, of
-  which 0.131 mW is its macro, the same with LT_EN set as clear, since its
-  gate stays shut at idle between frame ends. brg_pulse_eng rose by 0.096 mW
-  without an RTL change, as the shared configuration port grew again; a
-  replay repeats its power exactly, so such changes come from the netlists and
-  their layouts. `doc/verification.rst`, section 5.5, lists the figure of each
+- The packer adds 4,515 cells to brg_lm, which take 7.9 uW at idle, nearly
+  all of it leakage. brg_live takes 0.163 mW at idle, of which 0.131 mW is
+  its macro. `doc/verification.rst`, section 5.5, lists the figure of each
   unit and its ten largest idle consumers.
-- In the full `make pnr` run brg_adc_ingest missed setup by 239 ps at WC on
-  its dead-amount outputs, then combinational. They are registered now, and
-  the unit was laid out again alone on the final RTL (159.5 ps of slack);
-  the power step was then run again for all units (`tools/pnr.sh
-  --power-only`). The other eleven layouts are from the full run, on RTL that
-  differs only in brg_adc_ingest.
+- The first power step of the release's `make pnr` started the rated-load
+  window at the format word, 8 clocks after the RUN rise, and measured the
+  ramp of the traffic (13.88 mW rated, 31.4%). The window now starts at the
+  first coincidence word, as before, and the figures above come from
+  `tools/pnr.sh --power-only` on the same layouts.
+- The synthesis tool's estimate of the whole block with wires left 5 ps of
+  the clock on a stale-deadline path of brg_xchg, whose RTL did not change
+  (191 ps in release 1.4). The routed brg_xchg keeps 105.4 ps at WC.
 - The power figures replay each unit's input ports through its routed netlist.
   Activity inside the macros comes only from their Liberty models, and glitch
   power is not counted. The window is the difference of two replays from time
@@ -311,10 +315,11 @@ formal were not, and their figures above come from the CI run.
   left the table because its line is gone, and M23 and M29 left because the
   store and the ingest baseline stage were rewritten. M31 was drawn as a
   control row and M32 and M33 as data rows. M34 (control) and M35 to M37
-  (data) were drawn over the lines that scatter recovery added, and M38 and
-  M39 (control) and M40 and M41 (data) over the lines of brg_live and the
-  ingest's dead amounts, so the table holds 19 control and 19 data rows. Six
-  older rows follow their lines, which moved with the new ports and fields.
+  (data) were drawn over the lines that scatter recovery added, M38 and M39
+  (control) and M40 and M41 (data) over the lines of brg_live and the ingest's
+  dead amounts, and M42 (control) and M43 (data) over the packer, so the table
+  holds 20 control and 20 data rows. Ten older rows follow their lines, which
+  moved with the new ports and fields.
 - A recovered scatter single is counted at its own crystal and corrected by
   its own block's live time, although it needed the partner block to be live
   as well, about a 3% bias for edge crystals at rated load with reject-both.
@@ -354,12 +359,47 @@ formal were not, and their figures above come from the CI run.
   in simulation only. A full crystal FIFO (LT_DROP for a full FIFO) and the
   reopening of a frame at a RUN rise before the drain are reached by the
   unit testbenches only, not from the block's ports.
-- `make test-long` and `make model` were not run on release 1.4. The three
-  new live-time runs of `dv/top/long.list` passed on an earlier state of
-  brg_live and were not run again on the final one, and the protocol that the
-  Murphi models cover did not change.
-- Of the later features, list-mode compression and singles-rate randoms
-  estimation are not built.
-- The RTL is about 13,000 lines of synthesized code plus 4,200 lines of
-  bound checkers, 17,200 together. The synthesized part alone is below the
+- The rated-load compression tests miss the plan's figures of 0.93 (lossless)
+  and 0.65 (reduced) packed words per coincidence, with 0.943 and 0.743
+  (`make test`, top_pack_rated_lossless and top_pack_rated_reduced, listed in
+  `dv/known_failures.list`). Two attempts were made. The second raised the
+  local photon rate to 6.7 M/s in a copy of the test, so that about 2.5 M
+  local singles/s pass the window, and gave 0.933 and 0.692; that change was
+  not kept, because it runs the pulse engine beyond rated load. The causes
+  are the stimulus against the plan's assumptions. The test forms about
+  2.1 M coincidences/s, half the plan's figure, because 40% of the scanner's
+  photons fall below the window, so the flush timeout pads more words (0.913
+  with every word full), and its pairs are randoms of independent streams
+  whose TOF is spread over the whole window, so the 8-bit TOF code of the
+  reduced setting is long for about half of them (0.660 with every word
+  full). Every record decodes to the expected word.
+- The coding stages of the packer are checked by simulation (the packer's
+  checker with its own coder, the unit testbench and the top-level decoders).
+  The proof of `formal/brg_lm_pack.sby` covers the accumulator only.
+- The list-mode drop tag goes first whenever a count is waiting. Under an
+  input of one pair per clock with drops in every clock, as the unit
+  testbench's burst test drives, drop tags can take every free clock of the
+  output and packed words wait 18 to 26 clocks past the flush timeout bound.
+  The pair rate at the block's ports stays below that.
+- If RUN toggles several times while the packer is held by a stalled
+  consumer, brg_lm queues up to 15 rises, and rises that waited together all
+  take the settings of the newest. No word is written between their format
+  words, so the stream still decodes. An assertion fires at the queue's limit.
+- The checker cover point c_lm_direct_wait (a plain word waiting for the
+  packer to empty after a RUN rise) was not reached by any test. It is not a
+  point of the test plan.
+- The top-level review-case tests see only the output port, so a tag that
+  falls due while records are in the packer's stages is shown by timing and
+  order, not by the packer's state, and a pair carried across a RUN rise
+  without a stall happened only in the stall test. The model does not predict
+  import beats dropped at a stop and restart, so the restart tests let the
+  imports drain before the stop. Delayed words of a compressed run are
+  compared in the settings of the last run only.
+- The shared delay-line checker of the anger, energy and matcher checkers
+  compares only the last stage, so a record taken one clock early is caught
+  by the anger test but not by the energy and match unit tests, which send
+  no back-to-back records. This was so before the three were merged.
+- Of the later features, singles-rate randoms estimation is not built.
+- The RTL is about 13,900 lines of synthesized code plus 4,900 lines of
+  bound checkers, 18,800 together. The synthesized part alone is below the
   customer's guide of 16,000 to 19,000 lines.
