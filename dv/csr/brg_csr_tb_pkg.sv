@@ -1436,34 +1436,32 @@ package brg_csr_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
-    // Live-time counters and LM_DROP_LIVE
+    // Counter ranges
     // -------------------------------------------------------------------------
-    task lt_counter_expect(input longint expected[4], input string what);
+    task counter_range_expect(input int first, input longint expected[$], input string what);
       logic [31:0] data;
-      for (int i = 0; i < 4; i++) begin
-        env.read(entry(REG_COUNTER, CNT_LT_FRAMES + i), data);
+      foreach (expected[i]) begin
+        env.read(entry(REG_COUNTER, first + i), data);
         env.check(data == 32'(expected[i]), $sformatf("%s: counter %0d reads %0d, expected %0d",
-                                                      what, CNT_LT_FRAMES + i, data, expected[i]));
+                                                      what, first + i, data, expected[i]));
       end
     endtask
 
-    task test_lt_counters();
+    // Each counter of the range alone, then together, then every other
+    // counter, which must leave the range alone, and the reserved indices,
+    // which read zero.
+    task counter_range_increments(input int first, ref longint total[$]);
       logic     [       31:0] data;
-      longint                 total   [4];
       cnt_inc_t [NUM_CNT-1:0] others;
       cnt_inc_t               amount;
 
-      env.inc_mode = 3;
-      total = '{default: 0};
-      lt_counter_expect(total, "after reset");
-
-      // each of 53 to 56 alone, then all four at once
+      counter_range_expect(first, total, "after reset");
       for (int step = 0; step < 400; step++) begin
         env.bus.cnt_inc <= '0;
-        for (int i = 0; i < 4; i++) begin
+        foreach (total[i]) begin
           if (step < 40 ? (step % 4 == i) : ($urandom_range(0, 3) != 0)) begin
             amount = cnt_inc_t'($urandom_range(0, 31));
-            env.bus.cnt_inc[CNT_LT_FRAMES + i] <= amount;
+            env.bus.cnt_inc[first + i] <= amount;
             total[i] += amount;
           end
         end
@@ -1471,27 +1469,38 @@ package brg_csr_tb_pkg;
         if (step == 39) begin
           env.bus.cnt_inc <= '0;
           env.clocks(2);
-          lt_counter_expect(total, "after single increments");
+          counter_range_expect(first, total, "after single increments");
         end
       end
       env.bus.cnt_inc <= '0;
       env.clocks(2);
-      lt_counter_expect(total, "after increments");
+      counter_range_expect(first, total, "after increments");
 
-      // other counters leave them alone, and 59 to 63 read zero
       others = '0;
       for (int i = 0; i < NUM_BUILT_CNT; i++) others[i] = cnt_inc_t'($urandom_range(1, 31));
-      for (int i = 0; i < 4; i++) others[CNT_LT_FRAMES + i] = '0;
+      foreach (total[i]) others[first + i] = '0;
       env.bus.cnt_inc <= others;
       env.clocks(20);
       env.bus.cnt_inc <= '0;
       env.clocks(2);
-      lt_counter_expect(total, "after other counters counted");
-      env.check(NUM_CNT_USED == 59, $sformatf("%0d counters built", NUM_CNT_USED));
-      for (int i = 59; i < NUM_CNT; i++) begin
+      counter_range_expect(first, total, "after other counters counted");
+      for (int i = NUM_CNT_USED; i < NUM_CNT; i++) begin
         env.read(entry(REG_COUNTER, i), data);
         env.check(data == 0, $sformatf("reserved counter %0d reads %0d", i, data));
       end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Live-time counters and LM_DROP_LIVE
+    // -------------------------------------------------------------------------
+    task test_lt_counters();
+      logic   [31:0] data;
+      longint        total[$];
+
+      env.inc_mode = 3;
+      env.check(NUM_CNT_USED == 59, $sformatf("%0d counters built", NUM_CNT_USED));
+      total = '{0, 0, 0, 0};
+      counter_range_increments(CNT_LT_FRAMES, total);
 
       // snapshot words of the latch clock
       env.bus.snap_latch <= 1'b1;
@@ -1503,7 +1512,7 @@ package brg_csr_tb_pkg;
       for (int i = 0; i < 4; i++) ics_snapshot_expect(CNT_LT_FRAMES + i, total[i], "latched");
       ics_snapshot_expect(NUM_CNT_USED, 0, "reserved");
       total[3] += 3;
-      lt_counter_expect(total, "after the latch");
+      counter_range_expect(CNT_LT_FRAMES, total, "after the latch");
 
       // LM_DROP_LIVE alone sets IRQ_STATUS.LM_DROP
       env.write(REG_IRQ_STATUS, '1);
@@ -1537,7 +1546,7 @@ package brg_csr_tb_pkg;
       env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
       env.clocks(1);
       total = '{default: 0};
-      lt_counter_expect(total, "after a clear");
+      counter_range_expect(CNT_LT_FRAMES, total, "after a clear");
       env.inc_mode = 0;
     endtask
 
@@ -1759,63 +1768,15 @@ package brg_csr_tb_pkg;
     // -------------------------------------------------------------------------
     // Packing counters
     // -------------------------------------------------------------------------
-    task lm_counter_expect(input longint expected[2], input string what);
-      logic [31:0] data;
-      for (int i = 0; i < 2; i++) begin
-        env.read(entry(REG_COUNTER, CNT_LM_COUNT_RECORDS + i), data);
-        env.check(data == 32'(expected[i]), $sformatf("%s: counter %0d reads %0d, expected %0d",
-                                                      what, CNT_LM_COUNT_RECORDS + i, data,
-                                                      expected[i]));
-      end
-    endtask
-
     task test_lm_counters();
-      logic     [       31:0] data;
-      longint                 total [2];
-      cnt_inc_t [NUM_CNT-1:0] others;
-      cnt_inc_t               amount;
+      logic   [31:0] data;
+      longint        total[$];
 
       env.inc_mode = 3;
       env.check(CNT_LM_COUNT_RECORDS == 57 && CNT_LM_PACKED_WORDS == 58 && NUM_CNT_USED == 59,
                 "packing counters not at indices 57 and 58");
-      total = '{default: 0};
-      lm_counter_expect(total, "after reset");
-
-      // each alone with idle clocks between, then both at once
-      for (int step = 0; step < 400; step++) begin
-        env.bus.cnt_inc <= '0;
-        for (int i = 0; i < 2; i++) begin
-          if (step < 40 ? (step % 4 == i) : ($urandom_range(0, 3) != 0)) begin
-            amount = cnt_inc_t'($urandom_range(0, 31));
-            env.bus.cnt_inc[CNT_LM_COUNT_RECORDS + i] <= amount;
-            total[i] += amount;
-          end
-        end
-        @(posedge env.bus.clk);
-        if (step == 39) begin
-          env.bus.cnt_inc <= '0;
-          env.clocks(2);
-          lm_counter_expect(total, "after single increments");
-        end
-      end
-      env.bus.cnt_inc <= '0;
-      env.clocks(2);
-      lm_counter_expect(total, "after increments");
-
-      // other counters leave them alone, and 59 to 63 read zero
-      others = '0;
-      for (int i = 0; i < NUM_BUILT_CNT; i++) others[i] = cnt_inc_t'($urandom_range(1, 31));
-      others[CNT_LM_COUNT_RECORDS] = '0;
-      others[CNT_LM_PACKED_WORDS]  = '0;
-      env.bus.cnt_inc <= others;
-      env.clocks(20);
-      env.bus.cnt_inc <= '0;
-      env.clocks(2);
-      lm_counter_expect(total, "after other counters counted");
-      for (int i = 59; i < NUM_CNT; i++) begin
-        env.read(entry(REG_COUNTER, i), data);
-        env.check(data == 0, $sformatf("reserved counter %0d reads %0d", i, data));
-      end
+      total = '{0, 0};
+      counter_range_increments(CNT_LM_COUNT_RECORDS, total);
 
       // snapshot words of the latch clock
       env.bus.snap_latch <= 1'b1;
@@ -1831,7 +1792,7 @@ package brg_csr_tb_pkg;
       ics_snapshot_expect(NUM_CNT_USED, 0, "reserved");
       total[0] += 3;
       total[1] += 2;
-      lm_counter_expect(total, "after the latch");
+      counter_range_expect(CNT_LM_COUNT_RECORDS, total, "after the latch");
 
       // neither raises an interrupt
       env.write(REG_IRQ_STATUS, '1);
@@ -1847,7 +1808,7 @@ package brg_csr_tb_pkg;
       env.check(data == 0, $sformatf("IRQ_STATUS 0x%0h from the packing counters", data));
       env.check(!env.bus.irq, "irq raised by the packing counters");
       env.write(REG_IRQ_MASK, 0);
-      lm_counter_expect(total, "after the interrupt check");
+      counter_range_expect(CNT_LM_COUNT_RECORDS, total, "after the interrupt check");
 
       // counting with the counter gates held open by CG_ENABLE clear
       env.write(REG_CG_CTRL, 0);
@@ -1856,14 +1817,14 @@ package brg_csr_tb_pkg;
       env.bus.cnt_inc <= '0;
       env.clocks(2);
       total[1] += 1;
-      lm_counter_expect(total, "with CG_ENABLE clear");
+      counter_range_expect(CNT_LM_COUNT_RECORDS, total, "with CG_ENABLE clear");
       env.write(REG_CG_CTRL, RST_CG_CTRL);
 
       // clear, then a clear in the clock of an increment
       env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
       env.clocks(1);
       total = '{default: 0};
-      lm_counter_expect(total, "after a clear");
+      counter_range_expect(CNT_LM_COUNT_RECORDS, total, "after a clear");
       env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
       env.bus.cnt_inc[CNT_LM_COUNT_RECORDS] <= 5'd17;
       env.bus.cnt_inc[CNT_LM_PACKED_WORDS]  <= 5'd4;
@@ -1871,7 +1832,7 @@ package brg_csr_tb_pkg;
       env.bus.cnt_inc <= '0;
       env.clocks(2);
       total = '{17, 4};
-      lm_counter_expect(total, "clear in the clock of an increment");
+      counter_range_expect(CNT_LM_COUNT_RECORDS, total, "clear in the clock of an increment");
       env.inc_mode = 0;
     endtask
 
