@@ -2107,6 +2107,9 @@ No.   Change                                                      Reason
       crystal A when both are                                     can carry SECTOR_ID
 24    LM_TOF_SHORT and LM_E_SHORT are used clamped, and           every written value then has a defined record
       LM_FLUSH 0 as 1
+25    the packer's accumulator holds 123 bits, not at least 128   a record is taken only while less than one full word is held,
+                                                                  or less than two while one is written, so at most 60 + 63
+                                                                  bits are ever held and further flops would always hold zero
 ====  ==========================================================  ================================================================
 
 15 Protocol Models
