@@ -169,9 +169,9 @@ Each figure below names the make target that measured it.
 | List-mode compression, layer format at rated load and a low rate | reported | 0.952 at rated load (mean record 55.7 bits); 1.044 at a low rate with LM_FLUSH 100 | `test` (top_pack_rated_layer, top_pack_flush_timeout) |
 | Coincidence latency with compression on | within 8 us | at most 5.87 us (lossless), 5.86 us (reduced), 6.06 us (layer format), LM_FLUSH 512 | `test` (top_pack_rated_*) |
 | Packed stream against the plain one | equal decoded words | the same stimulus plain and packed gives equal words; packed words bit for bit equal to the model's where records end at a word end and a 63-bit record starts at the last payload bit | `test` (top_pack_plain_packed, top_pack_word_end) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.5% of line points, 99.2% of branch points (brg_live 97.5% and 95.8%), 126 of 126 cover points of the plan | `coverage` |
-| Mutants | every mutant killed, at most two waived | 36 killed, 2 waived, of 38 (19 control and 19 data rows) | `mutants` |
-| Formal proofs | proved, bounded depth stated | 15 of 15 pass: FIFO, the sorter's scatter recovery join and the live-time count store unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_lm with the packer 99.6% and 99.5%, brg_live 97.5% and 95.8%), 142 of 142 cover points of the plan | `coverage` |
+| Mutants | every mutant killed, at most two waived | 38 killed, 2 waived, of 40 (20 control and 20 data rows) | `mutants` |
+| Formal proofs | proved, bounded depth stated | 18 of 18 pass: FIFO, the sorter's scatter recovery join, the live-time count store and the packer's bit stream (at a 5-bit payload and at full size) unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.5 (83 s and 122 s); they model no partials, no live time and no packing | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 275,518 cells, 64,738 flops, 77 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 5 ps to spare by the synthesis tool's layout estimate (285.9 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
@@ -202,7 +202,9 @@ that tag, so that the tag order also holds when several tags fall due in
 turn. The release passes `make
 lint test elab mutants coverage formal` with the two rated-load compression
 tests listed as known failures, and `make pnr`, `make gls`, `make test-long`
-(7 of 7) and `make model` were run on it with the figures above.
+(7 of 7) and `make model` were run on it with the figures above. `.ci/run`
+passed on a clean clone with an empty HOME in 38 minutes, with the power step
+running beside it, above the ten-minute aim.
 
 ## Known issues
 
