@@ -1133,6 +1133,25 @@ package brg_csr_tb_pkg;
                                         data, want));
     endtask
 
+    // byte strobes, every pattern on every register, each read under its field
+    task register_strobes(input logic [15:0] address[], input logic [31:0] field[]);
+      logic [31:0] start;
+      logic [31:0] value;
+      logic [31:0] want;
+      logic [ 3:0] strobe;
+      foreach (address[i]) begin
+        for (int pattern = 0; pattern < 16; pattern++) begin
+          strobe = 4'(pattern);
+          start  = $urandom();
+          value  = $urandom();
+          env.write(address[i], start);
+          env.write(address[i], value, strobe);
+          want = ((start & ~strobe_mask(strobe)) | (value & strobe_mask(strobe))) & field[i];
+          ics_expect(address[i], want, $sformatf("strobe %b", strobe));
+        end
+      end
+    endtask
+
     task ics_reset_values(input string what);
       ics_expect(REG_ICS_E_LOW, 0, what);
       ics_expect(REG_ICS_WINDOW, RST_ICS_WINDOW, what);
@@ -1147,10 +1166,7 @@ package brg_csr_tb_pkg;
     task test_ics_regs();
       logic [15:0] address [4];
       logic [31:0] field   [4];
-      logic [31:0] start;
       logic [31:0] value;
-      logic [31:0] want;
-      logic [ 3:0] strobe;
       logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] matrix;
 
       address = '{REG_ICS_E_LOW, REG_ICS_WINDOW, entry(REG_ICS_ADJ, 0), entry(REG_ICS_ADJ, 1)};
@@ -1182,18 +1198,7 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       env.check(env.bus.cfg.ics_e_low == 16'h1234, "ICS_E_LOW not passed on");
 
-      // byte strobes, every pattern on every register
-      foreach (address[i]) begin
-        for (int pattern = 0; pattern < 16; pattern++) begin
-          strobe = 4'(pattern);
-          start  = $urandom();
-          value  = $urandom();
-          env.write(address[i], start);
-          env.write(address[i], value, strobe);
-          want = ((start & ~strobe_mask(strobe)) | (value & strobe_mask(strobe))) & field[i];
-          ics_expect(address[i], want, $sformatf("strobe %b", strobe));
-        end
-      end
+      register_strobes(address, field);
 
       // adjacency layout: one bit, then one row byte by its own strobe
       for (int row = 0; row < NUM_BLOCKS; row++) begin
@@ -1572,10 +1577,7 @@ package brg_csr_tb_pkg;
       logic [15:0] address[6];
       logic [31:0] field  [6];
       logic [31:0] initial_value[6];
-      logic [31:0] start;
       logic [31:0] value;
-      logic [31:0] want;
-      logic [ 3:0] strobe;
 
       address = '{REG_LM_TOF_SHIFT, REG_LM_TOF_SHORT, REG_LM_E_DROP, REG_LM_E_SHORT,
                   REG_LM_E_BASE, REG_LM_FLUSH};
@@ -1630,18 +1632,7 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       env.check(!env.bus.cfg.lm_e_drop, "LM_E_DROP set by a write of bit 0 clear");
 
-      // byte strobes, every pattern on every register
-      foreach (address[i]) begin
-        for (int pattern = 0; pattern < 16; pattern++) begin
-          strobe = 4'(pattern);
-          start  = $urandom();
-          value  = $urandom();
-          env.write(address[i], start);
-          env.write(address[i], value, strobe);
-          want = ((start & ~strobe_mask(strobe)) | (value & strobe_mask(strobe))) & field[i];
-          ics_expect(address[i], want, $sformatf("strobe %b", strobe));
-        end
-      end
+      register_strobes(address, field);
 
       // CTRL.LM_COMPRESS alone, by its byte, and beside the other bits
       env.write(REG_CTRL, 32'h1 << CTRL_LM_COMPRESS);
