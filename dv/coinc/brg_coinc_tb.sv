@@ -414,6 +414,17 @@ module brg_coinc_tb;
     end
   endtask
 
+  // Consumer stalls, each after 600 to 1,500 clocks of flow and up to
+  // stall_max clocks long (at least a third of that).
+  task automatic stall_bursts(int count, int stall_max);
+    repeat (count) begin
+      repeat ($urandom_range(1500, 600)) @(posedge clk);
+      stall = 1;
+      repeat ($urandom_range(stall_max, stall_max / 3)) @(posedge clk);
+      stall = 0;
+    end
+  endtask
+
   task automatic gate_step();
     gate_in <= !gate_in;
     if (gate_in ? cfg.gate_fall : cfg.gate_rise) begin
@@ -914,14 +925,7 @@ module brg_coinc_tb;
         ready_percent     = 60;
         random_stream(700, coarse_to_time(start + 10), 8, singles);
         fork
-          begin
-            repeat (6) begin
-              repeat ($urandom_range(1500, 600)) @(posedge clk);
-              stall = 1;
-              repeat ($urandom_range(1200, 400)) @(posedge clk);
-              stall = 0;
-            end
-          end
+          stall_bursts(6, 1200);
         join_none
         drive(singles);
       end
@@ -942,14 +946,7 @@ module brg_coinc_tb;
         gate_running = 1;
         fork
           gate_toggles();
-          begin
-            repeat (3) begin
-              repeat ($urandom_range(1500, 600)) @(posedge clk);
-              stall = 1;
-              repeat ($urandom_range(600, 200)) @(posedge clk);
-              stall = 0;
-            end
-          end
+          stall_bursts(3, 600);
         join_none
         drive(singles);
       end
