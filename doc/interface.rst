@@ -332,6 +332,7 @@ Subtype  Name         Payload
 4        dead word    live-time dead strobes of one block (below)
 5        pair word    live-time singles of two crystals (below)
 6        format word  settings of the run from a RUN rise (section 8.13.5)
+7        randoms      singles-rate randoms estimate or randoms trailer (below)
 =======  ===========  ===================================================
 
 The drop count saturates at 2^32 - 1.
@@ -349,6 +350,7 @@ Bits       Field        Meaning
 [54]       open         the frame was opened by a RUN rise, not by the previous frame's end
 [53]       stop         the last frame of a measurement, ended at the drain after RUN fell
 [52:48]    log2         LT_LOG2 of the measurement, 18 to 30
+[47:44]    window       ``W - 1``, ``W`` the measurement's WINDOW (section 8.14.1)
 [43:0]     start        frame start time ``k * 2^LT_LOG2`` (coarse)
 =========  ===========  ==================================================
 
@@ -380,6 +382,35 @@ Bits       Field        Meaning
 
 A pair index is ``block * 128 + crystal / 2``. A pair word is written only
 when one of its counts is non-zero.
+
+The randoms words of section 8.14 also carry the frame in [57:56], and bit 55
+tells an estimate word (0) from the randoms trailer (1). The estimate word is
+laid out as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[57:56]    frame        ``k mod 4``
+[55]       end          0
+[54]       saturated    ``N_b`` or ``M_jk`` read at ``2^27 - 1``
+[53:51]    b            local block
+[50:48]    j            import
+[47:45]    k            remote block
+[39:32]    exponent     ``e``, two's complement
+[31:0]     mantissa     ``m``, bit 31 set, ``R = m * 2^e``
+=========  ===========  ==================================================
+
+The randoms trailer is laid out as follows.
+
+=========  ===========  ==================================================
+Bits       Field        Meaning
+=========  ===========  ==================================================
+[57:56]    frame        ``k mod 4``
+[55]       end          1
+[54]       saturated    a randoms count of the frame was read at ``2^27 - 1``
+[53:43]    lost         estimate words dropped at the sweep's deadline
+[42:32]    written      estimate words taken by list mode
+=========  ===========  ==================================================
 
 A counter snapshot is 64 words of kind 11, one per counter index 0 to 63,
 in index order. Its fields are listed below. Bits [47:32] are zero.
@@ -441,7 +472,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000105    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000106    release, major [15:8], minor [7:0]
 0x0090         ICS_E_LOW        RW      0x00000000    [15:0] lower energy limit of a partial
 0x0094         ICS_WINDOW       RW      0x00000001    [2:0] recovery window, periods, 1 to 4
 0x0098 + 4k    ICS_ADJ[k]       RW      0x00000000    block adjacency rows ``4k`` to ``4k + 3``, k = 0, 1
@@ -471,7 +502,7 @@ written value, and the TDC uses it clamped to 12 to 24. LT_LOG2 likewise
 reads back as written, and brg_live uses it clamped to 18 to 30. LM_TOF_SHORT
 and LM_E_SHORT read back as written and are used clamped to 4 to 15 and 1 to
 7, and LM_FLUSH is used as 1 when written 0. VERSION holds the release of the
-design, 1.5.
+design, 1.6.
 
 6.2 Register fields
 -------------------
@@ -494,6 +525,7 @@ Bit    Field              Function when set
 10     ICS_EN             events with ICS_E_LOW <= E < E_LOW become partials (8.7.1)
 11     LT_EN              live-time measurement from the next RUN rise (8.12)
 12     LM_COMPRESS        packed coincidence records from the next RUN rise (8.13)
+13     RS_EN              singles-rate randoms with the next live-time measurement (8.14)
 =====  =================  ==========================================================
 
 The fields of STATUS are listed below. After reset STATUS reads 0x07FF0000
@@ -1701,6 +1733,112 @@ the settings of that rise and follows its format word. Software that needs
 every record of a run in that run's settings waits for STATUS.IDLE before it
 sets RUN again.
 
+8.14 Singles-rate randoms
+-------------------------
+
+The delayed comparator estimates randoms by counting them, which is noisy at
+low counts. brg_live also estimates them from singles rates, which are far
+higher. For every local block ``b`` and every import ``j`` and remote block
+``k`` it counts the singles of a frame, and at the frame's sweep it writes the
+expected number of random pairs between them, ``R = 2 * W * N_b * M_jk / F``,
+to list mode with the frame's live-time words.
+
+8.14.1 Counts
+^^^^^^^^^^^^^
+
+A measurement counts randoms when CTRL.RS_EN is set in the clock of the RUN
+rise that starts it, which is the clock in which LT_EN and LT_LOG2 are taken
+(section 8.12.1), also when the opening waits. RS_EN does nothing without
+LT_EN. The measurement also takes WINDOW in that clock, and keeps that copy,
+``W``, until it closes and its last frame has been swept. A RUN rise that
+continues an open measurement changes neither RS_EN nor ``W``.
+
+Each frame parity has 72 counts of 27 bits:
+
+* ``N_b`` (8 counts) counts the local singles of block ``b``, crystal bits
+  [10:8],
+* ``M_jk`` (64 counts) counts the singles of import ``j`` (origin ``j + 1``)
+  with remote block ``k``, crystal bits [10:8], that came through an owned
+  import (the OWNED flag carried by the single, section 8.8) and whose sector
+  is accepted, ``FAN[(crystal[14:11] - SECTOR_ID) mod 16]`` set, with FAN and
+  SECTOR_ID as they are in the clock in which brg_live sees the single.
+
+A single of the merged stream is counted by the rule of the crystal counts
+(section 8.12.2): it arrives while a frame of the measurement is open, and it
+is counted in that frame's parity, after the frame change that the single
+itself makes. A single that the crystal counts would not count, or would
+count in LT_DROP, is not counted. Only singles are counted, never watermarks,
+and an import single that fails the OWNED or FAN test is not counted at all.
+A count saturates at ``2^27 - 1``.
+
+The counts are flops. Reset clears them, and the sweep of a frame zeroes the
+72 counts of its parity after its randoms words (section 8.14.3). No count of
+a parity changes from the clock in which its frame ends until its sweep has
+zeroed it, because the merged stream is in time order and the next frame of
+that parity opens at least one frame later.
+
+8.14.2 Estimate
+^^^^^^^^^^^^^^^
+
+For a frame with ``N_b`` and ``M_jk`` both non-zero, let ``P = 2 * W * N_b *
+M_jk``, an integer below ``2^60``, and let ``n`` be the index of its highest
+set bit. The randoms word carries ``R = P / 2^LT_LOG2`` as a mantissa
+``m = floor(P * 2^(31 - n))``, 32 bits with bit 31 set, and an exponent
+``e = n - 31 - LT_LOG2``, so that ``R = m * 2^e``. The mantissa is truncated,
+never rounded, and is exact when ``P < 2^32``. LT_LOG2 is the measurement's,
+clamped to 18 to 30.
+
+``2 * W`` is the resolving time of the comparators, because a pair is
+accepted when its singles are less than WINDOW periods apart in either order.
+``R`` is therefore the expected number of pairs of a counted local single of
+block ``b`` and a counted single of import ``j`` and block ``k`` less than
+``W`` periods apart, for singles spread evenly over the frame.
+
+The counts of a frame cut by RUN (a header with the open flag, or a header
+with the stop flag) hold only the singles of the trailer's span. Software
+multiplies such a frame's ``R`` by ``2^LT_LOG2 / span`` to get the estimate
+over the span.
+
+``R`` counts the pairs before the comparators' own losses. The delayed count
+of section 8.9 falls below it, because a window never extends, a group keeps
+one pair, and a group can pair its local single with the single of an import
+that is not owned. The shortfall grows with the merged rate of singles
+``lambda`` per period, and the delayed count is about ``(1 - 1.2 * lambda *
+W)`` times ``R``. Software applies its own correction before it subtracts
+``R`` from the prompts.
+
+8.14.3 Sweep
+^^^^^^^^^^^^
+
+The sweep of a frame of a measurement that counts randoms writes, after the
+pair words and before the trailer, one estimate word for each ``b``, ``j``
+and ``k`` with ``N_b`` and ``M_jk`` both non-zero, in increasing order of
+``b``, then ``j``, then ``k``, at most 512 words. A randoms trailer follows
+them, also for a frame without estimate words, and the frame's trailer comes
+last (section 5.2). A frame without singles then gives eleven words. Then the
+sweep zeroes the 72 counts of the frame's parity.
+
+The randoms words go to list mode through the live-time handshake and follow
+its admission rule and deadline (section 8.12.4). An estimate word dropped at
+the deadline is counted in LM_DROP_LIVE and in the randoms trailer's lost
+field, and one taken by list mode in its written field. The randoms trailer
+is dropped in the same way as the trailer. A frame's set of estimate words is
+complete when its randoms trailer arrives with a lost count of zero.
+
+An estimate word's saturation bit is set when ``N_b`` or ``M_jk`` was read at
+``2^27 - 1``. The randoms trailer's saturation bit is set when any of the
+parity's 72 counts was, including a count without a partner.
+
+8.14.4 Reset and RUN
+^^^^^^^^^^^^^^^^^^^^
+
+Reset clears the counts with the rest of brg_live (section 8.12.5). A run
+whose opening waits for the sweep of an earlier run counts nothing until it
+opens, so no single of one run is counted in a frame of another. WINDOW can
+be written at any time. A write acts on the estimates of the next
+measurement, and the frames of the current one keep ``W``, which their
+headers carry (section 5.2).
+
 9 Tables
 ========
 
@@ -1856,6 +1994,12 @@ clocks, and about 4,100 clocks for all 1,024 pairs when list mode keeps up,
 about 11 us against a frame of at least 728 us. A frame without singles takes
 its ten words and no RAM access.
 
+With randoms counted, a sweep adds at most 512 estimate words and the randoms
+trailer, one per clock when list mode keeps up, so a sweep that writes every
+word ends about 12.5 us after it starts. A sweep that list mode holds still
+meets its deadline of section 8.12.4, because the remaining words are dropped
+at one per clock after it.
+
 11 Loss Accounting
 ==================
 
@@ -1899,6 +2043,8 @@ count of its crystal or in LT_DROP. For a run that a measurement covers from
 its opening, with no count saturated and no pair word lost, the counts of all
 its pair words and LT_DROP therefore add up to
 ``P_PAIRS + P_ELSEWHERE + P_MULT_LOCAL + P_UNPAIRED_LOCAL + P_OVF_LOCAL``.
+The randoms counts ``N_b`` are the same singles by block, less those counted
+in LT_DROP.
 
 In compressed mode a list-mode loss is a whole record or tag (section
 8.13.6), and it is counted as in plain mode.
@@ -1956,6 +2102,8 @@ DELAYED_EN set while a flush is counted        path restarts when the count is c
 LM_DOI written while RUN is set                format changes at the next RUN rise
 LM_DOI and RUN set in one write                the run uses the new format
 LT_EN or LT_LOG2 written while RUN is set      takes effect at the next RUN rise that opens a measurement
+RS_EN or WINDOW written while RUN is set       randoms take them at the next RUN rise that opens a
+                                               measurement, the comparators use WINDOW at once
 RUN rise while brg_live sweeps or clears       measurement opens when the unit is idle, singles before in LT_DROP
 RUN rise before the stream has drained         the open measurement continues with its own LT_LOG2
 beat at exactly the end of the open frame      ends the frame, a local single is counted in the next
@@ -2026,7 +2174,9 @@ brg_csr         register file and table window, and one per counter group,
 brg_live        core (local singles, non-zero dead amounts, frame boundaries
                 of ``now`` and frame ends in the merged stream, the sweep and the
                 clearing pass), and the count RAM's macro, clocked only in a
-                clock that reads or writes it
+                clock that reads or writes it. The randoms counts and the
+                estimate pipeline sit behind the core gate, and load only on
+                counted singles and in the randoms part of a sweep
 others          one core gate each
 ==============  ==============================================================
 
@@ -2110,6 +2260,10 @@ No.   Change                                                      Reason
 25    the packer's accumulator holds 123 bits, not at least 128   a record is taken only while less than one full word is held,
                                                                   or less than two while one is written, so at most 60 + 63
                                                                   bits are ever held and further flops would always hold zero
+26    the counts of randoms words written and lost travel in a    the frame trailer has one free bit, and the two counts need
+      randoms trailer just before the frame trailer               22 bits
+27    a frame header carries ``W - 1`` in four bits, and the      the header has four free bits, and WINDOW is 1 to 16
+      header of every measurement carries it
 ====  ==========================================================  ================================================================
 
 15 Protocol Models

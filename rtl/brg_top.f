@@ -52,6 +52,7 @@ rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/live/brg_live_counts.sv
+rtl/live/brg_live_randoms.sv
 rtl/live/brg_live.sv
 rtl/csr/brg_csr.sv
 rtl/csr/brg_csr_apb.sv

@@ -6,7 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
-#define BRG_VERSION_VALUE           0x00000105u
+#define BRG_VERSION_VALUE           0x00000106u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -98,7 +98,8 @@
 #define BRG_CTRL_ICS_EN             10u
 #define BRG_CTRL_LT_EN              11u
 #define BRG_CTRL_LM_COMPRESS        12u
-#define BRG_CTRL_MASK               0x00001FFFu
+#define BRG_CTRL_RS_EN              13u
+#define BRG_CTRL_MASK               0x00003FFFu
 
 /* STATUS */
 #define BRG_STATUS_IDLE             0u

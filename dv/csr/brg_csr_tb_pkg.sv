@@ -1237,7 +1237,7 @@ package brg_csr_tb_pkg;
       env.clocks(1);
       env.check(!env.bus.cfg.ics_enable, "CTRL.ICS_EN not cleared by its byte");
       env.write(REG_CTRL, '1);
-      ics_expect(REG_CTRL, field_mask(CTRL_LM_COMPRESS + 1, 0), "CTRL all ones");
+      ics_expect(REG_CTRL, field_mask(CTRL_RS_EN + 1, 0), "CTRL all ones");
       env.write(REG_CTRL, ~(32'h1 << CTRL_ICS_EN));
       env.clocks(1);
       env.check(!env.bus.cfg.ics_enable && env.bus.cfg.lm_doi, "CTRL.ICS_EN beside LM_DOI");
@@ -1363,7 +1363,7 @@ package brg_csr_tb_pkg;
 
       ics_expect(REG_LT_LOG2, RST_LT_LOG2, "after reset");
       ics_expect(REG_LT_LOG2, 32'h18, "after reset");
-      ics_expect(REG_VERSION, 32'h0000_0105, "after reset");
+      ics_expect(REG_VERSION, 32'h0000_0106, "after reset");
       env.check(env.bus.cfg.lt_log2 == LT_LOG2_W'(RST_LT_LOG2) && !env.bus.cfg.lt_enable,
                 "live-time configuration not at its reset values");
 
@@ -1584,7 +1584,7 @@ package brg_csr_tb_pkg;
       field   = '{32'h7, 32'hF, 32'h1, 32'h7, 32'hFF, 32'hFFFF};
       initial_value = '{32'h0, 32'hC, 32'h0, 32'h7, 32'h0, 32'h200};
       lm_reset_values("after reset");
-      ics_expect(REG_VERSION, 32'h0000_0105, "after reset");
+      ics_expect(REG_VERSION, 32'h0000_0106, "after reset");
 
       // field widths, bits above each field read zero
       foreach (address[i]) begin

@@ -1056,7 +1056,7 @@ package brg_model_pkg;
 
     function void build_map();
       add("ID",            'h0000, 1,  ACCESS_RO,    32'h0000_0000, 32'h4252_4701);
-      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_1FFF, 32'h0000_0000);
+      add("CTRL",          'h0004, 1,  ACCESS_RW,    32'h0000_3FFF, 32'h0000_0000);
       add("STATUS",        'h0008, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
       add("CMD",           'h000C, 1,  ACCESS_WO,    32'h0000_007F, 32'h0000_0000);
       add("IRQ_STATUS",    'h0010, 1,  ACCESS_W1C,   32'h0000_01FF, 32'h0000_0000);
@@ -1090,7 +1090,7 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0105);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0106);
       add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
       add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
@@ -1244,6 +1244,7 @@ package brg_model_pkg;
       c.ics_enable        = ctrl[10];
       c.lt_enable         = ctrl[11];
       c.lm_compress       = ctrl[12];
+      c.rs_enable         = ctrl[13];
       c.sector_id         = reg_value("SECTOR_ID")[3:0];
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         c.trig_thresh[b]  = reg_value("TRIG_THRESH", b)[15:0];

@@ -262,6 +262,8 @@ package brg_tb_tests_pkg;
           known = 0;
           pack_tests(name, known);
           if (!known) pack_cases(name, known);
+          if (!known) rs_tests(name, known);
+          if (!known) rs_cases(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7227,6 +7229,8 @@ package brg_tb_tests_pkg;
 
 `include "brg_tb_pack_tests.svh"
 `include "brg_tb_pack_cases.svh"
+`include "brg_tb_rs_tests.svh"
+`include "brg_tb_rs_cases.svh"
   endclass
 
 endpackage

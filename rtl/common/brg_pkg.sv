@@ -148,6 +148,7 @@ package brg_pkg;
   localparam logic [3:0] TAG_DEAD    = 4'd4;
   localparam logic [3:0] TAG_PAIR    = 4'd5;
   localparam logic [3:0] TAG_FORMAT  = 4'd6;
+  localparam logic [3:0] TAG_RANDOMS = 4'd7;
 
   // time tag and format word bits: words that follow use the layer format,
   // and coincidences that follow are packed
@@ -215,6 +216,35 @@ package brg_pkg;
   localparam int LT_BLOCK_LSB       = 32;
   localparam int LT_PAIR_LSB        = 38;
   localparam int LT_ODD_LSB         = 19;
+  localparam int LT_WINDOW_LSB      = 44;
+  localparam int LT_WINDOW_W        = 4;
+
+  // singles-rate randoms: counts per parity, estimate and randoms trailer fields
+  localparam int IMPORT_W           = 3;
+  localparam int RS_COUNT_W         = 27;
+  localparam int RS_COUNTS          = NUM_BLOCKS + NUM_IMPORTS * NUM_BLOCKS;
+  localparam int RS_WORDS_MAX       = NUM_BLOCKS * NUM_IMPORTS * NUM_BLOCKS;
+  localparam int RS_WORD_COUNT_W    = 11;
+  localparam int RS_MANT_W          = 32;
+  localparam int RS_EXP_W           = 8;
+  localparam int RS_END_BIT         = 55;
+  localparam int RS_SATURATED_BIT   = 54;
+  localparam int RS_BLOCK_LSB       = 51;
+  localparam int RS_IMPORT_LSB      = 48;
+  localparam int RS_REMOTE_LSB      = 45;
+  localparam int RS_EXP_LSB         = 32;
+  localparam int RS_LOST_LSB        = 43;
+  localparam int RS_WRITTEN_LSB     = 32;
+
+  // one estimate of the randoms between local block and import block
+  typedef struct packed {
+    logic                        saturated;
+    logic [BLOCK_W-1:0]          block;
+    logic [IMPORT_W-1:0]         import_index;
+    logic [BLOCK_W-1:0]          remote;
+    logic signed [RS_EXP_W-1:0]  exponent;
+    logic [RS_MANT_W-1:0]        mantissa;
+  } rs_estimate_t;
 
   // ---------------------------------------------------------------------------
   // Records between units
@@ -473,6 +503,7 @@ package brg_pkg;
     logic                                 lm_doi;
     logic                                 ics_enable;
     logic                                 lt_enable;
+    logic                                 rs_enable;
     logic [SECTOR_W-1:0]                  sector_id;
     // ingest
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;

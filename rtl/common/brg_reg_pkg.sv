@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0105;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0106;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -87,6 +87,7 @@ package brg_reg_pkg;
   localparam int CTRL_ICS_EN            = 10;
   localparam int CTRL_LT_EN             = 11;
   localparam int CTRL_LM_COMPRESS       = 12;
+  localparam int CTRL_RS_EN             = 13;
 
   // STATUS
   localparam int STATUS_IDLE            = 0;

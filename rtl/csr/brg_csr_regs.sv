@@ -49,7 +49,7 @@ module brg_csr_regs
     output coarse_t                 time_preset
 );
 
-  localparam int CTRL_W = CTRL_LM_COMPRESS + 1;
+  localparam int CTRL_W = CTRL_RS_EN + 1;
   localparam int PRESET_H_W = COARSE_W - APB_DATA_W;
   localparam int SPEC_XTAL_W = LOCAL_XTAL_W;
   localparam int KERNEL_MAP_W = NUM_BLOCKS * SLOT_W;
@@ -430,6 +430,7 @@ module brg_csr_regs
     cfg.ics_enable        = ctrl_q[CTRL_ICS_EN];
     cfg.lt_enable         = ctrl_q[CTRL_LT_EN];
     cfg.lm_compress       = ctrl_q[CTRL_LM_COMPRESS];
+    cfg.rs_enable         = ctrl_q[CTRL_RS_EN];
     cfg.sector_id         = sector_id_q;
     cfg.trig_thresh       = trig_thresh_q;
     cfg.rearm_thresh      = rearm_thresh_q;
