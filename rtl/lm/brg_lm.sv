@@ -50,9 +50,6 @@ module brg_lm
   localparam int LIVE_COUNT_W = $clog2(LIVE_DEPTH + 1);
   localparam int LIVE_ROOM = OUT_DEPTH / 2;
   localparam int SEQ_W = 8;
-  localparam int SETTLE_CLOCKS = 3;
-  localparam int ORDER_SETTLE = 2;
-  localparam int ORDER_SETTLE_W = 2;
   localparam int PACK_QUEUE_DEPTH = 2;
   localparam int RISES_W = 4;
 
@@ -87,41 +84,6 @@ module brg_lm
     pair_word_t word;
     coarse_t    coarse;
   } prompt_entry_t;
-
-  // ---------------------------------------------------------------------------
-  // Gating input, on the free-running clock
-  // ---------------------------------------------------------------------------
-  logic       gate_sync;
-  logic       gate_prev;
-  logic [1:0] gate_settle;
-  logic       gate_edge;
-  logic       gate_event;
-
-  brg_sync #(
-      .WIDTH(1)
-  ) u_gate_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(gate_in),
-      .sync_out(gate_sync)
-  );
-
-  // The first edges after reset come from the synchronizer filling, not from
-  // the input, so they are ignored.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gate_prev   <= 1'b0;
-      gate_settle <= '0;
-    end else begin
-      gate_prev <= gate_sync;
-      if (gate_settle != 2'(SETTLE_CLOCKS)) begin
-        gate_settle <= gate_settle + 1'b1;
-      end
-    end
-  end
-
-  assign gate_edge  = (gate_sync != gate_prev) && (gate_settle == 2'(SETTLE_CLOCKS));
-  assign gate_event = gate_edge && (gate_sync ? cfg.gate_rise : cfg.gate_fall);
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -209,18 +171,14 @@ module brg_lm
   pair_t prompt_in;
   logic delayed_in_valid;
   pair_word_t delayed_word;
-  logic wm_valid;
-  coarse_t wm_coarse;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       prompt_in_valid  <= 1'b0;
       delayed_in_valid <= 1'b0;
-      wm_valid         <= 1'b0;
     end else begin
       prompt_in_valid  <= pairs.prompt_valid;
       delayed_in_valid <= pairs.delayed_valid;
-      wm_valid         <= pairs.wm_valid;
     end
   end
 
@@ -239,9 +197,6 @@ module brg_lm
           pairs.delayed.layer_b,
           cfg.lm_eshift
       );
-    end
-    if (pairs.wm_valid) begin
-      wm_coarse <= pairs.wm[TIME_W-1:FRAC_W];
     end
   end
 
@@ -342,137 +297,50 @@ module brg_lm
   );
 
   // ---------------------------------------------------------------------------
-  // Time tags
+  // Time and gating tags
   // ---------------------------------------------------------------------------
-  logic    tag_armed;
-  logic    tag_arm;
-  logic    tag_due;
-  logic    time_held;
-  coarse_t tag_deadline;
+  logic    take_prompt;
+  logic    take_time;
+  logic    take_gate;
   logic    time_taken;
-
-  assign tag_arm = cfg.tag_enable && (cfg.tag_interval != '0) && !tag_armed && !time_held;
-  assign tag_due = cfg.tag_enable && tag_armed && !time_held && !coarse_lt(now, tag_deadline);
-
-  // The deadline register holds the tag time until the tag is written.
-  // Clearing TAG_EN discards a held tag, and the next setting arms a fresh
-  // deadline from now.
-  always_ff @(posedge gclk) begin
-    if (!rst_n || cmd.time_load) begin
-      tag_armed <= 1'b0;
-      time_held <= 1'b0;
-    end else begin
-      if (!cfg.tag_enable || (cfg.tag_interval == '0)) begin
-        tag_armed <= 1'b0;
-      end else if (tag_arm) begin
-        tag_armed <= 1'b1;
-      end
-      if (!cfg.tag_enable) begin
-        time_held <= 1'b0;
-      end else if (tag_due) begin
-        time_held <= 1'b1;
-      end else if (time_taken) begin
-        time_held <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (tag_arm) begin
-      tag_deadline <= now + COARSE_W'(cfg.tag_interval);
-    end else if (time_taken) begin
-      tag_deadline <= tag_deadline + COARSE_W'(cfg.tag_interval);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Gating tags
-  // ---------------------------------------------------------------------------
-  logic    gate_held;
-  logic    gate_rising;
-  coarse_t gate_time;
   logic    gate_taken;
+  coarse_t tag_time;
+  coarse_t gate_time;
+  logic    gate_rising;
+  logic    tag_due;
+  logic    gate_event;
   logic    gate_tag_drop;
+  logic    tags_active;
 
-  assign gate_tag_drop = gate_event && gate_held && !gate_taken;
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n || cmd.time_load) begin
-      gate_held <= 1'b0;
-    end else if (gate_event && (!gate_held || gate_taken)) begin
-      gate_held <= 1'b1;
-    end else if (gate_taken) begin
-      gate_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (gate_event && (!gate_held || gate_taken)) begin
-      gate_time   <= now;
-      gate_rising <= gate_sync;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Prompt order: pairs and tags by time
-  // ---------------------------------------------------------------------------
-  // The compares are registered, so a decision acts on the heads of the
-  // previous clock and none is made in the clock after a prompt-class word.
-  logic order_fresh;
-  logic order_prompt;
-  logic order_time;
-  logic order_armed;
-  logic order_gate;
-  logic prompt_before_time;
-  logic prompt_before_gate;
-  logic time_before_gate;
-  logic time_reached;
-  logic gate_reached;
-  logic take_prompt;
-  logic take_time;
-  logic take_gate;
-  logic order_taken;
-  logic [ORDER_SETTLE_W-1:0] order_settle;
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n || cmd.time_load) begin
-      order_fresh  <= 1'b0;
-      order_prompt <= 1'b0;
-      order_time   <= 1'b0;
-      order_armed  <= 1'b0;
-      order_gate   <= 1'b0;
-    end else begin
-      order_fresh  <= !order_taken;
-      order_prompt <= !prompt_empty;
-      order_time   <= time_held;
-      order_armed  <= tag_armed || time_held;
-      order_gate   <= gate_held;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    prompt_before_time <= coarse_lt(prompt_head.coarse, tag_deadline);
-    prompt_before_gate <= coarse_lt(prompt_head.coarse, gate_time);
-    time_before_gate   <= !coarse_lt(gate_time, tag_deadline);
-    time_reached       <= wm_valid && !coarse_lt(wm_coarse, tag_deadline);
-    gate_reached       <= wm_valid && !coarse_lt(wm_coarse, gate_time);
-  end
-
-  // A pair or gating tag at or beyond an armed deadline waits for its time
-  // tag even before that tag falls due. Several tags can fall due in turn,
-  // and the next one is held only some clocks after the previous one is
-  // taken.
-  assign take_prompt = order_fresh && order_prompt
-                     && (!order_armed || prompt_before_time)
-                     && (!order_gate || prompt_before_gate);
-  assign take_time   = order_fresh && order_time && time_held
-                     && (!order_prompt || !prompt_before_time)
-                     && (!order_gate || time_before_gate)
-                     && (time_reached || order_prompt);
-  assign take_gate   = order_fresh && order_gate
-                     && (!order_prompt || !prompt_before_gate)
-                     && (!order_armed || !time_before_gate)
-                     && (gate_reached || order_prompt);
+  brg_lm_tags u_tags (
+      .clk          (clk),
+      .gclk         (gclk),
+      .rst_n        (rst_n),
+      .time_load    (cmd.time_load),
+      .tag_enable   (cfg.tag_enable),
+      .tag_interval (cfg.tag_interval),
+      .gate_rise    (cfg.gate_rise),
+      .gate_fall    (cfg.gate_fall),
+      .now          (now),
+      .gate_in      (gate_in),
+      .wm_valid     (pairs.wm_valid),
+      .wm           (pairs.wm[TIME_W-1:FRAC_W]),
+      .prompt_ready (!prompt_empty),
+      .prompt_coarse(prompt_head.coarse),
+      .take_prompt  (take_prompt),
+      .take_time    (take_time),
+      .take_gate    (take_gate),
+      .prompt_taken (prompt_pop),
+      .time_taken   (time_taken),
+      .gate_taken   (gate_taken),
+      .tag_time     (tag_time),
+      .gate_time    (gate_time),
+      .gate_rising  (gate_rising),
+      .tag_due      (tag_due),
+      .gate_event   (gate_event),
+      .gate_tag_drop(gate_tag_drop),
+      .active       (tags_active)
+  );
 
   // ---------------------------------------------------------------------------
   // Snapshots
@@ -584,7 +452,7 @@ module brg_lm
   logic [LM_W-1:0] gate_word;
 
   always_comb begin
-    time_word                 = {LM_TAG, TAG_TIME, 14'd0, tag_deadline};
+    time_word                 = {LM_TAG, TAG_TIME, 14'd0, tag_time};
     time_word[TAG_FORMAT_BIT] = layer_format;
     time_word[TAG_PACKED_BIT] = packed_mode;
   end
@@ -773,7 +641,6 @@ module brg_lm
   assign delayed_pop = (source == SRC_DELAYED) || pack_delayed;
   assign snap_taken = (source == SRC_SNAPSHOT);
   assign live_pop = (source == SRC_LIVE);
-  assign order_taken = prompt_pop || time_taken || gate_taken;
 
   assign drops_now = 3'(prompt_stage_drop) + 3'(delayed_stage_drop) + 3'(gate_tag_drop)
                    + 3'(word_drop) + 3'(live_drop);
@@ -875,8 +742,6 @@ module brg_lm
   // ---------------------------------------------------------------------------
   logic counting;
   logic words_held;
-  logic tag_held;
-  logic wm_moved;
 
   assign counting = words_q || (drop_prompt_q != '0) || (drop_delayed_q != '0)
                   || (drop_tag_q != '0) || drop_snapshot_q || drop_live_q || time_tags_q
@@ -887,31 +752,10 @@ module brg_lm
                     || (snap_state != SNAP_IDLE) || snap_request || (live_count != '0)
                     || rise_pending || !pack_queue_empty;
 
-  // A held tag waits for the prompt watermark, which at idle moves once per
-  // sorter watermark. The gate opens when its coarse part moves and for
-  // ORDER_SETTLE clocks after any change to the order inputs, so the
-  // registered compares and flags settle before it closes again.
-  assign tag_held = time_held || gate_held;
-  assign wm_moved = pairs.wm_valid && (!wm_valid || (pairs.wm[TIME_W-1:FRAC_W] != wm_coarse));
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n || cmd.time_load) begin
-      order_settle <= '0;
-    end else if (wm_moved || tag_due || gate_event || order_taken) begin
-      order_settle <= ORDER_SETTLE_W'(ORDER_SETTLE);
-    end else if (order_settle != '0) begin
-      order_settle <= order_settle - 1'b1;
-    end
-  end
-
   assign activity = pairs.prompt_valid || pairs.delayed_valid || live.valid || words_held
-                  || counting || (cfg.run != run_q)
-                  || (tag_held && (wm_moved || (order_settle != '0)))
-                  || gate_event || tag_due || tag_arm
+                  || counting || (cfg.run != run_q) || tags_active
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load
-                  || ((tag_armed || time_held) && !cfg.tag_enable)
                   || (snap_armed && !cfg.snap_periodic)
-                  || (pairs.wm_valid && !wm_valid)
                   || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
 
   // A partial word waiting for its timeout keeps the unit busy but not the gate.

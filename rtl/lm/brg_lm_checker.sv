@@ -552,7 +552,7 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .prompt_pop       (prompt_pop),
     .prompt_coarse    (prompt_head.coarse),
     .time_taken       (time_taken),
-    .time_tag         (tag_deadline),
+    .time_tag         (tag_time),
     .gate_taken       (gate_taken),
     .gate_tag         (gate_time),
     .drop_written     (drop_written),
