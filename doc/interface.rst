@@ -1695,6 +1695,10 @@ Bits       Field          Meaning
 LM_ESHIFT is applied when a pair reaches brg_lm, so the format word shows it
 as at the rise, and software changes it only while RUN is clear.
 
+RUN rises that wait together for the packer, as when RUN is toggled against a
+stalled consumer, are followed by exactly one format word, which carries the
+settings of the last of them. No word is written between those rises.
+
 8.13.6 Losses and order
 ^^^^^^^^^^^^^^^^^^^^^^^
 

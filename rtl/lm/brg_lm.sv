@@ -51,7 +51,6 @@ module brg_lm
   localparam int LIVE_ROOM = OUT_DEPTH / 2;
   localparam int SEQ_W = 8;
   localparam int PACK_QUEUE_DEPTH = 2;
-  localparam int RISES_W = 4;
 
   typedef enum logic [1:0] {
     SNAP_IDLE  = 2'd0,
@@ -109,7 +108,6 @@ module brg_lm
   logic                  packed_mode;
   logic [      LM_W-1:0] format_word;
   logic [      LM_W-1:0] format_next;
-  logic [   RISES_W-1:0] rises_waiting;
   logic                  rise_pending;
   logic                  rise_push;
 
@@ -136,23 +134,23 @@ module brg_lm
         (cfg.lm_flush == '0) ? PACK_FLUSH_W'(1) : cfg.lm_flush;
   end
 
-  // A rise waits here until its format word enters the packer queue. A rise
-  // that meets an older one still waiting, which needs RUN toggled against a
-  // stalled packer, lends its settings to both format words. No word is
-  // written between the two, so the stream still decodes.
+  // A rise waits here until its format entry enters the packer queue. Rises
+  // that come while one waits, which needs RUN toggled against a stalled
+  // consumer, share its entry and leave it the settings of the last. A rise in
+  // the clock that the entry is pushed waits for an entry of its own.
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      run_q         <= 1'b0;
-      layer_format  <= 1'b0;
-      packed_mode   <= 1'b0;
-      rises_waiting <= '0;
+      run_q        <= 1'b0;
+      layer_format <= 1'b0;
+      packed_mode  <= 1'b0;
+      rise_pending <= 1'b0;
     end else begin
       run_q <= cfg.run;
       if (run_rise) begin
         layer_format <= cfg.lm_doi;
         packed_mode  <= cfg.lm_compress;
       end
-      rises_waiting <= rises_waiting + RISES_W'(run_rise) - RISES_W'(rise_push);
+      rise_pending <= run_rise || (rise_pending && !rise_push);
     end
   end
 
@@ -161,8 +159,6 @@ module brg_lm
       format_word <= format_next;
     end
   end
-
-  assign rise_pending = (rises_waiting != '0);
 
   // ---------------------------------------------------------------------------
   // Pair input and staging

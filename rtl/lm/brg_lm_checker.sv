@@ -17,7 +17,7 @@ module brg_lm_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 packed_mode,
     input logic     [ LM_W-1:0] time_word,
-    input logic     [      3:0] rises_waiting,
+    input logic                 rise_pending,
     input logic                 pack_push,
     input pack_in_t             pack_push_entry,
     input logic                 pack_queue_empty,
@@ -151,7 +151,7 @@ module brg_lm_checker
   // The expected word is built here from the registers at the rise, with the
   // clamps of the settings table.
   logic [LM_W-1:0] format_rise;
-  longint unsigned rises_seen;
+  logic            rise_owed;
   longint unsigned rise_pushed;
   longint unsigned rise_accepted;
   logic            rise_entry_pushed;
@@ -160,14 +160,15 @@ module brg_lm_checker
   assign rise_entry_pushed   = pack_push && pack_push_entry.kind == PACK_RISE;
   assign rise_entry_accepted = pack_in_valid && pack_in_ready && pack_in_entry.kind == PACK_RISE;
 
+  // Rises that come while a format entry is owed share that entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rises_seen    <= 0;
+      rise_owed     <= 1'b0;
       rise_pushed   <= 0;
       rise_accepted <= 0;
     end else begin
+      rise_owed <= (run && !run_last) || (rise_owed && !rise_entry_pushed);
       if (run && !run_last) begin
-        rises_seen <= rises_seen + 1;
         format_rise <= {LM_TAG, TAG_FORMAT, 1'b0, lm_doi, cfg.lm_compress, 3'd0, cfg.sector_id,
                         cfg.lm_eshift, 1'b0, cfg.lm_tof_shift,
                         (cfg.lm_tof_short < 4'd4) ? 4'd4 : cfg.lm_tof_short, 3'd0,
@@ -179,10 +180,18 @@ module brg_lm_checker
     end
   end
 
-  a_rise_entries :
+  a_rise_entry_owed :
+  assert property (@(posedge gclk) disable iff (!rst_n) rise_entry_pushed |-> rise_owed)
+  else $error("format entry without a RUN rise since the last one");
+
+  a_rise_entry_kept :
+  assert property (@(posedge gclk) disable iff (!rst_n) rise_owed |-> rise_pending)
+  else $error("RUN rise lost its format entry");
+
+  a_rise_entry_first :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    rises_seen == rise_pushed + longint'(rises_waiting))
-  else $error("a RUN rise without exactly one format entry");
+    pack_push && rise_owed |-> rise_entry_pushed)
+  else $error("packer entry ahead of the format entry of a RUN rise");
 
   a_rise_accepted :
   assert property (@(posedge gclk) disable iff (!rst_n)
@@ -192,11 +201,10 @@ module brg_lm_checker
   a_rise_word :
   assert property (@(posedge gclk) disable iff (!rst_n)
     rise_entry_pushed |-> pack_push_entry.word == format_rise)
-  else $error("format entry differs from the settings at the RUN rise");
+  else $error("format entry differs from the settings at the last RUN rise");
 
-  a_rises_bounded :
-  assert property (@(posedge gclk) disable iff (!rst_n) rises_waiting != '1)
-  else $error("RUN rises waiting for the packer queue reached the counter's limit");
+  c_lm_rises_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) run && !run_last && rise_owed);
 
   // ---------------------------------------------------------------------------
   // Packer handshake
@@ -253,7 +261,7 @@ module brg_lm_checker
 
   a_direct_after_packer :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    direct_source |-> pack_empty && pack_queue_empty && rises_waiting == '0)
+    direct_source |-> pack_empty && pack_queue_empty && !rise_pending)
   else $error("plain word written while the packer holds words");
 
   // Markers and format entries come back out of the packer in order, as the
@@ -521,7 +529,7 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .cfg              (cfg),
     .packed_mode      (packed_mode),
     .time_word        (time_word),
-    .rises_waiting    (rises_waiting),
+    .rise_pending     (rise_pending),
     .pack_push        (pack_push),
     .pack_push_entry  (pack_push_entry),
     .pack_queue_empty (pack_queue_empty),
