@@ -388,6 +388,9 @@ package brg_lm_random_pkg;
     settings_t current;
     settings_t rises[$];
     int        formats_seen;
+    // Rises that wait together share one format word, so each entry is a
+    // possible index of the first rise that no format word has covered yet.
+    int        rise_starts[$];
     sent_t     prompt_q[$];
     sent_t     delayed_q[$];
     longint    pair_number;
@@ -459,9 +462,12 @@ package brg_lm_random_pkg;
     longint    shifted_rises;
     longint    drop_rises;
     longint    layer_rises;
+    longint    shared_formats;
+    longint    records_since_format;
 
     function new();
       current        = reset_settings();
+      rise_starts    = '{0};
       open_padded    = null;
       tag_current    = null;
       last_not_ready = -1;
@@ -497,6 +503,7 @@ package brg_lm_random_pkg;
       tag_discards    = 0;
       formats_seen    = 0;
       rises.delete();
+      rise_starts     = '{0};
       prompt_q.delete();
       delayed_q.delete();
       episodes.delete();
@@ -815,6 +822,7 @@ package brg_lm_random_pkg;
             fail($sformatf("record %s decodes other than %s", record_text(r), pair_text(p)));
           records_out++;
           total_records++;
+          records_since_format++;
           if (carry_words.size() > 2) three_word_records++;
           count_codes(bits, pos, length);
           // the record holds bit 60 of every later word it spans, and of the
@@ -983,18 +991,50 @@ package brg_lm_random_pkg;
       tag_discards += lost;
     endfunction
 
+    function bit has_start(int index);
+      foreach (rise_starts[i]) if (rise_starts[i] == index) return 1;
+      return 0;
+    endfunction
+
+    // A format word covers one or more rises in a row that are not yet
+    // covered, and carries the settings of the last of them. Every grouping
+    // that fits the words so far is kept.
+    function bit cover_rises(logic [LM_W-1:0] word);
+      int next[$];
+      int fewest;
+      fewest = -1;
+      foreach (rise_starts[i]) begin
+        for (int k = rise_starts[i]; k < rises.size(); k++) begin
+          if (format_word(rises[k]) != word) continue;
+          if (!has_next(next, k + 1)) next.push_back(k + 1);
+          if (fewest < 0 || k - rise_starts[i] < fewest) fewest = k - rise_starts[i];
+          current = rises[k];
+        end
+      end
+      if (next.size() == 0) begin
+        if (rise_starts.size() > 0 && rise_starts[0] < rises.size())
+          fail($sformatf("format word %h fits no RUN rise from rise %0d on, the next expected %h for %s",
+                         word, rise_starts[0], format_word(rises[rise_starts[0]]),
+                         settings_text(rises[rise_starts[0]])));
+        else fail($sformatf("format word %h with no RUN rise", word));
+        return 0;
+      end
+      if (fewest > 0) shared_formats++;
+      rise_starts = next;
+      return 1;
+    endfunction
+
+    function bit has_next(const ref int list[$], input int index);
+      foreach (list[i]) if (list[i] == index) return 1;
+      return 0;
+    endfunction
+
     function void format_tag(logic [LM_W-1:0] word);
       flushed_before("format word", word);
       settle_padded("format");
-      if (formats_seen >= rises.size()) begin
-        fail($sformatf("format word %h with no RUN rise", word));
-        return;
-      end
-      if (word != format_word(rises[formats_seen]))
-        fail($sformatf("format word %h, expected %h for %s", word, format_word(rises[formats_seen]),
-                       settings_text(rises[formats_seen])));
-      current = rises[formats_seen];
+      if (!cover_rises(word)) return;
       formats_seen++;
+      records_since_format = 0;
       total_formats++;
       note($sformatf("format word: %s", settings_text(current)));
     endfunction
@@ -1073,7 +1113,9 @@ package brg_lm_random_pkg;
       expect_equal(prompt_missing + prompt_q.size(), inc_total[I_PROMPT], "prompt pairs missing against LM_DROP_PROMPT");
       expect_equal(delayed_missing + delayed_q.size(), inc_total[I_DELAYED], "delayed pairs missing against LM_DROP_DELAYED");
       expect_equal(drop_tag_sum, drops_total(), "drop tag sum against the drop counts");
-      expect_equal(formats_seen, rises.size(), "format words against RUN rises");
+      if (!has_start(rises.size()))
+        fail($sformatf("the last of %0d RUN rises is followed by no format word with its settings",
+                       rises.size()));
       foreach (episodes[i]) close_episode(episodes[i]);
       if (tag_gaps > inc_total[I_TAG])
         fail($sformatf("%0d time tags missing between others, LM_DROP_TAG %0d", tag_gaps, inc_total[I_TAG]));
@@ -1095,6 +1137,8 @@ package brg_lm_random_pkg;
       $display("RUN rises %0d (%0d with pairs pending, %0d clamped, %0d shifted, %0d energy drop, %0d layer), resets %0d, breaks %0d",
                rises_total, rises_pending, clamped_rises, shifted_rises, drop_rises, layer_rises,
                resets, breaks);
+      $display("format words shared by several RUN rises: %0d, records after the last format word: %0d",
+               shared_formats, records_since_format);
     endfunction
   endclass
 

@@ -130,6 +130,8 @@ module brg_lm_random_tb;
   int stall_max      = 200;
   int reset_share    = 0;
   int near_share     = 300;
+  int toggles_min    = 20;
+  int toggles_max    = 40;
   bit wrap;
 
   // ---------------------------------------------------------------------------
@@ -145,6 +147,7 @@ module brg_lm_random_tb;
   int      delayed_burst;
   int      stall_left;
   bit      hold_ready;
+  bit      hold_stall;
   time_t   prompt_floor;
   time_t   delayed_floor;
   time_t   wm_level;
@@ -154,6 +157,10 @@ module brg_lm_random_tb;
   int      resets_done;
   longint  last_pair;
   longint  bursts;
+  int      toggles_done;
+  bit      toggled_settings;
+  settings_t toggled_last;
+  longint  toggled_records;
 
   function automatic int pick(int low, int high);
     return int'($urandom_range(high, low));
@@ -366,7 +373,8 @@ module brg_lm_random_tb;
   // Consumer
   // ---------------------------------------------------------------------------
   function automatic void drive_ready();
-    if (hold_ready) m_lm_tready = 1'b1;
+    if (hold_stall) m_lm_tready = 1'b0;
+    else if (hold_ready) m_lm_tready = 1'b1;
     else if (stall_left > 0) begin
       stall_left--;
       m_lm_tready = 1'b0;
@@ -563,8 +571,54 @@ module brg_lm_random_tb;
     end
   endtask
 
+  // With packing on and the consumer stalled long enough to back up the
+  // packer, RUN is toggled many times and a setting written before each rise.
+  // The rises wait together, and the stream that follows the release must
+  // decode with the settings of the last.
+  task automatic toggle_burst();
+    logic [LM_W-1:0] first;
+    int              toggles;
+    while (write_gap > 0) tick(1);
+    write_all_settings();
+    cfg_level.lm_compress = 1'b1;
+    write_gap = 1;
+    write_run(1);
+    hold_stall = 1;
+    tick(pick(2000, 4000));
+    first   = format_word(settings_of(cfg_level));
+    toggles = pick(toggles_min, toggles_max);
+    for (int n = 0; n < toggles; n++) begin
+      write_run(0);
+      tick(pick(0, 20));
+      while (write_gap > 0) tick(1);
+      if (n == toggles - 1) write_all_settings();
+      else write_setting();
+      cfg_level.lm_compress = 1'b1;
+      write_gap = 1;
+      write_run(1);
+      toggled_last = settings_of(cfg_level);
+      toggles_done++;
+      tick(pick(2, 60));
+    end
+    toggled_settings = format_word(toggled_last) != first;
+    tick(pick(200, 2000));
+    hold_stall = 0;
+    tick(pick(run_min, run_max));
+  endtask
+
   task automatic run_test();
     power_up();
+    if (test_name == "toggles") begin
+      repeat (2) one_run();
+      toggle_burst();
+      write_run(0);
+      tick(drain_left);
+      wait_quiet(20000);
+      toggled_records = reference.records_since_format;
+      if (format_word(reference.current) != format_word(toggled_last))
+        reference.fail($sformatf("stream after the toggles in %s, the last rise had %s",
+                                 settings_text(reference.current), settings_text(toggled_last)));
+    end
     while (sample < length) one_run();
     finish_stream();
   endtask
@@ -641,6 +695,17 @@ module brg_lm_random_tb;
         stall_share = 5;
         ready_share = 900;
       end
+      "toggles": begin
+        length       = 60_000;
+        prompt_rate  = pick(200, 400);
+        delayed_rate = pick(50, 150);
+        run_min      = 1000;
+        run_max      = 5000;
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        flush_high   = 100;
+      end
       "drain": begin
         flush_low   = 3000;
         flush_high  = 65535;
@@ -712,6 +777,13 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "toggles": begin
+        require(toggles_done >= toggles_min, "RUN toggled against a stalled consumer");
+        require(toggled_settings, "settings changed across the toggles");
+        require(reference.shared_formats > 0, "a format word shared by several RUN rises");
+        require(toggled_records > 100, "records in the settings of the last toggle");
+        require(reference.total_prompt_drops > 0, "prompt records dropped while stalled");
+      end
       default: ;
     endcase
   endfunction
