@@ -588,11 +588,16 @@ module brg_lm
   logic    [            2:0] drops_now;
   logic    [        CNT_W:0] drop_sum;
 
-  assign direct_ok = !packed_mode && pack_quiet && pack_queue_empty && !rise_pending;
+  logic live_waiting;
 
-  // Packer words wait for room and are never dropped.
+  assign direct_ok    = !packed_mode && pack_quiet && pack_queue_empty && !rise_pending;
+  assign live_waiting = !live_empty && (out_count < OUT_COUNT_W'(LIVE_ROOM));
+
+  // Packer words wait for room and are never dropped. A drop tag waits for
+  // the live words that can enter, or a sweep past its deadline would drop
+  // each word in turn behind the tag of the one before.
   always_comb begin
-    if ((drop_count != '0) && !out_full) begin
+    if ((drop_count != '0) && !out_full && !live_waiting) begin
       source = SRC_DROP;
     end else if (pack_out_valid && !out_full) begin
       source = SRC_PACK;
@@ -606,7 +611,7 @@ module brg_lm
       source = SRC_DELAYED;
     end else if (snap_state == SNAP_WORD) begin
       source = SRC_SNAPSHOT;
-    end else if (!live_empty && (out_count < OUT_COUNT_W'(LIVE_ROOM))) begin
+    end else if (live_waiting) begin
       source = SRC_LIVE;
     end else begin
       source = SRC_NONE;

@@ -474,8 +474,20 @@ module brg_lm_checker
   a_live_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     live_pop |-> !prompt_waiting && !time_waiting && !gate_waiting && !delayed_waiting
-                 && !snapshot_waiting && !drop_waiting && !pack_out_valid)
+                 && !snapshot_waiting && !pack_out_valid)
   else $error("live word written ahead of a waiting word");
+
+  // a drop tag waits for every live word that can enter
+  a_drop_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_written |-> live_count == '0 || int'(out_count) >= LIVE_ROOM)
+  else $error("drop tag written ahead of a live word that could enter");
+
+  a_drop_goes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_waiting && !out_full && (live_count == '0 || int'(out_count) >= LIVE_ROOM)
+    |-> drop_written)
+  else $error("drop tag held with room and no live word to wait for");
 
   a_live_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
