@@ -606,3 +606,65 @@ C5 are listed below.
      - SECTOR_ID can be written only while STATUS.IDLE is set, and otherwise
        the write ends with PSLVERR. The packer latches it at the RUN rise.
      - top_pack_sector_write, csr_sector_id
+
+7 Review of Singles-Rate Randoms
+================================
+
+The amendment for singles-rate randoms (per block pair estimates from singles
+counted in brg_live frames) was worked through against the requirements and
+the whole plan, with a small simulation of the window rules, before its design
+started. Its findings N1 to N5 are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A randoms-only run at the planned rate limit. Windows that do not
+       extend, one pair per group and pairs formed with imports that are not
+       owned make the delayed count about ``1 - 1.2 lambda W`` of ``R`` (0.68
+       at ``lambda W = 0.355``), so a test of the sum of ``R`` against the
+       delayed count fails on a correct design.
+     - high
+     - ``R`` is defined as the pairs less than WINDOW apart before the
+       comparators' losses, and the specification states the shortfall of
+       the delayed count.
+     - @N1@
+   * - N2
+     - LT_LOG2 = 30 and RUN rising 1 ms before the frame end. With 8 fraction
+       bits ``R = 0.48`` is floored to 0, and the software correction for the
+       short span keeps it 0, so at 10% load every frame reads about 23% low.
+     - high
+     - ``R`` is written as a floating value with a 32-bit mantissa, so the
+       division by the frame length is exact and small estimates keep their
+       precision.
+     - @N2@
+   * - N3
+     - WINDOW is rewritten after RUN falls but before the last frame's sweep,
+       and that frame's estimates use the new window.
+     - high
+     - WINDOW is taken at the RUN rise that opens the measurement, kept until
+       its last sweep has ended, and carried in every frame header.
+     - @N3@
+   * - N4
+     - RUN rises during the last sweep of a run, and new singles increment
+       the parity under sweep, so they are reported in the old record or
+       zeroed. Reset leaves old or unknown values in the counts.
+     - high
+     - The counts follow the crystal counts' measurement rules, so an
+       opening waits for the earlier sweep and no single of one run is
+       counted in another's frame. Reset clears the counts.
+     - @N4@
+   * - N5
+     - A stalled consumer holds the sweep to its deadline, which cuts 300 of
+       512 estimate words. Only LM_DROP_LIVE counts them, and software reads
+       the missing words as zero counts.
+     - medium
+     - A randoms trailer before the frame trailer counts the estimate words
+       written and lost.
+     - @N5@

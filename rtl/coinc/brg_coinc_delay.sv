@@ -27,7 +27,7 @@ module brg_coinc_delay
   localparam int LOCAL_DEPTH = 32;
   localparam int IMPORT_DEPTH = 16;
   localparam int LOCAL_W = $bits(single_t);
-  localparam int IMPORT_W = $bits(mbeat_t);
+  localparam int IMPORT_BEAT_W = $bits(mbeat_t);
 
   typedef enum logic {
     PHASE_SELECT = 1'b0,
@@ -126,7 +126,7 @@ module brg_coinc_delay
 
   brg_fifo #(
       .DEPTH(IMPORT_DEPTH),
-      .WIDTH(IMPORT_W)
+      .WIDTH(IMPORT_BEAT_W)
   ) u_import_fifo (
       .clk      (import_clk),
       .rst_n    (rst_n),
