@@ -425,6 +425,7 @@
 #define BRG_LM_TAG_DEAD             4u
 #define BRG_LM_TAG_PAIR             5u
 #define BRG_LM_TAG_SETTINGS         6u
+#define BRG_LM_TAG_RANDOMS          7u
 #define BRG_LM_TAG_EDGE             57u
 #define BRG_LM_TAG_FORMAT           56u
 #define BRG_LM_TAG_PACKED           55u
@@ -456,6 +457,8 @@
 #define BRG_LM_LT_STOP              53u
 #define BRG_LM_LT_LOG2_LSB          48u
 #define BRG_LM_LT_LOG2_WIDTH        5u
+#define BRG_LM_LT_WINDOW_LSB        44u
+#define BRG_LM_LT_WINDOW_WIDTH      4u
 #define BRG_LM_LT_START_LSB         0u
 #define BRG_LM_LT_START_WIDTH       44u
 
@@ -479,6 +482,20 @@
 #define BRG_LM_LT_ODD_LSB           19u
 #define BRG_LM_LT_EVEN_LSB          0u
 #define BRG_LM_LT_COUNT_WIDTH       19u
+
+/* randoms words, estimate R = mantissa x 2^exponent or randoms trailer */
+#define BRG_LM_RS_END               55u
+#define BRG_LM_RS_SATURATED         54u
+#define BRG_LM_RS_BLOCK_LSB         51u
+#define BRG_LM_RS_IMPORT_LSB        48u
+#define BRG_LM_RS_REMOTE_LSB        45u
+#define BRG_LM_RS_EXPONENT_LSB      32u
+#define BRG_LM_RS_EXPONENT_WIDTH    8u
+#define BRG_LM_RS_MANTISSA_LSB      0u
+#define BRG_LM_RS_MANTISSA_WIDTH    32u
+#define BRG_LM_RS_LOST_LSB          43u
+#define BRG_LM_RS_WRITTEN_LSB       32u
+#define BRG_LM_RS_WORDS_WIDTH       11u
 
 /* snapshot word */
 #define BRG_LM_SNAP_INDEX_LSB       56u
