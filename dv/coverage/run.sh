@@ -3,6 +3,7 @@
 # run.sh : line and branch coverage of the RTL in Verilator
 # =============================================================================
 # usage: dv/coverage/run.sh [--threshold PERCENT] LIST...
+# JOBS sets how many builds and runs go at once, every core unless given.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -18,7 +19,7 @@ while [ $# -gt 0 ]; do
 done
 
 out=build/cov
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 start=$(date +%s)
 failed=0
 
@@ -75,12 +76,13 @@ build_one() {
   IFS='|' read -r key lists top <<< "$1"
   args=()
   for f in $lists; do args+=(-f "$f"); done
-  if verilator --binary --timing --assert --coverage-line --coverage-user \
+  local TIMEFORMAT="$key %R %U %S"
+  if { time verilator --binary --timing --assert --coverage-line --coverage-user \
        -Wno-fatal -Wno-lint -Wno-style \
        --x-assign unique --x-initial unique \
        -j "$jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
        --top-module "$top" "${args[@]}" \
-       --Mdir "$out/obj/$key" -o sim > "$out/obj/$key.log" 2>&1; then
+       --Mdir "$out/obj/$key" -o sim > "$out/obj/$key.log" 2>&1 ; } 2> "$out/obj/$key.time"; then
     echo "BUILT $key"
   else
     echo "BUILD-FAILED $key"
@@ -114,9 +116,10 @@ run_one() {
   for arg in $extra; do
     if [[ "$arg" == +*=*/* ]]; then mkdir -p "$dir/$(dirname "${arg#*=}")"; fi
   done
-  (cd "$dir" && timeout 1800 "$root/$out/obj/$key/sim" \
+  local TIMEFORMAT="$name %R %U %S"
+  { time (cd "$dir" && timeout 1800 "$root/$out/obj/$key/sim" \
      +verilator+seed+"$seed" +verilator+rand+reset+2 $extra \
-     +verilator+coverage+file+coverage.dat > sim.log 2>&1)
+     +verilator+coverage+file+coverage.dat > sim.log 2>&1) ; } 2> "$dir/time.txt"
   local status=$?
   if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log" \
      && [ -s "$dir/coverage.dat" ]; then
@@ -134,6 +137,8 @@ export root
 echo "running $(wc -l < "$out/tests.txt") tests"
 tr '\n' '\0' < "$out/tests.txt" \
   | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {} | sort -k2 > "$out/runs.result"
+cat "$out"/obj/*.time > "$out/build_times.txt" 2>/dev/null
+cat "$out"/run/*/time.txt > "$out/run_times.txt" 2>/dev/null
 
 mkdir -p "$out/run/design"
 if [ -x "$out/obj/design/sim" ] \
