@@ -69,8 +69,10 @@ echo "design|rtl/brg_sim.f|brg_top" >> "$out/builds.txt"
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# The C++ is compiled with light optimization, because its compile time is
-# far longer than the runs.
+# The model is compiled with light optimization, because its compile time is
+# far longer than the runs. The Verilator runtime library is small and takes a
+# large share of every run in its assertion and coroutine calls, so it is
+# compiled at -O2.
 build_one() {
   local key lists top args
   IFS='|' read -r key lists top <<< "$1"
@@ -80,8 +82,8 @@ build_one() {
   if { time verilator --binary --timing --assert --coverage-line --coverage-user \
        -Wno-fatal -Wno-lint -Wno-style \
        --x-assign unique --x-initial unique \
-       -j "$jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-       --top-module "$top" "${args[@]}" \
+       -j "$jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+       --top-module "$top" dv/coverage/coverage.vlt "${args[@]}" \
        --Mdir "$out/obj/$key" -o sim > "$out/obj/$key.log" 2>&1 ; } 2> "$out/obj/$key.time"; then
     echo "BUILT $key"
   else
