@@ -73,30 +73,27 @@ echo "design|rtl/brg_sim.f|brg_top" >> "$out/builds.txt"
 # far longer than the runs. The Verilator runtime library is small and takes a
 # large share of every run in its assertion and coroutine calls, so it is
 # compiled at -O2.
+cxx_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
 build_one() {
-  local key lists top args
-  IFS='|' read -r key lists top <<< "$1"
+  local key=$1 lists top args
+  IFS='|' read -r key lists top < "$out/obj/$key.spec"
   args=()
   for f in $lists; do args+=(-f "$f"); done
   local TIMEFORMAT="$key %R %U %S"
-  if { time verilator --binary --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style \
-       --x-assign unique --x-initial unique \
-       -j "$jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-       --top-module "$top" dv/coverage/coverage.vlt "${args[@]}" \
-       --Mdir "$out/obj/$key" -o sim > "$out/obj/$key.log" 2>&1 ; } 2> "$out/obj/$key.time"; then
-    echo "BUILT $key"
+  if { time { verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+                -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique \
+                --output-groups "$jobs" \
+                --top-module "$top" dv/coverage/coverage.vlt "${args[@]}" \
+                --Mdir "$out/obj/$key" -o sim \
+              && make -C "$out/obj/$key" -f "V$top.mk" $cxx_flags sim; } \
+              > "$out/obj/$key.log" 2>&1; } 2> "$out/obj/$key.time"; then
+    echo "BUILT $key" > "$out/obj/$key.verdict"
   else
-    echo "BUILD-FAILED $key"
+    echo "BUILD-FAILED $key" > "$out/obj/$key.verdict"
   fi
 }
-export -f build_one
-export out jobs
-
-echo "building $(wc -l < "$out/builds.txt") testbenches"
-tr '\n' '\0' < "$out/builds.txt" \
-  | xargs -0 -P "$jobs" -I{} bash -c 'build_one "$1"' _ {} > "$out/builds.result"
-sort "$out/builds.result"
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -105,14 +102,13 @@ sort "$out/builds.result"
 # seed. A path in a plusarg is taken relative to the test's own folder.
 run_one() {
   local name lists top seed extra key dir arg log
-  IFS='|' read -r name lists top seed extra <<< "$1"
+  IFS='|' read -r name lists top seed extra < "$out/run/$1/line"
   name=$(echo $name); lists=$(echo $lists); top=$(echo $top); seed=$(echo $seed)
   key=$(build_key "$lists" "$top")
   dir=$out/run/$name
   log=$dir/sim.log
-  mkdir -p "$dir"
   if [ ! -x "$out/obj/$key/sim" ]; then
-    echo "NOT-BUILT $name"
+    echo "NOT-BUILT $name" > "$dir/verdict"
     return
   fi
   for arg in $extra; do
@@ -126,19 +122,63 @@ run_one() {
   if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log" \
      && [ -s "$dir/coverage.dat" ]; then
     cp "$dir/coverage.dat" "$out/dat/$name.dat"
-    echo "PASS $name"
+    echo "PASS $name" > "$dir/verdict"
   elif [ $status -eq 124 ]; then
-    echo "TIMEOUT $name"
+    echo "TIMEOUT $name" > "$dir/verdict"
   else
-    echo "FAIL $name"
+    echo "FAIL $name" > "$dir/verdict"
   fi
 }
-export -f run_one build_key
-export root
+export -f build_one run_one build_key
+export root out jobs cxx_flags
 
-echo "running $(wc -l < "$out/tests.txt") tests"
-tr '\n' '\0' < "$out/tests.txt" \
-  | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {} | sort -k2 > "$out/runs.result"
+# -----------------------------------------------------------------------------
+# Schedule
+# -----------------------------------------------------------------------------
+# Builds and runs share one make job server, so a test starts as soon as its
+# testbench is built. Tests named in run_times.txt start first, longest first,
+# so that a long test does not end the run alone. The rest keep list order.
+while IFS='|' read -r key lists top; do
+  echo "$key|$lists|$top" > "$out/obj/$key.spec"
+done < "$out/builds.txt"
+
+awk -F'|' '{name = $1; gsub(/[[:space:]]/, "", name); print name}' "$out/tests.txt" \
+  > "$out/names.txt"
+while IFS='|' read -r name rest; do
+  name=$(echo $name)
+  mkdir -p "$out/run/$name"
+  echo "$name|$rest" > "$out/run/$name/line"
+done < "$out/tests.txt"
+
+sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/coverage/run_times.txt \
+  | sort -k2,2nr | awk 'NR == FNR { listed[$1] = 1; next } $1 in listed' "$out/names.txt" - \
+  | awk '{print $1}' > "$out/order.txt"
+grep -vxF -f "$out/order.txt" "$out/names.txt" >> "$out/order.txt"
+
+{
+  echo "SHELL := /bin/bash"
+  echo "all: $(sed 's|.*|run/&/verdict|' "$out/order.txt" | tr '\n' ' ') obj/design.verdict"
+  while IFS='|' read -r key lists top; do
+    printf 'obj/%s.verdict:\n\t+@cd "$$root" && build_one %s\n' "$key" "$key"
+  done < "$out/builds.txt"
+  while IFS='|' read -r name lists top seed extra; do
+    name=$(echo $name); lists=$(echo $lists); top=$(echo $top)
+    printf 'run/%s/verdict: obj/%s.verdict\n\t@cd "$$root" && run_one %s\n' \
+      "$name" "$(build_key "$lists" "$top")" "$name"
+  done < "$out/tests.txt"
+} > "$out/schedule.mk"
+
+echo "building $(wc -l < "$out/builds.txt") testbenches, running $(wc -l < "$out/tests.txt") tests"
+make -s -k -j "$jobs" -C "$out" -f schedule.mk all
+
+# A build or test that left no verdict counts as failed.
+cut -d'|' -f1 "$out/builds.txt" | while read -r key; do
+  cat "$out/obj/$key.verdict" 2>/dev/null || echo "BUILD-FAILED $key"
+done | sort > "$out/builds.result"
+sort "$out/builds.result"
+while read -r name; do
+  cat "$out/run/$name/verdict" 2>/dev/null || echo "FAIL $name"
+done < "$out/names.txt" | sort -k2 > "$out/runs.result"
 cat "$out"/obj/*.time > "$out/build_times.txt" 2>/dev/null
 cat "$out"/run/*/time.txt > "$out/run_times.txt" 2>/dev/null
 
