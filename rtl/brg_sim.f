@@ -17,6 +17,7 @@ rtl/ingest/brg_ingest_block_checker.sv
 rtl/lm/brg_lm_checker.sv
 rtl/lm/brg_lm_pack_checker.sv
 rtl/live/brg_live_checker.sv
+rtl/live/brg_live_randoms_checker.sv
 rtl/match/brg_match_checker.sv
 rtl/pulse/brg_pe_agen_checker.sv
 rtl/pulse/brg_pe_bank_checker.sv

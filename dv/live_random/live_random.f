@@ -13,5 +13,6 @@ rtl/live/brg_live_counts.sv
 rtl/live/brg_live_randoms.sv
 rtl/live/brg_live.sv
 rtl/live/brg_live_checker.sv
+rtl/live/brg_live_randoms_checker.sv
 dv/live_random/brg_live_random_pkg.sv
 dv/live_random/brg_live_random_tb.sv
