@@ -40,10 +40,13 @@ module brg_live_randoms
   localparam int PRODUCT_W = SCALED_W + COUNT_W;
   localparam int NORMAL_W  = (PRODUCT_W > RS_MANT_W) ? PRODUCT_W : RS_MANT_W;
   localparam int ZEROS_W   = $clog2(PRODUCT_W);
+  localparam int STAGES    = 5;
   localparam int OUT_DEPTH = 8;
   localparam int CREDIT_W  = $clog2(OUT_DEPTH + 1);
 
-  // P = 2 W N M has its top bit at PRODUCT_W - zeros, so e = EXP_OFFSET - zeros - log2
+  // WINDOW is at most 16, so W N fits in SCALED_W bits. The pipeline forms
+  // W N M, half of P = 2 W N M, whose top bit is at PRODUCT_W - zeros, so
+  // e = EXP_OFFSET - zeros - log2.
   localparam int EXP_OFFSET = PRODUCT_W - (RS_MANT_W - 1);
 
   typedef logic [COUNT_W-1:0]   count_t;
@@ -241,15 +244,15 @@ module brg_live_randoms
   // ---------------------------------------------------------------------------
   // Estimate pipeline
   // ---------------------------------------------------------------------------
-  // operands, W N, two partial products, W N M, leading zeros, then the
-  // normalizing shift into the output FIFO
-  logic [4:0] stage_valid;
+  // Each stage loads only when an estimate moves into it. The last one is
+  // the normalizing shift into the output FIFO.
+  logic [STAGES-1:0] stage_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[3:0], issue};
+      stage_valid <= {stage_valid[STAGES-2:0], issue};
     end
   end
 
@@ -345,7 +348,9 @@ module brg_live_randoms
   // Output FIFO
   // ---------------------------------------------------------------------------
   // Issue waits for a credit, and every estimate in flight holds one until
-  // it is popped, so the FIFO never fills.
+  // it is popped, so the FIFO never fills. Eight credits cover the seven
+  // clocks from issue to the earliest pop, so one estimate can leave in
+  // every clock.
   logic out_empty;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -356,7 +361,7 @@ module brg_live_randoms
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (stage_valid[4]),
+      .push     (stage_valid[STAGES-1]),
       .push_data(result),
       .full     (),
       .pop      (popped),
