@@ -53,6 +53,7 @@ rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/live/brg_live_counts.sv
 rtl/live/brg_live_randoms.sv
+rtl/live/brg_live_sweep.sv
 rtl/live/brg_live.sv
 rtl/csr/brg_csr.sv
 rtl/csr/brg_csr_apb.sv

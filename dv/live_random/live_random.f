@@ -11,6 +11,7 @@ rtl/sim/ICGx1_ASAP7_75t_R.sv
 rtl/sim/fakeram7_2048x39.sv
 rtl/live/brg_live_counts.sv
 rtl/live/brg_live_randoms.sv
+rtl/live/brg_live_sweep.sv
 rtl/live/brg_live.sv
 rtl/live/brg_live_checker.sv
 dv/live_random/brg_live_random_pkg.sv

@@ -32,9 +32,7 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sizes, states and records
   // ---------------------------------------------------------------------------
-  localparam int JOB_DEPTH   = 2;
-  localparam int START_DELAY = 16;
-  localparam int DEAD_IDX_W  = BLOCK_W;
+  localparam int DEAD_IDX_W = BLOCK_W;
 
   typedef logic [LT_LOG2_W-1:0]  log2_t;
   typedef logic [LT_FRAME_W-1:0] frame_t;
@@ -44,25 +42,6 @@ module brg_live
     MEAS_WAITING = 2'd1,
     MEAS_OPEN    = 2'd2
   } meas_state_e;
-
-  typedef enum logic [2:0] {
-    SWEEP_IDLE    = 3'd0,
-    SWEEP_SETUP   = 3'd1,
-    SWEEP_WAIT    = 3'd2,
-    SWEEP_HEADER  = 3'd3,
-    SWEEP_DEAD    = 3'd4,
-    SWEEP_PAIRS   = 3'd5,
-    SWEEP_TRAILER = 3'd6,
-    SWEEP_LAST    = 3'd7
-  } sweep_state_e;
-
-  // an ended frame waiting for or under its sweep
-  typedef struct packed {
-    coarse_t start;
-    frame_t  frame;
-    logic    opened;
-    logic    stopped;
-  } job_t;
 
   function automatic log2_t clamp_log2(input log2_t log2);
     if (log2 < log2_t'(LT_LOG2_MIN)) begin
@@ -446,39 +425,6 @@ module brg_live
   end
 
   // ---------------------------------------------------------------------------
-  // Ended frames
-  // ---------------------------------------------------------------------------
-  job_t job_in;
-  job_t job;
-  logic job_pop;
-  logic job_empty;
-
-  assign job_in.start   = frame_start;
-  assign job_in.frame   = frame_number;
-  assign job_in.opened  = frame_opened;
-  assign job_in.stopped = meas_close;
-
-  // At most two frames hold counts, the open one and the one being swept, so
-  // the job FIFO never fills.
-  /* verilator lint_off PINCONNECTEMPTY */
-  brg_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(job_t))
-  ) u_job_fifo (
-      .clk      (gclk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (frame_ends),
-      .push_data(job_in),
-      .full     (),
-      .pop      (job_pop),
-      .pop_data (job),
-      .empty    (job_empty),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ---------------------------------------------------------------------------
   // Count RAM
   // ---------------------------------------------------------------------------
   logic                  sweep_start;
@@ -516,150 +462,47 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
-  sweep_state_e                       sweep_state;
-  coarse_t                            start_deadline;
-  coarse_t                            expire_deadline;
-  logic                               start_due;
-  logic                               start_ready;
-  logic                               expired;
-  logic                               out_valid;
-  logic         [LM_W-1:0]            out_word;
-  logic                               out_pair;
-  logic                               out_moves;
-  logic                               out_free;
-  logic                               out_load;
-  logic         [LM_W-1:0]            out_next;
-  logic         [LT_PAIR_COUNT_W-1:0] pairs_written;
-  logic         [LT_PAIR_COUNT_W-1:0] pairs_lost;
-  logic                               frame_saturated;
-  coarse_t                            start_offset;
-  coarse_t                            expire_offset;
+  logic                 frame_done;
+  logic                 sweep_busy;
+  logic                 sweep_wake;
+  logic [LT_DEAD_W-1:0] dead_swept;
 
-  // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
-  // compares are registered, so the sweep starts a clock after its deadline
-  // and the expiry deadline is held one below. A frame that the drain ended
-  // has all its span and dead amounts, and is swept without the wait.
-  assign start_offset  = meas_length | coarse_t'(START_DELAY);
-  assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
-  assign start_due     = !coarse_lt(now, start_deadline);
+  assign span_take  = sweep_start;
+  assign dead_swept = dead_count[sweep_parity][dead_index];
 
-  assign sweep_parity = job.frame[0];
-  assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_ready && inc_empty;
-  assign span_take    = sweep_start;
-  assign out_moves    = out_valid && (live.ready || expired);
-  assign out_free     = !out_valid || out_moves;
-  assign dead_read    = (sweep_state == SWEEP_DEAD) && out_free;
-  assign pair_pop     = (sweep_state == SWEEP_PAIRS) && out_free && pair_valid;
-  assign job_pop      = (sweep_state == SWEEP_LAST) && out_moves;
-
-  always_comb begin
-    out_load = 1'b0;
-    out_next = '0;
-    out_next[LM_W-1-:2]                             = LM_TAG;
-    out_next[LM_W-3-:4]                             = TAG_FRAME;
-    out_next[LT_FRAME_LSB+:LT_FRAME_W]              = job.frame;
-    unique case (sweep_state)
-      SWEEP_HEADER: begin
-        out_load                                    = out_free;
-        out_next[LT_OPEN_BIT]                       = job.opened;
-        out_next[LT_STOP_BIT]                       = job.stopped;
-        out_next[LT_LOG2_LSB+:LT_LOG2_W]            = meas_log2;
-        out_next[COARSE_W-1:0]                      = job.start;
-      end
-      SWEEP_DEAD: begin
-        out_load                                    = out_free;
-        out_next[LM_W-3-:4]                         = TAG_DEAD;
-        out_next[LT_BLOCK_LSB+:BLOCK_W]             = dead_index;
-        out_next[LT_DEAD_W-1:0]                     = dead_count[sweep_parity][dead_index];
-      end
-      SWEEP_PAIRS: begin
-        out_load                                    = pair_pop;
-        out_next[LM_W-3-:4]                         = TAG_PAIR;
-        out_next[LT_PAIR_LSB+:LT_PAIR_W]            = pair_index;
-        out_next[LT_ODD_LSB+:LT_COUNT_W]            = pair_odd;
-        out_next[LT_COUNT_W-1:0]                    = pair_even;
-      end
-      SWEEP_TRAILER: begin
-        out_load                                    = !out_valid;
-        out_next[LT_TRAILER_BIT]                    = 1'b1;
-        out_next[LT_SATURATED_BIT]                  = frame_saturated;
-        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]      = pairs_lost;
-        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W]   = pairs_written;
-        out_next[LT_SPAN_W-1:0]                     = span_snapshot;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n) begin
-      sweep_state <= SWEEP_IDLE;
-      out_valid   <= 1'b0;
-      expired     <= 1'b0;
-      start_ready <= 1'b0;
-    end else begin
-      expired     <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP)
-                   && !coarse_lt(now, expire_deadline);
-      start_ready <= (sweep_state == SWEEP_WAIT) && (start_due || job.stopped);
-
-      unique case (sweep_state)
-        SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
-        SWEEP_SETUP:   sweep_state <= SWEEP_WAIT;
-        SWEEP_WAIT:    if (sweep_start) sweep_state <= SWEEP_HEADER;
-        SWEEP_HEADER:  if (out_free) sweep_state <= SWEEP_DEAD;
-        SWEEP_DEAD:    if (out_free && (dead_index == '1)) sweep_state <= SWEEP_PAIRS;
-        SWEEP_PAIRS:   if (pairs_done) sweep_state <= SWEEP_TRAILER;
-        SWEEP_TRAILER: if (!out_valid) sweep_state <= SWEEP_LAST;
-        SWEEP_LAST:    if (out_moves) sweep_state <= SWEEP_IDLE;
-        default:       sweep_state <= SWEEP_IDLE;
-      endcase
-
-      if (out_load) begin
-        out_valid <= 1'b1;
-      end else if (out_moves) begin
-        out_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (sweep_state == SWEEP_SETUP) begin
-      start_deadline  <= job.start + start_offset;
-      expire_deadline <= job.start + expire_offset;
-    end
-
-    if (sweep_start) begin
-      dead_index <= '0;
-    end else if (dead_read) begin
-      dead_index <= dead_index + 1'b1;
-    end
-
-    if (sweep_start) begin
-      pairs_written   <= '0;
-      pairs_lost      <= '0;
-      frame_saturated <= 1'b0;
-    end else begin
-      if (out_moves && out_pair) begin
-        if (live.ready) begin
-          pairs_written <= pairs_written + 1'b1;
-        end else begin
-          pairs_lost <= pairs_lost + 1'b1;
-        end
-      end
-      if (count_saturated) begin
-        frame_saturated <= 1'b1;
-      end
-    end
-
-    if (out_load) begin
-      out_word <= out_next;
-      out_pair <= (sweep_state == SWEEP_PAIRS);
-    end
-  end
-
-  assign live.valid   = out_valid;
-  assign live.word    = out_word;
-  assign live.expired = expired;
+  brg_live_sweep u_sweep (
+      .clk            (gclk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .job_push       (frame_ends),
+      .job_start      (frame_start),
+      .job_frame      (frame_number),
+      .job_opened     (frame_opened),
+      .job_stopped    (meas_close),
+      .meas_log2      (meas_log2),
+      .meas_mask      (meas_mask),
+      .inc_empty      (inc_empty),
+      .sweep_start    (sweep_start),
+      .sweep_parity   (sweep_parity),
+      .span_snapshot  (span_snapshot),
+      .dead_read      (dead_read),
+      .dead_index     (dead_index),
+      .dead_swept     (dead_swept),
+      .pair_pop       (pair_pop),
+      .pair_valid     (pair_valid),
+      .pair_index     (pair_index),
+      .pair_odd       (pair_odd),
+      .pair_even      (pair_even),
+      .pairs_done     (pairs_done),
+      .count_saturated(count_saturated),
+      .live_valid     (live.valid),
+      .live_word      (live.word),
+      .live_expired   (live.expired),
+      .live_ready     (live.ready),
+      .frame_done     (frame_done),
+      .busy           (sweep_busy),
+      .wake           (sweep_wake)
+  );
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -674,7 +517,7 @@ module brg_live
       saturated_strobe <= 1'b0;
       drop_strobe      <= 1'b0;
     end else begin
-      frames_strobe    <= job_pop;
+      frames_strobe    <= frame_done;
       saturated_strobe <= count_saturated;
       drop_strobe      <= single_drop;
     end
@@ -687,23 +530,16 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Activity and idle
   // ---------------------------------------------------------------------------
-  logic sweep_active;
   logic strobes;
 
-  assign unit_busy    = counts_busy || !job_empty || (sweep_state != SWEEP_IDLE) || dead_add
-                      || span_add;
-  assign sweep_active = (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_WAIT);
-  assign strobes      = frames_strobe || saturated_strobe || drop_strobe;
+  assign unit_busy = counts_busy || sweep_busy || dead_add || span_add;
+  assign strobes   = frames_strobe || saturated_strobe || drop_strobe;
 
-  // A waiting sweep compares its deadline with the free-running now, so the
-  // gate stays shut until it falls due.
   assign activity = (cfg.run != run_q) || beat_wake || beat_valid
                   || (dead.valid && dead_open) || dead_add
                   || span_due || span_add || close_ready
                   || ((meas_state == MEAS_WAITING) && !unit_busy)
-                  || counts_busy || sweep_active || ((sweep_state == SWEEP_IDLE) && !job_empty)
-                  || ((sweep_state == SWEEP_WAIT) && (start_due || job.stopped))
-                  || strobes;
+                  || counts_busy || sweep_wake || strobes;
 
   assign idle = (meas_state == MEAS_CLOSED) && !unit_busy && !beat_valid && !strobes;
 
