@@ -6,7 +6,9 @@ module brg_live
   import brg_pkg::*;
 #(
     // smaller count RAMs serve the formal proof
-    parameter int WORDS = LT_WORDS
+    parameter int WORDS           = LT_WORDS,
+    // narrow randoms counts let testbenches reach saturation
+    parameter int RANDOMS_COUNT_W = RS_COUNT_W
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -35,6 +37,7 @@ module brg_live
   localparam int DEAD_IDX_W = BLOCK_W;
 
   typedef logic [LT_LOG2_W-1:0]  log2_t;
+  typedef logic [WINDOW_W-1:0]   window_t;
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
   typedef enum logic [1:0] {
@@ -118,6 +121,10 @@ module brg_live
   log2_t       meas_log2;
   coarse_t     meas_mask;
   log2_t       wait_log2;
+  logic        meas_randoms;
+  logic        wait_randoms;
+  window_t     meas_window;
+  window_t     wait_window;
   coarse_t     open_time;
   logic        unit_busy;
   logic        start_request;
@@ -127,6 +134,8 @@ module brg_live
   logic        meas_close;
   log2_t       open_log2;
   coarse_t     open_mask;
+  logic        open_randoms;
+  window_t     open_window;
   logic        frame_open;
   coarse_t     frame_start;
   coarse_t     frame_end;
@@ -134,12 +143,15 @@ module brg_live
   logic        frame_opened;
   coarse_t     span_end;
 
-  // LT_EN and LT_LOG2 are taken at the RUN rise, also when the opening waits.
+  // LT_EN, LT_LOG2, RS_EN and WINDOW are taken at the RUN rise, also when the
+  // opening waits.
   assign start_request = run_rise && cfg.lt_enable && (meas_state == MEAS_CLOSED);
   assign open_now      = cfg.run && !unit_busy
                        && (start_request || (meas_state == MEAS_WAITING));
   assign open_log2     = (meas_state == MEAS_WAITING) ? wait_log2 : clamp_log2(cfg.lt_log2);
   assign open_mask     = offset_mask(open_log2);
+  assign open_randoms  = (meas_state == MEAS_WAITING) ? wait_randoms : cfg.rs_enable;
+  assign open_window   = (meas_state == MEAS_WAITING) ? wait_window : cfg.window;
 
   // ---------------------------------------------------------------------------
   // Frame that holds now, for openings
@@ -169,22 +181,32 @@ module brg_live
   logic                    meas_active;
   coarse_t                 merged_time;
   logic                    merged_local;
+  logic [SECTOR_W-1:0]     merged_offset;
+  logic                    merged_remote;
   logic                    beat_capture;
   logic                    beat_wake;
   logic                    beat_valid;
   logic                    beat_local;
   coarse_t                 beat_time;
   logic [LOCAL_XTAL_W-1:0] beat_crystal;
+  logic                    beat_remote;
+  logic [IMPORT_W-1:0]     beat_import;
 
   assign merged_time  = merged.data.single.ts[TIME_W-1:FRAC_W];
   assign merged_local = !merged.data.wm && (merged.data.origin == '0);
   assign meas_active  = (meas_state == MEAS_OPEN) || ((meas_state == MEAS_WAITING) && cfg.run);
   assign beat_capture = merged.valid && (meas_active || start_request);
 
-  // Only local singles and beats that end the frame open the gate, so the
-  // watermarks of an idle stream pass unseen.
+  // import singles that pass the OWNED and FAN tests of the randoms counts
+  assign merged_offset = merged.data.single.crystal[CRYSTAL_W-1-:SECTOR_W] - cfg.sector_id;
+  assign merged_remote = !merged.data.wm && (merged.data.origin != '0) && merged.data.owned
+                       && cfg.fan[merged_offset];
+
+  // Only local singles, counted import singles and beats that end the frame
+  // open the gate, so the watermarks of an idle stream pass unseen.
   assign beat_wake = merged.valid && meas_active
-                   && (merged_local || (frame_open && !coarse_lt(merged_time, frame_end)));
+                   && (merged_local || (merged_remote && meas_randoms && (meas_state == MEAS_OPEN))
+                       || (frame_open && !coarse_lt(merged_time, frame_end)));
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -199,6 +221,8 @@ module brg_live
       beat_local   <= merged_local;
       beat_time    <= merged_time;
       beat_crystal <= merged.data.single.crystal[LOCAL_XTAL_W-1:0];
+      beat_remote  <= merged_remote;
+      beat_import  <= IMPORT_W'(merged.data.origin - 1'b1);
     end
   end
 
@@ -242,11 +266,27 @@ module brg_live
   assign single_push    = single_seen && single_counted && !inc_full;
   assign single_drop    = single_seen && !single_push;
 
+  // randoms counts: local singles the crystal counts take, and counted
+  // import singles of the frame
+  logic randoms_request;
+
+  assign randoms_request = meas_randoms
+                         && (single_push || (beat_valid && beat_remote && single_counted));
+
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      meas_state <= MEAS_CLOSED;
-      frame_open <= 1'b0;
+      meas_state   <= MEAS_CLOSED;
+      frame_open   <= 1'b0;
+      meas_randoms <= 1'b0;
+      wait_randoms <= 1'b0;
     end else begin
+      if (start_request) begin
+        wait_randoms <= cfg.rs_enable;
+      end
+      if (open_now) begin
+        meas_randoms <= open_randoms;
+      end
+
       unique case (meas_state)
         MEAS_CLOSED: begin
           if (open_now) begin
@@ -280,12 +320,14 @@ module brg_live
 
   always_ff @(posedge gclk) begin
     if (start_request) begin
-      wait_log2 <= clamp_log2(cfg.lt_log2);
+      wait_log2   <= clamp_log2(cfg.lt_log2);
+      wait_window <= cfg.window;
     end
     if (open_now) begin
-      meas_log2 <= open_log2;
-      meas_mask <= open_mask;
-      open_time <= now;
+      meas_log2   <= open_log2;
+      meas_mask   <= open_mask;
+      meas_window <= open_window;
+      open_time   <= now;
     end
 
     if (open_now || (reopen_now && !reopen_next)) begin
@@ -460,6 +502,62 @@ module brg_live
   );
 
   // ---------------------------------------------------------------------------
+  // Randoms counts
+  // ---------------------------------------------------------------------------
+  // The request is registered, so it leaves the decision clock's fan-out.
+  logic                inc_randoms;
+  logic                inc_randoms_parity;
+  logic                inc_randoms_local;
+  logic [IMPORT_W-1:0] inc_randoms_import;
+  logic [ BLOCK_W-1:0] inc_randoms_block;
+  logic                scan_start;
+  logic                estimate_valid;
+  rs_estimate_t        estimate;
+  logic                estimate_pop;
+  logic                scan_done;
+  logic                scan_saturated;
+  logic                randoms_busy;
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      inc_randoms <= 1'b0;
+    end else begin
+      inc_randoms <= randoms_request;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (randoms_request) begin
+      inc_randoms_parity <= single_parity;
+      inc_randoms_local  <= beat_local;
+      inc_randoms_import <= beat_import;
+      inc_randoms_block  <= beat_crystal[LOCAL_XTAL_W-1-:BLOCK_W];
+    end
+  end
+
+  brg_live_randoms #(
+      .COUNT_W(RANDOMS_COUNT_W)
+  ) u_randoms (
+      .clk           (gclk),
+      .rst_n         (rst_n),
+      .inc_valid     (inc_randoms),
+      .inc_parity    (inc_randoms_parity),
+      .inc_local     (inc_randoms_local),
+      .inc_import    (inc_randoms_import),
+      .inc_block     (inc_randoms_block),
+      .scan_start    (scan_start),
+      .scan_parity   (sweep_parity),
+      .window        (meas_window),
+      .log2          (meas_log2),
+      .estimate_valid(estimate_valid),
+      .estimate      (estimate),
+      .estimate_pop  (estimate_pop),
+      .scan_done     (scan_done),
+      .scan_saturated(scan_saturated),
+      .busy          (randoms_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
   logic                 frame_done;
@@ -481,6 +579,8 @@ module brg_live
       .job_stopped    (meas_close),
       .meas_log2      (meas_log2),
       .meas_mask      (meas_mask),
+      .meas_window    (meas_window),
+      .meas_randoms   (meas_randoms),
       .inc_empty      (inc_empty),
       .sweep_start    (sweep_start),
       .sweep_parity   (sweep_parity),
@@ -495,6 +595,13 @@ module brg_live
       .pair_even      (pair_even),
       .pairs_done     (pairs_done),
       .count_saturated(count_saturated),
+      .randoms_busy   (randoms_busy),
+      .scan_start     (scan_start),
+      .estimate_valid (estimate_valid),
+      .estimate       (estimate),
+      .estimate_pop   (estimate_pop),
+      .scan_done      (scan_done),
+      .scan_saturated (scan_saturated),
       .live_valid     (live.valid),
       .live_word      (live.word),
       .live_expired   (live.expired),
@@ -532,14 +639,15 @@ module brg_live
   // ---------------------------------------------------------------------------
   logic strobes;
 
-  assign unit_busy = counts_busy || sweep_busy || dead_add || span_add;
+  assign unit_busy = counts_busy || sweep_busy || randoms_busy || inc_randoms || dead_add
+                   || span_add;
   assign strobes   = frames_strobe || saturated_strobe || drop_strobe;
 
   assign activity = (cfg.run != run_q) || beat_wake || beat_valid
                   || (dead.valid && dead_open) || dead_add
                   || span_due || span_add || close_ready
                   || ((meas_state == MEAS_WAITING) && !unit_busy)
-                  || counts_busy || sweep_wake || strobes;
+                  || counts_busy || sweep_wake || randoms_busy || inc_randoms || strobes;
 
   assign idle = (meas_state == MEAS_CLOSED) && !unit_busy && !beat_valid && !strobes;
 

@@ -19,6 +19,8 @@ module brg_live_sweep
     // measurement
     input logic    [LT_LOG2_W-1:0] meas_log2,
     input coarse_t                 meas_mask,
+    input logic    [ WINDOW_W-1:0] meas_window,
+    input logic                    meas_randoms,
 
     // span and dead counts
     input  logic                 inc_empty,
@@ -37,6 +39,15 @@ module brg_live_sweep
     input  logic [LT_COUNT_W-1:0] pair_even,
     input  logic                  pairs_done,
     input  logic                  count_saturated,
+
+    // randoms words
+    input  logic         randoms_busy,
+    output logic         scan_start,
+    input  logic         estimate_valid,
+    input  rs_estimate_t estimate,
+    output logic         estimate_pop,
+    input  logic         scan_done,
+    input  logic         scan_saturated,
 
     // list mode
     output logic            live_valid,
@@ -58,15 +69,18 @@ module brg_live_sweep
 
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
-  typedef enum logic [2:0] {
-    SWEEP_IDLE    = 3'd0,
-    SWEEP_SETUP   = 3'd1,
-    SWEEP_WAIT    = 3'd2,
-    SWEEP_HEADER  = 3'd3,
-    SWEEP_DEAD    = 3'd4,
-    SWEEP_PAIRS   = 3'd5,
-    SWEEP_TRAILER = 3'd6,
-    SWEEP_LAST    = 3'd7
+  typedef enum logic [3:0] {
+    SWEEP_IDLE      = 4'd0,
+    SWEEP_SETUP     = 4'd1,
+    SWEEP_WAIT      = 4'd2,
+    SWEEP_HEADER    = 4'd3,
+    SWEEP_DEAD      = 4'd4,
+    SWEEP_PAIRS     = 4'd5,
+    SWEEP_SCAN      = 4'd6,
+    SWEEP_ESTIMATES = 4'd7,
+    SWEEP_RANDOMS   = 4'd8,
+    SWEEP_TRAILER   = 4'd9,
+    SWEEP_LAST      = 4'd10
   } sweep_state_e;
 
   // an ended frame waiting for or under its sweep
@@ -143,6 +157,7 @@ module brg_live_sweep
   logic                       out_valid;
   logic [           LM_W-1:0] out_word;
   logic                       out_pair;
+  logic                       out_estimate;
   logic                       out_moves;
   logic                       out_free;
   logic                       out_load;
@@ -150,6 +165,9 @@ module brg_live_sweep
   logic [LT_PAIR_COUNT_W-1:0] pairs_written;
   logic [LT_PAIR_COUNT_W-1:0] pairs_lost;
   logic                       frame_saturated;
+  logic [RS_WORD_COUNT_W-1:0] estimates_written;
+  logic [RS_WORD_COUNT_W-1:0] estimates_lost;
+  logic                       randoms_saturated;
 
   assign sweep_parity = job.frame[0];
   assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_ready && inc_empty;
@@ -157,6 +175,8 @@ module brg_live_sweep
   assign out_free     = !out_valid || out_moves;
   assign dead_read    = (sweep_state == SWEEP_DEAD) && out_free;
   assign pair_pop     = (sweep_state == SWEEP_PAIRS) && out_free && pair_valid;
+  assign scan_start   = (sweep_state == SWEEP_SCAN) && !randoms_busy;
+  assign estimate_pop = (sweep_state == SWEEP_ESTIMATES) && out_free && estimate_valid;
   assign job_pop      = (sweep_state == SWEEP_LAST) && out_moves;
 
   always_comb begin
@@ -167,11 +187,12 @@ module brg_live_sweep
     out_next[LT_FRAME_LSB+:LT_FRAME_W] = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
-        out_load                         = out_free;
-        out_next[LT_OPEN_BIT]            = job.opened;
-        out_next[LT_STOP_BIT]            = job.stopped;
-        out_next[LT_LOG2_LSB+:LT_LOG2_W] = meas_log2;
-        out_next[COARSE_W-1:0]           = job.start;
+        out_load                             = out_free;
+        out_next[LT_OPEN_BIT]                = job.opened;
+        out_next[LT_STOP_BIT]                = job.stopped;
+        out_next[LT_LOG2_LSB+:LT_LOG2_W]     = meas_log2;
+        out_next[LT_WINDOW_LSB+:LT_WINDOW_W] = LT_WINDOW_W'(meas_window - 1'b1);
+        out_next[COARSE_W-1:0]               = job.start;
       end
       SWEEP_DEAD: begin
         out_load                        = out_free;
@@ -185,6 +206,24 @@ module brg_live_sweep
         out_next[LT_PAIR_LSB+:LT_PAIR_W] = pair_index;
         out_next[LT_ODD_LSB+:LT_COUNT_W] = pair_odd;
         out_next[LT_COUNT_W-1:0]         = pair_even;
+      end
+      SWEEP_ESTIMATES: begin
+        out_load                          = estimate_pop;
+        out_next[LM_W-3-:4]               = TAG_RANDOMS;
+        out_next[RS_SATURATED_BIT]        = estimate.saturated;
+        out_next[RS_BLOCK_LSB+:BLOCK_W]   = estimate.block;
+        out_next[RS_IMPORT_LSB+:IMPORT_W] = estimate.import_index;
+        out_next[RS_REMOTE_LSB+:BLOCK_W]  = estimate.remote;
+        out_next[RS_EXP_LSB+:RS_EXP_W]    = estimate.exponent;
+        out_next[RS_MANT_W-1:0]           = estimate.mantissa;
+      end
+      SWEEP_RANDOMS: begin
+        out_load                                  = !out_valid;
+        out_next[LM_W-3-:4]                       = TAG_RANDOMS;
+        out_next[RS_END_BIT]                      = 1'b1;
+        out_next[RS_SATURATED_BIT]                = randoms_saturated;
+        out_next[RS_LOST_LSB+:RS_WORD_COUNT_W]    = estimates_lost;
+        out_next[RS_WRITTEN_LSB+:RS_WORD_COUNT_W] = estimates_written;
       end
       SWEEP_TRAILER: begin
         out_load                                  = !out_valid;
@@ -213,15 +252,22 @@ module brg_live_sweep
       start_ready <= (sweep_state == SWEEP_WAIT) && (start_due || job.stopped);
 
       unique case (sweep_state)
-        SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
-        SWEEP_SETUP:   sweep_state <= SWEEP_WAIT;
-        SWEEP_WAIT:    if (sweep_start) sweep_state <= SWEEP_HEADER;
-        SWEEP_HEADER:  if (out_free) sweep_state <= SWEEP_DEAD;
-        SWEEP_DEAD:    if (out_free && (dead_index == '1)) sweep_state <= SWEEP_PAIRS;
-        SWEEP_PAIRS:   if (pairs_done) sweep_state <= SWEEP_TRAILER;
-        SWEEP_TRAILER: if (!out_valid) sweep_state <= SWEEP_LAST;
-        SWEEP_LAST:    if (out_moves) sweep_state <= SWEEP_IDLE;
-        default:       sweep_state <= SWEEP_IDLE;
+        SWEEP_IDLE:      if (!job_empty) sweep_state <= SWEEP_SETUP;
+        SWEEP_SETUP:     sweep_state <= SWEEP_WAIT;
+        SWEEP_WAIT:      if (sweep_start) sweep_state <= SWEEP_HEADER;
+        SWEEP_HEADER:    if (out_free) sweep_state <= SWEEP_DEAD;
+        SWEEP_DEAD:      if (out_free && (dead_index == '1)) sweep_state <= SWEEP_PAIRS;
+        SWEEP_PAIRS: begin
+          if (pairs_done) sweep_state <= meas_randoms ? SWEEP_SCAN : SWEEP_TRAILER;
+        end
+        SWEEP_SCAN: begin
+          if (scan_start) sweep_state <= scan_done ? SWEEP_RANDOMS : SWEEP_ESTIMATES;
+        end
+        SWEEP_ESTIMATES: if (scan_done) sweep_state <= SWEEP_RANDOMS;
+        SWEEP_RANDOMS:   if (!out_valid) sweep_state <= SWEEP_TRAILER;
+        SWEEP_TRAILER:   if (!out_valid) sweep_state <= SWEEP_LAST;
+        SWEEP_LAST:      if (out_moves) sweep_state <= SWEEP_IDLE;
+        default:         sweep_state <= SWEEP_IDLE;
       endcase
 
       if (out_load) begin
@@ -243,9 +289,12 @@ module brg_live_sweep
     end
 
     if (sweep_start) begin
-      pairs_written   <= '0;
-      pairs_lost      <= '0;
-      frame_saturated <= 1'b0;
+      pairs_written     <= '0;
+      pairs_lost        <= '0;
+      frame_saturated   <= 1'b0;
+      estimates_written <= '0;
+      estimates_lost    <= '0;
+      randoms_saturated <= 1'b0;
     end else begin
       if (out_moves && out_pair) begin
         if (live_ready) begin
@@ -254,14 +303,25 @@ module brg_live_sweep
           pairs_lost <= pairs_lost + 1'b1;
         end
       end
+      if (out_moves && out_estimate) begin
+        if (live_ready) begin
+          estimates_written <= estimates_written + 1'b1;
+        end else begin
+          estimates_lost <= estimates_lost + 1'b1;
+        end
+      end
       if (count_saturated) begin
         frame_saturated <= 1'b1;
+      end
+      if (scan_done && scan_saturated) begin
+        randoms_saturated <= 1'b1;
       end
     end
 
     if (out_load) begin
-      out_word <= out_next;
-      out_pair <= (sweep_state == SWEEP_PAIRS);
+      out_word     <= out_next;
+      out_pair     <= (sweep_state == SWEEP_PAIRS);
+      out_estimate <= (sweep_state == SWEEP_ESTIMATES);
     end
   end
 
