@@ -13,8 +13,10 @@ module brg_live_checker
     input logic                 rst_n,
     input logic                 run,
     input logic                 run_q,
+    input cfg_t                 cfg,
     input logic                 merged_valid,
     input logic                 merged_local,
+    input mbeat_t               merged_data,
     input logic                 dead_valid,
     input logic                 live_valid,
     input logic  [  LM_W-1:0]   live_word,
@@ -37,7 +39,15 @@ module brg_live_checker
     input logic                 span_due,
     input logic                 single_seen,
     input logic                 single_counted,
+    input logic                 single_parity,
     input logic                 single_drop,
+    // randoms counts
+    input logic                 inc_randoms,
+    input logic                 inc_randoms_parity,
+    input logic                 inc_randoms_local,
+    input logic  [IMPORT_W-1:0] inc_randoms_import,
+    input logic  [ BLOCK_W-1:0] inc_randoms_block,
+    input logic                 randoms_busy,
     // sweep
     input logic                 sweep_pending,
     input logic                 sweep_running,
@@ -317,6 +327,167 @@ module brg_live_checker
               saturated_taken);
 
   // ---------------------------------------------------------------------------
+  // Randoms settings of the measurement
+  // ---------------------------------------------------------------------------
+  // RS_EN and WINDOW of the RUN rise that started the measurement. They hold
+  // until the next opening, which comes after the last sweep.
+  logic                measuring_q;
+  logic                rise_randoms;
+  logic [WINDOW_W-1:0] rise_window;
+  logic                meas_randoms;
+  logic [WINDOW_W-1:0] meas_window;
+  logic                randoms_on;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      measuring_q  <= 1'b0;
+      rise_randoms <= 1'b0;
+      meas_randoms <= 1'b0;
+    end else begin
+      measuring_q <= measuring;
+      if (start_request) begin
+        rise_randoms <= cfg.rs_enable;
+        rise_window  <= cfg.window;
+      end
+      if (measuring && !measuring_q) begin
+        meas_randoms <= rise_randoms;
+        meas_window  <= rise_window;
+      end
+    end
+  end
+
+  assign randoms_on = (measuring && !measuring_q) ? rise_randoms : meas_randoms;
+
+  // ---------------------------------------------------------------------------
+  // Randoms increments
+  // ---------------------------------------------------------------------------
+  // The expectation follows every merged single from its arrival clock on the
+  // free-running clock, so a single that the gate hides is still expected.
+  logic                 merged_accepted;
+  logic [SECTOR_W-1:0]  merged_offset;
+  logic                 arrival;
+  logic                 arrival_local;
+  logic                 arrival_accepted;
+  logic [IMPORT_W-1:0]  arrival_import;
+  logic [ BLOCK_W-1:0]  arrival_block;
+  logic                 expect_increment;
+
+  assign merged_offset   = merged_data.single.crystal[CRYSTAL_W-1-:SECTOR_W] - cfg.sector_id;
+  assign merged_accepted = merged_valid && !merged_data.wm && (merged_data.origin != '0)
+                         && merged_data.owned && cfg.fan[merged_offset];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival <= 1'b0;
+    end else begin
+      arrival          <= merged_valid && !merged_data.wm;
+      arrival_local    <= merged_data.origin == '0;
+      arrival_accepted <= merged_accepted;
+      arrival_import   <= IMPORT_W'(merged_data.origin - 1'b1);
+      arrival_block    <= merged_data.single.crystal[LOCAL_XTAL_W-1-:BLOCK_W];
+    end
+  end
+
+  assign expect_increment = arrival && randoms_on && single_counted
+                          && (arrival_local ? !inc_full : arrival_accepted);
+
+  a_randoms_increment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expect_increment |=> inc_randoms && inc_randoms_parity == $past(single_parity)
+                         && inc_randoms_local == $past(arrival_local)
+                         && inc_randoms_block == $past(arrival_block)
+                         && (inc_randoms_local || inc_randoms_import == $past(arrival_import)))
+  else $error("counted single without its randoms increment");
+
+  a_randoms_no_increment :
+  assert property (@(posedge clk) disable iff (!rst_n) !expect_increment |=> !inc_randoms)
+  else $error("randoms increment without a counted single");
+
+  a_randoms_parity_free :
+  assert property (inc_randoms && sweep_pending |-> inc_randoms_parity != sweep_parity)
+  else $error("randoms increment of parity %0d while its frame waits or is swept",
+              inc_randoms_parity);
+
+  // ---------------------------------------------------------------------------
+  // Randoms words
+  // ---------------------------------------------------------------------------
+  // Order of the moved words of a frame: header, dead and pair words, then
+  // with randoms the estimate words and the randoms trailer, then the trailer.
+  typedef enum logic [1:0] {
+    PART_OUTSIDE   = 2'd0,
+    PART_FRAME     = 2'd1,
+    PART_ESTIMATES = 2'd2,
+    PART_RANDOMS   = 2'd3
+  } part_e;
+
+  part_e                      part;
+  logic                       is_header;
+  logic                       is_estimate;
+  logic                       is_randoms_trailer;
+  logic [RS_WORD_COUNT_W-1:0] estimates_taken;
+  logic [RS_WORD_COUNT_W-1:0] estimates_dropped;
+
+  assign is_header          = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
+                            && !live_word[LT_TRAILER_BIT];
+  assign is_estimate        = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_RANDOMS
+                            && !live_word[RS_END_BIT];
+  assign is_randoms_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_RANDOMS
+                            && live_word[RS_END_BIT];
+
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      part <= PART_OUTSIDE;
+    end else if (live_moved) begin
+      if (is_header) begin
+        part              <= PART_FRAME;
+        estimates_taken   <= '0;
+        estimates_dropped <= '0;
+      end else if (is_estimate) begin
+        part <= PART_ESTIMATES;
+        if (live_ready) estimates_taken <= estimates_taken + 1'b1;
+        else estimates_dropped <= estimates_dropped + 1'b1;
+      end else if (is_randoms_trailer) begin
+        part <= PART_RANDOMS;
+      end else if (is_trailer) begin
+        part <= PART_OUTSIDE;
+      end
+    end
+  end
+
+  a_header_window :
+  assert property (live_valid && is_header |-> live_word[LT_WINDOW_LSB+:LT_WINDOW_W]
+                   == LT_WINDOW_W'(meas_window - 1'b1))
+  else $error("header window field %0d, the measurement's WINDOW is %0d",
+              live_word[LT_WINDOW_LSB+:LT_WINDOW_W], meas_window);
+
+  a_frame_words_first :
+  assert property (live_moved && !is_header && !is_estimate && !is_randoms_trailer
+                   && !is_trailer |-> part == PART_FRAME)
+  else $error("dead or pair word outside the frame part of a sweep");
+
+  a_estimate_in_randoms :
+  assert property (live_moved && is_estimate |-> meas_randoms
+                   && part inside {PART_FRAME, PART_ESTIMATES})
+  else $error("estimate word outside the randoms part of a sweep");
+
+  a_randoms_trailer_once :
+  assert property (live_moved && is_randoms_trailer |-> meas_randoms
+                   && part inside {PART_FRAME, PART_ESTIMATES})
+  else $error("randoms trailer twice, out of order or without randoms");
+
+  a_randoms_trailer_last :
+  assert property (live_moved && is_trailer |-> part == (meas_randoms ? PART_RANDOMS : PART_FRAME))
+  else $error("trailer not right after the randoms trailer");
+
+  a_randoms_trailer_counts :
+  assert property (live_moved && is_randoms_trailer
+                   |-> live_word[RS_WRITTEN_LSB+:RS_WORD_COUNT_W] == estimates_taken
+                   && live_word[RS_LOST_LSB+:RS_WORD_COUNT_W] == estimates_dropped)
+  else $error("randoms trailer counts %0d written and %0d lost, %0d and %0d moved",
+              live_word[RS_WRITTEN_LSB+:RS_WORD_COUNT_W],
+              live_word[RS_LOST_LSB+:RS_WORD_COUNT_W], estimates_taken, estimates_dropped);
+
+  // ---------------------------------------------------------------------------
   // Live handshake
   // ---------------------------------------------------------------------------
   a_live_hold :
@@ -329,7 +500,7 @@ module brg_live_checker
 
   a_live_tag :
   assert property (live_valid |-> live_word[63:62] == LM_TAG
-                   && live_word[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR})
+                   && live_word[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_RANDOMS})
   else $error("live word %h is not a live-time tag", live_word);
 
   // ---------------------------------------------------------------------------
@@ -341,8 +512,9 @@ module brg_live_checker
   // dead amount and a boundary each keep it open one clock longer.
   a_gate_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    run && run_q && measuring && !local_single && !beat_valid && !beat_wake && !dead_valid
-    && $past(!dead_valid) && !span_due && $past(!span_due) && !sweep_pending && !counts_busy && inc_lt_drop == '0
+    run && run_q && measuring && !local_single && !(merged_accepted && randoms_on) && !beat_valid
+    && !beat_wake && !dead_valid && $past(!dead_valid) && !span_due && $past(!span_due)
+    && !sweep_pending && !counts_busy && !inc_randoms && !randoms_busy && inc_lt_drop == '0
     && inc_lt_frames == '0 && inc_lt_saturated == '0 |-> !activity)
   else $error("live-time core gate open at idle traffic");
 
@@ -386,6 +558,15 @@ module brg_live_checker
   c_live_quiet_frame :
   cover property (@(posedge clk) run && measuring && frame_open && !activity);
 
+  c_live_estimate_dropped :
+  cover property (live_valid && live_expired && !live_ready && is_estimate);
+
+  c_live_randoms_saturated :
+  cover property (live_moved && is_randoms_trailer && live_word[RS_SATURATED_BIT]);
+
+  c_live_import_counted :
+  cover property (inc_randoms && !inc_randoms_local);
+
 endmodule
 
 bind brg_live brg_live_checker #(
@@ -396,8 +577,10 @@ bind brg_live brg_live_checker #(
     .rst_n           (rst_n),
     .run             (cfg.run),
     .run_q           (run_q),
+    .cfg             (cfg),
     .merged_valid    (merged.valid),
     .merged_local    (merged_local),
+    .merged_data     (merged.data),
     .dead_valid      (dead.valid),
     .live_valid      (live.valid),
     .live_word       (live.word),
@@ -419,7 +602,14 @@ bind brg_live brg_live_checker #(
     .span_due        (span_due),
     .single_seen     (single_seen),
     .single_counted  (single_counted),
+    .single_parity   (single_parity),
     .single_drop     (single_drop),
+    .inc_randoms       (inc_randoms),
+    .inc_randoms_parity(inc_randoms_parity),
+    .inc_randoms_local (inc_randoms_local),
+    .inc_randoms_import(inc_randoms_import),
+    .inc_randoms_block (inc_randoms_block),
+    .randoms_busy      (randoms_busy),
     .sweep_pending   (u_sweep.pending),
     .sweep_running   (u_sweep.running),
     .sweep_parity    (sweep_parity),
