@@ -75,6 +75,7 @@ package brg_model_pkg;
     longint unsigned arrive_lo;
     longint unsigned arrive_hi;
     int              epoch;
+    int              run_index;
   } m_single_t;
 
   typedef struct {
@@ -167,6 +168,7 @@ package brg_model_pkg;
     bit [63:0] ics_adj;
     bit     lt_enable;
     int     lt_log2;
+    bit     rs_enable;
     // list-mode compression registers as written, and CTRL.LM_COMPRESS
     bit     lm_compress;
     bit     lm_packed;
@@ -240,6 +242,7 @@ package brg_model_pkg;
       ics_adj    = '0;
       lt_enable  = 0;
       lt_log2    = int'(RST_LT_LOG2);
+      rs_enable  = 0;
       lm_compress  = 0;
       lm_packed    = 0;
       lm_tof_shift = 0;
@@ -369,6 +372,7 @@ package brg_model_pkg;
       ics_enable        = ctrl[CTRL_ICS_EN];
       lt_enable         = ctrl[CTRL_LT_EN];
       lm_compress       = ctrl[CTRL_LM_COMPRESS];
+      rs_enable         = ctrl[CTRL_RS_EN];
     endfunction
 
     // layered crystal index of the GAIN and SKEW tables
@@ -3119,6 +3123,7 @@ package brg_model_pkg;
   // Live time: measurements, frames and their list-mode words
   // ---------------------------------------------------------------------------
   localparam int     LIVE_COUNT_MAX = (1 << LT_COUNT_W) - 1;
+  localparam int     RS_COUNT_MAX   = (1 << RS_COUNT_W) - 1;
   localparam longint LIVE_WM_TAIL   = 1056 + 16;
   // clocks from a strobe's accept clock to its trigger decision
   localparam longint EDGE_CLOCKS    = 4;
@@ -3134,10 +3139,22 @@ package brg_model_pkg;
     longint          dead[NUM_BLOCKS];
     int              singles;
     bit              optional;
+    bit              randoms;
+    int              estimates;
+    int              window;
+    int              log2;
+    // counted singles of the randoms estimate, by local block and by import and block
+    int              local_count[NUM_BLOCKS];
+    int              import_count[NUM_IMPORTS][NUM_BLOCKS];
+    longint unsigned local_ts[$];
+    longint unsigned import_ts[$];
   } m_frame_t;
 
   class brg_live_measure;
     int              log2;
+    int              window;
+    bit              randoms;
+    int              rise_index;
     longint unsigned open_now;
     longint unsigned last_now;
     bit              fallen;
@@ -3226,8 +3243,11 @@ package brg_model_pkg;
         end
         if (!cfg.lt_enable) return;
         measured_rises++;
-        current          = new();
-        current.log2     = cfg.lt_log2_used();
+        current            = new();
+        current.log2       = cfg.lt_log2_used();
+        current.window     = cfg.window;
+        current.randoms    = cfg.rs_enable;
+        current.rise_index = rises;
         current.open_now = (access_now + 1) & COARSE_MASK;
         current.last_now = current.open_now;
         current.exact    = idle_known;
@@ -3235,6 +3255,11 @@ package brg_model_pkg;
         current.end_id   = -1;
         if (!idle_known) begin
           current.why = "RUN rose with brg_live not seen idle, the measurement may wait to open";
+          cannot_predict(current.why);
+        end
+        if (current.window < 1 || current.window > 16) begin
+          current.exact = 0;
+          current.why   = $sformatf("WINDOW %0d outside 1 to 16 at the RUN rise", current.window);
           cannot_predict(current.why);
         end
         idle_known = 0;
@@ -3246,6 +3271,16 @@ package brg_model_pkg;
             add_to(current.dead, recent_key[i], -recent_amount[i]);
           end
         end
+      end
+    endfunction
+
+    // The counts take FAN as it stands when brg_live sees each import single, so a change
+    // during a measurement that counts randoms leaves the estimate words open.
+    function void fan_written();
+      if (current != null && current.randoms) begin
+        current.exact = 0;
+        current.why   = "FAN written while a measurement counts randoms";
+        cannot_predict(current.why);
       end
     endfunction
 
@@ -3292,14 +3327,83 @@ package brg_model_pkg;
       return w;
     endfunction
 
-    static function bit [63:0] header_word(longint frame, bit open_flag, bit stop_flag, int log2);
+    static function bit [63:0] header_word(longint frame, bit open_flag, bit stop_flag, int log2,
+                                           int window);
       bit [63:0] w;
       w = tag(TAG_FRAME, frame);
       w[LT_OPEN_BIT] = open_flag;
       w[LT_STOP_BIT] = stop_flag;
-      w[LT_LOG2_LSB+:LT_LOG2_W] = LT_LOG2_W'(log2);
+      w[LT_LOG2_LSB+:LT_LOG2_W]     = LT_LOG2_W'(log2);
+      w[LT_WINDOW_LSB+:LT_WINDOW_W] = LT_WINDOW_W'(window - 1);
       w[COARSE_W-1:0] = COARSE_W'(frame << log2);
       return w;
+    endfunction
+
+    // R = 2 W N M / 2^log2 as a truncated 32-bit mantissa and its exponent
+    static function void estimate(int window, int local_count, int import_count, int log2,
+                                  output bit [RS_MANT_W-1:0] mantissa,
+                                  output bit [RS_EXP_W-1:0] exponent);
+      longint unsigned product;
+      int top;
+      product = 64'd2 * longint'(window) * longint'(local_count) * longint'(import_count);
+      top = 63;
+      while (top > 0 && !product[top]) top--;
+      mantissa = (top >= 31) ? RS_MANT_W'(product >> (top - 31)) : RS_MANT_W'(product << (31 - top));
+      exponent = RS_EXP_W'(top - 31 - log2);
+    endfunction
+
+    static function bit [63:0] estimate_word(longint frame, int block, int import_index, int remote,
+                                             int local_count, int import_count, int window,
+                                             int log2);
+      bit [63:0] w;
+      bit [RS_MANT_W-1:0] mantissa;
+      bit [RS_EXP_W-1:0]  exponent;
+      estimate(window, local_count, import_count, log2, mantissa, exponent);
+      w = tag(TAG_RANDOMS, frame);
+      w[RS_SATURATED_BIT]           = local_count == RS_COUNT_MAX || import_count == RS_COUNT_MAX;
+      w[RS_BLOCK_LSB+:BLOCK_W]      = BLOCK_W'(block);
+      w[RS_IMPORT_LSB+:IMPORT_W]    = IMPORT_W'(import_index);
+      w[RS_REMOTE_LSB+:BLOCK_W]     = BLOCK_W'(remote);
+      w[RS_EXP_LSB+:RS_EXP_W]       = exponent;
+      w[RS_MANT_W-1:0]              = mantissa;
+      return w;
+    endfunction
+
+    static function bit [63:0] randoms_trailer_word(longint frame, bit sat, int lost, int written);
+      bit [63:0] w;
+      w = tag(TAG_RANDOMS, frame);
+      w[RS_END_BIT]                         = 1'b1;
+      w[RS_SATURATED_BIT]                   = sat;
+      w[RS_LOST_LSB+:RS_WORD_COUNT_W]       = RS_WORD_COUNT_W'(lost);
+      w[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]    = RS_WORD_COUNT_W'(written);
+      return w;
+    endfunction
+
+    // a single of an import that the randoms counts take: owned, and its sector in FAN
+    function bit import_accepted(m_single_t s);
+      int offset;
+      offset = ((s.crystal >> 11) - cfg.sector_id) & 15;
+      return s.owned && cfg.fan[offset];
+    endfunction
+
+    // Pairs of a counted local single and a counted import single less than W periods
+    // apart, which R of the frame estimates
+    static function longint close_pairs(m_frame_t fr);
+      longint pairs;
+      longint span;
+      int lo;
+      int hi;
+      span  = longint'(fr.window) << FRAC_W;
+      pairs = 0;
+      lo    = 0;
+      hi    = 0;
+      foreach (fr.local_ts[i]) begin
+        while (lo < fr.import_ts.size() && time_diff(fr.local_ts[i], fr.import_ts[lo]) >= span) lo++;
+        if (hi < lo) hi = lo;
+        while (hi < fr.import_ts.size() && time_diff(fr.import_ts[hi], fr.local_ts[i]) < span) hi++;
+        pairs += hi - lo;
+      end
+      return pairs;
     endfunction
 
     static function bit [63:0] trailer_word(longint frame, bit sat, int lost, int written,
@@ -3337,8 +3441,13 @@ package brg_model_pkg;
       longint last_at;
       longint end_at;
       int counts[longint][int];
+      int local_counts[longint][int];
+      int import_counts[longint][int];
+      longint unsigned local_times[longint][$];
+      longint unsigned import_times[longint][$];
       longint k;
       int local_index;
+      int key;
       if (!ms.exact) return;
 
       // times as offsets from the first frame's start, so that a wrap of now is no edge
@@ -3348,6 +3457,19 @@ package brg_model_pkg;
       last_at = coarse_diff(ms.fallen ? ms.last_now : end_now, base);
       end_at  = coarse_diff(end_now, base);
       last    = first + (last_at >>> ms.log2);
+
+      // import singles of the run, where the measurement counts randoms
+      foreach (stream[i]) begin
+        if (stream[i].origin == 0 || !ms.randoms || stream[i].run_index != ms.rise_index) continue;
+        if (!import_accepted(stream[i])) continue;
+        k = first + (coarse_diff(stream[i].ts >> FRAC_W, base) >>> ms.log2);
+        if (k < first) k = first;
+        if (k > last) continue;
+        key = (stream[i].origin - 1) * NUM_BLOCKS + ((stream[i].crystal >> 8) & (NUM_BLOCKS - 1));
+        if (import_counts.exists(k) && import_counts[k].exists(key)) import_counts[k][key]++;
+        else import_counts[k][key] = 1;
+        import_times[k].push_back(stream[i].ts);
+      end
 
       // local singles by the frame open at their arrival
       foreach (stream[i]) begin
@@ -3363,6 +3485,11 @@ package brg_model_pkg;
         local_index = stream[i].crystal & (LT_WORDS - 1);
         if (counts.exists(k) && counts[k].exists(local_index)) counts[k][local_index]++;
         else counts[k][local_index] = 1;
+        if (!ms.randoms) continue;
+        key = (stream[i].crystal >> 8) & (NUM_BLOCKS - 1);
+        if (local_counts.exists(k) && local_counts[k].exists(key)) local_counts[k][key]++;
+        else local_counts[k][key] = 1;
+        local_times[k].push_back(stream[i].ts);
       end
 
       for (k = first; k <= last; k++) begin
@@ -3382,7 +3509,10 @@ package brg_model_pkg;
         if (hi > last_at) hi = last_at;
         fr.span    = longint'(hi - lo + 1);
         fr.singles = 0;
-        fr.words.push_back(header_word(k, fr.open_flag, fr.stop_flag, ms.log2));
+        fr.randoms = ms.randoms;
+        fr.window  = ms.window;
+        fr.log2    = ms.log2;
+        fr.words.push_back(header_word(k, fr.open_flag, fr.stop_flag, ms.log2, ms.window));
         for (int b = 0; b < NUM_BLOCKS; b++) begin
           bit [63:0] w;
           fr.dead[b] = ms.dead.exists(k * NUM_BLOCKS + b) ? ms.dead[k * NUM_BLOCKS + b] : 0;
@@ -3417,6 +3547,48 @@ package brg_model_pkg;
           w[LT_COUNT_W-1:0]         = LT_COUNT_W'(even);
           fr.words.push_back(w);
           fr.pairs++;
+        end
+
+        // estimate words and the randoms trailer
+        fr.estimates = 0;
+        fr.local_ts.delete();
+        fr.import_ts.delete();
+        if (ms.randoms) begin
+          bit rs_sat;
+          rs_sat = 0;
+          for (int b = 0; b < NUM_BLOCKS; b++) begin
+            fr.local_count[b] = (local_counts.exists(k) && local_counts[k].exists(b)) ?
+                                local_counts[k][b] : 0;
+            if (fr.local_count[b] >= RS_COUNT_MAX) begin
+              fr.local_count[b] = RS_COUNT_MAX;
+              rs_sat = 1;
+            end
+          end
+          for (int j = 0; j < NUM_IMPORTS; j++) begin
+            for (int r = 0; r < NUM_BLOCKS; r++) begin
+              key = j * NUM_BLOCKS + r;
+              fr.import_count[j][r] = (import_counts.exists(k) && import_counts[k].exists(key)) ?
+                                      import_counts[k][key] : 0;
+              if (fr.import_count[j][r] >= RS_COUNT_MAX) begin
+                fr.import_count[j][r] = RS_COUNT_MAX;
+                rs_sat = 1;
+              end
+            end
+          end
+          for (int b = 0; b < NUM_BLOCKS; b++) begin
+            if (fr.local_count[b] == 0) continue;
+            for (int j = 0; j < NUM_IMPORTS; j++) begin
+              for (int r = 0; r < NUM_BLOCKS; r++) begin
+                if (fr.import_count[j][r] == 0) continue;
+                fr.words.push_back(estimate_word(k, b, j, r, fr.local_count[b],
+                                                 fr.import_count[j][r], ms.window, ms.log2));
+                fr.estimates++;
+              end
+            end
+          end
+          fr.words.push_back(randoms_trailer_word(k, rs_sat, 0, fr.estimates));
+          if (local_times.exists(k)) fr.local_ts = local_times[k];
+          if (import_times.exists(k)) fr.import_ts = import_times[k];
         end
         fr.words.push_back(trailer_word(k, sat, 0, fr.pairs, fr.span));
         frames.push_back(fr);
@@ -3745,6 +3917,7 @@ package brg_model_pkg;
       s.layer   = data[LINK_LAYER_BIT];
       s.origin  = i + 1;
       s.owned   = cfg.import_owned[i];
+      s.run_index = live.rises;
       s.trig_id = -1;
       s.trig_coarse = t >> FRAC_W;
       import_q[i].push_back(s);

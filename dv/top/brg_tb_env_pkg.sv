@@ -38,6 +38,10 @@ package brg_tb_env_pkg;
     int        dead_words;
     int        pairs;
     longint    singles;
+    bit        has_randoms_trailer;
+    bit [63:0] randoms_trailer;
+    int        estimates;
+    real       randoms_sum;
   } lt_seen_t;
 
   typedef struct {
@@ -420,7 +424,10 @@ package brg_tb_env_pkg;
         REG_WM_INTERVAL:   mcfg.wm_interval   = int'(data[15:0]);
         REG_STALE_LIMIT:   mcfg.stale_limit   = int'(data[15:0]);
         REG_WINDOW:        mcfg.window        = int'(data[4:0]);
-        REG_FAN:           mcfg.fan           = int'(data[15:0]);
+        REG_FAN: begin
+          if (int'(data[15:0]) != mcfg.fan) model.live.fan_written();
+          mcfg.fan = int'(data[15:0]);
+        end
         REG_DELAY_OFFSET:  mcfg.delay_offset  = int'(data[9:0]);
         REG_LM_ESHIFT:     mcfg.lm_eshift     = int'(data[3:0]);
         REG_FLOOD_BLOCK:   mcfg.flood_block   = int'(data[2:0]);
@@ -628,6 +635,7 @@ package brg_tb_env_pkg;
       if (knobs.lm_doi) ctrl[CTRL_LM_DOI] = 1'b1;
       if (knobs.ics_enable) ctrl[CTRL_ICS_EN] = 1'b1;
       if (knobs.lt_enable) ctrl[CTRL_LT_EN] = 1'b1;
+      if (knobs.rs_enable) ctrl[CTRL_RS_EN] = 1'b1;
       if (knobs.lm_compress) ctrl[CTRL_LM_COMPRESS] = 1'b1;
       return ctrl;
     endfunction
@@ -1342,7 +1350,7 @@ package brg_tb_env_pkg;
               drop_tag_sum += longint'(w[31:0]);
               drop_tags++;
             end
-            TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_FORMAT: ;
+            TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_FORMAT, TAG_RANDOMS: ;
             default: fail($sformatf("tag %016h of unknown subtype", w));
           endcase
         end else if (w[63:62] == LM_SNAPSHOT) begin
@@ -1425,25 +1433,28 @@ package brg_tb_env_pkg;
 
     // ---- live time ----------------------------------------------------------------
     function bit live_in_use();
-      return knobs.lt_enable || lm.live_words.size() > 0 || model.live.measures.size() > 0 ||
+      return knobs.lt_enable || lm.live_all.size() > 0 || model.live.measures.size() > 0 ||
              model.live.current != null;
     endfunction
 
-    // reserved bits of the four live-time words
+    // reserved bits of the live-time and randoms words
     function void check_live_format(bit [63:0] w);
       bit bad;
       bad = 0;
       case (w[61:58])
         TAG_FRAME: begin
           if (!w[LT_TRAILER_BIT]) begin
-            bad = w[47:44] != 0 || w[LT_LOG2_LSB+:LT_LOG2_W] < LT_LOG2_MIN ||
-                  w[LT_LOG2_LSB+:LT_LOG2_W] > LT_LOG2_MAX;
+            bad = w[LT_LOG2_LSB+:LT_LOG2_W] < LT_LOG2_MIN || w[LT_LOG2_LSB+:LT_LOG2_W] > LT_LOG2_MAX;
           end else begin
             bad = w[31] != 0;
           end
         end
         TAG_DEAD: bad = w[55:35] != 0 || w[31:LT_DEAD_W] != 0;
         TAG_PAIR: bad = w[55:48] != 0;
+        TAG_RANDOMS: begin
+          if (!w[RS_END_BIT]) bad = w[44:40] != 0 || !w[RS_MANT_W-1];
+          else bad = w[31:0] != 0;
+        end
         default:  bad = 1;
       endcase
       if (bad) fail($sformatf("live-time word %016h: reserved bits set or field out of range", w));
@@ -1456,9 +1467,9 @@ package brg_tb_env_pkg;
       bit open;
       groups.delete();
       open = 0;
-      foreach (lm.live_words[i]) begin
+      foreach (lm.live_all[i]) begin
         bit [63:0] w;
-        w = lm.live_words[i];
+        w = lm.live_all[i];
         check_live_format(w);
         if (open && (w[LT_FRAME_LSB+:LT_FRAME_W] != g.frame_bits ||
                      (w[61:58] == TAG_FRAME && !w[LT_TRAILER_BIT]))) begin
@@ -1490,6 +1501,15 @@ package brg_tb_env_pkg;
             g.pairs++;
             g.singles += longint'(w[LT_ODD_LSB+:LT_COUNT_W]) + longint'(w[LT_COUNT_W-1:0]);
           end
+          TAG_RANDOMS: begin
+            if (w[RS_END_BIT]) begin
+              g.has_randoms_trailer = 1;
+              g.randoms_trailer     = w;
+            end else begin
+              g.estimates++;
+              g.randoms_sum += randoms_value(w);
+            end
+          end
           default: ;
         endcase
         if (w[61:58] == TAG_FRAME && w[LT_TRAILER_BIT]) begin
@@ -1498,6 +1518,13 @@ package brg_tb_env_pkg;
         end
       end
       if (open) groups.push_back(g);
+    endfunction
+
+    // R of an estimate word, m * 2^e
+    static function real randoms_value(bit [63:0] w);
+      int exponent;
+      exponent = sext(int'(w[RS_EXP_LSB+:RS_EXP_W]), RS_EXP_W);
+      return real'(w[RS_MANT_W-1:0]) * (2.0 ** exponent);
     endfunction
 
     // a live word against the model's, with the stop flag free where the model leaves it open
@@ -1509,6 +1536,10 @@ package brg_tb_env_pkg;
       if (mask_loss && seen[61:58] == TAG_FRAME && seen[LT_TRAILER_BIT]) begin
         mask[LT_LOST_LSB+:11]    = '0;
         mask[LT_WRITTEN_LSB+:11] = '0;
+      end
+      if (mask_loss && seen[61:58] == TAG_RANDOMS && seen[RS_END_BIT]) begin
+        mask[RS_LOST_LSB+:RS_WORD_COUNT_W]    = '0;
+        mask[RS_WRITTEN_LSB+:RS_WORD_COUNT_W] = '0;
       end
       return (seen & mask) == (expected & mask);
     endfunction
@@ -1558,13 +1589,25 @@ package brg_tb_env_pkg;
                          groups[g].frame_bits, groups[g].trailer[LT_WRITTEN_LSB+:11],
                          groups[g].pairs));
         end
+        if (groups[g].has_randoms_trailer) begin
+          lost_sum += int'(groups[g].randoms_trailer[RS_LOST_LSB+:RS_WORD_COUNT_W]);
+          if (int'(groups[g].randoms_trailer[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]) != groups[g].estimates) begin
+            fail($sformatf("live frame %0d (mod 4): randoms trailer says %0d estimate words written, %0d seen",
+                           groups[g].frame_bits,
+                           groups[g].randoms_trailer[RS_WRITTEN_LSB+:RS_WORD_COUNT_W],
+                           groups[g].estimates));
+          end
+        end else if (groups[g].estimates > 0) begin
+          fail($sformatf("live frame %0d (mod 4): %0d estimate words without a randoms trailer",
+                         groups[g].frame_bits, groups[g].estimates));
+        end
         if (counters[CNT_LM_DROP_LIVE] == 0 && groups[g].has_header && groups[g].dead_words != NUM_BLOCKS) begin
           fail($sformatf("live frame %0d (mod 4): %0d dead words", groups[g].frame_bits,
                          groups[g].dead_words));
         end
       end
       if (lost_sum > int'(counters[CNT_LM_DROP_LIVE])) begin
-        fail($sformatf("trailers report %0d lost pair words, LM_DROP_LIVE reads %0d", lost_sum,
+        fail($sformatf("trailers report %0d lost pair and estimate words, LM_DROP_LIVE reads %0d", lost_sum,
                        counters[CNT_LM_DROP_LIVE]));
       end
       if (counters[CNT_LM_DROP_LIVE] == 0 && int'(counters[CNT_LT_FRAMES]) != groups.size()) begin
@@ -1609,6 +1652,15 @@ package brg_tb_env_pkg;
             fail($sformatf("live frame %0d: written %0d + lost %0d, model %0d pair words",
                            expected[e].frame, groups[next].trailer[LT_WRITTEN_LSB+:11],
                            groups[next].trailer[LT_LOST_LSB+:11], expected[e].pairs));
+          end
+          if (groups[next].has_randoms_trailer &&
+              int'(groups[next].randoms_trailer[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]) +
+              int'(groups[next].randoms_trailer[RS_LOST_LSB+:RS_WORD_COUNT_W]) != expected[e].estimates) begin
+            fail($sformatf("live frame %0d: written %0d + lost %0d, model %0d estimate words",
+                           expected[e].frame,
+                           groups[next].randoms_trailer[RS_WRITTEN_LSB+:RS_WORD_COUNT_W],
+                           groups[next].randoms_trailer[RS_LOST_LSB+:RS_WORD_COUNT_W],
+                           expected[e].estimates));
           end
           next++;
         end

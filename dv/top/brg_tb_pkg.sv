@@ -87,9 +87,10 @@ package brg_tb_pkg;
     rand int unsigned tdc_latency_max;
     rand bit          reject_both;
 
-    // live time, off unless a test sets it
+    // live time and its randoms estimate, off unless a test sets them
     bit               lt_enable;
     int unsigned      lt_log2;
+    bit               rs_enable;
 
     // Block rates that change at every 2^rate_frame_log2 periods (0 keeps one rate),
     // each block's factor drawn from 1 - rate_spread to 1 + rate_spread
@@ -164,10 +165,13 @@ package brg_tb_pkg;
       ics_adjacency   = '0;
       lt_enable       = 0;
       lt_log2         = RST_LT_LOG2;
+      rs_enable       = 0;
       rate_frame_log2 = 0;
       rate_spread     = 0.8;
-      // +LT_LOG2=n runs any test with live time on, +RATE_FRAME_LOG2=n with changing rates
+      // +LT_LOG2=n runs any test with live time on, +RS_EN adds the randoms estimate,
+      // +RATE_FRAME_LOG2=n runs it with changing rates
       if ($value$plusargs("LT_LOG2=%d", lt_log2)) lt_enable = 1;
+      rs_enable = $test$plusargs("RS_EN");
       void'($value$plusargs("RATE_FRAME_LOG2=%d", rate_frame_log2));
     endfunction
 
@@ -1148,7 +1152,12 @@ package brg_tb_pkg;
     // last clock of every reset, so that a decoder of the stream can restart
     longint unsigned reset_cycles[$];
 
-    // live-time words again on their own, cleared by reset
+    // Live-time and randoms words again on their own, cleared by reset. live_all holds
+    // them as they left the port. live_words keeps the release 1.5 view for the older
+    // live-time tests, which expect a zero window field in the header and no randoms
+    // words, so it clears the field and leaves the randoms words out.
+    bit [LM_W-1:0]   live_all[$];
+    longint unsigned live_all_nows[$];
     bit [LM_W-1:0]   live_words[$];
     longint unsigned live_nows[$];
 
@@ -1158,7 +1167,12 @@ package brg_tb_pkg;
     endfunction
 
     static function bit is_live(bit [LM_W-1:0] w);
-      return w[63:62] == LM_TAG && w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR};
+      return w[63:62] == LM_TAG && w[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_RANDOMS};
+    endfunction
+
+    static function bit [LM_W-1:0] without_window(bit [LM_W-1:0] w);
+      if (w[61:58] == TAG_FRAME && !w[LT_TRAILER_BIT]) w[LT_WINDOW_LSB+:LT_WINDOW_W] = '0;
+      return w;
     endfunction
 
     task run();
@@ -1170,6 +1184,8 @@ package brg_tb_pkg;
           end else begin
             reset_cycles[$] = vif.cycle;
           end
+          live_all.delete();
+          live_all_nows.delete();
           live_words.delete();
           live_nows.delete();
         end else if (vif.m_lm_tvalid === 1'b1 && vif.m_lm_tready === 1'b1) begin
@@ -1177,7 +1193,11 @@ package brg_tb_pkg;
           nows.push_back(vif.now);
           cycles.push_back(vif.cycle);
           if (is_live(vif.m_lm_tdata)) begin
-            live_words.push_back(vif.m_lm_tdata);
+            live_all.push_back(vif.m_lm_tdata);
+            live_all_nows.push_back(vif.now);
+          end
+          if (is_live(vif.m_lm_tdata) && vif.m_lm_tdata[61:58] != TAG_RANDOMS) begin
+            live_words.push_back(without_window(vif.m_lm_tdata));
             live_nows.push_back(vif.now);
           end
         end
