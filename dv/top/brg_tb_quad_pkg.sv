@@ -203,6 +203,7 @@ package brg_tb_quad_pkg;
         end
         "four_instances_ics": run_recovery(100);
         "four_instances_lt":  run_live(900);
+        "four_instances_rs":  run_live(900, 1);
         default:              $fatal(1, "unknown test %s", name);
       endcase
       report();
@@ -230,11 +231,15 @@ package brg_tb_quad_pkg;
 
     // Live time in every sector at the shortest frame, over one frame boundary. The
     // sectors share the time base, so their records must start at the same times.
-    task run_live(int mean_gap);
+    // With randoms, every sector's frames must also carry its estimate words.
+    task run_live(int mean_gap, bit randoms = 0);
       brg_tests        live[CHIP_SECTORS];
       longint unsigned rise[CHIP_SECTORS];
       longint unsigned boundary;
-      foreach (knobs[k]) knobs[k].reject_both = 0;
+      foreach (knobs[k]) begin
+        knobs[k].reject_both = 0;
+        knobs[k].rs_enable   = randoms;
+      end
       fork
         env[0].bring_up();
         env[1].bring_up();
@@ -274,6 +279,7 @@ package brg_tb_quad_pkg;
         env[k].check_live();
         live[k].lt_check();
         $display("sector %0d: %0d live records", 4 * k, live[k].lt_records.size());
+        if (randoms) check_randoms(k);
       end
       for (int k = 1; k < CHIP_SECTORS; k++) begin
         if (live[k].lt_records.size() != live[0].lt_records.size()) begin
@@ -290,6 +296,26 @@ package brg_tb_quad_pkg;
       end
       check_chip();
     endtask
+
+    // every frame of a sector with its randoms trailer, and estimate words in the run
+    function void check_randoms(int k);
+      lt_seen_t groups[$];
+      int estimates;
+      env[k].live_groups(groups);
+      estimates = 0;
+      foreach (groups[g]) begin
+        estimates += groups[g].estimates;
+        if (!groups[g].has_randoms_trailer) begin
+          fail($sformatf("sector %0d: frame %0d (mod 4) without a randoms trailer", 4 * k,
+                         groups[g].frame_bits));
+        end
+      end
+      $display("sector %0d: %0d estimate words in %0d frames", 4 * k, estimates, groups.size());
+      if (estimates == 0) fail($sformatf("sector %0d: no estimate word", 4 * k));
+      if (!env[k].model.live.exact() || !env[k].model.sorter_known()) begin
+        fail($sformatf("sector %0d: randoms words not predicted by the model", 4 * k));
+      end
+    endfunction
 
     // Recovery on in every sector, with a share of the photons scattering into an
     // adjacent block. Energies from about 50 to 350 keV become partials.
