@@ -118,6 +118,10 @@ package brg_tb_env_pkg;
     // settings latched at each RUN rise, and RUN as written, by clock
     longint unsigned   rise_cycles[$];
     pack_settings_t    rise_settings[$];
+
+    // Set by a test whose RUN rises can wait together for the packer. Such rises share
+    // one format word with the settings of the last of them.
+    bit                rises_grouped;
     longint unsigned   run_write_cycles[$];
     bit                run_write_values[$];
 
@@ -719,6 +723,7 @@ package brg_tb_env_pkg;
       longint unsigned window_start;
       longint unsigned previous;
       longint unsigned c;
+      longint unsigned format_cycles_seen[$];
       bit [63:0]       w;
       if (decoded_size == lm.words.size() &&
           (lm.cycles.size() == 0 || decoded_last_cycle == lm.cycles[$])) begin
@@ -751,6 +756,7 @@ package brg_tb_env_pkg;
         r = -1;
         if (brg_pack_codec::is_format_word(w)) begin
           format_words_seen++;
+          format_cycles_seen.push_back(c);
           r = rise_of(c);
           if (r < 0 || rise_cycles[r] < window_start) begin
             fail($sformatf("format word %016h at word %0d follows no RUN rise", w, i));
@@ -775,6 +781,7 @@ package brg_tb_env_pkg;
       end
       foreach (rise_cycles[k]) begin
         if (rise_cycles[k] < window_start || matched.exists(k)) continue;
+        if (rises_grouped && grouped_rise(k, matched, format_cycles_seen)) continue;
         if (lm.words.size() > 0 && rise_cycles[k] > lm.cycles[$]) begin
           fail($sformatf("no format word after the RUN rise at clock %0d (none written since)",
                          rise_cycles[k]));
@@ -794,6 +801,19 @@ package brg_tb_env_pkg;
         plain_cycles.push_back(lm.cycles[k0 + decoder.out[j].source]);
       end
       cover_packing();
+    endfunction
+
+    // a rise that shares the format word of a later rise, with no format word between them
+    function bit grouped_rise(int k, bit matched[int], longint unsigned format_cycles_seen[$]);
+      for (int m = k + 1; m < rise_cycles.size(); m++) begin
+        if (reset_between(rise_cycles[k], rise_cycles[m])) return 0;
+        if (!matched.exists(m)) continue;
+        foreach (format_cycles_seen[f]) begin
+          if (format_cycles_seen[f] >= rise_cycles[k] && format_cycles_seen[f] < rise_cycles[m]) return 0;
+        end
+        return 1;
+      end
+      return 0;
     endfunction
 
     // Record cases, and padded packed words by what ended them: a tag or format word
