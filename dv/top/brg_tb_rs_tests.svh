@@ -107,6 +107,19 @@
       return -1;
     endfunction
 
+    // sum of R over the model's estimate words of a frame
+    function real rs_model_sum(int e);
+      real sum;
+      sum = 0.0;
+      foreach (env.model.live.frames[e].words[i]) begin
+        if (env.model.live.frames[e].words[i][61:58] == TAG_RANDOMS &&
+            !env.model.live.frames[e].words[i][RS_END_BIT]) begin
+          sum += env.randoms_value(env.model.live.frames[e].words[i]);
+        end
+      end
+      return sum;
+    endfunction
+
     // ---- rated load ---------------------------------------------------------------
 
     // The rated load of the live-time tests, from 150 us before the boundary of frames 6
@@ -176,8 +189,9 @@
         scaled_sum += scaled;
         spans      += real'(span);
         singles    += env.model.live.frames[e].local_ts.size() + env.model.live.frames[e].import_ts.size();
-        $display("randoms, statistical: frame 0x%011h: R %.2f over the span, %0d stimulus pairs within W, allowance %.2f (3 sqrt(count))",
-                 groups[g].header[COARSE_W-1:0], scaled, pairs, allowed);
+        $display("randoms, statistical: frame 0x%011h: R %.2f over the span (model %.2f), %0d stimulus pairs within W, allowance %.2f (3 sqrt(count))",
+                 groups[g].header[COARSE_W-1:0], scaled,
+                 rs_model_sum(e) * real'(longint'(1) << LT_LOAD_LOG2) / real'(span), pairs, allowed);
         if (pairs < RS_PAIRS_MIN) begin
           env.fail($sformatf("randoms, statistical: frame %0d (mod 4): only %0d pairs", groups[g].frame_bits,
                              pairs));
