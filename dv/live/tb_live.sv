@@ -2,14 +2,19 @@
 // tb_live.sv : directed testbench of the live-time unit
 // =============================================================================
 
-module tb_live;
+module tb_live
   import brg_pkg::*;
+#(
+    parameter int RANDOMS_COUNT_W = RS_COUNT_W
+);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
-  localparam int      COUNT_MAX   = (1 << LT_COUNT_W) - 1;
-  localparam int      PASS_CLOCKS = LT_WORDS;
+  localparam int     COUNT_MAX    = (1 << LT_COUNT_W) - 1;
+  localparam int     PASS_CLOCKS  = LT_WORDS;
+  localparam longint RANDOMS_MAX  = (longint'(1) << RANDOMS_COUNT_W) - 1;
+  localparam int     LOCAL_SECTOR = 5;
 
   logic     clk = 1'b0;
   logic     rst_n;
@@ -28,7 +33,9 @@ module tb_live;
 
   always #5 clk = ~clk;
 
-  brg_live dut (
+  brg_live #(
+      .RANDOMS_COUNT_W(RANDOMS_COUNT_W)
+  ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .cg_open         (!rst_n),
@@ -58,6 +65,10 @@ module tb_live;
     logic       saturated;
     int         lost;
     longint     span;
+    logic       randoms;
+    int         window;
+    longint     local_singles  [NUM_BLOCKS];
+    longint     remote_singles [NUM_IMPORTS][NUM_BLOCKS];
   } frame_t;
 
   typedef struct {
@@ -74,6 +85,7 @@ module tb_live;
   int     count_saturated;
   int     count_drop;
   int     count_dropped;
+  int     gate_clocks;
   logic   ready_random;
   int     ready_percent;
   int     next_record;
@@ -127,6 +139,7 @@ module tb_live;
       count_frames    <= count_frames + int'(inc_frames);
       count_saturated <= count_saturated + int'(inc_saturated);
       count_drop      <= count_drop + int'(inc_drop);
+      gate_clocks     <= gate_clocks + int'(dut.u_clock_gate.enable);
     end
   end
 
@@ -151,6 +164,9 @@ module tb_live;
     cfg            = '0;
     cfg.lt_enable  = 1'b1;
     cfg.lt_log2    = LT_LOG2_W'(log2);
+    cfg.window     = WINDOW_W'(4);
+    cfg.fan        = 16'hFFFE;
+    cfg.sector_id  = SECTOR_W'(LOCAL_SECTOR);
     merged.valid   = 1'b0;
     merged.data    = '0;
     dead.valid     = 1'b0;
@@ -170,6 +186,7 @@ module tb_live;
     count_saturated = 0;
     count_drop      = 0;
     count_dropped   = 0;
+    gate_clocks     = 0;
     next_record     = 0;
     if (wait_pass) wait_idle(PASS_CLOCKS + 64, "clearing pass");
   endtask
@@ -198,7 +215,7 @@ module tb_live;
     merged.data.wm             = wm;
     merged.data.single.ts      = ts;
     merged.data.single.crystal = CRYSTAL_W'(index);
-    merged.data.single.crystal[CRYSTAL_W-1-:SECTOR_W] = SECTOR_W'(origin == 0 ? 5 : 9);
+    merged.data.single.crystal[CRYSTAL_W-1-:SECTOR_W] = SECTOR_W'(origin == 0 ? LOCAL_SECTOR : 9);
     merged.data.single.layer   = layer;
     merged.data.single.energy  = 16'd511;
     merged.data.origin         = ORIGIN_W'(origin);
@@ -221,6 +238,22 @@ module tb_live;
   // local single a few periods behind now
   task automatic single(input int index, input int lag = 20, input logic layer = 1'b0);
     beat(1'b0, coarse_to_time(now - coarse_t'(lag)) + time_t'(index % 4096), index, 0, layer);
+  endtask
+
+  // import single of a given sector and OWNED flag, a few periods behind now
+  task automatic remote(input int origin, input int index, input int sector, input logic owned,
+                        input int lag = 20);
+    merged.valid               = 1'b1;
+    merged.data                = '0;
+    merged.data.single.ts      = coarse_to_time(now - coarse_t'(lag)) + time_t'(index % 4096);
+    merged.data.single.crystal = CRYSTAL_W'(index);
+    merged.data.single.crystal[CRYSTAL_W-1-:SECTOR_W] = SECTOR_W'(sector);
+    merged.data.single.energy  = 16'd511;
+    merged.data.origin         = ORIGIN_W'(origin);
+    merged.data.owned          = owned;
+    @(negedge clk);
+    merged.valid = 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic mark(input coarse_t coarse);
@@ -268,6 +301,8 @@ module tb_live;
   // ---------------------------------------------------------------------------
   // Frame records
   // ---------------------------------------------------------------------------
+  // The window and RS_EN of a record are those of cfg when it is made, so a
+  // test makes its records before it changes either.
   function automatic frame_t new_frame(input longint frame, input int log2, input logic open,
                                        input logic stop = 1'b0);
     frame_t record;
@@ -279,15 +314,41 @@ module tb_live;
     record.saturated = 1'b0;
     record.lost      = 0;
     record.span      = -1;
+    record.randoms   = cfg.rs_enable;
+    record.window    = int'(cfg.window);
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      record.local_singles[b] = 0;
+      for (int j = 0; j < NUM_IMPORTS; j++) record.remote_singles[j][b] = 0;
+    end
     return record;
   endfunction
 
+  function automatic longint randoms_sum(input longint count, input int amount);
+    return (count + amount > RANDOMS_MAX) ? RANDOMS_MAX : count + amount;
+  endfunction
+
+  // a local single adds to its crystal and to N of its block
   function automatic void add_count(ref frame_t record, input int index, input int amount = 1);
     int value;
     value = record.counts.exists(index) ? record.counts[index] : 0;
     value += amount;
     record.counts[index] = (value > COUNT_MAX) ? COUNT_MAX : value;
     if (value >= COUNT_MAX) record.saturated = 1'b1;
+    record.local_singles[index/256] = randoms_sum(record.local_singles[index/256], amount);
+  endfunction
+
+  // An import single adds to M of its import and block when it came through
+  // an owned import and FAN, as cfg holds it now, accepts its sector.
+  function automatic void add_remote(ref frame_t record, input int origin, input int index,
+                                     input int sector, input logic owned, input int amount = 1);
+    int block;
+    int offset;
+    block  = (index / 256) % NUM_BLOCKS;
+    offset = (sector - int'(cfg.sector_id)) & (NUM_SECTORS - 1);
+    if (owned && cfg.fan[offset]) begin
+      record.remote_singles[origin-1][block] = randoms_sum(record.remote_singles[origin-1][block],
+                                                           amount);
+    end
   endfunction
 
   function automatic logic [LM_W-1:0] tag(input logic [3:0] subtype, input longint frame);
@@ -299,20 +360,57 @@ module tb_live;
     return word;
   endfunction
 
+  // R = 2 W N M / 2^log2 as a truncated 32-bit mantissa and its exponent
+  function automatic logic [LM_W-1:0] estimate_word(input frame_t record, input int b,
+                                                    input int j, input int k);
+    logic [LM_W-1:0] word;
+    logic [63:0]     product;
+    logic [63:0]     mantissa;
+    int              top;
+    int              exponent;
+    product = 64'(2 * record.window) * 64'(record.local_singles[b])
+            * 64'(record.remote_singles[j][k]);
+    top = 63;
+    while (!product[top]) top--;
+    mantissa = (top >= 31) ? product >> (top - 31) : product << (31 - top);
+    exponent = top - 31 - record.log2;
+    word                                   = tag(TAG_RANDOMS, record.frame);
+    word[RS_SATURATED_BIT]                 = (record.local_singles[b] == RANDOMS_MAX)
+                                           || (record.remote_singles[j][k] == RANDOMS_MAX);
+    word[RS_BLOCK_LSB+:BLOCK_W]            = BLOCK_W'(b);
+    word[RS_IMPORT_LSB+:IMPORT_W]          = IMPORT_W'(j);
+    word[RS_REMOTE_LSB+:BLOCK_W]           = BLOCK_W'(k);
+    word[RS_EXP_LSB+:RS_EXP_W]             = RS_EXP_W'(exponent);
+    word[RS_MANT_W-1:0]                    = mantissa[RS_MANT_W-1:0];
+    return word;
+  endfunction
+
+  function automatic logic randoms_saturated(input frame_t record);
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      if (record.local_singles[b] == RANDOMS_MAX) return 1'b1;
+      for (int j = 0; j < NUM_IMPORTS; j++) begin
+        if (record.remote_singles[j][b] == RANDOMS_MAX) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Words of one record from the next unread output word on. Dropped words
-  // are skipped, and a trailer is compared field by field.
+  // are skipped, and both trailers are compared field by field.
   function automatic void check_frame(input frame_t record, input string what);
     logic [LM_W-1:0] expected [$];
     logic [LM_W-1:0] word;
-    logic [LM_W-1:0] got [$];
     int              pairs;
+    int              estimates;
     int              saturated;
     int              dropped_pairs;
+    int              dropped_estimates;
 
     word                                 = tag(TAG_FRAME, record.frame);
     word[LT_OPEN_BIT]                    = record.open;
     word[LT_STOP_BIT]                    = record.stop;
     word[LT_LOG2_LSB+:LT_LOG2_W]         = LT_LOG2_W'(record.log2);
+    word[LT_WINDOW_LSB+:LT_WINDOW_W]     = LT_WINDOW_W'(record.window - 1);
     word[COARSE_W-1:0]                   = frame_start(record.frame, record.log2);
     expected.push_back(word);
     for (int b = 0; b < NUM_BLOCKS; b++) begin
@@ -338,8 +436,22 @@ module tb_live;
       end
       saturated += int'(even == COUNT_MAX) + int'(odd == COUNT_MAX);
     end
+    estimates = 0;
+    if (record.randoms) begin
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        for (int j = 0; j < NUM_IMPORTS; j++) begin
+          for (int k = 0; k < NUM_BLOCKS; k++) begin
+            if (record.local_singles[b] != 0 && record.remote_singles[j][k] != 0) begin
+              expected.push_back(estimate_word(record, b, j, k));
+              estimates++;
+            end
+          end
+        end
+      end
+    end
 
-    dropped_pairs = 0;
+    dropped_pairs     = 0;
+    dropped_estimates = 0;
     for (int i = 0; i < expected.size(); i++) begin
       if (next_record >= words.size()) begin
         fail($sformatf("%s: output ends at word %0d of %0d", what, i, expected.size() + 1));
@@ -347,9 +459,27 @@ module tb_live;
       end
       if (words[next_record].dropped) begin
         if (expected[i][61:58] == TAG_PAIR) dropped_pairs++;
+        if (expected[i][61:58] == TAG_RANDOMS) dropped_estimates++;
       end else if (words[next_record].word != expected[i]) begin
         fail($sformatf("%s: word %0d is %h, expected %h", what, i, words[next_record].word,
                        expected[i]));
+      end
+      next_record++;
+    end
+
+    if (record.randoms) begin
+      if (next_record >= words.size()) begin
+        fail($sformatf("%s: no randoms trailer", what));
+        return;
+      end
+      word                                     = tag(TAG_RANDOMS, record.frame);
+      word[RS_END_BIT]                         = 1'b1;
+      word[RS_SATURATED_BIT]                   = randoms_saturated(record);
+      word[RS_LOST_LSB+:RS_WORD_COUNT_W]       = RS_WORD_COUNT_W'(dropped_estimates);
+      word[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]    = RS_WORD_COUNT_W'(estimates - dropped_estimates);
+      if (words[next_record].word != word) begin
+        fail($sformatf("%s: randoms trailer %h, expected %h (%0d estimates, %0d dropped)", what,
+                       words[next_record].word, word, estimates, dropped_estimates));
       end
       next_record++;
     end

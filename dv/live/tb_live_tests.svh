@@ -698,6 +698,400 @@ task automatic test_clamp_cancel();
   check_counter("LT_DROP", count_drop, 1);
 endtask
 
+// ---------------------------------------------------------------------------
+// Randoms over four frames, WINDOW 16
+// ---------------------------------------------------------------------------
+// Frame 4 holds singles of blocks 0, 2 and 7 and imports that pass or fail
+// the OWNED and FAN tests, frame 5 is opened by an import single, frame 6
+// has no singles and gives eleven words, and frame 7 ends at the stop.
+task automatic test_rs_frames();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  first;
+  frame_t  second;
+  frame_t  empty;
+  frame_t  last;
+
+  watchdog = 1_500_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  cfg.rs_enable = 1'b1;
+  cfg.window    = WINDOW_W'(16);
+  first  = new_frame(4, LOG2, 1'b1);
+  second = new_frame(5, LOG2, 1'b0);
+  empty  = new_frame(6, LOG2, 1'b0);
+  last   = new_frame(7, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+
+  // later writes of WINDOW and RS_EN wait for the next measurement
+  cfg.window    = WINDOW_W'(3);
+  cfg.rs_enable = 1'b0;
+
+  // frame 4
+  for (int i = 0; i < 6; i++) begin
+    single(i);
+    add_count(first, i);
+  end
+  for (int i = 0; i < 3; i++) begin
+    single(2 * 256 + 17);
+    add_count(first, 2 * 256 + 17);
+  end
+  single(7 * 256 + 255);
+  add_count(first, 7 * 256 + 255);
+  remote(1, 3 * 256 + 4, 9, 1'b1);
+  add_remote(first, 1, 3 * 256 + 4, 9, 1'b1);
+  remote(1, 3 * 256 + 5, 9, 1'b0);
+  add_remote(first, 1, 3 * 256 + 5, 9, 1'b0);
+  remote(2, 1, LOCAL_SECTOR, 1'b1);
+  add_remote(first, 2, 1, LOCAL_SECTOR, 1'b1);
+  for (int j = 1; j <= NUM_IMPORTS; j++) begin
+    remote(j, (j - 1) * 256 + j, (LOCAL_SECTOR + j) % NUM_SECTORS, 1'b1);
+    add_remote(first, j, (j - 1) * 256 + j, (LOCAL_SECTOR + j) % NUM_SECTORS, 1'b1);
+  end
+
+  // FAN is taken in the clock of each single
+  cfg.fan = 16'hFFEE;
+  remote(1, 3 * 256 + 6, 9, 1'b1);
+  add_remote(first, 1, 3 * 256 + 6, 9, 1'b1);
+  remote(8, 7 * 256, 12, 1'b1);
+  add_remote(first, 8, 7 * 256, 12, 1'b1);
+  cfg.fan = 16'hFFFE;
+  remote(8, 7 * 256, 12, 1'b1);
+  add_remote(first, 8, 7 * 256, 12, 1'b1);
+
+  // watermarks of imports are not counted
+  beat(1'b1, coarse_to_time(now - 20), 3 * 256, 1);
+  beat(1'b1, coarse_to_time(now - 20), 3 * 256, 6);
+
+  // frame 5 opens on an import single at its start, counted in it
+  run_until(5 * f + 20);
+  remote(3, 256, 9, 1'b1);
+  add_remote(second, 3, 256, 9, 1'b1);
+  for (int i = 0; i < 4; i++) begin
+    single(256 + 2 * i);
+    add_count(second, 256 + 2 * i);
+    remote(3, 4 * 256 + i, 10, 1'b1);
+    add_remote(second, 3, 4 * 256 + i, 10, 1'b1);
+  end
+  single(6 * 256 + 9);
+  add_count(second, 6 * 256 + 9);
+  remote(5, 5 * 256, 6, 1'b1);
+  add_remote(second, 5, 5 * 256, 6, 1'b1);
+
+  // frame 6 without singles, frame 7 to the stop
+  skip_to(6 * f + 2);
+  mark(6 * f);
+  skip_to(7 * f + 2);
+  mark(7 * f);
+  single(40);
+  add_count(last, 40);
+  remote(4, 2 * 256, 0, 1'b1);
+  add_remote(last, 4, 2 * 256, 0, 1'b1);
+  stop_and_drain(7 * f + 100);
+
+  check_frame(first, "frame 4");
+  check_frame(second, "frame 5");
+  check_frame(empty, "frame 6");
+  check_frame(last, "frame 7");
+  check_done("rs_frames");
+  check_counter("LT_FRAMES", count_frames, 4);
+endtask
+
+// ---------------------------------------------------------------------------
+// RS_EN without LT_EN, then LT_EN without RS_EN, then both, WINDOW 1 and 2^30
+// ---------------------------------------------------------------------------
+// Import singles open the core gate only while the measurement counts
+// randoms.
+task automatic test_rs_off();
+  localparam int LOG2 = 30;
+  coarse_t f;
+  frame_t  plain;
+  frame_t  counted;
+  int      gate_before;
+
+  watchdog = 300_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 2 * f + 100);
+  cfg.lt_enable = 1'b0;
+  cfg.rs_enable = 1'b1;
+  cfg.window    = WINDOW_W'(1);
+  set_run(1'b1);
+  clocks(8);
+  gate_before = gate_clocks;
+  for (int i = 0; i < 6; i++) begin
+    single(i);
+    remote(1 + i, 256 * i, 9, 1'b1);
+  end
+  clocks(4);
+  check_counter("gate clocks without LT_EN", gate_clocks - gate_before, 0);
+  if (!idle) fail("unit not idle with RS_EN and no LT_EN");
+  set_run(1'b0);
+  clocks(8);
+  check_counter("words without LT_EN", words.size(), 0);
+
+  // LT_EN alone
+  cfg.lt_enable = 1'b1;
+  cfg.rs_enable = 1'b0;
+  plain = new_frame(2, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(8);
+  gate_before = gate_clocks;
+  for (int i = 0; i < 6; i++) remote(1 + i, 256 * i, 9, 1'b1);
+  clocks(4);
+  check_counter("gate clocks for import singles without RS_EN", gate_clocks - gate_before, 0);
+  single(300);
+  add_count(plain, 300);
+  stop_and_drain(now);
+
+  // both
+  cfg.rs_enable = 1'b1;
+  counted = new_frame(2, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(8);
+  gate_before = gate_clocks;
+  for (int i = 0; i < 6; i++) begin
+    remote(1 + i, 256 * i + 3, 9, 1'b1);
+    add_remote(counted, 1 + i, 256 * i + 3, 9, 1'b1);
+  end
+  clocks(4);
+  if (gate_clocks == gate_before) fail("import singles left the gate shut with RS_EN");
+  for (int i = 0; i < 5; i++) begin
+    single(7 * 256 + i);
+    add_count(counted, 7 * 256 + i);
+  end
+  remote(8, 7 * 256, 9, 1'b1);
+  add_remote(counted, 8, 7 * 256, 9, 1'b1);
+  stop_and_drain(now);
+
+  check_frame(plain, "frame without randoms");
+  check_frame(counted, "frame with randoms");
+  check_done("rs_off");
+endtask
+
+// ---------------------------------------------------------------------------
+// A mantissa that loses set bits, WINDOW 15
+// ---------------------------------------------------------------------------
+// P = 30 * 17001 * 16999 lies between 2^32 and 2^34, so two bits of it are
+// cut, one of them set.
+task automatic test_rs_truncate();
+  localparam int LOG2 = 20;
+  localparam int N    = 17001;
+  localparam int M    = 16999;
+  coarse_t f;
+  frame_t  record;
+
+  watchdog = 400_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  cfg.rs_enable = 1'b1;
+  cfg.window    = WINDOW_W'(15);
+  record = new_frame(4, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int i = 0; i < N; i++) begin
+    single(6 * 256 + i % 5);
+    if (i < M) remote(5, 2 * 256 + i % 7, 9, 1'b1);
+  end
+  add_count(record, 6 * 256, (N + 4) / 5);
+  for (int c = 1; c < 5; c++) add_count(record, 6 * 256 + c, (N + 4 - c) / 5);
+  add_remote(record, 5, 2 * 256, 9, 1'b1, M);
+  stop_and_drain(now);
+
+  check_frame(record, "frame 4");
+  check_done("rs_truncate");
+endtask
+
+// ---------------------------------------------------------------------------
+// A stalled consumer past the deadline with 512 estimate words
+// ---------------------------------------------------------------------------
+task automatic test_rs_deadline();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  late;
+  frame_t  next;
+
+  watchdog = 900_000;
+  f        = frame_len(LOG2);
+  start(LOG2, 4 * f + 100);
+  cfg.rs_enable = 1'b1;
+  late = new_frame(4, LOG2, 1'b1);
+  next = new_frame(5, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  for (int b = 0; b < NUM_BLOCKS; b++) begin
+    single(b * 256 + 3 * b);
+    add_count(late, b * 256 + 3 * b);
+  end
+  for (int j = 1; j <= NUM_IMPORTS; j++) begin
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      for (int i = 0; i <= (j + k) % 3; i++) begin
+        remote(j, k * 256 + i, 9, 1'b1);
+        add_remote(late, j, k * 256 + i, 9, 1'b1);
+      end
+    end
+  end
+  skip_to(5 * f + 2);
+  mark(5 * f);
+
+  // list mode takes nothing until about 100 words past the deadline
+  live.ready = 1'b0;
+  skip_to(6 * f - LT_DEADLINE_MARGIN - 8);
+  check_counter("live words dropped before the deadline", count_dropped, 0);
+  while (count_dropped < 100) clocks(1);
+  live.ready = 1'b1;
+  single(21);
+  add_count(next, 21);
+  remote(2, 21, 9, 1'b1);
+  add_remote(next, 2, 21, 9, 1'b1);
+  stop_and_drain(6 * f + 16);
+
+  check_frame(late, "late frame");
+  check_frame(next, "frame 5");
+  check_done("rs_deadline");
+endtask
+
+// ---------------------------------------------------------------------------
+// Randoms counts at 2^RANDOMS_COUNT_W - 1
+// ---------------------------------------------------------------------------
+// Frame 4 saturates N of block 0 and an M with partners, frame 5 only an N
+// without partner, and frame 6 stays one below the limit.
+task automatic test_rs_saturate();
+  localparam int LOG2 = 18;
+  coarse_t f;
+  frame_t  both;
+  frame_t  alone;
+  frame_t  below;
+
+  watchdog = 900_000;
+  f        = frame_len(LOG2);
+  if (RANDOMS_MAX > 255) fail("randoms counts too wide for this test");
+  start(LOG2, 4 * f + 100);
+  cfg.rs_enable = 1'b1;
+  cfg.window    = WINDOW_W'(5);
+  both  = new_frame(4, LOG2, 1'b1);
+  alone = new_frame(5, LOG2, 1'b0);
+  below = new_frame(6, LOG2, 1'b0, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+
+  for (int i = 0; i < RANDOMS_MAX + 5; i++) begin
+    single(i % 200);
+    add_count(both, i % 200);
+  end
+  for (int i = 0; i < 2; i++) begin
+    single(256 + i);
+    add_count(both, 256 + i);
+  end
+  for (int i = 0; i < 3; i++) begin
+    remote(1, i, 9, 1'b1);
+    add_remote(both, 1, i, 9, 1'b1);
+  end
+  for (int i = 0; i < RANDOMS_MAX + 1; i++) begin
+    remote(2, 2 * 256 + i % 100, 9, 1'b1);
+    add_remote(both, 2, 2 * 256 + i % 100, 9, 1'b1);
+  end
+  remote(3, 3 * 256, 9, 1'b1);
+  add_remote(both, 3, 3 * 256, 9, 1'b1);
+
+  skip_to(5 * f + 2);
+  mark(5 * f);
+  for (int i = 0; i < RANDOMS_MAX; i++) begin
+    single(3 * 256 + i % 50);
+    add_count(alone, 3 * 256 + i % 50);
+  end
+
+  skip_to(6 * f + 2);
+  mark(6 * f);
+  for (int i = 0; i < RANDOMS_MAX - 1; i++) begin
+    single(4 * 256 + i);
+    add_count(below, 4 * 256 + i);
+    remote(1, 0, 9, 1'b1);
+    add_remote(below, 1, 0, 9, 1'b1);
+  end
+  stop_and_drain(6 * f + 100);
+
+  check_frame(both, "frame 4");
+  check_frame(alone, "frame 5");
+  check_frame(below, "frame 6");
+  check_done("rs_saturate");
+endtask
+
+// ---------------------------------------------------------------------------
+// RS_EN and WINDOW taken at a RUN rise whose opening waits
+// ---------------------------------------------------------------------------
+task automatic test_rs_wait();
+  localparam int LOG2      = 18;
+  localparam int LOG2_NEXT = 19;
+  coarse_t f;
+  coarse_t f_next;
+  frame_t  stopped;
+  frame_t  reopened;
+  longint  frame_next;
+  int      waited;
+
+  watchdog = 900_000;
+  f        = frame_len(LOG2);
+  f_next   = frame_len(LOG2_NEXT);
+  start(LOG2, 4 * f + 100);
+  cfg.rs_enable = 1'b1;
+  cfg.window    = WINDOW_W'(16);
+  stopped = new_frame(4, LOG2, 1'b1, 1'b1);
+  set_run(1'b1);
+  clocks(2);
+  single(2 * 256 + 5);
+  add_count(stopped, 2 * 256 + 5);
+  remote(7, 5 * 256, 9, 1'b1);
+  add_remote(stopped, 7, 5 * 256, 9, 1'b1);
+  clocks(20);
+  set_run(1'b0);
+  clocks(5);
+  stream_idle = 1'b1;
+
+  // list mode holds the sweep while RUN rises with new settings
+  live.ready    = 1'b0;
+  skip_to(5 * f + 40);
+  cfg.lt_log2   = LT_LOG2_W'(LOG2_NEXT);
+  cfg.window    = WINDOW_W'(7);
+  set_run(1'b1);
+  single(9);
+  remote(1, 9, 9, 1'b1);
+  clocks(20);
+  cfg.window    = WINDOW_W'(2);
+  cfg.rs_enable = 1'b0;
+  cfg.lt_log2   = LT_LOG2_W'(LOG2_NEXT + 2);
+  live.ready    = 1'b1;
+  waited        = 0;
+  while (count_frames == 0 && waited < 1000) begin
+    clocks(1);
+    waited++;
+  end
+  if (count_frames == 0) fail("the sweep of frame 4 did not end");
+  clocks(4);
+
+  frame_next       = longint'(now >> LOG2_NEXT);
+  reopened         = new_frame(frame_next, LOG2_NEXT, 1'b1, 1'b1);
+  reopened.randoms = 1'b1;
+  reopened.window  = 7;
+  single(3 * 256 + 11);
+  add_count(reopened, 3 * 256 + 11);
+  remote(1, 4 * 256, 9, 1'b1);
+  add_remote(reopened, 1, 4 * 256, 9, 1'b1);
+  remote(1, 4 * 256, 9, 1'b1);
+  add_remote(reopened, 1, 4 * 256, 9, 1'b1);
+  clocks(20);
+  set_run(1'b0);
+  clocks(5);
+  stream_idle = 1'b1;
+  skip_to(coarse_t'(frame_next + 1) * f_next + 16);
+  wait_idle(40_000, "final sweep");
+
+  check_frame(stopped, "stopped frame");
+  check_frame(reopened, "reopened frame");
+  check_done("rs_wait");
+  check_counter("LT_DROP", count_drop, 1);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "frames":           test_frames();
@@ -714,6 +1108,12 @@ task automatic run_test(input string name);
     "sweep_race":       test_sweep_race();
     "all_pairs":        test_all_pairs();
     "clamp_cancel":     test_clamp_cancel();
+    "rs_frames":        test_rs_frames();
+    "rs_off":           test_rs_off();
+    "rs_truncate":      test_rs_truncate();
+    "rs_deadline":      test_rs_deadline();
+    "rs_saturate":      test_rs_saturate();
+    "rs_wait":          test_rs_wait();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
