@@ -15,6 +15,7 @@
         "pack_stall_drops":      test_pack_stall_drops();
         "pack_drain_flush":      test_pack_drain_flush();
         "pack_live_time":        test_pack_live_time();
+        "pack_rise_storm":       test_pack_rise_storm();
         default: known = 0;
       endcase
     endtask
@@ -1160,4 +1161,76 @@
                env.counters[CNT_SNAPSHOTS]);
       if (env.lm.live_words.size() == 0) env.fail("no live-time word");
       if (pk_between == 0) env.fail("no live or snapshot word between two packed words");
+    endtask
+
+    // RUN falls and rises 24 times behind a stalled consumer and a full output FIFO, with
+    // new settings before every fall. The rises all wait together, so they share one
+    // format word with the settings of the last, and the stream after it decodes with
+    // them. The pairs held in brg_lm's stages over the storm are packed after it.
+    localparam int PK_STORM_TOGGLES = 24;
+
+    task test_pack_rise_storm();
+      pk_settings_t    s;
+      longint unsigned storm_cycle;
+      bit [63:0]       last_format;
+      int              fill;
+      int              taken;
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 3000;
+      knobs.import_rate_khz = 1500;
+      knobs.true_percent    = 70;
+      knobs.link_delay      = PK_LINK_DELAY;
+      s = pk_defaults();
+      pk_bring_up(s);
+      env.lm_drops = 1;
+      pk_run(1);
+      env.run_traffic(int'(20 * CLOCKS_PER_US));
+      pk_decode();
+      if (pk_formats.size() != 1) env.fail("stimulus: the first format word was not out before the stall");
+
+      // a snapshot fills the output FIFO behind the stalled consumer
+      env.lm.ready_percent = 0;
+      env.reg_write(REG_CMD, 32'(1) << CMD_SNAPSHOT);
+      env.run_traffic(int'(5 * CLOCKS_PER_US));
+
+      // Singles in flight at a fall are drained, so the storm starts once the chain is quiet.
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      lt_fifo_fill(fill);
+      if (fill != 64) env.fail($sformatf("stimulus: %0d words in the output FIFO before the storm", fill));
+      taken = env.lm.words.size();
+
+      storm_cycle = vif.cycle;
+      for (int n = 0; n < PK_STORM_TOGGLES; n++) begin
+        s.tof_shift = n % 4;
+        s.tof_short = 4 + n % 12;
+        s.e_drop    = (n % 5) == 3;
+        s.e_short   = 1 + n % 7;
+        s.e_base    = 7 * (n % 9);
+        s.flush     = 150 + 37 * n;
+        pk_write_settings(s);
+        pk_run(0);
+        repeat ($urandom_range(2, 40)) @(posedge vif.clk);
+        pk_run(1);
+        repeat ($urandom_range(100, 900)) @(posedge vif.clk);
+      end
+      if (env.lm.words.size() != taken || vif.m_lm_tvalid !== 1'b1) begin
+        env.fail("stimulus: the consumer took a word during the storm");
+      end
+
+      // One format word for the storm, with the last rise's settings. The scoreboard
+      // pairs every rise with a format word of its own, so the rises that waited with
+      // the last are taken out of its list.
+      last_format = pk_expected[$];
+      while (pk_expected.size() > 1) void'(pk_expected.pop_back());
+      pk_expected.push_back(last_format);
+      for (int k = env.rise_cycles.size() - 2; k >= 0 && env.rise_cycles[k] >= storm_cycle; k--) begin
+        env.rise_cycles.delete(k);
+        env.rise_settings.delete(k);
+      end
+
+      repeat (int'(2 * CLOCKS_PER_US)) @(posedge vif.clk);
+      env.lm.ready_percent = 100;
+      env.run_traffic(int'(20 * CLOCKS_PER_US));
+      pk_finish("rise storm");
+      if (pk_records == 0) env.fail("no record decoded");
     endtask
