@@ -93,6 +93,7 @@
     longint unsigned rc_edge_now;
     int              rc_matched;
     int              rc_unsure_words;
+    int              rc_errors;
 
     // ---- ports ------------------------------------------------------------------------
 
@@ -220,6 +221,20 @@
         end
         repeat (32) @(posedge vif.clk);
       end
+    endtask
+
+    // Local singles every 200 periods in turn over the given blocks, each followed 100
+    // periods later by an import single, so that no prompt pair forms with any WINDOW.
+    task rc_grid(int count, bit [7:0] blocks, int imp);
+      longint unsigned from;
+      int list[$];
+      foreach (blocks[b]) if (blocks[b]) list.push_back(b);
+      from = (vif.now + 500) & COARSE_MASK;
+      for (int n = 0; n < count; n++) begin
+        rc_local(list[n % list.size()], from + 200 * n);
+        rc_remote(imp, $urandom_range(0, NUM_BLOCKS - 1), from + 200 * n + 100);
+      end
+      lt_wait_until(from + 200 * count + 100);
     endtask
 
     // ---- records at the port ------------------------------------------------------------
@@ -434,6 +449,12 @@
 
     // ---- comparison -------------------------------------------------------------------------
 
+    function void rc_fail(string msg);
+      rc_errors++;
+      if (rc_errors <= 24) env.fail(msg);
+      else env.errors++;
+    endfunction
+
     // The estimate words of one record against the counts, where the counts are sure.
     // With losses allowed a missing word is not an error, as the deadline may drop it.
     function void rc_compare_record(int r, bit losses, output int expected_words, output bit all_sure);
@@ -454,18 +475,18 @@
       c    = rc_counts[r];
       name = $sformatf("record %0d (frame 0x%011h)", r, rc_records[r].start);
       if (rc_records[r].window != ms.window) begin
-        env.fail($sformatf("%s: header window field gives W = %0d, the measurement took %0d", name,
+        rc_fail($sformatf("%s: header window field gives W = %0d, the measurement took %0d", name,
                            rc_records[r].window, ms.window));
       end
       if (!ms.randoms) begin
         if (rc_records[r].estimates > 0 || rc_records[r].has_rs_trailer) begin
-          env.fail($sformatf("%s: %0d estimate words and %0d randoms trailers in a measurement without RS_EN",
+          rc_fail($sformatf("%s: %0d estimate words and %0d randoms trailers in a measurement without RS_EN",
                              name, rc_records[r].estimates, rc_records[r].has_rs_trailer));
         end
         return;
       end
       if (!rc_records[r].has_rs_trailer && rc_records[r].has_trailer) begin
-        env.fail($sformatf("%s: no randoms trailer", name));
+        rc_fail($sformatf("%s: no randoms trailer", name));
       end
 
       // order and fields of the words seen
@@ -473,10 +494,10 @@
       for (int i = 0; i < rc_records[r].estimates; i++) begin
         w   = rc_estimates[rc_records[r].first_estimate + i];
         key = 64 * int'(w[RS_BLOCK_LSB+:3]) + 8 * int'(w[RS_IMPORT_LSB+:3]) + int'(w[RS_REMOTE_LSB+:3]);
-        if (key <= previous) env.fail($sformatf("%s: estimate word %016h out of b, j, k order", name, w));
+        if (key <= previous) rc_fail($sformatf("%s: estimate word %016h out of b, j, k order", name, w));
         previous = key;
         if (w[44:40] != 0 || !w[RS_MANT_W-1] || w[RS_SATURATED_BIT]) begin
-          env.fail($sformatf("%s: estimate word %016h: zero bits, mantissa bit 31 or saturation bit wrong",
+          rc_fail($sformatf("%s: estimate word %016h: zero bits, mantissa bit 31 or saturation bit wrong",
                              name, w));
         end
         seen[key] = w;
@@ -491,7 +512,7 @@
             zero = (c.count[b] == 0 && !c.unsure[b]) || (c.count[mi] == 0 && !c.unsure[mi]);
             if (zero) begin
               if (seen.exists(key)) begin
-                env.fail($sformatf("%s: estimate word %016h for b %0d, j %0d, k %0d, whose counts are %0d and %0d",
+                rc_fail($sformatf("%s: estimate word %016h for b %0d, j %0d, k %0d, whose counts are %0d and %0d",
                                    name, seen[key], b, j, k, c.count[b], c.count[mi]));
               end
               continue;
@@ -506,11 +527,11 @@
                                ms.log2);
             if (!seen.exists(key)) begin
               if (!losses) begin
-                env.fail($sformatf("%s: no estimate word for b %0d, j %0d, k %0d (N %0d, M %0d), expected %016h",
+                rc_fail($sformatf("%s: no estimate word for b %0d, j %0d, k %0d (N %0d, M %0d), expected %016h",
                                    name, b, j, k, c.count[b], c.count[mi], expected));
               end
             end else if (seen[key] != expected) begin
-              env.fail($sformatf("%s: estimate word %016h for b %0d, j %0d, k %0d (N %0d, M %0d, W %0d), expected %016h",
+              rc_fail($sformatf("%s: estimate word %016h for b %0d, j %0d, k %0d (N %0d, M %0d, W %0d), expected %016h",
                                  name, seen[key], b, j, k, c.count[b], c.count[mi], ms.window, expected));
             end else begin
               rc_matched++;
@@ -523,19 +544,19 @@
       if (rc_records[r].has_rs_trailer) begin
         w = rc_records[r].rs_trailer;
         if (w[31:0] != 0 || w[RS_SATURATED_BIT]) begin
-          env.fail($sformatf("%s: randoms trailer %016h: zero bits or saturation bit set", name, w));
+          rc_fail($sformatf("%s: randoms trailer %016h: zero bits or saturation bit set", name, w));
         end
         if (int'(w[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]) != rc_records[r].estimates) begin
-          env.fail($sformatf("%s: randoms trailer gives %0d estimate words written, %0d seen", name,
+          rc_fail($sformatf("%s: randoms trailer gives %0d estimate words written, %0d seen", name,
                              w[RS_WRITTEN_LSB+:RS_WORD_COUNT_W], rc_records[r].estimates));
         end
         if (!losses && w[RS_LOST_LSB+:RS_WORD_COUNT_W] != 0) begin
-          env.fail($sformatf("%s: randoms trailer gives %0d estimate words lost", name,
+          rc_fail($sformatf("%s: randoms trailer gives %0d estimate words lost", name,
                              w[RS_LOST_LSB+:RS_WORD_COUNT_W]));
         end
         if (all_sure && int'(w[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]) +
                         int'(w[RS_LOST_LSB+:RS_WORD_COUNT_W]) != expected_words) begin
-          env.fail($sformatf("%s: randoms trailer gives %0d written and %0d lost, the counts give %0d words",
+          rc_fail($sformatf("%s: randoms trailer gives %0d written and %0d lost, the counts give %0d words",
                              name, w[RS_WRITTEN_LSB+:RS_WORD_COUNT_W], w[RS_LOST_LSB+:RS_WORD_COUNT_W],
                              expected_words));
         end
@@ -558,6 +579,7 @@
       rc_count();
       rc_matched      = 0;
       rc_unsure_words = 0;
+      rc_errors       = 0;
       rc_expected_words.delete();
       rc_all_sure.delete();
       foreach (rc_records[r]) begin
@@ -571,6 +593,7 @@
       end
       $display("%s: %0d records, %0d estimate words matched the port-level counts, %0d left unsure",
                label, rc_records.size(), rc_matched, rc_unsure_words);
+      if (rc_errors > 24) $display("%s: %0d estimator errors, the first 24 shown", label, rc_errors);
     endtask
 
     // the scoreboard's checks, then the port-level estimator's
@@ -705,29 +728,28 @@
     endtask
 
     // Run 1 with W = 1, WINDOW written 9 after its fall and 16 between the runs. Run 2
-    // with W = 16 and a write of 5 while it runs, then 1 after its fall.
+    // with W = 16 and a write of 5 while it runs, then 1 after its fall. The singles sit
+    // on a grid that forms no pair, so the comparators' own use of WINDOW changes nothing.
     task test_rs_window_writes();
       localparam longint unsigned FIRST  = 3 * LT_SHORT;
       localparam longint unsigned SECOND = 6 * LT_SHORT;
       longint unsigned written[2];
       int              r;
-      knobs.window = 1;
+      knobs.window         = 1;
+      knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, 1, 8'h01);
       lt_preset(FIRST + 1000);
       rc_start();
-      rc_traffic(20000, 300, 8'hff, 0);
+      rc_grid(100, 8'hff, 0);
       rc_stop_and_write_window(9, written[0]);
       lt_idle();
 
       env.reg_write(REG_WINDOW, 16);
       lt_preset(SECOND - 3000);
       rc_start();
-      rc_traffic(10000, 300, 8'hff, 0);
-
-      // no pair in flight while the comparators take the new WINDOW
-      repeat (LT_QUIET) @(posedge vif.clk);
+      rc_grid(60, 8'hff, 0);
       env.reg_write(REG_WINDOW, 5);
-      rc_traffic(10000, 300, 8'hff, 0);
+      rc_grid(60, 8'hff, 0);
       rc_stop_and_write_window(1, written[1]);
       rc_finish("WINDOW writes");
 
@@ -751,14 +773,18 @@
     // ---- RUN rise in the last sweep ----------------------------------------------------
 
     // Run 1 fills blocks 0 to 3 with partners on import 0, so its stopped frame has a
-    // long sweep. RUN rises again once the header is out. Run 2 has blocks 4 to 7 and
-    // import 1, so a single of one run counted in the other's record shows in b or j.
-    // A short link delay lets the merge pass run 2's first singles while the sweep runs.
+    // long sweep. RUN rises again once the header is out. While run 2 waits, blocks 4
+    // and 5 take singles without partners, which are in LT_DROP or, near the opening,
+    // in run 2's record. From RC_OPEN_LEAD after the opening, blocks 6 and 7 take singles
+    // with partners on import 1, whose words are compared exactly. A single of one run
+    // counted in the other's record shows in b or j. A short link delay lets the merge
+    // pass the first singles of the wait while the sweep runs.
     task test_rs_rise_in_sweep();
       localparam longint unsigned FRAME = 3 * LT_SHORT;
       int seen;
-      bit found;
-      int first;
+      int header;
+      int trailer;
+      longint unsigned opened;
       knobs.link_delay = 300;
       rc_bring_up(LT_LOG2_SHORT, 2, 8'h03);
       lt_preset(FRAME + 1000);
@@ -766,37 +792,46 @@
       rc_traffic(LT_SHORT / 2, 60, 8'h0f, 0);
       rc_stop();
 
-      seen  = env.lm.words.size();
-      found = 0;
-      while (!found) begin
+      // the rise follows the stopped frame's header at the port
+      seen    = env.lm.words.size();
+      header  = -1;
+      trailer = -1;
+      while (header < 0) begin
         @(posedge vif.clk);
         for (; seen < env.lm.words.size(); seen++) begin
           if (env.lm.words[seen][63:62] == LM_TAG && env.lm.words[seen][61:58] == TAG_FRAME &&
               !env.lm.words[seen][LT_TRAILER_BIT]) begin
-            found = 1;
+            header = seen;
           end
         end
       end
       rc_start();
-      rc_traffic(LT_SHORT / 2 - 20000, 100, 8'hf0, 1);
+      rc_halt = 0;
+      fork
+        rc_traffic(LT_SHORT, 100, 8'h30, 1, 0);
+      join_none
+
+      // the measurement opens as the sweep ends, which its trailer shows at the port
+      while (trailer < 0) begin
+        @(posedge vif.clk);
+        for (; seen < env.lm.words.size(); seen++) begin
+          if (env.lm.words[seen][63:62] == LM_TAG && env.lm.words[seen][61:58] == TAG_FRAME &&
+              env.lm.words[seen][LT_TRAILER_BIT]) begin
+            trailer = seen;
+          end
+        end
+      end
+      rc_halt = 1;
+      opened  = env.lm.nows[trailer];
+      $display("rise in sweep: RUN rose at 0x%011h, the stopped frame's trailer left at 0x%011h",
+               rc_measures[1].open_now, opened);
+      if (coarse_diff(opened, rc_measures[1].open_now) <= 0) env.fail("stimulus: the sweep had ended before RUN rose");
+      rc_measures[1].open_now = opened;
+      lt_wait_until(opened + RC_OPEN_LEAD);
+      rc_halt = 0;
+      rc_traffic(LT_SHORT / 2 - 40000, 100, 8'hc0, 1);
       lt_wait_until(FRAME + LT_SHORT - 3000);
       rc_stop(0);
-      lt_idle();
-
-      // run 2 opened at the end of the stopped frame's sweep, seen as its trailer
-      rc_scan();
-      first = -1;
-      foreach (rc_records[r]) if (first < 0 && rc_records[r].has_trailer) first = r;
-      if (first < 0) begin
-        env.fail("the stopped frame's trailer was not seen");
-        return;
-      end
-      $display("rise in sweep: RUN rose at 0x%011h, the stopped frame's trailer left at 0x%011h",
-               rc_measures[1].open_now, rc_records[first].trailer_now);
-      if (coarse_diff(rc_records[first].trailer_now, rc_measures[1].open_now) <= 0) begin
-        env.fail("stimulus: the sweep had ended before RUN rose");
-      end
-      rc_measures[1].open_now = rc_records[first].trailer_now;
       rc_finish("rise in sweep");
       rc_expect_sources(0, 8'h0f, 8'h01, "run 1");
       rc_expect_sources(1, 8'hf0, 8'h02, "run 2");
@@ -981,6 +1016,10 @@
       localparam longint unsigned FRAME = 3 * LT_SHORT;
       longint unsigned t;
       int              with_words[3];
+
+      // Import times lead the merge, so its watermarks after the quick fall and rise are
+      // not older than the merge output and none is dropped.
+      knobs.link_delay = 300;
       rc_bring_up(LT_LOG2_SHORT, 1, 8'h01);
       env.ctrl_extra[CTRL_RS_EN] = 1'b0;
       lt_preset(FRAME + 1000);
