@@ -411,7 +411,7 @@
       end
     endfunction
 
-    // the estimate word of section 8.14.2
+    // estimate word from the counts, mantissa truncated
     function bit [63:0] rc_word(int frame, int b, int j, int k, longint n, longint m, int window,
                                 int log2);
       longint unsigned p;
