@@ -6,7 +6,9 @@ module brg_live
   import brg_pkg::*;
 #(
     // smaller count RAMs serve the formal proof
-    parameter int WORDS = LT_WORDS
+    parameter int WORDS           = LT_WORDS,
+    // narrow randoms counts let testbenches reach saturation
+    parameter int RANDOMS_COUNT_W = RS_COUNT_W
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -32,11 +34,10 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sizes, states and records
   // ---------------------------------------------------------------------------
-  localparam int JOB_DEPTH   = 2;
-  localparam int START_DELAY = 16;
-  localparam int DEAD_IDX_W  = BLOCK_W;
+  localparam int DEAD_IDX_W = BLOCK_W;
 
   typedef logic [LT_LOG2_W-1:0]  log2_t;
+  typedef logic [WINDOW_W-1:0]   window_t;
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
   typedef enum logic [1:0] {
@@ -44,25 +45,6 @@ module brg_live
     MEAS_WAITING = 2'd1,
     MEAS_OPEN    = 2'd2
   } meas_state_e;
-
-  typedef enum logic [2:0] {
-    SWEEP_IDLE    = 3'd0,
-    SWEEP_SETUP   = 3'd1,
-    SWEEP_WAIT    = 3'd2,
-    SWEEP_HEADER  = 3'd3,
-    SWEEP_DEAD    = 3'd4,
-    SWEEP_PAIRS   = 3'd5,
-    SWEEP_TRAILER = 3'd6,
-    SWEEP_LAST    = 3'd7
-  } sweep_state_e;
-
-  // an ended frame waiting for or under its sweep
-  typedef struct packed {
-    coarse_t start;
-    frame_t  frame;
-    logic    opened;
-    logic    stopped;
-  } job_t;
 
   function automatic log2_t clamp_log2(input log2_t log2);
     if (log2 < log2_t'(LT_LOG2_MIN)) begin
@@ -139,6 +121,10 @@ module brg_live
   log2_t       meas_log2;
   coarse_t     meas_mask;
   log2_t       wait_log2;
+  logic        meas_randoms;
+  logic        wait_randoms;
+  window_t     meas_window;
+  window_t     wait_window;
   coarse_t     open_time;
   logic        unit_busy;
   logic        start_request;
@@ -148,6 +134,8 @@ module brg_live
   logic        meas_close;
   log2_t       open_log2;
   coarse_t     open_mask;
+  logic        open_randoms;
+  window_t     open_window;
   logic        frame_open;
   coarse_t     frame_start;
   coarse_t     frame_end;
@@ -155,12 +143,15 @@ module brg_live
   logic        frame_opened;
   coarse_t     span_end;
 
-  // LT_EN and LT_LOG2 are taken at the RUN rise, also when the opening waits.
+  // LT_EN, LT_LOG2, RS_EN and WINDOW are taken at the RUN rise, also when the
+  // opening waits.
   assign start_request = run_rise && cfg.lt_enable && (meas_state == MEAS_CLOSED);
   assign open_now      = cfg.run && !unit_busy
                        && (start_request || (meas_state == MEAS_WAITING));
   assign open_log2     = (meas_state == MEAS_WAITING) ? wait_log2 : clamp_log2(cfg.lt_log2);
   assign open_mask     = offset_mask(open_log2);
+  assign open_randoms  = (meas_state == MEAS_WAITING) ? wait_randoms : cfg.rs_enable;
+  assign open_window   = (meas_state == MEAS_WAITING) ? wait_window : cfg.window;
 
   // ---------------------------------------------------------------------------
   // Frame that holds now, for openings
@@ -190,22 +181,32 @@ module brg_live
   logic                    meas_active;
   coarse_t                 merged_time;
   logic                    merged_local;
+  logic [SECTOR_W-1:0]     merged_offset;
+  logic                    merged_remote;
   logic                    beat_capture;
   logic                    beat_wake;
   logic                    beat_valid;
   logic                    beat_local;
   coarse_t                 beat_time;
   logic [LOCAL_XTAL_W-1:0] beat_crystal;
+  logic                    beat_remote;
+  logic [IMPORT_W-1:0]     beat_import;
 
   assign merged_time  = merged.data.single.ts[TIME_W-1:FRAC_W];
   assign merged_local = !merged.data.wm && (merged.data.origin == '0);
   assign meas_active  = (meas_state == MEAS_OPEN) || ((meas_state == MEAS_WAITING) && cfg.run);
   assign beat_capture = merged.valid && (meas_active || start_request);
 
-  // Only local singles and beats that end the frame open the gate, so the
-  // watermarks of an idle stream pass unseen.
+  // import singles that pass the OWNED and FAN tests of the randoms counts
+  assign merged_offset = merged.data.single.crystal[CRYSTAL_W-1-:SECTOR_W] - cfg.sector_id;
+  assign merged_remote = !merged.data.wm && (merged.data.origin != '0) && merged.data.owned
+                       && cfg.fan[merged_offset];
+
+  // Only local singles, counted import singles and beats that end the frame
+  // open the gate, so the watermarks of an idle stream pass unseen.
   assign beat_wake = merged.valid && meas_active
-                   && (merged_local || (frame_open && !coarse_lt(merged_time, frame_end)));
+                   && (merged_local || (merged_remote && meas_randoms && (meas_state == MEAS_OPEN))
+                       || (frame_open && !coarse_lt(merged_time, frame_end)));
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -220,6 +221,8 @@ module brg_live
       beat_local   <= merged_local;
       beat_time    <= merged_time;
       beat_crystal <= merged.data.single.crystal[LOCAL_XTAL_W-1:0];
+      beat_remote  <= merged_remote;
+      beat_import  <= IMPORT_W'(merged.data.origin - 1'b1);
     end
   end
 
@@ -263,11 +266,27 @@ module brg_live
   assign single_push    = single_seen && single_counted && !inc_full;
   assign single_drop    = single_seen && !single_push;
 
+  // randoms counts: local singles the crystal counts take, and counted
+  // import singles of the frame
+  logic randoms_request;
+
+  assign randoms_request = meas_randoms
+                         && (single_push || (beat_valid && beat_remote && single_counted));
+
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      meas_state <= MEAS_CLOSED;
-      frame_open <= 1'b0;
+      meas_state   <= MEAS_CLOSED;
+      frame_open   <= 1'b0;
+      meas_randoms <= 1'b0;
+      wait_randoms <= 1'b0;
     end else begin
+      if (start_request) begin
+        wait_randoms <= cfg.rs_enable;
+      end
+      if (open_now) begin
+        meas_randoms <= open_randoms;
+      end
+
       unique case (meas_state)
         MEAS_CLOSED: begin
           if (open_now) begin
@@ -301,12 +320,14 @@ module brg_live
 
   always_ff @(posedge gclk) begin
     if (start_request) begin
-      wait_log2 <= clamp_log2(cfg.lt_log2);
+      wait_log2   <= clamp_log2(cfg.lt_log2);
+      wait_window <= cfg.window;
     end
     if (open_now) begin
-      meas_log2 <= open_log2;
-      meas_mask <= open_mask;
-      open_time <= now;
+      meas_log2   <= open_log2;
+      meas_mask   <= open_mask;
+      meas_window <= open_window;
+      open_time   <= now;
     end
 
     if (open_now || (reopen_now && !reopen_next)) begin
@@ -446,39 +467,6 @@ module brg_live
   end
 
   // ---------------------------------------------------------------------------
-  // Ended frames
-  // ---------------------------------------------------------------------------
-  job_t job_in;
-  job_t job;
-  logic job_pop;
-  logic job_empty;
-
-  assign job_in.start   = frame_start;
-  assign job_in.frame   = frame_number;
-  assign job_in.opened  = frame_opened;
-  assign job_in.stopped = meas_close;
-
-  // At most two frames hold counts, the open one and the one being swept, so
-  // the job FIFO never fills.
-  /* verilator lint_off PINCONNECTEMPTY */
-  brg_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(job_t))
-  ) u_job_fifo (
-      .clk      (gclk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (frame_ends),
-      .push_data(job_in),
-      .full     (),
-      .pop      (job_pop),
-      .pop_data (job),
-      .empty    (job_empty),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ---------------------------------------------------------------------------
   // Count RAM
   // ---------------------------------------------------------------------------
   logic                  sweep_start;
@@ -514,152 +502,114 @@ module brg_live
   );
 
   // ---------------------------------------------------------------------------
-  // Sweep
+  // Randoms counts
   // ---------------------------------------------------------------------------
-  sweep_state_e                       sweep_state;
-  coarse_t                            start_deadline;
-  coarse_t                            expire_deadline;
-  logic                               start_due;
-  logic                               start_ready;
-  logic                               expired;
-  logic                               out_valid;
-  logic         [LM_W-1:0]            out_word;
-  logic                               out_pair;
-  logic                               out_moves;
-  logic                               out_free;
-  logic                               out_load;
-  logic         [LM_W-1:0]            out_next;
-  logic         [LT_PAIR_COUNT_W-1:0] pairs_written;
-  logic         [LT_PAIR_COUNT_W-1:0] pairs_lost;
-  logic                               frame_saturated;
-  coarse_t                            start_offset;
-  coarse_t                            expire_offset;
-
-  // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
-  // compares are registered, so the sweep starts a clock after its deadline
-  // and the expiry deadline is held one below. A frame that the drain ended
-  // has all its span and dead amounts, and is swept without the wait.
-  assign start_offset  = meas_length | coarse_t'(START_DELAY);
-  assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
-  assign start_due     = !coarse_lt(now, start_deadline);
-
-  assign sweep_parity = job.frame[0];
-  assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_ready && inc_empty;
-  assign span_take    = sweep_start;
-  assign out_moves    = out_valid && (live.ready || expired);
-  assign out_free     = !out_valid || out_moves;
-  assign dead_read    = (sweep_state == SWEEP_DEAD) && out_free;
-  assign pair_pop     = (sweep_state == SWEEP_PAIRS) && out_free && pair_valid;
-  assign job_pop      = (sweep_state == SWEEP_LAST) && out_moves;
-
-  always_comb begin
-    out_load = 1'b0;
-    out_next = '0;
-    out_next[LM_W-1-:2]                             = LM_TAG;
-    out_next[LM_W-3-:4]                             = TAG_FRAME;
-    out_next[LT_FRAME_LSB+:LT_FRAME_W]              = job.frame;
-    unique case (sweep_state)
-      SWEEP_HEADER: begin
-        out_load                                    = out_free;
-        out_next[LT_OPEN_BIT]                       = job.opened;
-        out_next[LT_STOP_BIT]                       = job.stopped;
-        out_next[LT_LOG2_LSB+:LT_LOG2_W]            = meas_log2;
-        out_next[COARSE_W-1:0]                      = job.start;
-      end
-      SWEEP_DEAD: begin
-        out_load                                    = out_free;
-        out_next[LM_W-3-:4]                         = TAG_DEAD;
-        out_next[LT_BLOCK_LSB+:BLOCK_W]             = dead_index;
-        out_next[LT_DEAD_W-1:0]                     = dead_count[sweep_parity][dead_index];
-      end
-      SWEEP_PAIRS: begin
-        out_load                                    = pair_pop;
-        out_next[LM_W-3-:4]                         = TAG_PAIR;
-        out_next[LT_PAIR_LSB+:LT_PAIR_W]            = pair_index;
-        out_next[LT_ODD_LSB+:LT_COUNT_W]            = pair_odd;
-        out_next[LT_COUNT_W-1:0]                    = pair_even;
-      end
-      SWEEP_TRAILER: begin
-        out_load                                    = !out_valid;
-        out_next[LT_TRAILER_BIT]                    = 1'b1;
-        out_next[LT_SATURATED_BIT]                  = frame_saturated;
-        out_next[LT_LOST_LSB+:LT_PAIR_COUNT_W]      = pairs_lost;
-        out_next[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W]   = pairs_written;
-        out_next[LT_SPAN_W-1:0]                     = span_snapshot;
-      end
-      default: ;
-    endcase
-  end
+  // The request is registered, so it leaves the decision clock's fan-out.
+  logic                inc_randoms;
+  logic                inc_randoms_parity;
+  logic                inc_randoms_local;
+  logic [IMPORT_W-1:0] inc_randoms_import;
+  logic [ BLOCK_W-1:0] inc_randoms_block;
+  logic                scan_start;
+  logic                estimate_valid;
+  rs_estimate_t        estimate;
+  logic                estimate_pop;
+  logic                scan_done;
+  logic                scan_saturated;
+  logic                randoms_busy;
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
-      sweep_state <= SWEEP_IDLE;
-      out_valid   <= 1'b0;
-      expired     <= 1'b0;
-      start_ready <= 1'b0;
+      inc_randoms <= 1'b0;
     end else begin
-      expired     <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP)
-                   && !coarse_lt(now, expire_deadline);
-      start_ready <= (sweep_state == SWEEP_WAIT) && (start_due || job.stopped);
-
-      unique case (sweep_state)
-        SWEEP_IDLE:    if (!job_empty) sweep_state <= SWEEP_SETUP;
-        SWEEP_SETUP:   sweep_state <= SWEEP_WAIT;
-        SWEEP_WAIT:    if (sweep_start) sweep_state <= SWEEP_HEADER;
-        SWEEP_HEADER:  if (out_free) sweep_state <= SWEEP_DEAD;
-        SWEEP_DEAD:    if (out_free && (dead_index == '1)) sweep_state <= SWEEP_PAIRS;
-        SWEEP_PAIRS:   if (pairs_done) sweep_state <= SWEEP_TRAILER;
-        SWEEP_TRAILER: if (!out_valid) sweep_state <= SWEEP_LAST;
-        SWEEP_LAST:    if (out_moves) sweep_state <= SWEEP_IDLE;
-        default:       sweep_state <= SWEEP_IDLE;
-      endcase
-
-      if (out_load) begin
-        out_valid <= 1'b1;
-      end else if (out_moves) begin
-        out_valid <= 1'b0;
-      end
+      inc_randoms <= randoms_request;
     end
   end
 
   always_ff @(posedge gclk) begin
-    if (sweep_state == SWEEP_SETUP) begin
-      start_deadline  <= job.start + start_offset;
-      expire_deadline <= job.start + expire_offset;
-    end
-
-    if (sweep_start) begin
-      dead_index <= '0;
-    end else if (dead_read) begin
-      dead_index <= dead_index + 1'b1;
-    end
-
-    if (sweep_start) begin
-      pairs_written   <= '0;
-      pairs_lost      <= '0;
-      frame_saturated <= 1'b0;
-    end else begin
-      if (out_moves && out_pair) begin
-        if (live.ready) begin
-          pairs_written <= pairs_written + 1'b1;
-        end else begin
-          pairs_lost <= pairs_lost + 1'b1;
-        end
-      end
-      if (count_saturated) begin
-        frame_saturated <= 1'b1;
-      end
-    end
-
-    if (out_load) begin
-      out_word <= out_next;
-      out_pair <= (sweep_state == SWEEP_PAIRS);
+    if (randoms_request) begin
+      inc_randoms_parity <= single_parity;
+      inc_randoms_local  <= beat_local;
+      inc_randoms_import <= beat_import;
+      inc_randoms_block  <= beat_crystal[LOCAL_XTAL_W-1-:BLOCK_W];
     end
   end
 
-  assign live.valid   = out_valid;
-  assign live.word    = out_word;
-  assign live.expired = expired;
+  brg_live_randoms #(
+      .COUNT_W(RANDOMS_COUNT_W)
+  ) u_randoms (
+      .clk           (gclk),
+      .rst_n         (rst_n),
+      .inc_valid     (inc_randoms),
+      .inc_parity    (inc_randoms_parity),
+      .inc_local     (inc_randoms_local),
+      .inc_import    (inc_randoms_import),
+      .inc_block     (inc_randoms_block),
+      .scan_start    (scan_start),
+      .scan_parity   (sweep_parity),
+      .window        (meas_window),
+      .log2          (meas_log2),
+      .estimate_valid(estimate_valid),
+      .estimate      (estimate),
+      .estimate_pop  (estimate_pop),
+      .scan_done     (scan_done),
+      .scan_saturated(scan_saturated),
+      .busy          (randoms_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sweep
+  // ---------------------------------------------------------------------------
+  logic                 frame_done;
+  logic                 sweep_busy;
+  logic                 sweep_wake;
+  logic [LT_DEAD_W-1:0] dead_swept;
+
+  assign span_take  = sweep_start;
+  assign dead_swept = dead_count[sweep_parity][dead_index];
+
+  brg_live_sweep u_sweep (
+      .clk            (gclk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .job_push       (frame_ends),
+      .job_start      (frame_start),
+      .job_frame      (frame_number),
+      .job_opened     (frame_opened),
+      .job_stopped    (meas_close),
+      .meas_log2      (meas_log2),
+      .meas_mask      (meas_mask),
+      .meas_window    (meas_window),
+      .meas_randoms   (meas_randoms),
+      .inc_empty      (inc_empty),
+      .sweep_start    (sweep_start),
+      .sweep_parity   (sweep_parity),
+      .span_snapshot  (span_snapshot),
+      .dead_read      (dead_read),
+      .dead_index     (dead_index),
+      .dead_swept     (dead_swept),
+      .pair_pop       (pair_pop),
+      .pair_valid     (pair_valid),
+      .pair_index     (pair_index),
+      .pair_odd       (pair_odd),
+      .pair_even      (pair_even),
+      .pairs_done     (pairs_done),
+      .count_saturated(count_saturated),
+      .randoms_busy   (randoms_busy),
+      .scan_start     (scan_start),
+      .estimate_valid (estimate_valid),
+      .estimate       (estimate),
+      .estimate_pop   (estimate_pop),
+      .scan_done      (scan_done),
+      .scan_saturated (scan_saturated),
+      .live_valid     (live.valid),
+      .live_word      (live.word),
+      .live_expired   (live.expired),
+      .live_ready     (live.ready),
+      .frame_done     (frame_done),
+      .busy           (sweep_busy),
+      .wake           (sweep_wake)
+  );
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -674,7 +624,7 @@ module brg_live
       saturated_strobe <= 1'b0;
       drop_strobe      <= 1'b0;
     end else begin
-      frames_strobe    <= job_pop;
+      frames_strobe    <= frame_done;
       saturated_strobe <= count_saturated;
       drop_strobe      <= single_drop;
     end
@@ -687,23 +637,17 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Activity and idle
   // ---------------------------------------------------------------------------
-  logic sweep_active;
   logic strobes;
 
-  assign unit_busy    = counts_busy || !job_empty || (sweep_state != SWEEP_IDLE) || dead_add
-                      || span_add;
-  assign sweep_active = (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_WAIT);
-  assign strobes      = frames_strobe || saturated_strobe || drop_strobe;
+  assign unit_busy = counts_busy || sweep_busy || randoms_busy || inc_randoms || dead_add
+                   || span_add;
+  assign strobes   = frames_strobe || saturated_strobe || drop_strobe;
 
-  // A waiting sweep compares its deadline with the free-running now, so the
-  // gate stays shut until it falls due.
   assign activity = (cfg.run != run_q) || beat_wake || beat_valid
                   || (dead.valid && dead_open) || dead_add
                   || span_due || span_add || close_ready
                   || ((meas_state == MEAS_WAITING) && !unit_busy)
-                  || counts_busy || sweep_active || ((sweep_state == SWEEP_IDLE) && !job_empty)
-                  || ((sweep_state == SWEEP_WAIT) && (start_due || job.stopped))
-                  || strobes;
+                  || counts_busy || sweep_wake || randoms_busy || inc_randoms || strobes;
 
   assign idle = (meas_state == MEAS_CLOSED) && !unit_busy && !beat_valid && !strobes;
 
