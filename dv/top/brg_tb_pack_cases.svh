@@ -1171,7 +1171,6 @@
 
     task test_pack_rise_storm();
       pk_settings_t    s;
-      longint unsigned storm_cycle;
       bit [63:0]       last_format;
       int              fill;
       int              taken;
@@ -1182,7 +1181,8 @@
       knobs.link_delay      = PK_LINK_DELAY;
       s = pk_defaults();
       pk_bring_up(s);
-      env.lm_drops = 1;
+      env.lm_drops      = 1;
+      env.rises_grouped = 1;
       pk_run(1);
       env.run_traffic(int'(20 * CLOCKS_PER_US));
       pk_decode();
@@ -1199,7 +1199,6 @@
       if (fill != 64) env.fail($sformatf("stimulus: %0d words in the output FIFO before the storm", fill));
       taken = env.lm.words.size();
 
-      storm_cycle = vif.cycle;
       for (int n = 0; n < PK_STORM_TOGGLES; n++) begin
         s.tof_shift = n % 4;
         s.tof_short = 4 + n % 12;
@@ -1217,16 +1216,10 @@
         env.fail("stimulus: the consumer took a word during the storm");
       end
 
-      // One format word for the storm, with the last rise's settings. The scoreboard
-      // pairs every rise with a format word of its own, so the rises that waited with
-      // the last are taken out of its list.
+      // one format word for the storm, with the last rise's settings
       last_format = pk_expected[$];
       while (pk_expected.size() > 1) void'(pk_expected.pop_back());
       pk_expected.push_back(last_format);
-      for (int k = env.rise_cycles.size() - 2; k >= 0 && env.rise_cycles[k] >= storm_cycle; k--) begin
-        env.rise_cycles.delete(k);
-        env.rise_settings.delete(k);
-      end
 
       repeat (int'(2 * CLOCKS_PER_US)) @(posedge vif.clk);
       env.lm.ready_percent = 100;
