@@ -934,13 +934,15 @@
     // not owned and import 5's sector is left out of FAN. The stopped frame is swept into
     // a stalled consumer, which returns RC_RESUME clocks after the deadline. Local and
     // import times are 100 periods apart, so no pair is formed.
-    localparam int RC_RESUME = 100;
+    localparam int RC_RESUME = 40;
 
     task test_rs_deadline();
       localparam longint unsigned BASE = 4 * LT_SHORT;
       longint unsigned deadline;
       longint unsigned t0;
-      bit [31:0]       drops_before;
+      bit [31:0]       drops;
+      bit              dropping;
+      longint unsigned first_seen;
       int              r;
       int              expected_words;
       bit              all_sure;
@@ -967,13 +969,26 @@
       rc_stop(0);
 
       // held up to the deadline, dropping after it
-      lt_wait_until(deadline - 200);
-      env.apb.read_counter(CNT_LM_DROP_LIVE, drops_before);
-      if (drops_before != 0) env.fail($sformatf("LM_DROP_LIVE %0d before the sweep's deadline", drops_before));
-      lt_wait_until(deadline + RC_RESUME);
+      lt_wait_until(deadline - 400);
+      dropping = 0;
+      while (coarse_diff(vif.now, deadline + RC_RESUME) < 0) begin
+        env.apb.read_counter(CNT_LM_DROP_LIVE, drops);
+        if (drops != 0 && !dropping) begin
+          dropping   = 1;
+          first_seen = env.apb.last_now;
+        end
+      end
       env.lm.ready_percent = 100;
+      if (!dropping) begin
+        env.fail("no live word dropped by the consumer's return after the deadline");
+      end else begin
+        $display("deadline 0x%011h: LM_DROP_LIVE first read non-zero at 0x%011h, %0d at the consumer's return",
+                 deadline, first_seen, drops);
+        if (coarse_diff(first_seen, deadline) < 0) env.fail("live words dropped before the sweep's deadline");
+      end
       env.allow_losses = 1;
       rc_finish("deadline", 1);
+      lt_report_drop_tags(deadline);
 
       r = rc_record_of(0, BASE);
       if (r < 0) return;
