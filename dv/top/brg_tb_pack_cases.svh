@@ -1179,6 +1179,9 @@
       knobs.import_rate_khz = 1500;
       knobs.true_percent    = 70;
       knobs.link_delay      = PK_LINK_DELAY;
+
+      // The scoreboard matches delayed words in the settings of the last run only.
+      knobs.delayed_enable  = 0;
       s = pk_defaults();
       pk_bring_up(s);
       env.lm_drops      = 1;
