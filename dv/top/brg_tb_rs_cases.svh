@@ -130,7 +130,7 @@
 
     // ---- set-up and RUN ---------------------------------------------------------------
 
-    // registers after bring-up or reset; LT_EN and RS_EN go with every CTRL write
+    // LT_LOG2 and FAN after bring-up or reset, with LT_EN and RS_EN in every CTRL write
     task rc_configure(int log2, bit [15:0] fan);
       env.reg_write(REG_LT_LOG2, 32'(log2));
       rc_fan = fan;
