@@ -477,17 +477,16 @@ module brg_lm_checker
                  && !snapshot_waiting && !pack_out_valid)
   else $error("live word written ahead of a waiting word");
 
-  // a drop tag waits for every live word that can enter
+  // a drop tag waits while live words are staged
   a_drop_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    drop_written |-> live_count == '0 || int'(out_count) >= LIVE_ROOM)
-  else $error("drop tag written ahead of a live word that could enter");
+    drop_written |-> live_count == '0)
+  else $error("drop tag written while live words are staged");
 
   a_drop_goes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    drop_waiting && !out_full && (live_count == '0 || int'(out_count) >= LIVE_ROOM)
-    |-> drop_written)
-  else $error("drop tag held with room and no live word to wait for");
+    drop_waiting && !out_full && live_count == '0 |-> drop_written)
+  else $error("drop tag held with room and no live word staged");
 
   a_live_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
