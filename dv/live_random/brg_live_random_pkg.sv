@@ -25,7 +25,14 @@ package brg_live_random_pkg;
   localparam string  COUNT_NAME[NUM_COUNTS] = '{"LT_FRAMES", "LT_SATURATED", "LT_DROP"};
 
   typedef enum int {MEAS_NONE, MEAS_WAITING, MEAS_OPEN} meas_e;
-  typedef enum int {WORD_HEADER, WORD_DEAD, WORD_PAIR, WORD_TRAILER} word_kind_e;
+  typedef enum int {
+    WORD_HEADER,
+    WORD_DEAD,
+    WORD_PAIR,
+    WORD_ESTIMATE,
+    WORD_RS_TRAILER,
+    WORD_TRAILER
+  } word_kind_e;
 
   // one clock as seen at the ports
   typedef struct {
@@ -35,6 +42,10 @@ package brg_live_random_pkg;
     bit                                       run;
     bit                                       lt_enable;
     logic [LT_LOG2_W-1:0]                     lt_log2;
+    bit                                       rs_enable;
+    logic [WINDOW_W-1:0]                      window;
+    logic [NUM_SECTORS-1:0]                   fan;
+    logic [SECTOR_W-1:0]                      sector_id;
     bit                                       stream_idle;
     bit                                       beat_valid;
     mbeat_t                                   beat;
@@ -89,16 +100,41 @@ package brg_live_random_pkg;
     if (word[63:62] != LM_TAG) return $sformatf("%h (not a tag)", word);
     case (word[61:58])
       TAG_FRAME:
-        if (!word[55]) return $sformatf("%h header: frame %0d, open %b, stop %b, log2 %0d, start %h",
-                                        word, word[57:56], word[54], word[53], word[52:48], word[43:0]);
+        if (!word[55]) return $sformatf("%h header: frame %0d, open %b, stop %b, log2 %0d, window %0d, start %h",
+                                        word, word[57:56], word[54], word[53], word[52:48],
+                                        word[47:44] + 1, word[43:0]);
         else return $sformatf("%h trailer: frame %0d, saturated %b, lost %0d, written %0d, span %0d",
                               word, word[57:56], word[54], word[53:43], word[42:32], word[30:0]);
       TAG_DEAD: return $sformatf("%h dead: frame %0d, block %0d, dead %0d", word, word[57:56],
                                  word[34:32], word[28:0]);
       TAG_PAIR: return $sformatf("%h pair: frame %0d, index %0d, odd %0d, even %0d", word,
                                  word[57:56], word[47:38], word[37:19], word[18:0]);
+      TAG_RANDOMS:
+        if (!word[55]) return $sformatf("%h estimate: frame %0d, saturated %b, b %0d, j %0d, k %0d, e %0d, m %h",
+                                        word, word[57:56], word[54], word[53:51], word[50:48],
+                                        word[47:45], $signed(word[39:32]), word[31:0]);
+        else return $sformatf("%h randoms trailer: frame %0d, saturated %b, lost %0d, written %0d",
+                              word, word[57:56], word[54], word[53:43], word[42:32]);
       default: return $sformatf("%h (tag subtype %0d)", word, word[61:58]);
     endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Randoms estimate
+  // ---------------------------------------------------------------------------
+  // R = 2 * W * N * M / 2^log2 as a truncated 32-bit mantissa with bit 31 set
+  // and an exponent, R = m * 2^e
+  function automatic void estimate(int window, longint n_count, longint m_count, int log2,
+                                   output logic [RS_MANT_W-1:0] mantissa,
+                                   output logic [RS_EXP_W-1:0] exponent);
+    logic [63:0] product;
+    int          top;
+    product = 64'(2 * window) * 64'(n_count) * 64'(m_count);
+    top     = 0;
+    for (int i = 0; i < 64; i++) if (product[i]) top = i;
+    if (top >= RS_MANT_W - 1) mantissa = RS_MANT_W'(product >> (top - (RS_MANT_W - 1)));
+    else mantissa = RS_MANT_W'(product << (RS_MANT_W - 1 - top));
+    exponent = RS_EXP_W'(top - (RS_MANT_W - 1) - log2);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -130,6 +166,18 @@ package brg_live_random_pkg;
     bit               drained;
     bit               presented;
 
+    // randoms
+    bit               randoms;
+    int               window;
+    longint           rs_max;
+    longint           local_count[NUM_BLOCKS];
+    longint           import_count[NUM_IMPORTS][NUM_BLOCKS];
+    int               estimates;
+    int               estimates_saturated;
+    bit               rs_saturated;
+    int               taken_estimates;
+    int               lost_estimates;
+
     function coarse_t finish_time();
       return start + frame_length(log2);
     endfunction
@@ -148,6 +196,7 @@ package brg_live_random_pkg;
       word[LT_OPEN_BIT]      = opened;
       word[LT_STOP_BIT]      = stop;
       word[52:48]            = 5'(log2);
+      word[47:44]            = 4'(window - 1);
       word[43:0]             = start;
       words.push_back(word);
       kinds.push_back(WORD_HEADER);
@@ -166,11 +215,46 @@ package brg_live_random_pkg;
         words.push_back(word);
         kinds.push_back(WORD_PAIR);
       end
+      if (randoms) build_randoms();
       word                   = tag_word(TAG_FRAME, start, log2);
       word[LT_TRAILER_BIT]   = 1'b1;
       word[LT_SATURATED_BIT] = saturated > 0;
       words.push_back(word);
       kinds.push_back(WORD_TRAILER);
+    endfunction
+
+    // estimates in b, j, k order, then the randoms trailer
+    function void build_randoms();
+      logic [LM_W-1:0] word;
+      foreach (local_count[b]) rs_saturated |= local_count[b] == rs_max;
+      foreach (import_count[j, k]) rs_saturated |= import_count[j][k] == rs_max;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        for (int j = 0; j < NUM_IMPORTS; j++) begin
+          for (int k = 0; k < NUM_BLOCKS; k++) begin
+            logic [RS_MANT_W-1:0] mantissa;
+            logic [RS_EXP_W-1:0]  exponent;
+            if (local_count[b] == 0 || import_count[j][k] == 0) continue;
+            estimate(window, local_count[b], import_count[j][k], log2, mantissa, exponent);
+            word                                      = tag_word(TAG_RANDOMS, start, log2);
+            word[RS_SATURATED_BIT]                    = local_count[b] == rs_max
+                                                        || import_count[j][k] == rs_max;
+            word[RS_BLOCK_LSB +: BLOCK_W]             = BLOCK_W'(b);
+            word[RS_IMPORT_LSB +: IMPORT_W]           = IMPORT_W'(j);
+            word[RS_REMOTE_LSB +: BLOCK_W]            = BLOCK_W'(k);
+            word[RS_EXP_LSB +: RS_EXP_W]              = exponent;
+            word[RS_MANT_W-1:0]                       = mantissa;
+            words.push_back(word);
+            kinds.push_back(WORD_ESTIMATE);
+            estimates++;
+            estimates_saturated += word[RS_SATURATED_BIT];
+          end
+        end
+      end
+      word                   = tag_word(TAG_RANDOMS, start, log2);
+      word[RS_END_BIT]       = 1'b1;
+      word[RS_SATURATED_BIT] = rs_saturated;
+      words.push_back(word);
+      kinds.push_back(WORD_RS_TRAILER);
     endfunction
   endclass
 
@@ -198,12 +282,23 @@ package brg_live_random_pkg;
     bit           wait_cancelled;
     longint       settle_until;
 
+    // randoms of the measurement, taken with LT_LOG2
+    bit           randoms;
+    int           window;
+    bit           rise_randoms;
+    int           rise_window;
+    longint       rs_max = (longint'(1) << RS_COUNT_W) - 1;
+    bit           cfg_randoms;
+    int           cfg_window;
+
     // storage by parity
     int           counts[2][LT_WORDS];
     longint       dead[2][NUM_BLOCKS];
     longint       span[2];
     longint       span_low[2];
     longint       span_high[2];
+    longint       local_count[2][NUM_BLOCKS];
+    longint       import_count[2][NUM_IMPORTS][NUM_BLOCKS];
 
     // sweeps in the order their frames ended
     frame_record  sweeps[$];
@@ -249,6 +344,11 @@ package brg_live_random_pkg;
     int           early_reopens, fall_clock_singles;
     int           second_records, drain_sweep_rises, early_closes;
     longint       stop_latency, ahead_latency;
+    int           rs_measurements, rs_frames, rs_only_rises, estimate_words, estimates_lost;
+    int           estimates_taken, max_estimates, saturated_estimates, saturated_rs_trailers;
+    int           lost_rs_trailers, unpartnered_saturations, window_kept, randoms_kept;
+    int           imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted;
+    int           resets_counting, locals_by_block, windows_used[int], log2s_used[int];
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -280,6 +380,8 @@ package brg_live_random_pkg;
       span            = '{0, 0};
       span_low        = '{0, 0};
       span_high       = '{0, 0};
+      foreach (local_count[p, b]) local_count[p][b] = 0;
+      foreach (import_count[p, j, k]) import_count[p][j][k] = 0;
       sweeps.delete();
       last_trailer_at = -1;
       gap             = 0;
@@ -338,7 +440,12 @@ package brg_live_random_pkg;
     function void open_measurement(observed_t seen, bit unsure);
       meas     = MEAS_OPEN;
       log2     = rise_log2;
+      randoms  = rise_randoms;
+      window   = rise_window;
       open_now = seen.now;
+      if (randoms) rs_measurements++;
+      windows_used[window] = 1;
+      log2s_used[log2]     = 1;
       run_seen = 0;
       opens++;
       open_frame(frame_of(seen.now, log2), 1);
@@ -364,6 +471,17 @@ package brg_live_random_pkg;
       record.drained   = drained;
       last_end      = frame_start + frame_length(log2);
       parity        = parity_of(frame_start, log2);
+      record.randoms = randoms;
+      record.window  = window;
+      record.rs_max  = rs_max;
+      foreach (local_count[, b]) begin
+        record.local_count[b]     = local_count[parity][b];
+        local_count[parity][b]    = 0;
+      end
+      foreach (import_count[, j, k]) begin
+        record.import_count[j][k]  = import_count[parity][j][k];
+        import_count[parity][j][k] = 0;
+      end
       note($sformatf("frame %h ends%s", frame_start, stop ? " at the drain" : ""));
       for (int pair = 0; pair < LT_WORDS / 2; pair++) begin
         int even = counts[parity][2 * pair];
@@ -390,7 +508,12 @@ package brg_live_random_pkg;
     function void run_rise(observed_t seen);
       rises++;
       note($sformatf("RUN rises, measurement %s, LT_EN %b", meas.name(), seen.lt_enable));
-      if (meas != MEAS_OPEN) rise_log2 = clamp_log2(seen.lt_log2);
+      if (meas != MEAS_OPEN) begin
+        rise_log2    = clamp_log2(seen.lt_log2);
+        rise_randoms = seen.rs_enable;
+        rise_window  = int'(seen.window);
+        if (meas == MEAS_NONE && seen.rs_enable && !seen.lt_enable) rs_only_rises++;
+      end
       if (meas == MEAS_NONE && sweeps.size() > 0 && sweeps[sweeps.size() - 1].drained) drain_sweep_rises++;
       if (meas == MEAS_OPEN) begin
         continuations++;
@@ -433,16 +556,57 @@ package brg_live_random_pkg;
           else frames_unopened++;
         end
       end
-      if (b.wm || b.origin != 0) return;
+      if (b.wm) return;
+      if (b.origin != 0) begin
+        import_single(seen);
+        return;
+      end
       locals++;
       index = int'(b.single.crystal[10:0]);
       if (meas == MEAS_OPEN && frame_open) begin
         parity = parity_of(frame_start, log2);
         if (counts[parity][index] < COUNT_MAX) counts[parity][index]++;
         counted_singles++;
+        if (randoms) begin
+          int block = int'(b.single.crystal[10:8]);
+          if (local_count[parity][block] < rs_max) local_count[parity][block]++;
+          locals_by_block++;
+        end
       end else if (meas != MEAS_NONE) drop_single();
       else if (wait_cancelled) fall_clock_singles++;
       else lt_off_singles++;
+    endfunction
+
+    function bit counting();
+      foreach (local_count[p, b]) if (local_count[p][b] != 0) return 1;
+      foreach (import_count[p, j, k]) if (import_count[p][j][k] != 0) return 1;
+      return 0;
+    endfunction
+
+    // An import single counts for randoms where a local single would count
+    // for its crystal, when its import is owned and FAN accepts its sector.
+    function void import_single(observed_t seen);
+      mbeat_t              b;
+      logic [SECTOR_W-1:0] offset;
+      int                  import_index;
+      int                  remote;
+      bit                  parity;
+      b = seen.beat;
+      imports++;
+      offset = b.single.crystal[CRYSTAL_W-1 -: SECTOR_W] - seen.sector_id;
+      if (!(meas == MEAS_OPEN && frame_open && randoms)) begin
+        imports_uncounted++;
+        return;
+      end
+      if (!b.owned) imports_unowned++;
+      else if (!seen.fan[offset]) imports_rejected++;
+      if (!b.owned || !seen.fan[offset]) return;
+      import_index = int'(b.origin) - 1;
+      remote       = int'(b.single.crystal[10:8]);
+      parity       = parity_of(frame_start, log2);
+      if (import_count[parity][import_index][remote] < rs_max)
+        import_count[parity][import_index][remote]++;
+      imports_counted++;
     endfunction
 
     function void dead_amounts(observed_t seen);
@@ -460,6 +624,8 @@ package brg_live_random_pkg;
     endfunction
 
     function void inputs(observed_t seen);
+      cfg_randoms = seen.rs_enable;
+      cfg_window  = int'(seen.window);
       if (seen.run && !run_prev) run_rise(seen);
       wait_cancelled = 0;
       if (!seen.run && run_prev) begin
@@ -519,6 +685,15 @@ package brg_live_random_pkg;
       span_high[parity] = 0;
       record.build();
       expect_high[C_SATURATED] += record.saturated;
+      if (record.window != cfg_window) window_kept++;
+      if (record.randoms != cfg_randoms) randoms_kept++;
+      if (record.randoms) begin
+        rs_frames++;
+        if (record.estimates > max_estimates) max_estimates = record.estimates;
+        saturated_estimates += record.estimates_saturated;
+        if (record.rs_saturated && record.estimates_saturated == 0) unpartnered_saturations++;
+        if (record.rs_saturated) saturated_rs_trailers++;
+      end
       gap        = 0;
       gap_locals = 0;
     endfunction
@@ -599,6 +774,10 @@ package brg_live_random_pkg;
       kind     = record.kinds[record.next];
       expected = record.words[record.next];
       span_ok  = 1;
+      if (kind == WORD_RS_TRAILER) begin
+        expected[53:43] = 11'(record.lost_estimates);
+        expected[42:32] = 11'(record.taken_estimates);
+      end
       if (kind == WORD_TRAILER) begin
         expected[53:43] = 11'(record.lost_pairs);
         expected[42:32] = 11'(record.taken_pairs);
@@ -642,6 +821,17 @@ package brg_live_random_pkg;
         end
         expect_low[C_SATURATED] += (expected[37:19] == COUNT_MAX) + (expected[18:0] == COUNT_MAX);
       end
+      if (kind == WORD_ESTIMATE) begin
+        estimate_words++;
+        if (seen.ready) begin
+          record.taken_estimates++;
+          estimates_taken++;
+        end else begin
+          record.lost_estimates++;
+          estimates_lost++;
+        end
+      end
+      if (kind == WORD_RS_TRAILER && record.lost_estimates > 0) lost_rs_trailers++;
       record.next++;
       if (kind == WORD_TRAILER) begin
         swept++;
@@ -722,6 +912,7 @@ package brg_live_random_pkg;
           resets++;
           if (sweeps.size() > 0 && sweeps[0].started) resets_mid_sweep++;
           if (meas == MEAS_OPEN && frame_open) resets_mid_frame++;
+          if (meas == MEAS_OPEN && randoms && counting()) resets_counting++;
         end else if (seen.valid && reset_seen) fail("live valid during reset");
         reset_seen = 1;
         in_reset   = 1;
@@ -790,6 +981,16 @@ package brg_live_random_pkg;
                dead_added, dead_before_open, dead_straddled);
       $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",
                resets, resets_mid_sweep, resets_mid_frame, saturated_counts, wraps);
+      $display("randoms: %0d measurements, %0d frames, %0d RUN rises with RS_EN and no LT_EN, %0d resets with counts held",
+               rs_measurements, rs_frames, rs_only_rises, resets_counting);
+      $display("         %0d estimate words (%0d taken, %0d lost), most in a frame %0d, %0d saturated",
+               estimate_words, estimates_taken, estimates_lost, max_estimates, saturated_estimates);
+      $display("         %0d saturated randoms trailers (%0d without a saturated estimate), %0d with losses",
+               saturated_rs_trailers, unpartnered_saturations, lost_rs_trailers);
+      $display("         %0d local singles by block; import singles %0d, %0d counted, %0d not owned, %0d rejected by FAN, %0d outside a counting frame",
+               locals_by_block, imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted);
+      $display("         %0d sweeps with WINDOW and %0d with RS_EN changed since the measurement took them; %0d windows and %0d frame lengths used",
+               window_kept, randoms_kept, windows_used.num(), log2s_used.num());
       for (int c = 0; c < NUM_COUNTS; c++)
         $display("%-13s counted %0d, expected %0d to %0d", COUNT_NAME[c], counted[c], expect_low[c],
                  expect_high[c]);

@@ -2,9 +2,12 @@
 // brg_live_random_tb.sv : constrained-random testbench of brg_live
 // =============================================================================
 
-module brg_live_random_tb;
+module brg_live_random_tb
   import brg_pkg::*;
   import brg_live_random_pkg::*;
+#(
+    parameter int RANDOMS_COUNT_W = RS_COUNT_W
+);
 
   localparam int RESET_CLOCKS    = 4;
   localparam int DECISION_CLOCKS = 4;
@@ -30,7 +33,9 @@ module brg_live_random_tb;
   brg_dead_if  dead ();
   brg_live_if  live ();
 
-  brg_live u_live (
+  brg_live #(
+      .RANDOMS_COUNT_W(RANDOMS_COUNT_W)
+  ) u_live (
       .clk             (clk),
       .rst_n           (rst_n),
       .cg_open         (cg_open),
@@ -92,6 +97,9 @@ module brg_live_random_tb;
   int ready_share    = 900;
   int stall_share    = 2;
   int stall_max      = 300;
+  int fan_share      = 5;
+  int randoms_share  = 500;
+  int fixed_window   = 0;
   int sector;
 
   // ---------------------------------------------------------------------------
@@ -106,6 +114,9 @@ module brg_live_random_tb;
   bit                   run_level;
   bit                   enable_level;
   logic [LT_LOG2_W-1:0] log2_level;
+  bit                   randoms_level;
+  logic [WINDOW_W-1:0]  window_level = WINDOW_W'(4);
+  logic [NUM_SECTORS-1:0] fan_level = NUM_SECTORS'(16'hFFFE);
   coarse_t              now_next;
   bit                   draining;
   longint               drain_left;
@@ -257,8 +268,10 @@ module brg_live_random_tb;
       local_tokens--;
       send(local_single(pick_crystal(), beat_time(1)));
     end else begin
+      // an import single in a clock where the opening is unsure goes as a
+      // watermark, because whether it counts for randoms is not fixed there
       beat           = mbeat_t'({$urandom, $urandom, $urandom});
-      beat.wm        = kind >= local_share + import_share;
+      beat.wm        = kind >= local_share + import_share || reference.opening_unsure(sample);
       beat.origin    = beat.wm ? ORIGIN_W'(pick(0, NUM_IMPORTS)) : ORIGIN_W'(pick(1, NUM_IMPORTS));
       beat.single.ts = beat_time(0);
       send(beat);
@@ -326,10 +339,16 @@ module brg_live_random_tb;
     now      = now_next;
     now_next = now_next + 1;
 
+    // FAN is rewritten now and then, also in a clock with an import single
+    if ($urandom_range(9999) < fan_share) fan_level = NUM_SECTORS'($urandom);
+
     word             = cfg_t'({$urandom, $urandom, $urandom, $urandom});
     word.run         = run_level;
     word.lt_enable   = enable_level;
     word.lt_log2     = log2_level;
+    word.rs_enable   = randoms_level;
+    word.window      = window_level;
+    word.fan         = fan_level;
     word.pileup_len  = PILEUP_LEN_W'(pileup_len);
     word.sector_id   = SECTOR_W'(sector);
     cfg              = word;
@@ -348,6 +367,10 @@ module brg_live_random_tb;
     seen.run         = mon.cfg.run;
     seen.lt_enable   = mon.cfg.lt_enable;
     seen.lt_log2     = mon.cfg.lt_log2;
+    seen.rs_enable   = mon.cfg.rs_enable;
+    seen.window      = mon.cfg.window;
+    seen.fan         = mon.cfg.fan;
+    seen.sector_id   = mon.cfg.sector_id;
     seen.stream_idle = mon.stream_idle;
     seen.beat_valid  = mon.beat_valid === 1'b1;
     seen.beat        = mon.beat;
@@ -404,10 +427,18 @@ module brg_live_random_tb;
     tick(1);
   endtask
 
+  // RS_EN and WINDOW take values valid for the randoms, and a fixed window
+  // stays put
+  function automatic void draw_randoms();
+    randoms_level = chance(randoms_share);
+    window_level  = WINDOW_W'(fixed_window > 0 ? fixed_window : pick(1, 16));
+  endfunction
+
   // CTRL is written over APB, so RUN changes at most every second clock
-  task automatic start_run(bit enable, logic [LT_LOG2_W-1:0] log2);
+  task automatic start_run(bit enable, logic [LT_LOG2_W-1:0] log2, bit draw = 1);
     enable_level = enable;
     log2_level   = log2;
+    if (draw) draw_randoms();
     run_level    = 1;
     draining     = 0;
     settle       = 0;
@@ -617,6 +648,7 @@ module brg_live_random_tb;
     tick(pick(1000, 20000));
     enable_level = 1'($urandom);
     log2_level   = 5'($urandom);
+    draw_randoms();
     tick(pick(1000, 20000));
   endtask
 
@@ -734,6 +766,47 @@ module brg_live_random_tb;
     finish_run();
   endtask
 
+  // RS_EN and WINDOW written while RUN is set leave the open measurement
+  // alone, and written between runs act at the next RUN rise
+  task automatic test_writes();
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    randoms_level = 1;
+    for (int run = 0; run < 3; run++) begin
+      start_run(1, 5'd18, 0);
+      tick(pick(1000, 20000));
+      randoms_level = !randoms_level;
+      window_level  = WINDOW_W'(pick(1, 16));
+      wait_now(next_boundary(18) + coarse_t'(pick(2000, 20000)));
+
+      // a RUN rise before the drain continues the measurement unchanged
+      stop_run(pick(2000, 4000));
+      tick(pick(10, 1000));
+      start_run(1'($urandom), 5'($urandom));
+      wait_now(next_boundary(18) + coarse_t'(pick(2000, 20000)));
+      finish_run();
+
+      randoms_level = run != 1;
+      window_level  = WINDOW_W'(pick(1, 16));
+      tick(pick(10, 2000));
+    end
+  endtask
+
+  // RS_EN at a RUN rise without LT_EN opens nothing, and LT_EN set later in
+  // the run does not open a measurement either
+  task automatic test_randoms_only();
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    start_run(0, 5'd18);
+    wait_now(next_boundary(18) + coarse_t'(pick(2000, 20000)));
+    enable_level = 1;
+    wait_now(next_boundary(18) + coarse_t'(pick(2000, 20000)));
+    finish_run();
+    start_run(1, 5'd18);
+    wait_now(next_boundary(18) + coarse_t'(pick(2000, 20000)));
+    finish_run();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Settings of each test
   // ---------------------------------------------------------------------------
@@ -741,7 +814,9 @@ module brg_live_random_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "frames";
     if (!$value$plusargs("LOG2=%d", frame_log2)) frame_log2 = LT_LOG2_MIN;
     gate           = $test$plusargs("GATE");
-    sector         = pick(0, NUM_SECTORS - 1);
+    sector         = chance(900) ? pick(1, NUM_SECTORS - 1) : 0;
+    if ($test$plusargs("RS")) randoms_share = 1000;
+    void'($value$plusargs("WINDOW=%d", fixed_window));
     pileup_len     = pick(1, 255);
     report_delay   = pick(0, DECISION_CLOCKS);
     lag_max        = pick(200, 3000);
@@ -811,12 +886,23 @@ module brg_live_random_tb;
         rate        = pick(200, 600);
         watchdog    = 900_000;
       end
+      "writes": begin
+        rate        = pick(300, 800);
+        watchdog    = 2_500_000;
+      end
+      "randoms_only": begin
+        rate          = pick(300, 800);
+        randoms_share = 1000;
+        watchdog      = 1_500_000;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     lag = lag_min;
     $display("test %s: PILEUP_LEN %0d, report delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
              test_name, pileup_len, report_delay, lag_min, lag_max, rate, sector,
              gate ? ", clock gating on" : "");
+    $display("randoms: RS_EN drawn %0d per mille, window %s, counts of %0d bits", randoms_share,
+             fixed_window > 0 ? $sformatf("%0d", fixed_window) : "drawn", RANDOMS_COUNT_W);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -871,9 +957,38 @@ module brg_live_random_tb;
         require(reference.continuations > 0, "RUN rising before the drain");
       end
       "clamp": require(reference.closes > 1, "two measurements");
+      "writes": begin
+        require(reference.window_kept > 0, "a frame keeping WINDOW past a write");
+        require(reference.randoms_kept > 0, "a frame keeping RS_EN past a write");
+        require(reference.continuations > 0, "RUN rising before the drain");
+        require(reference.rs_measurements > 0 && reference.rs_measurements < reference.opens,
+                "measurements with and without randoms");
+      end
+      "randoms_only": require(reference.rs_only_rises > 0, "RS_EN at a RUN rise without LT_EN");
       default: begin
       end
     endcase
+
+    // randoms
+    if (randoms_share == 1000) begin
+      require(reference.rs_frames > 0, "a frame with randoms");
+      require(reference.estimate_words > 0, "estimate words");
+      require(reference.imports_counted > 0, "import singles counted");
+      require(reference.imports_unowned > 0, "import singles not owned");
+      require(reference.imports_rejected > 0, "import singles rejected by FAN");
+      if (fixed_window > 0) require(reference.windows_used.exists(fixed_window), "the fixed window");
+      case (test_name)
+        "hot": require(reference.max_estimates >= 200, "hundreds of estimate words in a frame");
+        "deadline": require(reference.lost_rs_trailers > 0, "estimate words lost at the deadline");
+        "reset": require(reference.resets_counting > 0, "a reset with randoms counts held");
+        default: begin
+        end
+      endcase
+    end
+    if (RANDOMS_COUNT_W < RS_COUNT_W) begin
+      require(reference.saturated_estimates > 0, "saturated estimate words");
+      require(reference.saturated_rs_trailers > 0, "a saturated randoms trailer");
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -882,6 +997,7 @@ module brg_live_random_tb;
   initial begin
     configure();
     reference = new();
+    reference.rs_max = (longint'(1) << RANDOMS_COUNT_W) - 1;
     reference.verbose = $test$plusargs("EVENTS");
     if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
     void'($value$plusargs("TRACE_FROM=%d", reference.trace_from));
@@ -911,6 +1027,8 @@ module brg_live_random_tb;
       "wrap":          test_wrap();
       "straddle":      test_straddle();
       "clamp":         test_clamp();
+      "writes":        test_writes();
+      "randoms_only":  test_randoms_only();
       default: ;
     endcase
     tick(50);
@@ -935,4 +1053,13 @@ module brg_live_random_tb;
     $fatal(1, "watchdog: %0d clocks", watchdog);
   end
 
+endmodule
+
+// -----------------------------------------------------------------------------
+// Randoms counts of four bits, so that a test reaches their saturation
+// -----------------------------------------------------------------------------
+module brg_live_random_narrow_tb;
+  brg_live_random_tb #(
+      .RANDOMS_COUNT_W(4)
+  ) bench ();
 endmodule
