@@ -348,7 +348,7 @@ package brg_live_random_pkg;
     int           estimates_taken, max_estimates, saturated_estimates, saturated_rs_trailers;
     int           lost_rs_trailers, unpartnered_saturations, window_kept, randoms_kept;
     int           imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted;
-    int           resets_counting, locals_by_block, windows_used[int], log2s_used[int];
+    int           partial_frames, resets_counting, locals_by_block, windows_used[int], log2s_used[int];
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -690,6 +690,7 @@ package brg_live_random_pkg;
       if (record.randoms) begin
         rs_frames++;
         if (record.estimates > max_estimates) max_estimates = record.estimates;
+        if (record.estimates > 0 && record.estimates < RS_WORDS_MAX) partial_frames++;
         saturated_estimates += record.estimates_saturated;
         if (record.rs_saturated && record.estimates_saturated == 0) unpartnered_saturations++;
         if (record.rs_saturated) saturated_rs_trailers++;
@@ -983,8 +984,9 @@ package brg_live_random_pkg;
                resets, resets_mid_sweep, resets_mid_frame, saturated_counts, wraps);
       $display("randoms: %0d measurements, %0d frames, %0d RUN rises with RS_EN and no LT_EN, %0d resets with counts held",
                rs_measurements, rs_frames, rs_only_rises, resets_counting);
-      $display("         %0d estimate words (%0d taken, %0d lost), most in a frame %0d, %0d saturated",
-               estimate_words, estimates_taken, estimates_lost, max_estimates, saturated_estimates);
+      $display("         %0d estimate words (%0d taken, %0d lost), most in a frame %0d, %0d frames with some left out, %0d saturated",
+               estimate_words, estimates_taken, estimates_lost, max_estimates, partial_frames,
+               saturated_estimates);
       $display("         %0d saturated randoms trailers (%0d without a saturated estimate), %0d with losses",
                saturated_rs_trailers, unpartnered_saturations, lost_rs_trailers);
       $display("         %0d local singles by block; import singles %0d, %0d counted, %0d not owned, %0d rejected by FAN, %0d outside a counting frame",

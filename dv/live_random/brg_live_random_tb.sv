@@ -100,6 +100,7 @@ module brg_live_random_tb
   int fan_share      = 5;
   int randoms_share  = 500;
   int fixed_window   = 0;
+  int sparse_share   = 300;
   int sector;
 
   // ---------------------------------------------------------------------------
@@ -113,7 +114,7 @@ module brg_live_random_tb
   bit                     rst_level;
   bit                     run_level;
   bit                     enable_level;
-  logic [LT_LOG2_W-1:0]   log2_level;
+  logic [LT_LOG2_W-1:0]   log2_level = LT_LOG2_W'(LT_LOG2_MIN);
   bit                     randoms_level;
   logic [WINDOW_W-1:0]    window_level = WINDOW_W'(4);
   logic [NUM_SECTORS-1:0] fan_level = NUM_SECTORS'(16'hFFFE);
@@ -140,6 +141,11 @@ module brg_live_random_tb
   int                     beats_sent;
   bit                     snap = 1;
   int                     bursts;
+  logic [NUM_BLOCKS-1:0]  block_mask  = '1;
+  logic [NUM_IMPORTS-1:0] import_mask = '1;
+  logic [NUM_BLOCKS-1:0]  remote_mask = '1;
+  coarse_t                mask_frame;
+  int                     mask_draws;
 
   function automatic int pick(int low, int high);
     return int'($urandom_range(high, low));
@@ -157,9 +163,32 @@ module brg_live_random_tb
   // ---------------------------------------------------------------------------
   // Merged stream
   // ---------------------------------------------------------------------------
+  function automatic int pick_set_bit(logic [7:0] mask);
+    int index;
+    do index = pick(0, 7); while (!mask[index]);
+    return index;
+  endfunction
+
+  // Now and then a frame of now gets singles of a few blocks and imports
+  // only, so that estimates of some (b, j, k) are left out. Every third
+  // such draw counts no import single at all.
+  function automatic void draw_masks();
+    block_mask  = '1;
+    import_mask = '1;
+    remote_mask = '1;
+    if (!chance(sparse_share)) return;
+    mask_draws++;
+    block_mask  = NUM_BLOCKS'($urandom & $urandom) | NUM_BLOCKS'(1 << pick(0, 7));
+    remote_mask = NUM_BLOCKS'($urandom & $urandom) | NUM_BLOCKS'(1 << pick(0, 7));
+    import_mask = mask_draws % 3 == 1 ? '0 : NUM_IMPORTS'($urandom & $urandom) | NUM_IMPORTS'(1 << pick(0, 7));
+  endfunction
+
   function automatic int pick_crystal();
+    int crystal;
     if (hot.size() > 0 && chance(hot_share)) return hot[pick(0, hot.size() - 1)];
-    return pick(0, LT_WORDS - 1);
+    crystal = pick(0, LT_WORDS - 1);
+    if (!block_mask[crystal / 256]) crystal = pick_set_bit(block_mask) * 256 + crystal % 256;
+    return crystal;
   endfunction
 
   // Every other beat that would pass a frame boundary is placed one fraction
@@ -211,6 +240,10 @@ module brg_live_random_tb
     merged.data  = 'x;
     if (!rst_level) return;
     if (run_level && sample % 64 == 0) lag = lag + pick(0, 2 * lag_step) - lag_step;
+    if (frame_of(now, active_log2()) !== mask_frame) begin
+      mask_frame = frame_of(now, active_log2());
+      draw_masks();
+    end
     if (lag < lag_min) lag = lag_min;
     if (lag > lag_max) lag = lag_max;
     if (settle > 0) settle--;
@@ -273,6 +306,11 @@ module brg_live_random_tb
       beat           = mbeat_t'({$urandom, $urandom, $urandom});
       beat.wm        = kind >= local_share + import_share || reference.opening_unsure(sample);
       beat.origin    = beat.wm ? ORIGIN_W'(pick(0, NUM_IMPORTS)) : ORIGIN_W'(pick(1, NUM_IMPORTS));
+      if (!beat.wm && import_mask == '0) beat.owned = 1'b0;
+      else if (!beat.wm) begin
+        beat.origin                = ORIGIN_W'(pick_set_bit(import_mask) + 1);
+        beat.single.crystal[10:8]  = BLOCK_W'(pick_set_bit(remote_mask));
+      end
       beat.single.ts = beat_time(0);
       send(beat);
     end
@@ -816,6 +854,7 @@ module brg_live_random_tb
     gate           = $test$plusargs("GATE");
     sector         = chance(900) ? pick(1, NUM_SECTORS - 1) : 0;
     if ($test$plusargs("RS")) randoms_share = 1000;
+    if ($test$plusargs("SPARSE")) sparse_share = 1000;
     void'($value$plusargs("WINDOW=%d", fixed_window));
     pileup_len     = pick(1, 255);
     report_delay   = pick(0, DECISION_CLOCKS);
@@ -829,6 +868,7 @@ module brg_live_random_tb
       "hot": begin
         rate         = pick(600, 1000);
         hot_share    = 700;
+        sparse_share = 0;
         hot          = '{0, 1, 255, 256, 1023, 2046, 2047, pick(0, 2047), pick(0, 2047)};
         burst_share  = 30;
         burst_length = pick(10, 60);
@@ -901,8 +941,9 @@ module brg_live_random_tb
     $display("test %s: PILEUP_LEN %0d, report delay %0d, lag %0d to %0d, rate %0d, sector %0d%s",
              test_name, pileup_len, report_delay, lag_min, lag_max, rate, sector,
              gate ? ", clock gating on" : "");
-    $display("randoms: RS_EN drawn %0d per mille, window %s, counts of %0d bits", randoms_share,
-             fixed_window > 0 ? $sformatf("%0d", fixed_window) : "drawn", RANDOMS_COUNT_W);
+    $display("randoms: RS_EN drawn %0d per mille, window %s, counts of %0d bits, sparse frames %0d per mille",
+             randoms_share, fixed_window > 0 ? $sformatf("%0d", fixed_window) : "drawn",
+             RANDOMS_COUNT_W, sparse_share);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -988,7 +1029,11 @@ module brg_live_random_tb
     if (RANDOMS_COUNT_W < RS_COUNT_W) begin
       require(reference.saturated_estimates > 0, "saturated estimate words");
       require(reference.saturated_rs_trailers > 0, "a saturated randoms trailer");
+      if (sparse_share == 1000)
+        require(reference.unpartnered_saturations > 0, "a saturated count without a partner");
     end
+    if (sparse_share == 1000 && randoms_share == 1000)
+      require(reference.partial_frames > 0, "a frame with some estimates left out");
   endfunction
 
   // ---------------------------------------------------------------------------
