@@ -634,7 +634,8 @@ started. Its findings N1 to N5 are listed below.
      - ``R`` is defined as the pairs less than WINDOW apart before the
        comparators' losses, and the specification states the shortfall of
        the delayed count.
-     - @N1@
+     - top_rs_statistical (each frame's sum of ``R`` against the model's
+       count of stimulus pairs, the delayed ratio printed)
    * - N2
      - LT_LOG2 = 30 and RUN rising 1 ms before the frame end. With 8 fraction
        bits ``R = 0.48`` is floored to 0, and the software correction for the
@@ -643,14 +644,16 @@ started. Its findings N1 to N5 are listed below.
      - ``R`` is written as a floating value with a 32-bit mantissa, so the
        division by the frame length is exact and small estimates keep their
        precision.
-     - @N2@
+     - top_rs_cut_log18, top_rs_cut_log30, live_rs_truncate,
+       live_random_rs_window16_l21
    * - N3
      - WINDOW is rewritten after RUN falls but before the last frame's sweep,
        and that frame's estimates use the new window.
      - high
      - WINDOW is taken at the RUN rise that opens the measurement, kept until
        its last sweep has ended, and carried in every frame header.
-     - @N3@
+     - top_rs_window_writes (WINDOW 1 and 16, a write between runs),
+       live_random_rs_writes, live_random_rs_window1
    * - N4
      - RUN rises during the last sweep of a run, and new singles increment
        the parity under sweep, so they are reported in the old record or
@@ -659,12 +662,18 @@ started. Its findings N1 to N5 are listed below.
      - The counts follow the crystal counts' measurement rules, so an
        opening waits for the earlier sweep and no single of one run is
        counted in another's frame. Reset clears the counts.
-     - @N4@
+     - top_rs_rise_in_sweep, top_rs_reset_mid_frame (with an access in
+       the first clock after reset), top_rs_random_state,
+       live_rs_wait, live_random_rs_reset, live_random_rs_reset_state
    * - N5
      - A stalled consumer holds the sweep to its deadline, which cuts 300 of
        512 estimate words. Only LM_DROP_LIVE counts them, and software reads
        the missing words as zero counts.
      - medium
      - A randoms trailer before the frame trailer counts the estimate words
-       written and lost.
-     - @N5@
+       written and lost. The test of this case also showed that, past a
+       deadline, the drop tag of each dropped word held the output FIFO at
+       half full, so every later word of the sweep and both trailers were
+       lost after the consumer returned. Past a deadline, a drop tag now
+       waits while live words are staged (specification section 8.10).
+     - top_rs_deadline, live_rs_deadline, live_random_rs_deadline

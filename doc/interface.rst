@@ -1363,13 +1363,13 @@ written, so drop tags, prompt words, tags, delayed words and snapshot words
 all go first and live words never fill more than half of the output FIFO.
 While the other words alone stay within 32 entries, none of them is lost to a
 sweep. While the consumer stalls, they find as few as 32 free entries and can
-be dropped earlier than without a sweep. A drop tag waits in every clock in
-which the staging FIFO holds a word. After a deadline the output FIFO
+be dropped earlier than without a sweep. Past a sweep's deadline, a drop tag
+waits in every clock in which the staging FIFO holds a word. The output FIFO
 therefore drains below half full once the consumer takes words again, the
 rest of the sweep keeps moving, and the live words dropped meanwhile are
-counted in one drop tag. A sweep ends within a few thousand clocks, so the
-tag waits no longer than that after the consumer returns. Live words are not
-ordered against any other kind. A live word that brg_live drops at a sweep's
+counted in one drop tag. A sweep ends within a few thousand clocks of its
+deadline, so the tag waits no longer than that. Live words are not ordered
+against any other kind. A live word that brg_live drops at a sweep's
 deadline is counted in LM_DROP_LIVE and in the next drop tag, and sets
 IRQ_STATUS.LM_DROP. Once in the staging FIFO, a live word is never dropped.
 

@@ -232,6 +232,27 @@ stalled consumer with stage drops  top_pack_stall_drops          none
 flush at the drain after RUN falls top_pack_drain_flush          cg_pack.cp_case.flush_drain
 live and snapshot words between    top_pack_live_time            none
 packed words
+RUN toggled 24 times against a     top_pack_rise_storm           none
+stalled consumer, one format word
+for the rises that waited
+randoms words at rated load        top_rs_rated                  none
+sum of R against the stimulus      top_rs_statistical            none
+pairs, delayed ratio (N1)
+RS_EN without LT_EN, imports not   top_rs_no_lt,                 none
+owned or outside FAN, an import    top_rs_import_rules,
+silent for a frame                 top_rs_silent_import
+randoms with compression, and in   top_rs_compressed,            none
+four instances                     top_four_instances_rs
+frames cut by RUN at LT_LOG2 18    top_rs_cut_log18,             none
+and 30 (N2)                        top_rs_cut_log30
+WINDOW written between runs, 1     top_rs_window_writes,         none
+and 16 (N3), RS_EN written while   top_rs_enable_write
+RUN is set
+rise in the last sweep, reset in   top_rs_rise_in_sweep,         none
+mid-frame, random initial state    top_rs_reset_mid_frame,
+(N4)                               top_rs_random_state
+randoms sweep past its deadline    top_rs_deadline               none
+(N5)
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -379,6 +400,18 @@ deadline, resets in a sweep, the time wrap and dead amounts across frame
 boundaries. The coincidence testbench drives random live words into brg_lm's
 live port and checks their order, the half-full admission and the drops.
 
+Both live-time testbenches also cover the singles-rate randoms. The directed
+one checks estimates over several frames with owned and unowned imports and
+FAN bits set and clear, RS_EN without LT_EN, a frame cut by RUN, a stalled
+consumer past the deadline with the randoms trailer's lost count, a rise
+that waits for a sweep, and saturation at a count width of 4
+(``RANDOMS_COUNT_W``). The random one draws RS_EN and WINDOW at every RUN
+rise, rewrites them and FAN while RUN is set, sends import singles of every
+origin, owned and not, and checks every estimate word and randoms trailer
+bit for bit, with frames of all 512 estimate words, sparse frames, resets,
+deadlines and a second top with 4-bit counts. The randoms estimator's own
+checker keeps a shadow of all 144 counts and recomputes every estimate.
+
 The list-mode unit brg_lm, with its packer, has a random testbench in
 ``dv/lm``, written from the specification alone. It drives prompt and delayed
 pairs at up to one per clock, a moving prompt watermark that can jump by
@@ -389,7 +422,10 @@ order of prompt records and tags, the drop counts, the record and packed-word
 counters, one format word per RUN rise with the settings latched there, the
 start flag, padding only after a flush, the timeout bound and the drain
 flush. The coincidence testbench runs two compressed tests that decode the
-packed words and apply its own order, drop and tag checks to them.
+packed words and apply its own order, drop and tag checks to them. A further
+test toggles RUN 20 to 40 times against a stalled consumer with a setting
+changed before each rise, and checks that one format word with the last
+rise's settings serves the rises that waited together.
 
 The checks of the exchange and coincidence testbenches are listed in the
 following table. The scoreboard column holds the checks that compare observed
@@ -546,8 +582,8 @@ that runs ``make test``.
 SymbiYosys proves the properties that simulation reaches least easily, on
 harnesses in ``formal/``: occupancy and data order of brg_fifo, output order,
 the single outcome and the scatter recovery join of brg_sort, the counts of
-brg_live's count store through its read-modify-write, the bit stream of the
-packer's accumulator, order, exactly-once emission and progress
+brg_live's count store through its read-modify-write, the randoms counts of
+brg_live_randoms, the bit stream of the packer's accumulator, order, exactly-once emission and progress
 of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
 order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
 proof that fails, times out or ends undecided. Every harness has a cover task
@@ -555,8 +591,12 @@ that must reach the cases its properties are about. Every proved property is
 also stated as a concurrent assertion in the bound checker of its unit, which
 runs in each simulation test, and the property table names that twin.
 
-The FIFO proof, the sorter's join proof, the live-time count proof and the
-packer's stream proof (by induction) are unbounded. The count proof tracks one
+The FIFO proof, the sorter's join proof, the live-time count proof, the
+randoms count proof and the packer's stream proof (by induction) are
+unbounded. The randoms count proof tracks one of the 144 counts, chosen
+freely, against a shadow counter that adds the count's increments, saturates
+and is zeroed at the end of a scan of its parity, at 4-bit and at 27-bit
+counts. The estimator's walk and arithmetic are checked in simulation. The count proof tracks one
 word of the 2,048, chosen freely, with increments free in every clock of the
 read-modify-write. The stream proof follows one freely chosen record bit and
 one padding bit to the packed word that writes them out, at a 5-bit payload

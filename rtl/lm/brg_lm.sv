@@ -593,11 +593,11 @@ module brg_lm
   assign direct_ok    = !packed_mode && pack_quiet && pack_queue_empty && !rise_pending;
   assign live_waiting = !live_empty && (out_count < OUT_COUNT_W'(LIVE_ROOM));
 
-  // Packer words wait for room and are never dropped. A drop tag waits while
-  // live words are staged, or past a sweep's deadline the tag of each dropped
+  // Packer words wait for room and are never dropped. Past a sweep's deadline
+  // a drop tag waits while live words are staged, or the tag of each dropped
   // word would hold the output FIFO at half full and drop the next in turn.
   always_comb begin
-    if ((drop_count != '0) && !out_full && live_empty) begin
+    if ((drop_count != '0) && !out_full && (live_empty || !live.expired)) begin
       source = SRC_DROP;
     end else if (pack_out_valid && !out_full) begin
       source = SRC_PACK;

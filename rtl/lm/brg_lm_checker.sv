@@ -477,16 +477,16 @@ module brg_lm_checker
                  && !snapshot_waiting && !pack_out_valid)
   else $error("live word written ahead of a waiting word");
 
-  // a drop tag waits while live words are staged
+  // past a deadline a drop tag waits while live words are staged
   a_drop_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    drop_written |-> live_count == '0)
-  else $error("drop tag written while live words are staged");
+    drop_written |-> live_count == '0 || !live_expired)
+  else $error("drop tag written past a deadline while live words are staged");
 
   a_drop_goes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    drop_waiting && !out_full && live_count == '0 |-> drop_written)
-  else $error("drop tag held with room and no live word staged");
+    drop_waiting && !out_full && (live_count == '0 || !live_expired) |-> drop_written)
+  else $error("drop tag held with room and no expired live word staged");
 
   a_live_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,6 +73,15 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
   measured span to list mode, where live words take at most half of the
   output FIFO. Dirty bits per group of 32 words keep an idle frame off the
   RAM, and a clearing pass zeroes the RAM after reset.
+- Singles-rate randoms: with CTRL.RS_EN set as a live-time measurement
+  opens, brg_live also counts the singles of each local block and of each
+  import and remote block that this instance could pair (owned, accepted by
+  FAN), 2 x 72 saturating 27-bit counts in flops. At each frame's sweep a
+  pipelined estimator, brg_live_randoms, writes for every pair of non-zero
+  counts the expected number of random pairs ``R = 2 W N_b M_jk / 2^LT_LOG2``
+  as a 32-bit mantissa and an exponent, followed by a randoms trailer with
+  the words written and lost. WINDOW is taken at the opening and carried in
+  every frame header.
 - Prompt and delayed window comparators with fan acceptance and
   earliest-winner pairing, TOF from timestamp subtraction.
 - List-mode words with time tags, gating tags, counter snapshots and counted
@@ -341,8 +350,9 @@ running beside it, above the ten-minute aim.
   boundary, as a frame ended by a beat does.
 - Live words may fill half of the output FIFO. While the list-mode consumer
   stalls, the other words then find as few as 32 free entries and can be
-  dropped earlier than without a sweep, and each live word dropped at a
-  deadline is followed by a drop tag of its own (top_lt_stalled_consumer).
+  dropped earlier than without a sweep (top_lt_stalled_consumer). Past a
+  sweep's deadline a drop tag waits while live words are staged, so the tag
+  of words dropped then can follow by up to a few thousand clocks.
 - brg_live keeps two frame ends, the sweep that runs and one that waits. A
   third would be lost without a count. It cannot occur while the merged stream
   trails `now` by less than a frame, which SORT_LATENCY and STALE_LIMIT
@@ -378,15 +388,11 @@ running beside it, above the ten-minute aim.
 - The coding stages of the packer are checked by simulation (the packer's
   checker with its own coder, the unit testbench and the top-level decoders).
   The proof of `formal/brg_lm_pack.sby` covers the accumulator only.
-- The list-mode drop tag goes first whenever a count is waiting. Under an
-  input of one pair per clock with drops in every clock, as the unit
-  testbench's burst test drives, drop tags can take every free clock of the
-  output and packed words wait 18 to 26 clocks past the flush timeout bound.
-  The pair rate at the block's ports stays below that.
-- If RUN toggles several times while the packer is held by a stalled
-  consumer, brg_lm queues up to 15 rises, and rises that waited together all
-  take the settings of the newest. No word is written between their format
-  words, so the stream still decodes. An assertion fires at the queue's limit.
+- The list-mode drop tag goes first whenever a count is waiting, except
+  past a sweep's deadline while live words are staged. Under an input of one pair per clock with drops in every
+  clock, as the unit testbench's burst test drives, drop tags can take every
+  free clock of the output and packed words wait 18 to 26 clocks past the
+  flush timeout bound. The pair rate at the block's ports stays below that.
 - The checker cover point c_lm_direct_wait (a plain word waiting for the
   packer to empty after a RUN rise) was not reached by any test. It is not a
   point of the test plan.
@@ -401,7 +407,6 @@ running beside it, above the ten-minute aim.
   compares only the last stage, so a record taken one clock early is caught
   by the anger test but not by the energy and match unit tests, which send
   no back-to-back records. This was so before the three were merged.
-- Of the later features, singles-rate randoms estimation is not built.
 - The RTL is about 13,900 lines of synthesized code plus 4,900 lines of
   bound checkers, 18,800 together. The synthesized part alone is below the
   customer's guide of 16,000 to 19,000 lines.
