@@ -125,9 +125,9 @@ is missing when a tool cannot be found or installed.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 281 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 317 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
-| `mutants` | the 40 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `mutants` | the 42 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
 | `formal` | SymbiYosys proofs of `formal/` |
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
@@ -178,6 +178,11 @@ Each figure below names the make target that measured it.
 | List-mode compression, layer format at rated load and a low rate | reported | 0.952 at rated load (mean record 55.7 bits); 1.044 at a low rate with LM_FLUSH 100 | `test` (top_pack_rated_layer, top_pack_flush_timeout) |
 | Coincidence latency with compression on | within 8 us | at most 5.87 us (lossless), 5.86 us (reduced), 6.06 us (layer format), LM_FLUSH 512 | `test` (top_pack_rated_*) |
 | Packed stream against the plain one | equal decoded words | the same stimulus plain and packed gives equal words; packed words bit for bit equal to the model's where records end at a word end and a 63-bit record starts at the last payload bit | `test` (top_pack_plain_packed, top_pack_word_end) |
+| Singles-rate randoms at rated load, LT_LOG2 = 18 | every estimate word equal to the model | every estimate word and randoms trailer equal to the model, 512 estimate words in each frame, no live word dropped | `test` (top_rs_rated, top_four_instances_rs) |
+| Randoms-only run over three frames, WINDOW 8 | each frame's sum of R within three standard deviations of the stimulus pairs it estimates, delayed ratio reported | 484.1 against 440 pairs in the whole frame (allowance 62.9); cut frames scaled by 2^18 / span 26.9 and 19.4 against 29 (allowance 16.2); delayed count over R 0.758, against 0.741 from 1 - 1.2 lambda W | `test` (top_rs_statistical) |
+| Frames cut by RUN at LT_LOG2 = 30 | small estimates keep their precision | six estimates from 7.5e-9 to 8.9e-8 exact, R x 2^30 / span equal to 2 W N M / span | `test` (top_rs_cut_log30, top_rs_cut_log18) |
+| Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost, as the randoms trailer says; LM_DROP_LIVE 43 in one drop tag after the deadline; no pair word lost | `test` (top_rs_deadline) |
+| RUN toggled 24 times against a stalled consumer with packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
 | Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_lm with the packer 99.6% and 99.5%, brg_live 97.5% and 95.8%), 142 of 142 cover points of the plan | `coverage` |
 | Mutants | every mutant killed, at most two waived | 38 killed, 2 waived, of 40 (20 control and 20 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 18 of 18 pass: FIFO, the sorter's scatter recovery join, the live-time count store and the packer's bit stream (at a 5-bit payload and at full size) unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
@@ -192,28 +197,24 @@ The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
 section 5.
 
-## Release 1.5
+## Release 1.6
 
-This revision is release 1.5 of the block, and the VERSION register reads
-0x00000105. It adds list-mode compression to release 1.4, which brought
-per-crystal live time, release 1.3, which brought inter-crystal scatter
-recovery, and release 1.2, which brought depth of interaction. brg_lm has a
-new submodule, brg_lm_pack, with its accumulator brg_lm_pack_acc. The
-registers LM_TOF_SHIFT, LM_TOF_SHORT, LM_E_DROP, LM_E_SHORT, LM_E_BASE and
-LM_FLUSH (0x0110 to 0x0124), CTRL.LM_COMPRESS (bit 12) and the counters 57
-LM_COUNT_RECORDS and 58 LM_PACKED_WORDS are new, and SECTOR_ID now takes a
-write only while STATUS.IDLE is set. The block holds 15 macros, as before.
-With LM_COMPRESS clear the block behaves as release 1.4, except that a format
-word (tag subtype 6) follows every RUN rise, a held time tag is now
-discarded when TAG_EN clears, as the specification required and release 1.4
-did not do, and a pair or gating tag at or beyond an armed tag time waits for
-that tag, so that the tag order also holds when several tags fall due in
-turn. The release passes `make
-lint test elab mutants coverage formal` with the two rated-load compression
-tests listed as known failures, and `make pnr`, `make gls`, `make test-long`
-(7 of 7) and `make model` were run on it with the figures above. `.ci/run`
-passed on a clean clone with an empty HOME in 38 minutes, with the power step
-running beside it, above the ten-minute aim.
+This revision is release 1.6 of the block, and the VERSION register reads
+0x00000106. It adds singles-rate randoms, the last of the later features of
+the requirements, to release 1.5, which brought list-mode compression, release
+1.4, per-crystal live time, release 1.3, inter-crystal scatter recovery, and
+release 1.2, depth of interaction. brg_live has two new submodules,
+brg_live_randoms (the randoms counts and the estimator) and brg_live_sweep
+(the sweep, moved out of brg_live), and brg_lm one, brg_lm_tags (the time and
+gating tags with their prompt order). CTRL.RS_EN (bit 13), tag subtype 7 (the
+estimate word and the randoms trailer) and the window field of the frame
+header ([47:44], WINDOW - 1) are new. The block holds 15 macros, as before.
+With RS_EN clear the block behaves as release 1.5, except for the header's
+window field, two changes of brg_lm and the format word rule: RUN rises that
+wait together for a stalled packer now share one format word with the settings
+of the last, so that no sequence of writes can lose a format word, and past a
+sweep's deadline a drop tag waits while live words are staged, so that the
+rest of the sweep leaves once the consumer returns. @CI@
 
 ## Known issues
 
@@ -329,8 +330,10 @@ running beside it, above the ten-minute aim.
   (data) were drawn over the lines that scatter recovery added, M38 and M39
   (control) and M40 and M41 (data) over the lines of brg_live and the ingest's
   dead amounts, and M42 (control) and M43 (data) over the packer, so the table
-  holds 20 control and 20 data rows. Ten older rows follow their lines, which
-  moved with the new ports and fields.
+  and M44 (control) and M45 (data) over the randoms estimator, so the table
+  holds 21 control and 21 data rows. Fifteen older rows follow their lines,
+  which moved with new ports and fields and with the splits of brg_lm
+  (brg_lm_tags) and brg_live (brg_live_sweep).
 - A recovered scatter single is counted at its own crystal and corrected by
   its own block's live time, although it needed the partner block to be live
   as well, about a 3% bias for edge crystals at rated load with reject-both.
@@ -385,6 +388,29 @@ running beside it, above the ten-minute aim.
   whose TOF is spread over the whole window, so the 8-bit TOF code of the
   reduced setting is long for about half of them (0.660 with every word
   full). Every record decodes to the expected word.
+- The randoms estimator's walk, pipeline and arithmetic are checked by
+  simulation: its bound checker keeps a shadow of all 144 counts and
+  recomputes every estimate, and the unit and top tests compare every word.
+  The proof of `formal/brg_live_randoms.sby` covers the counts only.
+- A randoms count reaches 2^27 - 1 only in the unit testbenches, which build
+  brg_live with 4-bit counts (`RANDOMS_COUNT_W`). The top-level tests cannot
+  reach it.
+- The block model takes FAN as constant during a measurement that counts
+  randoms, and stops predicting that measurement's estimates when FAN is
+  written in it; the environment then checks their format only. The
+  specification takes FAN as it is when each single is counted, which the
+  unit testbench `dv/live_random` checks with FAN rewritten at random clocks.
+- The statistical randoms test compares each frame's sum of R with the
+  model's count of stimulus pairs within three standard deviations on one
+  seed (484 against 440 pairs in a whole frame, allowance 63). The port-level
+  estimator of the review-case tests leaves words whose counts depend on a
+  single within a few periods of a frame boundary or an opening unchecked for
+  value; the model comparison checks them.
+- A local single that finds the crystal FIFO full is not counted in the
+  randoms counts, as the specification states. The FIFO never fills under
+  any traffic the merge can send.
+- brg_lm holds 595 lines of logic after its port list, 629 with it, after the
+  split.
 - The coding stages of the packer are checked by simulation (the packer's
   checker with its own coder, the unit testbench and the top-level decoders).
   The proof of `formal/brg_lm_pack.sby` covers the accumulator only.
@@ -407,6 +433,6 @@ running beside it, above the ten-minute aim.
   compares only the last stage, so a record taken one clock early is caught
   by the anger test but not by the energy and match unit tests, which send
   no back-to-back records. This was so before the three were merged.
-- The RTL is about 13,900 lines of synthesized code plus 4,900 lines of
-  bound checkers, 18,800 together. The synthesized part alone is below the
+- The RTL is about 14,700 lines of synthesized code plus 5,400 lines of
+  bound checkers, 20,100 together. The synthesized part alone is below the
   customer's guide of 16,000 to 19,000 lines.
