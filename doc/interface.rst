@@ -2182,9 +2182,9 @@ brg_csr         register file and table window, and one per counter group,
 brg_live        core (local singles, non-zero dead amounts, frame boundaries
                 of ``now`` and frame ends in the merged stream, the sweep and the
                 clearing pass), and the count RAM's macro, clocked only in a
-                clock that reads or writes it. The randoms counts and the
-                estimate pipeline sit behind the core gate, and load only on
-                counted singles and in the randoms part of a sweep
+                clock that reads or writes it, and the randoms counts with
+                the estimate pipeline (a counted single, the randoms part of
+                a sweep)
 others          one core gate each
 ==============  ==============================================================
 

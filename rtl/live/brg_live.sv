@@ -535,10 +535,21 @@ module brg_live
     end
   end
 
+  // The 144 counts and the estimate pipeline take a gate of their own, so
+  // the beats that open the unit's gate do not clock them without RS_EN.
+  logic randoms_gclk;
+
+  brg_clock_gate u_randoms_gate (
+      .clk        (clk),
+      .enable     (inc_randoms || scan_start || randoms_busy || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (randoms_gclk)
+  );
+
   brg_live_randoms #(
       .COUNT_W(RANDOMS_COUNT_W)
   ) u_randoms (
-      .clk           (gclk),
+      .clk           (randoms_gclk),
       .rst_n         (rst_n),
       .inc_valid     (inc_randoms),
       .inc_parity    (inc_randoms_parity),
