@@ -79,14 +79,19 @@ module brg_live_randoms
   // Index 0 to 7 holds N_b, index 8 + 8 j + k holds M_jk.
   count_t [1:0][RS_COUNTS-1:0] counts;
   logic   [      INDEX_W-1:0]  inc_index;
+  count_t [ NUM_BLOCKS-1:0]    inc_locals;
+  count_t [      PAIRS-1:0]    inc_pairs;
   count_t                      inc_current;
   count_t                      inc_next;
   logic   [1:0][RS_COUNTS-1:0] inc_enable;
   logic                        scan_parity_held;
 
+  // The read selects within N and within M, so no index passes the 72 counts.
   assign inc_index   = inc_local ? INDEX_W'(inc_block)
                                  : INDEX_W'(NUM_BLOCKS) + INDEX_W'({inc_import, inc_block});
-  assign inc_current = counts[inc_parity][inc_index];
+  assign inc_locals  = counts[inc_parity][NUM_BLOCKS-1:0];
+  assign inc_pairs   = counts[inc_parity][RS_COUNTS-1:NUM_BLOCKS];
+  assign inc_current = inc_local ? inc_locals[inc_block] : inc_pairs[{inc_import, inc_block}];
   assign inc_next    = (inc_current == COUNT_MAX) ? inc_current : inc_current + 1'b1;
 
   always_comb begin
