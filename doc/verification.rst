@@ -680,8 +680,11 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on this revision, whose synthesis gives 275,518
-cells (64,738 of them registers), are listed below.
+The results of ``make gls`` on this revision, whose synthesis gives 301,570
+cells (69,618 of them registers, 78 clock gates and 15 macros), are listed
+below. The run was made before the last RTL change, which narrows the read
+of a randoms count to the eight N or the 64 M counts without changing its
+value.
 
 ===============================  ==============================================
 Figure                           Result
@@ -689,7 +692,7 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       241,119, every control output known
-synthesis and simulation         144 s and 241 s, beside the CI run
+synthesis and simulation         401 s and 199 s, beside the CI run
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
@@ -820,36 +823,38 @@ gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
 rows come from one run of ``make pnr`` over the twelve units on the RTL of
-release 1.5, which took 51 minutes on eight cores with three layouts at once
+release 1.6, which took 58 minutes on eight cores with three layouts at once
 while the CI run of the test suite, mutants and coverage shared the machine.
+The brg_live row comes from ``tools/pnr.sh brg_live`` on the final RTL, which
+adds a clock gate of its own to the randoms counts (11 minutes).
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,157       0   166.2   456.4     72.2     10.5    0         0      5,361
-brg_pulse_eng     44,935       5   296.2   545.1     86.4     14.0    0         0     39,729
-brg_anger         12,792       4   389.2   600.9     89.2     15.1    0         0     37,969
-brg_energy        10,969       3   167.3   485.5    100.9     24.1    0         0     45,324
-brg_tdc           24,704       1   133.8   391.2     88.3     15.8    0         0     38,453
-brg_match         38,395       1   148.3   976.2     81.2     24.0    0         0     37,959
-brg_sort          27,962       0    65.5   935.6    104.9     28.0    0         0      6,478
-brg_xchg         123,586       0   105.4   429.3     83.2     14.9    0         0     23,193
-brg_coinc         49,858       0   114.7   529.1     75.5     11.0    0         0      9,353
-brg_lm            44,520       0    56.0   487.2     81.4     10.8    0         0      8,852
-brg_csr           44,262       0   287.9   665.6     74.2     10.9    0         0      7,247
-brg_live          14,081       1    31.4   908.5     97.5     25.3    0         0     46,967
+brg_adc_ingest    30,531       0   180.6   445.7     78.0     10.3    0         0      5,358
+brg_pulse_eng     45,212       5   154.1   494.5     84.6     13.9    0         0     39,746
+brg_anger         12,763       4   299.0   542.2    105.0     15.6    0         0     37,984
+brg_energy        11,098       3   170.2   485.8     76.3     21.9    0         0     45,327
+brg_tdc           24,362       1   108.3   388.1     83.1     11.9    0         0     38,452
+brg_match         38,642       1   111.9   964.8     83.1     21.6    0         0     37,990
+brg_sort          27,978       0    84.3   932.6    106.1     27.7    0         0      6,507
+brg_xchg         123,350       0    93.8   399.3     78.2     13.5    0         0     23,195
+brg_coinc         50,313       0   137.3   533.3     77.3     10.5    0         0      9,348
+brg_lm            43,862       0    37.4   572.3     83.5     15.9    0         0      8,843
+brg_csr           44,124       0   231.9   604.5     72.8     10.1    0         0      7,289
+brg_live          51,248       1    98.0   937.3    114.0     26.8    0         0     83,486
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The power step failed the run on the idle power ratio, as the next
 section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). The packer of list-mode compression
-sits in brg_lm, which grew from 38,211 to 44,520 cells and keeps 56.0 ps of
-setup slack at WC. It adds no macro, so the block holds 15 macros. brg_live
-keeps the smallest setup slack of the block, 31.4 ps at WC (37.7 ps in
-release 1.4, without an RTL change), on paths from its dead-amount input
-ports timed against the 35% budget of an input from another unit, which the
-ingest's registered outputs leave unused.
+was then run on its own (section 4.4). The randoms counts and estimator take
+brg_live from 14,081 to 51,248 cells (the 144 counts of 27 bits with their
+increment path, and the estimate pipeline), and its die area from 46,967 to
+83,486 um2. They add no macro, so the block holds 15 macros. brg_lm, now with
+brg_lm_tags split out, keeps the smallest setup slack of the block, 37.4 ps at
+WC (56.0 ps in release 1.5), and brg_live keeps 98.0 ps, against 31.4 ps in
+release 1.5, whose worst paths started at its dead-amount input ports.
 
 5.5 Idle power
 --------------
@@ -862,41 +867,43 @@ import singles over the eight imports), both with live time on at
 LT_LOG2 = 18 (``+LT_LOG2=18``, set by ``tools/pnr_activity.sh``) and plain
 list mode. The rated-load window runs from clock 231,826 to 249,826 of its
 test, starting 1,830 clocks after the clock that sets RUN, at the first
-coincidence word. The format word written at the RUN rise is not counted as
-the start, because it leaves 8 clocks after the rise and the first run of
-``make pnr`` on this release, which started there, measured the ramp of the
-traffic (13.884 mW rated, 31.4%). The idle window runs from clock 231,832 to
-249,832 of top_idle, the same 1,830 clocks after its RUN clock. The method is
-given in section 5.3. The figures come from ``tools/pnr.sh --power-only`` on
-the layouts of that run. The last column is the idle figure of release 1.4.
+coincidence word, not at the format word written 8 clocks after the rise. The
+idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
+clocks after its RUN clock. Neither test sets RS_EN. The method is given in
+section 5.3. The figures come from the power step of ``make pnr``, and the
+brg_live row from ``tools/pnr.sh brg_live`` on the final RTL with the same
+activity, since the ports of brg_live did not change. The totals are summed
+from the unrounded figures. The last column is the idle figure of release
+1.5.
 
 ===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.4
+Unit             Idle    Rated load   Idle, rel. 1.5
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.684        0.718           0.694
-brg_pulse_eng     1.386        3.207           1.430
-brg_anger         0.542        0.641           0.545
-brg_energy        0.411        0.460           0.414
-brg_tdc           0.183        0.271           0.185
-brg_match         0.198        2.205           0.200
-brg_sort          0.070        1.631           0.069
-brg_xchg          0.326        2.217           0.341
-brg_coinc         0.121        1.997           0.122
-brg_lm            0.098        0.249           0.084
-brg_csr           0.178        0.241           0.177
-brg_live          0.163        0.518           0.161
-total             4.363       14.353           4.421
+brg_adc_ingest    0.689        0.723           0.684
+brg_pulse_eng     1.359        3.208           1.386
+brg_anger         0.541        0.635           0.542
+brg_energy        0.413        0.461           0.411
+brg_tdc           0.184        0.271           0.183
+brg_match         0.198        2.207           0.198
+brg_sort          0.068        1.626           0.070
+brg_xchg          0.340        2.211           0.326
+brg_coinc         0.121        1.981           0.121
+brg_lm            0.095        0.244           0.098
+brg_csr           0.177        0.241           0.178
+brg_live          0.236        0.608           0.163
+total             4.422       14.417           4.363
 ===============  ======  ===========  ==============
 
-Idle power is 30.4% of rated-load power, so the requirement of 25% is still
+Idle power is 30.7% of rated-load power, so the requirement of 25% is still
 missed, as it was after the two attempts below (30.1% in release 1.1). The
-packer adds 4,515 cells to brg_lm, which take 7.9 uW at idle, 6.6 uW of it
-leakage, since the packer loads only on records, markers and flushes behind
-brg_lm's gate. brg_lm rose by 14 uW at idle, and the block fell by 58 uW,
-which is the spread of synthesis and layout (brg_pulse_eng 44 uW and
-brg_xchg 15 uW lower without an RTL change). At rated load brg_lm takes
-0.249 mW in plain mode, against 0.217 mW in release 1.4. The attempts are
-listed below.
+randoms counts and estimator (brg_live_randoms, 35,757 cells) take 68.5 uW at
+idle, all of it leakage, so brg_live rose by 73 uW at idle. In the first run
+of ``make pnr`` on this release they shared brg_live's core gate, which every
+local single opens, and brg_live took 1.564 mW at rated load with RS_EN clear
+(ratio 28.7%, reached by wasted clock power). They now take a gate of their
+own, which opens only for a counted single, a sweep's randoms and a forced
+gate, and brg_live takes 0.608 mW at rated load (0.518 mW in release 1.5). The
+attempts are listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -917,6 +924,8 @@ release 1.4: live time, 15 macros, measured     4.421  14.444  30.6%
 with LT_EN set
 release 1.5: list-mode compression, packer     4.363  14.353  30.4%
 in brg_lm, no macro
+release 1.6: singles-rate randoms, counts      4.422  14.417  30.7%
+and estimator behind a gate of their own
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -929,14 +938,15 @@ What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
 strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.2 mW
-of the 4.36 mW. The rest is cell leakage, clock roots above the gates, one
+of the 4.42 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
 Below 25% would need idle power under 3.6 mW at this rated-load figure, so
 everything besides those 3.2 mW would have to fit in 0.5 mW, where it takes
 1.3 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
-per-cell report of the same runs, in uW with their leakage. Registers are
+per-cell report of the power step of release 1.4 (brg_live of this
+release), in uW with their leakage. Registers are
 grouped by the submodule or register they belong to, gates by the register
 group whose inputs they feed ("logic of several groups" where they feed more
 than one), clock buffers by the clock gate above them ("clock tree" above
@@ -1129,21 +1139,21 @@ clock gate u_counters        2.45       1.33
 u_apb                        1.30       1.39
 =======================  ========  =========
 
-brg_live, 0.161 mW in the idle window:
+brg_live, 0.236 mW in the idle window (release 1.6):
 
 ===============================================================  ========  =========
 Consumer                                                               uW    Leakage
 ===============================================================  ========  =========
-macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.80     128.96
-dead_count                                                           7.08       7.08
-logic of several groups                                              6.23       2.99
-u_counts                                                             5.58       5.58
-dead_amount                                                          2.18       2.18
-out_word                                                             1.01       1.01
-clock gate u_clock_gate                                              0.88       0.78
-span_count                                                           0.72       0.72
-beat_time                                                            0.60       0.43
-u_job_fifo                                                           0.55       0.55
+macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.77     129.04
+u_randoms                                                           68.50      68.50
+logic of several groups                                              8.44       3.70
+dead_count                                                           7.61       7.61
+u_counts                                                             6.06       6.06
+u_sweep                                                              3.52       3.51
+clock tree                                                           3.04       0.01
+clock gate u_randoms_gate                                            2.14       2.04
+dead_amount                                                          1.12       1.12
+clock gate u_clock_gate                                              1.00       0.90
 ===============================================================  ========  =========
 
 

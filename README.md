@@ -187,11 +187,11 @@ Each figure below names the make target that measured it.
 | Mutants | every mutant killed, at most two waived | 38 killed, 2 waived, of 40 (20 control and 20 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 18 of 18 pass: FIFO, the sorter's scatter recovery join, the live-time count store and the packer's bit stream (at a 5-bit payload and at full size) unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.5 (83 s and 122 s); they model no partials, no live time and no packing | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 275,518 cells, 64,738 flops, 77 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 5 ps to spare by the synthesis tool's layout estimate (285.9 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 301,570 cells, 69,618 flops, 78 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 32 ps to spare by the synthesis tool's layout estimate (359.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size: every net routed, 0 DRC, worst setup slack 31.4 ps (WC, brg_live), brg_lm with its packer 56.0 ps, worst hold slack 10.5 ps (BC, brg_adc_ingest) | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size: every net routed, 0 DRC, worst setup slack 37.4 ps (WC, brg_lm with brg_lm_tags), brg_live with the randoms 98.0 ps (51,248 cells), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` (brg_live from `tools/pnr.sh brg_live` on the final RTL) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.4% (4.36 mW idle, 14.35 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18), missed after two attempts; 30.6% in release 1.4, 30.4% in releases 1.3 and 1.2, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` (power step run again with `tools/pnr.sh --power-only`) |
+| Idle power against rated-load power | under 25% | 30.7% (4.42 mW idle, 14.42 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18 and RS_EN clear), missed after two attempts; 30.4% in releases 1.5, 1.3 and 1.2, 30.6% in release 1.4, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` (brg_live's row from `tools/pnr.sh brg_live` with the same activity) |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
@@ -218,25 +218,24 @@ rest of the sweep leaves once the consumer returns. @CI@
 
 ## Known issues
 
-- Idle power is 30.4% of rated-load power in `make pnr` (4.36 mW against
-  14.35 mW at WC, with LT_EN set), against the 25% required. It was missed
+- Idle power is 30.7% of rated-load power in `make pnr` (4.42 mW against
+  14.42 mW at WC, with LT_EN set), against the 25% required. It was missed
   after two attempts in release 1.1 (30.1% at best). The gates that cut idle
-  power also cut rated-load power, which came to 14.35 mW where about 19 mW
+  power also cut rated-load power, which came to 14.42 mW where about 19 mW
   was expected. Of the idle figure, 1.9 mW is the leakage of the 15 macros in
   their Liberty models, 0.5 mW the store writes and 0.7 mW the ingest's
   sample-rate registers.
-- The packer adds 4,515 cells to brg_lm, which take 7.9 uW at idle, nearly
-  all of it leakage. brg_live takes 0.163 mW at idle, of which 0.131 mW is
-  its macro. `doc/verification.rst`, section 5.5, lists the figure of each
-  unit and its ten largest idle consumers.
-- The first power step of the release's `make pnr` started the rated-load
-  window at the format word, 8 clocks after the RUN rise, and measured the
-  ramp of the traffic (13.88 mW rated, 31.4%). The window now starts at the
-  first coincidence word, as before, and the figures above come from
-  `tools/pnr.sh --power-only` on the same layouts.
-- The synthesis tool's estimate of the whole block with wires left 5 ps of
-  the clock on a stale-deadline path of brg_xchg, whose RTL did not change
-  (191 ps in release 1.4). The routed brg_xchg keeps 105.4 ps at WC.
+- The randoms counts and estimator take 68.5 uW at idle, all of it leakage,
+  and brg_live 0.236 mW, of which 0.130 mW is its macro. In the release's
+  full `make pnr` they were clocked by brg_live's core gate at every local
+  single and took brg_live to 1.564 mW at rated load with RS_EN clear (ratio
+  28.7%). They now have a gate of their own, and only brg_live was laid out
+  again and its power taken with the same activity (0.608 mW rated).
+  `doc/verification.rst`, section 5.5, lists the figure of each unit.
+- The synthesis tool's estimate of the whole block with wires leaves 32 ps
+  of the clock (5 ps in release 1.5, 191 ps in release 1.4), a thin margin
+  for a whole-block layout, which was not built. The routed units keep at
+  least 37.4 ps at WC.
 - The power figures replay each unit's input ports through its routed netlist.
   Activity inside the macros comes only from their Liberty models, and glitch
   power is not counted. The window is the difference of two replays from time
