@@ -260,9 +260,7 @@ module brg_live_sweep
         SWEEP_PAIRS: begin
           if (pairs_done) sweep_state <= meas_randoms ? SWEEP_SCAN : SWEEP_TRAILER;
         end
-        SWEEP_SCAN: begin
-          if (scan_start) sweep_state <= scan_done ? SWEEP_RANDOMS : SWEEP_ESTIMATES;
-        end
+        SWEEP_SCAN:      if (scan_start) sweep_state <= SWEEP_ESTIMATES;
         SWEEP_ESTIMATES: if (scan_done) sweep_state <= SWEEP_RANDOMS;
         SWEEP_RANDOMS:   if (!out_valid) sweep_state <= SWEEP_TRAILER;
         SWEEP_TRAILER:   if (!out_valid) sweep_state <= SWEEP_LAST;
