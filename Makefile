@@ -25,6 +25,7 @@ lint: check-tools
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt syn/brg_cells.sv -f $(TOP_LIST)
 	slang --top $(TOP) syn/brg_cells.sv -f $(TOP_LIST)
 	slang --top $(TOP) -f $(SIM_LIST)
+	dv/mutants/run.sh --rows
 
 test: check-tools
 	$(SIM_RUN) $(TEST_LISTS)

@@ -3,6 +3,7 @@
 # run.sh : applies each mutant to a copy and runs its test
 # =============================================================================
 # usage: dv/mutants/run.sh [ID...]   (all rows whose test is named when no ID)
+#        dv/mutants/run.sh --rows   (only checks that each row's line is there)
 # JOBS sets how many mutants run at once, every core unless given.
 # A mutant is killed when its test fails at run time, the cycle watchdog
 # included. A build error is no kill and is reported as such. A row whose test
@@ -17,6 +18,17 @@ work=build/mutants
 mkdir -p "$work"
 
 rows=$(grep -v "^#" "$table" | tail -n +2)
+
+# --rows: checks only that every row's line still holds its text (make lint)
+if [ "${1:-}" = --rows ]; then
+  bad=0
+  while IFS=$'\t' read -r id file line class old new test; do
+    python3 dv/mutants/apply.py "$file" /dev/null "$line" "$old" "$new" \
+      || { echo "$id line gone: $file:$line"; bad=1; }
+  done <<< "$rows"
+  [ $bad = 0 ] && echo "mutants: $(printf '%s\n' "$rows" | wc -l) rows apply"
+  exit $bad
+fi
 if [ $# -gt 0 ]; then
   rows=$(printf '%s\n' "$rows" | grep -E "^($(IFS='|'; echo "$*"))	")
 fi
