@@ -1346,6 +1346,12 @@ counts every enabled edge, dropped or not. When both are due at the same T,
 the time tag goes first. A time load discards both held tags, and clearing
 TAG_EN discards a held time tag.
 
+A write of a new non-zero TAG_INTERVAL leaves the armed deadline in place and
+spaces the deadlines after it. Writing TAG_INTERVAL to zero disarms the
+deadline but keeps a held time tag, which is still written. Once TAG_INTERVAL
+is non-zero again and no time tag is held, the next deadline is armed at
+``now + TAG_INTERVAL``, as when TAG_EN is set.
+
 A snapshot (CMD.SNAPSHOT, or every SNAP_INTERVAL periods from the time
 SNAP_PERIODIC was set while SNAP_PERIODIC and a non-zero SNAP_INTERVAL) latches
 every counter in one clock, with the values held before that clock's
@@ -1363,8 +1369,9 @@ written, so drop tags, prompt words, tags, delayed words and snapshot words
 all go first and live words never fill more than half of the output FIFO.
 While the other words alone stay within 32 entries, none of them is lost to a
 sweep. While the consumer stalls, they find as few as 32 free entries and can
-be dropped earlier than without a sweep. Past a sweep's deadline, a drop tag
-waits in every clock in which the staging FIFO holds a word. The output FIFO
+be dropped earlier than without a sweep. Past a sweep's deadline and until
+that sweep has ended, a drop tag waits in every clock in which the staging
+FIFO holds a word. The output FIFO
 therefore drains below half full once the consumer takes words again, the
 rest of the sweep keeps moving, and the live words dropped meanwhile are
 counted in one drop tag. A sweep ends within a few thousand clocks of its
@@ -1511,8 +1518,9 @@ cannot take at once is dropped and counted in LM_DROP_LIVE, and a dropped pair
 word is also counted in the trailer's lost field. The header, dead words and
 trailer are dropped in the same way. Local singles take at most one RAM
 operation in seven clocks, the shortest service of section 10.1, so the rest
-of a sweep takes at most about 5,800 clocks and ends before frame ``k + 2``
-starts.
+of a sweep takes at most about 5,800 clocks, and about 6,400 with RS_EN set
+(512 estimate words and the randoms trailer at one word per clock). It ends
+before frame ``k + 2`` starts.
 
 LT_FRAMES counts each frame whose sweep has ended. LT_SATURATED counts each
 count that a sweep reads at ``2^19 - 1``, and the trailer's saturation bit
@@ -1732,7 +1740,8 @@ word written, packed words included.
 ^^^^^^^^^^^^^^^^^^^^
 
 A reset loses the partial word and the records and markers in the packer's
-stages, as it loses the words in brg_lm's FIFOs. The first packed word after
+stages, as it loses the words in brg_lm's FIFOs, a drop count that waits for
+its drop tag and a format word that waits for room. The first packed word after
 the next RUN rise begins a record at bit 60 and has the start flag set, so a
 decoder discards a record that the reset left incomplete.
 
