@@ -261,6 +261,10 @@
       bit [31:0] lt_drop;
       int        frame_marks;
       int        r;
+
+      // Import times lead the merge, so no import beat after a rise is older than the
+      // merge output and dropped.
+      knobs.link_delay = 300;
       rc_bring_up(LT_LOG2_SHORT, 1, 8'h01);
       lt_preset(FRAME + 1000);
       env.reg_write(REG_WINDOW, 7);
@@ -308,7 +312,8 @@
 
     // RUN rises while run 1's stopped frame is swept, with W = 3, LT_LOG2 18 and RS_EN.
     // While the opening waits, WINDOW, LT_LOG2 and CTRL (LT_EN and RS_EN clear) are
-    // written. The measurement must open with the settings of the rise.
+    // written. The measurement must open with the settings of the rise. The singles sit
+    // on a grid that forms no pair, because the comparators take WINDOW at once.
     task test_rsp_wait_latch();
       localparam longint unsigned FRAME = 3 * LT_SHORT;
       int              seen;
@@ -317,12 +322,13 @@
       longint unsigned opened;
       longint unsigned written;
       int              r;
-      knobs.window     = 3;
-      knobs.link_delay = 300;
+      knobs.window         = 3;
+      knobs.link_delay     = 300;
+      knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, 2, 8'h03);
       lt_preset(FRAME + 1000);
       rc_start();
-      rc_traffic(40000, 60, 8'h0f, 0);
+      rc_grid(300, 8'h0f, 0);
       rc_stop();
 
       // the rise follows the stopped frame's header at the port
@@ -359,7 +365,7 @@
       if (coarse_diff(opened, written) <= 0) env.fail("stimulus: the sweep had ended before the writes");
       rc_measures[1].open_now = opened;
       lt_wait_until(opened + RC_OPEN_LEAD);
-      rc_traffic(30000, 200, 8'hc0, 1);
+      rc_grid(150, 8'hc0, 1);
       rc_stop();
       rc_finish("wait latch");
 
@@ -420,7 +426,8 @@
 
     // Run 1 rises with LT_LOG2 written 31 (used as 30) and W = 16 across a boundary of
     // 2^30 periods. LT_LOG2 17 (used as 18) and WINDOW 1 are written while it runs and
-    // are taken by run 2, which crosses a boundary of 2^18 periods.
+    // are taken by run 2, which crosses a later boundary of 2^18 periods. The time base
+    // only moves forward, since the export check takes the singles in time order.
     task rsp_clamp_singles(longint unsigned boundary);
       rc_local(1, boundary - 5000);
       rc_local(2, boundary - 4400);
@@ -437,7 +444,7 @@
     task test_rsp_log2_clamp();
       localparam longint unsigned WIDE_FRAME = 64'd1 << LT_LOG2_MAX;
       localparam longint unsigned WIDE_EDGE  = 3 * WIDE_FRAME;
-      localparam longint unsigned EDGE       = 5 * LT_SHORT;
+      localparam longint unsigned EDGE       = WIDE_EDGE + 4 * LT_SHORT;
       int r;
       knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, 2, 8'h03);
@@ -570,17 +577,19 @@
 
     // RUN falls and rises again before the stream drains, so the measurement continues.
     // WINDOW and LT_LOG2 are written just before the fall. The frame that a beat opens
-    // after the continuation must still carry W = 6 and LT_LOG2 18.
+    // after the continuation must still carry W = 6 and LT_LOG2 18. The singles sit on
+    // a grid that forms no pair, because the comparators take WINDOW at once.
     task test_rsp_continue_latch();
       localparam longint unsigned EDGE = 6 * LT_SHORT;
       longint unsigned t;
       int              r;
-      knobs.window     = 6;
-      knobs.link_delay = 300;
+      knobs.window         = 6;
+      knobs.link_delay     = 300;
+      knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, 1, 8'h01);
       lt_preset(EDGE - 40000);
       rc_start();
-      rc_traffic(15000, RSP_GAP, 8'hff, 0);
+      rc_grid(60, 8'hff, 0);
       repeat (LT_QUIET) @(posedge vif.clk);
       env.reg_write(REG_WINDOW, 11);
       env.reg_write(REG_LT_LOG2, 19);
@@ -591,7 +600,7 @@
       lt_wait_until(t + 100);
       rc_run(0);
       rc_run(1);
-      rc_traffic(coarse_diff(EDGE + 15000, vif.now), RSP_GAP, 8'hff, 0);
+      rc_grid(int'(coarse_diff(EDGE + 15000, vif.now)) / 200, 8'hff, 0);
       rc_stop();
       rc_finish("continued run");
 
