@@ -13,6 +13,7 @@
         "rsp_rise_writes":    test_rsp_rise_writes();
         "rsp_log2_clamp":     test_rsp_log2_clamp();
         "rsp_stall_walk":     test_rsp_stall_walk();
+        "rsp_deadline_walk":  test_rsp_deadline_walk();
         "rsp_fan_sectors":    test_rsp_fan_sectors();
         "rsp_continue_latch": test_rsp_continue_latch();
         default: known = 0;
@@ -22,9 +23,10 @@
     // =========================================================================
     // Helpers
     // =========================================================================
-    localparam int RSP_GAP   = 300;
-    localparam int RSP_LEAD  = 8000;
-    localparam int RSP_STALL = 30000;
+    localparam int RSP_GAP    = 300;
+    localparam int RSP_LEAD   = 8000;
+    localparam int RSP_STALL  = 30000;
+    localparam int RSP_RESUME = 300;
 
     function int rsp_clamp(int log2);
       if (log2 < LT_LOG2_MIN) return LT_LOG2_MIN;
@@ -487,19 +489,13 @@
     // lost, and the randoms trailer must count 512 written.
     task test_rsp_stall_walk();
       localparam longint unsigned BASE = 4 * LT_SHORT;
-      longint unsigned t0;
       int              r;
       bit [31:0]       drops;
       knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, NUM_IMPORTS, 8'hff);
       lt_preset(BASE + 1000);
       rc_start();
-      t0 = BASE + 3000;
-      for (int n = 0; n < 2 * NUM_BLOCKS; n++) rc_local(n % NUM_BLOCKS, t0 + 200 * n);
-      for (int j = 0; j < NUM_IMPORTS; j++) begin
-        for (int n = 0; n < 2 * NUM_BLOCKS; n++) rc_remote(j, (n + j) % NUM_BLOCKS, t0 + 100 + 200 * n);
-      end
-      lt_wait_until(t0 + 200 * 2 * NUM_BLOCKS + 2000);
+      rsp_full_walk(BASE + 3000);
       repeat (LT_QUIET) @(posedge vif.clk);
       env.lm.ready_percent = 0;
       rc_stop(0);
@@ -524,6 +520,76 @@
       end
       if (!rc_all_sure[r]) env.fail("stimulus: singles near the record's edges");
       rsp_expect_compared(RS_WORDS_MAX, "stalled walk");
+    endtask
+
+    // ---- full walk held past its deadline ------------------------------------------------
+
+    // The full walk of 512 estimate words is swept into a stalled consumer, which returns
+    // RSP_RESUME clocks after the deadline. Most words are then lost, so the lost field
+    // of the randoms trailer needs its upper bits, and written and lost add up to 512.
+    task rsp_full_walk(longint unsigned t0);
+      for (int n = 0; n < 2 * NUM_BLOCKS; n++) rc_local(n % NUM_BLOCKS, t0 + 200 * n);
+      for (int j = 0; j < NUM_IMPORTS; j++) begin
+        for (int n = 0; n < 2 * NUM_BLOCKS; n++) rc_remote(j, (n + j) % NUM_BLOCKS, t0 + 100 + 200 * n);
+      end
+      lt_wait_until(t0 + 200 * 2 * NUM_BLOCKS + 2000);
+    endtask
+
+    task test_rsp_deadline_walk();
+      localparam longint unsigned BASE = 4 * LT_SHORT;
+      longint unsigned deadline;
+      bit [31:0]       drops;
+      int              r;
+      int              written;
+      int              lost;
+      int              pair_lost;
+      int              missing;
+      knobs.delayed_enable = 0;
+      rc_bring_up(LT_LOG2_SHORT, NUM_IMPORTS, 8'hff);
+      env.lm_drops = 1;
+      deadline = BASE + 2 * LT_SHORT - LT_DEADLINE_MARGIN;
+      lt_preset(BASE + 1000);
+      rc_start();
+      rsp_full_walk(BASE + 3000);
+      repeat (LT_QUIET) @(posedge vif.clk);
+      env.lm.ready_percent = 0;
+      rc_stop(0);
+
+      // nothing dropped before the deadline
+      lt_wait_until(deadline - 400);
+      env.apb.read_counter(CNT_LM_DROP_LIVE, drops);
+      if (drops != 0) env.fail($sformatf("deadline walk: LM_DROP_LIVE %0d before the deadline", drops));
+      lt_wait_until(deadline + RSP_RESUME);
+      env.lm.ready_percent = 100;
+      env.allow_losses = 1;
+      rc_finish("deadline walk", 1);
+      lt_report_drop_tags(deadline);
+
+      r = rc_record_of(0, BASE);
+      if (r < 0) return;
+      if (!rc_records[r].has_trailer || !rc_records[r].has_rs_trailer) begin
+        env.fail("deadline walk: the trailers of the frame swept past its deadline were not seen");
+        return;
+      end
+      written   = int'(rc_records[r].rs_trailer[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]);
+      lost      = int'(rc_records[r].rs_trailer[RS_LOST_LSB+:RS_WORD_COUNT_W]);
+      pair_lost = int'(rc_records[r].trailer[LT_LOST_LSB+:11]);
+      missing   = NUM_BLOCKS;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] == LM_TAG && env.lm.words[i][61:58] == TAG_DEAD) missing--;
+      end
+      $display("deadline walk: randoms trailer written %0d lost %0d, %0d estimate words seen, %0d pair words lost, %0d dead words missing, LM_DROP_LIVE %0d",
+               written, lost, rc_records[r].estimates, pair_lost, missing, env.counters[CNT_LM_DROP_LIVE]);
+      if (!rc_all_sure[r]) env.fail("stimulus: singles near the record's edges");
+      if (lost < 256) env.fail($sformatf("stimulus: %0d estimate words lost, the upper bits of the field not reached", lost));
+      if (written + lost != RS_WORDS_MAX) begin
+        env.fail($sformatf("deadline walk: written %0d and lost %0d, %0d expected in all", written, lost,
+                           RS_WORDS_MAX));
+      end
+      if (int'(env.counters[CNT_LM_DROP_LIVE]) != lost + pair_lost + missing) begin
+        env.fail($sformatf("deadline walk: LM_DROP_LIVE %0d, trailers give %0d estimate and %0d pair words lost, %0d dead words missing",
+                           env.counters[CNT_LM_DROP_LIVE], lost, pair_lost, missing));
+      end
     endtask
 
     // ---- FAN offsets that wrap ------------------------------------------------------------
