@@ -28,6 +28,10 @@
     localparam int RSP_STALL  = 30000;
     localparam int RSP_RESUME = 300;
 
+    // A link delay below SORT_LATENCY keeps import times ahead of the merge output, so
+    // no import beat after a second rise in a time base is older than it and dropped.
+    localparam int RSP_LINK_DELAY = 300;
+
     function int rsp_clamp(int log2);
       if (log2 < LT_LOG2_MIN) return LT_LOG2_MIN;
       if (log2 > LT_LOG2_MAX) return LT_LOG2_MAX;
@@ -80,10 +84,6 @@
 
     function int rsp_key(bit [63:0] w);
       return 64 * int'(w[RS_BLOCK_LSB+:3]) + 8 * int'(w[RS_IMPORT_LSB+:3]) + int'(w[RS_REMOTE_LSB+:3]);
-    endfunction
-
-    function int rsp_frame_bits(int r);
-      return int'((rc_records[r].start >> rc_records[r].log2) & 3);
     endfunction
 
     // the record's estimate words against a list of (b, j, k) keys in walk order
@@ -155,9 +155,15 @@
       rsp_local(7, 255, EDGE + 1300);
       rsp_local(7, 128, EDGE + 1600);
       rsp_remote(0, env.scanner.sector_of(0), 0, 0, EDGE + 1150);
-      for (int i = 0; i < 3; i++) rsp_remote(0, env.scanner.sector_of(0), 7, 255 - i, EDGE + 1450 + RSP_GAP * i);
-      for (int i = 0; i < 2; i++) rsp_remote(7, env.scanner.sector_of(7), 0, i, EDGE + 2350 + RSP_GAP * i);
-      for (int i = 0; i < 5; i++) rsp_remote(7, env.scanner.sector_of(7), 7, 255 - i, EDGE + 3050 + RSP_GAP * i);
+      for (int i = 0; i < 3; i++) begin
+        rsp_remote(0, env.scanner.sector_of(0), 7, 255 - i, EDGE + 1450 + RSP_GAP * i);
+      end
+      for (int i = 0; i < 2; i++) begin
+        rsp_remote(7, env.scanner.sector_of(7), 0, i, EDGE + 2350 + RSP_GAP * i);
+      end
+      for (int i = 0; i < 5; i++) begin
+        rsp_remote(7, env.scanner.sector_of(7), 7, 255 - i, EDGE + 3050 + RSP_GAP * i);
+      end
       lt_wait_until(EDGE + 6000);
       rc_stop();
       rc_finish("walk corners");
@@ -201,6 +207,7 @@
       int       r;
       lt_seen_t groups[$];
       knobs.delayed_enable = 0;
+      knobs.link_delay     = RSP_LINK_DELAY;
       rc_bring_up(LT_LOG2_SHORT, 2, 8'h03);
       lt_preset(EDGE - RSP_LEAD);
       rsp_open(4, 1);
@@ -238,7 +245,9 @@
         end
       end
       r = rc_record_of(0, EDGE);
-      if (r >= 0 && rc_records[r].estimates != 0) env.fail("one-sided, run 1: estimate words in the stopped frame");
+      if (r >= 0 && rc_records[r].estimates != 0) begin
+        env.fail("one-sided, run 1: estimate words in the stopped frame");
+      end
 
       // the empty record: header, eight dead words, randoms trailer and trailer
       env.live_groups(groups);
@@ -263,10 +272,7 @@
       bit [31:0] lt_drop;
       int        frame_marks;
       int        r;
-
-      // Import times lead the merge, so no import beat after a rise is older than the
-      // merge output and dropped.
-      knobs.link_delay = 300;
+      knobs.link_delay = RSP_LINK_DELAY;
       rc_bring_up(LT_LOG2_SHORT, 1, 8'h01);
       lt_preset(FRAME + 1000);
       env.reg_write(REG_WINDOW, 7);
@@ -281,7 +287,8 @@
       env.apb.read_counter(CNT_LT_DROP, lt_drop);
       frame_marks = 0;
       foreach (env.lm.words[i]) begin
-        if (env.lm.words[i][63:62] == LM_TAG && env.lm.words[i][61:58] inside {TAG_FRAME, TAG_RANDOMS}) begin
+        if (env.lm.words[i][63:62] == LM_TAG &&
+            env.lm.words[i][61:58] inside {TAG_FRAME, TAG_RANDOMS}) begin
           frame_marks++;
         end
       end
@@ -303,7 +310,9 @@
       rsp_fall();
       rc_finish("enable order");
 
-      if (rc_records.size() != 1) env.fail($sformatf("enable order: %0d records, only run 2's expected", rc_records.size()));
+      if (rc_records.size() != 1) begin
+        env.fail($sformatf("enable order: %0d records, only run 2's expected", rc_records.size()));
+      end
       r = rc_record_of(0, FRAME);
       rsp_expect_record(r, LT_LOG2_SHORT, 7, 1, "enable order, run 2");
       if (r >= 0 && rc_records[r].estimates == 0) env.fail("enable order: run 2 wrote no estimate word");
@@ -325,7 +334,7 @@
       longint unsigned written;
       int              r;
       knobs.window         = 3;
-      knobs.link_delay     = 300;
+      knobs.link_delay     = RSP_LINK_DELAY;
       knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, 2, 8'h03);
       lt_preset(FRAME + 1000);
@@ -390,6 +399,7 @@
       localparam longint unsigned FRAME = 3 * LT_SHORT;
       int r;
       knobs.delayed_enable = 0;
+      knobs.link_delay     = RSP_LINK_DELAY;
       rc_bring_up(LT_LOG2_SHORT, 3, 8'h07);
       lt_preset(FRAME + 1000);
 
@@ -581,7 +591,9 @@
       $display("deadline walk: randoms trailer written %0d lost %0d, %0d estimate words seen, %0d pair words lost, %0d dead words missing, LM_DROP_LIVE %0d",
                written, lost, rc_records[r].estimates, pair_lost, missing, env.counters[CNT_LM_DROP_LIVE]);
       if (!rc_all_sure[r]) env.fail("stimulus: singles near the record's edges");
-      if (lost < 256) env.fail($sformatf("stimulus: %0d estimate words lost, the upper bits of the field not reached", lost));
+      if (lost < 256) begin
+        env.fail($sformatf("stimulus: %0d estimate words lost, the upper bits of the field not reached", lost));
+      end
       if (written + lost != RS_WORDS_MAX) begin
         env.fail($sformatf("deadline walk: written %0d and lost %0d, %0d expected in all", written, lost,
                            RS_WORDS_MAX));
@@ -614,7 +626,9 @@
       t0 = FRAME + 3000;
       for (int n = 0; n < NUM_BLOCKS; n++) rc_local(n, t0 + 200 * n);
       for (int j = 0; j < 4; j++) begin
-        for (int k = 0; k < NUM_BLOCKS; k++) rsp_remote(j, sectors[k], k, $urandom_range(0, 255), t0 + 100 + 200 * (8 * j + k));
+        for (int k = 0; k < NUM_BLOCKS; k++) begin
+          rsp_remote(j, sectors[k], k, $urandom_range(0, 255), t0 + 100 + 200 * (8 * j + k));
+        end
       end
       lt_wait_until(t0 + 200 * 32 + 1000);
       rc_stop();
@@ -650,7 +664,7 @@
       longint unsigned t;
       int              r;
       knobs.window         = 6;
-      knobs.link_delay     = 300;
+      knobs.link_delay     = RSP_LINK_DELAY;
       knobs.delayed_enable = 0;
       rc_bring_up(LT_LOG2_SHORT, 1, 8'h01);
       lt_preset(EDGE - 40000);
@@ -670,7 +684,9 @@
       rc_stop();
       rc_finish("continued run");
 
-      if (rc_records.size() != 2) env.fail($sformatf("continued run: %0d records, 2 expected", rc_records.size()));
+      if (rc_records.size() != 2) begin
+        env.fail($sformatf("continued run: %0d records, 2 expected", rc_records.size()));
+      end
       r = rc_record_of(0, EDGE - LT_SHORT);
       rsp_expect_record(r, LT_LOG2_SHORT, 6, 1, "continued run, first frame");
       if (r >= 0 && rc_records[r].stop) env.fail("continued run: the measurement closed at the quick fall");
