@@ -264,6 +264,7 @@ package brg_tb_tests_pkg;
           if (!known) pack_cases(name, known);
           if (!known) rs_tests(name, known);
           if (!known) rs_cases(name, known);
+          if (!known) lm_probe_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7231,6 +7232,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_pack_cases.svh"
 `include "brg_tb_rs_tests.svh"
 `include "brg_tb_rs_cases.svh"
+`include "brg_tb_lm_probe.svh"
   endclass
 
 endpackage
