@@ -15,6 +15,7 @@
         "lmp_ready_toggle_plain": test_lmp_ready_toggle(0);
         "lmp_reset_stall":        test_lmp_reset_stall();
         "lmp_fall_straddle":      test_lmp_fall_straddle();
+        "lmp_drop_tag_first":     test_lmp_drop_tag_first();
         default: known = 0;
       endcase
     endtask
@@ -248,7 +249,7 @@
         s.e_short    = 2 + n % 5;
         s.e_base     = 11 * n;
         s.flush      = 300 + 100 * n;
-        knobs.lm_doi = (n / 2) % 2;
+        knobs.lm_doi = ((n + 1) / 2) % 2;
         pk_write_settings(s);
         pk_run(0);
         repeat ($urandom_range(3, 30)) @(posedge vif.clk);
@@ -276,7 +277,7 @@
       pk_finish("rise formats");
       if (format_at < 0) env.fail("no format word after the rises");
       if (pk_formats.size() != 2) env.fail($sformatf("%0d format words, expected one before the stall and one after", pk_formats.size()));
-      if (knobs.lm_doi && s.compress) env.fail("stimulus: the last rise is meant to be plain");
+      if (s.compress || !knobs.lm_doi) env.fail("stimulus: the last rise is meant to be plain in the layer format");
     endtask
 
     // LM_FLUSH written 0 acts as 1, and a record that opens a word leaves one period
@@ -460,7 +461,8 @@
     // rated load with m_lm_tready high in every second clock, nothing dropped
     task test_lmp_ready_toggle(bit compress);
       pk_settings_t s;
-      bit [31:0] status;
+      int adjacent;
+      int back_to_back;
       imports(8, 8'hff);
       knobs.local_rate_khz  = 4000;
       knobs.import_rate_khz = 3600;
@@ -497,6 +499,17 @@
         env.fail("losses beyond counted pile-up rejects at rated load");
       end
       if (env.counters[CNT_SNAPSHOTS] == 0) env.fail("no snapshot written");
+
+      // words one clock apart mean that ready was not held low in every second clock
+      adjacent = 0;
+      back_to_back = 0;
+      for (int i = env.cycle_index(1); i < env.lm.cycles.size(); i++) begin
+        if (env.lm.cycles[i] - env.lm.cycles[i-1] == 1) adjacent++;
+        if (env.lm.cycles[i] - env.lm.cycles[i-1] == 2) back_to_back++;
+      end
+      $display("ready toggle: %0d words two clocks apart, %0d one clock apart", back_to_back, adjacent);
+      if (adjacent != 0) env.fail("stimulus: words taken in consecutive clocks");
+      if (back_to_back < NUM_CNT) env.fail("stimulus: the output FIFO never held a backlog");
     endtask
 
     // Reset while the FIFO is full, drops are waiting for their tag and a RUN rise waits
@@ -630,4 +643,53 @@
         env.fail($sformatf("%0d packed words while running, %0d full words of records", packed_running, full_words));
       end
       if (pk_packed != full_words + 1) env.fail($sformatf("%0d packed words, %0d expected with the drain flush", pk_packed, full_words + 1));
+    endtask
+
+    // A snapshot fills the FIFO behind a stalled consumer, and packed words wait while
+    // pairs are dropped at the stage.
+    // Once the consumer takes a word, the drop tag is written ahead of the packed word
+    // that waits, and it carries every drop of the stall.
+    task test_lmp_drop_tag_first();
+      bit [63:0] w;
+      int fill;
+      int taken;
+      longint drops;
+      imports(1, 8'h01);
+      knobs.local_rate_khz  = 3000;
+      knobs.import_rate_khz = 1500;
+      knobs.true_percent    = 70;
+      knobs.link_delay      = PK_LINK_DELAY;
+      pk_bring_up(pk_defaults());
+      env.lm_drops = 1;
+      pk_run(1);
+      env.run_traffic(int'(10 * CLOCKS_PER_US));
+
+      env.lm.ready_percent = 0;
+      repeat (4) @(posedge vif.clk);
+      taken = env.lm.words.size();
+      env.reg_write(REG_CMD, 32'(1) << CMD_SNAPSHOT);
+      env.run_traffic(int'(30 * CLOCKS_PER_US));
+      repeat (DRAIN_CLOCKS) @(posedge vif.clk);
+      lt_fifo_fill(fill);
+      env.read_counters();
+      drops = longint'(env.counters[CNT_LM_DROP_PROMPT]) + longint'(env.counters[CNT_LM_DROP_DELAYED]) +
+              longint'(env.counters[CNT_LM_DROP_TAG]) + longint'(env.counters[CNT_LM_DROP_SNAPSHOT]) +
+              longint'(env.counters[CNT_LM_DROP_LIVE]);
+      $display("drop tag first: %0d words in the FIFO, %0d drops in the stall", fill, drops);
+      if (fill != LMP_FIFO_DEPTH) env.fail($sformatf("stimulus: %0d words in the output FIFO", fill));
+      if (drops == 0) env.fail("stimulus: no word dropped in the stall");
+
+      env.lm.ready_percent = 100;
+      repeat (400) @(posedge vif.clk);
+      w = (taken + LMP_FIFO_DEPTH < env.lm.words.size()) ? env.lm.words[taken + LMP_FIFO_DEPTH] : 64'd0;
+      $display("drop tag first: word %016h follows the held words, then %016h", w,
+               (taken + LMP_FIFO_DEPTH + 1 < env.lm.words.size()) ?
+               env.lm.words[taken + LMP_FIFO_DEPTH + 1] : 64'd0);
+      if (!lmp_is_drop_tag(w)) begin
+        env.fail($sformatf("word %016h follows the %0d held words, not the drop tag", w, LMP_FIFO_DEPTH));
+      end else if (longint'(w[31:0]) != drops) begin
+        env.fail($sformatf("drop tag counts %0d, %0d words were dropped in the stall", w[31:0], drops));
+      end
+      if (lmp_find(taken + LMP_FIFO_DEPTH, LM_PROMPT) < 0) env.fail("no packed word waited behind the stall");
+      pk_finish("drop tag first", 0, 0);
     endtask
