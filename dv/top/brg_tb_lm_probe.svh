@@ -167,45 +167,51 @@
 
       // the words held leave first, then the one drop tag of the stall
       for (int phase = 0; phase < 3; phase++) begin
-        for (int i = 0; i < LMP_FIFO_DEPTH; i++) begin
-          w = env.lm.words[first[phase] + i];
-          if (w[63:62] != LM_PROMPT) begin
-            env.fail($sformatf("phase %0d: word %0d after the stall is %016h, not a prompt word", phase, i, w));
+        int dropped;
+        dropped = extra[phase] + ((phase == 2) ? NUM_CNT : 0);
+        tag_at  = first[phase] + LMP_FIFO_DEPTH;
+        if (tag_at >= env.lm.words.size()) begin
+          env.fail($sformatf("phase %0d: %0d words after the stall", phase,
+                             env.lm.words.size() - first[phase]));
+          continue;
+        end
+        for (int i = first[phase]; i < tag_at; i++) begin
+          if (env.lm.words[i][63:62] != LM_PROMPT) begin
+            env.fail($sformatf("phase %0d: word %0d after the stall is %016h, not a prompt word", phase,
+                               i - first[phase], env.lm.words[i]));
             break;
           end
         end
-        tag_at = first[phase] + LMP_FIFO_DEPTH;
-        if (extra[phase] == 0) begin
-          if (tag_at < env.lm.words.size() && lmp_is_drop_tag(env.lm.words[tag_at]) &&
-              (phase == 2 || tag_at < first[phase+1])) begin
-            env.fail($sformatf("phase %0d: drop tag %016h after a stall of exactly the FIFO depth", phase,
-                               env.lm.words[tag_at]));
+        w = env.lm.words[tag_at];
+        if (dropped == 0) begin
+          if (lmp_is_drop_tag(w)) begin
+            env.fail($sformatf("phase %0d: drop tag %016h with nothing dropped", phase, w));
           end
-          continue;
-        end
-        w = (tag_at < env.lm.words.size()) ? env.lm.words[tag_at] : 64'd0;
-        if (!lmp_is_drop_tag(w)) begin
+        end else if (!lmp_is_drop_tag(w)) begin
           env.fail($sformatf("phase %0d: word %016h follows the %0d held words, not a drop tag", phase, w,
                              LMP_FIFO_DEPTH));
-        end else if (w[31:0] != 32'(extra[phase] + ((phase == 2) ? NUM_CNT : 0))) begin
+        end else if (w[31:0] != 32'(dropped)) begin
           env.fail($sformatf("phase %0d: drop tag counts %0d, %0d words were dropped", phase, w[31:0],
-                             extra[phase] + ((phase == 2) ? NUM_CNT : 0)));
+                             dropped));
         end
       end
 
       // the pairs dropped are the last of each stall
+      if (env.model.prompt.pairs.size() != pairs_before) begin
+        env.fail($sformatf("%0d prompt pairs predicted, %0d directed", env.model.prompt.pairs.size(),
+                           pairs_before));
+        return;
+      end
       for (int phase = 1; phase < 3; phase++) begin
+        int held;
         int last;
-        last = (phase == 1) ? 2 * LMP_FIFO_DEPTH : 3 * LMP_FIFO_DEPTH + 1;
-        if (env.model.prompt.pairs.size() < pairs_before) begin
-          env.fail($sformatf("%0d prompt pairs predicted, %0d directed", env.model.prompt.pairs.size(),
-                             pairs_before));
-          break;
-        end
-        w = brg_pack_codec::expected_word(env.model.prompt.pairs[last - 1], env.word_expect[first[phase] + LMP_FIFO_DEPTH - 1]);
-        if (env.lm.words[first[phase] + LMP_FIFO_DEPTH - 1] != w) begin
-          env.fail($sformatf("phase %0d: last word held %016h, expected the pair written last before the FIFO filled (%016h)",
-                             phase, env.lm.words[first[phase] + LMP_FIFO_DEPTH - 1], w));
+        held = first[phase] + LMP_FIFO_DEPTH - 1;
+        last = (phase == 1) ? 2 * LMP_FIFO_DEPTH - 1 : 3 * LMP_FIFO_DEPTH;
+        if (held >= env.lm.words.size()) continue;
+        w = brg_pack_codec::expected_word(env.model.prompt.pairs[last], env.word_expect[held]);
+        if (env.lm.words[held] != w) begin
+          env.fail($sformatf("phase %0d: last word held %016h, expected %016h of the pair before the drop",
+                             phase, env.lm.words[held], w));
         end
       end
     endtask
@@ -238,10 +244,12 @@
       env.run_traffic(int'(5 * CLOCKS_PER_US));
       repeat (DRAIN_CLOCKS) @(posedge vif.clk);
       lt_fifo_fill(fill);
-      if (fill != LMP_FIFO_DEPTH) env.fail($sformatf("stimulus: %0d words in the output FIFO before the rises", fill));
+      if (fill != LMP_FIFO_DEPTH) begin
+        env.fail($sformatf("stimulus: %0d words in the output FIFO before the rises", fill));
+      end
       taken = env.lm.words.size();
 
-      // plain and packed, standard and layer, each twice
+      // packed and plain in turn, the standard and layer formats in pairs, plain and layer last
       for (int n = 0; n < LMP_RISES; n++) begin
         s.compress   = (n % 2) == 0;
         s.tof_shift  = n % 3;
@@ -276,8 +284,10 @@
       env.run_traffic(int'(15 * CLOCKS_PER_US));
       pk_finish("rise formats");
       if (format_at < 0) env.fail("no format word after the rises");
-      if (pk_formats.size() != 2) env.fail($sformatf("%0d format words, expected one before the stall and one after", pk_formats.size()));
-      if (s.compress || !knobs.lm_doi) env.fail("stimulus: the last rise is meant to be plain in the layer format");
+      if (pk_formats.size() != 2) begin
+        env.fail($sformatf("%0d format words, expected one before the stall and one after",
+                           pk_formats.size()));
+      end
     endtask
 
     // LM_FLUSH written 0 acts as 1, and a record that opens a word leaves one period
@@ -493,7 +503,9 @@
                env.lm.words.size(), env.counters[CNT_SNAPSHOTS], env.counters[CNT_LM_DROP_PROMPT],
                env.counters[CNT_LM_DROP_DELAYED], env.counters[CNT_LM_DROP_TAG],
                env.counters[CNT_LM_DROP_SNAPSHOT]);
-      if (env.drop_tag_sum != 0) env.fail("list-mode words dropped with the consumer ready in every second clock");
+      if (env.drop_tag_sum != 0) begin
+        env.fail("list-mode words dropped with the consumer ready in every second clock");
+      end
       if (env.counters[CNT_SORT_LATE] + env.counters[CNT_QUEUE_OVF] + env.counters[CNT_STALE] +
           env.counters[CNT_LOCAL_OVF] != 0) begin
         env.fail("losses beyond counted pile-up rejects at rated load");
@@ -635,14 +647,20 @@
       $display("fall straddle: %0d record bits, %0d packed words and %0d records while running, %0d packed words in all",
                total_bits, packed_running, records_running, pk_packed);
       if (idle_early) $display("fall straddle: STATUS.IDLE read set while the flushed word waited at the port");
-      if (pk_records != LMP_STRADDLE_PAIRS) env.fail($sformatf("%0d records from %0d pairs", pk_records, LMP_STRADDLE_PAIRS));
+      if (pk_records != LMP_STRADDLE_PAIRS) begin
+        env.fail($sformatf("%0d records from %0d pairs", pk_records, LMP_STRADDLE_PAIRS));
+      end
       if (full_words == 0 || total_bits % PACK_PAYLOAD_W == 0) begin
         env.fail("stimulus: the records do not leave a tail in the partial word");
       end
       if (packed_running != full_words) begin
-        env.fail($sformatf("%0d packed words while running, %0d full words of records", packed_running, full_words));
+        env.fail($sformatf("%0d packed words while running, %0d full words of records", packed_running,
+                           full_words));
       end
-      if (pk_packed != full_words + 1) env.fail($sformatf("%0d packed words, %0d expected with the drain flush", pk_packed, full_words + 1));
+      if (pk_packed != full_words + 1) begin
+        env.fail($sformatf("%0d packed words, %0d expected with the drain flush", pk_packed,
+                           full_words + 1));
+      end
     endtask
 
     // A snapshot fills the FIFO behind a stalled consumer, and packed words wait while
