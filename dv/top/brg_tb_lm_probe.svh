@@ -26,6 +26,7 @@
     localparam int LMP_FIFO_DEPTH   = 64;
     localparam int LMP_PAIR_SPACING = 150;
     localparam int LMP_PAIR_SETTLE  = 5000;
+    localparam int LMP_FLUSH_MAX    = 65535;
 
     // Bounds on a timed flush against the same pair's plain word. The two words can
     // leave a few clocks apart for the same stimulus because the strobe phase differs.
@@ -291,7 +292,8 @@
     endtask
 
     // LM_FLUSH written 0 acts as 1, and a record that opens a word leaves one period
-    // later. At 1 every record of sparse pairs leaves in a packed word of its own.
+    // later. At 1 every record of sparse pairs leaves in a packed word of its own, and
+    // a write while running waits for the next rise.
     task test_lmp_flush_min();
       localparam int SPARSE = 4;
       pk_settings_t s;
@@ -340,6 +342,16 @@
             env.fail($sformatf("LM_FLUSH 1: %0d records in %0d packed words from %0d pairs 40 clocks apart",
                                pk_records - records_before, pk_packed - packed_before, SPARSE));
           end
+
+          // written while running, so it waits for the next rise
+          env.reg_write(REG_LM_FLUSH, LMP_FLUSH_MAX);
+          lmp_pair_latency(0, 3000, packed_latency, position);
+          $display("flush min: LM_FLUSH written %0d while running, packed word %0d clocks after the photon",
+                   LMP_FLUSH_MAX, packed_latency);
+          if (packed_latency < 0 ||
+              packed_latency - plain_latency > 1 + 8 + PACK_STAGE_CLOCKS + LMP_PHASE_SLACK) begin
+            env.fail("LM_FLUSH written while running changed the timeout of the run");
+          end
         end
         pk_run(0);
         env.wait_idle();
@@ -350,7 +362,6 @@
     // LM_FLUSH at 65535 holds a lone record for that many periods. Two records never
     // share one word, so a second record 20000 clocks after a first fills the word and
     // leaves its tail in a new partial word, whose timeout starts with that tail.
-    localparam int LMP_FLUSH_MAX  = 65535;
     localparam int LMP_JOIN_AFTER = 20000;
 
     // clocks from a record's plain time to a packed word, against a window
@@ -393,7 +404,8 @@
       pk_run(1);
       repeat (200) @(posedge vif.clk);
 
-      // a lone record
+      // a lone record, with LM_FLUSH written while running to no effect
+      env.reg_write(REG_LM_FLUSH, 1);
       first_word = env.lm.words.size();
       t = lmp_grid_time(400);
       lmp_pair(0, t);
