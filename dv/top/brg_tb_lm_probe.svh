@@ -28,8 +28,7 @@
     localparam int LMP_PAIR_SETTLE  = 5000;
     localparam int LMP_FLUSH_MAX    = 65535;
 
-    // Bounds on a timed flush against the same pair's plain word. The two words can
-    // leave a few clocks apart for the same stimulus because the strobe phase differs.
+    // allowance on each bound of a timed flush, against the same pair's plain word
     localparam int LMP_PHASE_SLACK  = 4;
 
     // directed pairs only, no delayed path
@@ -42,11 +41,12 @@
       knobs.link_delay      = PK_LINK_DELAY;
     endfunction
 
-    // a local photon and its import partner one period later, from a time on a grid of 32
+    // a grid of 32 clocks keeps the strobe phase of every directed pair
     function longint unsigned lmp_grid_time(int ahead);
       return ((vif.now + longint'(ahead)) / 32) * 32;
     endfunction
 
+    // a local photon and its import partner one period later
     function void lmp_pair(int index, longint unsigned coarse);
       photon(index % NUM_BLOCKS, (29 * index + 3) % 256, 511.0, coarse, 1000);
       remote(0, coarse + 1, 900, 505.0);
