@@ -253,6 +253,30 @@ mid-frame, random initial state    top_rs_reset_mid_frame,
 (N4)                               top_rs_random_state
 randoms sweep past its deadline    top_rs_deadline               none
 (N5)
+randoms words at the walk's        top_rsp_walk_corners,         none
+corners, one-sided counts, FAN     top_rsp_one_sided,
+offsets that wrap                  top_rsp_fan_sectors
+RS_EN, WINDOW and LT_LOG2 written  top_rsp_enable_order,         none
+at and around the RUN rise, while  top_rsp_wait_latch,
+an opening waits and before a run  top_rsp_rise_writes,
+continues, LT_LOG2 clamped         top_rsp_continue_latch,
+                                   top_rsp_log2_clamp
+a full walk of 512 estimates into  top_rsp_stall_walk,           none
+a stalled consumer and past its    top_rsp_deadline_walk
+deadline
+output FIFO stalled for 64, 65     top_lmp_fifo_depth,           none
+and 68 words, drop tag ahead of a  top_lmp_drop_tag_first
+waiting packed word
+six rises against a full FIFO      top_lmp_rise_formats,         none
+with new settings, four runs in    top_lmp_mode_switch
+every format
+LM_FLUSH at 0, 1 and 65535, and    top_lmp_flush_min,            none
+written while running              top_lmp_flush_max
+ready high every second clock at   top_lmp_ready_toggle,         none
+rated load                         top_lmp_ready_toggle_plain
+reset in a stall with drops and a  top_lmp_reset_stall,          none
+format word waiting, RUN falling   top_lmp_fall_straddle
+with a record's tail held
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
