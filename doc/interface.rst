@@ -1710,6 +1710,9 @@ as at the rise, and software changes it only while RUN is clear.
 RUN rises that wait together for the packer, as when RUN is toggled against a
 stalled consumer, are followed by exactly one format word, which carries the
 settings of the last of them. No word is written between those rises.
+A rise in the clock in which that format word enters the packer's queue is
+not one of them. It waits for a format word of its own, with its own
+settings, which follows the first.
 
 8.13.6 Losses and order
 ^^^^^^^^^^^^^^^^^^^^^^^
