@@ -10,6 +10,8 @@ module brg_lm_random_tb;
   localparam int QUIET_CLOCKS = 40;
   // the drain flush, not the timeout, must end a stream within this bound
   localparam int DRAIN_BOUND  = 200;
+  // from the watermark reaching a held tag's time to the tag at the port
+  localparam int TAG_BOUND    = 100;
 
   logic clk = 1'b0;
 
@@ -158,6 +160,8 @@ module brg_lm_random_tb;
   longint  last_pair;
   longint  bursts;
   int      toggles_done;
+  bit      wm_frozen;
+  int      tags_at_watermark;
   bit      toggled_settings;
   settings_t toggled_last;
   longint  toggled_records;
@@ -298,7 +302,7 @@ module brg_lm_random_tb;
 
     // In the clock of a prompt pair the watermark reaches at most the pair's
     // time, because the watermark that closed its group follows a clock later.
-    if (chance(wm_rate)) begin
+    if (!wm_frozen && chance(wm_rate)) begin
       if (!pairs.prompt_valid) prompt_floor = advance(prompt_floor);
       wm_level       = prompt_floor;
       wm_level_valid = 1;
@@ -606,8 +610,77 @@ module brg_lm_random_tb;
     tick(pick(run_min, run_max));
   endtask
 
+  // With pairs stopped, a time tag falls due and is held. The watermark then
+  // moves to exactly its time, fraction zero, and stays there, which must
+  // release the tag.
+  task automatic tag_at_watermark();
+    coarse_t tag_at;
+    longint  tags_before;
+    int      waited;
+    int      saved_write;
+    int      saved_tag;
+    saved_write = write_share;
+    saved_tag   = tag_share;
+    write_share = 0;
+    tag_share   = 0;
+    pairs_quiet = 1;
+    hold_ready  = 1;
+    while (write_gap > 0) tick(1);
+    if (cfg_level.tag_enable) begin
+      cfg_level.tag_enable = 1'b0;
+      write_gap = 1;
+    end
+    tick(pick(20, 60));
+    wm_frozen = 1;
+
+    while (write_gap > 0) tick(1);
+    cfg_level.tag_interval = 32'(pick(20, 200));
+    cfg_level.tag_enable   = 1'b1;
+    tag_at    = now_next + coarse_t'(cfg_level.tag_interval);
+    write_gap = 1;
+    tick(longint'(cfg_level.tag_interval) + longint'(pick(10, 100)));
+
+    tags_before    = reference.total_time_tags;
+    wm_level       = coarse_to_time(tag_at);
+    wm_level_valid = 1;
+    prompt_floor   = wm_level;
+    waited         = 0;
+    while (reference.total_time_tags == tags_before && waited < TAG_BOUND) begin
+      tick(1);
+      waited++;
+    end
+    if (reference.total_time_tags == tags_before)
+      reference.fail($sformatf("time tag %h not written %0d clocks after the watermark reached it",
+                               tag_at, TAG_BOUND));
+    else if (reference.tag_last != tag_at)
+      reference.fail($sformatf("time tag %h written at the watermark of %h", reference.tag_last,
+                               tag_at));
+    else tags_at_watermark++;
+
+    while (write_gap > 0) tick(1);
+    cfg_level.tag_enable = 1'b0;
+    write_gap   = 1;
+    tick(2);
+    wm_frozen   = 0;
+    pairs_quiet = 0;
+    hold_ready  = 0;
+    write_share = saved_write;
+    tag_share   = saved_tag;
+  endtask
+
   task automatic run_test();
     power_up();
+    if (test_name == "watermark") begin
+      repeat (12) begin
+        write_run(1);
+        tick(pick(100, 3000));
+        tag_at_watermark();
+        tick(pick(100, 3000));
+        write_run(0);
+        tick(drain_left);
+        wait_quiet(20000);
+      end
+    end
     if (test_name == "toggles") begin
       repeat (2) one_run();
       toggle_burst();
@@ -706,6 +779,13 @@ module brg_lm_random_tb;
         tag_max      = 400;
         flush_high   = 100;
       end
+      "watermark": begin
+        length      = 60_000;
+        prompt_rate = pick(100, 300);
+        tag_share   = 5;
+        tag_min     = 40;
+        tag_max     = 400;
+      end
       "drain": begin
         flush_low   = 3000;
         flush_high  = 65535;
@@ -777,6 +857,7 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "watermark": require(tags_at_watermark >= 12, "time tags released by a watermark at their time");
       "toggles": begin
         require(toggles_done >= toggles_min, "RUN toggled against a stalled consumer");
         require(toggled_settings, "settings changed across the toggles");
