@@ -14,6 +14,9 @@ package brg_lm_random_pkg;
   // a first time tag may fall one clock either side of T0 + TAG_INTERVAL
   localparam int T0_SLACK      = 1;
   localparam int SEARCH_DEPTH  = 4096;
+  localparam int OUT_DEPTH     = 64;
+  // a live word enters the output FIFO only below this fill
+  localparam int LIVE_ROOM     = 32;
 
   typedef bit bits_t[$];
 
@@ -342,7 +345,16 @@ package brg_lm_random_pkg;
     int              inc[NUM_INCS];
     bit              idle;
     bit              unknown;
+    bit              live_valid;
+    bit              live_ready;
+    bit              live_expired;
+    logic [LM_W-1:0] live_word;
   } observed_t;
+
+  typedef struct {
+    logic [LM_W-1:0] word;
+    longint          staged;
+  } live_t;
 
   // ---------------------------------------------------------------------------
   // A packed word on its way through the checks
@@ -417,6 +429,16 @@ package brg_lm_random_pkg;
     longint    clear_end[$];
     bit        in_reset;
 
+    // output FIFO fill at each write, from LM_WORDS and the pops
+    int        write_fill[$];
+    longint    write_clock[$];
+    longint    writes_total;
+    longint    pops_total;
+    longint    pops_before;
+    live_t     live_q[$];
+    longint    live_dropped;
+    bit        expired_at[longint];
+
     // per reset epoch
     longint    inc_total[NUM_INCS];
     longint    words_out;
@@ -464,6 +486,11 @@ package brg_lm_random_pkg;
     longint    layer_rises;
     longint    shared_formats;
     longint    records_since_format;
+    longint    live_out;
+    longint    live_drops;
+    longint    live_at_edge;
+    longint    live_full_waits;
+    longint    drop_tags_at_deadline;
 
     function new();
       current        = reset_settings();
@@ -513,6 +540,14 @@ package brg_lm_random_pkg;
       prompt_floor_valid = 0;
       open_padded        = null;
       entries.delete();
+      write_fill.delete();
+      write_clock.delete();
+      writes_total = 0;
+      pops_total   = 0;
+      pops_before  = 0;
+      live_q.delete();
+      live_dropped = 0;
+      expired_at.delete();
     endfunction
 
     // Words written before a reset may be lost with the FIFO, so an epoch that
@@ -1039,7 +1074,19 @@ package brg_lm_random_pkg;
       note($sformatf("format word: %s", settings_text(current)));
     endfunction
 
-    function void drop_tag(logic [LM_W-1:0] word);
+    // Past a deadline a drop tag is not written while a live word is staged.
+    // The live words written ahead of it have left live_q, so the staged
+    // ones are those still queued that were taken before its write.
+    function void drop_tag(logic [LM_W-1:0] word, longint written);
+      int staged;
+      if (written >= 0 && expired_at.exists(written)) begin
+        staged = 0;
+        foreach (live_q[i]) if (live_q[i].staged < written) staged++;
+        if (staged > 0)
+          fail($sformatf("drop tag written at %0d past a deadline with %0d live words staged",
+                         written, staged));
+        else drop_tags_at_deadline++;
+      end
       if (word[61:32] != {TAG_DROP, 26'd0}) fail($sformatf("drop tag %h has stray bits", word));
       drop_tag_sum += longint'(word[31:0]);
       total_drop_tags++;
@@ -1048,7 +1095,30 @@ package brg_lm_random_pkg;
         fail($sformatf("drop tags carry %0d, drops counted %0d", drop_tag_sum, drops_total()));
     endfunction
 
+    function void live_word(logic [LM_W-1:0] word, int fill);
+      live_t expected;
+      if (live_q.size() == 0) begin
+        fail($sformatf("live word %h with none staged", word));
+        return;
+      end
+      expected = live_q.pop_front();
+      if (word != expected.word) fail($sformatf("live word %h, expected %h", word, expected.word));
+      if (fill >= LIVE_ROOM)
+        fail($sformatf("live word %h written with %0d words in the output FIFO", word, fill));
+      if (fill == LIVE_ROOM - 1) live_at_edge++;
+      live_out++;
+    endfunction
+
     function void take_word(logic [LM_W-1:0] word, longint sample);
+      int     fill;
+      longint written;
+      fill    = -1;
+      written = -1;
+      if (write_fill.size() == 0) fail($sformatf("word %h out before LM_WORDS counted it", word));
+      else begin
+        fill    = write_fill.pop_front();
+        written = write_clock.pop_front();
+      end
       words_out++;
       note($sformatf("word %h", word));
       case (word[63:62])
@@ -1057,8 +1127,9 @@ package brg_lm_random_pkg;
         LM_TAG:
           case (word[61:58])
             TAG_TIME:   time_tag(word);
-            TAG_DROP:   drop_tag(word);
+            TAG_DROP:   drop_tag(word, written);
             TAG_FORMAT: format_tag(word);
+            TAG_FRAME, TAG_DEAD, TAG_PAIR: live_word(word, fill);
             default:    fail($sformatf("unexpected tag %h", word));
           endcase
         default: fail($sformatf("unexpected snapshot word %h", word));
@@ -1086,11 +1157,39 @@ package brg_lm_random_pkg;
       if (o.unknown) fail("unknown value on an output");
       if (!o.ready) last_not_ready = o.sample;
       take_inputs(o);
+      take_live(o);
       foreach (o.inc[i]) inc_total[i] += o.inc[i];
       repeat (o.inc[I_RECORDS]) entries.push_back(o.sample);
       total_prompt_drops  += o.inc[I_PROMPT];
       total_delayed_drops += o.inc[I_DELAYED];
-      if (o.valid && o.ready) take_word(o.word, o.sample);
+      if (o.valid && o.ready) begin
+        pops_total++;
+        take_word(o.word, o.sample);
+      end
+    endfunction
+
+    // LM_WORDS rises in the clock after a write. The fill at that write is
+    // the words written before it less the pops up to the clock before it.
+    function void take_live(observed_t o);
+      longint pops_earlier;
+      pops_earlier = pops_before;
+      pops_before  = pops_total;
+      if (o.inc[I_WORDS] > 0) begin
+        int fill;
+        fill = int'(writes_total - pops_earlier);
+        if (fill < 0 || fill >= OUT_DEPTH)
+          fail($sformatf("word written with the output FIFO at %0d words", fill));
+        write_fill.push_back(fill);
+        write_clock.push_back(o.sample - 1);
+      end
+      writes_total += o.inc[I_WORDS];
+      if (o.live_valid && o.live_ready) live_q.push_back('{word: o.live_word, staged: o.sample});
+      if (o.live_valid && o.live_expired && !o.live_ready) begin
+        live_drops++;
+        live_dropped++;
+      end
+      if (o.live_expired) expired_at[o.sample] = 1;
+      if (o.live_valid && !o.live_expired && !o.live_ready && live_q.size() > 0) live_full_waits++;
     endfunction
 
     function bit busy();
@@ -1119,8 +1218,10 @@ package brg_lm_random_pkg;
       foreach (episodes[i]) close_episode(episodes[i]);
       if (tag_gaps > inc_total[I_TAG])
         fail($sformatf("%0d time tags missing between others, LM_DROP_TAG %0d", tag_gaps, inc_total[I_TAG]));
-      expect_equal(inc_total[I_GATE_TAGS] + inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT]
-                   + inc_total[I_LIVE], 0, "gating, snapshot and live counts");
+      expect_equal(inc_total[I_GATE_TAGS] + inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT], 0,
+                   "gating and snapshot counts");
+      expect_equal(live_dropped, inc_total[I_LIVE], "expired live words dropped against LM_DROP_LIVE");
+      if (live_q.size() > 0) fail($sformatf("%0d staged live words never written", live_q.size()));
     endfunction
 
     function void report();
@@ -1139,6 +1240,9 @@ package brg_lm_random_pkg;
                resets, breaks);
       $display("format words shared by several RUN rises: %0d, records after the last format word: %0d",
                shared_formats, records_since_format);
+      $display("live words: %0d written (%0d at a fill of %0d), %0d dropped, %0d sweep stalls; %0d drop tags past a deadline",
+               live_out, live_at_edge, LIVE_ROOM - 1, live_drops, live_full_waits,
+               drop_tags_at_deadline);
     endfunction
   endclass
 

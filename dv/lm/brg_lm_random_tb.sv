@@ -46,9 +46,13 @@ module brg_lm_random_tb;
   brg_coinc_if pairs ();
   brg_live_if  live ();
 
-  assign live.valid   = 1'b0;
-  assign live.word    = '0;
-  assign live.expired = 1'b0;
+  logic            live_valid = 1'b0;
+  logic [LM_W-1:0] live_word = '0;
+  logic            live_expired = 1'b0;
+
+  assign live.valid   = live_valid;
+  assign live.word    = live_word;
+  assign live.expired = live_expired;
 
   brg_lm u_lm (
       .clk              (clk),
@@ -89,6 +93,7 @@ module brg_lm_random_tb;
     input inc_words, inc_drop_prompt, inc_drop_delayed, inc_drop_tag, inc_drop_snapshot;
     input inc_drop_live, inc_time_tags, inc_gate_tags, inc_snapshots, inc_records;
     input inc_packed_words, snap_latch;
+    input live_valid, live_word, live_expired, live_ready = live.ready;
   endclocking
 
   lm_reference reference;
@@ -134,6 +139,10 @@ module brg_lm_random_tb;
   int near_share     = 300;
   int toggles_min    = 20;
   int toggles_max    = 40;
+  int sweep_share    = 0;
+  int sweep_max      = 300;
+  int expire_max     = 600;
+  int closed_share   = 0;
   bit wrap;
 
   // ---------------------------------------------------------------------------
@@ -160,6 +169,11 @@ module brg_lm_random_tb;
   longint  last_pair;
   longint  bursts;
   int      toggles_done;
+  int      live_left;
+  longint  live_deadline;
+  longint  live_number;
+  longint  sweeps;
+  bit      gate_closed;
   bit      wm_frozen;
   int      tags_at_watermark;
   bit      toggled_settings;
@@ -374,6 +388,47 @@ module brg_lm_random_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Live-time sweeps
+  // ---------------------------------------------------------------------------
+  // A sweep offers its words one at a time and holds each until it moves.
+  // Past the sweep's deadline every word is marked expired and moves at once,
+  // into the staging FIFO or dropped.
+  function automatic logic [LM_W-1:0] make_live_word();
+    logic [LM_W-1:0] word;
+    word        = {$urandom, $urandom};
+    word[63:62] = LM_TAG;
+    word[61:58] = 4'(pick(3, 5));
+    word[31:0]  = 32'(live_number++);
+    return word;
+  endfunction
+
+  function automatic void drive_live();
+    bit moved;
+    if (sweep_share == 0 && live_left == 0 && !live_valid) return;
+    moved = mon.live_valid === 1'b1 && (mon.live_ready === 1'b1 || mon.live_expired === 1'b1);
+    if (!rst_level) begin
+      live_left    = 0;
+      live_valid   = 1'b0;
+      live_expired = 1'b0;
+      return;
+    end
+    if (live_valid && moved) begin
+      live_valid = 1'b0;
+      live_left--;
+    end
+    if (live_left == 0 && sweep_share > 0 && chance(sweep_share)) begin
+      live_left     = pick(1, sweep_max);
+      live_deadline = sample + longint'(pick(0, expire_max));
+      sweeps++;
+    end
+    live_expired = live_left > 0 && sample >= live_deadline;
+    if (!live_valid && live_left > 0 && (live_expired || chance(300))) begin
+      live_valid = 1'b1;
+      live_word  = make_live_word();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Consumer
   // ---------------------------------------------------------------------------
   function automatic void drive_ready();
@@ -390,13 +445,14 @@ module brg_lm_random_tb;
 
   function automatic void drive();
     rst_n    = rst_level;
-    cg_open  = 1'b1;
+    cg_open  = !gate_closed;
     now      = now_next;
     now_next = now_next + 1;
     cmd      = '0;
     drive_writes();
     cfg      = cfg_level;
     drive_pairs();
+    drive_live();
     drive_ready();
   endfunction
 
@@ -427,6 +483,10 @@ module brg_lm_random_tb;
     seen.inc[I_RECORDS]   = int'(mon.inc_records);
     seen.inc[I_PACKED]    = int'(mon.inc_packed_words);
     seen.idle          = mon.idle === 1'b1;
+    seen.live_valid    = mon.live_valid === 1'b1;
+    seen.live_ready    = mon.live_ready === 1'b1;
+    seen.live_expired  = mon.live_expired === 1'b1;
+    seen.live_word     = mon.live_word;
     seen.unknown       = $isunknown({mon.m_lm_tvalid, mon.idle, mon.snap_latch, mon.inc_words,
                                      mon.inc_drop_prompt, mon.inc_drop_delayed, mon.inc_drop_tag,
                                      mon.inc_drop_snapshot, mon.inc_drop_live, mon.inc_time_tags,
@@ -512,6 +572,7 @@ module brg_lm_random_tb;
 
   task automatic one_run();
     longint run_end;
+    if (closed_share > 0) gate_closed = chance(closed_share);
     if (chance(500)) begin
       while (write_gap > 0) tick(1);
       write_all_settings();
@@ -545,8 +606,9 @@ module brg_lm_random_tb;
     hold_ready  = 1;
     write_share = 0;
     tag_share   = 0;
+    sweep_share = 0;
     if (cfg_level.run) write_run(0);
-    while (drain_left > 0) tick(1);
+    while (drain_left > 0 || live_left > 0) tick(1);
     stop = sample;
     while (write_gap > 0) tick(1);
     lag_max    = 0;
@@ -786,6 +848,15 @@ module brg_lm_random_tb;
         tag_min     = 40;
         tag_max     = 400;
       end
+      "live": begin
+        prompt_rate  = pick(150, 400);
+        delayed_rate = pick(50, 200);
+        ready_share  = 700;
+        stall_share  = 30;
+        stall_max    = 1500;
+        sweep_share  = 10;
+        closed_share = 700;
+      end
       "drain": begin
         flush_low   = 3000;
         flush_high  = 65535;
@@ -857,6 +928,13 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "live": begin
+        require(sweeps > 20, "live-time sweeps");
+        require(reference.live_out > 1000, "live words written");
+        require(reference.live_at_edge > 0, "live words written just below half full");
+        require(reference.live_full_waits > 0, "a sweep held at a full staging FIFO");
+        require(reference.live_drops > 0, "expired live words dropped");
+      end
       "watermark": require(tags_at_watermark >= 12, "time tags released by a watermark at their time");
       "toggles": begin
         require(toggles_done >= toggles_min, "RUN toggled against a stalled consumer");
@@ -896,7 +974,8 @@ module brg_lm_random_tb;
     run_test();
     reference.finish();
     reference.report();
-    $display("stimulus: %0d clocks, %0d bursts, %0d resets", sample, bursts, resets_done);
+    $display("stimulus: %0d clocks, %0d bursts, %0d resets, %0d sweeps", sample, bursts, resets_done,
+             sweeps);
     require_cases();
     if (reference.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, first at %s", reference.errors, reference.first_error);
