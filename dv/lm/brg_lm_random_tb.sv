@@ -734,6 +734,7 @@ module brg_lm_random_tb;
     power_up();
     if (test_name == "watermark") begin
       repeat (12) begin
+        gate_closed = chance(closed_share);
         write_run(1);
         tick(pick(100, 3000));
         tag_at_watermark();
@@ -842,11 +843,22 @@ module brg_lm_random_tb;
         flush_high   = 100;
       end
       "watermark": begin
-        length      = 60_000;
-        prompt_rate = pick(100, 300);
-        tag_share   = 5;
-        tag_min     = 40;
-        tag_max     = 400;
+        length       = 60_000;
+        prompt_rate  = pick(100, 300);
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        closed_share = 500;
+      end
+      "gated": begin
+        prompt_rate  = pick(5, 60);
+        delayed_rate = pick(5, 40);
+        clamp_share  = 0;
+        flush_high   = 200;
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        closed_share = 1000;
       end
       "live": begin
         prompt_rate  = pick(150, 400);
@@ -928,6 +940,10 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "gated": begin
+        require(reference.padded_timeout > 0, "a timeout flush");
+        require(reference.timeouts_checked > 0, "a bounded timeout");
+      end
       "live": begin
         require(sweeps > 20, "live-time sweeps");
         require(reference.live_out > 1000, "live words written");
