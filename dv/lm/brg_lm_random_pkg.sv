@@ -733,7 +733,9 @@ package brg_lm_random_pkg;
         padded_rise++;
         return;
       end
-      if (w.out - (w.first_entry >= 0 ? w.first_entry : w.first_arrival) >= longint'(w.flush)) begin
+      // LM_COUNT_RECORDS rises a clock after the entry, and a word padded in
+      // some clock is taken at the port two clocks later at the earliest.
+      if (w.out - (w.first_entry >= 0 ? w.first_entry : w.first_arrival) >= longint'(w.flush) + 1) begin
         padded_timeout++;
         return;
       end

@@ -916,12 +916,8 @@ module brg_lm_random_tb;
       end
       "layer": require(reference.short_energy > 0 && reference.long_energy > 0, "short and long energy codes");
       "backlog": begin
-        prompt_rate  = pick(200, 500);
-        jump_share   = 20;
-        lag_max      = 1500;
-        tag_min      = 16;
-        tag_max      = 200;
-        tag_share    = 5;
+        require(reference.total_time_tags > 50, "time tags with the watermark far behind");
+        require(reference.tags_in_packed > 20, "time tags between packed words");
       end
       "stalls": begin
         require(reference.total_prompt_drops > 0, "prompt records dropped");
