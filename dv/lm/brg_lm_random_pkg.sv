@@ -428,6 +428,10 @@ package brg_lm_random_pkg;
     longint    clear_start[$];
     longint    clear_end[$];
     bit        in_reset;
+    // Gating edges are driven only with a consumer that never stalls, so
+    // every drop of a tag is a gating edge that found one held.
+    bit        gating;
+    longint    gate_written;
 
     // output FIFO fill at each write, from LM_WORDS and the pops
     int        write_fill[$];
@@ -487,6 +491,8 @@ package brg_lm_random_pkg;
     longint    shared_formats;
     longint    records_since_format;
     longint    live_out;
+    longint    total_gate_tags;
+    longint    gate_drops;
     longint    live_drops;
     longint    live_at_edge;
     longint    live_full_waits;
@@ -547,6 +553,7 @@ package brg_lm_random_pkg;
       pops_before  = 0;
       live_q.delete();
       live_dropped = 0;
+      gate_written = 0;
       expired_at.delete();
     endfunction
 
@@ -619,7 +626,8 @@ package brg_lm_random_pkg;
         else episodes[$].due += o.inc[I_TIME_TAGS];
         note("TIME_TAGS");
       end
-      if (o.inc[I_TAG] > 0 && episodes.size() > 0) episodes[$].dropped += o.inc[I_TAG];
+      if (gating) gate_drops += o.inc[I_TAG];
+      else if (o.inc[I_TAG] > 0 && episodes.size() > 0) episodes[$].dropped += o.inc[I_TAG];
 
       if (o.prompt_valid) begin
         if (prompt_floor_valid && time_lt(o.prompt.ts, prompt_floor))
@@ -936,6 +944,25 @@ package brg_lm_random_pkg;
       prompt_seen_since_tag = 0;
     endfunction
 
+    // A gating tag keeps the prompt order of a time tag.
+    function void gate_tag(logic [LM_W-1:0] word);
+      coarse_t t;
+      t = word[COARSE_W-1:0];
+      if (word[56:COARSE_W] != '0) fail($sformatf("gating tag %h has stray bits", word));
+      if (current.compress) begin
+        flushed_before("gating tag", word);
+        settle_padded("tag");
+      end
+      if (prompt_seen_since_tag && !time_lt(prompt_max, coarse_to_time(t)))
+        fail($sformatf("gating tag %h after a prompt pair at %h", t, prompt_max));
+      if (!tag_seen || coarse_lt(tag_last, t)) tag_last = t;
+      tag_seen              = 1;
+      prompt_seen_since_tag = 0;
+      gate_written++;
+      total_gate_tags++;
+      note($sformatf("gating tag %h", t));
+    endfunction
+
     function bit tag_fits(tag_episode e, coarse_t t);
       coarse_t step;
       // TIME_TAGS counts a tag when it falls due, ahead of its word
@@ -1130,6 +1157,8 @@ package brg_lm_random_pkg;
           case (word[61:58])
             TAG_TIME:   time_tag(word);
             TAG_DROP:   drop_tag(word, written);
+            TAG_GATE:   if (gating) gate_tag(word);
+                        else fail($sformatf("gating tag %h with no gating edge", word));
             TAG_FORMAT: format_tag(word);
             TAG_FRAME, TAG_DEAD, TAG_PAIR: live_word(word, fill);
             default:    fail($sformatf("unexpected tag %h", word));
@@ -1220,8 +1249,11 @@ package brg_lm_random_pkg;
       foreach (episodes[i]) close_episode(episodes[i]);
       if (tag_gaps > inc_total[I_TAG])
         fail($sformatf("%0d time tags missing between others, LM_DROP_TAG %0d", tag_gaps, inc_total[I_TAG]));
-      expect_equal(inc_total[I_GATE_TAGS] + inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT], 0,
-                   "gating and snapshot counts");
+      expect_equal(inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT], 0, "snapshot counts");
+      if (gating)
+        expect_equal(gate_written + inc_total[I_TAG], inc_total[I_GATE_TAGS],
+                     "gating tags written and dropped against GATE_TAGS");
+      else expect_equal(inc_total[I_GATE_TAGS], 0, "GATE_TAGS with no gating edge");
       expect_equal(live_dropped, inc_total[I_LIVE], "expired live words dropped against LM_DROP_LIVE");
       if (live_q.size() > 0) fail($sformatf("%0d staged live words never written", live_q.size()));
     endfunction
@@ -1245,6 +1277,7 @@ package brg_lm_random_pkg;
       $display("live words: %0d written (%0d at a fill of %0d), %0d dropped, %0d sweep stalls; %0d drop tags past a deadline",
                live_out, live_at_edge, LIVE_ROOM - 1, live_drops, live_full_waits,
                drop_tags_at_deadline);
+      $display("gating tags: %0d written, %0d edges dropped", total_gate_tags, gate_drops);
     endfunction
   endclass
 

@@ -46,6 +46,7 @@ module brg_lm_random_tb;
   brg_coinc_if pairs ();
   brg_live_if  live ();
 
+  logic            gate_level = 1'b0;
   logic            live_valid = 1'b0;
   logic [LM_W-1:0] live_word = '0;
   logic            live_expired = 1'b0;
@@ -62,7 +63,7 @@ module brg_lm_random_tb;
       .cfg              (cfg),
       .cmd              (cmd),
       .now              (now),
-      .gate_in          (1'b0),
+      .gate_in          (gate_level),
       .pairs            (pairs.dst),
       .live             (live.dst),
       .m_lm_tvalid      (m_lm_tvalid),
@@ -143,6 +144,7 @@ module brg_lm_random_tb;
   int sweep_max      = 300;
   int expire_max     = 600;
   int closed_share   = 0;
+  int edge_share     = 0;
   bit wrap;
 
   // ---------------------------------------------------------------------------
@@ -402,6 +404,12 @@ module brg_lm_random_tb;
     return word;
   endfunction
 
+  // gating edges at random, a few clocks apart at the most
+  function automatic void drive_gate();
+    if (edge_share == 0) return;
+    if (rst_level && chance(edge_share)) gate_level = !gate_level;
+  endfunction
+
   function automatic void drive_live();
     bit moved;
     if (sweep_share == 0 && live_left == 0 && !live_valid) return;
@@ -453,6 +461,7 @@ module brg_lm_random_tb;
     cfg      = cfg_level;
     drive_pairs();
     drive_live();
+    drive_gate();
     drive_ready();
   endfunction
 
@@ -573,6 +582,12 @@ module brg_lm_random_tb;
   task automatic one_run();
     longint run_end;
     if (closed_share > 0) gate_closed = chance(closed_share);
+    if (edge_share > 0) begin
+      while (write_gap > 0) tick(1);
+      cfg_level.gate_rise = chance(800);
+      cfg_level.gate_fall = chance(800);
+      write_gap = 1;
+    end
     if (chance(500)) begin
       while (write_gap > 0) tick(1);
       write_all_settings();
@@ -850,6 +865,13 @@ module brg_lm_random_tb;
         tag_max      = 400;
         closed_share = 500;
       end
+      "gating": begin
+        prompt_rate  = pick(100, 300);
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        edge_share   = pick(50, 200);
+      end
       "gated": begin
         prompt_rate  = pick(5, 60);
         delayed_rate = pick(5, 40);
@@ -936,6 +958,10 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "gating": begin
+        require(reference.total_gate_tags > 100, "gating tags");
+        require(reference.gate_drops > 0, "gating edges dropped while a tag is held");
+      end
       "gated": begin
         require(reference.padded_timeout > 0, "a timeout flush");
         require(reference.timeouts_checked > 0, "a bounded timeout");
@@ -965,6 +991,7 @@ module brg_lm_random_tb;
   initial begin
     configure();
     reference = new();
+    reference.gating = edge_share > 0;
     repeat (20) reference.errors += self_check(500);
     reference.verbose = $test$plusargs("EVENTS");
     if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
