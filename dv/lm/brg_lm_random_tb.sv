@@ -622,6 +622,7 @@ module brg_lm_random_tb;
     write_share = 0;
     tag_share   = 0;
     sweep_share = 0;
+    edge_share  = 0;
     if (cfg_level.run) write_run(0);
     while (drain_left > 0 || live_left > 0) tick(1);
     stop = sample;
