@@ -1188,6 +1188,7 @@ package brg_lm_random_pkg;
       if (o.unknown) fail("unknown value on an output");
       if (!o.ready) last_not_ready = o.sample;
       take_inputs(o);
+      count_writes(o);
       take_live(o);
       foreach (o.inc[i]) inc_total[i] += o.inc[i];
       repeat (o.inc[I_RECORDS]) entries.push_back(o.sample);
@@ -1201,7 +1202,7 @@ package brg_lm_random_pkg;
 
     // LM_WORDS rises in the clock after a write. The fill at that write is
     // the words written before it less the pops up to the clock before it.
-    function void take_live(observed_t o);
+    function void count_writes(observed_t o);
       longint pops_earlier;
       pops_earlier = pops_before;
       pops_before  = pops_total;
@@ -1214,13 +1215,16 @@ package brg_lm_random_pkg;
         write_clock.push_back(o.sample - 1);
       end
       writes_total += o.inc[I_WORDS];
+    endfunction
+
+    function void take_live(observed_t o);
       if (o.live_valid && o.live_ready) live_q.push_back('{word: o.live_word, staged: o.sample});
       if (o.live_valid && o.live_expired && !o.live_ready) begin
         live_drops++;
         live_dropped++;
       end
       if (o.live_expired) expired_at[o.sample] = 1;
-      if (o.live_valid && !o.live_expired && !o.live_ready && live_q.size() > 0) live_full_waits++;
+      if (o.live_valid && !o.live_expired && !o.live_ready) live_full_waits++;
     endfunction
 
     function bit busy();

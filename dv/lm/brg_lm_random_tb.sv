@@ -404,12 +404,6 @@ module brg_lm_random_tb;
     return word;
   endfunction
 
-  // gating edges at random, a few clocks apart at the most
-  function automatic void drive_gate();
-    if (edge_share == 0) return;
-    if (rst_level && chance(edge_share)) gate_level = !gate_level;
-  endfunction
-
   function automatic void drive_live();
     bit moved;
     if (sweep_share == 0 && live_left == 0 && !live_valid) return;
@@ -434,6 +428,14 @@ module brg_lm_random_tb;
       live_valid = 1'b1;
       live_word  = make_live_word();
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gating input
+  // ---------------------------------------------------------------------------
+  function automatic void drive_gate();
+    if (edge_share == 0) return;
+    if (rst_level && chance(edge_share)) gate_level = !gate_level;
   endfunction
 
   // ---------------------------------------------------------------------------
