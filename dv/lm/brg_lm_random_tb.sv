@@ -10,6 +10,8 @@ module brg_lm_random_tb;
   localparam int QUIET_CLOCKS = 40;
   // the drain flush, not the timeout, must end a stream within this bound
   localparam int DRAIN_BOUND  = 200;
+  // from the watermark reaching a held tag's time to the tag at the port
+  localparam int TAG_BOUND    = 100;
 
   logic clk = 1'b0;
 
@@ -44,9 +46,14 @@ module brg_lm_random_tb;
   brg_coinc_if pairs ();
   brg_live_if  live ();
 
-  assign live.valid   = 1'b0;
-  assign live.word    = '0;
-  assign live.expired = 1'b0;
+  logic            gate_level = 1'b0;
+  logic            live_valid = 1'b0;
+  logic [LM_W-1:0] live_word = '0;
+  logic            live_expired = 1'b0;
+
+  assign live.valid   = live_valid;
+  assign live.word    = live_word;
+  assign live.expired = live_expired;
 
   brg_lm u_lm (
       .clk              (clk),
@@ -56,7 +63,7 @@ module brg_lm_random_tb;
       .cfg              (cfg),
       .cmd              (cmd),
       .now              (now),
-      .gate_in          (1'b0),
+      .gate_in          (gate_level),
       .pairs            (pairs.dst),
       .live             (live.dst),
       .m_lm_tvalid      (m_lm_tvalid),
@@ -87,6 +94,7 @@ module brg_lm_random_tb;
     input inc_words, inc_drop_prompt, inc_drop_delayed, inc_drop_tag, inc_drop_snapshot;
     input inc_drop_live, inc_time_tags, inc_gate_tags, inc_snapshots, inc_records;
     input inc_packed_words, snap_latch;
+    input live_valid, live_word, live_expired, live_ready = live.ready;
   endclocking
 
   lm_reference reference;
@@ -132,6 +140,11 @@ module brg_lm_random_tb;
   int near_share     = 300;
   int toggles_min    = 20;
   int toggles_max    = 40;
+  int sweep_share    = 0;
+  int sweep_max      = 300;
+  int expire_max     = 600;
+  int closed_share   = 0;
+  int edge_share     = 0;
   bit wrap;
 
   // ---------------------------------------------------------------------------
@@ -158,6 +171,13 @@ module brg_lm_random_tb;
   longint  last_pair;
   longint  bursts;
   int      toggles_done;
+  int      live_left;
+  longint  live_deadline;
+  longint  live_number;
+  longint  sweeps;
+  bit      gate_closed;
+  bit      wm_frozen;
+  int      tags_at_watermark;
   bit      toggled_settings;
   settings_t toggled_last;
   longint  toggled_records;
@@ -298,7 +318,7 @@ module brg_lm_random_tb;
 
     // In the clock of a prompt pair the watermark reaches at most the pair's
     // time, because the watermark that closed its group follows a clock later.
-    if (chance(wm_rate)) begin
+    if (!wm_frozen && chance(wm_rate)) begin
       if (!pairs.prompt_valid) prompt_floor = advance(prompt_floor);
       wm_level       = prompt_floor;
       wm_level_valid = 1;
@@ -370,6 +390,55 @@ module brg_lm_random_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Live-time sweeps
+  // ---------------------------------------------------------------------------
+  // A sweep offers its words one at a time and holds each until it moves.
+  // Past the sweep's deadline every word is marked expired and moves at once,
+  // into the staging FIFO or dropped.
+  function automatic logic [LM_W-1:0] make_live_word();
+    logic [LM_W-1:0] word;
+    word        = {$urandom, $urandom};
+    word[63:62] = LM_TAG;
+    word[61:58] = 4'(pick(3, 5));
+    word[31:0]  = 32'(live_number++);
+    return word;
+  endfunction
+
+  function automatic void drive_live();
+    bit moved;
+    if (sweep_share == 0 && live_left == 0 && !live_valid) return;
+    moved = mon.live_valid === 1'b1 && (mon.live_ready === 1'b1 || mon.live_expired === 1'b1);
+    if (!rst_level) begin
+      live_left    = 0;
+      live_valid   = 1'b0;
+      live_expired = 1'b0;
+      return;
+    end
+    if (live_valid && moved) begin
+      live_valid = 1'b0;
+      live_left--;
+    end
+    if (live_left == 0 && sweep_share > 0 && chance(sweep_share)) begin
+      live_left     = pick(1, sweep_max);
+      live_deadline = sample + longint'(pick(0, expire_max));
+      sweeps++;
+    end
+    live_expired = live_left > 0 && sample >= live_deadline;
+    if (!live_valid && live_left > 0 && (live_expired || chance(300))) begin
+      live_valid = 1'b1;
+      live_word  = make_live_word();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gating input
+  // ---------------------------------------------------------------------------
+  function automatic void drive_gate();
+    if (edge_share == 0) return;
+    if (rst_level && chance(edge_share)) gate_level = !gate_level;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Consumer
   // ---------------------------------------------------------------------------
   function automatic void drive_ready();
@@ -386,13 +455,15 @@ module brg_lm_random_tb;
 
   function automatic void drive();
     rst_n    = rst_level;
-    cg_open  = 1'b1;
+    cg_open  = !gate_closed;
     now      = now_next;
     now_next = now_next + 1;
     cmd      = '0;
     drive_writes();
     cfg      = cfg_level;
     drive_pairs();
+    drive_live();
+    drive_gate();
     drive_ready();
   endfunction
 
@@ -423,6 +494,10 @@ module brg_lm_random_tb;
     seen.inc[I_RECORDS]   = int'(mon.inc_records);
     seen.inc[I_PACKED]    = int'(mon.inc_packed_words);
     seen.idle          = mon.idle === 1'b1;
+    seen.live_valid    = mon.live_valid === 1'b1;
+    seen.live_ready    = mon.live_ready === 1'b1;
+    seen.live_expired  = mon.live_expired === 1'b1;
+    seen.live_word     = mon.live_word;
     seen.unknown       = $isunknown({mon.m_lm_tvalid, mon.idle, mon.snap_latch, mon.inc_words,
                                      mon.inc_drop_prompt, mon.inc_drop_delayed, mon.inc_drop_tag,
                                      mon.inc_drop_snapshot, mon.inc_drop_live, mon.inc_time_tags,
@@ -508,6 +583,13 @@ module brg_lm_random_tb;
 
   task automatic one_run();
     longint run_end;
+    if (closed_share > 0) gate_closed = chance(closed_share);
+    if (edge_share > 0) begin
+      while (write_gap > 0) tick(1);
+      cfg_level.gate_rise = chance(800);
+      cfg_level.gate_fall = chance(800);
+      write_gap = 1;
+    end
     if (chance(500)) begin
       while (write_gap > 0) tick(1);
       write_all_settings();
@@ -541,8 +623,10 @@ module brg_lm_random_tb;
     hold_ready  = 1;
     write_share = 0;
     tag_share   = 0;
+    sweep_share = 0;
+    edge_share  = 0;
     if (cfg_level.run) write_run(0);
-    while (drain_left > 0) tick(1);
+    while (drain_left > 0 || live_left > 0) tick(1);
     stop = sample;
     while (write_gap > 0) tick(1);
     lag_max    = 0;
@@ -606,8 +690,78 @@ module brg_lm_random_tb;
     tick(pick(run_min, run_max));
   endtask
 
+  // With pairs stopped, a time tag falls due and is held. The watermark then
+  // moves to exactly its time, fraction zero, and stays there, which must
+  // release the tag.
+  task automatic tag_at_watermark();
+    coarse_t tag_at;
+    longint  tags_before;
+    int      waited;
+    int      saved_write;
+    int      saved_tag;
+    saved_write = write_share;
+    saved_tag   = tag_share;
+    write_share = 0;
+    tag_share   = 0;
+    pairs_quiet = 1;
+    hold_ready  = 1;
+    while (write_gap > 0) tick(1);
+    if (cfg_level.tag_enable) begin
+      cfg_level.tag_enable = 1'b0;
+      write_gap = 1;
+    end
+    tick(pick(20, 60));
+    wm_frozen = 1;
+
+    while (write_gap > 0) tick(1);
+    cfg_level.tag_interval = 32'(pick(20, 200));
+    cfg_level.tag_enable   = 1'b1;
+    tag_at    = now_next + coarse_t'(cfg_level.tag_interval);
+    write_gap = 1;
+    tick(longint'(cfg_level.tag_interval) + longint'(pick(10, 100)));
+
+    tags_before    = reference.total_time_tags;
+    wm_level       = coarse_to_time(tag_at);
+    wm_level_valid = 1;
+    prompt_floor   = wm_level;
+    waited         = 0;
+    while (reference.total_time_tags == tags_before && waited < TAG_BOUND) begin
+      tick(1);
+      waited++;
+    end
+    if (reference.total_time_tags == tags_before)
+      reference.fail($sformatf("time tag %h not written %0d clocks after the watermark reached it",
+                               tag_at, TAG_BOUND));
+    else if (reference.tag_last != tag_at)
+      reference.fail($sformatf("time tag %h written at the watermark of %h", reference.tag_last,
+                               tag_at));
+    else tags_at_watermark++;
+
+    while (write_gap > 0) tick(1);
+    cfg_level.tag_enable = 1'b0;
+    write_gap   = 1;
+    tick(2);
+    wm_frozen   = 0;
+    pairs_quiet = 0;
+    hold_ready  = 0;
+    write_share = saved_write;
+    tag_share   = saved_tag;
+  endtask
+
   task automatic run_test();
     power_up();
+    if (test_name == "watermark") begin
+      repeat (12) begin
+        gate_closed = chance(closed_share);
+        write_run(1);
+        tick(pick(100, 3000));
+        tag_at_watermark();
+        tick(pick(100, 3000));
+        write_run(0);
+        tick(drain_left);
+        wait_quiet(20000);
+      end
+    end
     if (test_name == "toggles") begin
       repeat (2) one_run();
       toggle_burst();
@@ -706,6 +860,40 @@ module brg_lm_random_tb;
         tag_max      = 400;
         flush_high   = 100;
       end
+      "watermark": begin
+        length       = 60_000;
+        prompt_rate  = pick(100, 300);
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        closed_share = 500;
+      end
+      "gating": begin
+        prompt_rate  = pick(100, 300);
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        edge_share   = pick(50, 200);
+      end
+      "gated": begin
+        prompt_rate  = pick(5, 60);
+        delayed_rate = pick(5, 40);
+        clamp_share  = 0;
+        flush_high   = 200;
+        tag_share    = 5;
+        tag_min      = 40;
+        tag_max      = 400;
+        closed_share = 1000;
+      end
+      "live": begin
+        prompt_rate  = pick(150, 400);
+        delayed_rate = pick(50, 200);
+        ready_share  = 700;
+        stall_share  = 30;
+        stall_max    = 1500;
+        sweep_share  = 10;
+        closed_share = 700;
+      end
       "drain": begin
         flush_low   = 3000;
         flush_high  = 65535;
@@ -753,12 +941,8 @@ module brg_lm_random_tb;
       end
       "layer": require(reference.short_energy > 0 && reference.long_energy > 0, "short and long energy codes");
       "backlog": begin
-        prompt_rate  = pick(200, 500);
-        jump_share   = 20;
-        lag_max      = 1500;
-        tag_min      = 16;
-        tag_max      = 200;
-        tag_share    = 5;
+        require(reference.total_time_tags > 50, "time tags with the watermark far behind");
+        require(reference.tags_in_packed > 20, "time tags between packed words");
       end
       "stalls": begin
         require(reference.total_prompt_drops > 0, "prompt records dropped");
@@ -777,6 +961,22 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "gating": begin
+        require(reference.total_gate_tags > 100, "gating tags");
+        require(reference.gate_drops > 0, "gating edges dropped while a tag is held");
+      end
+      "gated": begin
+        require(reference.padded_timeout > 0, "a timeout flush");
+        require(reference.timeouts_checked > 0, "a bounded timeout");
+      end
+      "live": begin
+        require(sweeps > 20, "live-time sweeps");
+        require(reference.live_out > 1000, "live words written");
+        require(reference.live_at_edge > 0, "live words written just below half full");
+        require(reference.live_full_waits > 0, "a sweep held at a full staging FIFO");
+        require(reference.live_drops > 0, "expired live words dropped");
+      end
+      "watermark": require(tags_at_watermark >= 12, "time tags released by a watermark at their time");
       "toggles": begin
         require(toggles_done >= toggles_min, "RUN toggled against a stalled consumer");
         require(toggled_settings, "settings changed across the toggles");
@@ -794,6 +994,7 @@ module brg_lm_random_tb;
   initial begin
     configure();
     reference = new();
+    reference.gating = edge_share > 0;
     repeat (20) reference.errors += self_check(500);
     reference.verbose = $test$plusargs("EVENTS");
     if ($value$plusargs("MAX_ERRORS=%d", max_errors)) reference.max_errors = max_errors;
@@ -815,7 +1016,8 @@ module brg_lm_random_tb;
     run_test();
     reference.finish();
     reference.report();
-    $display("stimulus: %0d clocks, %0d bursts, %0d resets", sample, bursts, resets_done);
+    $display("stimulus: %0d clocks, %0d bursts, %0d resets, %0d sweeps", sample, bursts, resets_done,
+             sweeps);
     require_cases();
     if (reference.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, first at %s", reference.errors, reference.first_error);
