@@ -451,6 +451,15 @@ test toggles RUN 20 to 40 times against a stalled consumer with a setting
 changed before each rise, and checks that one format word with the last
 rise's settings serves the rises that waited together.
 
+Four more dv/lm tests hold a time tag while the watermark stops exactly at its
+time, drive live-time sweeps with expiry into the unit and check the output
+FIFO fill at every live write and the drop tag's wait past a deadline, run
+the unit with its clock gate closed at low rates, and drive gating edges,
+whose tags must keep the prompt order and whose GATE_TAGS must equal the tags
+written plus LM_DROP_TAG. Every dv/lm test fails on a word written with a
+fill outside 0 to 63 and on a timeout flush earlier than LM_FLUSH + 1 clocks
+after the record was counted.
+
 The checks of the exchange and coincidence testbenches are listed in the
 following table. The scoreboard column holds the checks that compare observed
 streams with each other or with a rule of the specification.
