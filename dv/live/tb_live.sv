@@ -301,10 +301,12 @@ module tb_live
   // ---------------------------------------------------------------------------
   // Frame records
   // ---------------------------------------------------------------------------
-  // The window and RS_EN of a record are those of cfg when it is made, so a
-  // test makes its records before it changes either.
-  function automatic frame_t new_frame(input longint frame, input int log2, input logic open,
-                                       input logic stop = 1'b0);
+  // The larger record functions are kept out of line (no_inline_task), because
+  // copies at every call made the initial process too large to compile in the
+  // coverage build. Such a function must read nothing but its arguments.
+  function automatic frame_t empty_frame(input longint frame, input int log2, input logic open,
+                                         input logic stop);
+    /*verilator no_inline_task*/
     frame_t record;
     record.frame     = frame;
     record.open      = open;
@@ -314,12 +316,23 @@ module tb_live
     record.saturated = 1'b0;
     record.lost      = 0;
     record.span      = -1;
-    record.randoms   = cfg.rs_enable;
-    record.window    = int'(cfg.window);
+    record.randoms   = 1'b0;
+    record.window    = 0;
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       record.local_singles[b] = 0;
       for (int j = 0; j < NUM_IMPORTS; j++) record.remote_singles[j][b] = 0;
     end
+    return record;
+  endfunction
+
+  // The window and RS_EN of a record are those of cfg when it is made, so a
+  // test makes its records before it changes either.
+  function automatic frame_t new_frame(input longint frame, input int log2, input logic open,
+                                       input logic stop = 1'b0);
+    frame_t record;
+    record         = empty_frame(frame, log2, open, stop);
+    record.randoms = cfg.rs_enable;
+    record.window  = int'(cfg.window);
     return record;
   endfunction
 
@@ -386,6 +399,7 @@ module tb_live
   endfunction
 
   function automatic logic randoms_saturated(input frame_t record);
+    /*verilator no_inline_task*/
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       if (record.local_singles[b] == RANDOMS_MAX) return 1'b1;
       for (int j = 0; j < NUM_IMPORTS; j++) begin
@@ -395,17 +409,14 @@ module tb_live
     return 1'b0;
   endfunction
 
-  // Words of one record from the next unread output word on. Dropped words
-  // are skipped, and both trailers are compared field by field.
-  function automatic void check_frame(input frame_t record, input string what);
-    logic [LM_W-1:0] expected [$];
+  // header, dead, pair and estimate words of one record in output order
+  function automatic void frame_words(input frame_t record, output logic [LM_W-1:0] expected [$],
+                                      output int pairs, output int saturated,
+                                      output int estimates);
+    /*verilator no_inline_task*/
     logic [LM_W-1:0] word;
-    int              pairs;
-    int              estimates;
-    int              saturated;
-    int              dropped_pairs;
-    int              dropped_estimates;
 
+    expected.delete();
     word                                 = tag(TAG_FRAME, record.frame);
     word[LT_OPEN_BIT]                    = record.open;
     word[LT_STOP_BIT]                    = record.stop;
@@ -449,27 +460,43 @@ module tb_live
         end
       end
     end
+  endfunction
 
+  // every mismatch between a record and the output from a given word on
+  function automatic void compare_frame(input frame_t record, input string what,
+                                       input out_t observed [$], inout int position,
+                                       output string problems [$]);
+    /*verilator no_inline_task*/
+    logic [LM_W-1:0] expected [$];
+    logic [LM_W-1:0] word;
+    int              pairs;
+    int              estimates;
+    int              saturated;
+    int              dropped_pairs;
+    int              dropped_estimates;
+
+    frame_words(record, expected, pairs, saturated, estimates);
     dropped_pairs     = 0;
     dropped_estimates = 0;
     for (int i = 0; i < expected.size(); i++) begin
-      if (next_record >= words.size()) begin
-        fail($sformatf("%s: output ends at word %0d of %0d", what, i, expected.size() + 1));
+      if (position >= observed.size()) begin
+        problems.push_back($sformatf("%s: output ends at word %0d of %0d", what, i,
+                                     expected.size() + 1));
         return;
       end
-      if (words[next_record].dropped) begin
+      if (observed[position].dropped) begin
         if (expected[i][61:58] == TAG_PAIR) dropped_pairs++;
         if (expected[i][61:58] == TAG_RANDOMS) dropped_estimates++;
-      end else if (words[next_record].word != expected[i]) begin
-        fail($sformatf("%s: word %0d is %h, expected %h", what, i, words[next_record].word,
-                       expected[i]));
+      end else if (observed[position].word != expected[i]) begin
+        problems.push_back($sformatf("%s: word %0d is %h, expected %h", what, i,
+                                     observed[position].word, expected[i]));
       end
-      next_record++;
+      position++;
     end
 
     if (record.randoms) begin
-      if (next_record >= words.size()) begin
-        fail($sformatf("%s: no randoms trailer", what));
+      if (position >= observed.size()) begin
+        problems.push_back($sformatf("%s: no randoms trailer", what));
         return;
       end
       word                                     = tag(TAG_RANDOMS, record.frame);
@@ -477,44 +504,55 @@ module tb_live
       word[RS_SATURATED_BIT]                   = randoms_saturated(record);
       word[RS_LOST_LSB+:RS_WORD_COUNT_W]       = RS_WORD_COUNT_W'(dropped_estimates);
       word[RS_WRITTEN_LSB+:RS_WORD_COUNT_W]    = RS_WORD_COUNT_W'(estimates - dropped_estimates);
-      if (words[next_record].word != word) begin
-        fail($sformatf("%s: randoms trailer %h, expected %h (%0d estimates, %0d dropped)", what,
-                       words[next_record].word, word, estimates, dropped_estimates));
+      if (observed[position].word != word) begin
+        problems.push_back($sformatf(
+                           "%s: randoms trailer %h, expected %h (%0d estimates, %0d dropped)", what,
+                           observed[position].word, word, estimates, dropped_estimates));
       end
-      next_record++;
+      position++;
     end
 
-    if (next_record >= words.size()) begin
-      fail($sformatf("%s: no trailer", what));
+    if (position >= observed.size()) begin
+      problems.push_back($sformatf("%s: no trailer", what));
       return;
     end
-    word = words[next_record].word;
-    next_record++;
+    word = observed[position].word;
+    position++;
     if (word[63:62] != LM_TAG || word[61:58] != TAG_FRAME || !word[LT_TRAILER_BIT]) begin
-      fail($sformatf("%s: trailer expected, found %h", what, word));
+      problems.push_back($sformatf("%s: trailer expected, found %h", what, word));
       return;
     end
     if (word[LT_FRAME_LSB+:LT_FRAME_W] != LT_FRAME_W'(record.frame)) begin
-      fail($sformatf("%s: trailer of frame %0d mod 4", what, word[LT_FRAME_LSB+:LT_FRAME_W]));
+      problems.push_back($sformatf("%s: trailer of frame %0d mod 4", what,
+                                   word[LT_FRAME_LSB+:LT_FRAME_W]));
     end
     if (word[LT_SATURATED_BIT] != (saturated != 0)) begin
-      fail($sformatf("%s: saturation bit %b, expected %b", what, word[LT_SATURATED_BIT],
-                     saturated != 0));
+      problems.push_back($sformatf("%s: saturation bit %b, expected %b", what,
+                                   word[LT_SATURATED_BIT], saturated != 0));
     end
     if (int'(word[LT_LOST_LSB+:LT_PAIR_COUNT_W]) != dropped_pairs) begin
-      fail($sformatf("%s: %0d pair words lost, %0d dropped", what,
-                     word[LT_LOST_LSB+:LT_PAIR_COUNT_W], dropped_pairs));
+      problems.push_back($sformatf("%s: %0d pair words lost, %0d dropped", what,
+                                   word[LT_LOST_LSB+:LT_PAIR_COUNT_W], dropped_pairs));
     end
     if (int'(word[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W]) != pairs - dropped_pairs) begin
-      fail($sformatf("%s: %0d pair words written, %0d taken", what,
-                     word[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W], pairs - dropped_pairs));
+      problems.push_back($sformatf("%s: %0d pair words written, %0d taken", what,
+                                   word[LT_WRITTEN_LSB+:LT_PAIR_COUNT_W], pairs - dropped_pairs));
     end
     if (record.span >= 0 && longint'(word[LT_SPAN_W-1:0]) != record.span) begin
-      fail($sformatf("%s: span %0d, expected %0d", what, word[LT_SPAN_W-1:0], record.span));
+      problems.push_back($sformatf("%s: span %0d, expected %0d", what, word[LT_SPAN_W-1:0],
+                                   record.span));
     end
     if (word[31] != 1'b0) begin
-      fail($sformatf("%s: trailer %h has bits outside its fields", what, word));
+      problems.push_back($sformatf("%s: trailer %h has bits outside its fields", what, word));
     end
+  endfunction
+
+  // Words of one record from the next unread output word on. Dropped words
+  // are skipped, and both trailers are compared field by field.
+  function automatic void check_frame(input frame_t record, input string what);
+    string problems [$];
+    compare_frame(record, what, words, next_record, problems);
+    foreach (problems[i]) fail(problems[i]);
   endfunction
 
   function automatic void check_done(input string what);
