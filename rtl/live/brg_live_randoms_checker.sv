@@ -8,6 +8,9 @@ module brg_live_randoms_checker
     parameter  int COUNT_W   = RS_COUNT_W,
     parameter  int OPERAND_W = 1,
     parameter  int PIPE_W    = 1,
+    parameter  int STAGES    = 5,
+    parameter  int OUT_DEPTH = 8,
+    parameter  int CREDIT_W  = 4,
     localparam int PAIRS     = NUM_IMPORTS * NUM_BLOCKS,
     localparam int PAIR_W    = IMPORT_W + BLOCK_W
 ) (
@@ -33,7 +36,11 @@ module brg_live_randoms_checker
     input logic                                  issue,
     input logic [OPERAND_W-1:0]                  operands,
     input logic [3:0]                            stage_valid,
-    input logic [PIPE_W-1:0]                     pipe
+    input logic [PIPE_W-1:0]                     pipe,
+    // credits of the walk
+    input logic [CREDIT_W-1:0]                   outstanding,
+    input logic [STAGES-1:0]                     stages,
+    input logic [CREDIT_W-1:0]                   out_count
 );
 
   localparam int OUT_HELD = 12;
@@ -280,8 +287,29 @@ module brg_live_randoms_checker
   else $error("estimate pipeline loaded with no estimate in it");
 
   // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  // Every estimate between its issue and its pop holds one credit, so the
+  // output FIFO has room for all of them.
+  a_credits_held :
+  assert property (outstanding == CREDIT_W'($countones(stages)) + out_count)
+  else $error("%0d credits out, %0d estimates in the pipeline and %0d in the output FIFO",
+              outstanding, $countones(stages), out_count);
+
+  a_credits_bound :
+  assert property (outstanding <= CREDIT_W'(OUT_DEPTH))
+  else $error("%0d credits out of %0d", outstanding, OUT_DEPTH);
+
+  a_issue_in_scan :
+  assert property (issue |-> scan_open && !scan_done)
+  else $error("estimate issued outside a scan");
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
+  c_randoms_credits_out :
+  cover property (outstanding == CREDIT_W'(OUT_DEPTH));
+
   c_randoms_empty_scan :
   cover property (scan_done && popped_in_scan == 0);
 
@@ -308,6 +336,9 @@ endmodule
 
 bind brg_live_randoms brg_live_randoms_checker #(
     .COUNT_W  (COUNT_W),
+    .STAGES   (STAGES),
+    .OUT_DEPTH(OUT_DEPTH),
+    .CREDIT_W (CREDIT_W),
     .OPERAND_W(2 * COUNT_W + BLOCK_W + IMPORT_W + BLOCK_W),
     .PIPE_W   ($bits({scaled_local, scaled_pair, scaled_tag, scaled_saturated, partial_low,
                       partial_high, partial_tag, partial_saturated, product, product_tag,
@@ -338,5 +369,8 @@ bind brg_live_randoms brg_live_randoms_checker #(
     .pipe          ({scaled_local, scaled_pair, scaled_tag, scaled_saturated, partial_low,
                      partial_high, partial_tag, partial_saturated, product, product_tag,
                      product_saturated, normal_product, normal_zeros, normal_tag,
-                     normal_saturated})
+                     normal_saturated}),
+    .outstanding   (outstanding),
+    .stages        (stage_valid),
+    .out_count     (u_out_fifo.count)
 );
