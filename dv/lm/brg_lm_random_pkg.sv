@@ -345,6 +345,8 @@ package brg_lm_random_pkg;
     int              inc[NUM_INCS];
     bit              idle;
     bit              unknown;
+    bit              time_load;
+    bit              time_written;
     bit              live_valid;
     bit              live_ready;
     bit              live_expired;
@@ -386,6 +388,93 @@ package brg_lm_random_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Time-tag deadlines, TAG_INTERVAL rewrites and time loads
+  // ---------------------------------------------------------------------------
+  // Each clock acts on the registers as they stand in that clock. A tag is
+  // held from the clock it falls due through the clock it is written, and the
+  // deadline after it is its time plus TAG_INTERVAL as it stands at the write.
+  class tag_model;
+    bit      armed;
+    bit      held;
+    coarse_t deadline;
+    coarse_t held_time;
+    coarse_t written_times[$];
+    longint  due_clocks[$];
+    longint  due_total;
+    longint  written_total;
+    longint  discarded;
+    string   error;
+
+    // cases reached
+    longint  rearms;
+    longint  discards_at_load;
+    longint  discards_at_clear;
+    longint  loads;
+
+    function void clear();
+      armed = 0;
+      held  = 0;
+      written_times.delete();
+      due_clocks.delete();
+    endfunction
+
+    function bit due_next(coarse_t now);
+      return armed && !held && !coarse_lt(now, deadline);
+    endfunction
+
+    function void step(observed_t o);
+      bit      enable;
+      coarse_t interval;
+      bit      due;
+      bit      arm;
+      enable   = o.cfg.tag_enable;
+      interval = coarse_t'(o.cfg.tag_interval);
+      if (o.time_load) begin
+        if (held) discards_at_load++;
+        if (held) discarded++;
+        held  = 0;
+        armed = 0;
+        loads++;
+        if (o.time_written) error = "a time tag written in the clock of a time load";
+        return;
+      end
+
+      due = enable && armed && !held && !coarse_lt(o.now, deadline);
+      arm = enable && interval != 0 && !armed && !held;
+
+      if (o.time_written) begin
+        if (!held) error = "a time tag written with none held";
+        else begin
+          written_times.push_back(held_time);
+          written_total++;
+          deadline = held_time + interval;
+          held     = 0;
+        end
+      end
+
+      if (!enable || interval == 0) armed = 0;
+      else if (arm) begin
+        armed    = 1;
+        deadline = o.now + interval;
+        rearms++;
+      end
+
+      if (!enable) begin
+        if (held) begin
+          discarded++;
+          discards_at_clear++;
+        end
+        held = 0;
+      end else if (due) begin
+        held      = 1;
+        held_time = deadline;
+        due_total++;
+        due_clocks.push_back(o.sample);
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Reference
   // ---------------------------------------------------------------------------
   class lm_reference;
@@ -419,6 +508,10 @@ package brg_lm_random_pkg;
     time_t     prompt_floor;
     tag_episode episodes[$];
     tag_episode tag_current;
+    // With a tag model the deadlines are checked exactly, in place of the
+    // episodes, which know no TAG_INTERVAL rewrite or time load.
+    tag_model  tags;
+    logic [LM_W-1:0] format_log[$];
     longint    last_not_ready;
     longint    last_packed_out;
     longint    last_drop_tag_out;
@@ -621,7 +714,8 @@ package brg_lm_random_pkg;
         tag_current = null;
         note($sformatf("TAG_EN clear, watermark %h", prompt_floor >> FRAC_W));
       end
-      if (o.inc[I_TIME_TAGS] > 0) begin
+      if (tags != null) count_due(o);
+      else if (o.inc[I_TIME_TAGS] > 0) begin
         if (episodes.size() == 0) fail("TIME_TAGS counted with no tag enabled");
         else episodes[$].due += o.inc[I_TIME_TAGS];
         note("TIME_TAGS");
@@ -650,6 +744,31 @@ package brg_lm_random_pkg;
         prompt_floor       = o.prompt.ts;
         prompt_floor_valid = 1;
       end
+    endfunction
+
+    // TIME_TAGS rises at most two clocks after a tag falls due.
+    function void count_due(observed_t o);
+      repeat (o.inc[I_TIME_TAGS]) begin
+        if (tags.due_clocks.size() == 0) begin
+          fail("TIME_TAGS counted with no time tag due");
+          break;
+        end
+        if (o.sample - tags.due_clocks[0] > 2)
+          fail($sformatf("TIME_TAGS counted %0d clocks after the tag fell due",
+                         o.sample - tags.due_clocks[0]));
+        void'(tags.due_clocks.pop_front());
+      end
+      if (tags.due_clocks.size() > 0 && o.sample - tags.due_clocks[0] > 2) begin
+        fail($sformatf("a time tag due at %0d not counted in TIME_TAGS", tags.due_clocks[0]));
+        void'(tags.due_clocks.pop_front());
+      end
+    endfunction
+
+    // The time base starts again, so the prompt order begins afresh.
+    function void time_loaded();
+      tag_seen              = 0;
+      prompt_seen_since_tag = 0;
+      prompt_floor_valid    = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -934,7 +1053,13 @@ package brg_lm_random_pkg;
       time_tags_out++;
       total_time_tags++;
       note($sformatf("time tag %h", t));
-      place_tag(t);
+      if (tags == null) place_tag(t);
+      else if (tags.written_times.size() == 0) fail($sformatf("time tag %h with none written", t));
+      else begin
+        coarse_t expected_time;
+        expected_time = tags.written_times.pop_front();
+        if (t != expected_time) fail($sformatf("time tag %h, expected %h", t, expected_time));
+      end
 
       // prompt words on either side
       if (prompt_seen_since_tag && !time_lt(prompt_max, coarse_to_time(t)))
@@ -1098,6 +1223,7 @@ package brg_lm_random_pkg;
       settle_padded("format");
       if (!cover_rises(word)) return;
       formats_seen++;
+      format_log.push_back(word);
       records_since_format = 0;
       total_formats++;
       note($sformatf("format word: %s", settings_text(current)));
@@ -1177,6 +1303,7 @@ package brg_lm_random_pkg;
       last      = o;
       have_last = 1;
       if (!o.rst_n) begin
+        if (tags != null) tags.clear();
         if (!in_reset) end_epoch_at_reset();
         in_reset = 1;
         if (o.valid) fail("m_lm_tvalid high in reset");
@@ -1185,6 +1312,12 @@ package brg_lm_random_pkg;
         return;
       end
       in_reset = 0;
+      if (tags != null) begin
+        tags.step(o);
+        if (tags.error != "") fail(tags.error);
+        tags.error = "";
+        if (o.time_load) time_loaded();
+      end
       if (o.unknown) fail("unknown value on an output");
       if (!o.ready) last_not_ready = o.sample;
       take_inputs(o);
@@ -1250,7 +1383,15 @@ package brg_lm_random_pkg;
       if (!has_start(rises.size()))
         fail($sformatf("the last of %0d RUN rises is followed by no format word with its settings",
                        rises.size()));
-      foreach (episodes[i]) close_episode(episodes[i]);
+      if (tags != null) begin
+        if (tags.written_times.size() > 0)
+          fail($sformatf("%0d time tags written but never out, the first %h",
+                         tags.written_times.size(), tags.written_times[0]));
+        if (tags.due_clocks.size() > 0)
+          fail($sformatf("%0d time tags fell due but TIME_TAGS missed them", tags.due_clocks.size()));
+        expect_equal(time_tags_out + tags.discarded + (tags.held ? 1 : 0), tags.due_total,
+                     "time tags out, discarded and held against those due");
+      end else foreach (episodes[i]) close_episode(episodes[i]);
       if (tag_gaps > inc_total[I_TAG])
         fail($sformatf("%0d time tags missing between others, LM_DROP_TAG %0d", tag_gaps, inc_total[I_TAG]));
       expect_equal(inc_total[I_SNAPSHOTS] + inc_total[I_SNAPSHOT], 0, "snapshot counts");

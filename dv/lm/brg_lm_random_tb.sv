@@ -95,6 +95,9 @@ module brg_lm_random_tb;
     input inc_drop_live, inc_time_tags, inc_gate_tags, inc_snapshots, inc_records;
     input inc_packed_words, snap_latch;
     input live_valid, live_word, live_expired, live_ready = live.ready;
+    input cmd;
+    // internal strobes: a time tag written, and a format entry into the packer queue
+    input time_written = u_lm.time_taken, rise_push = u_lm.rise_push;
   endclocking
 
   lm_reference reference;
@@ -146,6 +149,8 @@ module brg_lm_random_tb;
   int closed_share   = 0;
   int edge_share     = 0;
   bit wrap;
+  int interval_rounds = 0;
+  int push_rounds     = 0;
 
   // ---------------------------------------------------------------------------
   // Driver state
@@ -181,6 +186,25 @@ module brg_lm_random_tb;
   bit      toggled_settings;
   settings_t toggled_last;
   longint  toggled_records;
+  bit      load_now;
+  coarse_t load_value;
+  longint  push_samples[$];
+  bit      rise_armed;
+  bit      rise_next;
+  int      rise_offset;
+  longint  rise_sample;
+
+  // cases reached by the interval and rise tests
+  int      rewrites_armed;
+  int      rewrites_held;
+  int      zeros_held;
+  int      zeros_idle;
+  int      restores_held;
+  int      clears_held;
+  int      loads_held;
+  int      rises_timed[3];
+  int      rises_missed;
+  int      later_records;
 
   function automatic int pick(int low, int high);
     return int'($urandom_range(high, low));
@@ -456,9 +480,15 @@ module brg_lm_random_tb;
   function automatic void drive();
     rst_n    = rst_level;
     cg_open  = !gate_closed;
+    if (rise_armed) time_rise();
     now      = now_next;
     now_next = now_next + 1;
     cmd      = '0;
+    if (load_now) begin
+      cmd.time_load = 1'b1;
+      now_next      = load_value;
+      load_now      = 0;
+    end
     drive_writes();
     cfg      = cfg_level;
     drive_pairs();
@@ -498,6 +528,9 @@ module brg_lm_random_tb;
     seen.live_ready    = mon.live_ready === 1'b1;
     seen.live_expired  = mon.live_expired === 1'b1;
     seen.live_word     = mon.live_word;
+    seen.time_load     = mon.cmd.time_load === 1'b1;
+    seen.time_written  = mon.time_written === 1'b1;
+    if (mon.rise_push === 1'b1) push_samples.push_back(sample);
     seen.unknown       = $isunknown({mon.m_lm_tvalid, mon.idle, mon.snap_latch, mon.inc_words,
                                      mon.inc_drop_prompt, mon.inc_drop_delayed, mon.inc_drop_tag,
                                      mon.inc_drop_snapshot, mon.inc_drop_live, mon.inc_time_tags,
@@ -748,6 +781,262 @@ module brg_lm_random_tb;
     tag_share   = saved_tag;
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // TAG_INTERVAL rewrites and time loads
+  // ---------------------------------------------------------------------------
+  // A write never lands in the clock in which a deadline falls due, because
+  // the order of the two in one clock is not defined.
+  task automatic write_tags(bit enable, logic [31:0] interval);
+    while (write_gap > 0 || reference.tags.due_next(now_next)) tick(1);
+    if (reference.tags.held) begin
+      if (enable && !cfg_level.tag_enable) ;
+      else if (!enable && cfg_level.tag_enable) clears_held++;
+      else if (interval == 0 && cfg_level.tag_interval != 0) zeros_held++;
+      else if (interval != 0 && cfg_level.tag_interval == 0) restores_held++;
+      else if (interval != cfg_level.tag_interval) rewrites_held++;
+    end else if (reference.tags.armed) begin
+      if (interval == 0 && enable) zeros_idle++;
+      else if (interval != cfg_level.tag_interval && enable) rewrites_armed++;
+    end
+    cfg_level.tag_enable   = enable;
+    cfg_level.tag_interval = interval;
+    write_gap = 1;
+    tick(1);
+  endtask
+
+  function automatic logic [31:0] pick_interval();
+    return 32'(pick(tag_min, tag_max));
+  endfunction
+
+  // Pairs stop and the watermark stays put, so the next tag that falls due
+  // is held until release_tag.
+  task automatic hold_tag();
+    int waited;
+    pairs_quiet = 1;
+    wm_frozen   = 1;
+    waited      = 0;
+    while (!reference.tags.held && waited < 4 * tag_max) begin
+      tick(1);
+      waited++;
+    end
+  endtask
+
+  task automatic release_tag();
+    wm_frozen   = 0;
+    pairs_quiet = 0;
+  endtask
+
+  // the deadline moves while pairs pass it
+  task automatic rewrite_round();
+    repeat (pick(2, 6)) begin
+      tick(pick(1, 2 * int'(cfg_level.tag_interval)));
+      write_tags(1, pick_interval());
+    end
+  endtask
+
+  task automatic held_round();
+    hold_tag();
+    tick(pick(0, 20));
+    case (pick(0, 3))
+      0: write_tags(1, pick_interval());
+      1: write_tags(0, cfg_level.tag_interval);
+      default: begin
+        write_tags(1, 0);
+        tick(pick(1, 2 * tag_max));
+        if (chance(600)) write_tags(1, pick_interval());
+      end
+    endcase
+    tick(pick(0, 50));
+    release_tag();
+    tick(pick(20, 400));
+    if (!cfg_level.tag_enable || cfg_level.tag_interval == 0) write_tags(1, pick_interval());
+  endtask
+
+  // the old deadline passes with the interval at zero
+  task automatic idle_zero_round();
+    coarse_t passed;
+    while (reference.tags.held || !reference.tags.armed) tick(1);
+    passed = reference.tags.deadline;
+    write_tags(1, 0);
+    while (coarse_lt(now_next, passed + coarse_t'(pick(1, 100)))) tick(1);
+    write_tags(1, pick_interval());
+  endtask
+
+  // A load needs STATUS.IDLE, so RUN falls and the unit drains first. The
+  // watermark restarts with the new time base.
+  task automatic load_round();
+    if (cfg_level.run) write_run(0);
+    tick(drain_left);
+    wait_quiet(20000);
+    if (chance(500)) hold_tag();
+    else begin
+      pairs_quiet = 1;
+      wm_frozen   = 1;
+    end
+    while (write_gap > 0 || reference.tags.due_next(now_next) || idle !== 1'b1) tick(1);
+    if (reference.tags.held) loads_held++;
+    load_value     = coarse_t'({$urandom, $urandom});
+    load_now       = 1;
+    wm_level_valid = 0;
+    tick(1);
+    prompt_floor  = time_cap();
+    delayed_floor = time_cap();
+    tick(pick(1, 10));
+    release_tag();
+  endtask
+
+  task automatic interval_test();
+    write_tags(1, pick_interval());
+    while (sample < length) begin
+      gate_closed = chance(closed_share);
+      write_run(1);
+      repeat (pick(2, 6)) begin
+        case (pick(0, 3))
+          0: rewrite_round();
+          1: held_round();
+          2: idle_zero_round();
+          default: begin
+            tick(pick(1, 2 * tag_max));
+            write_tags(0, cfg_level.tag_interval);
+            tick(pick(2, 40));
+            write_tags(1, pick_interval());
+          end
+        endcase
+        interval_rounds++;
+      end
+      if (chance(500)) load_round();
+      else begin
+        write_run(0);
+        tick(drain_left);
+        wait_quiet(20000);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RUN rise against the push of a waiting format entry
+  // ---------------------------------------------------------------------------
+  // Called at the start of each drive, where the flags read belong to the
+  // clock about to be driven. The entry is pushed in a clock with it waiting
+  // and the queue not full, so it is pushed in the next clock when the queue
+  // is full now and pops now.
+  function automatic void time_rise();
+    bit push_now;
+    bit push_next;
+    push_now  = u_lm.rise_push === 1'b1;
+    push_next = u_lm.rise_pending === 1'b1 && u_lm.pack_queue_full === 1'b1
+             && u_lm.pack_transfer === 1'b1;
+    if (rise_next || (rise_offset == 0 && push_now) || (rise_offset < 0 && push_next)) begin
+      cfg_level.run = 1'b1;
+      rise_sample   = sample;
+      rise_armed    = 0;
+      rise_next     = 0;
+      write_gap     = 2;
+    end else if (rise_offset > 0 && push_now) rise_next = 1;
+  endfunction
+
+  function automatic settings_t fresh_settings();
+    write_all_settings();
+    cfg_level.lm_compress = 1'b1;
+    return settings_of(cfg_level);
+  endfunction
+
+  // The consumer stalls until a rise finds the packer queue full, RUN falls
+  // and rises again at an offset from the clock its entry is pushed.
+  task automatic rise_push_round(int offset);
+    settings_t       filling;
+    settings_t       earlier;
+    settings_t       later;
+    logic [LM_W-1:0] expected[$];
+    int              logged;
+    int              saved_write;
+    int              saved_tag;
+    longint          first_rise;
+    longint          push;
+    saved_write = write_share;
+    saved_tag   = tag_share;
+    write_share = 0;
+    tag_share   = 0;
+    tick(drain_left);
+    wait_quiet(20000);
+    logged      = reference.format_log.size();
+
+    while (write_gap > 0) tick(1);
+    filling   = fresh_settings();
+    write_gap = 1;
+    write_run(1);
+    hold_stall = 1;
+    tick(pick(500, 1500));
+    write_run(0);
+    tick(pick(1, 20));
+
+    while (write_gap > 0) tick(1);
+    earlier   = fresh_settings();
+    write_gap = 1;
+    while (write_gap > 0) tick(1);
+    first_rise = sample;
+    write_run(1);
+    tick(pick(1, 10));
+    write_run(0);
+    while (write_gap > 0) tick(1);
+    do later = fresh_settings(); while (format_word(later) == format_word(earlier));
+    write_gap = 1;
+    tick(pick(2, 20));
+    while (write_gap > 0) tick(1);
+
+    rise_offset = offset;
+    rise_armed  = 1;
+    hold_ready  = 1;
+    tick(2);
+    hold_stall = 0;
+    while (rise_armed || rise_next) tick(1);
+    tick(4);
+
+    push = -1;
+    foreach (push_samples[i]) if (push_samples[i] > first_rise) begin
+      push = push_samples[i];
+      break;
+    end
+    if (push < 0) reference.fail("no format entry pushed after the first rise");
+    else if (rise_sample - push == longint'(offset)) rises_timed[offset+1]++;
+    else rises_missed++;
+    expected.push_back(format_word(filling));
+    if (rise_sample >= push) expected.push_back(format_word(earlier));
+    expected.push_back(format_word(later));
+
+    $display("%0d: rise %0d clocks from the push of the waiting entry, %0d format words expected",
+             rise_sample, rise_sample - push, expected.size());
+    hold_ready = 0;
+    tick(pick(run_min, run_max));
+    write_run(0);
+    tick(drain_left);
+    wait_quiet(20000);
+    if (reference.format_log.size() - logged != expected.size()) begin
+      reference.fail($sformatf("%0d format words for a rise %0d clocks from the push, expected %0d",
+                               reference.format_log.size() - logged, rise_sample - push,
+                               expected.size()));
+      foreach (expected[i]) $display("  expected %h", expected[i]);
+      for (int i = logged; i < reference.format_log.size(); i++)
+        $display("  seen     %h", reference.format_log[i]);
+    end
+    else foreach (expected[i])
+      if (reference.format_log[logged+i] != expected[i])
+        reference.fail($sformatf("format word %0d of the round is %h, expected %h", i,
+                                 reference.format_log[logged+i], expected[i]));
+    if (reference.records_since_format > 0) later_records++;
+    write_share = saved_write;
+    tag_share   = saved_tag;
+    push_rounds++;
+  endtask
+
+  task automatic rise_push_test();
+    for (int n = 0; n < 12; n++) begin
+      rise_push_round(n % 3 - 1);
+      if (chance(500)) one_run();
+    end
+  endtask
+
   task automatic run_test();
     power_up();
     if (test_name == "watermark") begin
@@ -773,6 +1062,8 @@ module brg_lm_random_tb;
         reference.fail($sformatf("stream after the toggles in %s, the last rise had %s",
                                  settings_text(reference.current), settings_text(toggled_last)));
     end
+    if (test_name == "interval") interval_test();
+    if (test_name == "rise_push") rise_push_test();
     while (sample < length) one_run();
     finish_stream();
   endtask
@@ -894,6 +1185,30 @@ module brg_lm_random_tb;
         sweep_share  = 10;
         closed_share = 700;
       end
+      "interval": begin
+        length         = 120_000;
+        prompt_rate    = pick(100, 300);
+        tag_share      = 0;
+        tag_min        = 20;
+        tag_max        = 400;
+        compress_share = 500;
+        closed_share   = 0;
+      end
+      "rise_push": begin
+        length         = 60_000;
+        prompt_rate    = pick(200, 400);
+        delayed_rate   = pick(50, 150);
+        compress_share = 1000;
+        ready_share    = 700;
+        stall_share    = 30;
+        stall_max      = 1500;
+        run_min        = 500;
+        run_max        = 3000;
+        tag_share      = 3;
+        tag_min        = 40;
+        tag_max        = 400;
+        flush_high     = 100;
+      end
       "drain": begin
         flush_low   = 3000;
         flush_high  = 65535;
@@ -976,6 +1291,22 @@ module brg_lm_random_tb;
         require(reference.live_full_waits > 0, "a sweep held at a full staging FIFO");
         require(reference.live_drops > 0, "expired live words dropped");
       end
+      "interval": begin
+        require(rewrites_armed > 5, "TAG_INTERVAL rewritten with a deadline armed");
+        require(rewrites_held > 0, "TAG_INTERVAL rewritten with a tag held");
+        require(zeros_held > 0, "TAG_INTERVAL written to zero with a tag held");
+        require(restores_held > 0, "TAG_INTERVAL non-zero again with a tag still held");
+        require(zeros_idle > 0, "TAG_INTERVAL written to zero with no tag held");
+        require(clears_held > 0, "TAG_EN cleared with a tag held");
+        require(reference.tags.loads > 2, "time loads");
+        require(loads_held > 0, "a time load with a tag held");
+      end
+      "rise_push": begin
+        require(rises_timed[0] > 0, "a rise one clock before the push");
+        require(rises_timed[1] > 0, "a rise in the clock of the push");
+        require(rises_timed[2] > 0, "a rise one clock after the push");
+        require(later_records >= push_rounds / 2, "records after the format word of the later rise");
+      end
       "watermark": require(tags_at_watermark >= 12, "time tags released by a watermark at their time");
       "toggles": begin
         require(toggles_done >= toggles_min, "RUN toggled against a stalled consumer");
@@ -994,6 +1325,7 @@ module brg_lm_random_tb;
   initial begin
     configure();
     reference = new();
+    if (test_name == "interval") reference.tags = new();
     reference.gating = edge_share > 0;
     repeat (20) reference.errors += self_check(500);
     reference.verbose = $test$plusargs("EVENTS");
@@ -1018,6 +1350,13 @@ module brg_lm_random_tb;
     reference.report();
     $display("stimulus: %0d clocks, %0d bursts, %0d resets, %0d sweeps", sample, bursts, resets_done,
              sweeps);
+    if (test_name == "interval")
+      $display("interval writes: %0d armed, %0d held, %0d zero held, %0d restored held, %0d zero idle; %0d TAG_EN clears held, %0d loads (%0d held), %0d tags due",
+               rewrites_armed, rewrites_held, zeros_held, restores_held, zeros_idle, clears_held,
+               reference.tags.loads, loads_held, reference.tags.due_total);
+    if (test_name == "rise_push")
+      $display("rises against the push: %0d before, %0d at, %0d after, %0d off the clock aimed at",
+               rises_timed[0], rises_timed[1], rises_timed[2], rises_missed);
     require_cases();
     if (reference.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, first at %s", reference.errors, reference.first_error);
