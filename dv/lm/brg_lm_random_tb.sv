@@ -187,6 +187,7 @@ module brg_lm_random_tb;
   settings_t toggled_last;
   longint  toggled_records;
   bit      load_now;
+  bit      load_armed;
   coarse_t load_value;
   longint  push_samples[$];
   bit      rise_armed;
@@ -481,6 +482,7 @@ module brg_lm_random_tb;
     rst_n    = rst_level;
     cg_open  = !gate_closed;
     if (rise_armed) time_rise();
+    if (load_armed) time_load();
     now      = now_next;
     now_next = now_next + 1;
     cmd      = '0;
@@ -874,12 +876,11 @@ module brg_lm_random_tb;
       pairs_quiet = 1;
       wm_frozen   = 1;
     end
-    while (write_gap > 0 || reference.tags.due_next(now_next) || idle !== 1'b1) tick(1);
-    if (reference.tags.held) loads_held++;
+    while (write_gap > 0 || idle !== 1'b1) tick(1);
     load_value     = coarse_t'({$urandom, $urandom});
-    load_now       = 1;
     wm_level_valid = 0;
-    tick(1);
+    load_armed     = 1;
+    while (load_armed) tick(1);
     prompt_floor  = time_cap();
     delayed_floor = time_cap();
     tick(pick(1, 10));
@@ -913,6 +914,16 @@ module brg_lm_random_tb;
       end
     end
   endtask
+
+  // Called at the start of each drive, as time_rise is. The load waits for a
+  // clock in which no deadline falls due and no time tag is written, because
+  // the order of those and the load in one clock is not defined.
+  function automatic void time_load();
+    if (idle !== 1'b1 || u_lm.time_taken === 1'b1 || reference.tags.due_next(now_next)) return;
+    if (reference.tags.held) loads_held++;
+    load_now   = 1;
+    load_armed = 0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // RUN rise against the push of a waiting format entry
