@@ -1203,7 +1203,7 @@ module brg_lm_random_tb;
         tag_min        = 20;
         tag_max        = 400;
         compress_share = 500;
-        closed_share   = 0;
+        closed_share   = $test$plusargs("GATED") ? 500 : 0;
       end
       "rise_push": begin
         length         = 60_000;
@@ -1219,6 +1219,7 @@ module brg_lm_random_tb;
         tag_min        = 40;
         tag_max        = 400;
         flush_high     = 100;
+        closed_share   = 300;
       end
       "drain": begin
         flush_low   = 3000;
