@@ -788,12 +788,11 @@ module brg_lm_random_tb;
   // TAG_INTERVAL rewrites and time loads
   // ---------------------------------------------------------------------------
   // A write never lands in the clock in which a deadline falls due, because
-  // the order of the two in one clock is not defined.
+  // the order of the two in one clock is not specified.
   task automatic write_tags(bit enable, logic [31:0] interval);
     while (write_gap > 0 || reference.tags.due_next(now_next)) tick(1);
-    if (reference.tags.held) begin
-      if (enable && !cfg_level.tag_enable) ;
-      else if (!enable && cfg_level.tag_enable) clears_held++;
+    if (reference.tags.held && cfg_level.tag_enable) begin
+      if (!enable) clears_held++;
       else if (interval == 0 && cfg_level.tag_interval != 0) zeros_held++;
       else if (interval != 0 && cfg_level.tag_interval == 0) restores_held++;
       else if (interval != cfg_level.tag_interval) rewrites_held++;
@@ -917,7 +916,7 @@ module brg_lm_random_tb;
 
   // Called at the start of each drive, as time_rise is. The load waits for a
   // clock in which no deadline falls due and no time tag is written, because
-  // the order of those and the load in one clock is not defined.
+  // the order of those and the load in one clock is not specified.
   function automatic void time_load();
     if (idle !== 1'b1 || u_lm.time_taken === 1'b1 || reference.tags.due_next(now_next)) return;
     if (reference.tags.held) loads_held++;
