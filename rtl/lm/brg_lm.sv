@@ -756,7 +756,7 @@ module brg_lm
   assign activity = pairs.prompt_valid || pairs.delayed_valid || live.valid || words_held
                   || counting || (cfg.run != run_q) || tags_active
                   || snap_due || snap_arm || cmd.snapshot || cmd.time_load
-                  || (snap_armed && !cfg.snap_periodic)
+                  || (snap_armed && (!cfg.snap_periodic || (cfg.snap_interval == '0)))
                   || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
 
   // A partial word waiting for its timeout keeps the unit busy but not the gate.

@@ -247,6 +247,7 @@ module brg_lm_tags
   assign active = ((time_held || gate_held) && (wm_moved || (order_settle != '0)))
                 || gate_event || tag_due || tag_arm
                 || ((tag_armed || time_held) && !tag_enable)
+                || (tag_armed && (tag_interval == '0))
                 || (wm_valid && !wm_seen);
 
 endmodule
