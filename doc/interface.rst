@@ -1352,6 +1352,13 @@ deadline but keeps a held time tag, which is still written. Once TAG_INTERVAL
 is non-zero again and no time tag is held, the next deadline is armed at
 ``now + TAG_INTERVAL``, as when TAG_EN is set.
 
+A deadline reached in the clock of a write of TAG_EN or TAG_INTERVAL, or of a
+time load, falls due and is counted before the write or load takes effect, so
+a time load or a clear of TAG_EN in that clock discards the tag. A time load
+in the clock in which a held tag is written does not take it back. No tag is
+held from the clock after the held tag is written, or in compressed mode after
+its marker enters the packer's queue.
+
 A snapshot (CMD.SNAPSHOT, or every SNAP_INTERVAL periods from the time
 SNAP_PERIODIC was set while SNAP_PERIODIC and a non-zero SNAP_INTERVAL) latches
 every counter in one clock, with the values held before that clock's
