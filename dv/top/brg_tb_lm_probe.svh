@@ -16,6 +16,7 @@
         "lmp_reset_stall":        test_lmp_reset_stall();
         "lmp_fall_straddle":      test_lmp_fall_straddle();
         "lmp_drop_tag_first":     test_lmp_drop_tag_first();
+        "lmp_snap_interval":      test_lmp_snap_interval();
         default: known = 0;
       endcase
     endtask
@@ -722,4 +723,59 @@
       end
       if (lmp_find(taken + LMP_FIFO_DEPTH, LM_PROMPT) < 0) env.fail("no packed word waited behind the stall");
       pk_finish("drop tag first", 0, 0);
+    endtask
+
+    // =========================================================================
+    // SNAP_INTERVAL rewritten with the unit's clock gate closed
+    // =========================================================================
+    // Periodic snapshots run at idle with clock gating on, so the list-mode
+    // unit opens its gate only for the snapshots. A write of SNAP_INTERVAL to
+    // zero must stop them (section 8.10), and the next non-zero value arms a
+    // deadline from the write.
+    function int lmp_snapshots_seen();
+      int count;
+      count = 0;
+      foreach (env.lm.words[i]) begin
+        if (env.lm.words[i][63:62] == LM_SNAPSHOT && env.lm.words[i][61:56] == NUM_CNT - 1) count++;
+      end
+      return count;
+    endfunction
+
+    task test_lmp_snap_interval();
+      localparam int FIRST  = 3000;
+      localparam int SECOND = 5000;
+      localparam int SETTLE = 400;
+      int earlier;
+      int seen;
+
+      lmp_quiet();
+      env.bring_up();
+      env.reg_write(REG_CG_CTRL, 32'(1) << CG_ENABLE);
+      env.reg_write(REG_SNAP_INTERVAL, FIRST);
+      set_ctrl_extra(32'(1) << CTRL_SNAP_PERIODIC);
+
+      // two periodic snapshots, then the gate closes
+      while (lmp_snapshots_seen() < 2) @(posedge vif.clk);
+      repeat (SETTLE) @(posedge vif.clk);
+
+      // zero stops them
+      earlier = lmp_snapshots_seen();
+      env.reg_write(REG_SNAP_INTERVAL, 0);
+      repeat (4 * FIRST) @(posedge vif.clk);
+      seen = lmp_snapshots_seen() - earlier;
+      $display("snap interval: %0d snapshots in %0d clocks with SNAP_INTERVAL 0", seen, 4 * FIRST);
+      if (seen != 0) env.fail($sformatf("%0d periodic snapshots with SNAP_INTERVAL 0", seen));
+
+      // a new interval counts from its write
+      earlier = lmp_snapshots_seen();
+      env.reg_write(REG_SNAP_INTERVAL, SECOND);
+      repeat (SECOND - SETTLE) @(posedge vif.clk);
+      seen = lmp_snapshots_seen() - earlier;
+      if (seen != 0) env.fail($sformatf("%0d snapshots before the new interval ran out", seen));
+      repeat (2 * SETTLE) @(posedge vif.clk);
+      seen = lmp_snapshots_seen() - earlier;
+      $display("snap interval: %0d snapshot one interval after the write of %0d", seen, SECOND);
+      if (seen != 1) env.fail($sformatf("%0d snapshots one interval after the write, expected 1", seen));
+
+      finish_list_mode();
     endtask
