@@ -277,6 +277,8 @@ rated load                         top_lmp_ready_toggle_plain
 reset in a stall with drops and a  top_lmp_reset_stall,          none
 format word waiting, RUN falling   top_lmp_fall_straddle
 with a record's tail held
+SNAP_INTERVAL written to zero and  top_lmp_snap_interval         none
+back at idle, with clock gating on
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -459,6 +461,17 @@ whose tags must keep the prompt order and whose GATE_TAGS must equal the tags
 written plus LM_DROP_TAG. Every dv/lm test fails on a word written with a
 fill outside 0 to 63 and on a timeout flush earlier than LM_FLUSH + 1 clocks
 after the record was counted.
+
+Three dv/lm tests check the rules of TAG_INTERVAL writes and of grouped RUN
+rises against a model of section 8.10 in the testbench. lm_random_interval
+rewrites TAG_INTERVAL at random, to zero and back with a tag held and without,
+clears TAG_EN with a tag held and loads the time base, and checks every time
+tag's time and TIME_TAGS. lm_random_interval_gated runs the same with the
+unit's clock gate closed between events. lm_random_rise_push drives a second
+RUN rise one clock before, in and one clock after the clock in which the
+first rise's format word enters the packer's queue, timed from that push
+inside the unit, and checks the format words and the settings of every
+record after them.
 
 The checks of the exchange and coincidence testbenches are listed in the
 following table. The scoreboard column holds the checks that compare observed
