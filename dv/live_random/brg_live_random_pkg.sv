@@ -349,6 +349,7 @@ package brg_live_random_pkg;
     int           lost_rs_trailers, unpartnered_saturations, window_kept, randoms_kept;
     int           imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted;
     int           partial_frames, resets_counting, locals_by_block, windows_used[int], log2s_used[int];
+    longint       max_import_count;
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -690,6 +691,8 @@ package brg_live_random_pkg;
       if (record.randoms) begin
         rs_frames++;
         if (record.estimates > max_estimates) max_estimates = record.estimates;
+        foreach (record.import_count[j, k])
+          if (record.import_count[j][k] > max_import_count) max_import_count = record.import_count[j][k];
         if (record.estimates > 0 && record.estimates < RS_WORDS_MAX) partial_frames++;
         saturated_estimates += record.estimates_saturated;
         if (record.rs_saturated && record.estimates_saturated == 0) unpartnered_saturations++;
@@ -991,6 +994,7 @@ package brg_live_random_pkg;
                saturated_rs_trailers, unpartnered_saturations, lost_rs_trailers);
       $display("         %0d local singles by block; import singles %0d, %0d counted, %0d not owned, %0d rejected by FAN, %0d outside a counting frame",
                locals_by_block, imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted);
+      $display("         largest M_jk of a swept frame %0d", max_import_count);
       $display("         %0d sweeps with WINDOW and %0d with RS_EN changed since the measurement took them; %0d windows and %0d frame lengths used",
                window_kept, randoms_kept, windows_used.num(), log2s_used.num());
       for (int c = 0; c < NUM_COUNTS; c++)

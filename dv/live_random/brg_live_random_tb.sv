@@ -101,6 +101,8 @@ module brg_live_random_tb
   int randoms_share  = 500;
   int fixed_window   = 0;
   int sparse_share   = 300;
+  int owned_share    = 0;
+  bit focus_imports;
   int sector;
 
   // ---------------------------------------------------------------------------
@@ -176,6 +178,11 @@ module brg_live_random_tb
     block_mask  = '1;
     import_mask = '1;
     remote_mask = '1;
+    if (focus_imports) begin
+      import_mask = NUM_IMPORTS'(1 << pick(0, 7));
+      remote_mask = NUM_BLOCKS'(1 << pick(0, 7));
+      return;
+    end
     if (!chance(sparse_share)) return;
     mask_draws++;
     block_mask  = NUM_BLOCKS'($urandom & $urandom) | NUM_BLOCKS'(1 << pick(0, 7));
@@ -308,6 +315,7 @@ module brg_live_random_tb
       beat.origin    = beat.wm ? ORIGIN_W'(pick(0, NUM_IMPORTS)) : ORIGIN_W'(pick(1, NUM_IMPORTS));
       if (!beat.wm && import_mask == '0) beat.owned = 1'b0;
       else if (!beat.wm) begin
+        if (owned_share > 0) beat.owned = chance(owned_share);
         beat.origin                = ORIGIN_W'(pick_set_bit(import_mask) + 1);
         beat.single.crystal[10:8]  = BLOCK_W'(pick_set_bit(remote_mask));
       end
@@ -876,6 +884,16 @@ module brg_live_random_tb
         local_burst  = 64;
         watchdog     = 1_200_000;
       end
+      // The import singles of a frame go to one import and one remote block,
+      // so that M_jk passes 2^14 and the upper half of the multiplier is used.
+      "dense": begin
+        rate          = 1000;
+        local_share   = 250;
+        import_share  = 700;
+        owned_share   = 900;
+        focus_imports = 1;
+        watchdog      = 1_200_000;
+      end
       "saturate": begin
         rate         = 1000;
         local_share  = 1000;
@@ -970,6 +988,11 @@ module brg_live_random_tb
         require(reference.frames_beat > 0, "frames ended by a beat");
       end
       "saturate": require(reference.saturated_counts > 0, "a saturated count");
+      "dense": begin
+        require(reference.frames_beat >= 2, "frames ended by a beat");
+        require(reference.max_import_count >= longint'(1) << ((RANDOMS_COUNT_W + 1) / 2),
+                "an M_jk in the upper half of the count");
+      end
       "edges": begin
         require(reference.continuations > 0, "RUN rising before the drain");
         require(reference.waits > 0, "a measurement waiting to open");
@@ -1063,7 +1086,7 @@ module brg_live_random_tb
     join_none
 
     case (test_name)
-      "frames", "hot": test_frames(3, frame_log2);
+      "frames", "hot", "dense": test_frames(3, frame_log2);
       "saturate":      test_saturate();
       "edges":         test_edges(11, 0);
       "reopen":        test_edges(6, 1);
