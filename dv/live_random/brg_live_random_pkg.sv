@@ -350,6 +350,8 @@ package brg_live_random_pkg;
     int           imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted;
     int           partial_frames, resets_counting, locals_by_block, windows_used[int], log2s_used[int];
     longint       max_import_count;
+    longint       beat_end_at = -10;
+    int           tight_closes;
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -553,6 +555,7 @@ package brg_live_random_pkg;
         if (b.single.ts == coarse_to_time(next) - 1) near_ends++;
         if (time_le(coarse_to_time(next), b.single.ts)) begin
           end_frame(0);
+          beat_end_at = sample;
           if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
           else frames_unopened++;
         end
@@ -642,6 +645,7 @@ package brg_live_random_pkg;
       // close at the drain, past a boundary RUN has reached or not
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
+        if (sample == beat_end_at + 1) tight_closes++;
         note("measurement closes");
         drained = 1;
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
@@ -972,6 +976,7 @@ package brg_live_random_pkg;
       $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
                drain_sweep_rises, second_records);
       $display("              %0d closes past a boundary before now reaches it + %0d", early_closes, START_MARGIN);
+      $display("              %0d closes in the clock after a beat ended a frame", tight_closes);
       $display("              first word of a drained frame at most %0d clocks after its sweep may start (%0d for frame k of a close ahead)",
                stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",

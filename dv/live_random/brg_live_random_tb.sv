@@ -103,6 +103,7 @@ module brg_live_random_tb
   int sparse_share   = 300;
   int owned_share    = 0;
   bit focus_imports;
+  bit tight_drain;
   int sector;
 
   // ---------------------------------------------------------------------------
@@ -254,6 +255,19 @@ module brg_live_random_tb
     if (lag < lag_min) lag = lag_min;
     if (lag > lag_max) lag = lag_max;
     if (settle > 0) settle--;
+
+    // The last beat of a tight drain is a local single past the boundary,
+    // and the stream is idle from the clock after it, while brg_live still
+    // holds the beat.
+    if (draining && tight_drain && pokes.size() > 0) begin
+      if (sample - last_beat < 2) return;
+      beat = local_single(pick(0, LT_WORDS - 1), pokes.pop_front());
+      if (time_lt(beat.single.ts, stream_ts)) beat.single.ts = stream_ts;
+      send(beat);
+      draining = 0;
+      settle   = 1;
+      return;
+    end
 
     // the end of a drain, with a watermark that reaches the frame of the
     // last clock with RUN set
@@ -812,6 +826,25 @@ module brg_live_random_tb
     finish_run();
   endtask
 
+  // RUN falls a few clocks before a boundary, and a single just past it is
+  // the last beat of the drain
+  task automatic test_drain_edge(int runs);
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    for (int run = 0; run < runs; run++) begin
+      start_run(1, 5'd18);
+      boundary = next_boundary(18);
+      wait_now(boundary - coarse_t'(pick(2, 6)));
+      tight_drain = 1;
+      pokes.push_back({boundary + coarse_t'(pick(0, 1)), FRAC_W'($urandom)});
+      stop_run(0);
+      wait_drained();
+      tight_drain = 0;
+      wait_idle();
+    end
+  endtask
+
   // RS_EN and WINDOW written while RUN is set leave the open measurement
   // alone, and written between runs act at the next RUN rise
   task automatic test_writes();
@@ -893,6 +926,10 @@ module brg_live_random_tb
         owned_share   = 900;
         focus_imports = 1;
         watchdog      = 1_200_000;
+      end
+      "drain_edge": begin
+        rate        = pick(300, 800);
+        watchdog    = 1_500_000;
       end
       "saturate": begin
         rate         = 1000;
@@ -988,6 +1025,7 @@ module brg_live_random_tb
         require(reference.frames_beat > 0, "frames ended by a beat");
       end
       "saturate": require(reference.saturated_counts > 0, "a saturated count");
+      "drain_edge": require(reference.tight_closes > 0, "a close in the clock after a beat ended the frame");
       "dense": begin
         require(reference.frames_beat >= 2, "frames ended by a beat");
         require(reference.max_import_count >= longint'(1) << ((RANDOMS_COUNT_W + 1) / 2),
@@ -1097,6 +1135,7 @@ module brg_live_random_tb
       "clamp":         test_clamp();
       "writes":        test_writes();
       "randoms_only":  test_randoms_only();
+      "drain_edge":    test_drain_edge(3);
       default: ;
     endcase
     tick(50);
