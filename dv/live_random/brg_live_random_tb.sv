@@ -816,6 +816,13 @@ module brg_live_random_tb
     wait_idle();
     start_run(1, 5'(pick(0, LT_LOG2_MIN - 1)));
     wait_now(next_boundary(18) + frame_length(18) - coarse_t'(pick(2000, 20000)));
+
+    // RUN rises again while the stopped frame is swept, so the opening waits
+    // and takes the clamp of an LT_LOG2 below 18 or above 30
+    stop_run(pick(200, 2500));
+    wait_drained();
+    start_run(1, chance(500) ? 5'(pick(0, LT_LOG2_MIN - 1)) : 5'(pick(LT_LOG2_MAX + 1, 31)));
+    tick(pick(5000, 15000));
     finish_run();
 
     // LT_LOG2 31 runs as 30, a short stretch before a boundary of 2^30
@@ -1058,7 +1065,10 @@ module brg_live_random_tb
         require(reference.dead_before_open > 0, "dead amounts older than the opening");
         require(reference.continuations > 0, "RUN rising before the drain");
       end
-      "clamp": require(reference.closes > 1, "two measurements");
+      "clamp": begin
+        require(reference.closes > 2, "three measurements");
+        require(reference.waits > 0, "a measurement waiting to open");
+      end
       "writes": begin
         require(reference.window_kept > 0, "a frame keeping WINDOW past a write");
         require(reference.randoms_kept > 0, "a frame keeping RS_EN past a write");
