@@ -352,6 +352,7 @@ package brg_live_random_pkg;
     longint       max_import_count;
     longint       beat_end_at = -10;
     int           tight_closes;
+    int           dead_at_open;
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -623,6 +624,7 @@ package brg_live_random_pkg;
         end
         dead[parity_of(seen.dead_coarse, log2)][block] += seen.dead_amount[block];
         dead_added++;
+        if (seen.dead_coarse == open_now) dead_at_open++;
         if (frame_of(seen.dead_coarse, log2) != frame_of(seen.now, log2)) dead_straddled++;
       end
     endfunction
@@ -988,6 +990,7 @@ package brg_live_random_pkg;
       $display("boundaries: %0d beats exactly at a frame end, %0d one step before", exact_ends, near_ends);
       $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
                dead_added, dead_before_open, dead_straddled);
+      $display("      %0d amounts of a strobe in the opening clock", dead_at_open);
       $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",
                resets, resets_mid_sweep, resets_mid_frame, saturated_counts, wraps);
       $display("randoms: %0d measurements, %0d frames, %0d RUN rises with RS_EN and no LT_EN, %0d resets with counts held",

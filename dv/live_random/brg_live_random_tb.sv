@@ -104,6 +104,7 @@ module brg_live_random_tb
   int owned_share    = 0;
   bit focus_imports;
   bit tight_drain;
+  bit rise_dead;
   int sector;
 
   // ---------------------------------------------------------------------------
@@ -136,6 +137,7 @@ module brg_live_random_tb
   int                     strobe_phase;
   int                     stall_left;
   bit                     run_history[$];
+  coarse_t                rise_now;
   bit                     hold_low;
   bit                     skip_final;
   time_t                  pokes[$];
@@ -354,6 +356,7 @@ module brg_live_random_tb
     dead.amount = 'x;
     run_history.push_front(run_level);
     if (run_history.size() > DECISION_CLOCKS + 1) void'(run_history.pop_back());
+    if (run_history.size() > 1 && run_history[0] && !run_history[1]) rise_now = now;
     if (!rst_level) begin
       strobes.delete();
       return;
@@ -370,7 +373,8 @@ module brg_live_random_tb
     any      = 0;
     foreach (amount[b]) begin
       amount[b] = '0;
-      if (chance(near ? near_share : dead_share)) begin
+      // with rise_dead, the strobe of a RUN rise clock reports every block
+      if (chance(near ? near_share : dead_share) || (rise_dead && strobe.coarse == rise_now)) begin
         amount[b] = chance(big_share) ? DEAD_AMOUNT_W'(pick(1, pileup_len)) : DEAD_AMOUNT_W'(1);
         any       = 1;
       end
@@ -800,6 +804,7 @@ module brg_live_random_tb
     boundary = now_next + coarse_t'(CLEAR_CLOCKS);
     boundary = frame_of(boundary + coarse_t'(1000), 18);
     wait_idle();
+    while (strobe_phase != 0) tick(1);
     start_run(1, 5'd18);
     wait_now(boundary + frame_length(18) + coarse_t'(pick(1, 60)));
     // RUN falls just after a boundary and rises a few strobes later
@@ -982,6 +987,7 @@ module brg_live_random_tb
         near_share     = 800;
         big_share      = 600;
         near_clocks    = 48;
+        rise_dead      = 1;
         watchdog       = 1_000_000;
       end
       "clamp": begin
@@ -1063,6 +1069,7 @@ module brg_live_random_tb
       "straddle": begin
         require(reference.dead_straddled > 0, "dead amounts counted in the previous frame");
         require(reference.dead_before_open > 0, "dead amounts older than the opening");
+        require(reference.dead_at_open > 0, "dead amounts of a strobe in the opening clock");
         require(reference.continuations > 0, "RUN rising before the drain");
       end
       "clamp": begin
