@@ -353,6 +353,7 @@ package brg_live_random_pkg;
     longint       beat_end_at = -10;
     int           tight_closes;
     int           dead_at_open;
+    int           import_ends;
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -557,6 +558,7 @@ package brg_live_random_pkg;
         if (time_le(coarse_to_time(next), b.single.ts)) begin
           end_frame(0);
           beat_end_at = sample;
+          if (!b.wm && b.origin != 0) import_ends++;
           if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
           else frames_unopened++;
         end
@@ -978,7 +980,8 @@ package brg_live_random_pkg;
       $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
                drain_sweep_rises, second_records);
       $display("              %0d closes past a boundary before now reaches it + %0d", early_closes, START_MARGIN);
-      $display("              %0d closes in the clock after a beat ended a frame", tight_closes);
+      $display("              %0d closes in the clock after a beat ended a frame, %0d frames ended by an import single",
+               tight_closes, import_ends);
       $display("              first word of a drained frame at most %0d clocks after its sweep may start (%0d for frame k of a close ahead)",
                stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",

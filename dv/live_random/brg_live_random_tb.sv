@@ -241,6 +241,21 @@ module brg_live_random_tb
     return beat;
   endfunction
 
+  // an import single that passes the OWNED and FAN tests
+  function automatic mbeat_t counted_import(time_t ts);
+    mbeat_t beat;
+    int     offset;
+    beat        = mbeat_t'({$urandom, $urandom, $urandom});
+    beat.wm     = 1'b0;
+    beat.origin = ORIGIN_W'(pick(1, NUM_IMPORTS));
+    beat.owned  = 1'b1;
+    offset      = pick(0, NUM_SECTORS - 1);
+    for (int i = 0; i < NUM_SECTORS && !fan_level[offset]; i++) offset = (offset + 1) % NUM_SECTORS;
+    beat.single.crystal[CRYSTAL_W-1-:SECTOR_W] = SECTOR_W'(sector + offset);
+    beat.single.ts = ts;
+    return beat;
+  endfunction
+
   function automatic void drive_beat();
     mbeat_t beat;
     int     kind;
@@ -263,7 +278,8 @@ module brg_live_random_tb
     // holds the beat.
     if (draining && tight_drain && pokes.size() > 0) begin
       if (sample - last_beat < 2) return;
-      beat = local_single(pick(0, LT_WORDS - 1), pokes.pop_front());
+      if (randoms_level && chance(500)) beat = counted_import(pokes.pop_front());
+      else beat = local_single(pick(0, LT_WORDS - 1), pokes.pop_front());
       if (time_lt(beat.single.ts, stream_ts)) beat.single.ts = stream_ts;
       send(beat);
       draining = 0;
@@ -1038,7 +1054,10 @@ module brg_live_random_tb
         require(reference.frames_beat > 0, "frames ended by a beat");
       end
       "saturate": require(reference.saturated_counts > 0, "a saturated count");
-      "drain_edge": require(reference.tight_closes > 0, "a close in the clock after a beat ended the frame");
+      "drain_edge": begin
+        require(reference.tight_closes > 0, "a close in the clock after a beat ended the frame");
+        if (randoms_share == 1000) require(reference.import_ends > 0, "a frame ended by an import single");
+      end
       "dense": begin
         require(reference.frames_beat >= 2, "frames ended by a beat");
         require(reference.max_import_count >= longint'(1) << ((RANDOMS_COUNT_W + 1) / 2),
@@ -1152,7 +1171,7 @@ module brg_live_random_tb
       "clamp":         test_clamp();
       "writes":        test_writes();
       "randoms_only":  test_randoms_only();
-      "drain_edge":    test_drain_edge(3);
+      "drain_edge":    test_drain_edge(randoms_share == 1000 ? 5 : 3);
       default: ;
     endcase
     tick(50);
