@@ -354,6 +354,7 @@ package brg_live_random_pkg;
     int           tight_closes;
     int           dead_at_open;
     int           import_ends;
+    int           import_only_saturations;
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -705,6 +706,7 @@ package brg_live_random_pkg;
         saturated_estimates += record.estimates_saturated;
         if (record.rs_saturated && record.estimates_saturated == 0) unpartnered_saturations++;
         if (record.rs_saturated) saturated_rs_trailers++;
+        if (record.rs_saturated && !(rs_max inside {record.local_count})) import_only_saturations++;
       end
       gap        = 0;
       gap_locals = 0;
@@ -1005,7 +1007,8 @@ package brg_live_random_pkg;
                saturated_rs_trailers, unpartnered_saturations, lost_rs_trailers);
       $display("         %0d local singles by block; import singles %0d, %0d counted, %0d not owned, %0d rejected by FAN, %0d outside a counting frame",
                locals_by_block, imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted);
-      $display("         largest M_jk of a swept frame %0d", max_import_count);
+      $display("         largest M_jk of a swept frame %0d, %0d saturated randoms trailers with no N_b saturated",
+               max_import_count, import_only_saturations);
       $display("         %0d sweeps with WINDOW and %0d with RS_EN changed since the measurement took them; %0d windows and %0d frame lengths used",
                window_kept, randoms_kept, windows_used.num(), log2s_used.num());
       for (int c = 0; c < NUM_COUNTS; c++)

@@ -954,6 +954,12 @@ module brg_live_random_tb
         owned_share   = 900;
         focus_imports = 1;
         watchdog      = 1_200_000;
+        // a few local singles only, so that narrow counts saturate in M_jk
+        // and in no N_b
+        if ($test$plusargs("FEW_LOCALS")) begin
+          rate        = 300;
+          local_share = 1;
+        end
       end
       "drain_edge": begin
         rate        = pick(300, 800);
@@ -1062,6 +1068,8 @@ module brg_live_random_tb
         require(reference.frames_beat >= 2, "frames ended by a beat");
         require(reference.max_import_count >= longint'(1) << ((RANDOMS_COUNT_W + 1) / 2),
                 "an M_jk in the upper half of the count");
+        if ($test$plusargs("FEW_LOCALS") && RANDOMS_COUNT_W < RS_COUNT_W)
+          require(reference.import_only_saturations > 0, "a randoms trailer saturated by M_jk alone");
       end
       "edges": begin
         require(reference.continuations > 0, "RUN rising before the drain");
