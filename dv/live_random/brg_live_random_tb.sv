@@ -946,7 +946,7 @@ module brg_live_random_tb
         watchdog     = 1_200_000;
       end
       // The import singles of a frame go to one import and one remote block,
-      // so that M_jk passes 2^14 and the upper half of the multiplier is used.
+      // so that one M_jk grows past half the width of its count.
       "dense": begin
         rate          = 1000;
         local_share   = 250;
