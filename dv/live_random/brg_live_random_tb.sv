@@ -273,9 +273,9 @@ module brg_live_random_tb
     if (lag > lag_max) lag = lag_max;
     if (settle > 0) settle--;
 
-    // The last beat of a tight drain is a local single past the boundary,
-    // and the stream is idle from the clock after it, while brg_live still
-    // holds the beat.
+    // The last beat of a tight drain is a single past the boundary, with
+    // RS_EN an owned import half of the time. The stream is idle from the
+    // clock after it, while brg_live still holds the beat.
     if (draining && tight_drain && pokes.size() > 0) begin
       if (sample - last_beat < 2) return;
       if (randoms_level && chance(500)) beat = counted_import(pokes.pop_front());
