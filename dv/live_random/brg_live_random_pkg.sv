@@ -349,6 +349,12 @@ package brg_live_random_pkg;
     int           lost_rs_trailers, unpartnered_saturations, window_kept, randoms_kept;
     int           imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted;
     int           partial_frames, resets_counting, locals_by_block, windows_used[int], log2s_used[int];
+    longint       max_import_count;
+    longint       beat_end_at = -10;
+    int           tight_closes;
+    int           dead_at_open;
+    int           import_ends;
+    int           import_only_saturations;
     bit           stopped_valid;
     coarse_t      stopped_start;
     int           stopped_log2;
@@ -552,6 +558,8 @@ package brg_live_random_pkg;
         if (b.single.ts == coarse_to_time(next) - 1) near_ends++;
         if (time_le(coarse_to_time(next), b.single.ts)) begin
           end_frame(0);
+          beat_end_at = sample;
+          if (!b.wm && b.origin != 0) import_ends++;
           if (seen.run || (run_seen && reached(last_run_now, next))) open_frame(next, 0);
           else frames_unopened++;
         end
@@ -619,6 +627,7 @@ package brg_live_random_pkg;
         end
         dead[parity_of(seen.dead_coarse, log2)][block] += seen.dead_amount[block];
         dead_added++;
+        if (seen.dead_coarse == open_now) dead_at_open++;
         if (frame_of(seen.dead_coarse, log2) != frame_of(seen.now, log2)) dead_straddled++;
       end
     endfunction
@@ -641,6 +650,7 @@ package brg_live_random_pkg;
       // close at the drain, past a boundary RUN has reached or not
       if (meas == MEAS_OPEN && !seen.run && seen.stream_idle) begin
         closes++;
+        if (sample == beat_end_at + 1) tight_closes++;
         note("measurement closes");
         drained = 1;
         while (frame_open && run_seen && reached(last_run_now, frame_start + frame_length(log2))) begin
@@ -690,10 +700,13 @@ package brg_live_random_pkg;
       if (record.randoms) begin
         rs_frames++;
         if (record.estimates > max_estimates) max_estimates = record.estimates;
+        foreach (record.import_count[j, k])
+          if (record.import_count[j][k] > max_import_count) max_import_count = record.import_count[j][k];
         if (record.estimates > 0 && record.estimates < RS_WORDS_MAX) partial_frames++;
         saturated_estimates += record.estimates_saturated;
         if (record.rs_saturated && record.estimates_saturated == 0) unpartnered_saturations++;
         if (record.rs_saturated) saturated_rs_trailers++;
+        if (record.rs_saturated && !(rs_max inside {record.local_count})) import_only_saturations++;
       end
       gap        = 0;
       gap_locals = 0;
@@ -969,6 +982,8 @@ package brg_live_random_pkg;
       $display("              %0d RUN rises while a drained frame waits or is swept, %0d second records of a stopped frame",
                drain_sweep_rises, second_records);
       $display("              %0d closes past a boundary before now reaches it + %0d", early_closes, START_MARGIN);
+      $display("              %0d closes in the clock after a beat ended a frame, %0d frames ended by an import single",
+               tight_closes, import_ends);
       $display("              first word of a drained frame at most %0d clocks after its sweep may start (%0d for frame k of a close ahead)",
                stop_latency, ahead_latency);
       $display("frames: %0d ended by a beat, %0d by the drain, %0d left unopened, %0d swept, most pairs %0d",
@@ -980,6 +995,7 @@ package brg_live_random_pkg;
       $display("boundaries: %0d beats exactly at a frame end, %0d one step before", exact_ends, near_ends);
       $display("dead: %0d amounts added, %0d before the opening, %0d in an earlier frame than now",
                dead_added, dead_before_open, dead_straddled);
+      $display("      %0d amounts of a strobe in the opening clock", dead_at_open);
       $display("resets: %0d (%0d in a sweep, %0d in a frame); saturated counts %0d; time wraps %0d",
                resets, resets_mid_sweep, resets_mid_frame, saturated_counts, wraps);
       $display("randoms: %0d measurements, %0d frames, %0d RUN rises with RS_EN and no LT_EN, %0d resets with counts held",
@@ -991,6 +1007,8 @@ package brg_live_random_pkg;
                saturated_rs_trailers, unpartnered_saturations, lost_rs_trailers);
       $display("         %0d local singles by block; import singles %0d, %0d counted, %0d not owned, %0d rejected by FAN, %0d outside a counting frame",
                locals_by_block, imports, imports_counted, imports_unowned, imports_rejected, imports_uncounted);
+      $display("         largest M_jk of a swept frame %0d, %0d saturated randoms trailers with no N_b saturated",
+               max_import_count, import_only_saturations);
       $display("         %0d sweeps with WINDOW and %0d with RS_EN changed since the measurement took them; %0d windows and %0d frame lengths used",
                window_kept, randoms_kept, windows_used.num(), log2s_used.num());
       for (int c = 0; c < NUM_COUNTS; c++)

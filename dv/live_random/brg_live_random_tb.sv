@@ -101,6 +101,10 @@ module brg_live_random_tb
   int randoms_share  = 500;
   int fixed_window   = 0;
   int sparse_share   = 300;
+  int owned_share    = 0;
+  bit focus_imports;
+  bit tight_drain;
+  bit rise_dead;
   int sector;
 
   // ---------------------------------------------------------------------------
@@ -133,6 +137,7 @@ module brg_live_random_tb
   int                     strobe_phase;
   int                     stall_left;
   bit                     run_history[$];
+  coarse_t                rise_now;
   bit                     hold_low;
   bit                     skip_final;
   time_t                  pokes[$];
@@ -176,6 +181,11 @@ module brg_live_random_tb
     block_mask  = '1;
     import_mask = '1;
     remote_mask = '1;
+    if (focus_imports) begin
+      import_mask = NUM_IMPORTS'(1 << pick(0, 7));
+      remote_mask = NUM_BLOCKS'(1 << pick(0, 7));
+      return;
+    end
     if (!chance(sparse_share)) return;
     mask_draws++;
     block_mask  = NUM_BLOCKS'($urandom & $urandom) | NUM_BLOCKS'(1 << pick(0, 7));
@@ -231,6 +241,21 @@ module brg_live_random_tb
     return beat;
   endfunction
 
+  // an import single that passes the OWNED and FAN tests
+  function automatic mbeat_t counted_import(time_t ts);
+    mbeat_t beat;
+    int     offset;
+    beat        = mbeat_t'({$urandom, $urandom, $urandom});
+    beat.wm     = 1'b0;
+    beat.origin = ORIGIN_W'(pick(1, NUM_IMPORTS));
+    beat.owned  = 1'b1;
+    offset      = pick(0, NUM_SECTORS - 1);
+    for (int i = 0; i < NUM_SECTORS && !fan_level[offset]; i++) offset = (offset + 1) % NUM_SECTORS;
+    beat.single.crystal[CRYSTAL_W-1-:SECTOR_W] = SECTOR_W'(sector + offset);
+    beat.single.ts = ts;
+    return beat;
+  endfunction
+
   function automatic void drive_beat();
     mbeat_t beat;
     int     kind;
@@ -247,6 +272,20 @@ module brg_live_random_tb
     if (lag < lag_min) lag = lag_min;
     if (lag > lag_max) lag = lag_max;
     if (settle > 0) settle--;
+
+    // The last beat of a tight drain is a single past the boundary, with
+    // RS_EN an owned import half of the time. The stream is idle from the
+    // clock after it, while brg_live still holds the beat.
+    if (draining && tight_drain && pokes.size() > 0) begin
+      if (sample - last_beat < 2) return;
+      if (randoms_level && chance(500)) beat = counted_import(pokes.pop_front());
+      else beat = local_single(pick(0, LT_WORDS - 1), pokes.pop_front());
+      if (time_lt(beat.single.ts, stream_ts)) beat.single.ts = stream_ts;
+      send(beat);
+      draining = 0;
+      settle   = 1;
+      return;
+    end
 
     // the end of a drain, with a watermark that reaches the frame of the
     // last clock with RUN set
@@ -308,6 +347,7 @@ module brg_live_random_tb
       beat.origin    = beat.wm ? ORIGIN_W'(pick(0, NUM_IMPORTS)) : ORIGIN_W'(pick(1, NUM_IMPORTS));
       if (!beat.wm && import_mask == '0) beat.owned = 1'b0;
       else if (!beat.wm) begin
+        if (owned_share > 0) beat.owned = chance(owned_share);
         beat.origin                = ORIGIN_W'(pick_set_bit(import_mask) + 1);
         beat.single.crystal[10:8]  = BLOCK_W'(pick_set_bit(remote_mask));
       end
@@ -332,6 +372,7 @@ module brg_live_random_tb
     dead.amount = 'x;
     run_history.push_front(run_level);
     if (run_history.size() > DECISION_CLOCKS + 1) void'(run_history.pop_back());
+    if (run_history.size() > 1 && run_history[0] && !run_history[1]) rise_now = now;
     if (!rst_level) begin
       strobes.delete();
       return;
@@ -348,7 +389,8 @@ module brg_live_random_tb
     any      = 0;
     foreach (amount[b]) begin
       amount[b] = '0;
-      if (chance(near ? near_share : dead_share)) begin
+      // with rise_dead, the strobe of a RUN rise clock reports every block
+      if (chance(near ? near_share : dead_share) || (rise_dead && strobe.coarse == rise_now)) begin
         amount[b] = chance(big_share) ? DEAD_AMOUNT_W'(pick(1, pileup_len)) : DEAD_AMOUNT_W'(1);
         any       = 1;
       end
@@ -778,6 +820,7 @@ module brg_live_random_tb
     boundary = now_next + coarse_t'(CLEAR_CLOCKS);
     boundary = frame_of(boundary + coarse_t'(1000), 18);
     wait_idle();
+    while (strobe_phase != 0) tick(1);
     start_run(1, 5'd18);
     wait_now(boundary + frame_length(18) + coarse_t'(pick(1, 60)));
     // RUN falls just after a boundary and rises a few strobes later
@@ -794,6 +837,13 @@ module brg_live_random_tb
     wait_idle();
     start_run(1, 5'(pick(0, LT_LOG2_MIN - 1)));
     wait_now(next_boundary(18) + frame_length(18) - coarse_t'(pick(2000, 20000)));
+
+    // RUN rises again while the stopped frame is swept, so the opening waits
+    // and takes the clamp of an LT_LOG2 below 18 or above 30
+    stop_run(pick(200, 2500));
+    wait_drained();
+    start_run(1, chance(500) ? 5'(pick(0, LT_LOG2_MIN - 1)) : 5'(pick(LT_LOG2_MAX + 1, 31)));
+    tick(pick(5000, 15000));
     finish_run();
 
     // LT_LOG2 31 runs as 30, a short stretch before a boundary of 2^30
@@ -802,6 +852,25 @@ module brg_live_random_tb
     start_run(1, 5'd31);
     tick(pick(5000, 15000));
     finish_run();
+  endtask
+
+  // RUN falls a few clocks before a boundary, and a single just past it is
+  // the last beat of the drain
+  task automatic test_drain_edge(int runs);
+    coarse_t boundary;
+    power_up(frame_of(coarse_t'({$urandom, $urandom}), 18) - coarse_t'(pick(3000, 20000) + CLEAR_CLOCKS));
+    wait_idle();
+    for (int run = 0; run < runs; run++) begin
+      start_run(1, 5'd18);
+      boundary = next_boundary(18);
+      wait_now(boundary - coarse_t'(pick(2, 6)));
+      tight_drain = 1;
+      pokes.push_back({boundary + coarse_t'(pick(0, 1)), FRAC_W'($urandom)});
+      stop_run(0);
+      wait_drained();
+      tight_drain = 0;
+      wait_idle();
+    end
   endtask
 
   // RS_EN and WINDOW written while RUN is set leave the open measurement
@@ -876,6 +945,26 @@ module brg_live_random_tb
         local_burst  = 64;
         watchdog     = 1_200_000;
       end
+      // The import singles of a frame go to one import and one remote block,
+      // so that one M_jk grows past half the width of its count.
+      "dense": begin
+        rate          = 1000;
+        local_share   = 250;
+        import_share  = 700;
+        owned_share   = 900;
+        focus_imports = 1;
+        watchdog      = 1_200_000;
+        // a few local singles only, so that narrow counts saturate in M_jk
+        // and in no N_b
+        if ($test$plusargs("FEW_LOCALS")) begin
+          rate        = 300;
+          local_share = 1;
+        end
+      end
+      "drain_edge": begin
+        rate        = pick(300, 800);
+        watchdog    = 1_500_000;
+      end
       "saturate": begin
         rate         = 1000;
         local_share  = 1000;
@@ -920,6 +1009,7 @@ module brg_live_random_tb
         near_share     = 800;
         big_share      = 600;
         near_clocks    = 48;
+        rise_dead      = 1;
         watchdog       = 1_000_000;
       end
       "clamp": begin
@@ -970,6 +1060,17 @@ module brg_live_random_tb
         require(reference.frames_beat > 0, "frames ended by a beat");
       end
       "saturate": require(reference.saturated_counts > 0, "a saturated count");
+      "drain_edge": begin
+        require(reference.tight_closes > 0, "a close in the clock after a beat ended the frame");
+        if (randoms_share == 1000) require(reference.import_ends > 0, "a frame ended by an import single");
+      end
+      "dense": begin
+        require(reference.frames_beat >= 2, "frames ended by a beat");
+        require(reference.max_import_count >= longint'(1) << ((RANDOMS_COUNT_W + 1) / 2),
+                "an M_jk in the upper half of the count");
+        if ($test$plusargs("FEW_LOCALS") && RANDOMS_COUNT_W < RS_COUNT_W)
+          require(reference.import_only_saturations > 0, "a randoms trailer saturated by M_jk alone");
+      end
       "edges": begin
         require(reference.continuations > 0, "RUN rising before the drain");
         require(reference.waits > 0, "a measurement waiting to open");
@@ -995,9 +1096,13 @@ module brg_live_random_tb
       "straddle": begin
         require(reference.dead_straddled > 0, "dead amounts counted in the previous frame");
         require(reference.dead_before_open > 0, "dead amounts older than the opening");
+        require(reference.dead_at_open > 0, "dead amounts of a strobe in the opening clock");
         require(reference.continuations > 0, "RUN rising before the drain");
       end
-      "clamp": require(reference.closes > 1, "two measurements");
+      "clamp": begin
+        require(reference.closes > 2, "three measurements");
+        require(reference.waits > 0, "a measurement waiting to open");
+      end
       "writes": begin
         require(reference.window_kept > 0, "a frame keeping WINDOW past a write");
         require(reference.randoms_kept > 0, "a frame keeping RS_EN past a write");
@@ -1063,7 +1168,7 @@ module brg_live_random_tb
     join_none
 
     case (test_name)
-      "frames", "hot": test_frames(3, frame_log2);
+      "frames", "hot", "dense": test_frames(3, frame_log2);
       "saturate":      test_saturate();
       "edges":         test_edges(11, 0);
       "reopen":        test_edges(6, 1);
@@ -1074,6 +1179,7 @@ module brg_live_random_tb
       "clamp":         test_clamp();
       "writes":        test_writes();
       "randoms_only":  test_randoms_only();
+      "drain_edge":    test_drain_edge(randoms_share == 1000 ? 5 : 3);
       default: ;
     endcase
     tick(50);
