@@ -436,7 +436,18 @@ rise, rewrites them and FAN while RUN is set, sends import singles of every
 origin, owned and not, and checks every estimate word and randoms trailer
 bit for bit, with frames of all 512 estimate words, sparse frames, resets,
 deadlines and a second top with 4-bit counts. The randoms estimator's own
-checker keeps a shadow of all 144 counts and recomputes every estimate.
+checker keeps a shadow of all 144 counts and recomputes every estimate, and
+checks that the walk's credits equal the estimates in its pipeline and output
+FIFO.
+
+Further random tests close cases that planted faults in copies of the unit
+showed unreached. The drain-edge tests let RUN fall a few clocks before a
+frame boundary with the drain's last beat a single just past it, an owned
+import half of the time with RS_EN. The clamp tests raise RUN while the
+stopped frame is swept, so that an opening with LT_LOG2 out of range waits.
+The straddle test reports a dead amount for every block in the strobe clock
+of a RUN rise, and a narrow-count test saturates an M_jk while every N_b
+stays below the limit. Each test fails when it does not reach its case.
 
 The list-mode unit brg_lm, with its packer, has a random testbench in
 ``dv/lm``, written from the specification alone. It drives prompt and delayed
