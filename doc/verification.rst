@@ -882,8 +882,10 @@ cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
 rows come from one run of ``make pnr`` over the twelve units on the RTL of
 release 1.6, which took 58 minutes on eight cores with three layouts at once
 while the CI run of the test suite, mutants and coverage shared the machine.
-The brg_live row comes from ``tools/pnr.sh brg_live`` on the final RTL, which
-adds a clock gate of its own to the randoms counts (11 minutes).
+The brg_live row comes from ``tools/pnr.sh brg_live`` on the RTL that adds a
+clock gate of its own to the randoms counts (11 minutes), and the brg_lm row
+from ``tools/pnr.sh brg_lm`` on the final RTL, whose clock gate now also opens
+for a write of TAG_INTERVAL or SNAP_INTERVAL to zero (14 minutes).
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
@@ -897,7 +899,7 @@ brg_match         38,642       1   111.9   964.8     83.1     21.6    0         
 brg_sort          27,978       0    84.3   932.6    106.1     27.7    0         0      6,507
 brg_xchg         123,350       0    93.8   399.3     78.2     13.5    0         0     23,195
 brg_coinc         50,313       0   137.3   533.3     77.3     10.5    0         0      9,348
-brg_lm            43,862       0    37.4   572.3     83.5     15.9    0         0      8,843
+brg_lm            44,357       0   120.0   567.9     88.3     15.6    0         0      8,844
 brg_csr           44,124       0   231.9   604.5     72.8     10.1    0         0      7,289
 brg_live          51,248       1    98.0   937.3    114.0     26.8    0         0     83,486
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
@@ -908,10 +910,13 @@ section shows, and a failed step ends the target before ``make gls``, which
 was then run on its own (section 4.4). The randoms counts and estimator take
 brg_live from 14,081 to 51,248 cells (the 144 counts of 27 bits with their
 increment path, and the estimate pipeline), and its die area from 46,967 to
-83,486 um2. They add no macro, so the block holds 15 macros. brg_lm, now with
-brg_lm_tags split out, keeps the smallest setup slack of the block, 37.4 ps at
-WC (56.0 ps in release 1.5), and brg_live keeps 98.0 ps, against 31.4 ps in
-release 1.5, whose worst paths started at its dead-amount input ports.
+83,486 um2. They add no macro, so the block holds 15 macros. In the full run
+brg_lm, with brg_lm_tags split out, had the smallest setup slack of the block,
+37.4 ps at WC (56.0 ps in release 1.5). Its layout on the final RTL, with a
+few more gates in its clock-gate enable, gives 120.0 ps, so the smallest
+setup slack is now brg_sort's 84.3 ps. brg_live keeps 98.0 ps, against
+31.4 ps in release 1.5, whose worst paths started at its dead-amount input
+ports.
 
 5.5 Idle power
 --------------
@@ -927,11 +932,12 @@ test, starting 1,830 clocks after the clock that sets RUN, at the first
 coincidence word, not at the format word written 8 clocks after the rise. The
 idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
 clocks after its RUN clock. Neither test sets RS_EN. The method is given in
-section 5.3. The figures come from the power step of ``make pnr``, and the
-brg_live row from ``tools/pnr.sh brg_live`` on the final RTL with the same
-activity, since the ports of brg_live did not change. The totals are summed
-from the unrounded figures. The last column is the idle figure of release
-1.5.
+section 5.3. The figures come from the power step of ``make pnr``, the
+brg_live row from ``tools/pnr.sh brg_live`` with the same activity, since the
+ports of brg_live did not change, and the brg_lm row from ``tools/pnr.sh
+brg_lm`` on the final RTL, with the activity run again. The totals are summed
+from the unrounded figures of the full run, with the change of the brg_lm row
+added. The last column is the idle figure of release 1.5.
 
 ===============  ======  ===========  ==============
 Unit             Idle    Rated load   Idle, rel. 1.5
@@ -945,10 +951,10 @@ brg_match         0.198        2.207           0.198
 brg_sort          0.068        1.626           0.070
 brg_xchg          0.340        2.211           0.326
 brg_coinc         0.121        1.981           0.121
-brg_lm            0.095        0.244           0.098
+brg_lm            0.097        0.247           0.098
 brg_csr           0.177        0.241           0.178
 brg_live          0.236        0.608           0.163
-total             4.422       14.417           4.363
+total             4.424       14.420           4.363
 ===============  ======  ===========  ==============
 
 Idle power is 30.7% of rated-load power, so the requirement of 25% is still
@@ -981,7 +987,7 @@ release 1.4: live time, 15 macros, measured     4.421  14.444  30.6%
 with LT_EN set
 release 1.5: list-mode compression, packer     4.363  14.353  30.4%
 in brg_lm, no macro
-release 1.6: singles-rate randoms, counts      4.422  14.417  30.7%
+release 1.6: singles-rate randoms, counts      4.424  14.420  30.7%
 and estimator behind a gate of their own
 =============================================  ======  ======  =====
 

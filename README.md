@@ -125,7 +125,7 @@ is missing when a tool cannot be found or installed.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list; waivers with reasons in `rtl/lint.vlt` |
-| `test` | 317 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 348 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 42 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -189,9 +189,9 @@ Each figure below names the make target that measured it.
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s); they model no partials, no live time, no packing and no randoms | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 301,570 cells, 69,618 flops, 78 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 32 ps to spare by the synthesis tool's layout estimate (359.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size: every net routed, 0 DRC, worst setup slack 37.4 ps (WC, brg_lm with brg_lm_tags), brg_live with the randoms 98.0 ps (51,248 cells), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` (brg_live from `tools/pnr.sh brg_live` on the final RTL) |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size: every net routed, 0 DRC, worst setup slack 84.3 ps (WC, brg_sort), brg_live with the randoms 98.0 ps (51,248 cells), brg_lm 120.0 ps, worst hold slack 10.1 ps (BC, brg_csr) | `pnr` (brg_live from `tools/pnr.sh brg_live`, brg_lm from `tools/pnr.sh brg_lm` on the final RTL) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.7% (4.42 mW idle, 14.42 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18 and RS_EN clear), missed after two attempts; 30.4% in releases 1.5, 1.3 and 1.2, 30.6% in release 1.4, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` (brg_live's row from `tools/pnr.sh brg_live` with the same activity) |
+| Idle power against rated-load power | under 25% | 30.7% (4.42 mW idle, 14.42 mW rated load, WC, 50 us windows of top_idle and top_rated_load, both with LT_EN set at LT_LOG2 = 18 and RS_EN clear), missed after two attempts; 30.4% in releases 1.5, 1.3 and 1.2, 30.6% in release 1.4, 30.1% in release 1.1, 53.9% in release 1.0 | `pnr` (brg_live's row from `tools/pnr.sh brg_live` with the same activity, brg_lm's from `tools/pnr.sh brg_lm` on the final RTL) |
 
 The layout table of each unit (cells, macros, slack at each corner, DRC,
 unrouted nets, area) and the power of each unit are in `doc/verification.rst`,
@@ -215,6 +215,28 @@ wait together for a stalled packer now share one format word with the settings
 of the last, so that no sequence of writes can lose a format word, and past a
 sweep's deadline a drop tag waits while live words are staged, so that the
 rest of the sweep leaves once the consumer returns.
+
+Release 1.6 also fixes a fault of the list-mode clock gate that release 1.5
+and earlier had. A write of TAG_INTERVAL or SNAP_INTERVAL to zero while the
+unit's gate was closed did not reach the armed deadline, so one more time tag
+or periodic snapshot came at the old deadline, and a new non-zero value then
+continued the old deadlines instead of counting from its write. The write now
+opens the gate. lm_random_interval_gated and top_lmp_snap_interval fail
+without the fix. The specification now states how a write of TAG_INTERVAL acts
+on running tags, the order of a deadline against a write or time load in its
+clock, a RUN rise in the clock in which its predecessor's format word enters
+the packer, and what a reset loses in list mode.
+
+The test list grew by 31 tests that planted faults in copies of brg_live and
+brg_lm and a reading of the release 1.6 RTL called for: ten top-level
+randoms tests (top_rsp_*), eleven list-mode tests at the block's ports
+(top_lmp_*), three live-time random unit tests (two of them with randoms)
+and seven list-mode unit tests. Of 63 one-line faults planted by hand in
+copies of brg_live and brg_lm (apart from the mutant table), the earlier
+tests caught most. Eight were judged equivalent or allowed by the
+specification, and every other one fails a new or strengthened test. The live-time unit testbench keeps its record
+checks out of line, so its coverage build takes about 6 minutes instead of
+51 on the same loaded machine.
 
 `.ci/run` passed on a clean clone with an empty HOME in 74 minutes on an
 eight-core machine that ran `make pnr`, `make gls` and further tests at the
@@ -247,7 +269,7 @@ were run again and pass. `make test-long` (7 of 7 in 5 minutes) and `make model`
 - The synthesis tool's estimate of the whole block with wires leaves 32 ps
   of the clock (5 ps in release 1.5, 191 ps in release 1.4), a thin margin
   for a whole-block layout, which was not built. The routed units keep at
-  least 37.4 ps at WC.
+  least 84.3 ps at WC.
 - The power figures replay each unit's input ports through its routed netlist.
   Activity inside the macros comes only from their Liberty models, and glitch
   power is not counted. The window is the difference of two replays from time
@@ -443,6 +465,30 @@ were run again and pass. `make test-long` (7 of 7 in 5 minutes) and `make model`
 - The checker cover point c_lm_direct_wait (a plain word waiting for the
   packer to empty after a RUN rise) was not reached by any test. It is not a
   point of the test plan.
+- Findings of the reading of the release 1.6 RTL that were left as they are:
+  brg_live loads its copies of a beat's remote and import fields at every
+  captured beat, also in measurements without RS_EN, which costs some power
+  at load; two assertions of the randoms checker hold by construction
+  (a_saturated_at_done) or follow from another (a_count_quiet), and the
+  checker runs on the gated randoms clock, so it cannot see an increment in
+  a clock where that gate stayed shut; the find-first walks and the leading
+  zeros of the estimator are ripple chains in the source, which synthesis
+  restructures (brg_live meets timing with 98.0 ps to spare); and a few
+  literal widths (the tag subtype's 4 bits, TAG_INTERVAL's 32) are not named.
+- Of the hand-planted faults, one in brg_live_randoms (the live WINDOW in
+  place of the scan's copy) was argued equivalent, not proved, and one in
+  brg_live (the clock-gate wake at a beat exactly at a frame end) is caught
+  only by a test's cycle watchdog.
+- The top-level randoms probes write RS_EN and WINDOW no closer than one APB
+  access (two clocks) to a RUN rise, so a design that latched them one clock
+  late would not be caught there; the unit testbench drives them at every
+  clock. The statistical check of R runs at WINDOW 8 only, and products of
+  2^31 and more, and saturated counts, are reached by the unit testbenches
+  only.
+- The list-mode probes time flushes against the same pair's plain word with
+  four clocks of allowance, so a flush a few clocks off is not found there.
+  The list-mode unit testbench drives no snapshots, and its gating-tag drops
+  are checked with a consumer that never stalls.
 - The top-level review-case tests see only the output port, so a tag that
   falls due while records are in the packer's stages is shown by timing and
   order, not by the packer's state, and a pair carried across a RUN rise
