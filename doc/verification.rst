@@ -737,11 +737,9 @@ and after it, and the run fails when either is zero.
 4.4 Results
 -----------
 
-The results of ``make gls`` on this revision, whose synthesis gives 301,570
-cells (69,618 of them registers, 78 clock gates and 15 macros), are listed
-below. The run was made before the last RTL change, which narrows the read
-of a randoms count to the eight N or the 64 M counts without changing its
-value.
+The results of ``make gls`` on the final RTL of this revision, whose
+synthesis gives 300,384 cells (69,618 of them registers, 78 clock gates and
+15 macros), are listed below.
 
 ===============================  ==============================================
 Figure                           Result
@@ -749,7 +747,7 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       241,119, every control output known
-synthesis and simulation         401 s and 199 s, beside the CI run
+synthesis and simulation         533 s and 276 s, beside the CI run
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),

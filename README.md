@@ -187,7 +187,7 @@ Each figure below names the make target that measured it.
 | Mutants | every mutant killed, at most two waived | 40 killed, 2 waived, of 42 (21 control and 21 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 21 of 21 pass: FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size) unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s); they model no partials, no live time, no packing and no randoms | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 301,570 cells, 69,618 flops, 78 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 32 ps to spare by the synthesis tool's layout estimate (359.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 300,384 cells, 69,618 flops, 78 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 38 ps to spare by the synthesis tool's layout estimate (347.3 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | top_smoke passes on that netlist; every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size: every net routed, 0 DRC, worst setup slack 84.3 ps (WC, brg_sort), brg_live with the randoms 98.0 ps (51,248 cells), brg_lm 120.0 ps, worst hold slack 10.1 ps (BC, brg_csr) | `pnr` (brg_live from `tools/pnr.sh brg_live`, brg_lm from `tools/pnr.sh brg_lm` on the final RTL) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
@@ -266,7 +266,7 @@ were run again and pass. `make test-long` (7 of 7 in 5 minutes) and `make model`
   28.7%). They now have a gate of their own, and only brg_live was laid out
   again and its power taken with the same activity (0.608 mW rated).
   `doc/verification.rst`, section 5.5, lists the figure of each unit.
-- The synthesis tool's estimate of the whole block with wires leaves 32 ps
+- The synthesis tool's estimate of the whole block with wires leaves 38 ps
   of the clock (5 ps in release 1.5, 191 ps in release 1.4), a thin margin
   for a whole-block layout, which was not built. The routed units keep at
   least 84.3 ps at WC.
