@@ -183,7 +183,7 @@ Each figure below names the make target that measured it.
 | Frames cut by RUN at LT_LOG2 = 30 | small estimates keep their precision | six estimates from 7.5e-9 to 8.9e-8 exact, R x 2^30 / span equal to 2 W N M / span | `test` (top_rs_cut_log30, top_rs_cut_log18) |
 | Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost, as the randoms trailer says; LM_DROP_LIVE 43 in one drop tag after the deadline; no pair word lost | `test` (top_rs_deadline) |
 | RUN toggled 24 times against a stalled consumer with packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
-| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.5% of line points, 99.1% of branch points (brg_lm 99.6% and 99.5%, brg_live with the randoms 98.2% and 96.2%), 153 of 153 cover points of the plan | `coverage` |
+| Line and branch coverage of the RTL, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_lm 99.6% and 99.5%, brg_live with the randoms 98.4% and 96.7%), 153 of 153 cover points of the plan | `coverage` |
 | Mutants | every mutant killed, at most two waived | 40 killed, 2 waived, of 42 (21 control and 21 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 21 of 21 pass: FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size) unbounded (induction), sorter order and single outcome depth 10 to 11, merge 12 to 24, window 20 to 40 | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s); they model no partials, no live time, no packing and no randoms | `model` |
@@ -238,17 +238,13 @@ specification, and every other one fails a new or strengthened test. The live-ti
 checks out of line, so its coverage build takes about 6 minutes instead of
 51 on the same loaded machine.
 
-`.ci/run` passed on a clean clone with an empty HOME in 74 minutes on an
-eight-core machine that ran `make pnr`, `make gls` and further tests at the
-same time (lint 6 s, test 873 s, elab and mutants 90 s, coverage 3,086 s,
-formal 440 s), with the two rated-load compression tests listed as known
-failures. That run was of the RTL before its last two changes, a clock gate
-of its own for the randoms counts and a narrower read of one count. After the
-gate, `make lint`, `make test` (317 tests), `make elab` and `make gls` were run
-again and pass, and brg_live was laid out again. After the narrower read,
-lint, elab, the 86 live-time, randoms and smoke tests and the randoms proofs
-were run again and pass. `make test-long` (7 of 7 in 5 minutes) and `make model`
-(both models pass) were run on the final RTL.
+`.ci/run` passed on a clean clone of the final tree with an empty HOME in
+44 minutes on an eight-core machine that ran a layout, `make gls` and
+`make test-long` at the same time (lint 17 s, test 1,041 s, elab and mutants
+114 s, coverage 1,240 s, formal 186 s), with the two rated-load compression
+tests listed as known failures. `make gls` and `make test-long` (7 of 7) were
+run on the final RTL and pass. `make model` (both models pass) was run on
+release 1.6 before its last RTL change, which the models do not cover.
 
 ## Known issues
 
@@ -447,16 +443,11 @@ were run again and pass. `make test-long` (7 of 7 in 5 minutes) and `make model`
 - The coding stages of the packer are checked by simulation (the packer's
   checker with its own coder, the unit testbench and the top-level decoders).
   The proof of `formal/brg_lm_pack.sby` covers the accumulator only.
-- The CI run of this release took 74 minutes on a loaded machine, against
-  the half-hour aim (`.ci/run`). The coverage step took 51 minutes of it,
-  although each test's coverage run takes about half the CPU time of release
-  1.5 (coverage instrumentation left out of testbenches and checkers, the
-  Verilator runtime at -O2, one job server for builds and runs, longest
-  tests first). The step waits for the two Verilator builds of the live-time
-  unit testbench (`tb_live` and `tb_live_small`), each a single 32 MB C++
-  file, most of it one function of 422,000 lines that Verilator generates
-  for the testbench's waits on the clock edge, compiled on one core for about
-  40 minutes under that load. Rewriting those waits was not tried.
+- The CI run of this release took 44 minutes on a loaded machine, against
+  the half-hour aim (`.ci/run`). The test step (1,041 s) and the coverage
+  step (1,240 s) take most of it. The coverage builds of the live-time unit
+  testbench, which took about 40 minutes each before, take about 6 minutes
+  since its record checks stand in functions that are not inlined.
 - The list-mode drop tag goes first whenever a count is waiting, except
   past a sweep's deadline while live words are staged. Under an input of one pair per clock with drops in every
   clock, as the unit testbench's burst test drives, drop tags can take every
