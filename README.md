@@ -238,7 +238,8 @@ specification, and every other one fails a new or strengthened test. The live-ti
 checks out of line, so its coverage build takes about 6 minutes instead of
 51 on the same loaded machine.
 
-`.ci/run` passed on a clean clone of the final tree with an empty HOME in
+`.ci/run` passed on a clean clone of the final RTL and tests (the documents
+were brought up to date after it) with an empty HOME in
 44 minutes on an eight-core machine that ran a layout, `make gls` and
 `make test-long` at the same time (lint 17 s, test 1,041 s, elab and mutants
 114 s, coverage 1,240 s, formal 186 s), with the two rated-load compression
