@@ -472,7 +472,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000106    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000107    release, major [15:8], minor [7:0]
 0x0090         ICS_E_LOW        RW      0x00000000    [15:0] lower energy limit of a partial
 0x0094         ICS_WINDOW       RW      0x00000001    [2:0] recovery window, periods, 1 to 4
 0x0098 + 4k    ICS_ADJ[k]       RW      0x00000000    block adjacency rows ``4k`` to ``4k + 3``, k = 0, 1
@@ -489,6 +489,7 @@ Address        Name             Access  Reset         Content
 0x011C         LM_E_SHORT       RW      0x00000007    [2:0] short energy width, 1 to 7
 0x0120         LM_E_BASE        RW      0x00000000    [7:0] base of the short energy code
 0x0124         LM_FLUSH         RW      0x00000200    [15:0] flush timeout, periods, 1 to 65535
+0x0128         WALK_CTRL        RW      0x00000000    [0] WALK_EN, written while idle (8.6.1)
 0x0180 + 4i    SPEC_SEL[i]      RW      0x00000000    spectrum select ``i``, i = 0 to 31
 0x0200 + 4i    COUNTER[i]       RO      0x00000000    counter ``i``, i = 0 to 63
 =============  ===============  ======  ============  ===================================
@@ -502,7 +503,7 @@ written value, and the TDC uses it clamped to 12 to 24. LT_LOG2 likewise
 reads back as written, and brg_live uses it clamped to 18 to 30. LM_TOF_SHORT
 and LM_E_SHORT read back as written and are used clamped to 4 to 15 and 1 to
 7, and LM_FLUSH is used as 1 when written 0. VERSION holds the release of the
-design, 1.6.
+design, 1.7.
 
 6.2 Register fields
 -------------------
@@ -628,6 +629,11 @@ Bits     Field      Function
 Reading TIME_NOW_L latches ``now[43:32]``, which the next TIME_NOW_H read
 returns.
 
+WALK_CTRL holds one field, WALK_EN in bit 0, which turns on the time-walk
+correction of section 8.6.1. It can be written only while STATUS.IDLE is set;
+a write at any other time ends with PSLVERR and changes nothing (section 6.4).
+It reads back at any time. Reset clears it.
+
 6.3 Unit numbers
 ----------------
 
@@ -659,6 +665,7 @@ An access ends with PSLVERR in these cases, and has no other effect:
 * a write to an RO register,
 * a TBL_DATA access while STATUS.IDLE is clear,
 * a SECTOR_ID write while STATUS.IDLE is clear,
+* a WALK_CTRL write while STATUS.IDLE is clear,
 * a TBL_DATA write with ``pstrb`` other than ``4'hF``,
 * a TBL_DATA access with an unknown TBL_SEL or with TBL_ADDR at or beyond the
   size of the selected table.
@@ -1028,10 +1035,56 @@ and MATCH_TOL do not change while RUN is set.
 
 A matched ok event gives a single:
 
-* timestamp ``{th, frac} - sign_extend(SKEW[layer * 2048 + block * 256 +
-  crystal])`` (56-bit modular),
+* timestamp ``{th, frac} - sign_extend(C)`` (56-bit modular), where
+  ``C = SKEW[layer * 2048 + block * 256 + crystal] + WALK`` in 17 bits, signed,
+  and ``WALK`` is the time-walk correction of section 8.6.1 with WALK_EN set
+  and 0 with it clear,
 * crystal address ``{SECTOR_ID, block, crystal}`` and its layer,
 * energy E.
+
+8.6.1 Time-walk correction
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The TDC hit of a block comes from a leading-edge discriminator on the block's
+summed signal, so a small pulse gives a later hit than a large one that starts
+at the same instant. With WALK_EN set, brg_match corrects this walk per block
+from the event's Anger sum ``S`` (section 8.3, the unsigned 18-bit sum of the
+four lanes), which brg_energy passes on with every record.
+
+Each block ``b`` has a descriptor, WALK_BASE (18 bits, unsigned) and WALK_SHIFT
+(``s``, 0 to 15), and 16 segment words, each a start value ``W[k]`` and a rise
+``D[k]``, 16-bit signed in fraction units (the SKEW format), all in table 10,
+WALK (section 9.1). With ``u = S - WALK_BASE`` taken as a signed number:
+
+* ``k = clamp(u >> s, 0, 15)``, the segment,
+* ``f = u mod 2^s`` when ``0 <= u >> s <= 15``; ``f = 0`` when ``u < 0``
+  (below the first segment); ``f = 2^s - 1`` when ``u >> s > 15`` (past the
+  last),
+* ``WALK = sat16(W[k] + floor(D[k] * f / 2^s))``, the division rounding toward
+  minus infinity (an arithmetic shift of the 31-bit signed product), and
+  ``sat16`` limiting the sum to -32768 to 32767.
+
+The single's timestamp is ``t(h) - SKEW - WALK`` (section 8.6), so a positive
+correction makes the single earlier. WALK moves a time by at most 8 periods,
+as SKEW can, and the two together by at most 16, which the front-end latency
+bound of section 10.3 absorbs. Software keeps a curve continuous by loading
+``W[k+1] = W[k] + D[k]``; the saturation then never acts, and a difference of a
+few units of ``S`` changes WALK by a fraction of an LSB. With WALK_EN clear,
+every timestamp is the one of release 1.6, and the walk registers of brg_match
+do not load; they load only with ok records while WALK_EN is set.
+
+Partials are corrected by their own ``S`` like any single, so the recovery
+window of section 8.7.1 compares corrected times. The match window of section
+8.6 uses the strobe time and the hit's coarse count, before either correction,
+so matching does not depend on WALK_EN or the table.
+
+WALK_EN and the table change only while STATUS.IDLE is set (sections 6.4 and
+9.2), so every single of a run is corrected in the same way. The format word of
+each RUN rise carries WALK_EN in bit 54 (section 8.13.5). Remote singles arrive
+already corrected by their own instance, and a pair of a corrected and an
+uncorrected single has a TOF that is neither. Every instance of a scanner must
+therefore use the same WALK_EN, as all share the time base; the link carries
+no mark of the setting.
 
 8.7 Sorter
 ----------
@@ -1701,6 +1754,7 @@ Bits       Field          Meaning
 [61:58]    subtype        6
 [56]       format         1 layer, 0 standard
 [55]       packed         LM_COMPRESS
+[54]       walk           WALK_EN (section 8.6.1)
 [51:48]    sector         SECTOR_ID
 [47:44]    eshift         LM_ESHIFT at the rise
 [42:40]    TOF shift      ``S_t``
@@ -1890,11 +1944,12 @@ Id    Name      Owner           Size   Address                             Entry
 7     SPECTRA   brg_energy      4096   ``select * 128 + bin``              16-bit bin
 8     CDHIST    brg_tdc         128    ``bin``                             24-bit bin
 9     BASELINE  brg_adc_ingest  32     ``lane``                            16-bit baseline, 12.4, read only
+10    WALK      brg_match       136    ``block*16+k`` or ``128+block``     segment word or descriptor (below)
 ====  ========  ==============  =====  ==================================  ==================================
 
 In the GAIN and SKEW addresses, ``c`` is the crystal within the block. A write
 to BASELINE completes without error and is ignored. CDHIST can be
-written as well as read. Ids 10 to 15 are unknown. A block with one layer
+written as well as read. Ids 11 to 15 are unknown. A block with one layer
 loads bit 8 of its POSMAP entries as zero and needs only the layer 0 halves
 of GAIN and SKEW.
 
@@ -1903,6 +1958,11 @@ two layers of one crystal in GAIN and in SKEW, COEF entries ``2k`` and
 ``2k + 1`` and the two bins of a FLOOD or SPECTRA word. A table write of such
 an entry reads the word and writes it back with the one entry replaced, so the
 other entries of the word keep their values.
+
+A WALK segment word holds ``W[k]`` in [15:0] and ``D[k]`` in [31:16], both
+16-bit signed; a WALK descriptor holds WALK_BASE in [17:0] and WALK_SHIFT in
+[27:24]. Both read back as written in those fields, with the other bits zero.
+The segment words of the eight blocks are 4,096 bits and are kept in flops.
 
 The fields of descriptor word 0 are listed below. Word 1 holds SUMH in bits
 [21:0], signed, which software sets to the sum of the ``m`` expanded taps.
@@ -1996,7 +2056,9 @@ default), and with ICS_EN set within L - ICS_WINDOW (section 8.7.1). It is the w
 32 samples), the queue wait (up to 15 services, 645 clocks for the reference
 kernel) and the service and unit pipelines (under 100 clocks), about 870
 clocks. At offset 63 the total approaches 1,010 clocks, so L must be raised
-for long offsets with long queues.
+for long offsets with long queues. SKEW and the time-walk correction of
+section 8.6.1 together move a single's time by at most 16 periods before the
+sorter, which the margin between about 870 and L absorbs.
 
 The mean sorter occupancy is 4 M/s x 2.84 us, about 11 of 32 entries, and it
 does not grow while the merge waits, because release never waits for the
@@ -2291,6 +2353,10 @@ No.   Change                                                      Reason
       randoms trailer just before the frame trailer               22 bits
 27    a frame header carries ``W - 1`` in four bits, and the      the header has four free bits, and WINDOW is 1 to 16
       header of every measurement carries it
+28    WALK saturates at the 16-bit signed range                   a table that breaks continuity could otherwise move a time
+                                                                  by more than the 8 periods the latency bound allows
+29    WALK_EN is bit 54 of the format word, and WALK_CTRL sits    bit 54 is free in the format word, and 0x0128 is the next
+      at 0x0128                                                   free register address
 ====  ==========================================================  ================================================================
 
 15 Protocol Models

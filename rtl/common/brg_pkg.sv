@@ -109,6 +109,27 @@ package brg_pkg;
   localparam int CD_COUNT_W     = 24;
 
   // ---------------------------------------------------------------------------
+  // Time-walk correction (section 8.6.1 of the specification)
+  // ---------------------------------------------------------------------------
+  // a descriptor (WALK_BASE, WALK_SHIFT) and 16 segment words per block; a
+  // segment word holds W [15:0] and D [31:16], both in the SKEW format
+  localparam int WALK_BASE_W        = ANGER_SUM_W;
+  localparam int WALK_SHIFT_W       = 4;
+  localparam int WALK_SEGS          = 16;
+  localparam int WALK_SEG_W         = 4;
+  localparam int WALK_VALUE_W       = SKEW_W;
+  localparam int WALK_WORD_W        = 2 * WALK_VALUE_W;
+  localparam int WALK_W_LSB         = 0;
+  localparam int WALK_D_LSB         = WALK_VALUE_W;
+  // offset within a segment, 0 to 2^15 - 1
+  localparam int WALK_POS_W         = 15;
+  // descriptor word: WALK_BASE [17:0], WALK_SHIFT [27:24]
+  localparam int WALK_BASE_LSB      = 0;
+  localparam int WALK_SHIFT_LSB     = 24;
+  // SKEW plus WALK, both 16-bit signed
+  localparam int WALK_SUM_W         = SKEW_W + 1;
+
+  // ---------------------------------------------------------------------------
   // Links and list mode
   // ---------------------------------------------------------------------------
   localparam int NUM_IMPORTS    = 8;
@@ -183,6 +204,7 @@ package brg_pkg;
   localparam int FMT_E_SHORT_LSB    = 28;
   localparam int FMT_E_BASE_LSB     = 20;
   localparam int FMT_FLUSH_LSB      = 0;
+  localparam int FMT_WALK_BIT       = 54;
 
   // ---------------------------------------------------------------------------
   // Live time
@@ -300,6 +322,8 @@ package brg_pkg;
     logic [ENERGY_W-1:0]     energy;
     // scatter recovery: an ok event with ICS_E_LOW <= E < E_LOW
     logic                    partial;
+    // Anger sum S of the event, for the time-walk correction
+    logic [ANGER_SUM_W-1:0]  sum;
   } energy_event_t;
 
   // extended TDC hit
@@ -462,6 +486,7 @@ package brg_pkg;
   localparam logic [TBL_SEL_W-1:0] TBL_SPECTRA  = 4'd7;
   localparam logic [TBL_SEL_W-1:0] TBL_CDHIST   = 4'd8;
   localparam logic [TBL_SEL_W-1:0] TBL_BASELINE = 4'd9;
+  localparam logic [TBL_SEL_W-1:0] TBL_WALK     = 4'd10;
 
   localparam int TBL_COEF_SIZE     = KERNEL_SLOTS * MAX_TAPS;
   localparam int TBL_DESC_SIZE     = KERNEL_SLOTS * 2;
@@ -473,6 +498,9 @@ package brg_pkg;
   localparam int TBL_SPECTRA_SIZE  = SPEC_SELECTS * SPEC_BINS;
   localparam int TBL_CDHIST_SIZE   = CD_BINS;
   localparam int TBL_BASELINE_SIZE = NUM_LANES;
+  // segment words at block * 16 + k, descriptors at 128 + block
+  localparam int TBL_WALK_DESC_BASE = NUM_BLOCKS * WALK_SEGS;
+  localparam int TBL_WALK_SIZE      = TBL_WALK_DESC_BASE + NUM_BLOCKS;
 
   // ---------------------------------------------------------------------------
   // Configuration, as held by brg_csr
@@ -504,6 +532,8 @@ package brg_pkg;
     logic                                 ics_enable;
     logic                                 lt_enable;
     logic                                 rs_enable;
+    // WALK_CTRL.WALK_EN, written only while STATUS.IDLE is set
+    logic                                 walk_enable;
     logic [SECTOR_W-1:0]                  sector_id;
     // ingest
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;

@@ -10,7 +10,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [31:0] BRG_ID_VALUE      = 32'h4252_4701;
-  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0106;
+  localparam logic [31:0] BRG_VERSION_VALUE = 32'h0000_0107;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -67,6 +67,7 @@ package brg_reg_pkg;
   localparam reg_addr_t REG_LM_E_SHORT    = 16'h011C;
   localparam reg_addr_t REG_LM_E_BASE     = 16'h0120;
   localparam reg_addr_t REG_LM_FLUSH      = 16'h0124;
+  localparam reg_addr_t REG_WALK_CTRL     = 16'h0128;
   localparam reg_addr_t REG_SPEC_SEL      = 16'h0180;
   localparam reg_addr_t REG_COUNTER       = 16'h0200;
 
@@ -88,6 +89,9 @@ package brg_reg_pkg;
   localparam int CTRL_LT_EN             = 11;
   localparam int CTRL_LM_COMPRESS       = 12;
   localparam int CTRL_RS_EN             = 13;
+
+  // WALK_CTRL
+  localparam int WALK_CTRL_EN           = 0;
 
   // STATUS
   localparam int STATUS_IDLE            = 0;
