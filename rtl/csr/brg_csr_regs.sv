@@ -65,6 +65,7 @@ module brg_csr_regs
   // ---------------------------------------------------------------------------
   logic        [      CTRL_W-1:0]                  ctrl_q;
   logic        [    SECTOR_W-1:0]                  sector_id_q;
+  logic                                            walk_enable_q;
   logic                                            cg_enable_q;
   logic        [   NUM_UNITS-1:0]                  cg_force_q;
   logic        [     NUM_IRQ-1:0]                  irq_mask_q;
@@ -239,6 +240,10 @@ module brg_csr_regs
         REG_LM_E_SHORT:    read_data = APB_DATA_W'(lm_e_short_q);
         REG_LM_E_BASE:     read_data = APB_DATA_W'(lm_e_base_q);
         REG_LM_FLUSH:      read_data = APB_DATA_W'(lm_flush_q);
+        REG_WALK_CTRL: begin
+          read_data       = APB_DATA_W'(walk_enable_q) << WALK_CTRL_EN;
+          addr_idle_write = 1'b1;
+        end
         REG_TAG_INTERVAL:  read_data = tag_interval_q;
         REG_SNAP_INTERVAL: read_data = snap_interval_q;
         REG_ICS_E_LOW:     read_data = APB_DATA_W'(ics_e_low_q);
@@ -287,6 +292,7 @@ module brg_csr_regs
     if (!rst_n) begin
       ctrl_q          <= '0;
       sector_id_q     <= '0;
+      walk_enable_q   <= 1'b0;
       cg_enable_q     <= RST_CG_CTRL[CG_ENABLE];
       cg_force_q      <= RST_CG_CTRL[CG_FORCE_LSB+:NUM_UNITS];
       irq_mask_q      <= '0;
@@ -388,6 +394,7 @@ module brg_csr_regs
         REG_LM_E_SHORT:    lm_e_short_q <= merged[PACK_E_SHORT_W-1:0];
         REG_LM_E_BASE:     lm_e_base_q <= merged[PACK_E_BASE_W-1:0];
         REG_LM_FLUSH:      lm_flush_q <= merged[PACK_FLUSH_W-1:0];
+        REG_WALK_CTRL:     walk_enable_q <= merged[WALK_CTRL_EN];
         REG_TAG_INTERVAL:  tag_interval_q <= merged;
         REG_SNAP_INTERVAL: snap_interval_q <= merged;
         REG_ICS_E_LOW:     ics_e_low_q <= merged[ENERGY_W-1:0];
@@ -432,6 +439,7 @@ module brg_csr_regs
     cfg.lm_compress       = ctrl_q[CTRL_LM_COMPRESS];
     cfg.rs_enable         = ctrl_q[CTRL_RS_EN];
     cfg.sector_id         = sector_id_q;
+    cfg.walk_enable       = walk_enable_q;
     cfg.trig_thresh       = trig_thresh_q;
     cfg.rearm_thresh      = rearm_thresh_q;
     cfg.baseline_hold     = baseline_hold_q;

@@ -97,6 +97,10 @@ module brg_csr_tables
         owner[OWNER_INGEST] = 1'b1;
         table_size          = SIZE_W'(TBL_BASELINE_SIZE);
       end
+      TBL_WALK: begin
+        owner[OWNER_MATCH] = 1'b1;
+        table_size         = SIZE_W'(TBL_WALK_SIZE);
+      end
       default: begin
       end
     endcase

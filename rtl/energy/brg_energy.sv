@@ -156,6 +156,8 @@ module brg_energy
   // ---------------------------------------------------------------------------
   logic [ANGER_SUM_W-1:0] sum_s1;
   logic [ANGER_SUM_W-1:0] sum_s2;
+  logic [ANGER_SUM_W-1:0] sum_s3;
+  logic [ANGER_SUM_W-1:0] sum_s4;
   logic [     GAIN_W-1:0] gain_s2;
   logic [   SCALED_W-1:0] scaled_s3;
   logic [   ENERGY_W-1:0] energy_s4;
@@ -170,9 +172,11 @@ module brg_energy
     end
     if (valid[2] && work[2]) begin
       scaled_s3 <= SCALED_W'((PRODUCT_W'(sum_s2) * PRODUCT_W'(gain_s2)) >> GAIN_FRAC_W);
+      sum_s3    <= sum_s2;
     end
     if (valid[3] && work[3]) begin
       energy_s4 <= (scaled_s3[SCALED_W-1:ENERGY_W] != '0) ? '1 : scaled_s3[ENERGY_W-1:0];
+      sum_s4    <= sum_s3;
     end
   end
 
@@ -246,7 +250,9 @@ module brg_energy
           crystal: head[LATENCY-1].crystal,
           layer: head[LATENCY-1].layer,
           energy: work[LATENCY-1] ? energy_s4 : '0,
-          partial: work[LATENCY-1] && in_partial
+          partial: work[LATENCY-1] && in_partial,
+          // the Anger sum S goes on to the time-walk correction of brg_match
+          sum: work[LATENCY-1] ? sum_s4 : '0
       };
       flood_addr_q <= {head[LATENCY-1].iy, head[LATENCY-1].ix};
       spec_addr_q <= {spec_index_q[LATENCY-1], spectrum_bin(energy_s4, cfg.spec_shift)};

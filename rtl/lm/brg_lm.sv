@@ -119,6 +119,7 @@ module brg_lm
     format_next[LM_W-3-:4]                            = TAG_FORMAT;
     format_next[TAG_FORMAT_BIT]                       = cfg.lm_doi;
     format_next[TAG_PACKED_BIT]                       = cfg.lm_compress;
+    format_next[FMT_WALK_BIT]                         = cfg.walk_enable;
     format_next[FMT_SECTOR_LSB+:SECTOR_W]             = cfg.sector_id;
     format_next[FMT_ESHIFT_LSB+:4]                    = cfg.lm_eshift;
     format_next[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = cfg.lm_tof_shift;

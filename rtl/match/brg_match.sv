@@ -498,6 +498,6 @@ module brg_match
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, tbl.sel, tbl.addr, tbl.wdata, event_centre.coarse};
+  assign unused_inputs = ^{cfg, tbl.sel, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.sum};
 
 endmodule
