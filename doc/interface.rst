@@ -1068,8 +1068,11 @@ The single's timestamp is ``t(h) - SKEW - WALK`` (section 8.6), so a positive
 correction makes the single earlier. WALK moves a time by at most 8 periods,
 as SKEW can, and the two together by at most 16, which the front-end latency
 bound of section 10.3 absorbs. Software keeps a curve continuous by loading
-``W[k+1] = W[k] + D[k]``; the saturation then never acts, and a difference of a
-few units of ``S`` changes WALK by a fraction of an LSB. With WALK_EN clear,
+``W[k+1] = W[k] + D[k]``, and the saturation then never acts. A change of
+``S`` by one unit changes WALK by about ``|D[k]| / 2^s`` fraction units, and
+the floor makes WALK up to one unit lower than the curve's exact value. Where a
+curve is steep, the difference between the block's ``S``, a sum of four floored
+lanes, and an exact sum thus shows in the timestamp. With WALK_EN clear,
 every timestamp is the one of release 1.6, and the walk registers of brg_match
 do not load; they load only with ok records while WALK_EN is set.
 
