@@ -1023,7 +1023,9 @@ Only the front hit is a candidate. A non-ok record consumes a hit in the same
 way and is then dropped with no further count. The hits of a block leave the
 TDC in time order when its TDC words arrive in time order, and for such
 traffic the rule gives the same result as taking the first hit in the window
-among the first four.
+among the first four. The TDC must therefore send each block's words in time
+order. Otherwise good hits can end as TDC orphans and their events as ADC
+orphans, which are counted.
 
 In every clock in which no record of block ``b`` is at the join, the front hit
 of block ``b`` is removed as a TDC orphan when ``now - th > HIT_TIMEOUT``, or
@@ -1524,8 +1526,9 @@ groups that hold a non-zero count.
 
 A recovered scatter single (section 8.7.1) is counted once, at its own crystal,
 and corrected by its own block's live time, although it needed the partner
-block to be live as well. This is a limit of the method. Recovered singles are
-a small share, and ICS_RECOVERED gives their number.
+block to be live as well. This is a limit of the method, and the bias is about
+3% for edge crystals at rated load with reject-both. Recovered singles are a
+small share, and ICS_RECOVERED gives their number.
 
 8.12.3 Dead strobes and span
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1557,7 +1560,10 @@ counting the singles of the next frame. Clean groups are neither read nor
 written, so a frame without singles does not access the RAM. Increments take
 the RAM before the sweep. Sweeps run one at a time in the order in which
 their frames ended, and a frame that ends while another frame's sweep runs
-waits for it. The sweep of a frame that a beat ended starts no earlier than
+waits for it. brg_live holds two frame ends, the sweep that runs and one that
+waits, and a third would be lost without a count. It cannot occur, because the
+merged stream trails ``now`` by less than a frame at every LT_LOG2 in use
+(section 8.12.1). The sweep of a frame that a beat ended starts no earlier than
 the clock in which ``now`` reaches ``(k + 1) * F + 16``, so that the frame's
 last dead amounts and its span are in, since a local timestamp can be up to 8
 periods ahead of ``now``. A frame that the drain ended with the stop flag is
@@ -1589,7 +1595,9 @@ marks a frame with such a count.
 UNIT_IDLE[11] is clear while a measurement is open or waits to open, while a
 sweep runs or waits, and during the clearing pass. After RUN falls,
 STATUS.IDLE therefore sets only when the last frame has been swept, and both
-parities of the RAM are zero at every opening.
+parities of the RAM are zero at every opening. That takes up to about 4,100
+clocks while list mode keeps up (section 10.4), and up to the next frame of
+the same parity while it does not.
 
 8.12.5 Reset, time load and RUN
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1728,7 +1736,12 @@ word writes nothing. The packer flushes in four cases.
    packer.
 2. A timeout. The partial word is flushed LM_FLUSH periods after the clock in
    which its first bit entered it, and written within 8 clocks of that when
-   the output FIFO has room.
+   the output FIFO has room. A waiting drop tag goes first (sections 8.10 and
+   8.13.6), so while pairs are dropped in every clock the drop tags can take
+   every free clock of the output and the flushed word waits longer. With one
+   pair per clock into brg_lm and a drop in every clock, packed words wait 18
+   to 26 clocks past the bound. The pair rate that reaches brg_lm from the
+   block's ports stays below that.
 3. A RUN rise, ahead of the format word of section 8.13.5.
 4. A drain. When RUN is clear and brg_lm's prompt and delayed stages and the
    packer's stages hold nothing, the partial word is flushed. STATUS.IDLE
@@ -1957,7 +1970,9 @@ Some entries share one memory word: POSMAP entries ``4k`` to ``4k + 3``, the
 two layers of one crystal in GAIN and in SKEW, COEF entries ``2k`` and
 ``2k + 1`` and the two bins of a FLOOD or SPECTRA word. A table write of such
 an entry reads the word and writes it back with the one entry replaced, so the
-other entries of the word keep their values.
+other entries of the word keep their values. Loading COEF, POSMAP, GAIN or SKEW
+therefore takes two clocks more per access than a table without shared words,
+about 182 us more for a full position map.
 
 A WALK segment word holds ``W[k]`` in [15:0] and ``D[k]`` in [31:16], both
 16-bit signed; a WALK descriptor holds WALK_BASE in [17:0] and WALK_SHIFT in
@@ -1989,7 +2004,9 @@ written at any time. Because tables are reached only while every unit is idle,
 a table access never meets a datapath access. Reset clears no table except
 CDHIST (bins to zero) and BASELINE (to 2048.0). Every other table, the kernel
 descriptors and coefficients included, holds unknown values after power-up and
-keeps its contents through a reset.
+keeps its contents through a reset. A reset that falls between the read and
+the write-back of a write to a shared word loses that write. The same reset
+ends the APB access, so software repeats it.
 
 10 Budgets
 ==========
