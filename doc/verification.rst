@@ -983,9 +983,9 @@ limits behind a gate of their own
 release 1.3: scatter recovery                   4.150  13.635  30.4%
 release 1.4: live time, 15 macros, measured     4.421  14.444  30.6%
 with LT_EN set
-release 1.5: list-mode compression, packer     4.363  14.353  30.4%
+release 1.5: list-mode compression, packer      4.363  14.353  30.4%
 in brg_lm, no macro
-release 1.6: singles-rate randoms, counts      4.424  14.420  30.7%
+release 1.6: singles-rate randoms, counts       4.424  14.420  30.7%
 and estimator behind a gate of their own
 =============================================  ======  ======  =====
 
@@ -1270,16 +1270,295 @@ which is never absent, and its winner always comes from inputs 0 to 2, so
 these bits never change. The three groups share one record type, so the bits
 stay in the text and synthesis removes them.
 
-5.7 What was not run
---------------------
+6 What Was Not Run or Reached
+=============================
 
-The points below were not run or not checked:
+6.1 Runs
+--------
 
-* No layout of brg_top as a whole was built, so paths between units, the
-  brg_top glue logic and the clock tree across units were not timed.
+The figures of this document were measured on release 1.6. The time-walk
+correction of release 1.7 was added after these runs and is not in them. The
+runs and the RTL that each one saw are listed below.
+
+=================================  =========================  ========================================
+Run                                RTL                        Outcome
+=================================  =========================  ========================================
+``.ci/run``                        final RTL of release 1.6,  pass in 44 minutes, with the two rated-
+                                   clean clone, empty HOME    load compression tests listed as known
+                                                              failures
+``make gls``                       final RTL of release 1.6   pass (section 4.4)
+``make test-long``                 final RTL of release 1.6   7 of 7 pass
+``make pnr``                       release 1.6 before the     every unit passes, the power step fails
+                                   randoms gate and the       on the idle ratio (sections 5.4, 5.5)
+                                   brg_lm gate change
+``tools/pnr.sh brg_live``          with the randoms gate      pass, power with the same activity
+``tools/pnr.sh brg_lm``            final RTL of release 1.6   pass, power with the activity run again
+``make model``                     release 1.6 before its     both models pass
+                                   last RTL change
+=================================  =========================  ========================================
+
+The documents were brought up to date after the CI run. The protocol models
+do not cover the last RTL change of release 1.6. The totals of section 5.5
+combine the full layout run with the two units that were laid out again.
+
+6.2 Layout, timing and power
+----------------------------
+
+The following points were not run or not checked:
+
+* No layout of brg_top as a whole was built, so the paths between units are
+  timed only against the unit budgets of section 5.2 (35% of the period on
+  each side), and the brg_top glue logic and the clock tree across units were
+  not placed or timed. The synthesis estimate of the whole block with wires
+  leaves 38 ps of the clock (5 ps in release 1.5, 191 ps in release 1.4),
+  which is a thin margin for a whole-block layout. The routed units keep at
+  least 84.3 ps at WC.
 * DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
   flow's was run, and LVS was not run.
-* The power replays play the unit's input ports through the routed netlist.
-  Activity inside the fake macros comes only from their Liberty models, glitch
+* The power replays play each unit's input ports through its routed netlist.
+  Activity inside the macros comes only from their Liberty models, and glitch
   power is not counted. That a replay of one prefix repeats its power is
   checked on brg_match only (section 5.3).
+* Where the RTL reference of a unit holds an unknown value (brg_adc_ingest,
+  brg_pulse_eng, brg_coinc, brg_lm, brg_csr and brg_xchg), the equivalence
+  check lets the netlist take any value, which is a weaker claim at those
+  points.
+
+6.3 Gate level and clock gates
+------------------------------
+
+The gate-level run checks the block at its ports only, because the bound
+checkers name RTL signals that the netlist does not keep (section 4.2).
+
+The unit clock gates are checked by the tests and by a few assertions (the
+exchange merge takes and emits only with its gate enabled, and the queue and
+retire checkers sample the free clock). No proof shows that each gate is open
+in every clock in which its registers must load. The list-mode gate relies on
+its order compares settling within two clocks of a change. The randoms checker
+runs on the gated randoms clock, so it cannot see an increment in a clock in
+which that gate stayed shut.
+
+6.4 Models and proofs
+---------------------
+
+The two Murphi models run at the small sizes of section 1.2 and model no
+partials, no live time, no packing and no randoms.
+
+The proofs of the sorter's order and single outcome, the merge and the window
+comparator are bounded, and the merge proof covers four of nine inputs. The
+sorter's order proof stops at depth 11, because with partials in its harness
+it took 435 s at depth 12 on a loaded machine, near the 480 s limit.
+
+Three proofs cover part of their unit, and simulation checks the rest:
+
+* ``formal/brg_live.sby`` covers the count store, the crystal FIFO and the
+  read-modify-write with forwarding. Frames, spans, dead counts, the sweep's
+  words, the deadline and the dirty bits are checked in simulation only.
+* ``formal/brg_live_randoms.sby`` covers the counts only. The estimator's
+  walk, pipeline and arithmetic are checked by its bound checker and by the
+  unit and top tests, which compare every word.
+* ``formal/brg_lm_pack.sby`` covers the accumulator only. The coding stages
+  are checked by the packer's checker with its own coder, the unit testbench
+  and the top-level decoders.
+
+6.5 Cases reached only by unit testbenches
+------------------------------------------
+
+The cases below are reached by unit testbenches and not from the block's
+ports:
+
+* forwarding of one histogram word to the next update (``dv/energy``), since
+  from the ports two updates of one word are at least one pulse-engine service
+  apart,
+* the second case of an unpaired partial under a full sorter (specification,
+  section 8.7.1), a partial head whose two oldest entries changed in the clock
+  before, which needs singles on consecutive clocks at a full buffer
+  (``dv/sort``, ``dv/sort_random``),
+* a full crystal FIFO in brg_live (LT_DROP for a full FIFO) and the reopening
+  of a frame at a RUN rise before the drain (``dv/live``, ``dv/live_random``),
+* a randoms count at 2^27 - 1, products of 2^31 and more, and saturated
+  counts, which the unit testbenches reach by building brg_live with 4-bit
+  counts (``RANDOMS_COUNT_W``),
+* RS_EN and WINDOW written in every clock around a RUN rise. The top-level
+  randoms probes write them no closer than one APB access (two clocks) to a
+  rise, so a design that latched them one clock late would not be caught
+  there.
+
+6.6 Outcomes the block model leaves open
+----------------------------------------
+
+Where the specification leaves clock timing free, or the model is coarser than
+the block, the model leaves the outcome open and the environment checks the
+cases below by other means:
+
+* The merge stage does not follow the merge clock by clock, so the exchange
+  testbench leaves a few beats near a stale mark open and checks IMPORT_ORDER
+  within a range there (section 2.3).
+* The list-mode tag placement is checked by testbench rules rather than by the
+  model.
+* The pulse-engine stage does not model the four-in-flight start limit and
+  checks the stale rule at both ends of the interval in which a start can fall
+  (section 2.3.1). top_stale_service_limit places its record from service
+  times measured at the ports (PE_BUSY).
+* The model formats a run's pairs with the format latched at that run's RUN
+  rise, not at the clock of each FIFO write, so a word held across a RUN rise
+  is not predicted, and top_doi_format_switch restarts only after STATUS.IDLE.
+* The recovery outcome is left open where it depends on clock timing: with
+  partials in a sorter that released early, an ICS_EN write while partials may
+  still be classified, a write of E_LOW, E_HIGH, ICS_WINDOW or ICS_ADJ between
+  a partial's classification and its release, and traffic across a second time
+  load. The environment then checks only the counter identities.
+  top_ics_full_buffer and top_ics_coarse_wrap check their own expected
+  outcomes instead of the model's.
+* The live-time words are left open in a measurement that waits to open, in
+  one that RUN enters again before the stream has drained, and for pair words
+  dropped past a sweep's deadline. The environment checks the word format and
+  the identities there. The model's ingest takes RUN of a strobe's accept
+  clock for its trigger and freeze rules, where the block decides four clocks
+  later, so a trigger on the strobe just before a RUN edge would differ in
+  TRIGGERS. This was not seen in any test.
+* The model takes FAN as constant during a measurement that counts randoms,
+  and stops predicting that measurement's estimates when FAN is written in it.
+  The environment then checks their format only. The specification takes FAN
+  as it is when each single is counted, which ``dv/live_random`` checks with
+  FAN rewritten at random clocks.
+* The model does not predict import beats dropped at a stop and restart, so
+  the restart tests let the imports drain before the stop.
+* Delayed words of a compressed run are compared in the settings of the last
+  run only.
+
+6.7 Allowances and checker limits
+---------------------------------
+
+The tests and checkers below accept a range or see less than the whole case:
+
+* The recovered count at rated load is compared with the scanner's estimate
+  within three standard deviations plus 10%, because the estimate leaves out
+  noise and trigger losses (40 measured against 56 in the 200 us run). The
+  exact check is the block model's count, which equals the RTL's. Scatter
+  adds triggers, so the rated-load test with 30% of photons scattering
+  rejects more of them as pile-up (203 of 994 triggers in 200 us, against
+  135 of 825 without scatter).
+* The unpaired-partial train checks export beats against WM_INTERVAL plus 8
+  clocks. The 8 clocks are an allowance of the testbench for the pipeline
+  behind the sorter, not a figure of the specification.
+* The statistical randoms test compares each frame's sum of R with the
+  model's count of stimulus pairs within three standard deviations, on one
+  seed and at WINDOW 8 only (484 against 440 pairs in a whole frame,
+  allowance 63).
+* The port-level estimator of the review-case tests leaves words whose counts
+  depend on a single within a few periods of a frame boundary or an opening
+  unchecked for value. The model comparison checks them.
+* The list-mode probes time flushes against the same pair's plain word with
+  four clocks of allowance, so a flush a few clocks off is not found there.
+  The list-mode unit testbench drives no snapshots, and its gating-tag drops
+  are checked with a consumer that never stalls.
+* The top-level review-case tests see only the output port, so a tag that
+  falls due while records are in the packer's stages is shown by timing and
+  order, not by the packer's state. A pair carried across a RUN rise without
+  a stall happened only in the stall test.
+* The shared delay-line checker of the anger, energy and matcher checkers
+  compares only the last stage, so a record taken one clock early is caught
+  by the anger test but not by the energy and match unit tests, which send no
+  back-to-back records. The three checkers had the same limit before they
+  shared the delay line.
+* Two assertions of the randoms checker hold by construction
+  (a_saturated_at_done) or follow from another (a_count_quiet).
+* The checker cover point c_lm_direct_wait (a plain word waiting for the
+  packer to empty after a RUN rise) was not reached by any test. It is not a
+  point of the test plan.
+
+6.8 Mutants and planted faults
+------------------------------
+
+Mutants M22 and M30 are waived, each with its reason in
+``dv/mutants/waivers.tsv``. M28 left the table because its line is gone, and
+M23 and M29 left because the store and the ingest baseline stage were
+rewritten. M31 was drawn as a control row and M32 and M33 as data rows. M34
+(control) and M35 to M37 (data) were drawn over the lines that scatter
+recovery added, M38 and M39 (control) and M40 and M41 (data) over the lines of
+brg_live and the ingest's dead amounts, M42 (control) and M43 (data) over the
+packer, and M44 (control) and M45 (data) over the randoms estimator, so the
+table holds 21 control and 21 data rows. Fifteen older rows follow their
+lines, which moved with new ports and fields and with the splits of brg_lm
+(brg_lm_tags) and brg_live (brg_live_sweep).
+
+Of 63 one-line faults planted by hand in copies of brg_live and brg_lm, apart
+from the mutant table, the earlier tests caught most. Eight were judged
+equivalent or allowed by the specification, and every other one fails a new
+or strengthened test. One of them, in brg_live_randoms (the live WINDOW in
+place of the scan's copy), was argued equivalent and not proved. One in
+brg_live (the clock-gate wake at a beat exactly at a frame end) is caught only
+by a test's cycle watchdog.
+
+6.9 Targets not reached
+-----------------------
+
+Idle power is 30.7% of rated-load power against the 25% required (section
+5.5). It was missed after two attempts in release 1.1 (30.1% at best). The
+gates that cut idle power also cut rated-load power, which came to 14.42 mW
+where about 19 mW was expected.
+
+The rated-load compression tests, top_pack_rated_lossless and
+top_pack_rated_reduced, miss the plan's figures of 0.93 (lossless) and 0.65
+(reduced) packed words per coincidence with 0.943 and 0.743, and are listed
+in ``dv/known_failures.list``. Two attempts were made. The second raised the
+local photon rate to 6.7 M/s in a copy of the test, so that about 2.5 M local
+singles/s pass the window, and gave 0.933 and 0.692. That change was not
+kept, because it runs the pulse engine beyond rated load. The causes lie in
+the stimulus against the plan's assumptions. The test forms about 2.1 M
+coincidences/s, half the plan's figure, because 40% of the scanner's photons
+fall below the window, so the flush timeout pads more words (0.913 with every
+word full). Its pairs are randoms of independent streams whose TOF is spread
+over the whole window, so the 8-bit TOF code of the reduced setting is long
+for about half of them (0.660 with every word full). Every record decodes to
+the expected word.
+
+The CI run of release 1.6 took 44 minutes against the half-hour aim, on an
+eight-core machine that ran a layout, ``make gls`` and ``make test-long`` at
+the same time. The steps took 17 s (lint), 1,041 s (test), 114 s (elab and
+mutants), 1,240 s (coverage) and 186 s (formal), so the test and coverage
+steps take most of it. The coverage build of the live-time unit testbench
+takes about 6 minutes, because its record checks stand in functions that are
+not inlined. It took about 40 minutes before, and 51 minutes in one run on
+the same loaded machine.
+
+7 Revision History
+==================
+
+The releases of the block are listed below with the value that the VERSION
+register reads and what each one added.
+
+=======  ==========  ===============================================================
+Release  VERSION     Added
+=======  ==========  ===============================================================
+1.0      0x00000100  every unit and feature of the specification, from ADC lanes to
+                     list-mode words, with the banked store, sorter, merge,
+                     earliest-winner pairing, histograms, table loading and clock
+                     gating
+1.1      0x00000101  idle power rework, with sample-store words shared by the
+                     eight blocks (14 macros instead of 42), clock gates on the
+                     ingest's sample-rate registers, the counters, the trigger
+                     queue, the FIFOs, each import and each merge group, deadlines
+                     armed only when they move, and 1,138 constant register bits
+                     removed
+1.2      0x00000102  depth of interaction for two-layer blocks, with the layer in
+                     maps, gains, skews, singles, link beats and pairs, and the
+                     layer format of coincidence words (CTRL.LM_DOI)
+1.3      0x00000103  inter-crystal scatter recovery in the sorter (CTRL.ICS_EN,
+                     ICS_E_LOW, ICS_WINDOW, ICS_ADJ, counters 51 and 52)
+1.4      0x00000104  per-crystal live time in the new unit brg_live, with one
+                     2048 x 39 macro (15 in all), dead amounts from the ingest,
+                     CTRL.LT_EN, LT_LOG2 and counters 53 to 56
+1.5      0x00000105  list-mode compression in brg_lm_pack (CTRL.LM_COMPRESS,
+                     registers 0x0110 to 0x0124, counters 57 and 58), the format
+                     word at every RUN rise, and SECTOR_ID written only while idle
+1.6      0x00000106  singles-rate randoms in brg_live_randoms (CTRL.RS_EN, tag
+                     subtype 7, the window field of the frame header), the sweep
+                     in brg_live_sweep and the tags in brg_lm_tags, one format
+                     word for RUN rises that wait together, the list-mode gate
+                     opened by a write of TAG_INTERVAL or SNAP_INTERVAL to zero,
+                     and 31 tests
+1.7      0x00000107  time-walk correction per block from the Anger sum (WALK_CTRL,
+                     table 10 WALK, format word bit 54)
+=======  ==========  ===============================================================
