@@ -1556,9 +1556,10 @@ Release  VERSION     Added
 1.6      0x00000106  singles-rate randoms in brg_live_randoms (CTRL.RS_EN, tag
                      subtype 7, the window field of the frame header), the sweep
                      in brg_live_sweep and the tags in brg_lm_tags, one format
-                     word for RUN rises that wait together, the list-mode gate
-                     opened by a write of TAG_INTERVAL or SNAP_INTERVAL to zero,
-                     and 31 tests
+                     word for RUN rises that wait together, a drop tag that waits
+                     past a sweep's deadline while live words are staged, the
+                     list-mode gate opened by a write of TAG_INTERVAL or
+                     SNAP_INTERVAL to zero, and 31 tests
 1.7      0x00000107  time-walk correction per block from the Anger sum (WALK_CTRL,
                      table 10 WALK, format word bit 54)
 =======  ==========  ===============================================================
