@@ -281,8 +281,8 @@ the others by working cases through the changed design.
        loses that write.
      - low
      - None. The same reset cuts the APB access short, so software repeats
-       the write.
-     - not covered (README known issues)
+       the write. Section 9.2 of the specification states the rule.
+     - not covered
 
 3 Review of the Power Redesign
 ==============================
@@ -528,8 +528,8 @@ to T7 are taken in section 2. They are listed below.
      - low
      - Stated as a limit in section 8.12.2 of the specification.
        ICS_RECOVERED gives the number of recovered singles.
-     - none, listed in the README known issues; top_lt_ics checks that a
-       recovered single is counted once at its own crystal
+     - none beyond top_lt_ics, which checks that a recovered single is
+       counted once at its own crystal
 
 6 Review of List-Mode Compression
 =================================
