@@ -1276,22 +1276,23 @@ stay in the text and synthesis removes them.
 6.1 Runs
 --------
 
-The figures of this document were measured on release 1.6. The time-walk
-correction of release 1.7 was added after these runs and is not in them. The
-runs and the RTL that each one saw are listed below.
+The runs behind the release 1.6 figures of this document and of the README,
+and the RTL that each one saw, are listed below. The time-walk correction of
+release 1.7 was added after these runs and is not in them.
 
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.6,  pass in 44 minutes, with the two rated-
-                                   clean clone, empty HOME    load compression tests listed as known
-                                                              failures
+``.ci/run``                        final RTL of release 1.6,  pass in 44 minutes, with the two
+                                   clean clone, empty HOME    rated-load compression tests listed as
+                                                              known failures
 ``make gls``                       final RTL of release 1.6   pass (section 4.4)
 ``make test-long``                 final RTL of release 1.6   7 of 7 pass
 ``make pnr``                       release 1.6 before the     every unit passes, the power step fails
                                    randoms gate and the       on the idle ratio (sections 5.4, 5.5)
                                    brg_lm gate change
-``tools/pnr.sh brg_live``          with the randoms gate      pass, power with the same activity
+``tools/pnr.sh brg_live``          release 1.6 with the       pass, power with the same activity
+                                   randoms gate
 ``tools/pnr.sh brg_lm``            final RTL of release 1.6   pass, power with the activity run again
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change
