@@ -221,8 +221,23 @@ module brg_live
       beat_local   <= merged_local;
       beat_time    <= merged_time;
       beat_crystal <= merged.data.single.crystal[LOCAL_XTAL_W-1:0];
-      beat_remote  <= merged_remote;
-      beat_import  <= IMPORT_W'(merged.data.origin - 1'b1);
+    end
+  end
+
+  // The randoms fields load only when meas_randoms will be set in the decision
+  // clock, and the import index only for an import single the counts take.
+  logic randoms_next;
+  logic randoms_capture;
+
+  assign randoms_next    = open_now ? open_randoms : meas_randoms;
+  assign randoms_capture = beat_capture && randoms_next;
+
+  always_ff @(posedge gclk) begin
+    if (randoms_capture) begin
+      beat_remote <= merged_remote;
+    end
+    if (randoms_capture && merged_remote) begin
+      beat_import <= IMPORT_W'(merged.data.origin - 1'b1);
     end
   end
 
