@@ -438,7 +438,12 @@ bit for bit, with frames of all 512 estimate words, sparse frames, resets,
 deadlines and a second top with 4-bit counts. The randoms estimator's own
 checker keeps a shadow of all 144 counts and recomputes every estimate, and
 checks that the walk's credits equal the estimates in its pipeline and output
-FIFO.
+FIFO. It samples the free-running clock rather than the counts' gated clock,
+so an increment that comes while the gate is shut still reaches the shadow and
+is found missing from the counts. It also checks that no count changes in a
+clock with the gate shut, that the gate stays shut without an increment, a scan
+or a forced gate, and that scan_saturated is set only in the scan_done clock of
+a scan that started with a count at its limit.
 
 Further random tests close cases that planted faults in copies of the unit
 showed unreached. The drain-edge tests let RUN fall a few clocks before a

@@ -43,6 +43,8 @@ module brg_live_randoms_formal
   ) u_randoms (
       .clk           (clk),
       .rst_n         (rst_n),
+      .cg_open       (1'b1),
+      .test_cg_en    (1'b0),
       .inc_valid     (inc_valid),
       .inc_parity    (inc_parity),
       .inc_local     (inc_local),

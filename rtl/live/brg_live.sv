@@ -550,22 +550,13 @@ module brg_live
     end
   end
 
-  // The 144 counts and the estimate pipeline take a gate of their own, so
-  // the beats that open the unit's gate do not clock them without RS_EN.
-  logic randoms_gclk;
-
-  brg_clock_gate u_randoms_gate (
-      .clk        (clk),
-      .enable     (inc_randoms || scan_start || randoms_busy || cg_open),
-      .test_enable(test_cg_en),
-      .gclk       (randoms_gclk)
-  );
-
   brg_live_randoms #(
       .COUNT_W(RANDOMS_COUNT_W)
   ) u_randoms (
-      .clk           (randoms_gclk),
+      .clk           (clk),
       .rst_n         (rst_n),
+      .cg_open       (cg_open),
+      .test_cg_en    (test_cg_en),
       .inc_valid     (inc_randoms),
       .inc_parity    (inc_randoms_parity),
       .inc_local     (inc_randoms_local),

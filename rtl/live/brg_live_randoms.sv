@@ -9,6 +9,8 @@ module brg_live_randoms
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 cg_open,
+    input  logic                 test_cg_en,
     // counted singles
     input  logic                 inc_valid,
     input  logic                 inc_parity,
@@ -74,6 +76,24 @@ module brg_live_randoms
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  // The 144 counts and the estimate pipeline take a gate of their own, so
+  // the beats that open brg_live's gate do not clock them without RS_EN.
+  logic gclk;
+  logic gate_enable;
+  logic scanning;
+
+  assign gate_enable = inc_valid || scan_start || scanning || cg_open;
+
+  brg_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(test_cg_en),
+      .gclk       (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Counts
   // ---------------------------------------------------------------------------
   // Index 0 to 7 holds N_b, index 8 + 8 j + k holds M_jk.
@@ -102,7 +122,7 @@ module brg_live_randoms
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       counts <= '0;
     end else begin
@@ -124,7 +144,6 @@ module brg_live_randoms
   logic [NUM_BLOCKS-1:0]    local_nonzero;
   logic [     PAIRS-1:0]    pair_nonzero;
   logic                     any_saturated;
-  logic                     scanning;
   logic [  WINDOW_W-1:0]    scan_window;
   logic [ LT_LOG2_W-1:0]    scan_log2;
   logic                     scan_any_saturated;
@@ -142,7 +161,7 @@ module brg_live_randoms
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (scan_start) begin
       scan_parity_held   <= scan_parity;
       scan_window        <= window;
@@ -215,7 +234,7 @@ module brg_live_randoms
   assign popped    = estimate_pop && estimate_valid;
   assign scan_done = scanning && !walk_more && (outstanding == '0);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       scanning      <= 1'b0;
       local_pending <= '0;
@@ -253,7 +272,7 @@ module brg_live_randoms
   // the normalizing shift into the output FIFO.
   logic [STAGES-1:0] stage_valid;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
@@ -266,7 +285,7 @@ module brg_live_randoms
   count_t operand_pair;
   tag_t   operand_tag;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (issue) begin
       operand_local     <= local_count;
       operand_pair      <= pair_count;
@@ -281,7 +300,7 @@ module brg_live_randoms
   tag_t    scaled_tag;
   logic    scaled_saturated;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (stage_valid[0]) begin
       scaled_local     <= SCALED_W'(operand_local) * SCALED_W'(scan_window);
       scaled_pair      <= operand_pair;
@@ -296,7 +315,7 @@ module brg_live_randoms
   tag_t                       partial_tag;
   logic                       partial_saturated;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (stage_valid[1]) begin
       partial_low  <= (SCALED_W + LOW_W)'(scaled_local) * (SCALED_W + LOW_W)'(scaled_pair[LOW_W-1:0]);
       partial_high <= (SCALED_W + HIGH_W)'(scaled_local)
@@ -311,7 +330,7 @@ module brg_live_randoms
   tag_t     product_tag;
   logic     product_saturated;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (stage_valid[2]) begin
       product     <= PRODUCT_W'(partial_low) + (PRODUCT_W'(partial_high) << LOW_W);
       product_tag       <= partial_tag;
@@ -325,7 +344,7 @@ module brg_live_randoms
   tag_t     normal_tag;
   logic     normal_saturated;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (stage_valid[3]) begin
       normal_product <= product;
       normal_zeros   <= leading_zeros(product);
@@ -363,7 +382,7 @@ module brg_live_randoms
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(rs_estimate_t))
   ) u_out_fifo (
-      .clk      (clk),
+      .clk      (gclk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (stage_valid[STAGES-1]),

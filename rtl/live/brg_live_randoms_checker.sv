@@ -16,6 +16,9 @@ module brg_live_randoms_checker
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    // gate of the counts, open for this clock's edge and forced open
+    input logic                                  gate_open,
+    input logic                                  gate_forced,
     input logic                                  inc_valid,
     input logic                                  inc_parity,
     input logic                                  inc_local,
@@ -76,9 +79,18 @@ module brg_live_randoms_checker
   logic                 last_seen;
   logic [BLOCK_W+PAIR_W-1:0] last_key;
   logic [BLOCK_W+PAIR_W-1:0] estimate_key;
+  logic                 start_limit;
+  logic                 start_saturated;
 
   assign popped       = estimate_valid && estimate_pop;
   assign estimate_key = {estimate.block, estimate.import_index, estimate.remote};
+
+  always_comb begin
+    start_limit = 1'b0;
+    for (int i = 0; i < RS_COUNTS; i++) begin
+      start_limit |= counts[scan_parity][i] == COUNT_MAX;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,9 +117,10 @@ module brg_live_randoms_checker
 
   always_ff @(posedge clk) begin
     if (scan_start) begin
-      held_parity <= scan_parity;
-      held_window <= window;
-      held_log2   <= log2;
+      held_parity     <= scan_parity;
+      held_window     <= window;
+      held_log2       <= log2;
+      start_saturated <= start_limit;
     end
   end
 
@@ -170,9 +183,15 @@ module brg_live_randoms_checker
   assert property (1'b1 |=> counts == $past(count_next))
   else $error("counts moved other than by the increment and the scan's zeroing");
 
-  a_count_quiet :
-  assert property (!inc_valid && !scan_done |=> $stable(counts))
-  else $error("a count changed without an increment");
+  // The checker runs on the free clock, so the shadow also takes increments
+  // that a shut gate would lose.
+  a_count_gated :
+  assert property (!gate_open |=> $stable(counts))
+  else $error("a count changed in a clock with the randoms gate shut");
+
+  a_gate_idle :
+  assert property (!inc_valid && !scan_start && !scan_open && !gate_forced |-> !gate_open)
+  else $error("randoms gate open with no increment, scan or forced gate");
 
   a_tracked_counts :
   assert property (counts == shadow)
@@ -272,8 +291,12 @@ module brg_live_randoms_checker
   assert property (scan_done |-> scan_saturated == parity_saturated)
   else $error("scan_saturated %0d, a count at the limit %0d", scan_saturated, parity_saturated);
 
+  // scan_saturated tells the saturation that the scan read at scan_start,
+  // and only in the scan_done clock.
   a_saturated_at_done :
-  assert property (scan_saturated |-> scan_done);
+  assert property (scan_saturated == (scan_done && start_saturated))
+  else $error("scan_saturated %0d with scan_done %0d, a count at the limit at scan_start %0d",
+              scan_saturated, scan_done, start_saturated);
 
   // ---------------------------------------------------------------------------
   // Enable-held registers
@@ -347,6 +370,8 @@ bind brg_live_randoms brg_live_randoms_checker #(
 ) u_randoms_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .gate_open     (gate_enable || test_cg_en),
+    .gate_forced   (cg_open || test_cg_en),
     .inc_valid     (inc_valid),
     .inc_parity    (inc_parity),
     .inc_local     (inc_local),
