@@ -34,16 +34,17 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sizes, states and records
   // ---------------------------------------------------------------------------
-  localparam int DEAD_IDX_W = BLOCK_W;
+  localparam int DEAD_IDX_W   = BLOCK_W;
+  localparam int MEAS_STATE_W = 2;
 
   typedef logic [LT_LOG2_W-1:0]  log2_t;
   typedef logic [WINDOW_W-1:0]   window_t;
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
-  typedef enum logic [1:0] {
-    MEAS_CLOSED  = 2'd0,
-    MEAS_WAITING = 2'd1,
-    MEAS_OPEN    = 2'd2
+  typedef enum logic [MEAS_STATE_W-1:0] {
+    MEAS_CLOSED,
+    MEAS_WAITING,
+    MEAS_OPEN
   } meas_state_e;
 
   function automatic log2_t clamp_log2(input log2_t log2);

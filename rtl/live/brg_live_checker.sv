@@ -78,7 +78,11 @@ module brg_live_checker
     input logic                 inc_empty
 );
 
-  localparam int COUNT_MAX = (1 << LT_COUNT_W) - 1;
+  localparam int COUNT_MAX   = (1 << LT_COUNT_W) - 1;
+  localparam int KIND_W      = $bits(LM_TAG);
+  localparam int SUBTYPE_W   = $bits(TAG_FRAME);
+  localparam int SUBTYPE_MSB = LM_W - KIND_W - 1;
+  localparam int PART_W      = 2;
 
   typedef logic [LT_COUNT_W-1:0] count_t;
 
@@ -87,11 +91,15 @@ module brg_live_checker
 
   default disable iff (!rst_n);
 
-  logic local_single;
-  logic any_issue;
+  logic                 local_single;
+  logic                 any_issue;
+  logic                 live_tag;
+  logic [SUBTYPE_W-1:0] live_subtype;
 
   assign local_single = merged_valid && merged_local;
   assign any_issue    = issue_inc || issue_sweep;
+  assign live_tag     = live_word[LM_W-1-:KIND_W] == LM_TAG;
+  assign live_subtype = live_word[SUBTYPE_MSB-:SUBTYPE_W];
 
   // ---------------------------------------------------------------------------
   // Count RAM
@@ -187,9 +195,8 @@ module brg_live_checker
   logic [ADDR_W-1:0]    odd_addr;
 
   assign live_moved = live_valid && (live_ready || live_expired);
-  assign is_pair    = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_PAIR;
-  assign is_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
-      && live_word[LT_TRAILER_BIT];
+  assign is_pair    = live_tag && live_subtype == TAG_PAIR;
+  assign is_trailer = live_tag && live_subtype == TAG_FRAME && live_word[LT_TRAILER_BIT];
   assign pair_index = live_word[LT_PAIR_LSB+:LT_PAIR_W];
   assign pair_even  = live_word[LT_COUNT_W-1:0];
   assign pair_odd   = live_word[LT_ODD_LSB+:LT_COUNT_W];
@@ -413,11 +420,11 @@ module brg_live_checker
   // ---------------------------------------------------------------------------
   // Order of the moved words of a frame: header, dead and pair words, then
   // with randoms the estimate words and the randoms trailer, then the trailer.
-  typedef enum logic [1:0] {
-    PART_OUTSIDE   = 2'd0,
-    PART_FRAME     = 2'd1,
-    PART_ESTIMATES = 2'd2,
-    PART_RANDOMS   = 2'd3
+  typedef enum logic [PART_W-1:0] {
+    PART_OUTSIDE,
+    PART_FRAME,
+    PART_ESTIMATES,
+    PART_RANDOMS
   } part_e;
 
   part_e                      part;
@@ -427,12 +434,9 @@ module brg_live_checker
   logic [RS_WORD_COUNT_W-1:0] estimates_taken;
   logic [RS_WORD_COUNT_W-1:0] estimates_dropped;
 
-  assign is_header          = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
-                            && !live_word[LT_TRAILER_BIT];
-  assign is_estimate        = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_RANDOMS
-                            && !live_word[RS_END_BIT];
-  assign is_randoms_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_RANDOMS
-                            && live_word[RS_END_BIT];
+  assign is_header          = live_tag && live_subtype == TAG_FRAME && !live_word[LT_TRAILER_BIT];
+  assign is_estimate        = live_tag && live_subtype == TAG_RANDOMS && !live_word[RS_END_BIT];
+  assign is_randoms_trailer = live_tag && live_subtype == TAG_RANDOMS && live_word[RS_END_BIT];
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -499,8 +503,8 @@ module brg_live_checker
   assert property (live_valid |-> !$isunknown(live_word));
 
   a_live_tag :
-  assert property (live_valid |-> live_word[63:62] == LM_TAG
-                   && live_word[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_RANDOMS})
+  assert property (live_valid |-> live_tag
+                   && live_subtype inside {TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_RANDOMS})
   else $error("live word %h is not a live-time tag", live_word);
 
   // ---------------------------------------------------------------------------

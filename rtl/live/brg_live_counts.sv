@@ -41,6 +41,7 @@ module brg_live_counts
   localparam int PAIR_SLOT_W     = $clog2(GROUP_PAIRS);
   localparam int PAIR_DEPTH      = 4;
   localparam int PAIR_COUNT_W    = $clog2(PAIR_DEPTH + 1);
+  localparam int IN_FLIGHT_W     = 2;
 
   typedef logic [ADDR_W-1:0]     addr_t;
   typedef logic [LT_WORD_W-1:0]  word_t;
@@ -131,7 +132,7 @@ module brg_live_counts
   logic [GROUP_W-1:0]        walk_group;
   logic [PAIR_SLOT_W-1:0]    walk_slot;
   logic                      walk_half;
-  logic [1:0]                pairs_in_flight;
+  logic [IN_FLIGHT_W-1:0]    pairs_in_flight;
   logic [GROUPS-1:0]         search;
   logic                      next_found;
   logic [GROUP_W-1:0]        next_group;
@@ -227,8 +228,8 @@ module brg_live_counts
         end
       end
 
-      pairs_in_flight <= pairs_in_flight + 2'(issue_sweep && !walk_half)
-                       - 2'(modify_valid && modify_op.sweep && modify_op.addr[0]);
+      pairs_in_flight <= pairs_in_flight + IN_FLIGHT_W'(issue_sweep && !walk_half)
+                       - IN_FLIGHT_W'(modify_valid && modify_op.sweep && modify_op.addr[0]);
     end
   end
 

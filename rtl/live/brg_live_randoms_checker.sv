@@ -12,7 +12,8 @@ module brg_live_randoms_checker
     parameter  int OUT_DEPTH = 8,
     parameter  int CREDIT_W  = 4,
     localparam int PAIRS     = NUM_IMPORTS * NUM_BLOCKS,
-    localparam int PAIR_W    = IMPORT_W + BLOCK_W
+    localparam int PAIR_W    = IMPORT_W + BLOCK_W,
+    localparam int LOAD_STAGES = STAGES - 1
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -38,7 +39,7 @@ module brg_live_randoms_checker
     input logic [1:0][RS_COUNTS-1:0][COUNT_W-1:0] counts,
     input logic                                  issue,
     input logic [OPERAND_W-1:0]                  operands,
-    input logic [3:0]                            stage_valid,
+    input logic [LOAD_STAGES-1:0]                stage_valid,
     input logic [PIPE_W-1:0]                     pipe,
     // credits of the walk
     input logic [CREDIT_W-1:0]                   outstanding,
@@ -390,7 +391,7 @@ bind brg_live_randoms brg_live_randoms_checker #(
     .counts        (counts),
     .issue         (issue),
     .operands      ({operand_local, operand_pair, operand_tag}),
-    .stage_valid   (stage_valid[3:0]),
+    .stage_valid   (stage_valid[STAGES-2:0]),
     .pipe          ({scaled_local, scaled_pair, scaled_tag, scaled_saturated, partial_low,
                      partial_high, partial_tag, partial_saturated, product, product_tag,
                      product_saturated, normal_product, normal_zeros, normal_tag,

@@ -64,23 +64,27 @@ module brg_live_sweep
   // ---------------------------------------------------------------------------
   // Sizes, states and records
   // ---------------------------------------------------------------------------
-  localparam int JOB_DEPTH = 2;
-  localparam int START_DELAY = 16;
+  localparam int JOB_DEPTH     = 2;
+  localparam int START_DELAY   = 16;
+  localparam int SWEEP_STATE_W = 4;
+  localparam int KIND_W        = $bits(LM_TAG);
+  localparam int SUBTYPE_W     = $bits(TAG_FRAME);
+  localparam int SUBTYPE_MSB   = LM_W - KIND_W - 1;
 
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
-  typedef enum logic [3:0] {
-    SWEEP_IDLE      = 4'd0,
-    SWEEP_SETUP     = 4'd1,
-    SWEEP_WAIT      = 4'd2,
-    SWEEP_HEADER    = 4'd3,
-    SWEEP_DEAD      = 4'd4,
-    SWEEP_PAIRS     = 4'd5,
-    SWEEP_SCAN      = 4'd6,
-    SWEEP_ESTIMATES = 4'd7,
-    SWEEP_RANDOMS   = 4'd8,
-    SWEEP_TRAILER   = 4'd9,
-    SWEEP_LAST      = 4'd10
+  typedef enum logic [SWEEP_STATE_W-1:0] {
+    SWEEP_IDLE,
+    SWEEP_SETUP,
+    SWEEP_WAIT,
+    SWEEP_HEADER,
+    SWEEP_DEAD,
+    SWEEP_PAIRS,
+    SWEEP_SCAN,
+    SWEEP_ESTIMATES,
+    SWEEP_RANDOMS,
+    SWEEP_TRAILER,
+    SWEEP_LAST
   } sweep_state_e;
 
   // an ended frame waiting for or under its sweep
@@ -182,8 +186,8 @@ module brg_live_sweep
   always_comb begin
     out_load                           = 1'b0;
     out_next                           = '0;
-    out_next[LM_W-1-:2]                = LM_TAG;
-    out_next[LM_W-3-:4]                = TAG_FRAME;
+    out_next[LM_W-1-:KIND_W]           = LM_TAG;
+    out_next[SUBTYPE_MSB-:SUBTYPE_W]   = TAG_FRAME;
     out_next[LT_FRAME_LSB+:LT_FRAME_W] = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
@@ -196,20 +200,20 @@ module brg_live_sweep
       end
       SWEEP_DEAD: begin
         out_load                        = out_free;
-        out_next[LM_W-3-:4]             = TAG_DEAD;
+        out_next[SUBTYPE_MSB-:SUBTYPE_W] = TAG_DEAD;
         out_next[LT_BLOCK_LSB+:BLOCK_W] = dead_index;
         out_next[LT_DEAD_W-1:0]         = dead_swept;
       end
       SWEEP_PAIRS: begin
         out_load                         = pair_pop;
-        out_next[LM_W-3-:4]              = TAG_PAIR;
+        out_next[SUBTYPE_MSB-:SUBTYPE_W]  = TAG_PAIR;
         out_next[LT_PAIR_LSB+:LT_PAIR_W] = pair_index;
         out_next[LT_ODD_LSB+:LT_COUNT_W] = pair_odd;
         out_next[LT_COUNT_W-1:0]         = pair_even;
       end
       SWEEP_ESTIMATES: begin
         out_load                          = estimate_pop;
-        out_next[LM_W-3-:4]               = TAG_RANDOMS;
+        out_next[SUBTYPE_MSB-:SUBTYPE_W]   = TAG_RANDOMS;
         out_next[RS_SATURATED_BIT]        = estimate.saturated;
         out_next[RS_BLOCK_LSB+:BLOCK_W]   = estimate.block;
         out_next[RS_IMPORT_LSB+:IMPORT_W] = estimate.import_index;
@@ -219,7 +223,7 @@ module brg_live_sweep
       end
       SWEEP_RANDOMS: begin
         out_load                                  = !out_valid;
-        out_next[LM_W-3-:4]                       = TAG_RANDOMS;
+        out_next[SUBTYPE_MSB-:SUBTYPE_W]           = TAG_RANDOMS;
         out_next[RS_END_BIT]                      = 1'b1;
         out_next[RS_SATURATED_BIT]                = randoms_saturated;
         out_next[RS_LOST_LSB+:RS_WORD_COUNT_W]    = estimates_lost;
