@@ -297,7 +297,7 @@ module brg_live_randoms_checker
   a_saturated_at_done :
   assert property (scan_saturated == (scan_done && start_saturated))
   else $error("scan_saturated %0d with scan_done %0d, a count at the limit at scan_start %0d",
-              scan_saturated, scan_done, start_saturated);
+              $sampled(scan_saturated), $sampled(scan_done), $sampled(start_saturated));
 
   // ---------------------------------------------------------------------------
   // Enable-held registers
