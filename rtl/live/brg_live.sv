@@ -225,13 +225,16 @@ module brg_live
     end
   end
 
-  // The randoms fields load only when meas_randoms will be set in the decision
-  // clock, and the import index only for an import single the counts take.
+  // The randoms fields load only when the decision clock will find the
+  // measurement open with RS_EN, and the import index only for an import
+  // single the counts take. meas_randoms is taken at the opening, so its next
+  // value is used.
   logic randoms_next;
   logic randoms_capture;
 
   assign randoms_next    = open_now ? open_randoms : meas_randoms;
-  assign randoms_capture = beat_capture && randoms_next;
+  assign randoms_capture = beat_capture && randoms_next
+                         && (open_now || (meas_state == MEAS_OPEN));
 
   always_ff @(posedge gclk) begin
     if (randoms_capture) begin

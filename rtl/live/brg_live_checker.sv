@@ -48,6 +48,8 @@ module brg_live_checker
     input logic  [IMPORT_W-1:0] inc_randoms_import,
     input logic  [ BLOCK_W-1:0] inc_randoms_block,
     input logic                 randoms_busy,
+    input logic                 beat_remote,
+    input logic  [IMPORT_W-1:0] beat_import,
     // sweep
     input logic                 sweep_pending,
     input logic                 sweep_running,
@@ -410,6 +412,18 @@ module brg_live_checker
   assert property (@(posedge clk) disable iff (!rst_n) !expect_increment |=> !inc_randoms)
   else $error("randoms increment without a counted single");
 
+  // The beat's randoms fields hold unless the beat of the clock before can be
+  // counted in an open measurement with RS_EN.
+  a_randoms_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(measuring && randoms_on) |-> $stable(beat_remote) && $stable(beat_import))
+  else $error("randoms fields of a beat loaded without RS_EN");
+
+  a_randoms_import_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(measuring && randoms_on && arrival_accepted) |-> $stable(beat_import))
+  else $error("import index of a beat loaded for a single the randoms counts do not take");
+
   a_randoms_parity_free :
   assert property (inc_randoms && sweep_pending |-> inc_randoms_parity != sweep_parity)
   else $error("randoms increment of parity %0d while its frame waits or is swept",
@@ -614,6 +628,8 @@ bind brg_live brg_live_checker #(
     .inc_randoms_import(inc_randoms_import),
     .inc_randoms_block (inc_randoms_block),
     .randoms_busy      (randoms_busy),
+    .beat_remote       (beat_remote),
+    .beat_import       (beat_import),
     .sweep_pending   (u_sweep.pending),
     .sweep_running   (u_sweep.running),
     .sweep_parity    (sweep_parity),
