@@ -5,14 +5,14 @@
 module brg_live_randoms_checker
   import brg_pkg::*;
 #(
-    parameter  int COUNT_W   = RS_COUNT_W,
-    parameter  int OPERAND_W = 1,
-    parameter  int PIPE_W    = 1,
-    parameter  int STAGES    = 5,
-    parameter  int OUT_DEPTH = 8,
-    parameter  int CREDIT_W  = 4,
-    localparam int PAIRS     = NUM_IMPORTS * NUM_BLOCKS,
-    localparam int PAIR_W    = IMPORT_W + BLOCK_W,
+    parameter  int COUNT_W     = RS_COUNT_W,
+    parameter  int OPERAND_W   = 1,
+    parameter  int PIPE_W      = 1,
+    parameter  int STAGES      = 5,
+    parameter  int OUT_DEPTH   = 8,
+    parameter  int CREDIT_W    = 4,
+    localparam int PAIRS       = NUM_IMPORTS * NUM_BLOCKS,
+    localparam int PAIR_W      = IMPORT_W + BLOCK_W,
     localparam int LOAD_STAGES = STAGES - 1
 ) (
     input logic                                  clk,
