@@ -34,16 +34,17 @@ module brg_live
   // ---------------------------------------------------------------------------
   // Sizes, states and records
   // ---------------------------------------------------------------------------
-  localparam int DEAD_IDX_W = BLOCK_W;
+  localparam int DEAD_IDX_W   = BLOCK_W;
+  localparam int MEAS_STATE_W = 2;
 
   typedef logic [LT_LOG2_W-1:0]  log2_t;
   typedef logic [WINDOW_W-1:0]   window_t;
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
-  typedef enum logic [1:0] {
-    MEAS_CLOSED  = 2'd0,
-    MEAS_WAITING = 2'd1,
-    MEAS_OPEN    = 2'd2
+  typedef enum logic [MEAS_STATE_W-1:0] {
+    MEAS_CLOSED,
+    MEAS_WAITING,
+    MEAS_OPEN
   } meas_state_e;
 
   function automatic log2_t clamp_log2(input log2_t log2);
@@ -221,8 +222,26 @@ module brg_live
       beat_local   <= merged_local;
       beat_time    <= merged_time;
       beat_crystal <= merged.data.single.crystal[LOCAL_XTAL_W-1:0];
-      beat_remote  <= merged_remote;
-      beat_import  <= IMPORT_W'(merged.data.origin - 1'b1);
+    end
+  end
+
+  // The randoms fields load only when the decision clock will find the
+  // measurement open with RS_EN, and the import index only for an import
+  // single the counts take. meas_randoms is taken at the opening, so its next
+  // value is used.
+  logic randoms_next;
+  logic randoms_capture;
+
+  assign randoms_next    = open_now ? open_randoms : meas_randoms;
+  assign randoms_capture = beat_capture && randoms_next
+                         && (open_now || (meas_state == MEAS_OPEN));
+
+  always_ff @(posedge gclk) begin
+    if (randoms_capture) begin
+      beat_remote <= merged_remote;
+    end
+    if (randoms_capture && merged_remote) begin
+      beat_import <= IMPORT_W'(merged.data.origin - 1'b1);
     end
   end
 
@@ -535,22 +554,13 @@ module brg_live
     end
   end
 
-  // The 144 counts and the estimate pipeline take a gate of their own, so
-  // the beats that open the unit's gate do not clock them without RS_EN.
-  logic randoms_gclk;
-
-  brg_clock_gate u_randoms_gate (
-      .clk        (clk),
-      .enable     (inc_randoms || scan_start || randoms_busy || cg_open),
-      .test_enable(test_cg_en),
-      .gclk       (randoms_gclk)
-  );
-
   brg_live_randoms #(
       .COUNT_W(RANDOMS_COUNT_W)
   ) u_randoms (
-      .clk           (randoms_gclk),
+      .clk           (clk),
       .rst_n         (rst_n),
+      .cg_open       (cg_open),
+      .test_cg_en    (test_cg_en),
       .inc_valid     (inc_randoms),
       .inc_parity    (inc_randoms_parity),
       .inc_local     (inc_randoms_local),

@@ -48,6 +48,8 @@ module brg_live_checker
     input logic  [IMPORT_W-1:0] inc_randoms_import,
     input logic  [ BLOCK_W-1:0] inc_randoms_block,
     input logic                 randoms_busy,
+    input logic                 beat_remote,
+    input logic  [IMPORT_W-1:0] beat_import,
     // sweep
     input logic                 sweep_pending,
     input logic                 sweep_running,
@@ -78,7 +80,11 @@ module brg_live_checker
     input logic                 inc_empty
 );
 
-  localparam int COUNT_MAX = (1 << LT_COUNT_W) - 1;
+  localparam int COUNT_MAX   = (1 << LT_COUNT_W) - 1;
+  localparam int KIND_W      = $bits(LM_TAG);
+  localparam int SUBTYPE_W   = $bits(TAG_FRAME);
+  localparam int SUBTYPE_MSB = LM_W - KIND_W - 1;
+  localparam int PART_W      = 2;
 
   typedef logic [LT_COUNT_W-1:0] count_t;
 
@@ -87,11 +93,15 @@ module brg_live_checker
 
   default disable iff (!rst_n);
 
-  logic local_single;
-  logic any_issue;
+  logic                 local_single;
+  logic                 any_issue;
+  logic                 live_tag;
+  logic [SUBTYPE_W-1:0] live_subtype;
 
   assign local_single = merged_valid && merged_local;
   assign any_issue    = issue_inc || issue_sweep;
+  assign live_tag     = live_word[LM_W-1-:KIND_W] == LM_TAG;
+  assign live_subtype = live_word[SUBTYPE_MSB-:SUBTYPE_W];
 
   // ---------------------------------------------------------------------------
   // Count RAM
@@ -187,9 +197,8 @@ module brg_live_checker
   logic [ADDR_W-1:0]    odd_addr;
 
   assign live_moved = live_valid && (live_ready || live_expired);
-  assign is_pair    = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_PAIR;
-  assign is_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
-      && live_word[LT_TRAILER_BIT];
+  assign is_pair    = live_tag && live_subtype == TAG_PAIR;
+  assign is_trailer = live_tag && live_subtype == TAG_FRAME && live_word[LT_TRAILER_BIT];
   assign pair_index = live_word[LT_PAIR_LSB+:LT_PAIR_W];
   assign pair_even  = live_word[LT_COUNT_W-1:0];
   assign pair_odd   = live_word[LT_ODD_LSB+:LT_COUNT_W];
@@ -403,6 +412,18 @@ module brg_live_checker
   assert property (@(posedge clk) disable iff (!rst_n) !expect_increment |=> !inc_randoms)
   else $error("randoms increment without a counted single");
 
+  // The beat's randoms fields hold unless the beat of the clock before can be
+  // counted in an open measurement with RS_EN.
+  a_randoms_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(measuring && randoms_on) |-> $stable(beat_remote) && $stable(beat_import))
+  else $error("randoms fields of a beat loaded without RS_EN");
+
+  a_randoms_import_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(measuring && randoms_on && arrival_accepted) |-> $stable(beat_import))
+  else $error("import index of a beat loaded for a single the randoms counts do not take");
+
   a_randoms_parity_free :
   assert property (inc_randoms && sweep_pending |-> inc_randoms_parity != sweep_parity)
   else $error("randoms increment of parity %0d while its frame waits or is swept",
@@ -413,11 +434,11 @@ module brg_live_checker
   // ---------------------------------------------------------------------------
   // Order of the moved words of a frame: header, dead and pair words, then
   // with randoms the estimate words and the randoms trailer, then the trailer.
-  typedef enum logic [1:0] {
-    PART_OUTSIDE   = 2'd0,
-    PART_FRAME     = 2'd1,
-    PART_ESTIMATES = 2'd2,
-    PART_RANDOMS   = 2'd3
+  typedef enum logic [PART_W-1:0] {
+    PART_OUTSIDE,
+    PART_FRAME,
+    PART_ESTIMATES,
+    PART_RANDOMS
   } part_e;
 
   part_e                      part;
@@ -427,12 +448,9 @@ module brg_live_checker
   logic [RS_WORD_COUNT_W-1:0] estimates_taken;
   logic [RS_WORD_COUNT_W-1:0] estimates_dropped;
 
-  assign is_header          = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_FRAME
-                            && !live_word[LT_TRAILER_BIT];
-  assign is_estimate        = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_RANDOMS
-                            && !live_word[RS_END_BIT];
-  assign is_randoms_trailer = live_word[63:62] == LM_TAG && live_word[61:58] == TAG_RANDOMS
-                            && live_word[RS_END_BIT];
+  assign is_header          = live_tag && live_subtype == TAG_FRAME && !live_word[LT_TRAILER_BIT];
+  assign is_estimate        = live_tag && live_subtype == TAG_RANDOMS && !live_word[RS_END_BIT];
+  assign is_randoms_trailer = live_tag && live_subtype == TAG_RANDOMS && live_word[RS_END_BIT];
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
@@ -499,8 +517,8 @@ module brg_live_checker
   assert property (live_valid |-> !$isunknown(live_word));
 
   a_live_tag :
-  assert property (live_valid |-> live_word[63:62] == LM_TAG
-                   && live_word[61:58] inside {TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_RANDOMS})
+  assert property (live_valid |-> live_tag
+                   && live_subtype inside {TAG_FRAME, TAG_DEAD, TAG_PAIR, TAG_RANDOMS})
   else $error("live word %h is not a live-time tag", live_word);
 
   // ---------------------------------------------------------------------------
@@ -610,6 +628,8 @@ bind brg_live brg_live_checker #(
     .inc_randoms_import(inc_randoms_import),
     .inc_randoms_block (inc_randoms_block),
     .randoms_busy      (randoms_busy),
+    .beat_remote       (beat_remote),
+    .beat_import       (beat_import),
     .sweep_pending   (u_sweep.pending),
     .sweep_running   (u_sweep.running),
     .sweep_parity    (sweep_parity),
