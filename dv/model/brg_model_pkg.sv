@@ -178,6 +178,7 @@ package brg_model_pkg;
     int     lm_e_short;
     int     lm_e_base;
     int     lm_flush;
+    bit     walk_enable;
 
     int     coef[KERNEL_SLOTS][MAX_TAPS];
     int     desc0[KERNEL_SLOTS];
@@ -186,6 +187,8 @@ package brg_model_pkg;
     int     gain[TBL_GAIN_SIZE];
     int     skew[TBL_SKEW_SIZE];
     int     fine[TBL_FINE_SIZE];
+    bit [31:0] walk_seg[NUM_BLOCKS][WALK_SEGS];
+    bit [31:0] walk_desc[NUM_BLOCKS];
 
     function new();
       reset_registers();
@@ -251,6 +254,7 @@ package brg_model_pkg;
       lm_e_short   = int'(RST_LM_E_SHORT);
       lm_e_base    = 0;
       lm_flush     = int'(RST_LM_FLUSH);
+      walk_enable  = 0;
     endfunction
 
     // LT_LOG2 as brg_live uses it
@@ -340,8 +344,74 @@ package brg_model_pkg;
         int'(TBL_GAIN):   gain[addr] = int'(data[15:0]);
         int'(TBL_SKEW):   skew[addr] = int'(data[15:0]);
         int'(TBL_FINE):   fine[addr] = int'(data[11:0]);
+        int'(TBL_WALK):   walk_write(addr, data);
         default: ;
       endcase
+    endfunction
+
+    // ---- time-walk table ----------------------------------------------------------
+    function void walk_write(int addr, bit [31:0] data);
+      bit [31:0] kept;
+      if (addr < TBL_WALK_DESC_BASE) begin
+        walk_seg[addr / WALK_SEGS][addr % WALK_SEGS] = data;
+        return;
+      end
+      kept = '0;
+      kept[WALK_BASE_LSB+:WALK_BASE_W]   = data[WALK_BASE_LSB+:WALK_BASE_W];
+      kept[WALK_SHIFT_LSB+:WALK_SHIFT_W] = data[WALK_SHIFT_LSB+:WALK_SHIFT_W];
+      walk_desc[addr - TBL_WALK_DESC_BASE] = kept;
+    endfunction
+
+    function bit [31:0] walk_read(int addr);
+      if (addr < TBL_WALK_DESC_BASE) return walk_seg[addr / WALK_SEGS][addr % WALK_SEGS];
+      return walk_desc[addr - TBL_WALK_DESC_BASE];
+    endfunction
+
+    function int walk_base(int block);
+      return int'(walk_desc[block][WALK_BASE_LSB+:WALK_BASE_W]);
+    endfunction
+
+    function int walk_shift(int block);
+      return int'(walk_desc[block][WALK_SHIFT_LSB+:WALK_SHIFT_W]);
+    endfunction
+
+    function int walk_start(int block, int k);
+      return sext(int'(walk_seg[block][k][WALK_W_LSB+:WALK_VALUE_W]), WALK_VALUE_W);
+    endfunction
+
+    function int walk_rise(int block, int k);
+      return sext(int'(walk_seg[block][k][WALK_D_LSB+:WALK_VALUE_W]), WALK_VALUE_W);
+    endfunction
+
+    // segment and offset of a sum, clamped below the first and past the last segment
+    function void walk_place(int block, int sum, output int k, output longint f);
+      longint u;
+      int     s;
+      u = longint'(sum) - longint'(walk_base(block));
+      s = walk_shift(block);
+      if (u < 0) begin
+        k = 0;
+        f = 0;
+      end else if ((u >>> s) > WALK_SEGS - 1) begin
+        k = WALK_SEGS - 1;
+        f = (longint'(1) << s) - 1;
+      end else begin
+        k = int'(u >>> s);
+        f = u & ((longint'(1) << s) - 1);
+      end
+    endfunction
+
+    // WALK of a block at Anger sum S, in fraction units
+    function int walk_value(int block, int sum);
+      int     k;
+      longint f;
+      longint value;
+      walk_place(block, sum, k, f);
+      value = longint'(walk_start(block, k)) +
+              ((longint'(walk_rise(block, k)) * f) >>> walk_shift(block));
+      if (value > 32767) value = 32767;
+      if (value < -32768) value = -32768;
+      return int'(value);
     endfunction
 
     // read value of a kernel table entry, extended as the table format is
@@ -353,6 +423,7 @@ package brg_model_pkg;
         int'(TBL_GAIN):   return 32'(gain[addr]);
         int'(TBL_SKEW):   return 32'(sext(skew[addr], 16));
         int'(TBL_FINE):   return 32'(fine[addr]);
+        int'(TBL_WALK):   return walk_read(addr);
         default:          return 32'd0;
       endcase
     endfunction
@@ -1094,7 +1165,7 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0106);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0107);
       add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
       add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
@@ -1111,6 +1182,7 @@ package brg_model_pkg;
       add("LM_E_SHORT",    'h011C, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0007);
       add("LM_E_BASE",     'h0120, 1,  ACCESS_RW,    32'h0000_00FF, 32'h0000_0000);
       add("LM_FLUSH",      'h0124, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0200);
+      add("WALK_CTRL",     'h0128, 1,  ACCESS_RW,    32'h0000_0001, 32'h0000_0000);
       add("SPEC_SEL",      'h0180, 32, ACCESS_RW,    32'h0001_0FFF, 32'h0000_0000);
       add("COUNTER",       'h0200, 64, ACCESS_RO,    32'h0000_0000, 32'h0000_0000);
     endfunction
@@ -1164,7 +1236,7 @@ package brg_model_pkg;
         0, 1:    return U_PULSE;
         2:       return U_ANGER;
         3, 6, 7: return U_ENERGY;
-        4:       return U_MATCH;
+        4, 10:   return U_MATCH;
         5, 8:    return U_TDC;
         9:       return U_INGEST;
         default: return -1;
@@ -1181,6 +1253,7 @@ package brg_model_pkg;
         6, 7:    return 4096;
         8:       return 128;
         9:       return 32;
+        10:      return TBL_WALK_SIZE;
         default: return 0;
       endcase
     endfunction
@@ -1299,6 +1372,7 @@ package brg_model_pkg;
       c.lm_e_short    = reg_value("LM_E_SHORT")[2:0];
       c.lm_e_base     = reg_value("LM_E_BASE")[7:0];
       c.lm_flush      = reg_value("LM_FLUSH")[15:0];
+      c.walk_enable   = reg_value("WALK_CTRL")[WALK_CTRL_EN];
       return c;
     endfunction
 
@@ -1320,8 +1394,8 @@ package brg_model_pkg;
       case (r.access)
         ACCESS_RW: begin
           data  = value[addr];
-          // SECTOR_ID is written only while idle (6.4)
-          error = in.pwrite && r.name == "SECTOR_ID" && !idle_now;
+          // SECTOR_ID and WALK_CTRL are written only while idle (6.4)
+          error = in.pwrite && (r.name == "SECTOR_ID" || r.name == "WALK_CTRL") && !idle_now;
         end
         ACCESS_WO:  data = '0;
         ACCESS_W1C: data = 32'(irq_status);
@@ -1682,12 +1756,16 @@ package brg_model_pkg;
     int           adc_orphan;
     int           singles;
     int           partials;
+    int           last_walk;
+    int           walked;
 
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
     endfunction
 
     function void reset();
+      last_walk = 0;
+      walked    = 0;
       foreach (fifo[b]) fifo[b].delete();
       tdc_orphan = 0;
       adc_orphan = 0;
@@ -1713,6 +1791,7 @@ package brg_model_pkg;
       int b;
       int found;
       longint r;
+      longint correction;
       b = an.block;
 
       // hits past their timeout
@@ -1741,9 +1820,12 @@ package brg_model_pkg;
         return 0;
       end
 
+      // SKEW and WALK add in 17 bits, so neither sum nor difference wraps
+      last_walk = cfg.walk_enable ? cfg.walk_value(b, an.sum) : 0;
+      correction = longint'(sext(cfg.skew[cfg.layered_index(an.layer, b, an.crystal)], 16)) +
+                   longint'(last_walk);
       single.ts = ((fifo[b][found].coarse << FRAC_W) + longint'(fifo[b][found].frac) -
-                   longint'(sext(cfg.skew[cfg.layered_index(an.layer, b, an.crystal)], 16))) &
-                  TIME_MASK;
+                   correction) & TIME_MASK;
       single.crystal = (cfg.sector_id << 11) | (b << 8) | an.crystal;
       single.layer   = an.layer[0];
       single.energy  = an.energy;
@@ -1762,6 +1844,7 @@ package brg_model_pkg;
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
       singles++;
+      if (cfg.walk_enable) walked++;
       if (an.partial) partials++;
       return 1;
     endfunction
@@ -1959,6 +2042,7 @@ package brg_model_pkg;
     int e_short;
     int e_base;
     int flush;
+    bit walk;
   } pack_settings_t;
 
   // record bits right-aligned, the first bit written at bits[length-1]
@@ -2018,13 +2102,14 @@ package brg_model_pkg;
       if (s.tof_short < PACK_TOF_SHORT_MIN) s.tof_short = PACK_TOF_SHORT_MIN;
       if (s.e_short < PACK_E_SHORT_MIN) s.e_short = PACK_E_SHORT_MIN;
       if (s.flush == 0) s.flush = 1;
+      s.walk         = 0;
       return s;
     endfunction
 
     static function string text(pack_settings_t s);
-      return $sformatf("packed %0b layer %0b sector %0d eshift %0d S_t %0d W_t %0d drop %0b W_e %0d B_e %0d flush %0d",
+      return $sformatf("packed %0b layer %0b sector %0d eshift %0d S_t %0d W_t %0d drop %0b W_e %0d B_e %0d flush %0d walk %0b",
                        s.compress, s.layer_format, s.sector, s.eshift, s.tof_shift, s.tof_short,
-                       s.e_drop, s.e_short, s.e_base, s.flush);
+                       s.e_drop, s.e_short, s.e_base, s.flush, s.walk);
     endfunction
 
     // ---- format word ------------------------------------------------------------
@@ -2043,6 +2128,7 @@ package brg_model_pkg;
       w[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]   = PACK_E_SHORT_W'(s.e_short);
       w[FMT_E_BASE_LSB+:PACK_E_BASE_W]     = PACK_E_BASE_W'(s.e_base);
       w[FMT_FLUSH_LSB+:PACK_FLUSH_W]       = PACK_FLUSH_W'(s.flush);
+      w[FMT_WALK_BIT]                      = s.walk;
       return w;
     endfunction
 
@@ -2063,6 +2149,7 @@ package brg_model_pkg;
       s.e_short      = int'(w[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]);
       s.e_base       = int'(w[FMT_E_BASE_LSB+:PACK_E_BASE_W]);
       s.flush        = int'(w[FMT_FLUSH_LSB+:PACK_FLUSH_W]);
+      s.walk         = w[FMT_WALK_BIT];
       fields = format_word(s);
       return fields == w && s.tof_short >= PACK_TOF_SHORT_MIN && s.e_short >= PACK_E_SHORT_MIN &&
              s.flush != 0;
@@ -3985,6 +4072,11 @@ package brg_model_pkg;
       for (int c = 0; c < NUM_CHANNELS; c++) line = {line, $sformatf(" %0d", an.event_rec.lane[c])};
       for (int k = 0; k < m; k++) line = {line, $sformatf(" %0d", cfg.tap(slot, k))};
       line = {line, an.event_rec.window};
+      line = {line, $sformatf(" %0d %0d %0d", int'(cfg.walk_enable), cfg.walk_base(an.block),
+                              cfg.walk_shift(an.block))};
+      for (int k = 0; k < WALK_SEGS; k++) begin
+        line = {line, $sformatf(" %0d %0d", cfg.walk_start(an.block, k), cfg.walk_rise(an.block, k))};
+      end
       return line;
     endfunction
 

@@ -15,6 +15,11 @@ package brg_tb_env_pkg;
   localparam int KERNEL_SHIFT  = 8;
   localparam int DRAIN_CLOCKS  = 8000;
 
+  // S range of the fitted walk curves, with margins for noise and peak picking
+  localparam real WALK_KEV_HIGH   = 600.0;
+  localparam real WALK_RANGE_LOW  = 0.9;
+  localparam real WALK_RANGE_HIGH = 1.1;
+
   // STATUS after reset, while brg_live clears its RAM and from then on
   localparam int          CLEARING_CLOCKS    = 2048;
   localparam int          CLEARING_BOUND     = 4096;
@@ -212,6 +217,7 @@ package brg_tb_env_pkg;
       mcfg         = new();
       model        = new(mcfg);
       scanner      = new(knobs);
+      scanner.cfg  = mcfg;
       apb          = new(vif);
       adc          = new(vif, scanner, model);
       tdc          = new(vif, scanner, model);
@@ -407,6 +413,7 @@ package brg_tb_env_pkg;
         REG_LM_E_SHORT:    mcfg.lm_e_short    = int'(data[PACK_E_SHORT_W-1:0]);
         REG_LM_E_BASE:     mcfg.lm_e_base     = int'(data[PACK_E_BASE_W-1:0]);
         REG_LM_FLUSH:      mcfg.lm_flush      = int'(data[PACK_FLUSH_W-1:0]);
+        REG_WALK_CTRL:     mcfg.walk_enable   = data[WALK_CTRL_EN];
         REG_ICS_E_LOW:     mcfg.ics_e_low     = int'(data[15:0]);
         REG_ICS_WINDOW:    mcfg.ics_window    = int'(data[ICS_WINDOW_W-1:0]);
         REG_ICS_ADJ:       mcfg.ics_adj[31:0]  = data;
@@ -486,6 +493,7 @@ package brg_tb_env_pkg;
           TBL_GAIN:   mcfg.gain[addr+i] = data[i] & 16'hffff;
           TBL_SKEW:   mcfg.skew[addr+i] = data[i] & 16'hffff;
           TBL_FINE:   mcfg.fine[addr+i] = data[i] & 12'hfff;
+          TBL_WALK:   mcfg.walk_write(addr + i, 32'(data[i]));
           default: ;
         endcase
       end
@@ -584,6 +592,104 @@ package brg_tb_env_pkg;
       end
     endtask
 
+    // ---- time walk ------------------------------------------------------------------
+    // WALK_CTRL takes a write only while STATUS.IDLE is set, which the caller ensures.
+    task set_walk(bit enable);
+      reg_write(REG_WALK_CTRL, 32'(enable) << WALK_CTRL_EN);
+    endtask
+
+    task write_walk_word(int addr, bit [31:0] data);
+      table_write(TBL_WALK, addr, '{int'(data)});
+    endtask
+
+    task read_walk_word(int addr, output bit [31:0] data);
+      int values[$];
+      apb.table_read(TBL_WALK, addr, 1, values);
+      data = (values.size() > 0) ? 32'(values[0]) : '0;
+    endtask
+
+    // Lowest and highest S that block b gives for the energies a run keeps: from the
+    // lower window edge (ICS_E_LOW with recovery) up to 600 keV, over every crystal's
+    // light yield and four sample phases.
+    function void walk_sum_range(int b, output real low, output real high);
+      real    amp[NUM_CHANNELS];
+      real    sum;
+      real    yield_low;
+      real    yield_high;
+      real    kev_low;
+      real    kev_high;
+      real    per_kev_low;
+      real    per_kev_high;
+      yield_low  = 10.0;
+      yield_high = 0.0;
+      for (int c = 0; c < 256; c++) begin
+        for (int layer = 0; layer < (knobs.two_layer ? 2 : 1); layer++) begin
+          if (scanner.yield_of(b, c, layer) < yield_low) yield_low = scanner.yield_of(b, c, layer);
+          if (scanner.yield_of(b, c, layer) > yield_high) yield_high = scanner.yield_of(b, c, layer);
+        end
+      end
+      kev_low  = real'(knobs.ics_enable ? knobs.ics_e_low : knobs.e_low) / ENERGY_PER_KEV;
+      if (kev_low < TRIGGER_KEV) kev_low = TRIGGER_KEV;
+      kev_high = WALK_KEV_HIGH;
+      per_kev_low  = 0.0;
+      per_kev_high = 0.0;
+      foreach (amp[c]) amp[c] = scanner.amp_511 / scanner.shape_norm / 4.0;
+      for (int phase = 0; phase < 4; phase++) begin
+        sum = scanner.expected_sum(b, amp, longint'(phase) * 5000 + 64'd1000000) / 511.0;
+        if (phase == 0 || sum < per_kev_low) per_kev_low = sum;
+        if (phase == 0 || sum > per_kev_high) per_kev_high = sum;
+      end
+      low  = per_kev_low * kev_low * yield_low * WALK_RANGE_LOW;
+      high = per_kev_high * kev_high * yield_high * WALK_RANGE_HIGH;
+    endfunction
+
+    // Descriptor and 16 continuous segments of block b from the scanner's curve: the
+    // nodes at WALK_BASE + k 2^WALK_SHIFT are rounded and D is the step between them.
+    function void fit_walk(int b, output int base, output int shift, output int start[WALK_SEGS],
+                           output int rise[WALK_SEGS]);
+      real low;
+      real high;
+      int  node[WALK_SEGS+1];
+      walk_sum_range(b, low, high);
+      base  = int'($floor(low));
+      if (base < 0) base = 0;
+      shift = 0;
+      while (shift < 15 && real'(WALK_SEGS) * real'(longint'(1) << shift) < high - real'(base)) begin
+        shift++;
+      end
+      for (int k = 0; k <= WALK_SEGS; k++) begin
+        node[k] = int'($floor(scanner.walk_fraction(b, real'(base) + real'(k) * real'(longint'(1) << shift)) +
+                              0.5));
+      end
+      for (int k = 0; k < WALK_SEGS; k++) begin
+        start[k] = node[k];
+        rise[k]  = node[k+1] - node[k];
+      end
+    endfunction
+
+    task load_walk_block(int b, int base, int shift, int start[WALK_SEGS], int rise[WALK_SEGS]);
+      int data[$];
+      for (int k = 0; k < WALK_SEGS; k++) begin
+        data.push_back(int'({16'(rise[k]), 16'(start[k])}));
+      end
+      table_write(TBL_WALK, b * WALK_SEGS, data);
+      write_walk_word(TBL_WALK_DESC_BASE + b,
+                      (32'(base) << WALK_BASE_LSB) | (32'(shift) << WALK_SHIFT_LSB));
+    endtask
+
+    task load_walk_curves();
+      int base;
+      int shift;
+      int start[WALK_SEGS];
+      int rise[WALK_SEGS];
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        fit_walk(b, base, shift, start, rise);
+        load_walk_block(b, base, shift, start, rise);
+        $display("walk block %0d: WALK_BASE %0d, WALK_SHIFT %0d, W[0] %0d, W[15] + D[15] %0d (fraction units)",
+                 b, base, shift, start[0], start[WALK_SEGS-1] + rise[WALK_SEGS-1]);
+      end
+    endtask
+
     // ---- scatter recovery --------------------------------------------------------
     // ICS registers from the knobs. Runs without recovery skip these writes, which keeps
     // the clocks of their stimulus.
@@ -647,10 +753,13 @@ package brg_tb_env_pkg;
     // ---- list-mode compression ----------------------------------------------------
     // settings that a CTRL write with RUN rising latches
     function pack_settings_t settings_written(bit [31:0] ctrl);
-      return brg_pack_codec::settings(ctrl[CTRL_LM_COMPRESS], ctrl[CTRL_LM_DOI], mcfg.sector_id,
-                                      mcfg.lm_eshift, mcfg.lm_tof_shift, mcfg.lm_tof_short,
-                                      mcfg.lm_e_drop, mcfg.lm_e_short, mcfg.lm_e_base,
-                                      mcfg.lm_flush);
+      pack_settings_t s;
+      s = brg_pack_codec::settings(ctrl[CTRL_LM_COMPRESS], ctrl[CTRL_LM_DOI], mcfg.sector_id,
+                                   mcfg.lm_eshift, mcfg.lm_tof_shift, mcfg.lm_tof_short,
+                                   mcfg.lm_e_drop, mcfg.lm_e_short, mcfg.lm_e_base,
+                                   mcfg.lm_flush);
+      s.walk = mcfg.walk_enable;
+      return s;
     endfunction
 
     // registers and CTRL.LM_COMPRESS, which take effect at the next RUN rise
@@ -1855,6 +1964,10 @@ package brg_tb_env_pkg;
       configure();
       report_status("before table loading");
       load_tables();
+      if (knobs.walk_en) begin
+        load_walk_curves();
+        set_walk(1);
+      end
       repeat (400) @(posedge vif.clk);
     endtask
 

@@ -127,6 +127,13 @@ package brg_tb_pkg;
     block_layout_e    block_layout;
     bit [63:0]        ics_adjacency;
 
+    // Time walk: walk_render adds each block's walk to its TDC hit times, walk_en loads
+    // the fitted WALK table and sets WALK_EN at bring-up. The jitter is drawn only with
+    // walk_render set, so other runs keep their stimulus.
+    bit               walk_render;
+    bit               walk_en;
+    real              walk_jitter_ps;
+
     constraint c_rates {
       local_rate_khz inside {[200 : 1200]};
       true_percent inside {[30 : 70]};
@@ -168,6 +175,9 @@ package brg_tb_pkg;
       rs_enable       = 0;
       rate_frame_log2 = 0;
       rate_spread     = 0.8;
+      walk_render     = 0;
+      walk_en         = 0;
+      walk_jitter_ps  = 20.0;
       // +LT_LOG2=n runs any test with live time on, +RS_EN adds the randoms estimate,
       // +RATE_FRAME_LOG2=n runs it with changing rates
       if ($value$plusargs("LT_LOG2=%d", lt_log2)) lt_enable = 1;
@@ -359,6 +369,27 @@ package brg_tb_pkg;
 
   typedef real block_rates_t[NUM_BLOCKS];
 
+  // Time walk. One clock period is 2,777.78 ps and 4,096 fraction units.
+  localparam real PERIOD_PS       = 1.0e6 / 360.0;
+  localparam real PS_PER_FRACTION = PERIOD_PS / 4096.0;
+
+  // Walk curve a / sqrt(S) + c of block 0 on the reference kernel (output shift 8):
+  // about 1 ns at S = 870 (50 keV of light) and 100 ps at S = 8,600 (511 keV).
+  localparam real WALK_A_PS       = 38900.0;
+  localparam real WALK_C_PS       = -319.0;
+  localparam int  WALK_REF_SHIFT  = 8;
+
+  // one rendered hit: true and hit times, the predicted sum and the walk added
+  typedef struct {
+    longint unsigned t_fx;
+    longint unsigned hit_fx;
+    int              block;
+    int              crystal;
+    real             kev;
+    real             sum;
+    real             walk_fx;
+  } walk_hit_t;
+
   class brg_scanner;
     brg_knobs    knobs;
     real         pedestal[NUM_LANES];
@@ -393,6 +424,13 @@ package brg_tb_pkg;
     block_rates_t rate_history[longint];
     longint       block_photons[NUM_BLOCKS];
 
+    // walk per block, the kernel settings it is derived from and the hits rendered
+    brg_model_cfg cfg;
+    real          walk_a[NUM_BLOCKS];
+    real          walk_c[NUM_BLOCKS];
+    longint       strobe_phase;
+    walk_hit_t    walk_hits[$];
+
     function new(brg_knobs knobs);
       real peak;
       this.knobs   = knobs;
@@ -423,6 +461,11 @@ package brg_tb_pkg;
         block_photons[b] = 0;
       end
       rate_frame = -1;
+      strobe_phase = -1;
+      foreach (walk_a[b]) begin
+        walk_a[b] = WALK_A_PS * (0.85 + 0.05 * b);
+        walk_c[b] = WALK_C_PS * (1.15 - 0.04 * b);
+      end
       peak = 0.0;
       for (int i = 0; i < 400; i++) begin
         if (shape(i * 0.02) > peak) peak = shape(i * 0.02);
@@ -522,6 +565,7 @@ package brg_tb_pkg;
       real y;
       real total;
       int code;
+      longint unsigned hit_fx;
       x = layer_position(crystal % 16, layer);
       y = layer_position(crystal / 16, layer);
       total = amp_511 * kev / 511.0 * yield_of(b, crystal, layer) / shape_norm;
@@ -531,11 +575,124 @@ package brg_tb_pkg;
       p.amp[2] = total * (1.0 - x) * (1.0 - y) / 4.0;
       p.amp[3] = total * (1.0 + x) * (1.0 - y) / 4.0;
       pulses[b].push_back(p);
-      code = int'((t_fx & 4095) >> 5);
-      w.word = {3'(b), 7'(code), 22'(t_fx >> FRAC_W)};
-      w.due  = (t_fx >> FRAC_W) + longint'(tdc_latency);
+      hit_fx = knobs.walk_render ? walked_hit(b, crystal, kev, p, t_fx) : t_fx;
+      code = int'((hit_fx & 4095) >> 5);
+      w.word = {3'(b), 7'(code), 22'(hit_fx >> FRAC_W)};
+      w.due  = (hit_fx >> FRAC_W) + longint'(tdc_latency);
       tdc_q.push_back(w);
       deposits.push_back('{t_fx, b, crystal, layer, kev, scatter});
+    endfunction
+
+    // ---- time walk ---------------------------------------------------------------
+    // The walk follows the pulse amplitude, so a kernel with a larger output shift sees
+    // the same walk at a smaller S.
+    function real walk_real_ps(int block, real sum);
+      real scaled;
+      scaled = sum;
+      if (cfg != null) begin
+        scaled = sum * real'(longint'(1) << cfg.kernel_shift(cfg.block_kernel[block])) /
+                 real'(1 << WALK_REF_SHIFT);
+      end
+      if (scaled < 1.0) scaled = 1.0;
+      return walk_a[block] / $sqrt(scaled) + walk_c[block];
+    endfunction
+
+    function int walk_ps(int block, real sum);
+      return int'($floor(walk_real_ps(block, sum) + 0.5));
+    endfunction
+
+    function real walk_fraction(int block, real sum);
+      return walk_real_ps(block, sum) / PS_PER_FRACTION;
+    endfunction
+
+    // Noise-free sum S that block b computes for a pulse: the trigger on the first
+    // strobe whose block sum reaches TRIG_THRESH, the slot's kernel over its window,
+    // the peak over its outputs and the output shift. Strobes sit every 4 periods at
+    // the phase seen by render(); before the first strobe the phase is taken as 0.
+    function real expected_sum(int b, real amp[NUM_CHANNELS], longint unsigned t_fx);
+      int     slot;
+      int     m;
+      int     nout;
+      int     offset;
+      int     shift;
+      longint first;
+      longint trig;
+      real    excess[NUM_CHANNELS][$];
+      real    total;
+      real    best;
+      real    lane;
+      real    sum;
+      longint n0;
+      if (cfg == null) return 0.0;
+      slot   = cfg.block_kernel[b];
+      m      = cfg.kernel_len(slot);
+      nout   = cfg.kernel_nout(slot);
+      offset = cfg.kernel_offset(slot);
+      shift  = cfg.kernel_shift(slot);
+
+      // strobe n at coarse time first + 4 n, from m strobes ahead of the pulse
+      first = longint'(t_fx >> FRAC_W);
+      first = first - ((first - (strobe_phase < 0 ? 0 : strobe_phase)) & 3) - 4 * longint'(m);
+      n0    = 0;
+      for (int n = 0; n < 2 * m + 128; n++) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          excess[c].push_back(amp[c] * shape(real'((first + 4 * n) * 4096 - longint'(t_fx)) /
+                                             16384.0));
+        end
+      end
+
+      trig = -1;
+      for (int n = 0; n < excess[0].size(); n++) begin
+        total = 0.0;
+        for (int c = 0; c < NUM_CHANNELS; c++) total += excess[c][n];
+        if (total >= real'(cfg.trig_thresh[b])) begin
+          trig = n;
+          break;
+        end
+      end
+      if (trig < 0) return 0.0;
+
+      best = 0.0;
+      sum  = 0.0;
+      for (int j = 0; j < nout; j++) begin
+        real acc[NUM_CHANNELS];
+        total = 0.0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          acc[c] = 0.0;
+          for (int k = 0; k < m; k++) begin
+            if (trig + offset + j - k >= 0 && trig + offset + j - k < excess[c].size()) begin
+              acc[c] += real'(cfg.tap(slot, k)) * excess[c][trig + offset + j - k];
+            end
+          end
+          total += acc[c];
+        end
+        if (j == 0 || total > best) begin
+          best = total;
+          sum  = 0.0;
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            lane = acc[c] / real'(longint'(1) << shift);
+            if (lane > 0.0) sum += lane;
+          end
+        end
+      end
+      return sum;
+    endfunction
+
+    // hit time of a deposit with its walk and the timing jitter
+    function longint unsigned walked_hit(int b, int crystal, real kev, pulse_t p,
+                                         longint unsigned t_fx);
+      walk_hit_t h;
+      real       shift_fx;
+      h.t_fx    = t_fx;
+      h.block   = b;
+      h.crystal = crystal;
+      h.kev     = kev;
+      h.sum     = expected_sum(b, p.amp, t_fx);
+      h.walk_fx = walk_fraction(b, h.sum);
+      shift_fx  = h.walk_fx + knobs.walk_jitter_ps / PS_PER_FRACTION * gaussian();
+      h.hit_fx  = longint'(t_fx) + longint'($floor(shift_fx + 0.5));
+      walk_hits.push_back(h);
+      return h.hit_fx;
     endfunction
 
     // ---- inter-block scatter ---------------------------------------------------
@@ -871,6 +1028,7 @@ package brg_tb_pkg;
       real value;
       real dt;
       real ped;
+      strobe_phase = longint'(now & 3);
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         while (pulses[b].size() > 0 &&
                time_diff((now << FRAC_W) & TIME_MASK, pulses[b][0].t_fx) > 4096 * 400) begin
