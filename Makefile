@@ -10,7 +10,7 @@ SIM_LIST   := rtl/brg_sim.f
 TEST_LISTS := $(sort $(wildcard dv/*/tests.list))
 LONG_LISTS := $(sort $(wildcard dv/*/long.list))
 ACCURACY_VECTORS := build/tests/top_main_one_import.vec build/tests/top_rated_load.vec \
-                    build/tests/top_doi_rated_load.vec
+                    build/tests/top_doi_rated_load.vec build/tests/top_walk_accuracy.vec
 
 .PHONY: all lint test test-long elab model synth gls pnr mutants coverage formal check-tools clean
 

@@ -1759,6 +1759,11 @@ package brg_model_pkg;
     int           last_walk;
     int           walked;
 
+    // singles by case of the correction, for the test reports
+    int           walk_cases[string];
+    int           walk_blocks[$];
+    int           walk_sums[$];
+
     function new(brg_model_cfg cfg);
       this.cfg = cfg;
     endfunction
@@ -1766,6 +1771,9 @@ package brg_model_pkg;
     function void reset();
       last_walk = 0;
       walked    = 0;
+      walk_cases.delete();
+      walk_blocks.delete();
+      walk_sums.delete();
       foreach (fifo[b]) fifo[b].delete();
       tdc_orphan = 0;
       adc_orphan = 0;
@@ -1844,9 +1852,41 @@ package brg_model_pkg;
       fifo[b].delete(found);
       if (an.status != EV_OK) return 0;
       singles++;
-      if (cfg.walk_enable) walked++;
       if (an.partial) partials++;
+      count_walk_case(an);
       return 1;
+    endfunction
+
+    function void walk_case(string name);
+      if (!walk_cases.exists(name)) walk_cases[name] = 0;
+      walk_cases[name]++;
+    endfunction
+
+    function void count_walk_case(m_anger_t an);
+      int     k;
+      longint f;
+      longint u;
+      longint value;
+      if (!cfg.walk_enable) begin
+        walk_case("off");
+        return;
+      end
+      walked++;
+      walk_blocks.push_back(an.block);
+      walk_sums.push_back(an.sum);
+      cfg.walk_place(an.block, an.sum, k, f);
+      u = longint'(an.sum) - longint'(cfg.walk_base(an.block));
+      if (u < 0) walk_case("below");
+      else if ((u >>> cfg.walk_shift(an.block)) > WALK_SEGS - 1) walk_case("past");
+      if (f == 0) walk_case("f_zero");
+      if (f == (longint'(1) << cfg.walk_shift(an.block)) - 1) walk_case("f_max");
+      if (cfg.walk_rise(an.block, k) < 0) walk_case("negative_d");
+      if (cfg.walk_shift(an.block) == 0) walk_case("shift0");
+      if (cfg.walk_shift(an.block) == 15) walk_case("shift15");
+      if (an.partial) walk_case("partial");
+      value = longint'(cfg.walk_start(an.block, k)) +
+              ((longint'(cfg.walk_rise(an.block, k)) * f) >>> cfg.walk_shift(an.block));
+      if (value > 32767 || value < -32768) walk_case("saturated");
     endfunction
 
     // hits still waiting at the end time out

@@ -144,6 +144,10 @@ package brg_tb_env_pkg;
     int                format_words_seen;
     int                padded_flushes[4];
 
+    // S range of a block's fitted curve set by a test; 0 takes the kernel's range
+    real               walk_low[NUM_BLOCKS];
+    real               walk_high[NUM_BLOCKS];
+
     // ---- cover points ---------------------------------------------------------
     covergroup cg_energy_edge with function sample(int edge_kind);
       cp_edge : coverpoint edge_kind {bins low = {1}; bins high = {2};}
@@ -651,6 +655,8 @@ package brg_tb_env_pkg;
       real high;
       int  node[WALK_SEGS+1];
       walk_sum_range(b, low, high);
+      if (walk_low[b] > 0.0) low = walk_low[b];
+      if (walk_high[b] > 0.0) high = walk_high[b];
       base  = int'($floor(low));
       if (base < 0) base = 0;
       shift = 0;

@@ -556,24 +556,44 @@ package brg_tb_pkg;
       layer_photons[layer]++;
     endfunction
 
+    // lane amplitudes of a deposit, by light sharing over the four channels
+    function void pulse_amp(int b, int crystal, int layer, real kev, output real amp[NUM_CHANNELS]);
+      real x;
+      real y;
+      real total;
+      x = layer_position(crystal % 16, layer);
+      y = layer_position(crystal / 16, layer);
+      total = amp_511 * kev / 511.0 * yield_of(b, crystal, layer) / shape_norm;
+      amp[0] = total * (1.0 - x) * (1.0 + y) / 4.0;
+      amp[1] = total * (1.0 + x) * (1.0 + y) / 4.0;
+      amp[2] = total * (1.0 - x) * (1.0 - y) / 4.0;
+      amp[3] = total * (1.0 + x) * (1.0 - y) / 4.0;
+    endfunction
+
+    // energy whose noise-free S at block b, crystal and time t_fx is the given sum
+    function real kev_for_sum(int b, int crystal, real sum, longint unsigned t_fx, int layer = 0);
+      real amp[NUM_CHANNELS];
+      real kev;
+      real got;
+      kev = 511.0;
+      for (int pass = 0; pass < 3; pass++) begin
+        pulse_amp(b, crystal, layer, kev, amp);
+        got = expected_sum(b, amp, t_fx);
+        if (got <= 0.0) return kev;
+        kev = kev * sum / got;
+      end
+      return kev;
+    endfunction
+
     // a pulse in one block with its own TDC hit
     function void add_deposit(int b, int crystal, real kev, longint unsigned t_fx,
                               int tdc_latency, int layer, int scatter);
       pulse_t p;
       tdc_word_t w;
-      real x;
-      real y;
-      real total;
       int code;
       longint unsigned hit_fx;
-      x = layer_position(crystal % 16, layer);
-      y = layer_position(crystal / 16, layer);
-      total = amp_511 * kev / 511.0 * yield_of(b, crystal, layer) / shape_norm;
-      p.t_fx   = t_fx;
-      p.amp[0] = total * (1.0 - x) * (1.0 + y) / 4.0;
-      p.amp[1] = total * (1.0 + x) * (1.0 + y) / 4.0;
-      p.amp[2] = total * (1.0 - x) * (1.0 - y) / 4.0;
-      p.amp[3] = total * (1.0 + x) * (1.0 - y) / 4.0;
+      p.t_fx = t_fx;
+      pulse_amp(b, crystal, layer, kev, p.amp);
       pulses[b].push_back(p);
       hit_fx = knobs.walk_render ? walked_hit(b, crystal, kev, p, t_fx) : t_fx;
       code = int'((hit_fx & 4095) >> 5);

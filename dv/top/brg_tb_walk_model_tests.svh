@@ -1,0 +1,360 @@
+// =============================================================================
+// brg_tb_walk_model_tests.svh : time-walk tests against the model
+// =============================================================================
+
+    task walk_model_tests(string name, output bit known);
+      known = 1;
+      case (name)
+        "walk_accuracy":     test_walk_accuracy();
+        "walk_residual":     test_walk_residual(1, -1);
+        "walk_residual_off": test_walk_residual(0, -1);
+        "walk_kernel_shift": test_walk_residual(1, WALK_SHIFT_BLOCK);
+        default: known = 0;
+      endcase
+    endtask
+
+    // =========================================================================
+    // Time walk
+    // =========================================================================
+    localparam int  WALK_PHOTONS       = 2400;
+    localparam int  WALK_SPACING       = 60;
+    localparam int  WALK_LEAD          = 400;
+    localparam real WALK_PEAK_SHARE    = 0.3;
+    localparam real WALK_DRAW_LOW      = 55.0;
+    localparam real WALK_DRAW_HIGH     = 600.0;
+    localparam int  WALK_CELL_MIN      = 5;
+    localparam int  WALK_SEGMENTS_MIN  = 8;
+    localparam real WALK_MATCHED_MIN   = 0.95;
+    localparam real WALK_SIGMAS        = 3.0;
+    localparam int  WALK_E_LOW         = 250;
+    localparam int  WALK_SHIFT_BLOCK   = 5;
+    localparam int  WALK_SHIFT_SLOT    = 7;
+    localparam int  WALK_EDGE_SPAN     = 64;
+    localparam int  WALK_EDGE_SPACING  = 80;
+    localparam int  WALK_ACCURACY_US   = 100;
+
+    // Node rounding (0.5) and the floor of D f / 2^s (below 1) add to the curve's own
+    // interpolation error.
+    localparam real WALK_TABLE_ERROR   = 1.5;
+
+    // With WALK_EN clear, some populated segment of every block must show a mean residual
+    // above its bound plus three standard errors by this many fraction units (203 ps).
+    localparam real WALK_OFF_MARGIN    = 300.0;
+
+    typedef struct {
+      int  count;
+      real sum;
+      real square;
+      real walk;
+    } walk_cell_t;
+
+    // ---- helpers -----------------------------------------------------------------
+    function real walk_segment_width(int b);
+      return real'(longint'(1) << env.mcfg.walk_shift(b));
+    endfunction
+
+    // Largest distance between the rendered curve and its chord over segment k, from
+    // the curvature at the segment's start, where it is largest for a / sqrt(S) + c.
+    function real walk_bound(int b, int k);
+      real h;
+      real d;
+      real start;
+      real curvature;
+      h     = walk_segment_width(b);
+      d     = (h / 8.0 < 1.0) ? 1.0 : h / 8.0;
+      start = real'(env.mcfg.walk_base(b)) + real'(k) * h;
+      if (start < d + 1.0) start = d + 1.0;
+      curvature = (env.scanner.walk_fraction(b, start + d) - 2.0 * env.scanner.walk_fraction(b, start) +
+                   env.scanner.walk_fraction(b, start - d)) / (d * d);
+      if (curvature < 0.0) curvature = -curvature;
+      return h * h / 8.0 * curvature + WALK_TABLE_ERROR;
+    endfunction
+
+    // segment of a predicted sum, -1 below the first and WALK_SEGS past the last
+    function int walk_segment_of(int b, real sum);
+      real u;
+      u = sum - real'(env.mcfg.walk_base(b));
+      if (u < 0.0) return -1;
+      if (u >= real'(WALK_SEGS) * walk_segment_width(b)) return WALK_SEGS;
+      return int'($floor(u / walk_segment_width(b)));
+    endfunction
+
+    function void print_walk_cases(string label);
+      string line;
+      line = "";
+      foreach (env.model.match.walk_cases[name]) begin
+        line = {line, $sformatf(" %s %0d", name, env.model.match.walk_cases[name])};
+      end
+      $display("%s: model singles by case:%s", label, (line == "") ? " none" : line);
+    endfunction
+
+    // photons of the residual tests, one every WALK_SPACING clocks in turn over the blocks
+    task walk_photons(int count);
+      int  b;
+      real kev;
+      longint unsigned t_fx;
+      for (int i = 0; i < count; i++) begin
+        repeat (WALK_SPACING) @(posedge vif.clk);
+        b = i % NUM_BLOCKS;
+        if (uniform() < WALK_PEAK_SHARE) kev = 511.0 * (1.0 + 0.05 * gaussian());
+        else kev = WALK_DRAW_LOW + (WALK_DRAW_HIGH - WALK_DRAW_LOW) * uniform();
+        t_fx = ((vif.now + WALK_LEAD) << FRAC_W) + longint'($urandom_range(0, 4095));
+        env.scanner.add_local(b, $urandom_range(0, 255), kev, t_fx, 4);
+      end
+    endtask
+
+    // ---- residuals ---------------------------------------------------------------
+    // Every rendered hit is found among the exported singles by block, crystal and a
+    // time within 8 periods, and its residual is the timestamp plus the crystal's skew
+    // less the true interaction time. Segments are taken from the scanner's S.
+    function void walk_residuals(string label, bit enable, int shift_block);
+      longint     seen[int][$];
+      walk_cell_t cells[NUM_BLOCKS][WALK_SEGS];
+      int         below;
+      int         past;
+      int         matched;
+      int         unmatched;
+      int         key;
+      int         k;
+      int         populated;
+      int         widest;
+      real        excess;
+      real        largest;
+      longint     ts;
+      real        r;
+      real        mean;
+      real        se;
+      real        walk;
+      real        bound;
+      real        deviation;
+      bit         found;
+
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+        key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:BLOCK_W+XTAL_W]);
+        seen[key].push_back(longint'(env.exp.beats[i][TIME_W-1:0]));
+      end
+      foreach (cells[b, n]) cells[b][n] = '{0, 0.0, 0.0, 0.0};
+      below     = 0;
+      past      = 0;
+      matched   = 0;
+      unmatched = 0;
+
+      foreach (env.scanner.walk_hits[i]) begin
+        walk_hit_t h;
+        h     = env.scanner.walk_hits[i];
+        key   = h.block * 256 + h.crystal;
+        found = 0;
+        if (seen.exists(key)) begin
+          foreach (seen[key][j]) begin
+            if (time_diff(longint'(seen[key][j]), h.t_fx) < 8 * 4096 &&
+                time_diff(longint'(seen[key][j]), h.t_fx) > -8 * 4096) begin
+              ts    = seen[key][j];
+              found = 1;
+              seen[key].delete(j);
+              break;
+            end
+          end
+        end
+        if (!found) begin
+          unmatched++;
+          continue;
+        end
+        matched++;
+        r = real'(time_diff(ts, h.t_fx) + env.scanner.skew_entry(h.block, h.crystal));
+        k = walk_segment_of(h.block, h.sum);
+        if (k < 0) begin
+          below++;
+          continue;
+        end
+        if (k >= WALK_SEGS) begin
+          past++;
+          continue;
+        end
+        cells[h.block][k].count++;
+        cells[h.block][k].sum    += r;
+        cells[h.block][k].square += r * r;
+        cells[h.block][k].walk   += h.walk_fx;
+      end
+
+      $display("%s: %0d hits rendered, %0d found among the exported singles, %0d not found, %0d below the first segment, %0d past the last",
+               label, env.scanner.walk_hits.size(), matched, unmatched, below, past);
+      if (env.scanner.walk_hits.size() == 0 ||
+          real'(matched) < WALK_MATCHED_MIN * real'(env.scanner.walk_hits.size())) begin
+        env.fail($sformatf("%s: fewer than %.0f%% of the rendered hits found as singles", label,
+                           100.0 * WALK_MATCHED_MIN));
+      end
+
+      $display("%s: block segment count mean_residual std_error bound mean_walk (fraction units)", label);
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        populated = 0;
+        widest    = -1;
+        largest   = 0.0;
+        $display("%s: block %0d WALK_BASE %0d WALK_SHIFT %0d%s", label, b, env.mcfg.walk_base(b),
+                 env.mcfg.walk_shift(b), (b == shift_block) ? ", kernel output shift +2" : "");
+        for (int n = 0; n < WALK_SEGS; n++) begin
+          if (cells[b][n].count < WALK_CELL_MIN) continue;
+          populated++;
+          mean  = cells[b][n].sum / cells[b][n].count;
+          se    = $sqrt((cells[b][n].square / cells[b][n].count - mean * mean) *
+                        cells[b][n].count / (cells[b][n].count - 1) / cells[b][n].count);
+          walk  = cells[b][n].walk / cells[b][n].count;
+          bound = walk_bound(b, n);
+          $display("%s: %0d %2d %4d %9.2f %7.2f %8.2f %9.2f", label, b, n, cells[b][n].count, mean,
+                   se, bound, walk);
+          if (enable && (mean > bound + WALK_SIGMAS * se || mean < -bound - WALK_SIGMAS * se)) begin
+            env.fail($sformatf("%s: block %0d segment %0d mean residual %.2f outside %.2f + 3 x %.2f",
+                               label, b, n, mean, bound, se));
+          end
+          deviation = mean - walk;
+          if (!enable && (deviation > WALK_TABLE_ERROR + WALK_SIGMAS * se ||
+                          deviation < -WALK_TABLE_ERROR - WALK_SIGMAS * se)) begin
+            env.fail($sformatf("%s: block %0d segment %0d mean residual %.2f is not the rendered walk %.2f",
+                               label, b, n, mean, walk));
+          end
+          excess = mean - bound - WALK_SIGMAS * se;
+          if (widest < 0 || excess > largest) begin
+            widest  = n;
+            largest = excess;
+          end
+        end
+        if (!enable && widest >= 0) begin
+          $display("%s: block %0d uncorrected walk exceeds the bound by %.2f in segment %0d (margin %.0f)",
+                   label, b, largest, widest, WALK_OFF_MARGIN);
+          if (largest <= WALK_OFF_MARGIN) begin
+            env.fail($sformatf("%s: block %0d shows no segment above its bound by %.0f", label, b,
+                               WALK_OFF_MARGIN));
+          end
+        end
+        if (populated < WALK_SEGMENTS_MIN) begin
+          env.fail($sformatf("%s: block %0d has %0d populated segments, %0d needed", label, b,
+                             populated, WALK_SEGMENTS_MIN));
+        end
+      end
+    endfunction
+
+    // ---- residual tests ------------------------------------------------------------
+    // Photopeak and partial energies from 55 keV up, every deposit a single (E_LOW at
+    // about 13 keV), no other local traffic. The table is loaded in both cases and only
+    // WALK_EN differs, so the two runs of one seed see the same stimulus.
+    task test_walk_residual(bit enable, int shift_block);
+      string label;
+      bit [31:0] kernels;
+      label = (shift_block >= 0) ? "walk kernel shift" : enable ? "walk residual" : "walk residual off";
+      imports(1, 8'h01);
+      knobs.local_rate_khz = 0;
+      knobs.e_low          = WALK_E_LOW;
+      knobs.walk_render    = 1;
+      knobs.walk_en        = 0;
+      env.bring_up();
+      if (shift_block >= 0) begin
+        env.load_kernel(WALK_SHIFT_SLOT, KERNEL_TAPS, KERNEL_OFFSET, KERNEL_SHIFT + 2);
+        kernels = {8{4'(KERNEL_SLOT)}};
+        kernels[4*shift_block+:4] = 4'(WALK_SHIFT_SLOT);
+        env.reg_write(REG_BLOCK_KERNEL, kernels);
+      end
+      env.load_walk_curves();
+      env.set_walk(enable);
+      env.set_run(1);
+      fork
+        env.run_traffic(WALK_PHOTONS * WALK_SPACING + 2 * WALK_LEAD);
+        walk_photons(WALK_PHOTONS);
+      join
+      env.drain_and_check();
+      print_walk_cases(label);
+      walk_residuals(label, enable, shift_block);
+      if (shift_block >= 0 &&
+          env.mcfg.walk_shift(shift_block) >= env.mcfg.walk_shift((shift_block + 1) % NUM_BLOCKS)) begin
+        env.fail($sformatf("%s: block %0d fitted WALK_SHIFT %0d, not below the %0d of its neighbour",
+                           label, shift_block, env.mcfg.walk_shift(shift_block),
+                           env.mcfg.walk_shift((shift_block + 1) % NUM_BLOCKS)));
+      end
+    endtask
+
+    // ---- accuracy ------------------------------------------------------------------
+    // Traffic with scatter recovery and walk on, and for every block and inner segment
+    // edge two photons aimed WALK_EDGE_SPAN / 2 below and above it. Block 7's curve starts
+    // at a fifth of its kernel's S range and block 6's ends at half of it, so sums below
+    // the first and past the last segment occur.
+    task test_walk_accuracy();
+      real low;
+      real high;
+      int  edge_below;
+      int  edge_above;
+      int  both;
+      imports(1, 8'h01);
+      knobs.scatter_percent = SCATTER_PERCENT;
+      recovery_knobs(1);
+      knobs.walk_render = 1;
+      knobs.walk_en     = 0;
+      env.bring_up();
+      env.walk_sum_range(7, low, high);
+      env.walk_low[7] = low + 0.2 * (high - low);
+      env.walk_sum_range(6, low, high);
+      env.walk_high[6] = low + 0.5 * (high - low);
+      env.load_walk_curves();
+      env.set_walk(1);
+      env.set_run(1);
+      fork
+        env.run_traffic(int'(WALK_ACCURACY_US * CLOCKS_PER_US));
+        walk_edge_photons();
+      join
+      env.drain_and_check();
+      print_walk_cases("walk accuracy");
+
+      // model sums near the inner segment edges
+      edge_below = 0;
+      edge_above = 0;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        int below_b;
+        int above_b;
+        below_b = 0;
+        above_b = 0;
+        foreach (env.model.match.walk_blocks[i]) begin
+          int u;
+          int w;
+          int f;
+          if (env.model.match.walk_blocks[i] != b) continue;
+          u = env.model.match.walk_sums[i] - env.mcfg.walk_base(b);
+          w = 1 << env.mcfg.walk_shift(b);
+          if (u < w - WALK_EDGE_SPAN || u >= WALK_SEGS * w) continue;
+          f = (u + WALK_EDGE_SPAN) % w;
+          if (f < WALK_EDGE_SPAN) below_b++;
+          else if (f < 2 * WALK_EDGE_SPAN) above_b++;
+        end
+        $display("walk accuracy: block %0d, %0d singles within %0d of an inner edge below it, %0d above",
+                 b, below_b, WALK_EDGE_SPAN, above_b);
+        if (below_b == 0 || above_b == 0) begin
+          env.fail($sformatf("walk accuracy: block %0d lacks singles on one side of its segment edges", b));
+        end
+        edge_below += below_b;
+        edge_above += above_b;
+      end
+      $display("walk accuracy: %0d singles corrected by the model, %0d and %0d near edges below and above",
+               env.model.match.walked, edge_below, edge_above);
+      if (!env.model.match.walk_cases.exists("below") || !env.model.match.walk_cases.exists("past")) begin
+        env.fail("walk accuracy: no single below the first segment or past the last");
+      end
+    endtask
+
+    // two photons per inner edge of every block, each aimed by its noise-free S
+    task walk_edge_photons();
+      longint unsigned t_fx;
+      real             target;
+      real             kev;
+      int              crystal;
+      repeat (WALK_LEAD) @(posedge vif.clk);
+      for (int k = 1; k < WALK_SEGS; k++) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int b = 0; b < NUM_BLOCKS; b++) begin
+            repeat (WALK_EDGE_SPACING) @(posedge vif.clk);
+            crystal = $urandom_range(0, 255);
+            t_fx    = ((vif.now + WALK_LEAD) << FRAC_W) + longint'($urandom_range(0, 4095));
+            target  = real'(env.mcfg.walk_base(b)) + real'(k) * walk_segment_width(b) +
+                      ((side == 0) ? -0.5 : 0.5) * real'(WALK_EDGE_SPAN);
+            kev     = env.scanner.kev_for_sum(b, crystal, target, t_fx);
+            env.scanner.add_local(b, crystal, kev, t_fx, 4);
+          end
+        end
+      end
+    endtask
