@@ -15,6 +15,7 @@ TIME_BITS = 56
 ENERGY_TOLERANCE = 0.0025
 TIME_TOLERANCE = 1.0
 PHOTOPEAK_FRACTION = 0.8
+WALK_SEGMENTS = 16
 
 
 def wrap_signed(value, bits=TIME_BITS):
@@ -60,6 +61,13 @@ def parse_single(values):
     single["lane"] = np.array(rest[4:8], dtype=np.int64)
     single["h"] = np.array(rest[8:8 + m], dtype=np.float64)
     single["x"] = np.array(rest[8 + m:8 + 5 * m], dtype=np.float64).reshape(4, m)
+    walk = rest[8 + 5 * m:]
+    if len(walk) != 3 + 2 * WALK_SEGMENTS:
+        raise ValueError(f"single {single['id']}: {len(walk)} walk fields, "
+                         f"{3 + 2 * WALK_SEGMENTS} expected")
+    single["walk_en"], single["walk_base"], single["walk_shift"] = walk[:3]
+    single["walk_start"] = np.array(walk[3::2], dtype=np.float64)
+    single["walk_rise"] = np.array(walk[4::2], dtype=np.float64)
     return single
 
 
@@ -75,7 +83,25 @@ def double_single(single):
     x = (b + d - a - c) / total
     y = (a + b - c - d) / total
     energy = total * single["gain"] / 16384.0
-    return energy, x, y
+    return energy, x, y, total
+
+
+# Time-walk correction from the exact sum: the same segments and clamps as the block,
+# with the position in the segment kept as a real number and no rounding.
+def double_walk(single, total):
+    if not single["walk_en"]:
+        return 0.0
+    width = 2.0 ** single["walk_shift"]
+    u = total - single["walk_base"]
+    if u < 0:
+        k, f = 0, 0.0
+    elif u >= WALK_SEGMENTS * width:
+        k, f = WALK_SEGMENTS - 1, width - 1.0
+    else:
+        k = int(np.floor(u / width))
+        f = u - k * width
+    walk = single["walk_start"][k] + single["walk_rise"][k] * f / width
+    return min(max(walk, -32768.0), 32767.0)
 
 
 def map_bin(ratio):
@@ -111,8 +137,10 @@ def main(paths):
     layer_boundary = 0
     layers_seen = [0, 0]
     time_error = 0.0
+    walked = 0
+    walk_error = 0.0
     for key, single in singles.items():
-        energy, x, y = double_single(single)
+        energy, x, y, total = double_single(single)
         energy_double[key] = energy
         ix, iy = map_bin(x), map_bin(y)
         entry = map_entry(single["layer"], single["crystal"])
@@ -135,7 +163,11 @@ def main(paths):
             print(f"no fine value for block {single['block']} code {single['code']}")
             return 1
         # exact time less the block's timestamp, kept small to hold double precision
-        offset = wrap_signed(single["hit_coarse"] * 4096 - single["skew"] - single["ts"]) + fraction
+        walk = double_walk(single, total)
+        offset = wrap_signed(single["hit_coarse"] * 4096 - single["skew"] - single["ts"]) + fraction - walk
+        if single["walk_en"]:
+            walked += 1
+            walk_error = max(walk_error, abs(offset))
         time_double[key] = offset
         time_error = max(time_error, abs(offset))
 
@@ -170,6 +202,9 @@ def main(paths):
     print(f"layer identity: {layer_miss} misses, {layer_boundary} within one bin of a boundary "
           f"({layers_seen[0]} singles in layer 0, {layers_seen[1]} in layer 1)")
     print(f"timestamp error max {time_error:.3f} LSB, TOF error max {tof_error:.3f} LSB (target 1)")
+    if walked:
+        print(f"time-walk correction on for {walked} singles, their timestamp error max "
+              f"{walk_error:.3f} LSB")
 
     failed = (energy_error > ENERGY_TOLERANCE or crystal_miss > 0 or layer_miss > 0 or
               time_error > TIME_TOLERANCE or tof_error > TIME_TOLERANCE or photopeak == 0)

@@ -29,8 +29,9 @@
     localparam int  WALK_E_LOW         = 250;
     localparam int  WALK_SHIFT_BLOCK   = 5;
     localparam int  WALK_SHIFT_SLOT    = 7;
-    localparam int  WALK_EDGE_SPAN     = 64;
-    localparam int  WALK_EDGE_SPACING  = 80;
+    localparam int  WALK_EDGE_SPAN     = 128;
+    localparam int  WALK_EDGE_SHOTS    = 4;
+    localparam int  WALK_EDGE_SPACING  = 60;
     localparam int  WALK_ACCURACY_US   = 100;
 
     // Node rounding (0.5) and the floor of D f / 2^s (below 1) add to the curve's own
@@ -273,15 +274,14 @@
 
     // ---- accuracy ------------------------------------------------------------------
     // Traffic with scatter recovery and walk on, and for every block and inner segment
-    // edge two photons aimed WALK_EDGE_SPAN / 2 below and above it. Block 7's curve starts
-    // at a fifth of its kernel's S range and block 6's ends at half of it, so sums below
-    // the first and past the last segment occur.
+    // edge four photons aimed at sums spread over WALK_EDGE_SPAN on either side of it.
+    // Block 7's curve starts at a fifth of its kernel's S range and block 6's ends at
+    // half of it, so sums below the first and past the last segment occur.
     task test_walk_accuracy();
       real low;
       real high;
       int  edge_below;
       int  edge_above;
-      int  both;
       imports(1, 8'h01);
       knobs.scatter_percent = SCATTER_PERCENT;
       recovery_knobs(1);
@@ -337,7 +337,7 @@
       end
     endtask
 
-    // two photons per inner edge of every block, each aimed by its noise-free S
+    // photons around every inner edge of every block, each aimed by its noise-free S
     task walk_edge_photons();
       longint unsigned t_fx;
       real             target;
@@ -345,13 +345,13 @@
       int              crystal;
       repeat (WALK_LEAD) @(posedge vif.clk);
       for (int k = 1; k < WALK_SEGS; k++) begin
-        for (int side = 0; side < 2; side++) begin
+        for (int shot = 0; shot < WALK_EDGE_SHOTS; shot++) begin
           for (int b = 0; b < NUM_BLOCKS; b++) begin
             repeat (WALK_EDGE_SPACING) @(posedge vif.clk);
             crystal = $urandom_range(0, 255);
             t_fx    = ((vif.now + WALK_LEAD) << FRAC_W) + longint'($urandom_range(0, 4095));
             target  = real'(env.mcfg.walk_base(b)) + real'(k) * walk_segment_width(b) +
-                      ((side == 0) ? -0.5 : 0.5) * real'(WALK_EDGE_SPAN);
+                      (2.0 * uniform() - 1.0) * real'(WALK_EDGE_SPAN);
             kev     = env.scanner.kev_for_sum(b, crystal, target, t_fx);
             env.scanner.add_local(b, crystal, kev, t_fx, 4);
           end
