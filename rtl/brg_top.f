@@ -37,6 +37,7 @@ rtl/tdc/brg_tdc.sv
 rtl/tdc/brg_tdc_density.sv
 rtl/match/brg_match.sv
 rtl/match/brg_match_fifo.sv
+rtl/match/brg_match_walk.sv
 rtl/sort/brg_sort.sv
 rtl/xchg/brg_xchg.sv
 rtl/xchg/brg_xchg_export.sv

@@ -128,6 +128,10 @@ package brg_pkg;
   localparam int WALK_SHIFT_LSB     = 24;
   // SKEW plus WALK, both 16-bit signed
   localparam int WALK_SUM_W         = SKEW_W + 1;
+  // u = S - WALK_BASE, signed
+  localparam int WALK_U_W           = WALK_BASE_W + 1;
+  // D * f, signed
+  localparam int WALK_PRODUCT_W     = WALK_VALUE_W + WALK_POS_W;
 
   // ---------------------------------------------------------------------------
   // Links and list mode

@@ -89,6 +89,10 @@ module brg_ram_sp #(
   if (USE_FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] mem [DEPTH];
+    logic             unused_read_fields;
+
+    // every field is read
+    assign unused_read_fields = ^read_fields;
 
     always_ff @(posedge clk) begin
       if (en) begin

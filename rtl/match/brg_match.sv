@@ -56,6 +56,7 @@ module brg_match
   logic [    NUM_ST-1:0]              stage_valid;
   logic                               hit_valid;
   logic                               table_busy;
+  logic                               walk_busy;
   logic [NUM_BLOCKS-1:0][COUNT_W-1:0] fifo_count;
   logic                               fifo_busy;
   logic [NUM_BLOCKS-1:0]              purge_valid;
@@ -74,7 +75,8 @@ module brg_match
 
   assign enable = energies.valid || hits.valid || (|stage_valid) || single_valid_q || hit_valid ||
                   fifo_busy ||
-                  (|purge_valid) || count_pending || tbl.req || table_busy || cg_open;
+                  (|purge_valid) || count_pending || tbl.req || table_busy || walk_busy ||
+                  cg_open;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -164,7 +166,12 @@ module brg_match
   localparam int SKEW_PACK = NUM_LAYERS;
 
   logic [SKEW_ADDR_W-1:0] skew_table_addr;
+  logic                   skew_req;
+  logic                   skew_ack;
+  logic [ TBL_DATA_W-1:0] skew_rdata;
+  logic                   skew_busy;
 
+  assign skew_req        = tbl.req && tbl.sel == TBL_SKEW;
   assign skew_table_addr = {tbl.addr[LOCAL_XTAL_W-1:0], tbl.addr[LOCAL_XTAL_W+:LAYER_W]};
 
   brg_tbl_ram #(
@@ -180,13 +187,13 @@ module brg_match
       .data_addr  ({event_in.block, event_in.crystal, event_in.layer}),
       .data_wdata ('0),
       .data_rdata (ram_rdata),
-      .table_req  (tbl.req),
+      .table_req  (skew_req),
       .table_we   (tbl.we),
       .table_addr (skew_table_addr),
       .table_wdata(tbl.wdata[SKEW_W-1:0]),
-      .table_ack  (tbl.ack),
-      .table_rdata(tbl.rdata),
-      .table_busy (table_busy)
+      .table_ack  (skew_ack),
+      .table_rdata(skew_rdata),
+      .table_busy (skew_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -370,11 +377,48 @@ module brg_match
   assign join_pop   = old_run + COUNT_W'(matched);
 
   // ---------------------------------------------------------------------------
-  // Timestamp less skew
+  // Time-walk correction
+  // ---------------------------------------------------------------------------
+  logic                  walk_req;
+  logic                  walk_ack;
+  logic [TBL_DATA_W-1:0] walk_rdata;
+  logic                  walk_table_busy;
+  logic [WALK_SUM_W-1:0] join_correction;
+
+  assign walk_req = tbl.req && tbl.sel == TBL_WALK;
+
+  brg_match_walk u_walk (
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .walk_enable(cfg.walk_enable),
+      .event_valid(stage_valid[ST_EVENT]),
+      .event_ok   (event_in.status == EV_OK),
+      .event_block(event_in.block),
+      .event_sum  (event_in.sum),
+      .join_skew  (join_record.skew),
+      .correction (join_correction),
+      .table_req  (walk_req),
+      .table_we   (tbl.we),
+      .table_addr (tbl.addr),
+      .table_wdata(tbl.wdata),
+      .table_ack  (walk_ack),
+      .table_rdata(walk_rdata),
+      .table_busy (walk_table_busy),
+      .busy       (walk_busy)
+  );
+
+  // Only one table access is ever in flight, so the two answers never meet.
+  assign tbl.ack    = skew_ack || walk_ack;
+  assign tbl.rdata  = walk_ack ? walk_rdata : skew_rdata;
+  assign table_busy = skew_busy || walk_table_busy;
+
+  // ---------------------------------------------------------------------------
+  // Timestamp less skew and walk
   // ---------------------------------------------------------------------------
   logic                       single_low;
   logic    [       HIT_W-1:0] hit_low_stage;
-  logic    [      SKEW_W-1:0] skew_low_stage;
+  logic    [  WALK_SUM_W-1:0] correction_low_stage;
+  logic    [       LOW_W-1:0] correction_low;
   logic    [LOCAL_XTAL_W-1:0] xtal_low_stage;
   logic                       layer_low_stage;
   logic    [    ENERGY_W-1:0] energy_low_stage;
@@ -385,7 +429,7 @@ module brg_match
   logic                       single_high;
   logic    [       LOW_W-1:0] ts_low;
   logic                       borrow;
-  logic                       skew_negative;
+  logic                       correction_negative;
   logic    [      HIGH_W-1:0] hit_high;
   logic    [LOCAL_XTAL_W-1:0] xtal_high_stage;
   logic                       layer_high_stage;
@@ -394,36 +438,37 @@ module brg_match
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_JOIN]) begin
-      single_low        <= event_ok && matched;
-      hit_low_stage     <= join_entries[match_slot];
-      skew_low_stage    <= join_record.skew;
-      xtal_low_stage    <= {join_record.block, join_record.crystal};
-      layer_low_stage   <= join_record.layer;
-      energy_low_stage  <= join_record.energy;
-      partial_low_stage <= join_record.partial;
+      single_low           <= event_ok && matched;
+      hit_low_stage        <= join_entries[match_slot];
+      correction_low_stage <= join_correction;
+      xtal_low_stage       <= {join_record.block, join_record.crystal};
+      layer_low_stage      <= join_record.layer;
+      energy_low_stage     <= join_record.energy;
+      partial_low_stage    <= join_record.partial;
     end
   end
 
-  // low 32 bits first, the borrow and the skew sign finish the top
-  assign low_diff = {1'b0, hit_low_stage[LOW_W-1:0]} - {1'b0, LOW_W'($signed(skew_low_stage))};
+  // low 32 bits first, the borrow and the correction sign finish the top
+  assign correction_low = LOW_W'($signed(correction_low_stage));
+  assign low_diff       = {1'b0, hit_low_stage[LOW_W-1:0]} - {1'b0, correction_low};
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_TS_LOW]) begin
-      single_high        <= single_low;
-      ts_low             <= low_diff[LOW_W-1:0];
-      borrow             <= low_diff[LOW_W];
-      skew_negative      <= skew_low_stage[SKEW_W-1];
-      hit_high           <= hit_low_stage[TIME_W-1:LOW_W];
-      xtal_high_stage    <= xtal_low_stage;
-      layer_high_stage   <= layer_low_stage;
-      energy_high_stage  <= energy_low_stage;
-      partial_high_stage <= partial_low_stage;
+      single_high         <= single_low;
+      ts_low              <= low_diff[LOW_W-1:0];
+      borrow              <= low_diff[LOW_W];
+      correction_negative <= correction_low_stage[WALK_SUM_W-1];
+      hit_high            <= hit_low_stage[TIME_W-1:LOW_W];
+      xtal_high_stage     <= xtal_low_stage;
+      layer_high_stage    <= layer_low_stage;
+      energy_high_stage   <= energy_low_stage;
+      partial_high_stage  <= partial_low_stage;
     end
   end
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_TS_HIGH]) begin
-      single_q.ts      <= {hit_high + HIGH_W'(skew_negative) - HIGH_W'(borrow), ts_low};
+      single_q.ts      <= {hit_high + HIGH_W'(correction_negative) - HIGH_W'(borrow), ts_low};
       single_q.crystal <= {cfg.sector_id, xtal_high_stage};
       single_q.layer   <= layer_high_stage;
       single_q.energy  <= energy_high_stage;
@@ -491,13 +536,13 @@ module brg_match
                          (|push_out_q) || (inc_tdc_orphan != '0) || adc_orphan_strobe;
 
   assign idle = !(|stage_valid || single_valid_q || hit_valid || fifo_busy || (|purge_valid) ||
-                  count_pending || table_busy);
+                  count_pending || table_busy || walk_busy);
 
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, tbl.sel, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.sum};
+  assign unused_inputs = ^{cfg, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.sum};
 
 endmodule
