@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_match.sv : matcher testbench for partials and ADC orphans
+// tb_match.sv : matcher testbench, partials, orphans and time walk
 // =============================================================================
 
 module tb_match;
@@ -87,27 +87,138 @@ module tb_match;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Skew table
+  // Tables
   // ---------------------------------------------------------------------------
-  task automatic skew_write(input int addr, input logic [SKEW_W-1:0] skew);
-    int waited = 0;
+  logic [    SKEW_W-1:0] skew_model [TBL_SKEW_SIZE];
+  logic [TBL_DATA_W-1:0] walk_model [TBL_WALK_SIZE];
+
+  // one access, answered 1 to TBL_MAX_LATENCY clocks after the request
+  task automatic table_access(input logic [TBL_SEL_W-1:0] sel, input int addr, input bit we,
+                              input logic [TBL_DATA_W-1:0] wdata,
+                              output logic [TBL_DATA_W-1:0] rdata);
+    int waited = 1;
     @(negedge clk);
     tbl.req   = 1'b1;
-    tbl.we    = 1'b1;
-    tbl.sel   = TBL_SKEW;
+    tbl.we    = we;
+    tbl.sel   = sel;
     tbl.addr  = TBL_ADDR_W'(addr);
-    tbl.wdata = TBL_DATA_W'(skew);
+    tbl.wdata = wdata;
     @(negedge clk);
     tbl.req = 1'b0;
     while (!tbl.ack) begin
       waited++;
       if (waited > TBL_MAX_LATENCY) begin
-        fail($sformatf("no table ack for skew address %0d", addr));
+        fail($sformatf("no answer from table %0d address %0d", sel, addr));
         return;
       end
       @(negedge clk);
     end
+    rdata = tbl.rdata;
   endtask
+
+  task automatic skew_write(input int addr, input logic [SKEW_W-1:0] skew);
+    logic [TBL_DATA_W-1:0] unused;
+    table_access(TBL_SKEW, addr, 1'b1, TBL_DATA_W'(skew), unused);
+    skew_model[addr] = skew;
+  endtask
+
+  task automatic walk_write(input int addr, input logic [TBL_DATA_W-1:0] data);
+    logic [TBL_DATA_W-1:0] unused;
+    table_access(TBL_WALK, addr, 1'b1, data, unused);
+    walk_model[addr] = data;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Time-walk reference
+  // ---------------------------------------------------------------------------
+  localparam int SUM_MAX = 2 ** ANGER_SUM_W - 1;
+  localparam int WALK_LIMIT = 2 ** (WALK_VALUE_W - 1);
+
+  typedef enum int {
+    SEEN_BELOW,
+    SEEN_PAST,
+    SEEN_SHIFT0,
+    SEEN_SHIFT15,
+    SEEN_F_ZERO,
+    SEEN_F_MAX,
+    SEEN_NEGATIVE_D,
+    SEEN_SATURATED,
+    SEEN_OFF,
+    SEEN_PARTIAL,
+    NUM_SEEN
+  } seen_e;
+
+  int seen[NUM_SEEN];
+
+  function automatic int signed16(input logic [TBL_DATA_W-1:0] word, input int lsb);
+    int value = int'(word >> lsb) & 'hFFFF;
+    return (value >= WALK_LIMIT) ? value - 2 * WALK_LIMIT : value;
+  endfunction
+
+  // k = clamp(u >> s, 0, 15), f as in the specification, then
+  // sat16(W[k] + floor(D[k] * f / 2^s))
+  function automatic int walk_of(input int block, input int sum, input bit tally);
+    logic [TBL_DATA_W-1:0] desc;
+    logic [TBL_DATA_W-1:0] word;
+    int                    base;
+    int                    shift;
+    int                    u;
+    int                    k;
+    longint                f;
+    longint                product;
+    longint                total;
+    longint                scale;
+    longint                residue;
+    int                    start;
+    int                    rise;
+    desc  = walk_model[TBL_WALK_DESC_BASE+block];
+    base  = int'(desc & 32'h0003_FFFF);
+    shift = int'((desc >> 24) & 32'hF);
+    u     = sum - base;
+    if (u < 0) begin
+      k = 0;
+      f = 0;
+    end else if ((u >> shift) > 15) begin
+      k = 15;
+      f = (longint'(1) << shift) - 1;
+    end else begin
+      k = u >> shift;
+      f = u - (k << shift);
+    end
+    word    = walk_model[block*WALK_SEGS+k];
+    start   = signed16(word, 0);
+    rise    = signed16(word, 16);
+    product = longint'(rise) * f;
+    scale   = longint'(1) << shift;
+    // remainder taken positive, so the division floors
+    residue = ((product % scale) + scale) % scale;
+    total   = longint'(start) + (product - residue) / scale;
+    if (tally) begin
+      if (u < 0) seen[SEEN_BELOW]++;
+      if (u >= 0 && (u >> shift) > 15) seen[SEEN_PAST]++;
+      if (shift == 0) seen[SEEN_SHIFT0]++;
+      if (shift == 15) seen[SEEN_SHIFT15]++;
+      if (u >= 0 && (u >> shift) <= 15 && f == 0) seen[SEEN_F_ZERO]++;
+      if (u >= 0 && (u >> shift) <= 15 && shift > 0 && f == (longint'(1) << shift) - 1) begin
+        seen[SEEN_F_MAX]++;
+      end
+      if (rise < 0) seen[SEEN_NEGATIVE_D]++;
+      if (total >= WALK_LIMIT || total < -WALK_LIMIT) seen[SEEN_SATURATED]++;
+    end
+    if (total >= WALK_LIMIT) return WALK_LIMIT - 1;
+    if (total < -WALK_LIMIT) return -WALK_LIMIT;
+    return int'(total);
+  endfunction
+
+  // SKEW, plus WALK with WALK_EN set, in 17 bits
+  function automatic int correction_of(input energy_event_t record);
+    int skew;
+    int address;
+    address = int'(record.layer) * LAYER_SIZE + int'(record.block) * 256 + int'(record.crystal);
+    skew = int'($signed(skew_model[address]));
+    if (!cfg.walk_enable) return skew;
+    return skew + walk_of(int'(record.block), int'(record.sum), 1'b0);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Singles
@@ -166,7 +277,7 @@ module tb_match;
     @(negedge clk);
     energies.valid = 1'b0;
     if (ok && with_hit) begin
-      outcome.single.ts      = {hit.coarse, hit.frac};
+      outcome.single.ts      = {hit.coarse, hit.frac} - time_t'(correction_of(record));
       outcome.single.crystal = {cfg.sector_id, record.block, record.crystal};
       outcome.single.layer   = record.layer;
       outcome.single.energy  = record.energy;
@@ -217,6 +328,230 @@ module tb_match;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Time-walk tests
+  // ---------------------------------------------------------------------------
+  localparam int WALK_PHASES = 6;
+  localparam int WALK_BURSTS = 120;
+  localparam int BURST_MAX = 8;
+
+  task automatic load_skews();
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        for (int crystal = 0; crystal < CRYSTALS; crystal++) begin
+          skew_write(layer * LAYER_SIZE + block * 256 + crystal, SKEW_W'($urandom));
+        end
+      end
+    end
+  endtask
+
+  // A continuous curve keeps W[k+1] = W[k] + D[k] and stays inside 16 bits.
+  // Descriptors carry random bits outside their fields, which must not read
+  // back. One block takes shift 0 and another shift 15.
+  task automatic load_walk(input bit continuous);
+    int shift_zero_block;
+    int shift_max_block;
+    shift_zero_block = $urandom_range(NUM_BLOCKS - 1);
+    shift_max_block  = (shift_zero_block + $urandom_range(1, NUM_BLOCKS - 1)) % NUM_BLOCKS;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      int                    shift;
+      int                    base;
+      int                    start;
+      int                    rise;
+      logic [TBL_DATA_W-1:0] desc;
+      shift = $urandom_range(15);
+      if (block == shift_zero_block) shift = 0;
+      if (block == shift_max_block) shift = 15;
+      case ($urandom_range(3))
+        0: base = $urandom_range(3);
+        1: base = SUM_MAX - $urandom_range(3);
+        default: base = $urandom_range(SUM_MAX);
+      endcase
+      desc = $urandom;
+      desc[WALK_BASE_LSB+:WALK_BASE_W] = WALK_BASE_W'(base);
+      desc[WALK_SHIFT_LSB+:WALK_SHIFT_W] = WALK_SHIFT_W'(shift);
+      walk_write(TBL_WALK_DESC_BASE + block, desc);
+      start = $urandom_range(8000) - 4000;
+      for (int k = 0; k < WALK_SEGS; k++) begin
+        if (continuous) begin
+          rise = $urandom_range(3000) - 1500;
+        end else begin
+          start = int'($signed(WALK_VALUE_W'($urandom)));
+          rise  = int'($signed(WALK_VALUE_W'($urandom)));
+        end
+        walk_write(block * WALK_SEGS + k, {WALK_VALUE_W'(rise), WALK_VALUE_W'(start)});
+        start = start + rise;
+      end
+    end
+    // descriptors read back with only their fields
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      logic [TBL_DATA_W-1:0] data;
+      logic [TBL_DATA_W-1:0] want;
+      want = walk_model[TBL_WALK_DESC_BASE+block] & 32'h0F03_FFFF;
+      table_access(TBL_WALK, TBL_WALK_DESC_BASE + block, 1'b0, '0, data);
+      if (data !== want) begin
+        fail($sformatf("WALK descriptor %0d reads 0x%0h, expected 0x%0h", block, data, want));
+      end
+    end
+  endtask
+
+  // near 0, near the top, on both sides of a segment edge, near the base, or
+  // anywhere
+  function automatic int pick_sum(input int block);
+    logic [TBL_DATA_W-1:0] desc;
+    int                    base;
+    int                    shift;
+    int                    sum;
+    desc  = walk_model[TBL_WALK_DESC_BASE+block];
+    base  = int'(desc & 32'h0003_FFFF);
+    shift = int'((desc >> 24) & 32'hF);
+    case ($urandom_range(9))
+      0: sum = $urandom_range(3);
+      1: sum = SUM_MAX - $urandom_range(3);
+      2, 3, 4: sum = base + ($urandom_range(WALK_SEGS) << shift) + $urandom_range(2) - 1;
+      5: sum = base + $urandom_range(4) - 2;
+      6, 7: sum = base + $urandom_range((WALK_SEGS << shift) - 1);
+      default: sum = $urandom_range(SUM_MAX);
+    endcase
+    if (sum < 0) sum = 0;
+    if (sum > SUM_MAX) sum = SUM_MAX;
+    return sum;
+  endfunction
+
+  // Hits first, one a clock, then the records back to back. Every record has
+  // its hit, so each takes the front hit of its block in record order.
+  task automatic walk_burst();
+    int            count;
+    energy_event_t burst[BURST_MAX];
+    hit_t          burst_hits[BURST_MAX];
+    coarse_t       start;
+    expected_t     outcome;
+    count = $urandom_range(1, BURST_MAX);
+    start = now - coarse_t'(40);
+    for (int i = 0; i < count; i++) begin
+      energy_event_t record;
+      bit            ok;
+      ok             = $urandom_range(7) != 0;
+      record         = '0;
+      record.status  = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
+      record.block   = BLOCK_W'($urandom_range(NUM_BLOCKS - 1));
+      record.coarse  = start + coarse_t'(i);
+      record.crystal = XTAL_W'($urandom_range(CRYSTALS - 1));
+      record.layer   = 1'($urandom_range(1));
+      record.energy  = ENERGY_W'($urandom);
+      record.partial = ok && $urandom_range(3) == 0;
+      record.sum     = ANGER_SUM_W'(pick_sum(int'(record.block)));
+      burst[i]       = record;
+      burst_hits[i].block  = record.block;
+      burst_hits[i].coarse = record.coarse + coarse_t'($signed($urandom_range(0, 6)) - 3);
+      burst_hits[i].frac   = FRAC_W'($urandom);
+    end
+    for (int i = 0; i < count; i++) begin
+      hits.valid = 1'b1;
+      hits.data  = burst_hits[i];
+      @(negedge clk);
+    end
+    hits.valid = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      energies.valid = 1'b1;
+      energies.data  = burst[i];
+      @(negedge clk);
+      if (burst[i].status == EV_OK) begin
+        outcome.single.ts = {burst_hits[i].coarse, burst_hits[i].frac} -
+            time_t'(correction_of(burst[i]));
+        outcome.single.crystal = {cfg.sector_id, burst[i].block, burst[i].crystal};
+        outcome.single.layer   = burst[i].layer;
+        outcome.single.energy  = burst[i].energy;
+        outcome.partial        = burst[i].partial;
+        expected.push_back(outcome);
+        if (cfg.walk_enable) begin
+          void'(walk_of(int'(burst[i].block), int'(burst[i].sum), 1'b1));
+          seen[SEEN_PARTIAL] += int'(burst[i].partial);
+        end else begin
+          seen[SEEN_OFF]++;
+        end
+      end
+    end
+    energies.valid = 1'b0;
+    clocks($urandom_range(0, 3));
+  endtask
+
+  // WALK_EN and the table change only while the matcher is idle
+  task automatic walk_phase(input bit enable, input bit continuous);
+    drain();
+    load_walk(continuous);
+    cfg.walk_enable = enable;
+    repeat (WALK_BURSTS) walk_burst();
+    drain();
+  endtask
+
+  task automatic report_seen(input bit require);
+    string names[NUM_SEEN] = '{
+        "below",
+        "past",
+        "shift0",
+        "shift15",
+        "f_zero",
+        "f_max",
+        "negative_d",
+        "saturated",
+        "off",
+        "partial"
+    };
+    for (int item = 0; item < NUM_SEEN; item++) begin
+      $display("walk case %s: %0d", names[item], seen[item]);
+      if (require && seen[item] == 0) fail($sformatf("walk case %s never seen", names[item]));
+    end
+    $display("walk: %0d singles checked", singles_seen);
+  endtask
+
+  // random tables of both kinds, WALK_EN on and off between phases
+  task automatic test_walk_random();
+    load_skews();
+    for (int phase = 0; phase < WALK_PHASES; phase++) begin
+      walk_phase(phase % 3 != 2, phase % 2 == 1);
+    end
+    report_seen(1'b1);
+  endtask
+
+  // WALK_EN clear: timestamps less SKEW alone whatever the table holds
+  task automatic test_walk_off();
+    load_skews();
+    for (int phase = 0; phase < 2; phase++) begin
+      walk_phase(1'b0, phase == 1);
+    end
+    report_seen(1'b0);
+  endtask
+
+  // every entry written and read back, SKEW entries between them
+  task automatic test_walk_table();
+    logic [TBL_DATA_W-1:0] data;
+    logic [TBL_DATA_W-1:0] want;
+    load_skews();
+    for (int addr = 0; addr < TBL_WALK_SIZE; addr++) begin
+      walk_write(addr, $urandom);
+    end
+    for (int addr = TBL_WALK_SIZE - 1; addr >= 0; addr--) begin
+      want = walk_model[addr];
+      if (addr >= TBL_WALK_DESC_BASE) want = want & 32'h0F03_FFFF;
+      table_access(TBL_WALK, addr, 1'b0, '0, data);
+      if (data !== want) begin
+        fail($sformatf("WALK entry %0d reads 0x%0h, expected 0x%0h", addr, data, want));
+      end
+      if (addr % 9 == 0) begin
+        int skew_addr;
+        skew_addr = $urandom_range(1) * LAYER_SIZE + $urandom_range(NUM_BLOCKS - 1) * 256 +
+            $urandom_range(CRYSTALS - 1);
+        table_access(TBL_SKEW, skew_addr, 1'b0, '0, data);
+        if (data !== TBL_DATA_W'($signed(skew_model[skew_addr]))) begin
+          fail($sformatf("SKEW entry %0d reads 0x%0h after WALK traffic", skew_addr, data));
+        end
+      end
+    end
+    walk_phase(1'b1, 1'b0);
+    report_seen(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -230,6 +565,7 @@ module tb_match;
     partial_orphans = 0;
     orphans_counted = 0;
     singles_counted = 0;
+    seen            = '{default: 0};
     cfg             = '0;
     cfg.match_tol   = 8'd8;
     cfg.hit_timeout = 16'd2048;
@@ -242,7 +578,10 @@ module tb_match;
     rst_n = 1'b1;
     clocks(2);
     case (test_name)
-      "partials": test_partials();
+      "partials":    test_partials();
+      "walk_random": test_walk_random();
+      "walk_off":    test_walk_off();
+      "walk_table":  test_walk_table();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("TEST PASSED");
