@@ -105,11 +105,15 @@
     endtask
 
     // ---- residuals ---------------------------------------------------------------
-    // Every rendered hit is found among the exported singles by block, crystal and a
-    // time within 8 periods, and its residual is the timestamp plus the crystal's skew
-    // less the true interaction time. Segments are taken from the scanner's S.
+    // Every rendered hit is found among the exported singles by block and a time within
+    // 8 periods. The crystal is not compared, because the block may place a small pulse
+    // in a neighbouring crystal. The residual is the timestamp plus the skew of the
+    // crystal the block found, less the true interaction time. Segments are taken from
+    // the scanner's S.
     function void walk_residuals(string label, bit enable, int shift_block);
       longint     seen[int][$];
+      int         seen_crystal[int][$];
+      int         crystal;
       walk_cell_t cells[NUM_BLOCKS][WALK_SEGS];
       int         below;
       int         past;
@@ -132,8 +136,9 @@
 
       foreach (env.exp.beats[i]) begin
         if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
-        key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:BLOCK_W+XTAL_W]);
+        key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+XTAL_W+:BLOCK_W]);
         seen[key].push_back(longint'(env.exp.beats[i][TIME_W-1:0]));
+        seen_crystal[key].push_back(int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:XTAL_W]));
       end
       foreach (cells[b, n]) cells[b][n] = '{0, 0.0, 0.0, 0.0};
       below     = 0;
@@ -144,15 +149,17 @@
       foreach (env.scanner.walk_hits[i]) begin
         walk_hit_t h;
         h     = env.scanner.walk_hits[i];
-        key   = h.block * 256 + h.crystal;
+        key   = h.block;
         found = 0;
         if (seen.exists(key)) begin
           foreach (seen[key][j]) begin
             if (time_diff(longint'(seen[key][j]), h.t_fx) < 8 * 4096 &&
                 time_diff(longint'(seen[key][j]), h.t_fx) > -8 * 4096) begin
-              ts    = seen[key][j];
-              found = 1;
+              ts      = seen[key][j];
+              crystal = seen_crystal[key][j];
+              found   = 1;
               seen[key].delete(j);
+              seen_crystal[key].delete(j);
               break;
             end
           end
@@ -162,7 +169,7 @@
           continue;
         end
         matched++;
-        r = real'(time_diff(ts, h.t_fx) + env.scanner.skew_entry(h.block, h.crystal));
+        r = real'(time_diff(ts, h.t_fx) + env.scanner.skew_entry(h.block, crystal));
         k = walk_segment_of(h.block, h.sum);
         if (k < 0) begin
           below++;
