@@ -279,6 +279,19 @@ format word waiting, RUN falling   top_lmp_fall_straddle
 with a record's tail held
 SNAP_INTERVAL written to zero and  top_lmp_snap_interval         none
 back at idle, with clock gating on
+walk curves fitted per block,      top_walk_accuracy             c_walk_below, c_walk_past, c_walk_f_max,
+singles on both sides of segment                                 c_walk_f_zero, c_walk_negative_d,
+edges, sums below the first and                                  c_walk_partial, cg_walk.cp_case.below,
+past the last segment, partials,                                 .past, .f_max, .negative_d, .partial
+timestamps and TOF against the
+double-precision model
+walk rendered on photopeak and     top_walk_residual,            c_walk_negative_d, c_walk_f_max,
+partial energies, mean residual    top_walk_residual_off         c_walk_off, cg_walk.cp_case.negative_d,
+per segment within the curve's                                   .off
+bound with WALK_EN set, the
+uncorrected walk with it clear
+one block on a kernel with output  top_walk_kernel_shift         c_walk_negative_d, c_walk_f_zero,
+shift 10 and its own descriptor                                  cg_walk.cp_case.kernel_shift
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its

@@ -85,6 +85,15 @@ package brg_tb_env_pkg;
     PACK_COVER_FORMAT_PACKED
   } pack_cover_e;
 
+  // cases of the time-walk correction that the coverage counts
+  localparam int WALK_COVER_BELOW        = 0;
+  localparam int WALK_COVER_PAST         = 1;
+  localparam int WALK_COVER_F_MAX        = 2;
+  localparam int WALK_COVER_NEGATIVE_D   = 3;
+  localparam int WALK_COVER_PARTIAL      = 4;
+  localparam int WALK_COVER_OFF          = 5;
+  localparam int WALK_COVER_KERNEL_SHIFT = 6;
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -215,6 +224,19 @@ package brg_tb_env_pkg;
       }
     endgroup
 
+    // cases of the time-walk correction among the model's singles
+    covergroup cg_walk with function sample(int kind);
+      cp_case : coverpoint kind {
+        bins below        = {WALK_COVER_BELOW};
+        bins past         = {WALK_COVER_PAST};
+        bins f_max        = {WALK_COVER_F_MAX};
+        bins negative_d   = {WALK_COVER_NEGATIVE_D};
+        bins partial      = {WALK_COVER_PARTIAL};
+        bins off          = {WALK_COVER_OFF};
+        bins kernel_shift = {WALK_COVER_KERNEL_SHIFT};
+      }
+    endgroup
+
     function new(vif_t vif, brg_knobs knobs);
       this.vif     = vif;
       this.knobs   = knobs;
@@ -238,6 +260,7 @@ package brg_tb_env_pkg;
       cg_delayed_flush = new();
       cg_hist_word     = new();
       cg_pack          = new();
+      cg_walk          = new();
       decoded_size     = -1;
     endfunction
 
@@ -263,12 +286,28 @@ package brg_tb_env_pkg;
         if (model.local_q[i].energy == mcfg.e_high) cg_energy_edge.sample(2);
       end
       foreach (model.kernel_events[k]) if (model.kernel_events[k] > 0) cg_kernel.sample(k);
+      cover_walk();
       foreach (model.prompt.pairs[p]) begin
         coarse_a = model.prompt.pairs[p].ts_a >> FRAC_W;
         coarse_b = model.prompt.pairs[p].ts_b >> FRAC_W;
         if ((coarse_a >> HIT_COARSE_W) != (coarse_b >> HIT_COARSE_W)) cg_window_wrap.sample(1);
         if (coarse_diff(coarse_a, coarse_b) != longint'(coarse_a) - longint'(coarse_b)) begin
           cg_window_wrap.sample(2);
+        end
+      end
+    endfunction
+
+    function void cover_walk();
+      if (model.match.walk_cases.exists("below")) cg_walk.sample(WALK_COVER_BELOW);
+      if (model.match.walk_cases.exists("past")) cg_walk.sample(WALK_COVER_PAST);
+      if (model.match.walk_cases.exists("f_max")) cg_walk.sample(WALK_COVER_F_MAX);
+      if (model.match.walk_cases.exists("negative_d")) cg_walk.sample(WALK_COVER_NEGATIVE_D);
+      if (model.match.walk_cases.exists("partial")) cg_walk.sample(WALK_COVER_PARTIAL);
+      if (model.match.walk_cases.exists("off") && knobs.walk_render) cg_walk.sample(WALK_COVER_OFF);
+      foreach (model.match.walk_blocks[i]) begin
+        if (mcfg.kernel_shift(mcfg.block_kernel[model.match.walk_blocks[i]]) != KERNEL_SHIFT) begin
+          cg_walk.sample(WALK_COVER_KERNEL_SHIFT);
+          break;
         end
       end
     endfunction
