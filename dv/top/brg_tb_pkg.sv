@@ -373,10 +373,13 @@ package brg_tb_pkg;
   localparam real PERIOD_PS       = 1.0e6 / 360.0;
   localparam real PS_PER_FRACTION = PERIOD_PS / 4096.0;
 
-  // Walk curve a / sqrt(S) + c of block 0 on the reference kernel (output shift 8):
-  // about 1 ns at S = 870 (50 keV of light) and 100 ps at S = 8,600 (511 keV).
-  localparam real WALK_A_PS       = 38900.0;
-  localparam real WALK_C_PS       = -319.0;
+  // Walk curves a / sqrt(S) + c on the reference kernel (output shift 8) pass through
+  // about 1 ns at S = 870 (50 keV) and 100 ps at S = 8,600 (511 keV), each block
+  // a few percent apart from the next.
+  localparam real WALK_LOW_SUM    = 870.0;
+  localparam real WALK_PEAK_SUM   = 8600.0;
+  localparam real WALK_LOW_PS     = 1000.0;
+  localparam real WALK_PEAK_PS    = 100.0;
   localparam int  WALK_REF_SHIFT  = 8;
 
   // one rendered hit: true and hit times, the predicted sum and the walk added
@@ -463,8 +466,12 @@ package brg_tb_pkg;
       rate_frame = -1;
       strobe_phase = -1;
       foreach (walk_a[b]) begin
-        walk_a[b] = WALK_A_PS * (0.85 + 0.05 * b);
-        walk_c[b] = WALK_C_PS * (1.15 - 0.04 * b);
+        real low_ps;
+        real peak_ps;
+        low_ps    = WALK_LOW_PS * (0.9 + 0.03 * b);
+        peak_ps   = WALK_PEAK_PS * (0.8 + 0.06 * b);
+        walk_a[b] = (low_ps - peak_ps) / (1.0 / $sqrt(WALK_LOW_SUM) - 1.0 / $sqrt(WALK_PEAK_SUM));
+        walk_c[b] = peak_ps - walk_a[b] / $sqrt(WALK_PEAK_SUM);
       end
       peak = 0.0;
       for (int i = 0; i < 400; i++) begin

@@ -22,7 +22,7 @@
     localparam real WALK_PEAK_SHARE    = 0.3;
     localparam real WALK_DRAW_LOW      = 55.0;
     localparam real WALK_DRAW_HIGH     = 600.0;
-    localparam int  WALK_CELL_MIN      = 5;
+    localparam int  WALK_CELL_MIN      = 8;
     localparam int  WALK_SEGMENTS_MIN  = 8;
     localparam real WALK_MATCHED_MIN   = 0.95;
     localparam real WALK_SIGMAS        = 3.0;
@@ -41,6 +41,13 @@
     // With WALK_EN clear, some populated segment of every block must show a mean residual
     // above its bound plus three standard errors by this many fraction units (203 ps).
     localparam real WALK_OFF_MARGIN    = 300.0;
+
+    // Timing noise of one hit: the rendered jitter, the 32-unit TDC code and the 9-unit
+    // ripple of the scanner's fine values. A segment's standard error is never taken
+    // below this noise over its count, because a handful of hits can show a small
+    // spread by chance.
+    localparam real WALK_TDC_BIN       = 32.0;
+    localparam real WALK_FINE_RIPPLE   = 9.0;
 
     typedef struct {
       int  count;
@@ -132,6 +139,7 @@
       real        walk;
       real        bound;
       real        deviation;
+      real        noise;
       bit         found;
 
       foreach (env.exp.beats[i]) begin
@@ -141,6 +149,8 @@
         seen_crystal[key].push_back(int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:XTAL_W]));
       end
       foreach (cells[b, n]) cells[b][n] = '{0, 0.0, 0.0, 0.0};
+      noise = $sqrt((knobs.walk_jitter_ps / PS_PER_FRACTION) ** 2 + WALK_TDC_BIN ** 2 / 12.0 +
+                    WALK_FINE_RIPPLE ** 2 / 2.0);
       below     = 0;
       past      = 0;
       matched   = 0;
@@ -193,6 +203,7 @@
                            100.0 * WALK_MATCHED_MIN));
       end
 
+      $display("%s: timing noise of one hit %.2f fraction units", label, noise);
       $display("%s: block segment count mean_residual std_error bound mean_walk (fraction units)", label);
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         populated = 0;
@@ -206,6 +217,7 @@
           mean  = cells[b][n].sum / cells[b][n].count;
           se    = $sqrt((cells[b][n].square / cells[b][n].count - mean * mean) *
                         cells[b][n].count / (cells[b][n].count - 1) / cells[b][n].count);
+          if (se < noise / $sqrt(real'(cells[b][n].count))) se = noise / $sqrt(real'(cells[b][n].count));
           walk  = cells[b][n].walk / cells[b][n].count;
           bound = walk_bound(b, n);
           $display("%s: %0d %2d %4d %9.2f %7.2f %8.2f %9.2f", label, b, n, cells[b][n].count, mean,
