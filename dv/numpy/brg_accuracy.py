@@ -27,7 +27,7 @@ def read_vectors(paths):
     singles = {}
     pairs = []
     fine = {}
-    posmap = None
+    posmaps = {}
     for path in paths:
         with open(path) as handle:
             for line in handle:
@@ -43,8 +43,8 @@ def read_vectors(paths):
                 elif kind == "fine":
                     fine[(path, values[0], values[1])] = float(values[2])
                 elif kind == "posmap":
-                    posmap = np.array(values, dtype=np.int64).reshape(64, 64)
-    return singles, pairs, fine, posmap
+                    posmaps[path] = np.array(values, dtype=np.int64).reshape(64, 64)
+    return singles, pairs, fine, posmaps
 
 
 def kind_is_int(text):
@@ -120,12 +120,13 @@ def near_boundary(posmap, ix, iy, entry):
 
 
 def main(paths):
-    singles, pairs, fine, posmap = read_vectors(paths)
+    singles, pairs, fine, posmaps = read_vectors(paths)
     if not singles:
         print("no singles in the vectors")
         return 1
-    if posmap is None:
-        print("no position map in the vectors")
+    missing = [path for path in paths if path not in posmaps]
+    if missing:
+        print("no position map in " + ", ".join(missing))
         return 1
 
     # energy, position and time of every single
@@ -140,6 +141,7 @@ def main(paths):
     walked = 0
     walk_error = 0.0
     for key, single in singles.items():
+        posmap = posmaps[key[0]]
         energy, x, y, total = double_single(single)
         energy_double[key] = energy
         ix, iy = map_bin(x), map_bin(y)
