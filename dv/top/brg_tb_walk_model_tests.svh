@@ -38,8 +38,10 @@
     // interpolation error.
     localparam real WALK_TABLE_ERROR   = 1.5;
 
-    // With WALK_EN clear, some populated segment of every block must show a mean residual
-    // above its bound plus three standard errors by this many fraction units (203 ps).
+    // With WALK_EN clear, the mean residual of every populated segment must equal the
+    // mean walk rendered on its hits within WALK_TABLE_ERROR plus three standard errors,
+    // and in some segment of every block it must exceed that segment's bound plus three
+    // standard errors by this many fraction units (203 ps).
     localparam real WALK_OFF_MARGIN    = 300.0;
 
     // Timing noise of one hit: the rendered jitter, the 32-unit TDC code and the 9-unit
