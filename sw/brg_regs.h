@@ -6,7 +6,7 @@
 #define BRG_REGS_H
 
 #define BRG_ID_VALUE                0x42524701u
-#define BRG_VERSION_VALUE           0x00000106u
+#define BRG_VERSION_VALUE           0x00000107u
 
 /* ---------------------------------------------------------------------------
  * Register addresses (byte offsets, 32-bit registers)
@@ -63,6 +63,7 @@
 #define BRG_REG_LM_E_SHORT          0x011Cu
 #define BRG_REG_LM_E_BASE           0x0120u
 #define BRG_REG_LM_FLUSH            0x0124u
+#define BRG_REG_WALK_CTRL           0x0128u
 #define BRG_REG_SPEC_SEL            0x0180u
 #define BRG_REG_COUNTER             0x0200u
 
@@ -149,6 +150,10 @@
 #define BRG_UNIT_LM                 9u
 #define BRG_UNIT_CSR                10u
 #define BRG_UNIT_LIVE               11u
+
+/* WALK_CTRL, written only while STATUS.IDLE is set */
+#define BRG_WALK_CTRL_EN            0u
+#define BRG_WALK_CTRL_MASK          0x00000001u
 
 /* VERSION */
 #define BRG_VERSION_MINOR_LSB       0u
@@ -267,6 +272,7 @@
 #define BRG_TBL_SPECTRA             7u
 #define BRG_TBL_CDHIST              8u
 #define BRG_TBL_BASELINE            9u
+#define BRG_TBL_WALK                10u
 
 #define BRG_TBL_COEF_SIZE           512u
 #define BRG_TBL_DESC_SIZE           32u
@@ -278,6 +284,7 @@
 #define BRG_TBL_SPECTRA_SIZE        4096u
 #define BRG_TBL_CDHIST_SIZE         128u
 #define BRG_TBL_BASELINE_SIZE       32u
+#define BRG_TBL_WALK_SIZE           136u
 
 /* table addresses */
 #define BRG_TBL_COEF_ADDR(slot, tap)             (32u * (slot) + (tap))
@@ -289,10 +296,25 @@
 #define BRG_TBL_FLOOD_ADDR(iy, ix)               (64u * (iy) + (ix))
 #define BRG_TBL_SPECTRA_ADDR(select, bin)        (128u * (select) + (bin))
 #define BRG_TBL_BASELINE_ADDR(block, ch)         (4u * (block) + (ch))
+#define BRG_TBL_WALK_SEG_ADDR(block, k)          (16u * (block) + (k))
+#define BRG_TBL_WALK_DESC_ADDR(block)            (128u + (block))
 
 /* position map entry */
 #define BRG_POSMAP_CRYSTAL_MASK     0x000000FFu
 #define BRG_POSMAP_LAYER            8u
+
+/* time-walk segment word, W and D signed in SKEW units */
+#define BRG_WALK_SEGMENTS           16u
+#define BRG_WALK_W_LSB              0u
+#define BRG_WALK_W_MASK             0x0000FFFFu
+#define BRG_WALK_D_LSB              16u
+#define BRG_WALK_D_MASK             0xFFFF0000u
+
+/* time-walk descriptor */
+#define BRG_WALK_BASE_LSB           0u
+#define BRG_WALK_BASE_MASK          0x0003FFFFu
+#define BRG_WALK_SHIFT_LSB          24u
+#define BRG_WALK_SHIFT_MASK         0x0F000000u
 
 /* kernel descriptor, word 0 */
 #define BRG_DESC_TYPE_LSB           0u
@@ -433,6 +455,7 @@
 #define BRG_LM_TAG_DROP_WIDTH       32u
 
 /* format word, written at every RUN rise, tag subtype BRG_LM_TAG_SETTINGS */
+#define BRG_LM_FMT_WALK             54u
 #define BRG_LM_FMT_SECTOR_LSB       48u
 #define BRG_LM_FMT_ESHIFT_LSB       44u
 #define BRG_LM_FMT_TOF_SHIFT_LSB    40u
