@@ -23,14 +23,16 @@ module brg_csr_checker
 
     // table window
     input logic                  idle,
+    input logic [ TBL_SEL_W-1:0] tbl_sel,
     input logic                  tbl_launch,
     input logic                  tbl_advance,
     input logic                  tbl_ack,
     input logic [NUM_OWNERS-1:0] tbl_req,
     input logic [NUM_OWNERS-1:0] tbl_unit_ack,
 
-    // sector
+    // sector and time-walk correction
     input logic [SECTOR_W-1:0] sector_id,
+    input logic                walk_enable,
 
     // commands and time
     input cmd_t                    cmd,
@@ -119,6 +121,42 @@ module brg_csr_checker
   else $error("SECTOR_ID changed without an accepted write");
 
   // ---------------------------------------------------------------------------
+  // Time-walk enable
+  // ---------------------------------------------------------------------------
+  logic walk_write_busy;
+  logic walk_table_busy;
+
+  assign walk_write_busy = psel && !penable && pwrite && (paddr == REG_WALK_CTRL) && !idle;
+  assign walk_table_busy = psel && !penable && (paddr == REG_TBL_DATA) && (tbl_sel == TBL_WALK)
+      && !idle;
+
+  a_walk_write_busy :
+  assert property (walk_write_busy |=> pslverr && $stable(walk_enable) ##1 $stable(walk_enable))
+  else $error("WALK_CTRL write while not idle went ahead");
+
+  a_walk_stable :
+  assert property (!$stable(walk_enable) |-> $past(
+      !rst_n || (psel && penable && pready && !pslverr && pwrite && (paddr == REG_WALK_CTRL))
+  ))
+  else $error("WALK_EN changed without an accepted write");
+
+  // The write is decided in its setup clock, two clocks before the new value
+  // shows.
+  a_walk_idle :
+  assert property (!$stable(walk_enable) |-> $past(!rst_n) || $past(idle, 2))
+  else $error("WALK_EN changed by a write taken while not idle");
+
+  a_walk_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !walk_enable)
+  else $error("WALK_EN not cleared by reset");
+
+  c_walk_ctrl_refused :
+  cover property (walk_write_busy ##1 pslverr);
+
+  c_walk_table_refused :
+  cover property (walk_table_busy ##1 pslverr);
+
+  // ---------------------------------------------------------------------------
   // Table handshake
   // ---------------------------------------------------------------------------
   a_req_one_unit :
@@ -194,6 +232,7 @@ bind brg_csr brg_csr_checker u_csr_checker (
     .pready(pready),
     .pslverr(pslverr),
     .idle(idle),
+    .tbl_sel(tbl_sel),
     .tbl_launch(tbl_launch),
     .tbl_advance(tbl_advance),
     .tbl_ack(tbl_ack),
@@ -204,6 +243,7 @@ bind brg_csr brg_csr_checker u_csr_checker (
       tbl_match.ack, tbl_tdc.ack, tbl_energy.ack, tbl_anger.ack, tbl_pulse.ack, tbl_ingest.ack
     }),
     .sector_id(cfg.sector_id),
+    .walk_enable(cfg.walk_enable),
     .cmd(cmd),
     .now(now),
     .time_preset(time_preset),

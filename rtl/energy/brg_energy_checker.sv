@@ -109,6 +109,17 @@ module brg_energy_checker
   )
   else $error("status changed other than by the window");
 
+  // The Anger sum goes on to the time-walk correction with every ok record,
+  // whatever the window decides.
+  a_sum_kept :
+  assert property (out_valid && was_ok |-> out_data.sum == sent_last.sum)
+  else
+    $error("Anger sum %0d passed on as %0d", $sampled(sent_last.sum), $sampled(out_data.sum));
+
+  a_sum_zero :
+  assert property (out_valid && !was_ok |-> out_data.sum == '0)
+  else $error("record that is not ok carries Anger sum %0d", $sampled(out_data.sum));
+
   a_window :
   assert property (
     out_valid && (out_data.status == EV_OK) && !out_data.partial |-> full_event

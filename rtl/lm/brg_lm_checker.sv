@@ -169,8 +169,8 @@ module brg_lm_checker
     end else begin
       rise_owed <= (run && !run_last) || (rise_owed && !rise_entry_pushed);
       if (run && !run_last) begin
-        format_rise <= {LM_TAG, TAG_FORMAT, 1'b0, lm_doi, cfg.lm_compress, 3'd0, cfg.sector_id,
-                        cfg.lm_eshift, 1'b0, cfg.lm_tof_shift,
+        format_rise <= {LM_TAG, TAG_FORMAT, 1'b0, lm_doi, cfg.lm_compress, cfg.walk_enable, 2'd0,
+                        cfg.sector_id, cfg.lm_eshift, 1'b0, cfg.lm_tof_shift,
                         (cfg.lm_tof_short < 4'd4) ? 4'd4 : cfg.lm_tof_short, 3'd0,
                         cfg.lm_e_drop, 1'b0, (cfg.lm_e_short == 3'd0) ? 3'd1 : cfg.lm_e_short,
                         cfg.lm_e_base, 4'd0, (cfg.lm_flush == 16'd0) ? 16'd1 : cfg.lm_flush};
