@@ -23,7 +23,7 @@ package brg_csr_tb_pkg;
   localparam int OWNER_TDC = U_TDC;
   localparam int OWNER_MATCH = U_MATCH;
   localparam int NUM_OWNERS = 6;
-  localparam int NUM_TABLES = 10;
+  localparam int NUM_TABLES = 11;
 
   localparam int APB_WAIT_LIMIT = 32;
 
@@ -502,6 +502,8 @@ package brg_csr_tb_pkg;
         "lm_regs":  test_lm_regs();
         "sector_id": test_sector_id();
         "lm_counters": test_lm_counters();
+        "walk_ctrl": test_walk_ctrl();
+        "walk_table": test_walk_table();
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
@@ -524,7 +526,7 @@ package brg_csr_tb_pkg;
           16'h008C,
           16'h0090,
           16'h009C,
-          16'h0128,
+          16'h012C,
           16'h017C,
           16'h0300,
           16'h03FC,
@@ -1758,6 +1760,207 @@ package brg_csr_tb_pkg;
       env.reset(3);
       @(posedge env.bus.clk);
       ics_expect(REG_SECTOR_ID, 0, "after a second reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // WALK_CTRL
+    // -------------------------------------------------------------------------
+    localparam logic [31:0] WALK_FIELD = 32'h1 << WALK_CTRL_EN;
+
+    task walk_expect(input bit enable, input string what);
+      ics_expect(REG_WALK_CTRL, enable ? WALK_FIELD : 0, what);
+      env.check(env.bus.cfg.walk_enable == enable, $sformatf(
+                "%s: WALK_EN passed on as %0d", what, env.bus.cfg.walk_enable));
+    endtask
+
+    task walk_refused(input bit held, input string what);
+      env.expect_error(1'b1, REG_WALK_CTRL, 4'($urandom_range(0, 15)));
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      env.expect_error(1'b1, REG_WALK_CTRL, 4'h1);
+      walk_expect(held, what);
+    endtask
+
+    task test_walk_ctrl();
+      logic [31:0] data;
+      logic [15:0] address[] = '{REG_WALK_CTRL};
+      logic [31:0] field[] = '{WALK_FIELD};
+
+      walk_expect(0, "after reset");
+
+      // set and clear while idle, bits above the field read zero
+      env.write(REG_WALK_CTRL, 32'hFFFF_FFFF);
+      walk_expect(1, "all ones written");
+      env.write(REG_WALK_CTRL, 32'hFFFF_FFFE);
+      walk_expect(0, "field cleared, other bits set");
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "field written");
+
+      // a strobe without byte 0 keeps the field
+      env.write(REG_WALK_CTRL, 0, 4'hE);
+      walk_expect(1, "zero written without byte 0");
+      env.write(REG_WALK_CTRL, 0, 4'h1);
+      walk_expect(0, "zero written with byte 0");
+      register_strobes(address, field);
+
+      // refused while RUN is set, reads still answered
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      repeat (4) walk_refused(1, "RUN set");
+      env.write(REG_CTRL, 0);
+      env.write(REG_WALK_CTRL, 0);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      walk_expect(0, "set while RUN is set");
+      env.write(REG_CTRL, 0);
+
+      // accepted in the first transfer after RUN clears
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "written after RUN cleared");
+      env.read(REG_STATUS, data);
+      env.check(data[STATUS_IDLE], $sformatf("STATUS 0x%0h with RUN clear", data));
+
+      // refused while any one unit holds work, then while several do
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        env.bus.unit_idle    <= '1;
+        env.bus.unit_idle[u] <= 1'b0;
+        @(posedge env.bus.clk);
+        walk_refused(1, $sformatf("unit %0d busy", u));
+      end
+      repeat (4) begin
+        env.bus.unit_idle <= NUM_UNITS'($urandom()) & ~NUM_UNITS'(1 << $urandom_range(0, 11));
+        @(posedge env.bus.clk);
+        walk_refused(1, "several units busy");
+      end
+      env.bus.unit_idle <= '1;
+      @(posedge env.bus.clk);
+      env.write(REG_WALK_CTRL, 0);
+      walk_expect(0, "cleared once every unit is idle");
+
+      // refused in the settle clocks after an accepted clearing command
+      env.write(REG_CMD, 32'h1 << CMD_SPEC_CLEAR);
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      walk_expect(0, "written in the settle clocks");
+      env.clocks(4);
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "written after the settle clocks");
+
+      // the refusal leaves the registers beside it alone
+      env.write(REG_SECTOR_ID, 32'h9);
+      env.write(REG_LM_FLUSH, 32'h1234);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      ics_expect(REG_SECTOR_ID, 32'h9, "beside a refused WALK_CTRL write");
+      ics_expect(REG_LM_FLUSH, 32'h1234, "beside a refused WALK_CTRL write");
+      ics_expect(REG_IRQ_STATUS, 0, "a refused WALK_CTRL write raises no interrupt");
+      walk_expect(1, "after a refused write");
+
+      // reset clears the field, in a run and while idle
+      env.reset(3);
+      @(posedge env.bus.clk);
+      walk_expect(0, "after a reset in a run");
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "set again after reset");
+      env.reset(3);
+      @(posedge env.bus.clk);
+      walk_expect(0, "after a reset while idle");
+      ics_expect(REG_CTRL, 0, "after a reset while idle");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Table 10, WALK
+    // -------------------------------------------------------------------------
+    task walk_table_refused(input logic [15:0] addr, input string what);
+      int          logged;
+      logic [31:0] data;
+      logged = env.requests_logged();
+      env.write(REG_TBL_ADDR, addr);
+      env.expect_error(1'b0, REG_TBL_DATA);
+      env.expect_error(1'b1, REG_TBL_DATA);
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == 32'(addr), $sformatf("%s: TBL_ADDR 0x%0h moved to 0x%0h", what, addr,
+                                             data));
+      env.check(env.requests_logged() == logged, $sformatf(
+                "%s: refused access at 0x%0h reached a unit", what, addr));
+    endtask
+
+    task test_walk_table();
+      logic         [31:0] data;
+      logic         [31:0] written [TBL_WALK_SIZE];
+      int                  logged  [NUM_OWNERS];
+      tbl_request_t        request;
+
+      // every entry written with auto-increment, across the segment words
+      // into the descriptors
+      foreach (logged[u]) logged[u] = env.responder[u].log.size();
+      env.write(REG_TBL_SEL, 32'(TBL_WALK));
+      env.write(REG_TBL_ADDR, 0);
+      for (int a = 0; a < TBL_WALK_SIZE; a++) begin
+        written[a] = $urandom();
+        env.write(REG_TBL_DATA, written[a]);
+        env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1, $sformatf(
+                  "table write with %0d wait states", env.master.waits));
+        request = env.responder[OWNER_MATCH].log[$];
+        env.check(request.we && request.sel == TBL_WALK && int'(request.addr) == a
+                  && request.wdata == written[a], $sformatf("WALK write %0d request differs", a));
+        if (a == TBL_WALK_DESC_BASE - 1) begin
+          env.read(REG_TBL_ADDR, data);
+          env.check(data == TBL_WALK_DESC_BASE, $sformatf(
+                    "TBL_ADDR 0x%0h after the last segment word", data));
+        end
+      end
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == TBL_WALK_SIZE, $sformatf("TBL_ADDR 0x%0h after the last descriptor", data));
+
+      // read back, starting in the segment words and running into the descriptors
+      env.write(REG_TBL_ADDR, 0);
+      for (int a = 0; a < TBL_WALK_SIZE; a++) begin
+        env.read(REG_TBL_DATA, data);
+        env.check(data == written[a], $sformatf("WALK entry %0d read 0x%0h, written 0x%0h", a,
+                                                data, written[a]));
+        request = env.responder[OWNER_MATCH].log[$];
+        env.check(!request.we && request.sel == TBL_WALK && int'(request.addr) == a,
+                  $sformatf("WALK read %0d request differs", a));
+      end
+      env.write(REG_TBL_ADDR, TBL_WALK_DESC_BASE - 2);
+      for (int k = 0; k < 4; k++) begin
+        env.read(REG_TBL_DATA, data);
+        env.check(data == written[TBL_WALK_DESC_BASE-2+k], $sformatf(
+                  "WALK entry %0d read 0x%0h across the descriptor border",
+                  TBL_WALK_DESC_BASE - 2 + k, data));
+      end
+
+      // every request went to brg_match alone
+      for (int u = 0; u < NUM_OWNERS; u++) begin
+        env.check(env.responder[u].log.size() == logged[u]
+                  + ((u == OWNER_MATCH) ? 2 * TBL_WALK_SIZE + 4 : 0), $sformatf(
+                  "WALK requests reached unit %0d", u));
+      end
+
+      // past the table end and a partial write
+      walk_table_refused(16'(TBL_WALK_SIZE), "table end");
+      walk_table_refused(16'(TBL_WALK_SIZE + 1), "past the table end");
+      walk_table_refused(16'hFF, "past the table end");
+      walk_table_refused(16'hFFFF, "past the table end");
+      env.write(REG_TBL_ADDR, TBL_WALK_SIZE - 1);
+      env.expect_error(1'b1, REG_TBL_DATA, 4'h3);
+      env.read(REG_TBL_DATA, data);
+      env.check(data == written[TBL_WALK_SIZE-1], "partial WALK write changed the entry");
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == TBL_WALK_SIZE, "TBL_ADDR after the last descriptor read");
+
+      // refused while RUN is set or a unit holds work
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      walk_table_refused(16'd5, "RUN set");
+      walk_table_refused(16'(TBL_WALK_DESC_BASE), "RUN set");
+      env.write(REG_CTRL, 0);
+      env.bus.unit_idle[U_MATCH] <= 1'b0;
+      @(posedge env.bus.clk);
+      walk_table_refused(16'd7, "brg_match busy");
+      env.bus.unit_idle <= '1;
+      @(posedge env.bus.clk);
+      env.write(REG_TBL_ADDR, 7);
+      env.read(REG_TBL_DATA, data);
+      env.check(data == written[7], "WALK entry 7 after the refused accesses");
     endtask
 
     // -------------------------------------------------------------------------

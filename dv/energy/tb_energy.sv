@@ -72,6 +72,9 @@ module tb_energy;
   int            full_events;
   int            rejects;
   int            rejects_counted;
+  int            sums_checked;
+  int            sums_rejected;
+  int            sums_zero;
   cfg_t          cfg_classified;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -170,6 +173,11 @@ module tb_energy;
     sent = expected.pop_front();
     want = sent.record;
     records++;
+    if (sent.ok && record.sum === want.sum) begin
+      sums_checked++;
+      if (record.status == EV_ENERGY) sums_rejected++;
+    end
+    if (!sent.ok && record.sum === '0) sums_zero++;
     if (sent.ok) begin
       full    = want.energy >= cfg_classified.e_low && want.energy <= cfg_classified.e_high;
       partial = cfg_classified.ics_enable && want.energy >= cfg_classified.ics_e_low
@@ -186,19 +194,21 @@ module tb_energy;
     end
     if (record !== want) begin
       fail($sformatf(
-           "status %0d block %0d layer %0d crystal %0d energy %0d partial %0d, expected %0d %0d %0d %0d %0d %0d",
+           "status %0d block %0d layer %0d crystal %0d energy %0d partial %0d sum %0d, expected %0d %0d %0d %0d %0d %0d %0d",
            record.status,
            record.block,
            record.layer,
            record.crystal,
            record.energy,
            record.partial,
+           record.sum,
            want.status,
            want.block,
            want.layer,
            want.crystal,
            want.energy,
-           want.partial
+           want.partial,
+           want.sum
            ));
     end
   endfunction
@@ -251,6 +261,7 @@ module tb_energy;
     sent.record.crystal = event_data.crystal;
     sent.record.layer   = event_data.layer;
     if (ok) begin
+      sent.record.sum = event_data.sum;
       gain   = gain_ref[gain_addr(layer, block, crystal)];
       energy = (longint'(event_data.sum) * longint'(gain)) >> GAIN_FRAC_W;
       if (energy > 65535) energy = 65535;
@@ -596,6 +607,45 @@ module tb_energy;
     if (partials < 300) fail($sformatf("only %0d partials", partials));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Anger sum passed on
+  // ---------------------------------------------------------------------------
+  // Every ok record carries the sum it was sent with, whether the window
+  // keeps it, rejects it or saturates its energy. Records that are not ok
+  // carry zero.
+  task automatic test_sum();
+    longint edges[$];
+    int     block;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int c = 0; c < 16; c++) begin
+        gain_write(gain_addr(layer, 0, c), gain_t'(1 << GAIN_FRAC_W));
+        gain_write(gain_addr(layer, 1, c), gain_t'($urandom_range(4096, 65535)));
+      end
+    end
+    cfg.e_low  = ENERGY_W'(1000);
+    cfg.e_high = ENERGY_W'(30000);
+    edges = '{0, 1, 2, 999, 1000, 30000, 30001, 65535, 65536, (1 << ANGER_SUM_W) - 2,
+              (1 << ANGER_SUM_W) - 1};
+    for (int round = 0; round < 4; round++) begin
+      foreach (edges[i]) begin
+        send_sum($urandom_range(1), $urandom_range(15), $urandom_range(1), 1'b1, edges[i]);
+        if ($urandom_range(1) == 0) pause();
+      end
+    end
+    for (int count = 0; count < 4000; count++) begin
+      block = $urandom_range(1);
+      send_sum(block, $urandom_range(15), $urandom_range(1), $urandom_range(7) != 0,
+               longint'($urandom_range((1 << ANGER_SUM_W) - 1)));
+      if ($urandom_range(3) == 0) pause();
+    end
+    drain();
+    $display("sum: %0d ok records with their sum, %0d of them rejected by the window, %0d not ok with zero",
+             sums_checked, sums_rejected, sums_zero);
+    if (sums_checked < 3000) fail($sformatf("only %0d sums checked", sums_checked));
+    if (sums_rejected < 100) fail($sformatf("only %0d rejected records with a sum", sums_rejected));
+    if (sums_zero < 200) fail($sformatf("only %0d records that are not ok", sums_zero));
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n           = 1'b0;
@@ -621,6 +671,9 @@ module tb_energy;
     drops        = 0;
     cycle        = 0;
     counts_clear();
+    sums_checked  = 0;
+    sums_rejected = 0;
+    sums_zero     = 0;
     cfg          = '0;
     cfg.e_high   = '1;
     cmd          = '0;
@@ -633,6 +686,7 @@ module tb_energy;
       "ics_above": test_ics_above();
       "ics_histograms": test_ics_histograms();
       "ics_toggle": test_ics_toggle();
+      "sum":    test_sum();
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     drain();

@@ -34,6 +34,7 @@ package brg_lm_random_pkg;
     int e_short;
     int e_base;
     int flush;
+    bit walk;
   } settings_t;
 
   function automatic settings_t settings_of(cfg_t cfg);
@@ -48,6 +49,7 @@ package brg_lm_random_pkg;
     s.e_short   = cfg.lm_e_short < PACK_E_SHORT_MIN ? PACK_E_SHORT_MIN : int'(cfg.lm_e_short);
     s.e_base    = int'(cfg.lm_e_base);
     s.flush     = cfg.lm_flush == 0 ? 1 : int'(cfg.lm_flush);
+    s.walk      = cfg.walk_enable;
     return s;
   endfunction
 
@@ -68,6 +70,7 @@ package brg_lm_random_pkg;
     word[61:58]                                = TAG_FORMAT;
     word[TAG_FORMAT_BIT]                       = s.doi;
     word[TAG_PACKED_BIT]                       = s.compress;
+    word[FMT_WALK_BIT]                         = s.walk;
     word[FMT_SECTOR_LSB+:SECTOR_W]             = SECTOR_W'(s.sector);
     word[FMT_ESHIFT_LSB+:4]                    = 4'(s.eshift);
     word[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = PACK_TOF_SHIFT_W'(s.tof_shift);
@@ -80,8 +83,9 @@ package brg_lm_random_pkg;
   endfunction
 
   function automatic string settings_text(settings_t s);
-    return $sformatf("%s%s sector %0d eshift %0d S_t %0d W_t %0d drop %0d W_e %0d B_e %0d flush %0d",
-                     s.compress ? "packed" : "plain", s.doi ? " layer" : "", s.sector, s.eshift,
+    return $sformatf("%s%s%s sector %0d eshift %0d S_t %0d W_t %0d drop %0d W_e %0d B_e %0d flush %0d",
+                     s.compress ? "packed" : "plain", s.doi ? " layer" : "", s.walk ? " walk" : "",
+                     s.sector, s.eshift,
                      s.tof_shift, s.tof_short, s.e_drop, s.e_short, s.e_base, s.flush);
   endfunction
 
@@ -557,6 +561,7 @@ package brg_lm_random_pkg;
     longint    total_plain;
     longint    total_packed;
     longint    total_formats;
+    longint    walk_formats;
     longint    total_time_tags;
     longint    total_drop_tags;
     longint    total_prompt_drops;
@@ -1226,6 +1231,7 @@ package brg_lm_random_pkg;
       format_log.push_back(word);
       records_since_format = 0;
       total_formats++;
+      if (word[FMT_WALK_BIT]) walk_formats++;
       note($sformatf("format word: %s", settings_text(current)));
     endfunction
 

@@ -127,6 +127,7 @@ module brg_lm_random_tb;
   int write_share    = 5;
   int compress_share = 800;
   int doi_share      = 300;
+  int walk_share     = 0;
   int shift_share    = 0;
   int e_drop_share   = 0;
   int clamp_share    = 100;
@@ -560,6 +561,7 @@ module brg_lm_random_tb;
     cfg_level.gate_fall      = 1'b0;
     cfg_level.lm_doi         = 1'b0;
     cfg_level.lt_enable      = 1'b0;
+    cfg_level.walk_enable    = 1'b0;
     cfg_level.sector_id      = SECTOR_W'(pick(0, NUM_SECTORS - 1));
     cfg_level.lm_eshift      = 4'd8;
     cfg_level.tag_interval   = 32'(pick(tag_min, tag_max));
@@ -610,6 +612,11 @@ module brg_lm_random_tb;
     if (chance(300) && idle === 1'b1) begin
       while (write_gap > 0) tick(1);
       cfg_level.sector_id = SECTOR_W'(pick(0, NUM_SECTORS - 1));
+      write_gap = 1;
+    end
+    if (walk_share > 0 && idle === 1'b1 && chance(walk_share)) begin
+      while (write_gap > 0) tick(1);
+      cfg_level.walk_enable = !cfg_level.walk_enable;
       write_gap = 1;
     end
     tick(4);
@@ -1220,6 +1227,15 @@ module brg_lm_random_tb;
         flush_high     = 100;
         closed_share   = 300;
       end
+      "walk": begin
+        length       = 80_000;
+        prompt_rate  = pick(100, 300);
+        delayed_rate = pick(20, 100);
+        quick_share  = 0;
+        run_max      = 3000;
+        gap_max      = 100;
+        walk_share   = 700;
+      end
       "drain": begin
         flush_low   = 3000;
         flush_high  = 65535;
@@ -1287,6 +1303,11 @@ module brg_lm_random_tb;
         require(reference.breaks > 0, "a record broken by a reset");
       end
       "drain": require(reference.padded_drain > 0, "a drain flush");
+      "walk": begin
+        require(reference.walk_formats > 2, "format words with WALK_EN set");
+        require(reference.total_formats - reference.walk_formats > 2,
+                "format words with WALK_EN clear");
+      end
       "gating": begin
         require(reference.total_gate_tags > 100, "gating tags");
         require(reference.gate_drops > 0, "gating edges dropped while a tag is held");
