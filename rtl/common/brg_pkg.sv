@@ -53,18 +53,20 @@ package brg_pkg;
   localparam int SHIFT_W        = 5;
   localparam int LANE_E_W       = 16;
   localparam int PILEUP_LEN_W   = 8;
+  localparam int KERNEL_TYPE_W  = 2;
+  localparam int NOUT_W         = 2;
 
-  typedef enum logic [1:0] {
-    KERNEL_GENERAL       = 2'd0,
-    KERNEL_SYMMETRIC     = 2'd1,
-    KERNEL_ANTISYMMETRIC = 2'd2
+  typedef enum logic [KERNEL_TYPE_W-1:0] {
+    KERNEL_GENERAL       = KERNEL_TYPE_W'(0),
+    KERNEL_SYMMETRIC     = KERNEL_TYPE_W'(1),
+    KERNEL_ANTISYMMETRIC = KERNEL_TYPE_W'(2)
   } kernel_type_e;
 
   // output count code: 0 -> 1, 1 -> 2, 2 -> 4
-  typedef enum logic [1:0] {
-    NOUT_1 = 2'd0,
-    NOUT_2 = 2'd1,
-    NOUT_4 = 2'd2
+  typedef enum logic [NOUT_W-1:0] {
+    NOUT_1 = NOUT_W'(0),
+    NOUT_2 = NOUT_W'(1),
+    NOUT_4 = NOUT_W'(2)
   } nout_e;
 
   typedef struct packed {
@@ -84,6 +86,7 @@ package brg_pkg;
   localparam int TIME_W         = COARSE_W + FRAC_W;
   localparam int HIT_COARSE_W   = 22;
   localparam int FINE_CODE_W    = 7;
+  localparam int TDC_WORD_W     = BLOCK_W + FINE_CODE_W + HIT_COARSE_W;
   localparam int FINE_W         = 12;
   localparam int SKEW_W         = 16;
   localparam int TOF_W          = 16;
@@ -142,10 +145,13 @@ package brg_pkg;
   localparam int DELAY_W        = 10;
   localparam int ICS_WINDOW_W   = 3;
   localparam int GROUP_SIZE     = 16;
+  localparam int LINK_TYPE_W    = 2;
+  localparam int LM_KIND_W      = 2;
+  localparam int TAG_SUBTYPE_W  = 4;
 
   // link beat type [127:126]
-  localparam logic [1:0] LINK_SINGLE    = 2'b01;
-  localparam logic [1:0] LINK_WATERMARK = 2'b10;
+  localparam logic [LINK_TYPE_W-1:0] LINK_SINGLE    = LINK_TYPE_W'(1);
+  localparam logic [LINK_TYPE_W-1:0] LINK_WATERMARK = LINK_TYPE_W'(2);
 
   // link beat fields
   localparam int LINK_TYPE_LSB    = 126;
@@ -156,20 +162,22 @@ package brg_pkg;
   localparam int LINK_TIME_LSB    = 0;
 
   // list-mode kind [63:62]
-  localparam logic [1:0] LM_PROMPT   = 2'b00;
-  localparam logic [1:0] LM_DELAYED  = 2'b01;
-  localparam logic [1:0] LM_TAG      = 2'b10;
-  localparam logic [1:0] LM_SNAPSHOT = 2'b11;
+  localparam logic [LM_KIND_W-1:0] LM_PROMPT   = LM_KIND_W'(0);
+  localparam logic [LM_KIND_W-1:0] LM_DELAYED  = LM_KIND_W'(1);
+  localparam logic [LM_KIND_W-1:0] LM_TAG      = LM_KIND_W'(2);
+  localparam logic [LM_KIND_W-1:0] LM_SNAPSHOT = LM_KIND_W'(3);
 
   // tag subtype [61:58]
-  localparam logic [3:0] TAG_TIME    = 4'd0;
-  localparam logic [3:0] TAG_GATE    = 4'd1;
-  localparam logic [3:0] TAG_DROP    = 4'd2;
-  localparam logic [3:0] TAG_FRAME   = 4'd3;
-  localparam logic [3:0] TAG_DEAD    = 4'd4;
-  localparam logic [3:0] TAG_PAIR    = 4'd5;
-  localparam logic [3:0] TAG_FORMAT  = 4'd6;
-  localparam logic [3:0] TAG_RANDOMS = 4'd7;
+  localparam int TAG_SUBTYPE_LSB = LM_W - LM_KIND_W - TAG_SUBTYPE_W;
+
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_TIME    = TAG_SUBTYPE_W'(0);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_GATE    = TAG_SUBTYPE_W'(1);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_DROP    = TAG_SUBTYPE_W'(2);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_FRAME   = TAG_SUBTYPE_W'(3);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_DEAD    = TAG_SUBTYPE_W'(4);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_PAIR    = TAG_SUBTYPE_W'(5);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_FORMAT  = TAG_SUBTYPE_W'(6);
+  localparam logic [TAG_SUBTYPE_W-1:0] TAG_RANDOMS = TAG_SUBTYPE_W'(7);
 
   // time tag and format word bits: words that follow use the layer format,
   // and coincidences that follow are packed
@@ -194,6 +202,7 @@ package brg_pkg;
   localparam int PACK_E_SHORT_MIN   = 1;
   localparam int PACK_E_BASE_W      = 8;
   localparam int PACK_FLUSH_W       = 16;
+  localparam int PACK_KIND_W        = 2;
 
   // format word fields
   localparam int FMT_SECTOR_LSB     = 48;
@@ -271,11 +280,13 @@ package brg_pkg;
   // ---------------------------------------------------------------------------
   // Records between units
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    EV_OK      = 2'd0,
-    EV_PILEUP  = 2'd1,
-    EV_STALE   = 2'd2,
-    EV_ENERGY  = 2'd3
+  localparam int EV_STATUS_W = 2;
+
+  typedef enum logic [EV_STATUS_W-1:0] {
+    EV_OK      = EV_STATUS_W'(0),
+    EV_PILEUP  = EV_STATUS_W'(1),
+    EV_STALE   = EV_STATUS_W'(2),
+    EV_ENERGY  = EV_STATUS_W'(3)
   } ev_status_e;
 
   typedef logic [NUM_CHANNELS-1:0][BASELINE_W-1:0] baselines_t;
@@ -476,17 +487,17 @@ package brg_pkg;
   localparam int TBL_DATA_W = 32;
   localparam int TBL_MAX_LATENCY = 8;
 
-  localparam logic [TBL_SEL_W-1:0] TBL_COEF     = 4'd0;
-  localparam logic [TBL_SEL_W-1:0] TBL_DESC     = 4'd1;
-  localparam logic [TBL_SEL_W-1:0] TBL_POSMAP   = 4'd2;
-  localparam logic [TBL_SEL_W-1:0] TBL_GAIN     = 4'd3;
-  localparam logic [TBL_SEL_W-1:0] TBL_SKEW     = 4'd4;
-  localparam logic [TBL_SEL_W-1:0] TBL_FINE     = 4'd5;
-  localparam logic [TBL_SEL_W-1:0] TBL_FLOOD    = 4'd6;
-  localparam logic [TBL_SEL_W-1:0] TBL_SPECTRA  = 4'd7;
-  localparam logic [TBL_SEL_W-1:0] TBL_CDHIST   = 4'd8;
-  localparam logic [TBL_SEL_W-1:0] TBL_BASELINE = 4'd9;
-  localparam logic [TBL_SEL_W-1:0] TBL_WALK     = 4'd10;
+  localparam logic [TBL_SEL_W-1:0] TBL_COEF     = TBL_SEL_W'(0);
+  localparam logic [TBL_SEL_W-1:0] TBL_DESC     = TBL_SEL_W'(1);
+  localparam logic [TBL_SEL_W-1:0] TBL_POSMAP   = TBL_SEL_W'(2);
+  localparam logic [TBL_SEL_W-1:0] TBL_GAIN     = TBL_SEL_W'(3);
+  localparam logic [TBL_SEL_W-1:0] TBL_SKEW     = TBL_SEL_W'(4);
+  localparam logic [TBL_SEL_W-1:0] TBL_FINE     = TBL_SEL_W'(5);
+  localparam logic [TBL_SEL_W-1:0] TBL_FLOOD    = TBL_SEL_W'(6);
+  localparam logic [TBL_SEL_W-1:0] TBL_SPECTRA  = TBL_SEL_W'(7);
+  localparam logic [TBL_SEL_W-1:0] TBL_CDHIST   = TBL_SEL_W'(8);
+  localparam logic [TBL_SEL_W-1:0] TBL_BASELINE = TBL_SEL_W'(9);
+  localparam logic [TBL_SEL_W-1:0] TBL_WALK     = TBL_SEL_W'(10);
 
   localparam int TBL_COEF_SIZE     = KERNEL_SLOTS * MAX_TAPS;
   localparam int TBL_DESC_SIZE     = KERNEL_SLOTS * 2;
@@ -505,6 +516,21 @@ package brg_pkg;
   // ---------------------------------------------------------------------------
   // Configuration, as held by brg_csr
   // ---------------------------------------------------------------------------
+  // register fields without a width of their own elsewhere
+  localparam int BASELINE_HOLD_W = 8;
+  localparam int FREEZE_MAX_W    = 16;
+  localparam int SPEC_SHIFT_W    = 4;
+  localparam int CD_LOG2_W       = 5;
+  localparam int MATCH_OFFSET_W  = 16;
+  localparam int MATCH_TOL_W     = 8;
+  localparam int HIT_TIMEOUT_W   = 16;
+  localparam int SORT_LATENCY_W  = 16;
+  localparam int WM_INTERVAL_W   = 16;
+  localparam int STALE_LIMIT_W   = 16;
+  localparam int LM_ESHIFT_W     = 4;
+  localparam int TAG_INTERVAL_W  = 32;
+  localparam int SNAP_INTERVAL_W = 32;
+
   typedef struct packed {
     logic                    enable;
     logic                    owned;
@@ -538,9 +564,9 @@ package brg_pkg;
     // ingest
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] trig_thresh;
     logic [NUM_BLOCKS-1:0][BLOCK_SUM_W-1:0] rearm_thresh;
-    logic [7:0]                           baseline_hold;
+    logic [BASELINE_HOLD_W-1:0]           baseline_hold;
     logic [BLOCK_SUM_W-1:0]               pileup_step;
-    logic [15:0]                          freeze_max;
+    logic [FREEZE_MAX_W-1:0]              freeze_max;
     // pulse engine
     logic [PILEUP_LEN_W-1:0]              pileup_len;
     logic [NUM_BLOCKS-1:0][SLOT_W-1:0]    block_kernel;
@@ -549,19 +575,19 @@ package brg_pkg;
     logic [ENERGY_W-1:0]                  e_high;
     logic [ENERGY_W-1:0]                  ics_e_low;
     logic [BLOCK_W-1:0]                   flood_block;
-    logic [3:0]                           spec_shift;
+    logic [SPEC_SHIFT_W-1:0]              spec_shift;
     spec_sel_t [SPEC_SELECTS-1:0]         spec_sel;
     // tdc
     logic [BLOCK_W-1:0]                   cd_block;
-    logic [4:0]                           cd_log2;
+    logic [CD_LOG2_W-1:0]                 cd_log2;
     // match
-    logic signed [15:0]                   match_offset;
-    logic [7:0]                           match_tol;
-    logic [15:0]                          hit_timeout;
+    logic signed [MATCH_OFFSET_W-1:0]     match_offset;
+    logic [MATCH_TOL_W-1:0]               match_tol;
+    logic [HIT_TIMEOUT_W-1:0]             hit_timeout;
     // sort and exchange
-    logic [15:0]                          sort_latency;
-    logic [15:0]                          wm_interval;
-    logic [15:0]                          stale_limit;
+    logic [SORT_LATENCY_W-1:0]            sort_latency;
+    logic [WM_INTERVAL_W-1:0]             wm_interval;
+    logic [STALE_LIMIT_W-1:0]             stale_limit;
     // scatter recovery: window in periods, adjacency row r = blocks adjacent to r
     logic [ICS_WINDOW_W-1:0]              ics_window;
     logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ics_adj;
@@ -571,9 +597,9 @@ package brg_pkg;
     logic [NUM_SECTORS-1:0]               fan;
     logic [DELAY_W-1:0]                   delay_offset;
     // list mode
-    logic [3:0]                           lm_eshift;
-    logic [31:0]                          tag_interval;
-    logic [31:0]                          snap_interval;
+    logic [LM_ESHIFT_W-1:0]               lm_eshift;
+    logic [TAG_INTERVAL_W-1:0]            tag_interval;
+    logic [SNAP_INTERVAL_W-1:0]           snap_interval;
     // live time, frame length as written (used clamped)
     logic [LT_LOG2_W-1:0]                 lt_log2;
     // list-mode compression, as written (brg_lm clamps at the RUN rise)
@@ -588,10 +614,10 @@ package brg_pkg;
 
   // packer input: a record of a pair, a tag marker carrying its tag word, or
   // the RUN-rise entry carrying the format word of the new settings
-  typedef enum logic [1:0] {
-    PACK_RECORD = 2'd0,
-    PACK_MARKER = 2'd1,
-    PACK_RISE   = 2'd2
+  typedef enum logic [PACK_KIND_W-1:0] {
+    PACK_RECORD = PACK_KIND_W'(0),
+    PACK_MARKER = PACK_KIND_W'(1),
+    PACK_RISE   = PACK_KIND_W'(2)
   } pack_kind_e;
 
   typedef struct packed {

@@ -12,14 +12,14 @@ module brg_csr
     input  logic                             psel,
     input  logic                             penable,
     input  logic                             pwrite,
-    input  logic           [           15:0] paddr,
-    input  logic           [           31:0] pwdata,
-    input  logic           [            3:0] pstrb,
+    input  logic           [ APB_ADDR_W-1:0] paddr,
+    input  logic           [ APB_DATA_W-1:0] pwdata,
+    input  logic           [ APB_STRB_W-1:0] pstrb,
     // verilator lint_off UNUSEDSIGNAL
     // Protection attributes are accepted and not checked.
-    input  logic           [            2:0] pprot,
+    input  logic           [ APB_PROT_W-1:0] pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic           [           31:0] prdata,
+    output logic           [ APB_DATA_W-1:0] prdata,
     output logic                             pready,
     output logic                             pslverr,
     input  logic                             time_sync,

@@ -12,7 +12,7 @@ module brg_csr_apb
     input  logic                  psel,
     input  logic                  penable,
     input  logic                  pwrite,
-    input  logic [           3:0] pstrb,
+    input  logic [APB_STRB_W-1:0] pstrb,
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
@@ -44,7 +44,7 @@ module brg_csr_apb
     APB_TABLE_WAIT = 2'd2
   } apb_state_e;
 
-  localparam logic [3:0] FULL_STROBE = 4'hF;
+  localparam logic [APB_STRB_W-1:0] FULL_STROBE = '1;
 
   apb_state_e                  state;
   logic                        capture;

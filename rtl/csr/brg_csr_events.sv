@@ -44,6 +44,9 @@ module brg_csr_events
   localparam int SETTLE_CLOCKS = 3;
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
 
+  // every command but TIME_LOAD, which the time base takes
+  localparam int HELD_CMD_W = NUM_CMD - 1;
+
   logic [   SETTLE_W-1:0] settle_count;
   logic                   pass_request;
   logic                   pass_accept;
@@ -54,8 +57,8 @@ module brg_csr_events
   logic [    NUM_IRQ-1:0] irq_set;
   logic [    NUM_IRQ-1:0] irq_status_next;
   logic                   irq_next;
-  logic [            5:0] command_q;
-  logic [            5:0] command_next;
+  logic [ HELD_CMD_W-1:0] command_q;
+  logic [ HELD_CMD_W-1:0] command_next;
 
   // ---------------------------------------------------------------------------
   // Idle

@@ -16,7 +16,7 @@ module brg_csr_regs
     input  logic                       read_capture,
     input  logic                       write_en,
     input  logic      [APB_DATA_W-1:0] write_data,
-    input  logic      [           3:0] write_strb,
+    input  logic      [APB_STRB_W-1:0] write_strb,
     output logic      [APB_DATA_W-1:0] read_data,
     output logic                       addr_mapped,
     output logic                       addr_read_only,
@@ -53,6 +53,7 @@ module brg_csr_regs
   localparam int PRESET_H_W = COARSE_W - APB_DATA_W;
   localparam int SPEC_XTAL_W = LOCAL_XTAL_W;
   localparam int KERNEL_MAP_W = NUM_BLOCKS * SLOT_W;
+  localparam int ICS_ADJ_WORDS = NUM_BLOCKS * NUM_BLOCKS / APB_DATA_W;
 
   // array regions: base bits above the entry index
   localparam int THRESH_IDX_W = $clog2(NUM_BLOCKS);
@@ -72,32 +73,32 @@ module brg_csr_regs
   logic        [  APB_DATA_W-1:0]                  preset_low_q;
   logic        [  PRESET_H_W-1:0]                  preset_high_q;
   logic        [  PRESET_H_W-1:0]                  now_high_q;
-  logic        [             7:0]                  baseline_hold_q;
+  logic        [BASELINE_HOLD_W-1:0]               baseline_hold_q;
   logic        [ BLOCK_SUM_W-1:0]                  pileup_step_q;
   logic        [PILEUP_LEN_W-1:0]                  pileup_len_q;
-  logic        [            15:0]                  freeze_max_q;
+  logic        [FREEZE_MAX_W-1:0]                  freeze_max_q;
   logic        [KERNEL_MAP_W-1:0]                  block_kernel_q;
   logic        [    ENERGY_W-1:0]                  e_low_q;
   logic        [    ENERGY_W-1:0]                  e_high_q;
   logic        [     BLOCK_W-1:0]                  flood_block_q;
-  logic        [             3:0]                  spec_shift_q;
+  logic        [SPEC_SHIFT_W-1:0]                  spec_shift_q;
   logic        [     BLOCK_W-1:0]                  cd_block_q;
-  logic        [             4:0]                  cd_log2_q;
-  logic        [            15:0]                  match_offset_q;
-  logic        [             7:0]                  match_tol_q;
-  logic        [            15:0]                  hit_timeout_q;
-  logic        [            15:0]                  sort_latency_q;
-  logic        [            15:0]                  wm_interval_q;
-  logic        [            15:0]                  stale_limit_q;
+  logic        [   CD_LOG2_W-1:0]                  cd_log2_q;
+  logic        [MATCH_OFFSET_W-1:0]                match_offset_q;
+  logic        [ MATCH_TOL_W-1:0]                  match_tol_q;
+  logic        [HIT_TIMEOUT_W-1:0]                 hit_timeout_q;
+  logic        [SORT_LATENCY_W-1:0]                sort_latency_q;
+  logic        [WM_INTERVAL_W-1:0]                 wm_interval_q;
+  logic        [STALE_LIMIT_W-1:0]                 stale_limit_q;
   logic        [    ENERGY_W-1:0]                  ics_e_low_q;
   logic        [ICS_WINDOW_W-1:0]                  ics_window_q;
-  logic        [             1:0][APB_DATA_W-1:0]  ics_adj_q;
+  logic        [ICS_ADJ_WORDS-1:0][APB_DATA_W-1:0] ics_adj_q;
   logic        [    WINDOW_W-1:0]                  window_q;
   logic        [ NUM_SECTORS-1:0]                  fan_q;
   logic        [     DELAY_W-1:0]                  delay_offset_q;
-  logic        [             3:0]                  lm_eshift_q;
-  logic        [            31:0]                  tag_interval_q;
-  logic        [            31:0]                  snap_interval_q;
+  logic        [ LM_ESHIFT_W-1:0]                  lm_eshift_q;
+  logic        [TAG_INTERVAL_W-1:0]                tag_interval_q;
+  logic        [SNAP_INTERVAL_W-1:0]               snap_interval_q;
   logic        [   LT_LOG2_W-1:0]                  lt_log2_q;
   logic        [PACK_TOF_SHIFT_W-1:0]              lm_tof_shift_q;
   logic        [PACK_TOF_SHORT_W-1:0]              lm_tof_short_q;
@@ -298,27 +299,27 @@ module brg_csr_regs
       irq_mask_q      <= '0;
       preset_low_q    <= '0;
       preset_high_q   <= '0;
-      baseline_hold_q <= RST_BASELINE_HOLD[7:0];
+      baseline_hold_q <= RST_BASELINE_HOLD[BASELINE_HOLD_W-1:0];
       pileup_step_q   <= RST_PILEUP_STEP[BLOCK_SUM_W-1:0];
       pileup_len_q    <= RST_PILEUP_LEN[PILEUP_LEN_W-1:0];
-      freeze_max_q    <= RST_FREEZE_MAX[15:0];
+      freeze_max_q    <= RST_FREEZE_MAX[FREEZE_MAX_W-1:0];
       block_kernel_q  <= '0;
       e_low_q         <= '0;
       e_high_q        <= RST_E_HIGH[ENERGY_W-1:0];
       flood_block_q   <= '0;
       spec_shift_q    <= '0;
       cd_block_q      <= '0;
-      cd_log2_q       <= RST_CD_LOG2[4:0];
+      cd_log2_q       <= RST_CD_LOG2[CD_LOG2_W-1:0];
       match_offset_q  <= '0;
-      match_tol_q     <= RST_MATCH_TOL[7:0];
-      hit_timeout_q   <= RST_HIT_TIMEOUT[15:0];
-      sort_latency_q  <= RST_SORT_LATENCY[15:0];
-      wm_interval_q   <= RST_WM_INTERVAL[15:0];
-      stale_limit_q   <= RST_STALE_LIMIT[15:0];
+      match_tol_q     <= RST_MATCH_TOL[MATCH_TOL_W-1:0];
+      hit_timeout_q   <= RST_HIT_TIMEOUT[HIT_TIMEOUT_W-1:0];
+      sort_latency_q  <= RST_SORT_LATENCY[SORT_LATENCY_W-1:0];
+      wm_interval_q   <= RST_WM_INTERVAL[WM_INTERVAL_W-1:0];
+      stale_limit_q   <= RST_STALE_LIMIT[STALE_LIMIT_W-1:0];
       window_q        <= RST_WINDOW[WINDOW_W-1:0];
       fan_q           <= RST_FAN[NUM_SECTORS-1:0];
       delay_offset_q  <= RST_DELAY_OFFSET[DELAY_W-1:0];
-      lm_eshift_q     <= RST_LM_ESHIFT[3:0];
+      lm_eshift_q     <= RST_LM_ESHIFT[LM_ESHIFT_W-1:0];
       lt_log2_q       <= RST_LT_LOG2[LT_LOG2_W-1:0];
       lm_tof_shift_q  <= '0;
       lm_tof_short_q  <= RST_LM_TOF_SHORT[PACK_TOF_SHORT_W-1:0];
@@ -366,27 +367,27 @@ module brg_csr_regs
         end
         REG_TIME_PRESET_L: preset_low_q <= merged;
         REG_TIME_PRESET_H: preset_high_q <= merged[PRESET_H_W-1:0];
-        REG_BASELINE_HOLD: baseline_hold_q <= merged[7:0];
+        REG_BASELINE_HOLD: baseline_hold_q <= merged[BASELINE_HOLD_W-1:0];
         REG_PILEUP_STEP:   pileup_step_q <= merged[BLOCK_SUM_W-1:0];
         REG_PILEUP_LEN:    pileup_len_q <= merged[PILEUP_LEN_W-1:0];
-        REG_FREEZE_MAX:    freeze_max_q <= merged[15:0];
+        REG_FREEZE_MAX:    freeze_max_q <= merged[FREEZE_MAX_W-1:0];
         REG_BLOCK_KERNEL:  block_kernel_q <= merged[KERNEL_MAP_W-1:0];
         REG_E_LOW:         e_low_q <= merged[ENERGY_W-1:0];
         REG_E_HIGH:        e_high_q <= merged[ENERGY_W-1:0];
         REG_FLOOD_BLOCK:   flood_block_q <= merged[BLOCK_W-1:0];
-        REG_SPEC_SHIFT:    spec_shift_q <= merged[3:0];
+        REG_SPEC_SHIFT:    spec_shift_q <= merged[SPEC_SHIFT_W-1:0];
         REG_CD_BLOCK:      cd_block_q <= merged[BLOCK_W-1:0];
-        REG_CD_LOG2:       cd_log2_q <= merged[4:0];
-        REG_MATCH_OFFSET:  match_offset_q <= merged[15:0];
-        REG_MATCH_TOL:     match_tol_q <= merged[7:0];
-        REG_HIT_TIMEOUT:   hit_timeout_q <= merged[15:0];
-        REG_SORT_LATENCY:  sort_latency_q <= merged[15:0];
-        REG_WM_INTERVAL:   wm_interval_q <= merged[15:0];
-        REG_STALE_LIMIT:   stale_limit_q <= merged[15:0];
+        REG_CD_LOG2:       cd_log2_q <= merged[CD_LOG2_W-1:0];
+        REG_MATCH_OFFSET:  match_offset_q <= merged[MATCH_OFFSET_W-1:0];
+        REG_MATCH_TOL:     match_tol_q <= merged[MATCH_TOL_W-1:0];
+        REG_HIT_TIMEOUT:   hit_timeout_q <= merged[HIT_TIMEOUT_W-1:0];
+        REG_SORT_LATENCY:  sort_latency_q <= merged[SORT_LATENCY_W-1:0];
+        REG_WM_INTERVAL:   wm_interval_q <= merged[WM_INTERVAL_W-1:0];
+        REG_STALE_LIMIT:   stale_limit_q <= merged[STALE_LIMIT_W-1:0];
         REG_WINDOW:        window_q <= merged[WINDOW_W-1:0];
         REG_FAN:           fan_q <= merged[NUM_SECTORS-1:0];
         REG_DELAY_OFFSET:  delay_offset_q <= merged[DELAY_W-1:0];
-        REG_LM_ESHIFT:     lm_eshift_q <= merged[3:0];
+        REG_LM_ESHIFT:     lm_eshift_q <= merged[LM_ESHIFT_W-1:0];
         REG_LT_LOG2:       lt_log2_q <= merged[LT_LOG2_W-1:0];
         REG_LM_TOF_SHIFT:  lm_tof_shift_q <= merged[PACK_TOF_SHIFT_W-1:0];
         REG_LM_TOF_SHORT:  lm_tof_short_q <= merged[PACK_TOF_SHORT_W-1:0];

@@ -46,7 +46,7 @@ module brg_energy
   } head_t;
 
   function automatic logic [SPEC_BIN_W-1:0] spectrum_bin(input logic [ENERGY_W-1:0] energy,
-                                                         input logic [3:0] shift);
+                                                         input logic [SPEC_SHIFT_W-1:0] shift);
     logic [ENERGY_W-1:0] scaled;
     scaled = energy >> shift;
     return (scaled >= ENERGY_W'(SPEC_BINS)) ? '1 : scaled[SPEC_BIN_W-1:0];

@@ -37,7 +37,7 @@ module brg_adc_ingest
   localparam int LANE_W = $clog2(NUM_LANES);
   localparam int TRIGGER_COUNT_W = $clog2(NUM_BLOCKS + 1);
   localparam int OVERFLOW_COUNT_W = $clog2(NUM_BLOCKS);
-  localparam logic [ADC_W-1:0] OFFSET_BINARY = 12'h800;
+  localparam logic [ADC_W-1:0] OFFSET_BINARY = 'h800;
 
   logic                                  accept;
   logic                                  strobe_ready;

@@ -15,8 +15,8 @@ module brg_ingest_block
     input  logic       [ BLOCK_SUM_W-1:0]            trig_thresh,
     input  logic       [ BLOCK_SUM_W-1:0]            rearm_thresh,
     input  logic       [ BLOCK_SUM_W-1:0]            pileup_step,
-    input  logic       [             7:0]            baseline_hold,
-    input  logic       [            15:0]            freeze_max,
+    input  logic       [BASELINE_HOLD_W-1:0]         baseline_hold,
+    input  logic       [FREEZE_MAX_W-1:0]            freeze_max,
     input  logic       [PILEUP_LEN_W-1:0]            pileup_len,
     input  logic                                     diff_load,
     input  logic                                     pair_load,
@@ -40,7 +40,7 @@ module brg_ingest_block
   localparam int TOTAL_W = PAIR_W + 1;
   localparam int LIMIT_W = BLOCK_SUM_W + 1;
   localparam int GAP_MAX = (1 << PILEUP_LEN_W) - 1;
-  localparam logic [BASELINE_W-1:0] BASELINE_RESET = 16'h8000;
+  localparam logic [BASELINE_W-1:0] BASELINE_RESET = 'h8000;
 
   logic signed [     DIFF_W-1:0] diff       [NUM_CHANNELS];
   logic signed [     PAIR_W-1:0] pair       [           2];
@@ -185,8 +185,8 @@ module brg_ingest_block
   logic        limit_hit;
   logic        hold;
   logic        lifted;
-  logic [ 7:0] hold_count;
-  logic [15:0] freeze_count;
+  logic [BASELINE_HOLD_W-1:0] hold_count;
+  logic [   FREEZE_MAX_W-1:0] freeze_count;
 
   // A lifted block updates on every strobe, and its first strobe below
   // re-arm also clears the hold, so no freeze follows the lift.

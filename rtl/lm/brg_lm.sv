@@ -52,6 +52,16 @@ module brg_lm
   localparam int SEQ_W = 8;
   localparam int PACK_QUEUE_DEPTH = 2;
 
+  // zero fields of the tag and snapshot words
+  localparam int TIME_PAD_W = PAYLOAD_W - TAG_SUBTYPE_W - COARSE_W;
+  localparam int GATE_PAD_W = TIME_PAD_W - 1;
+  localparam int DROP_PAD_W = PAYLOAD_W - TAG_SUBTYPE_W - CNT_W;
+  localparam int SNAP_PAD_W = PAYLOAD_W - CNT_IDX_W - SEQ_W - CNT_W;
+
+  // drops of one kind in a clock, and of all kinds
+  localparam int KIND_DROPS_W = 2;
+  localparam int ALL_DROPS_W = 3;
+
   typedef enum logic [1:0] {
     SNAP_IDLE  = 2'd0,
     SNAP_LATCH = 2'd1,
@@ -115,13 +125,13 @@ module brg_lm
 
   always_comb begin
     format_next                                       = '0;
-    format_next[LM_W-1-:2]                            = LM_TAG;
-    format_next[LM_W-3-:4]                            = TAG_FORMAT;
+    format_next[LM_W-1-:LM_KIND_W]                    = LM_TAG;
+    format_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W]       = TAG_FORMAT;
     format_next[TAG_FORMAT_BIT]                       = cfg.lm_doi;
     format_next[TAG_PACKED_BIT]                       = cfg.lm_compress;
     format_next[FMT_WALK_BIT]                         = cfg.walk_enable;
     format_next[FMT_SECTOR_LSB+:SECTOR_W]             = cfg.sector_id;
-    format_next[FMT_ESHIFT_LSB+:4]                    = cfg.lm_eshift;
+    format_next[FMT_ESHIFT_LSB+:LM_ESHIFT_W]          = cfg.lm_eshift;
     format_next[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = cfg.lm_tof_shift;
     format_next[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W]  =
         (cfg.lm_tof_short < PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN))
@@ -198,7 +208,7 @@ module brg_lm
   end
 
   function automatic logic [LM_ENERGY_W-1:0] lm_energy(input logic [ENERGY_W-1:0] energy,
-                                                       input logic [3:0] shift);
+                                                       input logic [LM_ESHIFT_W-1:0] shift);
     logic [ENERGY_W-1:0] shifted;
     shifted = energy >> shift;
     return (shifted > ENERGY_W'({LM_ENERGY_W{1'b1}})) ? '1 : shifted[LM_ENERGY_W-1:0];
@@ -208,7 +218,7 @@ module brg_lm
       input logic [CRYSTAL_W-1:0] crystal_a, input logic [CRYSTAL_W-1:0] crystal_b,
       input logic [TOF_W-1:0] tof, input logic [ENERGY_W-1:0] energy_a,
       input logic [ENERGY_W-1:0] energy_b, input logic layer_a, input logic layer_b,
-      input logic [3:0] shift);
+      input logic [LM_ESHIFT_W-1:0] shift);
     pair_word_t word;
     word.payload = {
       crystal_a, crystal_b, tof, lm_energy(energy_a, shift), lm_energy(energy_b, shift)
@@ -449,12 +459,12 @@ module brg_lm
   logic [LM_W-1:0] gate_word;
 
   always_comb begin
-    time_word                 = {LM_TAG, TAG_TIME, 14'd0, tag_time};
+    time_word                 = {LM_TAG, TAG_TIME, TIME_PAD_W'(0), tag_time};
     time_word[TAG_FORMAT_BIT] = layer_format;
     time_word[TAG_PACKED_BIT] = packed_mode;
   end
 
-  assign gate_word = {LM_TAG, TAG_GATE, gate_rising, 13'd0, gate_time};
+  assign gate_word = {LM_TAG, TAG_GATE, gate_rising, GATE_PAD_W'(0), gate_time};
 
   // ---------------------------------------------------------------------------
   // Packer queue
@@ -586,7 +596,7 @@ module brg_lm
   source_e                   source;
   logic                      direct_ok;
   logic                      word_drop;
-  logic    [            2:0] drops_now;
+  logic    [ALL_DROPS_W-1:0] drops_now;
   logic    [        CNT_W:0] drop_sum;
 
   logic live_waiting;
@@ -621,13 +631,15 @@ module brg_lm
 
   always_comb begin
     unique case (source)
-      SRC_DROP:     out_word = {LM_TAG, TAG_DROP, 26'd0, drop_count};
+      SRC_DROP:     out_word = {LM_TAG, TAG_DROP, DROP_PAD_W'(0), drop_count};
       SRC_PACK:     out_word = pack_out_word;
       SRC_PROMPT:   out_word = {LM_PROMPT, coincidence_payload(prompt_head.word, layer_format)};
       SRC_TIME:     out_word = time_word;
       SRC_GATE:     out_word = gate_word;
       SRC_DELAYED:  out_word = {LM_DELAYED, coincidence_payload(delayed_head, layer_format)};
-      SRC_SNAPSHOT: out_word = {LM_SNAPSHOT, snap_index, snap_sequence, 16'd0, snap_value};
+      SRC_SNAPSHOT: begin
+        out_word = {LM_SNAPSHOT, snap_index, snap_sequence, SNAP_PAD_W'(0), snap_value};
+      end
       SRC_LIVE:     out_word = live_head;
       default:      out_word = '0;
     endcase
@@ -644,8 +656,9 @@ module brg_lm
   assign snap_taken = (source == SRC_SNAPSHOT);
   assign live_pop = (source == SRC_LIVE);
 
-  assign drops_now = 3'(prompt_stage_drop) + 3'(delayed_stage_drop) + 3'(gate_tag_drop)
-                   + 3'(word_drop) + 3'(live_drop);
+  assign drops_now = ALL_DROPS_W'(prompt_stage_drop) + ALL_DROPS_W'(delayed_stage_drop)
+                   + ALL_DROPS_W'(gate_tag_drop) + ALL_DROPS_W'(word_drop)
+                   + ALL_DROPS_W'(live_drop);
   assign drop_sum = {1'b0, drop_count} + (CNT_W + 1)'(drops_now);
 
   // The drop count saturates.
@@ -687,9 +700,9 @@ module brg_lm
   // At most two events of a kind fall in one clock, so the increments are
   // held at their own width and widened at the ports.
   logic       words_q;
-  logic [1:0] drop_prompt_q;
-  logic [1:0] drop_delayed_q;
-  logic [1:0] drop_tag_q;
+  logic [KIND_DROPS_W-1:0] drop_prompt_q;
+  logic [KIND_DROPS_W-1:0] drop_delayed_q;
+  logic [KIND_DROPS_W-1:0] drop_tag_q;
   logic       drop_snapshot_q;
   logic       drop_live_q;
   logic       time_tags_q;
@@ -713,10 +726,12 @@ module brg_lm
       packed_words_q  <= 1'b0;
     end else begin
       words_q         <= out_push;
-      drop_prompt_q   <= 2'(prompt_stage_drop) + 2'(word_drop && (source == SRC_PROMPT));
-      drop_delayed_q  <= 2'(delayed_stage_drop) + 2'(word_drop && (source == SRC_DELAYED));
-      drop_tag_q      <= 2'(gate_tag_drop)
-                       + 2'(word_drop && ((source == SRC_TIME) || (source == SRC_GATE)));
+      drop_prompt_q   <= KIND_DROPS_W'(prompt_stage_drop)
+                       + KIND_DROPS_W'(word_drop && (source == SRC_PROMPT));
+      drop_delayed_q  <= KIND_DROPS_W'(delayed_stage_drop)
+                       + KIND_DROPS_W'(word_drop && (source == SRC_DELAYED));
+      drop_tag_q      <= KIND_DROPS_W'(gate_tag_drop)
+                       + KIND_DROPS_W'(word_drop && ((source == SRC_TIME) || (source == SRC_GATE)));
       drop_snapshot_q <= word_drop && snap_taken;
       drop_live_q     <= live_drop;
       time_tags_q     <= tag_due;

@@ -5,53 +5,54 @@
 module brg_lm_tags
   import brg_pkg::*;
 (
-    input  logic           clk,
-    input  logic           gclk,
-    input  logic           rst_n,
-    input  logic           time_load,
-    input  logic           tag_enable,
-    input  logic    [31:0] tag_interval,
-    input  logic           gate_rise,
-    input  logic           gate_fall,
-    input  coarse_t        now,
-    input  logic           gate_in,
-    input  logic           wm_valid,
-    input  coarse_t        wm,
+    input  logic                         clk,
+    input  logic                         gclk,
+    input  logic                         rst_n,
+    input  logic                         time_load,
+    input  logic                         tag_enable,
+    input  logic    [TAG_INTERVAL_W-1:0] tag_interval,
+    input  logic                         gate_rise,
+    input  logic                         gate_fall,
+    input  coarse_t                      now,
+    input  logic                         gate_in,
+    input  logic                         wm_valid,
+    input  coarse_t                      wm,
     // head of the prompt stage
-    input  logic           prompt_ready,
-    input  coarse_t        prompt_coarse,
+    input  logic                         prompt_ready,
+    input  coarse_t                      prompt_coarse,
     // order decisions and the words taken
-    output logic           take_prompt,
-    output logic           take_time,
-    output logic           take_gate,
-    input  logic           prompt_taken,
-    input  logic           time_taken,
-    input  logic           gate_taken,
+    output logic                         take_prompt,
+    output logic                         take_time,
+    output logic                         take_gate,
+    input  logic                         prompt_taken,
+    input  logic                         time_taken,
+    input  logic                         gate_taken,
     // held tags
-    output coarse_t        tag_time,
-    output coarse_t        gate_time,
-    output logic           gate_rising,
+    output coarse_t                      tag_time,
+    output coarse_t                      gate_time,
+    output logic                         gate_rising,
     // events for the counters and drop accounting
-    output logic           tag_due,
-    output logic           gate_event,
-    output logic           gate_tag_drop,
-    output logic           active
+    output logic                         tag_due,
+    output logic                         gate_event,
+    output logic                         gate_tag_drop,
+    output logic                         active
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int SETTLE_CLOCKS = 3;
+  localparam int SETTLE_W = 2;
   localparam int ORDER_SETTLE = 2;
   localparam int ORDER_SETTLE_W = 2;
 
   // ---------------------------------------------------------------------------
   // Gating input, on the free-running clock
   // ---------------------------------------------------------------------------
-  logic       gate_sync;
-  logic       gate_prev;
-  logic [1:0] gate_settle;
-  logic       gate_edge;
+  logic                gate_sync;
+  logic                gate_prev;
+  logic [SETTLE_W-1:0] gate_settle;
+  logic                gate_edge;
 
   brg_sync #(
       .WIDTH(1)
@@ -70,13 +71,13 @@ module brg_lm_tags
       gate_settle <= '0;
     end else begin
       gate_prev <= gate_sync;
-      if (gate_settle != 2'(SETTLE_CLOCKS)) begin
+      if (gate_settle != SETTLE_W'(SETTLE_CLOCKS)) begin
         gate_settle <= gate_settle + 1'b1;
       end
     end
   end
 
-  assign gate_edge  = (gate_sync != gate_prev) && (gate_settle == 2'(SETTLE_CLOCKS));
+  assign gate_edge  = (gate_sync != gate_prev) && (gate_settle == SETTLE_W'(SETTLE_CLOCKS));
   assign gate_event = gate_edge && (gate_sync ? gate_rise : gate_fall);
 
   // ---------------------------------------------------------------------------

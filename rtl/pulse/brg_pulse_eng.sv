@@ -5,6 +5,11 @@
 module brg_pulse_eng
   import brg_pkg::*;
   import brg_pe_pkg::*;
+  import brg_reg_pkg::DESC_TYPE_LSB;
+  import brg_reg_pkg::DESC_LEN_LSB;
+  import brg_reg_pkg::DESC_OFFSET_LSB;
+  import brg_reg_pkg::DESC_NOUT_LSB;
+  import brg_reg_pkg::DESC_SHIFT_LSB;
 (
     input  logic             clk,
     input  logic             rst_n,
@@ -83,11 +88,11 @@ module brg_pulse_eng
   always_ff @(posedge gclk) begin
     if (desc_write) begin
       if (desc_word == '0) begin
-        desc[desc_slot].ktype  <= kernel_type_e'(tbl.wdata[1:0]);
-        desc[desc_slot].len_m1 <= tbl.wdata[6:2];
-        desc[desc_slot].offset <= tbl.wdata[12:7];
-        desc[desc_slot].nout   <= nout_e'(tbl.wdata[14:13]);
-        desc[desc_slot].shift  <= tbl.wdata[20:16];
+        desc[desc_slot].ktype  <= kernel_type_e'(tbl.wdata[DESC_TYPE_LSB+:KERNEL_TYPE_W]);
+        desc[desc_slot].len_m1 <= tbl.wdata[DESC_LEN_LSB+:TAP_W];
+        desc[desc_slot].offset <= tbl.wdata[DESC_OFFSET_LSB+:OFFSET_W];
+        desc[desc_slot].nout   <= nout_e'(tbl.wdata[DESC_NOUT_LSB+:NOUT_W]);
+        desc[desc_slot].shift  <= tbl.wdata[DESC_SHIFT_LSB+:SHIFT_W];
       end else begin
         desc[desc_slot].sumh <= tbl.wdata[SUMH_W-1:0];
       end

@@ -5,11 +5,11 @@
 module brg_tdc_density
   import brg_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [4:0] cd_log2,
-    input logic       clear,
-    input logic       build,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [CD_LOG2_W-1:0] cd_log2,
+    input logic                 clear,
+    input logic                 build,
 
     // counted hits
     input logic                   count_valid,
@@ -40,23 +40,23 @@ module brg_tdc_density
   localparam int SCALE_W = $clog2(LOG2_MAX - LOG2_MIN + 1);
   localparam logic [FINE_W-1:0] FINE_MAX = '1;
 
-  logic [        4:0] log2_eff;
-  logic [TOTAL_W-1:0] total_last;
-  logic [SCALE_W-1:0] shift;
+  logic [CD_LOG2_W-1:0] log2_eff;
+  logic [  TOTAL_W-1:0] total_last;
+  logic [  SCALE_W-1:0] shift;
 
   // out-of-range settings are held to the supported 12 to 24
   always_comb begin
-    if (cd_log2 < 5'(LOG2_MIN)) begin
-      log2_eff = 5'(LOG2_MIN);
-    end else if (cd_log2 > 5'(LOG2_MAX)) begin
-      log2_eff = 5'(LOG2_MAX);
+    if (cd_log2 < CD_LOG2_W'(LOG2_MIN)) begin
+      log2_eff = CD_LOG2_W'(LOG2_MIN);
+    end else if (cd_log2 > CD_LOG2_W'(LOG2_MAX)) begin
+      log2_eff = CD_LOG2_W'(LOG2_MAX);
     end else begin
       log2_eff = cd_log2;
     end
   end
 
   assign total_last = (TOTAL_W'(1) << log2_eff) - 1'b1;
-  assign shift      = SCALE_W'(log2_eff - 5'(LOG2_MIN));
+  assign shift      = SCALE_W'(log2_eff - CD_LOG2_W'(LOG2_MIN));
 
   logic                   scan_active;
   logic [FINE_CODE_W-1:0] scan_code;

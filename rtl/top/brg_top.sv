@@ -4,6 +4,7 @@
 
 module brg_top
   import brg_pkg::*;
+  import brg_reg_pkg::*;
 (
   input  logic                          clk,
   input  logic                          rst_n,
@@ -14,7 +15,7 @@ module brg_top
 
   // TDC hits
   input  logic                          tdc_valid,
-  input  logic [31:0]                   tdc_word,
+  input  logic [TDC_WORD_W-1:0]         tdc_word,
 
   // gating, time sync and test
   input  logic                          gate_in,
@@ -25,11 +26,11 @@ module brg_top
   input  logic                          psel,
   input  logic                          penable,
   input  logic                          pwrite,
-  input  logic [15:0]                   paddr,
-  input  logic [31:0]                   pwdata,
-  input  logic [3:0]                    pstrb,
-  input  logic [2:0]                    pprot,
-  output logic [31:0]                   prdata,
+  input  logic [APB_ADDR_W-1:0]         paddr,
+  input  logic [APB_DATA_W-1:0]         pwdata,
+  input  logic [APB_STRB_W-1:0]         pstrb,
+  input  logic [APB_PROT_W-1:0]         pprot,
+  output logic [APB_DATA_W-1:0]         prdata,
   output logic                          pready,
   output logic                          pslverr,
 

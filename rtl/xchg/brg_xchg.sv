@@ -80,8 +80,8 @@ module brg_xchg
   logic                         local_frontier_valid;
   time_t                        local_frontier_time;
   logic                         local_leaf_busy;
-  logic      [             1:0] unused_local_discarded;
-  logic      [             1:0] unused_local_order_drops;
+  logic      [LEAF_DROPS_W-1:0] unused_local_discarded;
+  logic      [LEAF_DROPS_W-1:0] unused_local_order_drops;
   logic                         unused_local_queued;
   logic                         unused_local_moved;
   frontier_t [MERGE_INPUTS-1:0] entry;
@@ -146,15 +146,15 @@ module brg_xchg
   // write changes them, behind a gate of their own that opens only then. The
   // rearm flag follows in the next clock, when the copies hold the new values,
   // and the gate stays open one more clock to clear it.
-  logic        [16:0] offset_next;
-  logic        [16:0] stale_offset;
-  logic        [15:0] stale_limit;
-  logic signed [16:0] limit_step;
-  logic               limits_change;
-  logic               limits_clk;
-  logic               stale_rearm;
+  logic        [STALE_OFFSET_W-1:0] offset_next;
+  logic        [STALE_OFFSET_W-1:0] stale_offset;
+  logic        [ STALE_LIMIT_W-1:0] stale_limit;
+  logic signed [STALE_OFFSET_W-1:0] limit_step;
+  logic                             limits_change;
+  logic                             limits_clk;
+  logic                             stale_rearm;
 
-  assign offset_next   = 17'(cfg.sort_latency) + 17'(cfg.stale_limit);
+  assign offset_next   = STALE_OFFSET_W'(cfg.sort_latency) + STALE_OFFSET_W'(cfg.stale_limit);
   assign limits_change = offset_next != stale_offset || cfg.stale_limit != stale_limit;
 
   brg_clock_gate u_limits_gate (
@@ -168,7 +168,7 @@ module brg_xchg
     if (!rst_n || limits_change) begin
       stale_offset <= offset_next;
       stale_limit  <= cfg.stale_limit;
-      limit_step   <= signed'(17'(cfg.stale_limit) - 17'(stale_limit));
+      limit_step   <= signed'(STALE_OFFSET_W'(cfg.stale_limit) - STALE_OFFSET_W'(stale_limit));
     end
   end
 
@@ -183,16 +183,16 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  coarse_t                        stale_time;
-  logic                           stale_time_valid;
-  logic    [NUM_IMPORTS-1:0]      import_change;
-  logic    [NUM_IMPORTS-1:0]      import_stale_rise;
-  logic    [NUM_IMPORTS-1:0]      import_single;
-  logic    [NUM_IMPORTS-1:0]      import_open;
-  logic    [NUM_IMPORTS-1:0]      import_entry_change;
-  logic    [NUM_IMPORTS-1:0]      import_busy;
-  logic    [NUM_IMPORTS-1:0][1:0] import_discarded;
-  logic    [NUM_IMPORTS-1:0][1:0] import_order_errors;
+  coarse_t                                     stale_time;
+  logic                                        stale_time_valid;
+  logic    [NUM_IMPORTS-1:0]                   import_change;
+  logic    [NUM_IMPORTS-1:0]                   import_stale_rise;
+  logic    [NUM_IMPORTS-1:0]                   import_single;
+  logic    [NUM_IMPORTS-1:0]                   import_open;
+  logic    [NUM_IMPORTS-1:0]                   import_entry_change;
+  logic    [NUM_IMPORTS-1:0]                   import_busy;
+  logic    [NUM_IMPORTS-1:0][LEAF_DROPS_W-1:0] import_discarded;
+  logic    [NUM_IMPORTS-1:0][LEAF_DROPS_W-1:0] import_order_errors;
 
   for (genvar i = 0; i < NUM_IMPORTS; i++) begin : g_import
     brg_xchg_import #(

@@ -69,12 +69,12 @@ module brg_xchg_export
   end
 
   // Only the fields are held. The other link bits are zero by the beat format.
-  logic  [          1:0] link_type;
-  logic  [ SECTOR_W-1:0] link_sector;
-  logic  [CRYSTAL_W-1:0] link_crystal;
-  logic                  link_layer;
-  logic  [ ENERGY_W-1:0] link_energy;
-  time_t                 link_time;
+  logic  [LINK_TYPE_W-1:0] link_type;
+  logic  [   SECTOR_W-1:0] link_sector;
+  logic  [  CRYSTAL_W-1:0] link_crystal;
+  logic                    link_layer;
+  logic  [   ENERGY_W-1:0] link_energy;
+  time_t                   link_time;
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
@@ -96,7 +96,7 @@ module brg_xchg_export
 
   always_comb begin
     m_tdata                              = '0;
-    m_tdata[LINK_TYPE_LSB+:2]            = link_type;
+    m_tdata[LINK_TYPE_LSB+:LINK_TYPE_W]  = link_type;
     m_tdata[LINK_SECTOR_LSB+:SECTOR_W]   = link_sector;
     m_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] = link_crystal;
     m_tdata[LINK_LAYER_BIT]              = link_layer;

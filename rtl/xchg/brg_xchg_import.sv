@@ -8,24 +8,24 @@ module brg_xchg_import
 #(
     parameter int INDEX = 0
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           cg_open,
-    input logic           test_cg_en,
-    input logic           time_load,
-    input logic           run,
-    input logic           link_enable,
-    input logic           link_owned,
-    input coarse_t        now,
-    input logic    [15:0] stale_limit,
-    input logic    [16:0] limit_step,
-    input logic           stale_rearm,
-    input coarse_t        stale_time,
-    input logic           stale_time_valid,
-    input logic    [16:0] stale_offset,
-    input time_t          merge_time,
-    input logic           merge_time_valid,
-    input logic           merge_emit,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         cg_open,
+    input logic                         test_cg_en,
+    input logic                         time_load,
+    input logic                         run,
+    input logic                         link_enable,
+    input logic                         link_owned,
+    input coarse_t                      now,
+    input logic    [ STALE_LIMIT_W-1:0] stale_limit,
+    input logic    [STALE_OFFSET_W-1:0] limit_step,
+    input logic                         stale_rearm,
+    input coarse_t                      stale_time,
+    input logic                         stale_time_valid,
+    input logic    [STALE_OFFSET_W-1:0] stale_offset,
+    input time_t                        merge_time,
+    input logic                         merge_time_valid,
+    input logic                         merge_emit,
 
     input  logic              s_tvalid,
     output logic              s_tready,
@@ -35,53 +35,53 @@ module brg_xchg_import
     output frontier_t entry,
     output logic      membership_change,
 
-    output logic       stale,
-    output logic       stale_rise,
-    output logic       single_accepted,
-    output logic [1:0] discarded,
-    output logic [1:0] order_errors,
-    output logic       gate_open,
-    output logic       entry_change,
-    output logic       busy
+    output logic                    stale,
+    output logic                    stale_rise,
+    output logic                    single_accepted,
+    output logic [LEAF_DROPS_W-1:0] discarded,
+    output logic [LEAF_DROPS_W-1:0] order_errors,
+    output logic                    gate_open,
+    output logic                    entry_change,
+    output logic                    busy
 );
 
   localparam int DEPTH = 16;
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  logic                  active;
+  logic                       active;
 
-  logic                  in_valid;
-  logic                  in_run;
-  logic    [        1:0] in_type;
-  beat_t                 in_beat;
+  logic                       in_valid;
+  logic                       in_run;
+  logic    [ LINK_TYPE_W-1:0] in_type;
+  beat_t                      in_beat;
 
-  logic                  fifo_push;
-  logic                  fifo_pop;
-  beat_t                 fifo_beat;
-  logic                  fifo_empty;
-  logic    [COUNT_W-1:0] fifo_count;
-  logic                  unused_fifo_full;
+  logic                       fifo_push;
+  logic                       fifo_pop;
+  beat_t                      fifo_beat;
+  logic                       fifo_empty;
+  logic    [     COUNT_W-1:0] fifo_count;
+  logic                       unused_fifo_full;
 
-  logic                  head_valid;
-  single_t               head;
-  logic                  frontier_valid;
-  time_t                 frontier_time;
-  logic    [        1:0] leaf_discarded;
-  logic    [        1:0] leaf_order_drops;
-  logic                  leaf_busy;
-  logic                  frontier_moved;
+  logic                       head_valid;
+  single_t                    head;
+  logic                       frontier_valid;
+  time_t                      frontier_time;
+  logic    [LEAF_DROPS_W-1:0] leaf_discarded;
+  logic    [LEAF_DROPS_W-1:0] leaf_order_drops;
+  logic                       leaf_busy;
+  logic                       frontier_moved;
 
-  coarse_t               wait_deadline;
-  logic                  wait_valid;
-  logic                  in_tree;
-  logic                  in_tree_q;
-  logic                  owned_q;
-  logic                  wait_due;
-  logic                  behind_due;
-  logic                  behind_due_q;
-  logic                  gate_enable;
-  logic                  open_q;
-  logic                  iclk;
+  coarse_t                    wait_deadline;
+  logic                       wait_valid;
+  logic                       in_tree;
+  logic                       in_tree_q;
+  logic                       owned_q;
+  logic                       wait_due;
+  logic                       behind_due;
+  logic                       behind_due_q;
+  logic                       gate_enable;
+  logic                       open_q;
+  logic                       iclk;
 
   assign active = run && link_enable;
 
@@ -115,8 +115,8 @@ module brg_xchg_import
   always_ff @(posedge iclk) begin
     if (s_tvalid && s_tready) begin
       in_run                 <= run;
-      in_type                <= link_word[LINK_TYPE_LSB+:2];
-      in_beat.wm             <= link_word[LINK_TYPE_LSB+:2] == LINK_WATERMARK;
+      in_type                <= link_word[LINK_TYPE_LSB+:LINK_TYPE_W];
+      in_beat.wm             <= link_word[LINK_TYPE_LSB+:LINK_TYPE_W] == LINK_WATERMARK;
       in_beat.single.ts      <= link_word[LINK_TIME_LSB+:TIME_W];
       in_beat.single.crystal <= link_word[LINK_CRYSTAL_LSB+:CRYSTAL_W];
       in_beat.single.layer   <= link_word[LINK_LAYER_BIT];
@@ -189,8 +189,8 @@ module brg_xchg_import
       .busy            (leaf_busy)
   );
 
-  assign discarded    = leaf_discarded + 2'(in_discard);
-  assign order_errors = leaf_order_drops + 2'(in_invalid);
+  assign discarded    = leaf_discarded + LEAF_DROPS_W'(in_discard);
+  assign order_errors = leaf_order_drops + LEAF_DROPS_W'(in_invalid);
   assign busy         = in_valid || !fifo_empty || leaf_busy;
 
   // ---------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 
 module brg_xchg_leaf
   import brg_pkg::*;
+  import brg_xchg_pkg::LEAF_DROPS_W;
 (
     input logic  clk,
     input logic  rst_n,
@@ -19,14 +20,14 @@ module brg_xchg_leaf
 
     input logic take,
 
-    output logic          head_valid,
-    output single_t       head,
-    output logic          frontier_valid,
-    output time_t         frontier_time,
-    output logic    [1:0] discarded,
-    output logic    [1:0] order_drops,
-    output logic          moved,
-    output logic          busy
+    output logic                       head_valid,
+    output single_t                    head,
+    output logic                       frontier_valid,
+    output time_t                      frontier_time,
+    output logic    [LEAF_DROPS_W-1:0] discarded,
+    output logic    [LEAF_DROPS_W-1:0] order_drops,
+    output logic                       moved,
+    output logic                       busy
 );
 
   localparam int SLOTS = 2;
@@ -116,8 +117,8 @@ module brg_xchg_leaf
   assign head           = slot[0];
   assign frontier_valid = head_valid || last_valid;
   assign frontier_time  = head_valid ? slot[0].ts : last_time;
-  assign discarded      = discard ? 2'(fetch) + 2'(count != '0) : 2'd0;
-  assign order_drops    = 2'(fetch && !discard && fetch_bad) + 2'(head_drop);
+  assign discarded      = discard ? LEAF_DROPS_W'(fetch) + LEAF_DROPS_W'(count != '0) : '0;
+  assign order_drops    = LEAF_DROPS_W'(fetch && !discard && fetch_bad) + LEAF_DROPS_W'(head_drop);
   assign moved          = fetch_keep || remove;
   assign busy           = count != '0;
 

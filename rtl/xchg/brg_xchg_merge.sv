@@ -6,12 +6,12 @@ module brg_xchg_merge
   import brg_pkg::*;
   import brg_xchg_pkg::*;
 (
-    input logic                 clk,
-    input logic    [GROUPS-1:0] group_clk,
-    input logic                 rst_n,
-    input logic                 time_load,
-    input coarse_t              now,
-    input logic    [      16:0] stale_offset,
+    input logic                         clk,
+    input logic    [        GROUPS-1:0] group_clk,
+    input logic                         rst_n,
+    input logic                         time_load,
+    input coarse_t                      now,
+    input logic    [STALE_OFFSET_W-1:0] stale_offset,
 
     input  frontier_t [MERGE_INPUTS-1:0] entry,
     input  logic                         membership_change,

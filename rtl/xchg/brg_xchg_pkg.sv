@@ -22,6 +22,12 @@ package brg_xchg_pkg;
     single_t             head;
   } frontier_t;
 
+  // L + STALE_LIMIT, and the step of STALE_LIMIT at a write
+  localparam int STALE_OFFSET_W = STALE_LIMIT_W + 1;
+
+  // singles an import discards or drops for order in one clock
+  localparam int LEAF_DROPS_W = 2;
+
   localparam int GROUPS = 3;
   localparam int NODE_INPUTS = 3;
   localparam int BRANCH_W = 2;
