@@ -522,6 +522,7 @@ package brg_csr_tb_pkg;
       logic [15:0] list[$];
       logic [31:0] data;
       logic [15:0] addr;
+      logic        error;
       logic [15:0] unmapped[$] = '{
           16'h008C,
           16'h0090,
@@ -555,10 +556,15 @@ package brg_csr_tb_pkg;
       env.read(REG_CMD, data);
       env.check(data == 0, "CMD reads zero");
 
-      // strobed writes and read-back
+      // strobed writes and read-back; SECTOR_ID and WALK_CTRL refuse writes
+      // while RUN is set, which the model's PSLVERR follows
       repeat (600) begin
         addr = list[$urandom_range(0, list.size()-1)];
-        env.write(addr, $urandom(), 4'($urandom_range(0, 15)));
+        if (addr inside {REG_SECTOR_ID, REG_WALK_CTRL}) begin
+          env.master.write(addr, $urandom(), 4'($urandom_range(0, 15)), error);
+        end else begin
+          env.write(addr, $urandom(), 4'($urandom_range(0, 15)));
+        end
         if ($urandom_range(0, 1) == 1) env.read(list[$urandom_range(0, list.size()-1)], data);
         env.read(addr, data);
       end
@@ -1365,7 +1371,7 @@ package brg_csr_tb_pkg;
 
       ics_expect(REG_LT_LOG2, RST_LT_LOG2, "after reset");
       ics_expect(REG_LT_LOG2, 32'h18, "after reset");
-      ics_expect(REG_VERSION, 32'h0000_0106, "after reset");
+      ics_expect(REG_VERSION, BRG_VERSION_VALUE, "after reset");
       env.check(env.bus.cfg.lt_log2 == LT_LOG2_W'(RST_LT_LOG2) && !env.bus.cfg.lt_enable,
                 "live-time configuration not at its reset values");
 
@@ -1586,7 +1592,7 @@ package brg_csr_tb_pkg;
       field   = '{32'h7, 32'hF, 32'h1, 32'h7, 32'hFF, 32'hFFFF};
       initial_value = '{32'h0, 32'hC, 32'h0, 32'h7, 32'h0, 32'h200};
       lm_reset_values("after reset");
-      ics_expect(REG_VERSION, 32'h0000_0106, "after reset");
+      ics_expect(REG_VERSION, BRG_VERSION_VALUE, "after reset");
 
       // field widths, bits above each field read zero
       foreach (address[i]) begin
