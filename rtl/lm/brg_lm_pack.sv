@@ -34,6 +34,9 @@ module brg_lm_pack
   localparam int CODE_LENGTH_W = 4;
   localparam int TOF_CODE_W = TOF_W + 1;
   localparam int DIFF_W = LM_ENERGY_W + 1;
+  // left shifts that align a short code
+  localparam int E_ALIGN_W = $clog2(LM_ENERGY_W + 1);
+  localparam int TOF_ALIGN_W = $clog2(TOF_W + 1);
   localparam int HEADER_W = 2;
   localparam int PREFIX_W = HEADER_W + LOCAL_XTAL_W + CRYSTAL_W;
   localparam int LAYER_PREFIX_W = PREFIX_W + NUM_LAYERS;
@@ -95,7 +98,10 @@ module brg_lm_pack
       result.code   = '0;
       result.length = '0;
     end else if (!diff[LM_ENERGY_W] && ((diff[LM_ENERGY_W-1:0] & high) == '0)) begin
-      result.code   = {1'b0, LM_ENERGY_W'(diff[LM_ENERGY_W-1:0] << (4'(LM_ENERGY_W) - 4'(short_width)))};
+      result.code   = {
+        1'b0,
+        LM_ENERGY_W'(diff[LM_ENERGY_W-1:0] << (E_ALIGN_W'(LM_ENERGY_W) - E_ALIGN_W'(short_width)))
+      };
       result.length = CODE_LENGTH_W'(short_width) + 1'b1;
     end else if (layer_fields) begin
       result.code   = {1'b1, value[LM_DOI_ENERGY_W-1:0], 1'b0};
@@ -260,7 +266,9 @@ module brg_lm_pack
 
   always_comb begin
     if (tof_fits) begin
-      tof_code        = {1'b0, TOF_W'(fixed_q.tof << (5'(TOF_W) - 5'(tof_short)))};
+      tof_code        = {
+        1'b0, TOF_W'(fixed_q.tof << (TOF_ALIGN_W'(TOF_W) - TOF_ALIGN_W'(tof_short)))
+      };
       tof_code_length = LENGTH_W'(tof_short) + 1'b1;
     end else begin
       tof_code        = {1'b1, fixed_q.tof};
