@@ -23,7 +23,7 @@ package brg_csr_tb_pkg;
   localparam int OWNER_TDC = U_TDC;
   localparam int OWNER_MATCH = U_MATCH;
   localparam int NUM_OWNERS = 6;
-  localparam int NUM_TABLES = 10;
+  localparam int NUM_TABLES = 11;
 
   localparam int APB_WAIT_LIMIT = 32;
 
@@ -502,6 +502,8 @@ package brg_csr_tb_pkg;
         "lm_regs":  test_lm_regs();
         "sector_id": test_sector_id();
         "lm_counters": test_lm_counters();
+        "walk_ctrl": test_walk_ctrl();
+        "walk_table": test_walk_table();
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
@@ -520,11 +522,12 @@ package brg_csr_tb_pkg;
       logic [15:0] list[$];
       logic [31:0] data;
       logic [15:0] addr;
+      logic        error;
       logic [15:0] unmapped[$] = '{
           16'h008C,
           16'h0090,
           16'h009C,
-          16'h0128,
+          16'h012C,
           16'h017C,
           16'h0300,
           16'h03FC,
@@ -553,10 +556,15 @@ package brg_csr_tb_pkg;
       env.read(REG_CMD, data);
       env.check(data == 0, "CMD reads zero");
 
-      // strobed writes and read-back
+      // strobed writes and read-back; SECTOR_ID and WALK_CTRL refuse writes
+      // while RUN is set, which the model's PSLVERR follows
       repeat (600) begin
         addr = list[$urandom_range(0, list.size()-1)];
-        env.write(addr, $urandom(), 4'($urandom_range(0, 15)));
+        if (addr inside {REG_SECTOR_ID, REG_WALK_CTRL}) begin
+          env.master.write(addr, $urandom(), 4'($urandom_range(0, 15)), error);
+        end else begin
+          env.write(addr, $urandom(), 4'($urandom_range(0, 15)));
+        end
         if ($urandom_range(0, 1) == 1) env.read(list[$urandom_range(0, list.size()-1)], data);
         env.read(addr, data);
       end
@@ -1363,7 +1371,7 @@ package brg_csr_tb_pkg;
 
       ics_expect(REG_LT_LOG2, RST_LT_LOG2, "after reset");
       ics_expect(REG_LT_LOG2, 32'h18, "after reset");
-      ics_expect(REG_VERSION, 32'h0000_0106, "after reset");
+      ics_expect(REG_VERSION, BRG_VERSION_VALUE, "after reset");
       env.check(env.bus.cfg.lt_log2 == LT_LOG2_W'(RST_LT_LOG2) && !env.bus.cfg.lt_enable,
                 "live-time configuration not at its reset values");
 
@@ -1584,7 +1592,7 @@ package brg_csr_tb_pkg;
       field   = '{32'h7, 32'hF, 32'h1, 32'h7, 32'hFF, 32'hFFFF};
       initial_value = '{32'h0, 32'hC, 32'h0, 32'h7, 32'h0, 32'h200};
       lm_reset_values("after reset");
-      ics_expect(REG_VERSION, 32'h0000_0106, "after reset");
+      ics_expect(REG_VERSION, BRG_VERSION_VALUE, "after reset");
 
       // field widths, bits above each field read zero
       foreach (address[i]) begin
@@ -1761,6 +1769,207 @@ package brg_csr_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // WALK_CTRL
+    // -------------------------------------------------------------------------
+    localparam logic [31:0] WALK_FIELD = 32'h1 << WALK_CTRL_EN;
+
+    task walk_expect(input bit enable, input string what);
+      ics_expect(REG_WALK_CTRL, enable ? WALK_FIELD : 0, what);
+      env.check(env.bus.cfg.walk_enable == enable, $sformatf(
+                "%s: WALK_EN passed on as %0d", what, env.bus.cfg.walk_enable));
+    endtask
+
+    task walk_refused(input bit held, input string what);
+      env.expect_error(1'b1, REG_WALK_CTRL, 4'($urandom_range(0, 15)));
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      env.expect_error(1'b1, REG_WALK_CTRL, 4'h1);
+      walk_expect(held, what);
+    endtask
+
+    task test_walk_ctrl();
+      logic [31:0] data;
+      logic [15:0] address[] = '{REG_WALK_CTRL};
+      logic [31:0] field[] = '{WALK_FIELD};
+
+      walk_expect(0, "after reset");
+
+      // set and clear while idle, bits above the field read zero
+      env.write(REG_WALK_CTRL, 32'hFFFF_FFFF);
+      walk_expect(1, "all ones written");
+      env.write(REG_WALK_CTRL, 32'hFFFF_FFFE);
+      walk_expect(0, "field cleared, other bits set");
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "field written");
+
+      // a strobe without byte 0 keeps the field
+      env.write(REG_WALK_CTRL, 0, 4'hE);
+      walk_expect(1, "zero written without byte 0");
+      env.write(REG_WALK_CTRL, 0, 4'h1);
+      walk_expect(0, "zero written with byte 0");
+      register_strobes(address, field);
+
+      // refused while RUN is set, reads still answered
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      repeat (4) walk_refused(1, "RUN set");
+      env.write(REG_CTRL, 0);
+      env.write(REG_WALK_CTRL, 0);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      walk_expect(0, "set while RUN is set");
+      env.write(REG_CTRL, 0);
+
+      // accepted in the first transfer after RUN clears
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "written after RUN cleared");
+      env.read(REG_STATUS, data);
+      env.check(data[STATUS_IDLE], $sformatf("STATUS 0x%0h with RUN clear", data));
+
+      // refused while any one unit holds work, then while several do
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        env.bus.unit_idle    <= '1;
+        env.bus.unit_idle[u] <= 1'b0;
+        @(posedge env.bus.clk);
+        walk_refused(1, $sformatf("unit %0d busy", u));
+      end
+      repeat (4) begin
+        env.bus.unit_idle <= NUM_UNITS'($urandom()) & ~NUM_UNITS'(1 << $urandom_range(0, 11));
+        @(posedge env.bus.clk);
+        walk_refused(1, "several units busy");
+      end
+      env.bus.unit_idle <= '1;
+      @(posedge env.bus.clk);
+      env.write(REG_WALK_CTRL, 0);
+      walk_expect(0, "cleared once every unit is idle");
+
+      // refused in the settle clocks after an accepted clearing command
+      env.write(REG_CMD, 32'h1 << CMD_SPEC_CLEAR);
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      walk_expect(0, "written in the settle clocks");
+      env.clocks(4);
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "written after the settle clocks");
+
+      // the refusal leaves the registers beside it alone
+      env.write(REG_SECTOR_ID, 32'h9);
+      env.write(REG_LM_FLUSH, 32'h1234);
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      env.expect_error(1'b1, REG_WALK_CTRL);
+      ics_expect(REG_SECTOR_ID, 32'h9, "beside a refused WALK_CTRL write");
+      ics_expect(REG_LM_FLUSH, 32'h1234, "beside a refused WALK_CTRL write");
+      ics_expect(REG_IRQ_STATUS, 0, "a refused WALK_CTRL write raises no interrupt");
+      walk_expect(1, "after a refused write");
+
+      // reset clears the field, in a run and while idle
+      env.reset(3);
+      @(posedge env.bus.clk);
+      walk_expect(0, "after a reset in a run");
+      env.write(REG_WALK_CTRL, WALK_FIELD);
+      walk_expect(1, "set again after reset");
+      env.reset(3);
+      @(posedge env.bus.clk);
+      walk_expect(0, "after a reset while idle");
+      ics_expect(REG_CTRL, 0, "after a reset while idle");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Table 10, WALK
+    // -------------------------------------------------------------------------
+    task walk_table_refused(input logic [15:0] addr, input string what);
+      int          logged;
+      logic [31:0] data;
+      logged = env.requests_logged();
+      env.write(REG_TBL_ADDR, addr);
+      env.expect_error(1'b0, REG_TBL_DATA);
+      env.expect_error(1'b1, REG_TBL_DATA);
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == 32'(addr), $sformatf("%s: TBL_ADDR 0x%0h moved to 0x%0h", what, addr,
+                                             data));
+      env.check(env.requests_logged() == logged, $sformatf(
+                "%s: refused access at 0x%0h reached a unit", what, addr));
+    endtask
+
+    task test_walk_table();
+      logic         [31:0] data;
+      logic         [31:0] written [TBL_WALK_SIZE];
+      int                  logged  [NUM_OWNERS];
+      tbl_request_t        request;
+
+      // every entry written with auto-increment, across the segment words
+      // into the descriptors
+      foreach (logged[u]) logged[u] = env.responder[u].log.size();
+      env.write(REG_TBL_SEL, 32'(TBL_WALK));
+      env.write(REG_TBL_ADDR, 0);
+      for (int a = 0; a < TBL_WALK_SIZE; a++) begin
+        written[a] = $urandom();
+        env.write(REG_TBL_DATA, written[a]);
+        env.check(env.master.waits >= 2 && env.master.waits <= TBL_MAX_LATENCY + 1, $sformatf(
+                  "table write with %0d wait states", env.master.waits));
+        request = env.responder[OWNER_MATCH].log[$];
+        env.check(request.we && request.sel == TBL_WALK && int'(request.addr) == a
+                  && request.wdata == written[a], $sformatf("WALK write %0d request differs", a));
+        if (a == TBL_WALK_DESC_BASE - 1) begin
+          env.read(REG_TBL_ADDR, data);
+          env.check(data == TBL_WALK_DESC_BASE, $sformatf(
+                    "TBL_ADDR 0x%0h after the last segment word", data));
+        end
+      end
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == TBL_WALK_SIZE, $sformatf("TBL_ADDR 0x%0h after the last descriptor", data));
+
+      // read back, starting in the segment words and running into the descriptors
+      env.write(REG_TBL_ADDR, 0);
+      for (int a = 0; a < TBL_WALK_SIZE; a++) begin
+        env.read(REG_TBL_DATA, data);
+        env.check(data == written[a], $sformatf("WALK entry %0d read 0x%0h, written 0x%0h", a,
+                                                data, written[a]));
+        request = env.responder[OWNER_MATCH].log[$];
+        env.check(!request.we && request.sel == TBL_WALK && int'(request.addr) == a,
+                  $sformatf("WALK read %0d request differs", a));
+      end
+      env.write(REG_TBL_ADDR, TBL_WALK_DESC_BASE - 2);
+      for (int k = 0; k < 4; k++) begin
+        env.read(REG_TBL_DATA, data);
+        env.check(data == written[TBL_WALK_DESC_BASE-2+k], $sformatf(
+                  "WALK entry %0d read 0x%0h across the descriptor border",
+                  TBL_WALK_DESC_BASE - 2 + k, data));
+      end
+
+      // every request went to brg_match alone
+      for (int u = 0; u < NUM_OWNERS; u++) begin
+        env.check(env.responder[u].log.size() == logged[u]
+                  + ((u == OWNER_MATCH) ? 2 * TBL_WALK_SIZE + 4 : 0), $sformatf(
+                  "WALK requests reached unit %0d", u));
+      end
+
+      // past the table end and a partial write
+      walk_table_refused(16'(TBL_WALK_SIZE), "table end");
+      walk_table_refused(16'(TBL_WALK_SIZE + 1), "past the table end");
+      walk_table_refused(16'hFF, "past the table end");
+      walk_table_refused(16'hFFFF, "past the table end");
+      env.write(REG_TBL_ADDR, TBL_WALK_SIZE - 1);
+      env.expect_error(1'b1, REG_TBL_DATA, 4'h3);
+      env.read(REG_TBL_DATA, data);
+      env.check(data == written[TBL_WALK_SIZE-1], "partial WALK write changed the entry");
+      env.read(REG_TBL_ADDR, data);
+      env.check(data == TBL_WALK_SIZE, "TBL_ADDR after the last descriptor read");
+
+      // refused while RUN is set or a unit holds work
+      env.write(REG_CTRL, 32'h1 << CTRL_RUN);
+      walk_table_refused(16'd5, "RUN set");
+      walk_table_refused(16'(TBL_WALK_DESC_BASE), "RUN set");
+      env.write(REG_CTRL, 0);
+      env.bus.unit_idle[U_MATCH] <= 1'b0;
+      @(posedge env.bus.clk);
+      walk_table_refused(16'd7, "brg_match busy");
+      env.bus.unit_idle <= '1;
+      @(posedge env.bus.clk);
+      env.write(REG_TBL_ADDR, 7);
+      env.read(REG_TBL_DATA, data);
+      env.check(data == written[7], "WALK entry 7 after the refused accesses");
+    endtask
+
+    // -------------------------------------------------------------------------
     // Packing counters
     // -------------------------------------------------------------------------
     task test_lm_counters();
@@ -1905,6 +2114,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_REG_LM_E_SHORT", int'(REG_LM_E_SHORT));
       header_value("BRG_REG_LM_E_BASE", int'(REG_LM_E_BASE));
       header_value("BRG_REG_LM_FLUSH", int'(REG_LM_FLUSH));
+      header_value("BRG_REG_WALK_CTRL", int'(REG_WALK_CTRL));
       header_value("BRG_REG_SPEC_SEL", int'(REG_SPEC_SEL));
       header_value("BRG_REG_COUNTER", int'(REG_COUNTER));
       header_value("BRG_NUM_BLOCKS", int'(NUM_BLOCKS));
@@ -2015,6 +2225,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_LM_TOF_SHORT_MIN", PACK_TOF_SHORT_MIN);
       header_value("BRG_LM_E_SHORT_MIN", PACK_E_SHORT_MIN);
       header_value("BRG_LM_FLUSH_MIN", 1);
+      header_value("BRG_WALK_CTRL_EN", WALK_CTRL_EN);
+      header_value("BRG_WALK_CTRL_MASK", int'(field_mask($bits(probe.walk_enable), WALK_CTRL_EN)));
       header_value("BRG_RST_CG_CTRL", int'(RST_CG_CTRL));
       header_value("BRG_RST_BASELINE_HOLD", int'(RST_BASELINE_HOLD));
       header_value("BRG_RST_PILEUP_STEP", int'(RST_PILEUP_STEP));
@@ -2050,6 +2262,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_TBL_SPECTRA", int'(TBL_SPECTRA));
       header_value("BRG_TBL_CDHIST", int'(TBL_CDHIST));
       header_value("BRG_TBL_BASELINE", int'(TBL_BASELINE));
+      header_value("BRG_TBL_WALK", int'(TBL_WALK));
       header_value("BRG_TBL_COEF_SIZE", int'(TBL_COEF_SIZE));
       header_value("BRG_TBL_DESC_SIZE", int'(TBL_DESC_SIZE));
       header_value("BRG_TBL_POSMAP_SIZE", int'(TBL_POSMAP_SIZE));
@@ -2060,6 +2273,16 @@ package brg_csr_tb_pkg;
       header_value("BRG_TBL_SPECTRA_SIZE", int'(TBL_SPECTRA_SIZE));
       header_value("BRG_TBL_CDHIST_SIZE", int'(TBL_CDHIST_SIZE));
       header_value("BRG_TBL_BASELINE_SIZE", int'(TBL_BASELINE_SIZE));
+      header_value("BRG_TBL_WALK_SIZE", int'(TBL_WALK_SIZE));
+      header_value("BRG_WALK_SEGMENTS", WALK_SEGS);
+      header_value("BRG_WALK_W_LSB", WALK_W_LSB);
+      header_value("BRG_WALK_W_MASK", int'(field_mask(WALK_VALUE_W, WALK_W_LSB)));
+      header_value("BRG_WALK_D_LSB", WALK_D_LSB);
+      header_value("BRG_WALK_D_MASK", int'(field_mask(WALK_VALUE_W, WALK_D_LSB)));
+      header_value("BRG_WALK_BASE_LSB", WALK_BASE_LSB);
+      header_value("BRG_WALK_BASE_MASK", int'(field_mask(WALK_BASE_W, WALK_BASE_LSB)));
+      header_value("BRG_WALK_SHIFT_LSB", WALK_SHIFT_LSB);
+      header_value("BRG_WALK_SHIFT_MASK", int'(field_mask(WALK_SHIFT_W, WALK_SHIFT_LSB)));
       header_value("BRG_POSMAP_CRYSTAL_MASK", int'(field_mask(XTAL_W, 0)));
       header_value("BRG_POSMAP_LAYER", int'(MAP_ENTRY_W - LAYER_W));
       header_value("BRG_DESC_TYPE_LSB", int'(DESC_TYPE_LSB));
@@ -2177,6 +2400,7 @@ package brg_csr_tb_pkg;
       header_value("BRG_LM_TAG_PACKED", int'(TAG_PACKED_BIT));
       header_value("BRG_LM_TAG_TIME_WIDTH", int'(COARSE_W));
       header_value("BRG_LM_TAG_DROP_WIDTH", int'(CNT_W));
+      header_value("BRG_LM_FMT_WALK", FMT_WALK_BIT);
       header_value("BRG_LM_FMT_SECTOR_LSB", FMT_SECTOR_LSB);
       header_value("BRG_LM_FMT_ESHIFT_LSB", FMT_ESHIFT_LSB);
       header_value("BRG_LM_FMT_TOF_SHIFT_LSB", FMT_TOF_SHIFT_LSB);
@@ -2250,6 +2474,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_TBL_FLOOD_ADDR(63, 63)", int'(TBL_FLOOD_SIZE - 1));
       header_value("BRG_TBL_SPECTRA_ADDR(31, 127)", int'(TBL_SPECTRA_SIZE - 1));
       header_value("BRG_TBL_BASELINE_ADDR(7, 3)", int'(TBL_BASELINE_SIZE - 1));
+      header_value("BRG_TBL_WALK_SEG_ADDR(7, 15)", int'(TBL_WALK_DESC_BASE - 1));
+      header_value("BRG_TBL_WALK_DESC_ADDR(7)", int'(TBL_WALK_SIZE - 1));
       env.check(header_checks == brg_regs_count(), $sformatf(
                 "%0d header values compared of %0d", header_checks, brg_regs_count()));
       header_against_model();
