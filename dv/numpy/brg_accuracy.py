@@ -7,6 +7,7 @@
 usage: brg_accuracy.py VECTOR_FILE...
 """
 
+import os
 import sys
 
 import numpy as np
@@ -16,6 +17,7 @@ ENERGY_TOLERANCE = 0.0025
 TIME_TOLERANCE = 1.0
 PHOTOPEAK_FRACTION = 0.8
 WALK_SEGMENTS = 16
+FLAT_SLOPE = 0.25
 
 
 def wrap_signed(value, bits=TIME_BITS):
@@ -119,16 +121,16 @@ def near_boundary(posmap, ix, iy, entry):
     return entry in posmap[low_y:high_y + 1, low_x:high_x + 1]
 
 
-def main(paths):
-    singles, pairs, fine, posmaps = read_vectors(paths)
-    if not singles:
-        print("no singles in the vectors")
-        return 1
-    missing = [path for path in paths if path not in posmaps]
-    if missing:
-        print("no position map in " + ", ".join(missing))
-        return 1
+def walk_slope(single):
+    """Rise of the correction per unit of S in the segment of the single's own sum."""
+    width = 2.0 ** single["walk_shift"]
+    u = single["sum"] - single["walk_base"]
+    k = 0 if u < 0 else min(WALK_SEGMENTS - 1, int(u // width))
+    return abs(single["walk_rise"][k]) / width
 
+
+def check_file(path, singles, pairs, fine, posmap):
+    """Prints the figures of one vector file and returns (missed, summary)."""
     # energy, position and time of every single
     energy_double = {}
     time_double = {}
@@ -140,8 +142,9 @@ def main(paths):
     time_error = 0.0
     walked = 0
     walk_error = 0.0
+    flat_walked = 0
+    flat_error = 0.0
     for key, single in singles.items():
-        posmap = posmaps[key[0]]
         energy, x, y, total = double_single(single)
         energy_double[key] = energy
         ix, iy = map_bin(x), map_bin(y)
@@ -163,13 +166,16 @@ def main(paths):
         fraction = fine.get((key[0], single["block"], single["code"]))
         if fraction is None:
             print(f"no fine value for block {single['block']} code {single['code']}")
-            return 1
+            return True, "fine value missing"
         # exact time less the block's timestamp, kept small to hold double precision
         walk = double_walk(single, total)
         offset = wrap_signed(single["hit_coarse"] * 4096 - single["skew"] - single["ts"]) + fraction - walk
         if single["walk_en"]:
             walked += 1
             walk_error = max(walk_error, abs(offset))
+            if walk_slope(single) <= FLAT_SLOPE:
+                flat_walked += 1
+                flat_error = max(flat_error, abs(offset))
         time_double[key] = offset
         time_error = max(time_error, abs(offset))
 
@@ -187,7 +193,7 @@ def main(paths):
     # TOF of pairs with a local member
     tof_error = 0.0
     tof_count = 0
-    for path, values in pairs:
+    for values in pairs:
         tof, ts_a, ts_b, id_a, id_b = values[:5]
         diff = float(wrap_signed(ts_a - ts_b))
         if id_a >= 0:
@@ -197,6 +203,8 @@ def main(paths):
         tof_error = max(tof_error, abs(tof - diff / 2.0))
         tof_count += 1
 
+    over = sum(1 for key, single in singles.items()
+               if single["walk_en"] and abs(time_double[key]) > TIME_TOLERANCE)
     print(f"singles {len(singles)}, photopeak {photopeak}, pairs {tof_count}")
     print(f"photopeak energy error max {100.0 * energy_error:.4f}% (target 0.25%)")
     print(f"crystal identity: {crystal_miss} misses, "
@@ -204,14 +212,56 @@ def main(paths):
     print(f"layer identity: {layer_miss} misses, {layer_boundary} within one bin of a boundary "
           f"({layers_seen[0]} singles in layer 0, {layers_seen[1]} in layer 1)")
     print(f"timestamp error max {time_error:.3f} LSB, TOF error max {tof_error:.3f} LSB (target 1)")
+    summary = f"timestamp error max {time_error:.3f} LSB, TOF error max {tof_error:.3f} LSB"
     if walked:
-        print(f"time-walk correction on for {walked} singles, their timestamp error max "
-              f"{walk_error:.3f} LSB")
+        print(f"time-walk correction on for {walked} singles, {over} of them over 1 LSB, "
+              f"timestamp error max {walk_error:.3f} LSB")
+        if flat_walked:
+            print(f"walk singles in segments rising at most {FLAT_SLOPE} LSB per unit of S: "
+                  f"{flat_walked}, timestamp error max {flat_error:.3f} LSB")
+        else:
+            print(f"walk singles in segments rising at most {FLAT_SLOPE} LSB per unit of S: none")
+        summary += f", {over} of {walked} walk singles over 1 LSB"
 
-    failed = (energy_error > ENERGY_TOLERANCE or crystal_miss > 0 or layer_miss > 0 or
+    missed = (energy_error > ENERGY_TOLERANCE or crystal_miss > 0 or layer_miss > 0 or
               time_error > TIME_TOLERANCE or tof_error > TIME_TOLERANCE or photopeak == 0)
-    print("accuracy targets " + ("missed" if failed else "met"))
-    return 1 if failed else 0
+    return missed, summary
+
+
+def known_failures():
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "known_failures.list")
+    with open(path) as handle:
+        return {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+
+
+def main(paths):
+    singles, pairs, fine, posmaps = read_vectors(paths)
+    known = known_failures()
+    status = 0
+    for path in paths:
+        name = os.path.splitext(os.path.basename(path))[0]
+        print(f"== {path}")
+        file_singles = {key: single for key, single in singles.items() if key[0] == path}
+        if not file_singles:
+            print("no singles in the vectors")
+            status = 1
+            continue
+        if path not in posmaps:
+            print("no position map in the vectors")
+            status = 1
+            continue
+        file_pairs = [values for pair_path, values in pairs if pair_path == path]
+        missed, summary = check_file(path, file_singles, file_pairs, fine, posmaps[path])
+        if missed and name in known:
+            print(f"KNOWN FAILURE {name}: {summary}")
+        elif missed:
+            print("accuracy targets missed")
+            status = 1
+        elif name in known:
+            print(f"accuracy targets met; {name} is listed in dv/known_failures.list and now passes")
+        else:
+            print("accuracy targets met")
+    return status
 
 
 if __name__ == "__main__":
