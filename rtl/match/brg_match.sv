@@ -169,7 +169,6 @@ module brg_match
   logic                   skew_req;
   logic                   skew_ack;
   logic [ TBL_DATA_W-1:0] skew_rdata;
-  logic                   skew_busy;
 
   assign skew_req        = tbl.req && tbl.sel == TBL_SKEW;
   assign skew_table_addr = {tbl.addr[LOCAL_XTAL_W-1:0], tbl.addr[LOCAL_XTAL_W+:LAYER_W]};
@@ -193,7 +192,7 @@ module brg_match
       .table_wdata(tbl.wdata[SKEW_W-1:0]),
       .table_ack  (skew_ack),
       .table_rdata(skew_rdata),
-      .table_busy (skew_busy)
+      .table_busy (table_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -382,7 +381,6 @@ module brg_match
   logic                  walk_req;
   logic                  walk_ack;
   logic [TBL_DATA_W-1:0] walk_rdata;
-  logic                  walk_table_busy;
   logic [WALK_SUM_W-1:0] join_correction;
 
   assign walk_req = tbl.req && tbl.sel == TBL_WALK;
@@ -403,14 +401,13 @@ module brg_match
       .table_wdata(tbl.wdata),
       .table_ack  (walk_ack),
       .table_rdata(walk_rdata),
-      .table_busy (walk_table_busy),
       .busy       (walk_busy)
   );
 
   // Only one table access is ever in flight, so the two answers never meet.
-  assign tbl.ack    = skew_ack || walk_ack;
-  assign tbl.rdata  = walk_ack ? walk_rdata : skew_rdata;
-  assign table_busy = skew_busy || walk_table_busy;
+  // The walk module's busy covers its own table pipeline.
+  assign tbl.ack   = skew_ack || walk_ack;
+  assign tbl.rdata = walk_ack ? walk_rdata : skew_rdata;
 
   // ---------------------------------------------------------------------------
   // Timestamp less skew and walk

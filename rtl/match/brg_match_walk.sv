@@ -20,7 +20,6 @@ module brg_match_walk
     input  logic [ TBL_DATA_W-1:0] table_wdata,
     output logic                   table_ack,
     output logic [ TBL_DATA_W-1:0] table_rdata,
-    output logic                   table_busy,
     output logic                   busy
 );
 
@@ -141,6 +140,7 @@ module brg_match_walk
   logic                   access_desc;
   logic [    BLOCK_W-1:0] access_block;
   logic [ TBL_DATA_W-1:0] desc_rdata;
+  logic                   table_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
