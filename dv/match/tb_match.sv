@@ -155,7 +155,7 @@ module tb_match;
     return (value >= WALK_LIMIT) ? value - 2 * WALK_LIMIT : value;
   endfunction
 
-  // k = clamp(u >> s, 0, 15), f as in the specification, then
+  // k = clamp(u >> s, 0, 15), f the offset in the segment, then
   // sat16(W[k] + floor(D[k] * f / 2^s))
   function automatic int walk_of(input int block, input int sum, input bit tally);
     logic [TBL_DATA_W-1:0] desc;

@@ -19,6 +19,8 @@ module brg_match_walk_checker
     input logic          [ TBL_SEL_W-1:0] tbl_sel,
     input logic          [TBL_ADDR_W-1:0] tbl_addr,
     input logic          [TBL_DATA_W-1:0] tbl_wdata,
+    input logic                           tbl_ack,
+    input logic          [TBL_DATA_W-1:0] tbl_rdata,
     input logic          [    SKEW_W-1:0] join_skew,
     input logic          [    TIME_W-1:0] join_hit,
     input logic                           out_valid,
@@ -56,6 +58,37 @@ module brg_match_walk_checker
       shadow_known[tbl_addr] <= 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Read-back
+  // ---------------------------------------------------------------------------
+  localparam logic [TBL_DATA_W-1:0] DESC_FIELDS =
+      TBL_DATA_W'(((2 ** WALK_BASE_W - 1) << WALK_BASE_LSB) |
+                  ((2 ** WALK_SHIFT_W - 1) << WALK_SHIFT_LSB));
+
+  logic                  read_pending;
+  logic [TBL_ADDR_W-1:0] read_addr;
+  logic [TBL_DATA_W-1:0] read_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else if (tbl_req) begin
+      read_pending <= !tbl_we && tbl_sel == TBL_WALK;
+    end else if (tbl_ack) begin
+      read_pending <= 1'b0;
+    end
+    if (tbl_req) begin
+      read_addr <= tbl_addr;
+    end
+  end
+
+  assign read_expected = (int'(read_addr) >= TBL_WALK_DESC_BASE) ?
+      TBL_DATA_W'(shadow_word[read_addr]) & DESC_FIELDS : TBL_DATA_W'(shadow_word[read_addr]);
+
+  a_walk_readback :
+  assert property (tbl_ack && read_pending && shadow_known[read_addr] |-> tbl_rdata == read_expected)
+  else $error("WALK entry %0d reads 0x%0h, written 0x%0h", read_addr, tbl_rdata, read_expected);
 
   // ---------------------------------------------------------------------------
   // Record at the join
@@ -198,6 +231,8 @@ bind brg_match brg_match_walk_checker u_match_walk_checker (
     .tbl_sel    (tbl.sel),
     .tbl_addr   (tbl.addr),
     .tbl_wdata  (tbl.wdata),
+    .tbl_ack    (tbl.ack),
+    .tbl_rdata  (tbl.rdata),
     .join_skew  (join_record.skew),
     .join_hit   (join_entries[match_slot]),
     .out_valid  (singles.valid),
