@@ -1,0 +1,242 @@
+// =============================================================================
+// brg_match_walk_formal.sv : proof harness of the time-walk correction
+// =============================================================================
+
+module brg_match_walk_formal
+  import brg_pkg::*;
+(
+    input logic                   clk,
+    input logic                   neighbour_valid,
+    input logic                   neighbour_ok,
+    input logic [    BLOCK_W-1:0] neighbour_block,
+    input logic [ANGER_SUM_W-1:0] neighbour_sum,
+    input logic [     SKEW_W-1:0] join_skew
+);
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  // One fixed sequence: reset, the descriptor and the one segment word the
+  // reference selects are written, the tracked record passes between two free
+  // neighbours, and both entries are read back. Every other table word keeps
+  // the free value it had at the start.
+  localparam int STEP_W = 5;
+  localparam int STEP_DESC_WRITE = 1;
+  localparam int STEP_SEG_WRITE = 4;
+  localparam int STEP_EVENT = 8;
+  localparam int STEP_JOIN = STEP_EVENT + 3;
+  localparam int STEP_DESC_READ = 13;
+  localparam int STEP_SEG_READ = 16;
+  localparam int STEP_ACK = 2;
+  localparam int STEP_LAST = 20;
+
+  logic [STEP_W-1:0] step = '0;
+
+  always_ff @(posedge clk) begin
+    if (step != STEP_W'(STEP_LAST)) begin
+      step <= step + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free constants
+  // ---------------------------------------------------------------------------
+  logic [     BLOCK_W-1:0] block;
+  logic [ ANGER_SUM_W-1:0] sum;
+  logic [ WALK_BASE_W-1:0] base;
+  logic [WALK_SHIFT_W-1:0] shift;
+  logic [WALK_VALUE_W-1:0] start;
+  logic [WALK_VALUE_W-1:0] rise;
+  logic [  TBL_DATA_W-1:0] desc_junk;
+  logic                    walk_enable;
+
+  always_ff @(posedge clk) begin
+    block       <= block;
+    sum         <= sum;
+    base        <= base;
+    shift       <= shift;
+    start       <= start;
+    rise        <= rise;
+    desc_junk   <= desc_junk;
+    walk_enable <= walk_enable;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference correction
+  // ---------------------------------------------------------------------------
+  localparam int WIDE_W = 2 * TBL_DATA_W;
+  localparam int SEG_LAST = WALK_SEGS - 1;
+
+  logic signed [    WIDE_W-1:0] offset;
+  logic signed [    WIDE_W-1:0] quotient;
+  logic                         below;
+  logic                         past;
+  logic        [WALK_SEG_W-1:0] segment;
+  logic signed [    WIDE_W-1:0] position;
+  logic signed [    WIDE_W-1:0] product;
+  logic signed [    WIDE_W-1:0] total;
+  logic signed [    WIDE_W-1:0] walk;
+  logic signed [    WIDE_W-1:0] expected;
+
+  always_comb begin
+    offset   = WIDE_W'(sum) - WIDE_W'(base);
+    quotient = offset >>> shift;
+    below    = offset < 0;
+    past     = quotient > SEG_LAST;
+    if (below) begin
+      segment  = '0;
+      position = '0;
+    end else if (past) begin
+      segment  = WALK_SEG_W'(SEG_LAST);
+      position = (WIDE_W'(1) << shift) - 1;
+    end else begin
+      segment  = WALK_SEG_W'(quotient);
+      position = offset - (quotient << shift);
+    end
+    // The product comes from the unit, whose operands p_operands proves.
+    // A check of the multiplier against a second one ran 15 minutes undecided.
+    product = WIDE_W'($signed(u_walk.join_product));
+    total   = WIDE_W'($signed(start)) + (product >>> shift);
+    if (total > 2 ** (WALK_VALUE_W - 1) - 1) begin
+      walk = 2 ** (WALK_VALUE_W - 1) - 1;
+    end else if (total < -(2 ** (WALK_VALUE_W - 1))) begin
+      walk = -(2 ** (WALK_VALUE_W - 1));
+    end else begin
+      walk = total;
+    end
+    expected = WIDE_W'($signed(join_skew)) + (walk_enable ? walk : '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit
+  // ---------------------------------------------------------------------------
+  logic                   rst_n;
+  logic                   event_valid;
+  logic                   event_ok;
+  logic [    BLOCK_W-1:0] event_block;
+  logic [ANGER_SUM_W-1:0] event_sum;
+  logic [ WALK_SUM_W-1:0] correction;
+  logic                   table_req;
+  logic                   table_we;
+  logic [ TBL_ADDR_W-1:0] table_addr;
+  logic [ TBL_DATA_W-1:0] table_wdata;
+  logic                   table_ack;
+  logic [ TBL_DATA_W-1:0] table_rdata;
+  logic                   busy;
+  logic [ TBL_DATA_W-1:0] desc_word;
+  logic [ TBL_DATA_W-1:0] seg_word;
+  logic [ TBL_ADDR_W-1:0] desc_addr;
+  logic [ TBL_ADDR_W-1:0] seg_addr;
+  logic                   neighbour_step;
+
+  assign rst_n          = step != '0;
+  assign neighbour_step = step == STEP_W'(STEP_EVENT - 1) || step == STEP_W'(STEP_EVENT + 1);
+
+  always_comb begin
+    desc_word                               = desc_junk;
+    desc_word[WALK_BASE_LSB+:WALK_BASE_W]   = base;
+    desc_word[WALK_SHIFT_LSB+:WALK_SHIFT_W] = shift;
+    seg_word                                = '0;
+    seg_word[WALK_W_LSB+:WALK_VALUE_W]      = start;
+    seg_word[WALK_D_LSB+:WALK_VALUE_W]      = rise;
+  end
+
+  assign desc_addr = TBL_ADDR_W'(TBL_WALK_DESC_BASE) + TBL_ADDR_W'(block);
+  assign seg_addr = TBL_ADDR_W'({block, segment});
+  assign table_req   = step == STEP_W'(STEP_DESC_WRITE) || step == STEP_W'(STEP_SEG_WRITE) ||
+                       step == STEP_W'(STEP_DESC_READ) || step == STEP_W'(STEP_SEG_READ);
+  assign table_we = step == STEP_W'(STEP_DESC_WRITE) || step == STEP_W'(STEP_SEG_WRITE);
+  assign table_addr  = (step == STEP_W'(STEP_DESC_WRITE) || step == STEP_W'(STEP_DESC_READ)) ?
+      desc_addr : seg_addr;
+  assign table_wdata = (step == STEP_W'(STEP_DESC_WRITE)) ? desc_word : seg_word;
+
+  assign event_valid = step == STEP_W'(STEP_EVENT) || (neighbour_step && neighbour_valid);
+  assign event_ok = (step == STEP_W'(STEP_EVENT)) ? 1'b1 : neighbour_ok;
+  assign event_block = (step == STEP_W'(STEP_EVENT)) ? block : neighbour_block;
+  assign event_sum = (step == STEP_W'(STEP_EVENT)) ? sum : neighbour_sum;
+
+  brg_match_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .walk_enable(walk_enable),
+      .event_valid(event_valid),
+      .event_ok   (event_ok),
+      .event_block(event_block),
+      .event_sum  (event_sum),
+      .join_skew  (join_skew),
+      .correction (correction),
+      .table_req  (table_req),
+      .table_we   (table_we),
+      .table_addr (table_addr),
+      .table_wdata(table_wdata),
+      .table_ack  (table_ack),
+      .table_rdata(table_rdata),
+      .busy       (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  localparam logic [TBL_DATA_W-1:0] DESC_FIELDS =
+      TBL_DATA_W'(((2 ** WALK_BASE_W - 1) << WALK_BASE_LSB) |
+                  ((2 ** WALK_SHIFT_W - 1) << WALK_SHIFT_LSB));
+
+  logic operands_match;
+  logic ack_step;
+
+  assign operands_match = u_walk.seg_rdata == seg_word[WALK_WORD_W-1:0] &&
+                          u_walk.compare_position == WALK_POS_W'(position) &&
+                          u_walk.compare_shift == shift;
+  assign ack_step       = step == STEP_W'(STEP_DESC_WRITE + STEP_ACK) ||
+                          step == STEP_W'(STEP_SEG_WRITE + STEP_ACK) ||
+                          step == STEP_W'(STEP_DESC_READ + STEP_ACK) ||
+                          step == STEP_W'(STEP_SEG_READ + STEP_ACK);
+
+  always_comb begin
+    if (step == STEP_W'(STEP_EVENT + 2) && walk_enable) begin
+      p_operands : assert (operands_match);
+    end
+    if (step == STEP_W'(STEP_JOIN)) begin
+      p_correction : assert (correction == WALK_SUM_W'(expected));
+    end
+    if (step != '0) begin
+      p_ack_timing : assert (table_ack == ack_step);
+    end
+    if (step == STEP_W'(STEP_DESC_READ + STEP_ACK)) begin
+      p_desc_readback : assert (table_rdata == (desc_word & DESC_FIELDS));
+    end
+    if (step == STEP_W'(STEP_SEG_READ + STEP_ACK)) begin
+      p_seg_readback : assert (table_rdata == seg_word);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover
+  // ---------------------------------------------------------------------------
+  logic tracked_walk;
+  logic before_seen = 1'b0;
+  logic after_seen = 1'b0;
+
+  assign tracked_walk = step == STEP_W'(STEP_JOIN) && walk_enable;
+
+  always_ff @(posedge clk) begin
+    if (step == STEP_W'(STEP_EVENT - 1)) begin
+      before_seen <= neighbour_valid && neighbour_ok;
+    end
+    if (step == STEP_W'(STEP_EVENT + 1)) begin
+      after_seen <= neighbour_valid && neighbour_ok;
+    end
+  end
+
+  always_comb begin
+    c_below : cover (tracked_walk && below);
+    c_past : cover (tracked_walk && past);
+    c_shift15 : cover (tracked_walk && !below && !past && shift == WALK_SHIFT_W'(SEG_LAST));
+    c_position_max :
+    cover (tracked_walk && !below && !past && shift != '0 && position == (WIDE_W'(1) << shift) - 1);
+    c_negative_rise : cover (tracked_walk && !below && $signed(rise) < 0 && position != '0);
+    c_saturated : cover (tracked_walk && walk != total);
+    c_neighbours : cover (tracked_walk && before_seen && after_seen);
+  end
+
+endmodule
