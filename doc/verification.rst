@@ -614,6 +614,63 @@ clock, and every bin is read back through the table port. The bound checker
 shadows each written word, so that an update or table write that changes the
 other bin of its word fails at once.
 
+2.3.4 Matcher and time-walk correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench in ``dv/match`` drives brg_match directly with records, hits and
+table accesses. Its reference computes every timestamp from the hit, its own
+copy of the SKEW and WALK tables and the formula of the time-walk correction,
+written from the specification without reference to the RTL. The tests are
+listed below.
+
+===================  ==========================================================
+Test                 Stimulus
+===================  ==========================================================
+match_partials       partials and full events with and without a hit, non-ok
+                     records, SKEW zero, with the ADC_ORPHAN and SINGLES counts
+match_walk_random_1  six phases of random tables, continuous and discontinuous
+to 3                 curves, with WALK_EN set in four and clear in two
+match_walk_off       WALK_EN clear over two random tables
+match_walk_table     every WALK entry written and read back with SKEW reads
+                     between them, then one phase with WALK_EN set
+===================  ==========================================================
+
+Records come in bursts of one to eight, back to back, each behind its own
+hit, and every ok record gives a single. Each table phase draws a WALK_BASE
+near 0, near 2^18 - 1 or anywhere for each block, a shift from 0 to 15 with
+one block at 0 and one at 15, and random bits outside the descriptor fields,
+which must not read back. S is drawn near 0, near 2^18 - 1, on both sides of
+every segment edge, near the base, inside the curve or anywhere. WALK_EN and
+the tables change only while the unit is idle. The random tests fail when any
+of the ten time-walk cover cases below is missing from their own records.
+
+The bound checker ``brg_match_walk_checker`` keeps a shadow of the WALK table
+from the table writes and recomputes the correction of every single from the
+record's S, so every test that runs brg_match checks its timestamps. It also
+checks read-back, that WALK_EN and the table hold while records are in
+flight, and that the walk registers load only for ok records while WALK_EN is
+set. The cover points are the following.
+
+==================  ===========================================================
+Cover point         Case
+==================  ===========================================================
+c_walk_below        u < 0 on an ok record with WALK_EN set
+c_walk_past         u >> s > 15
+c_walk_shift0       s = 0
+c_walk_shift15      s = 15
+c_walk_f_zero       f = 0 inside the curve
+c_walk_f_max        f = 2^s - 1 inside the curve, s > 0
+c_walk_negative_d   D < 0
+c_walk_saturated    W plus the slope term outside 16 bits
+c_walk_off          an ok record matched with WALK_EN clear
+c_walk_partial      a partial corrected with WALK_EN set
+==================  ===========================================================
+
+The top-level tests top_smoke, top_main_one_import, top_rated_load and
+top_ics_rated_load run with WALK_EN clear. The vector files of
+top_main_one_import and top_rated_load were identical to those written
+before the correction was added to brg_match.
+
 2.4 Activity dumps
 ------------------
 
@@ -641,8 +698,9 @@ harnesses in ``formal/``: occupancy and data order of brg_fifo, output order,
 the single outcome and the scatter recovery join of brg_sort, the counts of
 brg_live's count store through its read-modify-write, the randoms counts of
 brg_live_randoms, the bit stream of the packer's accumulator, order, exactly-once emission and progress
-of the brg_xchg merge, and group size, pair make-up and pair-before-watermark
-order of brg_coinc_window. ``formal/run.sh`` runs them all and fails on any
+of the brg_xchg merge, group size, pair make-up and pair-before-watermark
+order of brg_coinc_window, and the time-walk correction and table read-back
+of brg_match_walk. ``formal/run.sh`` runs them all and fails on any
 proof that fails, times out or ends undecided. Every harness has a cover task
 that must reach the cases its properties are about. Every proved property is
 also stated as a concurrent assertion in the bound checker of its unit, which
