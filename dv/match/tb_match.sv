@@ -530,20 +530,29 @@ module tb_match;
     for (int addr = 0; addr < TBL_WALK_SIZE; addr++) begin
       walk_write(addr, $urandom);
     end
-    for (int addr = TBL_WALK_SIZE - 1; addr >= 0; addr--) begin
-      want = walk_model[addr];
-      if (addr >= TBL_WALK_DESC_BASE) want = want & 32'h0F03_FFFF;
-      table_access(TBL_WALK, addr, 1'b0, '0, data);
-      if (data !== want) begin
-        fail($sformatf("WALK entry %0d reads 0x%0h, expected 0x%0h", addr, data, want));
+    for (int pass = 0; pass < 2; pass++) begin
+      // the second pass reads the table after a reset
+      if (pass == 1) begin
+        rst_n = 1'b0;
+        clocks(4);
+        rst_n = 1'b1;
+        clocks(2);
       end
-      if (addr % 9 == 0) begin
-        int skew_addr;
-        skew_addr = $urandom_range(1) * LAYER_SIZE + $urandom_range(NUM_BLOCKS - 1) * 256 +
-            $urandom_range(CRYSTALS - 1);
-        table_access(TBL_SKEW, skew_addr, 1'b0, '0, data);
-        if (data !== TBL_DATA_W'($signed(skew_model[skew_addr]))) begin
-          fail($sformatf("SKEW entry %0d reads 0x%0h after WALK traffic", skew_addr, data));
+      for (int addr = TBL_WALK_SIZE - 1; addr >= 0; addr--) begin
+        want = walk_model[addr];
+        if (addr >= TBL_WALK_DESC_BASE) want = want & 32'h0F03_FFFF;
+        table_access(TBL_WALK, addr, 1'b0, '0, data);
+        if (data !== want) begin
+          fail($sformatf("WALK entry %0d reads 0x%0h, expected 0x%0h", addr, data, want));
+        end
+        if (addr % 9 == 0) begin
+          int skew_addr;
+          skew_addr = $urandom_range(1) * LAYER_SIZE + $urandom_range(NUM_BLOCKS - 1) * 256 +
+              $urandom_range(CRYSTALS - 1);
+          table_access(TBL_SKEW, skew_addr, 1'b0, '0, data);
+          if (data !== TBL_DATA_W'($signed(skew_model[skew_addr]))) begin
+            fail($sformatf("SKEW entry %0d reads 0x%0h after WALK traffic", skew_addr, data));
+          end
         end
       end
     end
