@@ -631,8 +631,9 @@ match_partials       partials and full events with and without a hit, non-ok
 match_walk_random_1  six phases of random tables, continuous and discontinuous
 to 3                 curves, with WALK_EN set in four and clear in two
 match_walk_off       WALK_EN clear over two random tables
-match_walk_table     every WALK entry written and read back with SKEW reads
-                     between them, then one phase with WALK_EN set
+match_walk_table     every WALK entry written and read back, again after a
+                     reset, with SKEW reads between them, then one phase with
+                     WALK_EN set
 ===================  ==========================================================
 
 Records come in bursts of one to eight, back to back, each behind its own
