@@ -217,16 +217,18 @@ module brg_match_walk
   // multiplier inputs hold still otherwise.
   logic signed [  WALK_VALUE_W-1:0] seg_start;
   logic signed [  WALK_VALUE_W-1:0] seg_rise;
+  logic signed [WALK_PRODUCT_W-1:0] rise_wide;
+  logic signed [WALK_PRODUCT_W-1:0] position_wide;
   logic signed [WALK_PRODUCT_W-1:0] product_next;
   logic signed [WALK_PRODUCT_W-1:0] join_product;
   logic signed [  WALK_VALUE_W-1:0] join_start;
   shift_t                           join_shift;
 
-  assign seg_start = seg_rdata[WALK_W_LSB+:WALK_VALUE_W];
-  assign seg_rise = seg_rdata[WALK_D_LSB+:WALK_VALUE_W];
-  assign product_next = WALK_PRODUCT_W'(seg_rise) * WALK_PRODUCT_W'($signed(
-      {1'b0, compare_position}
-  ));
+  assign seg_start     = seg_rdata[WALK_W_LSB+:WALK_VALUE_W];
+  assign seg_rise      = seg_rdata[WALK_D_LSB+:WALK_VALUE_W];
+  assign rise_wide     = WALK_PRODUCT_W'(seg_rise);
+  assign position_wide = WALK_PRODUCT_W'(compare_position);
+  assign product_next  = rise_wide * position_wide;
 
   always_ff @(posedge clk) begin
     if (walk_stage[AT_COMPARE]) begin
@@ -246,6 +248,7 @@ module brg_match_walk
   logic signed [  WALK_VALUE_W-1:0] slope;
   logic signed [    WALK_SUM_W-1:0] walk_sum;
   logic signed [  WALK_VALUE_W-1:0] walk;
+  logic signed [    WALK_SUM_W-1:0] skew_wide;
 
   // |D * f| < 2^15 * 2^s, so the floored quotient fits the value width
   assign slope_wide = join_product >>> join_shift;
@@ -262,11 +265,8 @@ module brg_match_walk
     end
   end
 
-  assign correction = walk_stage[AT_JOIN] ? WALK_SUM_W'($signed(
-      join_skew
-  )) + WALK_SUM_W'(walk) : WALK_SUM_W'($signed(
-      join_skew
-  ));
+  assign skew_wide = WALK_SUM_W'($signed(join_skew));
+  assign correction = walk_stage[AT_JOIN] ? skew_wide + WALK_SUM_W'(walk) : skew_wide;
 
   assign busy = (|walk_stage) || table_busy;
 
