@@ -53,6 +53,9 @@ writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
   histogram and table build.
 - Event-to-hit matching with orphan counts on both sides, skew per crystal and
   layer.
+- Time-walk correction: with WALK_CTRL.WALK_EN set, each single is corrected
+  by a piecewise-linear curve of its Anger sum, with 16 segments and a base
+  and shift per block (table WALK, kept in flops).
 - 32-entry timestamp-ordered sorter with watermark release, AXI4-Stream singles
   export and eight imports, ownership table, nine-input tournament merge with
   stale detection.
@@ -490,8 +493,10 @@ release 1.6 before its last RTL change, which the models do not cover.
   compared in the settings of the last run only.
 - The shared delay-line checker of the anger, energy and matcher checkers
   compares only the last stage, so a record taken one clock early is caught
-  by the anger test but not by the energy and match unit tests, which send
-  no back-to-back records. This was so before the three were merged.
+  by the anger test but not by the energy unit tests, which send no
+  back-to-back records. This was so before the three were merged. The match
+  unit's time-walk tests send records back to back, but no fault of that
+  kind was planted to show that they catch it.
 - The RTL is about 14,700 lines of synthesized code plus 5,400 lines of
   bound checkers, 20,100 together. The synthesized part alone is below the
   customer's guide of 16,000 to 19,000 lines.
