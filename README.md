@@ -362,9 +362,10 @@ release 1.6 before its last RTL change, which the models do not cover.
   control row and M32 and M33 as data rows. M34 (control) and M35 to M37
   (data) were drawn over the lines that scatter recovery added, M38 and M39
   (control) and M40 and M41 (data) over the lines of brg_live and the ingest's
-  dead amounts, and M42 (control) and M43 (data) over the packer, so the table
-  and M44 (control) and M45 (data) over the randoms estimator, so the table
-  holds 21 control and 21 data rows. Fifteen older rows follow their lines,
+  dead amounts, M42 (control) and M43 (data) over the packer, M44 (control)
+  and M45 (data) over the randoms estimator, and M46 (control) and M47 (data)
+  over the time-walk correction, so the table holds 22 control and 22 data
+  rows. Fifteen older rows follow their lines,
   which moved with new ports and fields and with the splits of brg_lm
   (brg_lm_tags) and brg_live (brg_live_sweep).
 - A recovered scatter single is counted at its own crystal and corrected by
@@ -497,6 +498,6 @@ release 1.6 before its last RTL change, which the models do not cover.
   back-to-back records. This was so before the three were merged. The match
   unit's time-walk tests send records back to back, but no fault of that
   kind was planted to show that they catch it.
-- The RTL is about 14,700 lines of synthesized code plus 5,400 lines of
-  bound checkers, 20,100 together. The synthesized part alone is below the
+- The RTL is about 15,100 lines of synthesized code plus 5,700 lines of
+  bound checkers, 20,800 together. The synthesized part alone is below the
   customer's guide of 16,000 to 19,000 lines.
