@@ -634,6 +634,9 @@ match_walk_off       WALK_EN clear over two random tables
 match_walk_table     every WALK entry written and read back, again after a
                      reset, with SKEW reads between them, then one phase with
                      WALK_EN set
+match_walk_reset     a reset on a burst in flight with WALK_EN set, which
+                     clears WALK_EN, then bursts with WALK_EN set again, four
+                     times
 ===================  ==========================================================
 
 Records come in bursts of one to eight, back to back, each behind its own

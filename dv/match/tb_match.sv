@@ -522,6 +522,37 @@ module tb_match;
     report_seen(1'b0);
   endtask
 
+  // A reset lands on records in flight with WALK_EN set, and clears WALK_EN as
+  // the register block does. The records in flight are lost.
+  task automatic test_walk_reset();
+    load_skews();
+    for (int round = 0; round < 4; round++) begin
+      drain();
+      load_walk(round % 2 == 1);
+      cfg.walk_enable = 1'b1;
+      repeat (20) walk_burst();
+      fork
+        walk_burst();
+        begin
+          clocks($urandom_range(2, 8));
+          rst_n = 1'b0;
+        end
+      join
+      cfg.walk_enable = 1'b0;
+      hits.valid      = 1'b0;
+      energies.valid  = 1'b0;
+      clocks(6);
+      rst_n = 1'b1;
+      expected.delete();
+      clocks(2);
+      drain();
+      cfg.walk_enable = 1'b1;
+      repeat (20) walk_burst();
+    end
+    drain();
+    report_seen(1'b0);
+  endtask
+
   // every entry written and read back, SKEW entries between them
   task automatic test_walk_table();
     logic [TBL_DATA_W-1:0] data;
@@ -591,6 +622,7 @@ module tb_match;
       "walk_random": test_walk_random();
       "walk_off":    test_walk_off();
       "walk_table":  test_walk_table();
+      "walk_reset":  test_walk_reset();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("TEST PASSED");
