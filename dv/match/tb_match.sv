@@ -155,7 +155,7 @@ module tb_match;
     return (value >= WALK_LIMIT) ? value - 2 * WALK_LIMIT : value;
   endfunction
 
-  // k = clamp(u >> s, 0, 15), f as in the specification, then
+  // k = clamp(u >> s, 0, 15), f the offset in the segment, then
   // sat16(W[k] + floor(D[k] * f / 2^s))
   function automatic int walk_of(input int block, input int sum, input bit tally);
     logic [TBL_DATA_W-1:0] desc;
@@ -522,6 +522,37 @@ module tb_match;
     report_seen(1'b0);
   endtask
 
+  // A reset lands on records in flight with WALK_EN set, and clears WALK_EN as
+  // the register block does. The records in flight are lost.
+  task automatic test_walk_reset();
+    load_skews();
+    for (int round = 0; round < 4; round++) begin
+      drain();
+      load_walk(round % 2 == 1);
+      cfg.walk_enable = 1'b1;
+      repeat (20) walk_burst();
+      fork
+        walk_burst();
+        begin
+          clocks($urandom_range(2, 8));
+          rst_n = 1'b0;
+        end
+      join
+      cfg.walk_enable = 1'b0;
+      hits.valid      = 1'b0;
+      energies.valid  = 1'b0;
+      clocks(6);
+      rst_n = 1'b1;
+      expected.delete();
+      clocks(2);
+      drain();
+      cfg.walk_enable = 1'b1;
+      repeat (20) walk_burst();
+    end
+    drain();
+    report_seen(1'b0);
+  endtask
+
   // every entry written and read back, SKEW entries between them
   task automatic test_walk_table();
     logic [TBL_DATA_W-1:0] data;
@@ -530,20 +561,29 @@ module tb_match;
     for (int addr = 0; addr < TBL_WALK_SIZE; addr++) begin
       walk_write(addr, $urandom);
     end
-    for (int addr = TBL_WALK_SIZE - 1; addr >= 0; addr--) begin
-      want = walk_model[addr];
-      if (addr >= TBL_WALK_DESC_BASE) want = want & 32'h0F03_FFFF;
-      table_access(TBL_WALK, addr, 1'b0, '0, data);
-      if (data !== want) begin
-        fail($sformatf("WALK entry %0d reads 0x%0h, expected 0x%0h", addr, data, want));
+    for (int pass = 0; pass < 2; pass++) begin
+      // the second pass reads the table after a reset
+      if (pass == 1) begin
+        rst_n = 1'b0;
+        clocks(4);
+        rst_n = 1'b1;
+        clocks(2);
       end
-      if (addr % 9 == 0) begin
-        int skew_addr;
-        skew_addr = $urandom_range(1) * LAYER_SIZE + $urandom_range(NUM_BLOCKS - 1) * 256 +
-            $urandom_range(CRYSTALS - 1);
-        table_access(TBL_SKEW, skew_addr, 1'b0, '0, data);
-        if (data !== TBL_DATA_W'($signed(skew_model[skew_addr]))) begin
-          fail($sformatf("SKEW entry %0d reads 0x%0h after WALK traffic", skew_addr, data));
+      for (int addr = TBL_WALK_SIZE - 1; addr >= 0; addr--) begin
+        want = walk_model[addr];
+        if (addr >= TBL_WALK_DESC_BASE) want = want & 32'h0F03_FFFF;
+        table_access(TBL_WALK, addr, 1'b0, '0, data);
+        if (data !== want) begin
+          fail($sformatf("WALK entry %0d reads 0x%0h, expected 0x%0h", addr, data, want));
+        end
+        if (addr % 9 == 0) begin
+          int skew_addr;
+          skew_addr = $urandom_range(1) * LAYER_SIZE + $urandom_range(NUM_BLOCKS - 1) * 256 +
+              $urandom_range(CRYSTALS - 1);
+          table_access(TBL_SKEW, skew_addr, 1'b0, '0, data);
+          if (data !== TBL_DATA_W'($signed(skew_model[skew_addr]))) begin
+            fail($sformatf("SKEW entry %0d reads 0x%0h after WALK traffic", skew_addr, data));
+          end
         end
       end
     end
@@ -582,6 +622,7 @@ module tb_match;
       "walk_random": test_walk_random();
       "walk_off":    test_walk_off();
       "walk_table":  test_walk_table();
+      "walk_reset":  test_walk_reset();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("TEST PASSED");
