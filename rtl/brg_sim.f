@@ -20,6 +20,7 @@ rtl/live/brg_live_checker.sv
 rtl/live/brg_live_randoms_checker.sv
 rtl/match/brg_match_checker.sv
 rtl/match/brg_match_walk_checker.sv
+rtl/match/brg_match_walk_load_checker.sv
 rtl/pulse/brg_pe_agen_checker.sv
 rtl/pulse/brg_pe_bank_checker.sv
 rtl/pulse/brg_pe_fetch_checker.sv
