@@ -202,6 +202,7 @@ package brg_tb_quad_pkg;
           run_chip(100);
         end
         "four_instances_ics": run_recovery(100);
+        "four_instances_walk": run_walk(100);
         "four_instances_lt":  run_live(900);
         "four_instances_rs":  run_live(900, 1);
         default:              $fatal(1, "unknown test %s", name);
@@ -345,6 +346,37 @@ package brg_tb_quad_pkg;
       if (recovered == 0) fail("no single recovered on the chip");
       if (unpaired == 0) fail("no partial dropped as unpaired on the chip");
     endtask
+
+    // Walk rendered and WALK_EN set in every sector, as a scanner must run them
+    task run_walk(int microseconds);
+      bit [31:0] value;
+      foreach (knobs[k]) begin
+        knobs[k].walk_render = 1;
+        knobs[k].walk_en     = 1;
+      end
+      run_chip(microseconds);
+      foreach (env[k]) begin
+        env[k].apb.read(REG_WALK_CTRL, value);
+        if (value != 32'd1) fail($sformatf("sector %0d: WALK_CTRL reads 0x%08h", 4 * k, value));
+        check_walk_formats(k);
+        check_latency(k);
+      end
+    endtask
+
+    // a format word with the walk bit set for the one RUN rise of a sector
+    function void check_walk_formats(int k);
+      int words;
+      words = 0;
+      foreach (env[k].lm.words[i]) begin
+        if (env[k].lm.words[i][63:62] != LM_TAG || env[k].lm.words[i][61:58] != TAG_FORMAT) continue;
+        words++;
+        if (!env[k].lm.words[i][FMT_WALK_BIT]) begin
+          fail($sformatf("sector %0d: format word %016h without the walk bit", 4 * k,
+                         env[k].lm.words[i]));
+        end
+      end
+      if (words != 1) fail($sformatf("sector %0d: %0d format words for one RUN rise", 4 * k, words));
+    endfunction
 
     // One sector sees no photon for the whole run with its gates on, so its export and
     // the other chips' links into it carry watermarks only. Its peers must never mark it

@@ -84,6 +84,7 @@ package brg_tb_tests_pkg;
       cg_ics_case   = new();
       cg_lt         = new();
       cg_lt_load    = new();
+      cg_walk       = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -266,6 +267,7 @@ package brg_tb_tests_pkg;
           if (!known) rs_cases(name, known);
           if (!known) rs_probe_tests(name, known);
           if (!known) lm_probe_tests(name, known);
+          if (!known) walk_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7235,6 +7237,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_rs_cases.svh"
 `include "brg_tb_rs_probe.svh"
 `include "brg_tb_lm_probe.svh"
+`include "brg_tb_walk_tests.svh"
   endclass
 
 endpackage
