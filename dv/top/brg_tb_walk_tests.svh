@@ -27,7 +27,7 @@
 
     // photon levels of the corner runs, keV
     localparam int  WALK_LEVELS       = 5;
-    localparam int  WALK_SPACING      = 150;
+    localparam int  WALK_SPACING      = 152;
     localparam int  WALK_CAL_REPEATS  = 2;
     localparam int  WALK_REPEATS      = 16;
 
@@ -254,6 +254,23 @@
       env.apb.table_read(TBL_WALK, 0, TBL_WALK_SIZE, data);
     endtask
 
+    // Read-back against the words written, the descriptors' unused bits as zero
+    function void walk_compare_table(int seen[$], int written[$], string how);
+      int expected;
+      int wrong;
+      wrong = 0;
+      foreach (written[a]) begin
+        expected = (a >= TBL_WALK_DESC_BASE) ? written[a] & WALK_DESC_MASK : written[a];
+        if (a < seen.size() && seen[a] == expected) continue;
+        if (wrong < 8) begin
+          env.fail($sformatf("walk: table word %0d read %s is 0x%08h, written 0x%08h, expected 0x%08h",
+                             a, how, (a < seen.size()) ? seen[a] : 0, written[a], expected));
+        end
+        wrong++;
+      end
+      if (wrong > 8) env.fail($sformatf("walk: %0d table words wrong read %s", wrong, how));
+    endfunction
+
     // RUN cleared and the block drained to idle, with the last traffic well ahead
     task walk_stop();
       repeat (2000) @(posedge vif.clk);
@@ -269,11 +286,12 @@
       longint unsigned t;
       int n;
       t = vif.now + 400;
+      t = t - ((t - longint'(env.scanner.strobe_phase)) & 3);
       n = 0;
       for (int r = 0; r < repeats; r++) begin
         for (int level = 0; level < WALK_LEVELS; level++) begin
           for (int b = 0; b < NUM_BLOCKS; b++) begin
-            photon(b, walk_crystal(b), walk_photon_kev(b, level), t, (n * 977) % 4096);
+            photon(b, walk_crystal(b), walk_photon_kev(b, level), t, walk_phase(b, n));
             if (n % 4 == 0) remote(0, t + 1, 300, 511.0);
             t += WALK_SPACING;
             n++;
@@ -301,6 +319,14 @@
         3:       return walk_level_kev(3);
         default: return walk_level_kev(level);
       endcase
+    endfunction
+
+    // The sum depends on where the pulse falls between strobes, so blocks 1 and 3 keep
+    // one phase. Photons start on a strobe and the spacing is a whole number of strobe
+    // periods.
+    function int walk_phase(int block, int n);
+      if (block == 1 || block == 3) return 2048;
+      return (n * 977) % 4096;
     endfunction
 
     function int walk_crystal(int block);
@@ -486,10 +512,8 @@
     task test_walk_registers();
       int written[$];
       int seen[$];
-      int expected;
       bit [31:0] value;
       bit [31:0] word;
-      longint unsigned last;
 
       imports(1, 8'h01);
       knobs.walk_render = 1;
@@ -506,20 +530,11 @@
       end
       for (int a = 0; a < TBL_WALK_SIZE; a++) begin
         env.read_walk_word(a, value);
-        expected = (a >= TBL_WALK_DESC_BASE) ? written[a] & WALK_DESC_MASK : written[a];
-        if (value != 32'(expected)) begin
-          env.fail($sformatf("walk: table word %0d reads 0x%08h, written 0x%08h, expected 0x%08h",
-                             a, value, written[a], expected));
-        end
+        seen.push_back(int'(value));
       end
+      walk_compare_table(seen, written, "one word at a time");
       walk_read_table(seen);
-      foreach (seen[a]) begin
-        expected = (a >= TBL_WALK_DESC_BASE) ? written[a] & WALK_DESC_MASK : written[a];
-        if (seen[a] != expected) begin
-          env.fail($sformatf("walk: word %0d of the table burst reads 0x%08h, expected 0x%08h", a,
-                             seen[a], expected));
-        end
-      end
+      walk_compare_table(seen, written, "in one burst");
 
       // the last descriptor, then the address past the table
       env.apb.write(REG_TBL_SEL, 32'(TBL_WALK));
@@ -612,12 +627,15 @@
     task test_walk_reset();
       int kept[$];
       int seen[$];
+      int written[$];
 
       imports(1, 8'h01);
       knobs.walk_render = 1;
       knobs.walk_en     = 1;
       env.bring_up();
       walk_read_table(kept);
+      foreach (kept[a]) written.push_back(int'(env.mcfg.walk_read(a)));
+      walk_compare_table(kept, written, "after loading");
       env.set_run(1);
       fork
         env.run_traffic(int'(30 * CLOCKS_PER_US));
@@ -650,12 +668,7 @@
       env.wait_idle();
       walk_expect_ctrl(0, "after reset");
       walk_read_table(seen);
-      foreach (kept[a]) begin
-        if (seen[a] != kept[a]) begin
-          env.fail($sformatf("walk: table word %0d reads 0x%08h after reset, 0x%08h before", a,
-                             seen[a], kept[a]));
-        end
-      end
+      walk_compare_table(seen, written, "after reset");
 
       env.configure();
       env.set_walk(1);
