@@ -279,6 +279,25 @@ format word waiting, RUN falling   top_lmp_fall_straddle
 with a record's tail held
 SNAP_INTERVAL written to zero and  top_lmp_snap_interval         none
 back at idle, with clock gating on
+walk corners from loaded curves:   top_walk_corners              c_walk_below, c_walk_past, c_walk_shift0,
+sums below WALK_BASE and past the                                c_walk_shift15, c_walk_f_zero,
+last segment, WALK_SHIFT 0 and                                   c_walk_f_max, c_walk_negative_d,
+15, f at 0 and at its largest,                                   c_walk_saturated, c_walk_off
+negative D, a saturated sum
+WALK_CTRL written and table 10     top_walk_registers            c_walk_ctrl_refused,
+accessed while not idle, every                                   c_walk_table_refused
+table word read back, TBL_ADDR
+136
+runs with WALK_EN set, clear and   top_walk_back_to_back         c_walk_off
+set again, format word bit 54
+reset in mid-run with WALK_EN      top_walk_reset,               none
+set, random initial state with     top_walk_random_state
+WALK_EN clear
+rated load with walk rendered      top_walk_rated_load           none
+and WALK_EN set
+recovery with partials on both     top_walk_ics_edges            c_walk_partial
+sides of a segment edge
+four instances with WALK_EN set    top_four_instances_walk       none
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its

@@ -15,6 +15,7 @@
         "walk_ics_edges":     test_walk_ics_edges();
         default: known = 0;
       endcase
+      if (known) $display("%s: ended at clock %0d", name, vif.cycle);
     endtask
 
     // =========================================================================
