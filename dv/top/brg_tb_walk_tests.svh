@@ -21,16 +21,16 @@
     // =========================================================================
     // Table mirror and reference
     // =========================================================================
-    localparam int  WALK_VALUE_MAX    = 32767;
-    localparam int  WALK_VALUE_MIN    = -32768;
-    localparam int  WALK_DESC_MASK    = 32'h0F03_FFFF;
-    localparam int  WALK_SHIFT_MAX    = (1 << WALK_SHIFT_W) - 1;
+    localparam int  WALK_VALUE_MAX      = 32767;
+    localparam int  WALK_VALUE_MIN      = -32768;
+    localparam int  WALK_DESC_MASK      = 32'h0F03_FFFF;
+    localparam int  WALK_SHIFT_MAX      = (1 << WALK_SHIFT_W) - 1;
 
     // photon levels of the corner runs, keV
-    localparam int  WALK_LEVELS       = 5;
-    localparam int  WALK_SPACING      = 152;
-    localparam int  WALK_CAL_REPEATS  = 2;
-    localparam int  WALK_REPEATS      = 16;
+    localparam int  WALK_LEVELS         = 5;
+    localparam int  WALK_CORNER_SPACING = 152;
+    localparam int  WALK_CAL_REPEATS    = 2;
+    localparam int  WALK_REPEATS        = 16;
 
     typedef enum int {
       WALK_COVER_BELOW,
@@ -294,7 +294,7 @@
           for (int b = 0; b < NUM_BLOCKS; b++) begin
             photon(b, walk_crystal(b), walk_photon_kev(b, level), t, walk_phase(b, n));
             if (n % 4 == 0) remote(0, t + 1, 300, 511.0);
-            t += WALK_SPACING;
+            t += WALK_CORNER_SPACING;
             n++;
           end
         end
