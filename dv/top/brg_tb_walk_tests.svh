@@ -574,6 +574,10 @@
       walk_refused(1, "in a flood clear");
       env.wait_idle();
       walk_expect_ctrl(1, "after the flood clear");
+      walk_read_table(seen);
+      written.delete();
+      for (int a = 0; a < TBL_WALK_SIZE; a++) written.push_back(int'(env.mcfg.walk_read(a)));
+      walk_compare_table(seen, written, "after the refused writes");
 
       // the run against the model, with the same setting
       env.set_run(1);
