@@ -338,11 +338,14 @@
     function int walk_level(int energy);
       int best;
       real gap;
+      real distance;
       best = 0;
       gap  = 1.0e9;
       for (int level = 0; level < WALK_LEVELS; level++) begin
-        if ($abs(real'(energy) - walk_level_kev(level) * ENERGY_PER_KEV) < gap) begin
-          gap  = $abs(real'(energy) - walk_level_kev(level) * ENERGY_PER_KEV);
+        distance = real'(energy) - walk_level_kev(level) * ENERGY_PER_KEV;
+        if (distance < 0.0) distance = -distance;
+        if (distance < gap) begin
+          gap  = distance;
           best = level;
         end
       end
