@@ -290,7 +290,7 @@ table word read back, TBL_ADDR
 136
 runs with WALK_EN set, clear and   top_walk_back_to_back         c_walk_off
 set again, format word bit 54
-reset in mid-run with WALK_EN      top_walk_reset,               none
+reset in mid-run with WALK_EN      top_walk_reset,               c_walk_off
 set, random initial state with     top_walk_random_state
 WALK_EN clear
 rated load with walk rendered      top_walk_rated_load           none
