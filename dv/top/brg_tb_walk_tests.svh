@@ -89,6 +89,7 @@
     int walk_w[NUM_BLOCKS][WALK_SEGS];
     int walk_d[NUM_BLOCKS][WALK_SEGS];
     int walk_hits[WALK_COVER_CASES];
+    int walk_disagree;
 
     function bit [31:0] walk_segment_word(int w, int d);
       return {16'(d), 16'(w)};
@@ -109,6 +110,18 @@
       walk_base[block]  = base & ((1 << WALK_BASE_W) - 1);
       walk_shift[block] = shift;
     endtask
+
+    // the curves that the environment loaded, taken into the mirror
+    function void walk_take_mirror();
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        walk_base[b]  = env.mcfg.walk_base(b);
+        walk_shift[b] = env.mcfg.walk_shift(b);
+        for (int k = 0; k < WALK_SEGS; k++) begin
+          walk_w[b][k] = env.mcfg.walk_start(b, k);
+          walk_d[b][k] = env.mcfg.walk_rise(b, k);
+        end
+      end
+    endfunction
 
     // A continuous curve through start values, each rise reaching the next start. The
     // last rise continues the slope of the one before it.
@@ -132,7 +145,7 @@
       d[WALK_SEGS-1] = next - start[WALK_SEGS-1];
     endfunction
 
-    // section 8.6.1 of the specification, from the mirror
+    // WALK of a sum on the mirrored curve
     function walk_point_t walk_point(int block, int sum);
       walk_point_t p;
       int u;
@@ -190,6 +203,14 @@
           continue;
         end
         p = walk_point(rows[i].block, rows[i].sum);
+        if (p.value != env.mcfg.walk_value(rows[i].block, rows[i].sum)) begin
+          walk_disagree++;
+          if (walk_disagree <= 4) begin
+            env.fail($sformatf("walk: block %0d S %0d gives WALK %0d here and %0d in the model",
+                               rows[i].block, rows[i].sum, p.value,
+                               env.mcfg.walk_value(rows[i].block, rows[i].sum)));
+          end
+        end
         if (p.below) walk_hits[WALK_COVER_BELOW]++;
         if (p.past) walk_hits[WALK_COVER_PAST]++;
         if (!p.below && !p.past && walk_shift[rows[i].block] == 0) walk_hits[WALK_COVER_SHIFT0]++;
@@ -602,6 +623,7 @@
       knobs.walk_render = 1;
       knobs.walk_en     = 1;
       env.bring_up();
+      walk_take_mirror();
       first = 0;
       foreach (settings[r]) begin
         env.set_walk(settings[r]);
@@ -641,6 +663,7 @@
       knobs.walk_render = 1;
       knobs.walk_en     = 1;
       env.bring_up();
+      walk_take_mirror();
       walk_read_table(kept);
       foreach (kept[a]) written.push_back(int'(env.mcfg.walk_read(a)));
       walk_compare_table(kept, written, "after loading");
@@ -716,6 +739,7 @@
       knobs.walk_render     = 1;
       knobs.walk_en         = 1;
       env.bring_up();
+      walk_take_mirror();
       walk_expect_ctrl(1, "after bring-up");
       env.set_run(1);
       env.run_traffic(int'(microseconds * CLOCKS_PER_US));
