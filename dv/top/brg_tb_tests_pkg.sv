@@ -84,7 +84,7 @@ package brg_tb_tests_pkg;
       cg_ics_case   = new();
       cg_lt         = new();
       cg_lt_load    = new();
-      cg_walk       = new();
+      cg_walk_case  = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------

@@ -22,7 +22,7 @@
     localparam real WALK_PEAK_SHARE    = 0.3;
     localparam real WALK_DRAW_LOW      = 55.0;
     localparam real WALK_DRAW_HIGH     = 600.0;
-    localparam int  WALK_CELL_MIN      = 5;
+    localparam int  WALK_CELL_MIN      = 8;
     localparam int  WALK_SEGMENTS_MIN  = 8;
     localparam real WALK_MATCHED_MIN   = 0.95;
     localparam real WALK_SIGMAS        = 3.0;
@@ -38,9 +38,18 @@
     // interpolation error.
     localparam real WALK_TABLE_ERROR   = 1.5;
 
-    // With WALK_EN clear, some populated segment of every block must show a mean residual
-    // above its bound plus three standard errors by this many fraction units (203 ps).
+    // With WALK_EN clear, the mean residual of every populated segment must equal the
+    // mean walk rendered on its hits within WALK_TABLE_ERROR plus three standard errors,
+    // and in some segment of every block it must exceed that segment's bound plus three
+    // standard errors by this many fraction units (203 ps).
     localparam real WALK_OFF_MARGIN    = 300.0;
+
+    // Timing noise of one hit: the rendered jitter, the 32-unit TDC code and the 9-unit
+    // ripple of the scanner's fine values. A segment's standard error is never taken
+    // below this noise over its count, because a handful of hits can show a small
+    // spread by chance.
+    localparam real WALK_TDC_BIN       = 32.0;
+    localparam real WALK_FINE_RIPPLE   = 9.0;
 
     typedef struct {
       int  count;
@@ -105,11 +114,15 @@
     endtask
 
     // ---- residuals ---------------------------------------------------------------
-    // Every rendered hit is found among the exported singles by block, crystal and a
-    // time within 8 periods, and its residual is the timestamp plus the crystal's skew
-    // less the true interaction time. Segments are taken from the scanner's S.
+    // Every rendered hit is found among the exported singles by block and a time within
+    // 8 periods. The crystal is not compared, because the block may place a small pulse
+    // in a neighbouring crystal. The residual is the timestamp plus the skew of the
+    // crystal the block found, less the true interaction time. Segments are taken from
+    // the scanner's S.
     function void walk_residuals(string label, bit enable, int shift_block);
       longint     seen[int][$];
+      int         seen_crystal[int][$];
+      int         crystal;
       walk_cell_t cells[NUM_BLOCKS][WALK_SEGS];
       int         below;
       int         past;
@@ -128,14 +141,18 @@
       real        walk;
       real        bound;
       real        deviation;
+      real        noise;
       bit         found;
 
       foreach (env.exp.beats[i]) begin
         if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
-        key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:BLOCK_W+XTAL_W]);
+        key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+XTAL_W+:BLOCK_W]);
         seen[key].push_back(longint'(env.exp.beats[i][TIME_W-1:0]));
+        seen_crystal[key].push_back(int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:XTAL_W]));
       end
       foreach (cells[b, n]) cells[b][n] = '{0, 0.0, 0.0, 0.0};
+      noise = $sqrt((knobs.walk_jitter_ps / PS_PER_FRACTION) ** 2 + WALK_TDC_BIN ** 2 / 12.0 +
+                    WALK_FINE_RIPPLE ** 2 / 2.0);
       below     = 0;
       past      = 0;
       matched   = 0;
@@ -144,15 +161,17 @@
       foreach (env.scanner.walk_hits[i]) begin
         walk_hit_t h;
         h     = env.scanner.walk_hits[i];
-        key   = h.block * 256 + h.crystal;
+        key   = h.block;
         found = 0;
         if (seen.exists(key)) begin
           foreach (seen[key][j]) begin
             if (time_diff(longint'(seen[key][j]), h.t_fx) < 8 * 4096 &&
                 time_diff(longint'(seen[key][j]), h.t_fx) > -8 * 4096) begin
-              ts    = seen[key][j];
-              found = 1;
+              ts      = seen[key][j];
+              crystal = seen_crystal[key][j];
+              found   = 1;
               seen[key].delete(j);
+              seen_crystal[key].delete(j);
               break;
             end
           end
@@ -162,7 +181,7 @@
           continue;
         end
         matched++;
-        r = real'(time_diff(ts, h.t_fx) + env.scanner.skew_entry(h.block, h.crystal));
+        r = real'(time_diff(ts, h.t_fx) + env.scanner.skew_entry(h.block, crystal));
         k = walk_segment_of(h.block, h.sum);
         if (k < 0) begin
           below++;
@@ -186,6 +205,7 @@
                            100.0 * WALK_MATCHED_MIN));
       end
 
+      $display("%s: timing noise of one hit %.2f fraction units", label, noise);
       $display("%s: block segment count mean_residual std_error bound mean_walk (fraction units)", label);
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         populated = 0;
@@ -199,6 +219,7 @@
           mean  = cells[b][n].sum / cells[b][n].count;
           se    = $sqrt((cells[b][n].square / cells[b][n].count - mean * mean) *
                         cells[b][n].count / (cells[b][n].count - 1) / cells[b][n].count);
+          if (se < noise / $sqrt(real'(cells[b][n].count))) se = noise / $sqrt(real'(cells[b][n].count));
           walk  = cells[b][n].walk / cells[b][n].count;
           bound = walk_bound(b, n);
           $display("%s: %0d %2d %4d %9.2f %7.2f %8.2f %9.2f", label, b, n, cells[b][n].count, mean,

@@ -33,20 +33,20 @@
     localparam int  WALK_REPEATS        = 16;
 
     typedef enum int {
-      WALK_COVER_BELOW,
-      WALK_COVER_PAST,
-      WALK_COVER_SHIFT0,
-      WALK_COVER_SHIFT15,
-      WALK_COVER_F_ZERO,
-      WALK_COVER_F_MAX,
-      WALK_COVER_NEGATIVE_D,
-      WALK_COVER_SATURATED,
-      WALK_COVER_OFF,
-      WALK_COVER_PARTIAL,
-      WALK_COVER_CTRL_REFUSED,
-      WALK_COVER_TABLE_REFUSED,
-      WALK_COVER_CASES
-    } walk_cover_e;
+      WALK_CASE_BELOW,
+      WALK_CASE_PAST,
+      WALK_CASE_SHIFT0,
+      WALK_CASE_SHIFT15,
+      WALK_CASE_F_ZERO,
+      WALK_CASE_F_MAX,
+      WALK_CASE_NEGATIVE_D,
+      WALK_CASE_SATURATED,
+      WALK_CASE_OFF,
+      WALK_CASE_PARTIAL,
+      WALK_CASE_CTRL_REFUSED,
+      WALK_CASE_TABLE_REFUSED,
+      WALK_CASE_CASES
+    } walk_case_e;
 
     // one local single as the model's vector record gives it
     typedef struct {
@@ -67,20 +67,20 @@
       int  value;
     } walk_point_t;
 
-    covergroup cg_walk with function sample(int kind);
+    covergroup cg_walk_case with function sample(int kind);
       cp_case : coverpoint kind {
-        bins below          = {WALK_COVER_BELOW};
-        bins past           = {WALK_COVER_PAST};
-        bins shift0         = {WALK_COVER_SHIFT0};
-        bins shift15        = {WALK_COVER_SHIFT15};
-        bins f_zero         = {WALK_COVER_F_ZERO};
-        bins f_max          = {WALK_COVER_F_MAX};
-        bins negative_d     = {WALK_COVER_NEGATIVE_D};
-        bins saturated      = {WALK_COVER_SATURATED};
-        bins off            = {WALK_COVER_OFF};
-        bins partial        = {WALK_COVER_PARTIAL};
-        bins ctrl_refused   = {WALK_COVER_CTRL_REFUSED};
-        bins table_refused  = {WALK_COVER_TABLE_REFUSED};
+        bins below          = {WALK_CASE_BELOW};
+        bins past           = {WALK_CASE_PAST};
+        bins shift0         = {WALK_CASE_SHIFT0};
+        bins shift15        = {WALK_CASE_SHIFT15};
+        bins f_zero         = {WALK_CASE_F_ZERO};
+        bins f_max          = {WALK_CASE_F_MAX};
+        bins negative_d     = {WALK_CASE_NEGATIVE_D};
+        bins saturated      = {WALK_CASE_SATURATED};
+        bins off            = {WALK_CASE_OFF};
+        bins partial        = {WALK_CASE_PARTIAL};
+        bins ctrl_refused   = {WALK_CASE_CTRL_REFUSED};
+        bins table_refused  = {WALK_CASE_TABLE_REFUSED};
       }
     endgroup
 
@@ -88,7 +88,7 @@
     int walk_shift[NUM_BLOCKS];
     int walk_w[NUM_BLOCKS][WALK_SEGS];
     int walk_d[NUM_BLOCKS][WALK_SEGS];
-    int walk_hits[WALK_COVER_CASES];
+    int walk_hits[WALK_CASE_CASES];
     int walk_disagree;
 
     function bit [31:0] walk_segment_word(int w, int d);
@@ -199,7 +199,7 @@
       walk_point_t p;
       foreach (rows[i]) begin
         if (!enabled) begin
-          walk_hits[WALK_COVER_OFF]++;
+          walk_hits[WALK_CASE_OFF]++;
           continue;
         end
         p = walk_point(rows[i].block, rows[i].sum);
@@ -211,36 +211,36 @@
                                env.mcfg.walk_value(rows[i].block, rows[i].sum)));
           end
         end
-        if (p.below) walk_hits[WALK_COVER_BELOW]++;
-        if (p.past) walk_hits[WALK_COVER_PAST]++;
-        if (!p.below && !p.past && walk_shift[rows[i].block] == 0) walk_hits[WALK_COVER_SHIFT0]++;
+        if (p.below) walk_hits[WALK_CASE_BELOW]++;
+        if (p.past) walk_hits[WALK_CASE_PAST]++;
+        if (!p.below && !p.past && walk_shift[rows[i].block] == 0) walk_hits[WALK_CASE_SHIFT0]++;
         if (!p.below && !p.past && walk_shift[rows[i].block] == WALK_SHIFT_MAX) begin
-          walk_hits[WALK_COVER_SHIFT15]++;
+          walk_hits[WALK_CASE_SHIFT15]++;
         end
-        if (!p.below && !p.past && p.f == 0) walk_hits[WALK_COVER_F_ZERO]++;
+        if (!p.below && !p.past && p.f == 0) walk_hits[WALK_CASE_F_ZERO]++;
         if (!p.below && !p.past && walk_shift[rows[i].block] > 0 &&
             p.f == (1 << walk_shift[rows[i].block]) - 1) begin
-          walk_hits[WALK_COVER_F_MAX]++;
+          walk_hits[WALK_CASE_F_MAX]++;
         end
-        if (walk_d[rows[i].block][p.k] < 0 && p.f > 0) walk_hits[WALK_COVER_NEGATIVE_D]++;
-        if (p.saturated) walk_hits[WALK_COVER_SATURATED]++;
-        if (rows[i].energy < env.mcfg.e_low) walk_hits[WALK_COVER_PARTIAL]++;
+        if (walk_d[rows[i].block][p.k] < 0 && p.f > 0) walk_hits[WALK_CASE_NEGATIVE_D]++;
+        if (p.saturated) walk_hits[WALK_CASE_SATURATED]++;
+        if (rows[i].energy < env.mcfg.e_low) walk_hits[WALK_CASE_PARTIAL]++;
       end
     endfunction
 
-    function void walk_cover();
-      for (int c = 0; c < WALK_COVER_CASES; c++) begin
-        if (walk_hits[c] > 0) cg_walk.sample(c);
+    function void walk_cover_cases();
+      for (int c = 0; c < WALK_CASE_CASES; c++) begin
+        if (walk_hits[c] > 0) cg_walk_case.sample(c);
       end
     endfunction
 
     // the cases a test was written for, each met by at least one single or access
-    function void walk_require(walk_cover_e cases[$], string label);
+    function void walk_require(walk_case_e cases[$], string label);
       foreach (cases[i]) begin
         $display("%s: %s %0d", label, cases[i].name(), walk_hits[cases[i]]);
         if (walk_hits[cases[i]] == 0) env.fail($sformatf("%s: case %s not met", label, cases[i].name()));
       end
-      walk_cover();
+      walk_cover_cases();
     endfunction
 
     // WALK_EN in the format word of every RUN rise since the reset, in order
@@ -498,9 +498,9 @@
       $display("walk corners: %0d singles with the correction on", rows.size());
       if (rows.size() == 0) env.fail("walk corners: no single in the second run");
       walk_classify(rows, 1);
-      walk_require('{WALK_COVER_BELOW, WALK_COVER_PAST, WALK_COVER_SHIFT0, WALK_COVER_SHIFT15,
-                     WALK_COVER_F_ZERO, WALK_COVER_F_MAX, WALK_COVER_NEGATIVE_D,
-                     WALK_COVER_SATURATED, WALK_COVER_OFF}, "walk corners");
+      walk_require('{WALK_CASE_BELOW, WALK_CASE_PAST, WALK_CASE_SHIFT0, WALK_CASE_SHIFT15,
+                     WALK_CASE_F_ZERO, WALK_CASE_F_MAX, WALK_CASE_NEGATIVE_D,
+                     WALK_CASE_SATURATED, WALK_CASE_OFF}, "walk corners");
     endtask
 
     // =========================================================================
@@ -516,7 +516,7 @@
       env.apb.write(REG_WALK_CTRL, 32'(!enabled), 1);
       env.apb.write(REG_WALK_CTRL, 32'(enabled), 1);
       walk_expect_ctrl(enabled, $sformatf("after writes refused %s", when));
-      walk_hits[WALK_COVER_CTRL_REFUSED]++;
+      walk_hits[WALK_CASE_CTRL_REFUSED]++;
       env.apb.read(REG_TBL_ADDR, before_addr);
       env.apb.write(REG_TBL_DATA, 32'h1234_5678, 1);
       env.apb.read(REG_TBL_DATA, status, 1);
@@ -525,7 +525,7 @@
         env.fail($sformatf("walk: refused table accesses %s moved TBL_ADDR from %0d to %0d", when,
                            before_addr, after_addr));
       end
-      walk_hits[WALK_COVER_TABLE_REFUSED]++;
+      walk_hits[WALK_CASE_TABLE_REFUSED]++;
 
       // the refusals count only if the block was still busy after them
       env.apb.read(REG_STATUS, status);
@@ -608,7 +608,7 @@
       env.run_traffic(int'(30 * CLOCKS_PER_US));
       env.drain_and_check();
       walk_check_formats('{1, 1}, "walk registers");
-      walk_require('{WALK_COVER_CTRL_REFUSED, WALK_COVER_TABLE_REFUSED}, "walk registers");
+      walk_require('{WALK_CASE_CTRL_REFUSED, WALK_CASE_TABLE_REFUSED}, "walk registers");
     endtask
 
     // Runs with WALK_EN set, clear and set again. Between runs RUN falls, the block drains
@@ -645,7 +645,7 @@
       walk_records(first, rows);
       walk_classify(rows, 1);
       walk_check_formats('{1, 0, 1}, "walk back to back");
-      walk_require('{WALK_COVER_OFF}, "walk back to back");
+      walk_require('{WALK_CASE_OFF}, "walk back to back");
     endtask
 
     // =========================================================================
@@ -723,7 +723,7 @@
       walk_records(0, rows);
       walk_classify(rows, 0);
       walk_check_formats('{0}, "walk random state");
-      walk_require('{WALK_COVER_OFF}, "walk random state");
+      walk_require('{WALK_CASE_OFF}, "walk random state");
     endtask
 
     // =========================================================================
@@ -822,5 +822,5 @@
                recovered);
       if (edges == 0) env.fail("walk recovery: no segment edge with partials on both sides");
       if (recovered == 0) env.fail("walk recovery: no single recovered");
-      walk_require('{WALK_COVER_PARTIAL}, "walk recovery");
+      walk_require('{WALK_CASE_PARTIAL}, "walk recovery");
     endtask
