@@ -84,6 +84,7 @@ package brg_tb_tests_pkg;
       cg_ics_case   = new();
       cg_lt         = new();
       cg_lt_load    = new();
+      cg_walk_case  = new();
     endfunction
 
     // ---- helpers ---------------------------------------------------------------
@@ -267,6 +268,7 @@ package brg_tb_tests_pkg;
           if (!known) rs_probe_tests(name, known);
           if (!known) lm_probe_tests(name, known);
           if (!known) walk_model_tests(name, known);
+          if (!known) walk_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7237,6 +7239,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_rs_probe.svh"
 `include "brg_tb_lm_probe.svh"
 `include "brg_tb_walk_model_tests.svh"
+`include "brg_tb_walk_tests.svh"
   endclass
 
 endpackage
