@@ -67,9 +67,6 @@ module brg_live_sweep
   localparam int JOB_DEPTH     = 2;
   localparam int START_DELAY   = 16;
   localparam int SWEEP_STATE_W = 4;
-  localparam int KIND_W        = $bits(LM_TAG);
-  localparam int SUBTYPE_W     = $bits(TAG_FRAME);
-  localparam int SUBTYPE_MSB   = LM_W - KIND_W - 1;
 
   typedef logic [LT_FRAME_W-1:0] frame_t;
 
@@ -184,11 +181,11 @@ module brg_live_sweep
   assign job_pop      = (sweep_state == SWEEP_LAST) && out_moves;
 
   always_comb begin
-    out_load                           = 1'b0;
-    out_next                           = '0;
-    out_next[LM_W-1-:KIND_W]           = LM_TAG;
-    out_next[SUBTYPE_MSB-:SUBTYPE_W]   = TAG_FRAME;
-    out_next[LT_FRAME_LSB+:LT_FRAME_W] = job.frame;
+    out_load                                 = 1'b0;
+    out_next                                 = '0;
+    out_next[LM_W-1-:LM_KIND_W]              = LM_TAG;
+    out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_FRAME;
+    out_next[LT_FRAME_LSB+:LT_FRAME_W]       = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
         out_load                             = out_free;
@@ -199,31 +196,31 @@ module brg_live_sweep
         out_next[COARSE_W-1:0]               = job.start;
       end
       SWEEP_DEAD: begin
-        out_load                        = out_free;
-        out_next[SUBTYPE_MSB-:SUBTYPE_W] = TAG_DEAD;
-        out_next[LT_BLOCK_LSB+:BLOCK_W] = dead_index;
-        out_next[LT_DEAD_W-1:0]         = dead_swept;
+        out_load                                 = out_free;
+        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_DEAD;
+        out_next[LT_BLOCK_LSB+:BLOCK_W]          = dead_index;
+        out_next[LT_DEAD_W-1:0]                  = dead_swept;
       end
       SWEEP_PAIRS: begin
-        out_load                         = pair_pop;
-        out_next[SUBTYPE_MSB-:SUBTYPE_W]  = TAG_PAIR;
-        out_next[LT_PAIR_LSB+:LT_PAIR_W] = pair_index;
-        out_next[LT_ODD_LSB+:LT_COUNT_W] = pair_odd;
-        out_next[LT_COUNT_W-1:0]         = pair_even;
+        out_load                                 = pair_pop;
+        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_PAIR;
+        out_next[LT_PAIR_LSB+:LT_PAIR_W]         = pair_index;
+        out_next[LT_ODD_LSB+:LT_COUNT_W]         = pair_odd;
+        out_next[LT_COUNT_W-1:0]                 = pair_even;
       end
       SWEEP_ESTIMATES: begin
-        out_load                          = estimate_pop;
-        out_next[SUBTYPE_MSB-:SUBTYPE_W]   = TAG_RANDOMS;
-        out_next[RS_SATURATED_BIT]        = estimate.saturated;
-        out_next[RS_BLOCK_LSB+:BLOCK_W]   = estimate.block;
-        out_next[RS_IMPORT_LSB+:IMPORT_W] = estimate.import_index;
-        out_next[RS_REMOTE_LSB+:BLOCK_W]  = estimate.remote;
-        out_next[RS_EXP_LSB+:RS_EXP_W]    = estimate.exponent;
-        out_next[RS_MANT_W-1:0]           = estimate.mantissa;
+        out_load                                 = estimate_pop;
+        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_RANDOMS;
+        out_next[RS_SATURATED_BIT]               = estimate.saturated;
+        out_next[RS_BLOCK_LSB+:BLOCK_W]          = estimate.block;
+        out_next[RS_IMPORT_LSB+:IMPORT_W]        = estimate.import_index;
+        out_next[RS_REMOTE_LSB+:BLOCK_W]         = estimate.remote;
+        out_next[RS_EXP_LSB+:RS_EXP_W]           = estimate.exponent;
+        out_next[RS_MANT_W-1:0]                  = estimate.mantissa;
       end
       SWEEP_RANDOMS: begin
         out_load                                  = !out_valid;
-        out_next[SUBTYPE_MSB-:SUBTYPE_W]           = TAG_RANDOMS;
+        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W]  = TAG_RANDOMS;
         out_next[RS_END_BIT]                      = 1'b1;
         out_next[RS_SATURATED_BIT]                = randoms_saturated;
         out_next[RS_LOST_LSB+:RS_WORD_COUNT_W]    = estimates_lost;
