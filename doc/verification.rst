@@ -229,7 +229,8 @@ reset in a straddling record (C4)  top_pack_reset_mid_record     none
 SECTOR_ID written while running    top_pack_sector_write         none
 (C5)
 stalled consumer with stage drops  top_pack_stall_drops          none
-flush at the drain after RUN falls top_pack_drain_flush          cg_pack.cp_case.flush_drain
+flush at the drain after RUN       top_pack_drain_flush          cg_pack.cp_case.flush_drain
+falls
 live and snapshot words between    top_pack_live_time            none
 packed words
 RUN toggled 24 times against a     top_pack_rise_storm           none
@@ -278,7 +279,8 @@ reset in a stall with drops and a  top_lmp_reset_stall,          none
 format word waiting, RUN falling   top_lmp_fall_straddle
 with a record's tail held
 SNAP_INTERVAL written to zero and  top_lmp_snap_interval         none
-back at idle, with clock gating on
+back at idle, with clock gating
+on
 walk curves fitted per block,      top_walk_accuracy             c_walk_below, c_walk_past, c_walk_f_max,
 singles on both sides of segment                                 c_walk_f_zero, c_walk_negative_d,
 edges, sums below the first and                                  c_walk_partial, cg_walk.cp_case.below,
