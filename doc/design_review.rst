@@ -677,3 +677,72 @@ started. Its findings N1 to N5 are listed below.
        lost after the consumer returned. Past a deadline, a drop tag now
        waits while live words are staged (specification section 8.10).
      - top_rs_deadline, live_rs_deadline, live_random_rs_deadline
+
+8 Review of Time-Walk Correction
+================================
+
+The amendment for time-walk correction (a per-block curve of the Anger sum,
+applied in brg_match) was worked through against the requirements and the
+whole plan before its design started. Its findings W1 to W5 are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A 32-bin step table with WALK_BASE 4,096 and WALK_SHIFT 10. The
+       double-precision model computes S = 20,480.3 (bin 16) where the
+       block's truncated lanes give 20,479 (bin 15). Neighbouring entries
+       differ by about 13 ps near 511 keV and 80 ps for a 150 keV partial,
+       so every single near a bin edge misses the 1 LSB timestamp target.
+     - high
+     - A continuous piecewise-linear curve of 16 segments per block, each
+       word a start value W and a rise D, with
+       ``WALK = W[k] + ((D[k] * f) >> WALK_SHIFT)`` and one 16 x 15 multiply
+       in a stage of its own. The steps are gone, but the test of this fix
+       showed that the slope still turns the sum's truncation and the floor
+       into more than 1 LSB where a curve is steep (specification section
+       8.6.1), so the target is still missed there.
+     - top_walk_accuracy (singles on both sides of every inner segment
+       edge, a listed known failure of the double-precision check),
+       match_walk_random_1 to 3
+   * - W2
+     - RUN falls and rises six clocks later with WALK_EN newly set. Queued
+       triggers reach brg_match after the rise and are corrected, while
+       singles of the same times already past the matcher are not, so mixed
+       pairs carry a wrong TOF under a format word that says corrected.
+     - medium
+     - WALK_EN and the table change only while STATUS.IDLE is set: a
+       WALK_CTRL write at any other time ends with PSLVERR and changes
+       nothing, and tables load only while idle. The format word carries
+       WALK_EN in bit 54.
+     - top_walk_registers, top_walk_back_to_back, csr_walk_ctrl,
+       csr_walk_table, lm_random_walk
+   * - W3
+     - The macro threshold was written as "over 4,096 bits" in one place
+       and "at 4,096 bits" in another, so a table of exactly 4,096 bits
+       could become a 16th macro.
+     - low
+     - brg_ram_sp maps only arrays over 4,096 bits to macros, so the
+       4,096-bit segment array stays in flops.
+     - ``make pnr`` (macro count, power figures)
+   * - W4
+     - One WALK_BASE and WALK_SHIFT for eight blocks. A block whose kernel
+       output shift is two larger has a sum four times smaller, and
+       everything it sees below about 420 keV falls in the first bin.
+     - low
+     - A descriptor (WALK_BASE, WALK_SHIFT) per block, at table addresses
+       128 + block.
+     - top_walk_kernel_shift
+   * - W5
+     - A pair of a local single from an instance with WALK_EN set and a
+       remote single from one with it clear has a half-corrected TOF.
+     - low
+     - Stated as a system rule (specification section 8.6.1): every
+       instance of a scanner uses the same setting. No link bit is added.
+     - top_four_instances_walk (every instance with WALK_EN set)
