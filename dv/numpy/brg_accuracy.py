@@ -239,7 +239,8 @@ def main(paths):
     known = known_failures()
     status = 0
     for path in paths:
-        name = os.path.splitext(os.path.basename(path))[0]
+        # a vector file is listed by its file name, apart from the test that wrote it
+        name = os.path.basename(path)
         print(f"== {path}")
         file_singles = {key: single for key, single in singles.items() if key[0] == path}
         if not file_singles:
