@@ -1437,8 +1437,9 @@ exchange merge takes and emits only with its gate enabled, and the queue and
 retire checkers sample the free clock). No proof shows that each gate is open
 in every clock in which its registers must load. The list-mode gate relies on
 its order compares settling within two clocks of a change. The randoms checker
-runs on the gated randoms clock, so it cannot see an increment in a clock in
-which that gate stayed shut.
+samples the free clock and checks that no count moves while the randoms gate is
+shut, but in the ``dv/live_random`` tests without ``+GATE`` the gate is forced
+open, so that check is reached only by the gated runs and the top-level tests.
 
 6.4 Models and proofs
 ---------------------
