@@ -111,6 +111,7 @@ package brg_tb_env_pkg;
     brg_export_monitor exp;
     int                errors;
     bit                traffic_on;
+    longint unsigned   traffic_now;
     bit                check_export;
     bit                allow_losses;
     bit                lm_drops;
@@ -363,6 +364,7 @@ package brg_tb_env_pkg;
       apb.idle_bus();
       vif.tdc_valid <= 1'b0;
       vif.gate_in   <= 1'b0;
+      traffic_on     = 0;
       model.reset();
       mcfg.reset_registers();
       model.check_registers_written(0);
@@ -1097,16 +1099,28 @@ package brg_tb_env_pkg;
     endfunction
 
     // ---- traffic --------------------------------------------------------------
+    // A now behind the last call means the time base restarted under the traffic. The
+    // scanner's times would then read as nearly 2^44 clocks to make up, so the run fails
+    // instead of generating them.
     task traffic();
       forever begin
         repeat (32) @(posedge vif.clk);
-        if (traffic_on) scanner.generate_until(vif.now, 400);
+        if (!traffic_on) continue;
+        if (coarse_diff(vif.now, traffic_now) < 0) begin
+          fail($sformatf("traffic across a restart of the time base: now 0x%011h after 0x%011h",
+                         vif.now, traffic_now));
+          traffic_on = 0;
+          continue;
+        end
+        traffic_now = vif.now;
+        scanner.generate_until(vif.now, 400);
       end
     endtask
 
     task run_traffic(int clocks);
       scanner.start_at(vif.now + 64);
-      traffic_on = 1;
+      traffic_now = vif.now;
+      traffic_on  = 1;
       repeat (clocks) @(posedge vif.clk);
       traffic_on = 0;
     endtask

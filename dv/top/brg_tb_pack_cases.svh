@@ -860,6 +860,7 @@
       vif.rst_n = 1'b0;
       env.imp[0].enable = 0;
       repeat (6) @(posedge vif.clk);
+      env.traffic_on = 0;
       pk_decode();
       env.model.reset();
       env.mcfg.reset_registers();

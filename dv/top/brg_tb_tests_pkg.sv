@@ -119,11 +119,14 @@ package brg_tb_tests_pkg;
       env.scanner.add_remote(imp, env.scanner.sector_of(imp), (coarse << FRAC_W) + phase, kev);
     endfunction
 
-    // reset held for six clocks, and the environment's records of the run cleared
+    // Reset held for six clocks, and the environment's records of the run cleared. The
+    // traffic stops before the release because the time base restarts, and a generator
+    // call in the first clock after a release between edges would read now as all ones.
     task hold_reset();
       env.imp[0].enable = 0;
       vif.rst_n <= 1'b0;
       repeat (6) @(posedge vif.clk);
+      env.traffic_on = 0;
       env.model.reset();
       env.mcfg.reset_registers();
       env.lm.words.delete();
