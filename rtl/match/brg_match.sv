@@ -388,6 +388,8 @@ module brg_match
   brg_match_walk u_walk (
       .clk        (gclk),
       .rst_n      (rst_n),
+      .cg_open    (cg_open),
+      .test_cg_en (test_cg_en),
       .walk_enable(cfg.walk_enable),
       .event_valid(stage_valid[ST_EVENT]),
       .event_ok   (event_in.status == EV_OK),

@@ -7,6 +7,8 @@ module brg_match_walk
 (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   cg_open,
+    input  logic                   test_cg_en,
     input  logic                   walk_enable,
     input  logic                   event_valid,
     input  logic                   event_ok,
@@ -189,17 +191,28 @@ module brg_match_walk
   logic [ SEG_ADDR_W-1:0] seg_addr;
   logic [WALK_WORD_W-1:0] seg_rdata;
   logic                   seg_table;
+  logic                   seg_gclk;
 
   assign seg_table = table_access && !access_desc;
   assign seg_en    = walk_stage[AT_CENTRE] || seg_table;
   assign seg_we    = seg_table && access_we;
   assign seg_addr  = seg_table ? SEG_ADDR_W'(access_addr) : {centre_block, segment};
 
+  // The 4,096 flops of the array take a clock only when they are read or
+  // written, so the matcher's own clock does not reach them at load with
+  // WALK_EN clear.
+  brg_clock_gate u_segment_gate (
+      .clk        (clk),
+      .enable     (seg_en || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (seg_gclk)
+  );
+
   brg_ram_sp #(
       .DEPTH(SEG_WORDS),
       .WIDTH(WALK_WORD_W)
   ) u_segments (
-      .clk        (clk),
+      .clk        (seg_gclk),
       .en         (seg_en),
       .we         (seg_we),
       .addr       (seg_addr),
