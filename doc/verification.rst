@@ -1663,6 +1663,10 @@ Release  VERSION     Added
                      past a sweep's deadline while live words are staged, the
                      list-mode gate opened by a write of TAG_INTERVAL or
                      SNAP_INTERVAL to zero, and 31 tests
-1.7      0x00000107  time-walk correction per block from the Anger sum (WALK_CTRL,
-                     table 10 WALK, format word bit 54)
+1.7      0x00000107  time-walk correction per block from the Anger sum in brg_match
+                     (WALK_CTRL, table 10 WALK, format word bit 54), the Anger sum
+                     in the energy record, the randoms fields of brg_live loaded
+                     only with RS_EN, the randoms clock gate inside
+                     brg_live_randoms with its checker on the free clock, and
+                     named field widths across the RTL
 =======  ==========  ===============================================================
