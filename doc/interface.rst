@@ -2272,6 +2272,9 @@ brg_xchg        core (beats, a moved frontier, due deadlines, stop), one for
                 and one for the copies of the stale limits (a write that
                 changes SORT_LATENCY or STALE_LIMIT)
 brg_coinc       core, the delay FIFO and the import queue
+brg_match       core, the time-walk registers (records with WALK_EN set and
+                WALK table accesses), and the walk segment array (a read or
+                write of it)
 brg_lm          core, and the packer, which loads only on records, markers,
                 flushes and the format word
 brg_sort        core (singles, held entries, beats, due deadlines); the

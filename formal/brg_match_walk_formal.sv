@@ -158,6 +158,8 @@ module brg_match_walk_formal
   brg_match_walk u_walk (
       .clk        (clk),
       .rst_n      (rst_n),
+      .cg_open    (1'b0),
+      .test_cg_en (1'b0),
       .walk_enable(walk_enable),
       .event_valid(event_valid),
       .event_ok   (event_ok),

@@ -44,10 +44,23 @@ module brg_match_walk
 
   logic [NUM_AT-1:0] walk_stage;
   logic              event_load;
+  logic              table_access;
+  logic              walk_active;
+  logic              walk_gclk;
 
-  assign event_load = event_valid && event_ok && walk_enable;
+  assign event_load  = event_valid && event_ok && walk_enable;
+  assign walk_active = event_load || (|walk_stage) || table_req || table_access || table_ack;
 
-  always_ff @(posedge clk) begin
+  // Walk records and table accesses only, so the matcher's traffic with
+  // WALK_EN clear does not clock these registers.
+  brg_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (walk_active || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (walk_gclk)
+  );
+
+  always_ff @(posedge walk_gclk) begin
     if (!rst_n) begin
       walk_stage <= '0;
     end else begin
@@ -89,7 +102,7 @@ module brg_match_walk
     past_next = past_next && !below_next;
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (event_load) begin
       centre_offset <= offset_next[WALK_BASE_W-1:0];
       centre_shift  <= shift_next;
@@ -125,7 +138,7 @@ module brg_match_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (walk_stage[AT_CENTRE]) begin
       compare_position <= position_next;
       compare_shift    <= centre_shift;
@@ -135,7 +148,6 @@ module brg_match_walk
   // ---------------------------------------------------------------------------
   // Table access
   // ---------------------------------------------------------------------------
-  logic                   table_access;
   logic                   access_we;
   logic [WALK_ADDR_W-1:0] access_addr;
   logic [WALK_WORD_W-1:0] access_wdata;
@@ -144,7 +156,7 @@ module brg_match_walk
   logic [ TBL_DATA_W-1:0] desc_rdata;
   logic                   table_busy;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (!rst_n) begin
       table_access <= 1'b0;
       table_ack    <= 1'b0;
@@ -154,7 +166,7 @@ module brg_match_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (table_req) begin
       access_we    <= table_we;
       access_addr  <= table_addr[WALK_ADDR_W-1:0];
@@ -165,7 +177,7 @@ module brg_match_walk
   assign access_desc  = access_addr >= WALK_ADDR_W'(TBL_WALK_DESC_BASE);
   assign access_block = access_addr[BLOCK_W-1:0];
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (table_access && access_desc && access_we) begin
       desc_base[access_block]  <= access_wdata[WALK_BASE_LSB+:WALK_BASE_W];
       desc_shift[access_block] <= access_wdata[WALK_SHIFT_LSB+:WALK_SHIFT_W];
@@ -173,7 +185,7 @@ module brg_match_walk
   end
 
   // descriptor read-back, other bits zero
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (table_access && access_desc && !access_we) begin
       desc_rdata                               <= '0;
       desc_rdata[WALK_BASE_LSB+:WALK_BASE_W]   <= desc_base[access_block];
@@ -243,7 +255,7 @@ module brg_match_walk
   assign position_wide = WALK_PRODUCT_W'(compare_position);
   assign product_next  = rise_wide * position_wide;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge walk_gclk) begin
     if (walk_stage[AT_COMPARE]) begin
       join_product <= product_next;
       join_start   <= seg_start;
