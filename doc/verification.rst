@@ -979,43 +979,44 @@ gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
 rows come from one run of ``make pnr`` over the twelve units on the RTL of
-release 1.6, which took 58 minutes on eight cores with three layouts at once
-while the CI run of the test suite, mutants and coverage shared the machine.
-The brg_live row comes from ``tools/pnr.sh brg_live`` on the RTL that adds a
-clock gate of its own to the randoms counts (11 minutes), and the brg_lm row
-from ``tools/pnr.sh brg_lm`` on the final RTL, whose clock gate now also opens
-for a write of TAG_INTERVAL or SNAP_INTERVAL to zero (14 minutes).
+release 1.7 before its last two brg_match changes and the renaming of two
+field widths in brg_live_sweep, which took 14 minutes on eight cores with
+three layouts at once. The brg_live row comes from ``tools/pnr.sh brg_match
+brg_live`` after the renaming (5 minutes), and the brg_match row from
+``tools/pnr.sh brg_match`` on the final RTL (9 minutes), whose walk registers
+and segment array take clock gates of their own.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,531       0   180.6   445.7     78.0     10.3    0         0      5,358
-brg_pulse_eng     45,212       5   154.1   494.5     84.6     13.9    0         0     39,746
-brg_anger         12,763       4   299.0   542.2    105.0     15.6    0         0     37,984
-brg_energy        11,098       3   170.2   485.8     76.3     21.9    0         0     45,327
-brg_tdc           24,362       1   108.3   388.1     83.1     11.9    0         0     38,452
-brg_match         38,642       1   111.9   964.8     83.1     21.6    0         0     37,990
-brg_sort          27,978       0    84.3   932.6    106.1     27.7    0         0      6,507
-brg_xchg         123,350       0    93.8   399.3     78.2     13.5    0         0     23,195
-brg_coinc         50,313       0   137.3   533.3     77.3     10.5    0         0      9,348
-brg_lm            44,357       0   120.0   567.9     88.3     15.6    0         0      8,844
-brg_csr           44,124       0   231.9   604.5     72.8     10.1    0         0      7,289
-brg_live          51,248       1    98.0   937.3    114.0     26.8    0         0     83,486
+brg_adc_ingest    30,130       0   214.9   474.9     68.2     10.1    0         0      5,354
+brg_pulse_eng     45,012       5   158.2   485.6     80.7     13.6    0         0     39,735
+brg_anger         13,428       4   242.7   522.3     76.6     11.4    0         0     37,965
+brg_energy        11,390       3   201.1   491.3     98.4     13.3    0         0     45,429
+brg_tdc           24,203       1   145.3   392.6     90.8     16.3    0         0     38,453
+brg_match         66,931       1    64.2   938.4     95.2     22.6    0         0     50,597
+brg_sort          28,216       0    78.5   927.1    108.3     26.4    0         0      6,472
+brg_xchg         124,544       0   109.0   408.4     82.6     13.8    0         0     23,335
+brg_coinc         50,282       0    45.3   543.9     81.1     11.5    0         0      9,357
+brg_lm            44,645       0   106.2   537.4     84.0     15.8    0         0      8,846
+brg_csr           44,086       0   286.5   619.4     60.9     10.1    0         0      7,244
+brg_live          49,053       1    46.1   906.4    102.5     26.7    0         0     83,418
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The power step failed the run on the idle power ratio, as the next
 section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). The randoms counts and estimator take
-brg_live from 14,081 to 51,248 cells (the 144 counts of 27 bits with their
-increment path, and the estimate pipeline), and its die area from 46,967 to
-83,486 um2. They add no macro, so the block holds 15 macros. In the full run
-brg_lm, with brg_lm_tags split out, had the smallest setup slack of the block,
-37.4 ps at WC (56.0 ps in release 1.5). Its layout on the final RTL, with a
-few more gates in its clock-gate enable, gives 120.0 ps, so the smallest
-setup slack is now brg_sort's 84.3 ps. brg_live keeps 98.0 ps, against
-31.4 ps in release 1.5, whose worst paths started at its dead-amount input
-ports.
+was then run on its own (section 4.4). The time-walk correction takes
+brg_match from 38,642 to 66,931 cells, most of them the 4,096 flops of the
+segment array and its read multiplexer, and its die area from 37,990 to
+50,597 um2. The array stays in flops, so the block holds 15 macros (design
+review finding W3). The smallest setup slack is brg_coinc's 45.3 ps at WC,
+against 137.3 ps in release 1.6 on RTL that changed only in the names of its
+field widths, and brg_live gave 157.4 ps in the full run and 46.1 ps in its
+second layout. The slack of a unit thus moves by about 100 ps between
+synthesis runs of the whole block. brg_match's worst path is the expiry
+subtraction from the ``now`` input, not the correction, which kept at least
+452 ps in a synthesis of brg_match_walk alone.
 
 5.5 Idle power
 --------------
@@ -1030,42 +1031,42 @@ list mode. The rated-load window runs from clock 231,826 to 249,826 of its
 test, starting 1,830 clocks after the clock that sets RUN, at the first
 coincidence word, not at the format word written 8 clocks after the rise. The
 idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
-clocks after its RUN clock. Neither test sets RS_EN. The method is given in
-section 5.3. The figures come from the power step of ``make pnr``, the
-brg_live row from ``tools/pnr.sh brg_live`` with the same activity, since the
-ports of brg_live did not change, and the brg_lm row from ``tools/pnr.sh
-brg_lm`` on the final RTL, with the activity run again. The totals are summed
-from the unrounded figures of the full run, with the change of the brg_lm row
-added. The last column is the idle figure of release 1.5.
+clocks after its RUN clock. Neither test sets RS_EN or WALK_EN. The method
+is given in section 5.3. The figures come from the power step of ``make pnr``,
+the brg_live row from ``tools/pnr.sh brg_match brg_live`` and the brg_match row
+from ``tools/pnr.sh brg_match`` on the final RTL, each with the activity run
+again. The totals are summed from the rows below. The last column is the idle
+figure of release 1.6.
 
 ===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.5
+Unit             Idle    Rated load   Idle, rel. 1.6
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.689        0.723           0.684
-brg_pulse_eng     1.359        3.208           1.386
-brg_anger         0.541        0.635           0.542
-brg_energy        0.413        0.461           0.411
-brg_tdc           0.184        0.271           0.183
-brg_match         0.198        2.207           0.198
-brg_sort          0.068        1.626           0.070
-brg_xchg          0.340        2.211           0.326
-brg_coinc         0.121        1.981           0.121
-brg_lm            0.097        0.247           0.098
-brg_csr           0.177        0.241           0.178
-brg_live          0.236        0.608           0.163
-total             4.424       14.420           4.363
+brg_adc_ingest    0.678        0.711           0.689
+brg_pulse_eng     1.339        3.176           1.359
+brg_anger         0.545        0.644           0.541
+brg_energy        0.414        0.466           0.413
+brg_tdc           0.183        0.270           0.184
+brg_match         0.243        2.294           0.198
+brg_sort          0.068        1.640           0.068
+brg_xchg          0.368        2.290           0.340
+brg_coinc         0.121        1.974           0.121
+brg_lm            0.098        0.248           0.097
+brg_csr           0.179        0.244           0.177
+brg_live          0.231        0.600           0.236
+total             4.467       14.557           4.424
 ===============  ======  ===========  ==============
 
 Idle power is 30.7% of rated-load power, so the requirement of 25% is still
 missed, as it was after the two attempts below (30.1% in release 1.1). The
-randoms counts and estimator (brg_live_randoms, 35,757 cells) take 68.5 uW at
-idle, all of it leakage, so brg_live rose by 73 uW at idle. In the first run
-of ``make pnr`` on this release they shared brg_live's core gate, which every
-local single opens, and brg_live took 1.564 mW at rated load with RS_EN clear
-(ratio 28.7%, reached by wasted clock power). They now take a gate of their
-own, which opens only for a counted single, a sweep's randoms and a forced
-gate, and brg_live takes 0.608 mW at rated load (0.518 mW in release 1.5). The
-attempts are listed below.
+time-walk registers and table (u_walk, 25,954 cells) take 38.7 uW at idle,
+all of it leakage, most of it the 4,096 flops of the segment array, so
+brg_match rose by 45 uW at idle. In the first run of ``make pnr`` on this
+release the segment array and the walk registers shared brg_match's core
+gate, which every event and hit opens, and brg_match took 4.037 mW at rated
+load with WALK_EN clear (ratio 27.4%, reached by wasted clock power). They now
+take gates of their own, which open only for records with WALK_EN set and
+WALK table accesses, and brg_match takes 2.294 mW at rated load (2.207 mW in
+release 1.6). The attempts are listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -1088,6 +1089,8 @@ release 1.5: list-mode compression, packer      4.363  14.353  30.4%
 in brg_lm, no macro
 release 1.6: singles-rate randoms, counts       4.424  14.420  30.7%
 and estimator behind a gate of their own
+release 1.7: time-walk correction, walk         4.467  14.557  30.7%
+registers and table behind gates of their own
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -1100,15 +1103,15 @@ What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
 strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.2 mW
-of the 4.42 mW. The rest is cell leakage, clock roots above the gates, one
+of the 4.47 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
 Below 25% would need idle power under 3.6 mW at this rated-load figure, so
 everything besides those 3.2 mW would have to fit in 0.5 mW, where it takes
 1.3 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
-per-cell report of the power step of release 1.4 (brg_live of this
-release), in uW with their leakage. Registers are
+per-cell report of the power step of release 1.4 (brg_live of release 1.6),
+in uW with their leakage. Registers are
 grouped by the submodule or register they belong to, gates by the register
 group whose inputs they feed ("logic of several groups" where they feed more
 than one), clock buffers by the clock gate above them ("clock tree" above
@@ -1599,7 +1602,7 @@ by a test's cycle watchdog.
 
 Idle power is 30.7% of rated-load power against the 25% required (section
 5.5). It was missed after two attempts in release 1.1 (30.1% at best). The
-gates that cut idle power also cut rated-load power, which came to 14.42 mW
+gates that cut idle power also cut rated-load power, which came to 14.56 mW
 where about 19 mW was expected.
 
 The rated-load compression tests, top_pack_rated_lossless and
@@ -1616,6 +1619,23 @@ word full). Its pairs are randoms of independent streams whose TOF is spread
 over the whole window, so the 8-bit TOF code of the reduced setting is long
 for about half of them (0.660 with every word full). Every record decodes to
 the expected word.
+
+With the time-walk correction on, timestamps miss the 1 LSB target against
+the double-precision model in top_walk_accuracy: 54 of its 542 walk singles
+are over 1 LSB, the worst 1.980 LSB, and TOF differences stay within 0.735
+LSB. In segments that rise at most 0.25 LSB per unit of S the worst is 1.353
+LSB. Two causes add up, both in the correction that section 8.6.1 of the
+specification states. The floor of ``D * f / 2^s`` adds up to 1 LSB below the
+curve to the fine table's rounding of 0.5 LSB, and the block's S, a sum of four
+floored lanes, lies about 2 units below the exact sum, which the steepest
+segment of the rendered curves (up to 1.1 LSB per unit of S, near 50 keV)
+turns into about 2 LSB. The block agrees with the transaction model on every
+single, so no RTL change within the stated arithmetic can close the gap.
+Rounding the slope term to nearest would remove the first cause and a finer
+first segment or rounded lanes the second; neither was tried, because the
+arithmetic is the release's stated rule. The vector file is listed in
+``dv/known_failures.list``, and the three vector files without walk still
+meet the target.
 
 The CI run of release 1.6 took 44 minutes against the half-hour aim, on an
 eight-core machine that ran a layout, ``make gls`` and ``make test-long`` at
