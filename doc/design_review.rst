@@ -730,7 +730,9 @@ whole plan before its design started. Its findings W1 to W5 are listed below.
      - low
      - brg_ram_sp maps only arrays over 4,096 bits to macros, so the
        4,096-bit segment array stays in flops.
-     - ``make pnr`` (macro count, power figures)
+     - ``make pnr``: 15 macros, the WALK table and its registers leak
+       38.7 uW at idle, both power figures restated (verification
+       section 5.5)
    * - W4
      - One WALK_BASE and WALK_SHIFT for eight blocks. A block whose kernel
        output shift is two larger has a sum four times smaller, and

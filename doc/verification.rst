@@ -839,7 +839,7 @@ and after it, and the run fails when either is zero.
 -----------
 
 The results of ``make gls`` on the final RTL of this revision, whose
-synthesis gives 300,384 cells (69,618 of them registers, 78 clock gates and
+synthesis gives 320,551 cells (74,170 of them registers, 80 clock gates and
 15 macros), are listed below.
 
 ===============================  ==============================================
@@ -848,7 +848,7 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       241,119, every control output known
-synthesis and simulation         533 s and 276 s, beside the CI run
+synthesis and simulation         80 s and 40 s, beside the CI run
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),

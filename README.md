@@ -109,15 +109,15 @@ The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list, waivers with reasons in `rtl/lint.vlt` |
-| `test` | 348 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 370 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
-| `mutants` | the 42 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `mutants` | the 44 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
 | `formal` | SymbiYosys proofs of `formal/` |
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 27 minutes with three layouts at once on an otherwise free machine, 51 to 63 minutes on a shared one) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 14 minutes with three layouts at once on eight cores) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI, 8 minutes with four at once) |
 
 The whole design is far past the 40,000-cell guide for one layout, so
@@ -132,32 +132,38 @@ checkers added).
 
 ## 4 Measured Results
 
-The figures below were measured on release 1.6, and each names the make
-target that measured it.
+The figures below were measured on release 1.7, and each names the make
+target that measured it. Some figures of earlier features differ slightly from
+those of release 1.6, because the scanner's pulse rendering was reorganized
+for the time-walk curves.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Reference kernel service (symmetric, 32 taps, N = 2) | at most 48 clocks per trigger | 42.7 clocks back to back | `test` (pe_back_to_back) |
-| Pulse engine core enable duty at 10% load | under 20% | 6.0% at top level, 5.7% in the unit testbench | `test` (top_power_10pct, pe_duty) |
+| Pulse engine core enable duty at 10% load | under 20% | 7.2% at top level, 5.7% in the unit testbench | `test` (top_power_10pct, pe_duty) |
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
 | Rated load over 2 ms | as above | 8,082 triggers and 6,735 coincidence outcomes, late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
 | Rated load with two-layer blocks and the layer format, 200 us and 2 ms | as above | late 0, queue overflow 0, stale 0, local merge overflow 0 in both, 7,981 triggers in 2 ms, 64% of photons in the front layer | `test` (top_doi_rated_load), `test-long` (top_doi_rated_load_long) |
-| Scatter recovery at rated load, 30% of photons scattering into an adjacent block, 200 us | no late singles, latency within 8 us, recovered fraction reported | late 0, ICS_RECOVERED 40 and ICS_UNPAIRED 294 (both equal to the model), 40 of 231 scatter photons recovered (17%) against 56 joins in the scanner's estimate (tolerance 28), latency 4.40 us, and 4.57 us with recovery off | `test` (top_ics_rated_load, top_ics_rated_off) |
+| Scatter recovery at rated load, 30% of photons scattering into an adjacent block, 200 us | no late singles, latency within 8 us, recovered fraction reported | late 0, ICS_RECOVERED 39 and ICS_UNPAIRED 308 (both equal to the model), 39 of 228 scatter photons recovered (17%) against 53 joins in the scanner's estimate (tolerance 27), latency 4.40 us, and 4.57 us with recovery off | `test` (top_ics_rated_load, top_ics_rated_off) |
 | Scatter recovery at rated load over 2 ms | as above | late 0, ICS_RECOVERED 338 (equal to the model), 338 of 2,391 scatter photons recovered (14%) against 344 joins in the scanner's estimate (tolerance 90), latency 4.64 us | `test-long` (top_ics_rated_load_long) |
 | Train of unpaired partials, one every 200 clocks | export beats within WM_INTERVAL, latency within 8 us | ICS_UNPAIRED 270 of 270, widest export gap 258 clocks at WM_INTERVAL 256 (the watermark leaves two clocks after its count), latency 3.98 us | `test` (top_ics_unpaired_train) |
 | Sorter gate in the idle run with ICS_EN set | the count with ICS_EN clear | 333 clocks in both runs, of 21,504 | `test` (top_ics_idle_gate) |
 | Live time at rated load, LT_LOG2 = 18, block rates redrawn at each frame (200 to 800 k/s), keep-first and reject-both | every live word equal to the model, dead fraction against the Poisson figure | every header, dead, pair and trailer word equal to the model, pair-word singles plus LT_DROP equal to the local prompt outcomes, each block's dead fraction within three standard deviations plus 10% of `1 - e^(-r tau)` (keep-first) or `1 - e^(-2 r tau)` (reject-both), for example 0.2634 against 0.2581 and 0.4058 against 0.3883 at about 850 k/s and 700 k/s | `test` (top_lt_rated_keep_first, top_lt_rated_reject_both) |
 | Slow list-mode consumer (4% ready) across frame ends, without and with LT_EN | no prompt word dropped for a live word | 0 prompt and 0 delayed words dropped in both runs, the same 440 prompt words, output FIFO at most 34 words during the sweep, 17 more words dropped with LT_EN under a 15 us stall, within the 32 entries that live words may hold | `test` (top_lt_slow_consumer, top_lt_stalled_consumer) |
-| Sweep held by backpressure past its deadline | the rest dropped and counted, the next frame of the parity clean | LM_DROP_LIVE 0 before the deadline and 24 in all, 154 pair words written and 23 lost as the trailer says, the next frame of that parity equal to the model | `test` (top_lt_deadline) |
+| Sweep held by backpressure past its deadline | the rest dropped and counted, the next frame of the parity clean | LM_DROP_LIVE 0 before the deadline and 23 in all, 155 pair words written and 22 lost as the trailer says, the next frame of that parity equal to the model | `test` (top_lt_deadline) |
 | Idle run with LT_EN set, LT_LOG2 = 18, four frames | no count RAM access outside the clearing pass, brg_live's gate open only at frame ends | frames of 10 words, count RAM enabled in 0 clocks after the clearing pass, brg_live's gate open in 2,139 clocks, 2,048 of them in the clearing pass | `test` (top_lt_idle) |
 | Live-time limits | a block dead for a whole frame, 2^28 dead strobes at LT_LOG2 = 30, counts stopping at 2^19 - 1, last frame swept at a stop | 65,536 dead strobes in a span of 262,144 periods, both limits exact, trailer out 3,275 clocks after RUN fell | `test` (top_lt_retrigger, live_dead_limit, live_saturate, top_lt_stop_sweep) |
 | Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.32 us with one import silent for 3 ms, 5.03 us and 4.29 us with two layers | `test` (top_rated_load, top_doi_rated_load), `test-long` (top_rated_load_long, top_import_silent_long, top_doi_rated_load_long) |
-| Photopeak energy against the double-precision model | within 0.25% | at most 0.027% | `test` (accuracy check) |
-| Crystal and layer identity | equal except within one map bin of a boundary | 0 crystal and 0 layer misses (1,420 singles, 258 of them in layer 1) | `test` (accuracy check) |
+| Photopeak energy against the double-precision model | within 0.25% | at most 0.044% | `test` (accuracy check) |
+| Crystal and layer identity | equal except within one map bin of a boundary | 0 crystal and 0 layer misses (1,939 singles in four vector files, 264 of them in layer 1) | `test` (accuracy check) |
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
+| Timestamps and TOF with the time-walk correction on, against the double-precision model | within 1 LSB | timestamps at most 1.980 LSB, 54 of 542 singles over 1 LSB (1.353 LSB where a segment rises at most 0.25 LSB per unit of S), TOF at most 0.735 LSB, missed | `test` (accuracy check of top_walk_accuracy) |
+| Time-walk correction against the model | every single's timestamp equal to the model | equal for every single, with sums below the first segment and past the last, WALK_SHIFT 0 and 15, f at 0 and at its largest, negative D and a saturated sum, and WALK_EN set and clear in back-to-back runs | `test` (top_walk_corners, top_walk_back_to_back, top_walk_registers, match_walk_random_1 to 3) |
+| Walk residuals against the true interaction time, photopeak and partial energies | with WALK_EN set, each populated segment's mean within the curve's interpolation bound plus three standard errors; with it clear, the walk shows | met in every populated segment of the eight blocks, also with one block on a kernel of larger output shift; with WALK_EN clear each block's second segment misses its bound by 574 to 749 fraction units (0.39 to 0.51 ns) | `test` (top_walk_residual, top_walk_residual_off, top_walk_kernel_shift) |
+| Rated load with WALK_EN set and walk rendered | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0, latency 4.81 us | `test` (top_walk_rated_load) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
-| Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice, 38.2% of triples over two sector pairs share a single (a property of the partitioning), 33.3% with two-layer maps, 8.8% with scatter recovery on (13 to 18 recovered singles per sector, latency at most 4.29 us) | `test` (top_four_instances, top_four_instances_doi, top_four_instances_ics) |
+| Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice, 40.4% of triples over two sector pairs share a single (a property of the partitioning), 42.0% with two-layer maps, 11.4% with scatter recovery on (13 to 17 recovered singles per sector, latency at most 4.59 us), latency at most 4.32 us with WALK_EN set in every instance | `test` (top_four_instances, top_four_instances_doi, top_four_instances_ics, top_four_instances_walk) |
 | Compression at rated load, lossless (LM_TOF_SHORT 12, LM_E_SHORT 5 from LM_E_BASE 33) | at most 0.93 packed words per coincidence | 0.943, missed (419 records in 395 packed words, mean record 55.7 bits, 0.913 with every word full, 27 words padded by the timeout), every record decodes to the model's word | `test` (top_pack_rated_lossless) |
 | Compression at rated load, reduced (LM_TOF_SHIFT 5, LM_TOF_SHORT 8, LM_E_DROP) | at most 0.65 | 0.743, missed (303 records in 225 packed words, mean record 40.3 bits, 0.660 with every word full) | `test` (top_pack_rated_reduced) |
 | Compression, layer format at rated load and a low rate | reported | 0.952 at rated load (mean record 55.7 bits), 1.044 at a low rate with LM_FLUSH 100 | `test` (top_pack_rated_layer, top_pack_flush_timeout) |
@@ -172,11 +178,11 @@ target that measured it.
 | Mutants | every mutant killed, at most two waived | 40 killed, 2 waived, of 42 (21 control and 21 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 21 of 21 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24) and window (20 to 40) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 300,384 cells, 69,618 flops, 78 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 38 ps to spare by the synthesis layout estimate (347.3 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 320,551 cells, 74,170 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 71 ps to spare by the synthesis layout estimate (370.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, worst setup slack 84.3 ps (WC, brg_sort), worst hold slack 10.1 ps (BC, brg_csr) | `pnr` (brg_live and brg_lm from `tools/pnr.sh`) |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 45.3 ps (WC, brg_coinc), worst hold slack 10.1 ps (BC, brg_adc_ingest and brg_csr) | `pnr` (brg_match and brg_live from `tools/pnr.sh`) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.7% (4.42 mW idle, 14.42 mW rated load, WC), missed | `pnr` (brg_live and brg_lm from `tools/pnr.sh`) |
+| Idle power against rated-load power | under 25% | 30.7% (4.47 mW idle, 14.56 mW rated load, WC; the WALK table and its registers leak 38.7 uW), missed | `pnr` (brg_match and brg_live from `tools/pnr.sh`) |
 | CI run time | half an hour | 44 minutes, missed | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
@@ -191,12 +197,10 @@ specification states as its rules are not listed here.
 |---|---|
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
-| Idle power is 30.7% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.42 mW idle figure |
+| Idle power is 30.7% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.47 mW idle figure |
 | The CI run takes 44 minutes against the half-hour aim | the test and coverage steps take 1,041 s and 1,240 s of it on a loaded machine |
-| The figures of section 4 are of release 1.6 | the time-walk correction of release 1.7 was added after they were measured |
-| The whole block has 38 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built (the routed units keep at least 84.3 ps at WC) |
-| brg_live loads its copies of a beat's remote and import fields at every captured beat, also without RS_EN | found in the reading of the release 1.6 RTL and left, at a cost of some power at load |
-| The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 98.0 ps to spare |
-| A few literal widths are not named (the tag subtype's 4 bits, TAG_INTERVAL's 32) | found in the reading of the release 1.6 RTL and left |
-| brg_lm holds 595 lines of logic after its port list, 629 with it | close to the split limit of about 600 lines, after brg_lm_tags was split out |
+| With the time-walk correction on, timestamps are within 1.980 LSB of the double-precision model against 1 LSB | the specified floor of the slope term and the block's sum of four floored lanes, which a steep segment turns into up to 2 LSB; the vector file is listed in `dv/known_failures.list` (verification section 6.9) |
+| The whole block has 71 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built (the routed units keep at least 45.3 ps at WC) |
+| The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 46.1 ps to spare |
+| brg_lm holds 609 lines of logic after its port list, 643 with it (lines that are neither blank nor comments) | at the split limit of about 600 lines after brg_lm_tags was split out; the format word's walk bit and the named widths added 12 lines, and it was not split again |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
