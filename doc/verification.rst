@@ -864,8 +864,10 @@ The checker was also tried on faults planted in copies of the netlist. The
 a_known_after_reset, and a run with every cell register started at 0 failed
 a_unknown_at_start.
 
-Synthesis turns 4 register bits into constants (section 5.6), and where no
-reset sets such a bit it chooses the power-up value that makes it constant. A
+Synthesis turns 163 register bits into constants (section 5.6), 154 of them
+already in release 1.6, where this section gave a stale count of 4. The bits
+were not traced one by one in release 1.6 or 1.7. Where no reset sets such a
+bit, synthesis chooses the power-up value that makes it constant. A
 register removed in this way cannot show X on the netlist. The same checker, added by
 hand to the RTL run of top_smoke, also found every control output known.
 
