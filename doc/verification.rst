@@ -1382,31 +1382,31 @@ stay in the text and synthesis removes them.
 6.1 Runs
 --------
 
-The runs behind the release 1.6 figures of this document and of the README,
-and the RTL that each one saw, are listed below. The time-walk correction of
-release 1.7 was added after these runs and is not in them.
+The runs behind the release 1.7 figures of this document and of the README,
+and the RTL that each one saw, are listed below.
 
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.6,  pass in 44 minutes, with the two
-                                   clean clone, empty HOME    rated-load compression tests listed as
-                                                              known failures
-``make gls``                       final RTL of release 1.6   pass (section 4.4)
-``make test-long``                 final RTL of release 1.6   7 of 7 pass
-``make pnr``                       release 1.6 before the     every unit passes, the power step fails
-                                   randoms gate and the       on the idle ratio (sections 5.4, 5.5)
-                                   brg_lm gate change
-``tools/pnr.sh brg_live``          release 1.6 with the       pass, power with the same activity
-                                   randoms gate
-``tools/pnr.sh brg_lm``            final RTL of release 1.6   pass, power with the activity run again
+``.ci/run``                        final RTL of release 1.7,  CI_OUTCOME
+                                   clean clone, empty HOME
+``make gls``                       final RTL of release 1.7   pass (section 4.4)
+``make test-long``                 final RTL of release 1.7   7 of 7 pass
+``make pnr``                       release 1.7 before the     every unit passes, the power step fails
+                                   two brg_match gates and    on the idle ratio (sections 5.4, 5.5)
+                                   the brg_live_sweep names
+``tools/pnr.sh brg_match           release 1.7 before the     pass, power with the activity run again
+brg_live``                         second brg_match gate
+``tools/pnr.sh brg_match``         final RTL of release 1.7   pass, power with the activity run again
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change
 =================================  =========================  ========================================
 
-The documents were brought up to date after the CI run. The protocol models
-do not cover the last RTL change of release 1.6. The totals of section 5.5
-combine the full layout run with the two units that were laid out again.
+Only documents changed after the CI run. The protocol models were not run on
+release 1.7, and they do not cover the last RTL change of release 1.6 or the
+time-walk correction, which changes no protocol they model. The totals of
+section 5.5 combine the full layout run with the units that were laid out
+again.
 
 6.2 Layout, timing and power
 ----------------------------
@@ -1468,6 +1468,11 @@ Three proofs cover part of their unit, and simulation checks the rest:
 * ``formal/brg_lm_pack.sby`` covers the accumulator only. The coding stages
   are checked by the packer's checker with its own coder, the unit testbench
   and the top-level decoders.
+* ``formal/brg_match_walk.sby`` is bounded at depth 22, which covers the
+  walk pipeline and a table access, and takes the 16 x 15 product from the
+  unit instead of checking it, because a check against a second multiplier
+  was still undecided after about 15 minutes. The product is checked in
+  simulation only, by the bound checker's recomputation of every single.
 
 6.5 Cases reached only by unit testbenches
 ------------------------------------------

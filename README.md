@@ -200,7 +200,7 @@ specification states as its rules are not listed here.
 | Idle power is 30.7% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.47 mW idle figure |
 | The CI run takes 44 minutes against the half-hour aim | the test and coverage steps take 1,041 s and 1,240 s of it on a loaded machine |
 | With the time-walk correction on, timestamps are within 1.980 LSB of the double-precision model against 1 LSB | the specified floor of the slope term and the block's sum of four floored lanes, which a steep segment turns into up to 2 LSB; the vector file is listed in `dv/known_failures.list` (verification section 6.9) |
-| The whole block has 71 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over four syntheses during this release, and the routed units keep at least 45.3 ps at WC |
+| The whole block has 71 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over three syntheses of this release's RTL, and the routed units keep at least 45.3 ps at WC |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 46.1 ps to spare |
 | brg_lm holds 609 lines of logic after its port list, 643 with it (lines that are neither blank nor comments) | at the split limit of about 600 lines after brg_lm_tags was split out; the format word's walk bit and the named widths added 12 lines, and it was not split again |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
