@@ -1388,8 +1388,10 @@ and the RTL that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.7,  CI_OUTCOME
-                                   clean clone, empty HOME
+``.ci/run``                        final RTL of release 1.7,  pass in 20 minutes, with the two
+                                   clean clone, empty HOME    rated-load compression tests and the
+                                                              walk accuracy vectors listed as known
+                                                              failures
 ``make gls``                       final RTL of release 1.7   pass (section 4.4)
 ``make test-long``                 final RTL of release 1.7   7 of 7 pass
 ``make pnr``                       release 1.7 before the     every unit passes, the power step fails
@@ -1591,10 +1593,20 @@ rewritten. M31 was drawn as a control row and M32 and M33 as data rows. M34
 (control) and M35 to M37 (data) were drawn over the lines that scatter
 recovery added, M38 and M39 (control) and M40 and M41 (data) over the lines of
 brg_live and the ingest's dead amounts, M42 (control) and M43 (data) over the
-packer, and M44 (control) and M45 (data) over the randoms estimator, so the
-table holds 21 control and 21 data rows. Fifteen older rows follow their
-lines, which moved with new ports and fields and with the splits of brg_lm
+packer, M44 (control) and M45 (data) over the randoms estimator, and M46
+(control) and M47 (data) over the time-walk correction, so the table holds 22
+control and 22 data rows. Older rows follow their lines, which moved with new
+ports and fields, the named widths of release 1.7 and the splits of brg_lm
 (brg_lm_tags) and brg_live (brg_live_sweep).
+
+The checker assertions changed in release 1.7 each failed on a copy of the
+tree with the fault they target (a deliberate test fault, not kept): the
+randoms checker's a_count_gated, a_gate_idle and a_saturated_at_done, the
+live checker's a_randoms_fields_held and a_randoms_import_held, the register
+checker's WALK_EN assertions and the energy checker's sum check. The walk
+proof failed on three faults planted in copies. No fault was planted to show
+that the walk checker's timestamp assertion catches a record taken one clock
+early.
 
 Of 63 one-line faults planted by hand in copies of brg_live and brg_lm, apart
 from the mutant table, the earlier tests caught most. Eight were judged
@@ -1644,14 +1656,11 @@ arithmetic is the release's stated rule. The vector file is listed in
 ``dv/known_failures.list``, and the three vector files without walk still
 meet the target.
 
-The CI run of release 1.6 took 44 minutes against the half-hour aim, on an
-eight-core machine that ran a layout, ``make gls`` and ``make test-long`` at
-the same time. The steps took 17 s (lint), 1,041 s (test), 114 s (elab and
-mutants), 1,240 s (coverage) and 186 s (formal), so the test and coverage
-steps take most of it. The coverage build of the live-time unit testbench
-takes about 6 minutes, because its record checks stand in functions that are
-not inlined. It took about 40 minutes before, and 51 minutes in one run on
-the same loaded machine.
+The CI run of release 1.6 took 44 minutes against the half-hour aim. The run
+of release 1.7 took 20 minutes, on eight cores that also ran ``make gls``,
+``make test-long`` and three syntheses at the time, so the aim is met. Its
+steps took 8 s (lint), 451 s (test), 44 s (elab and mutants), 634 s (coverage)
+and 57 s (formal).
 
 7 Revision History
 ==================

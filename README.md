@@ -174,16 +174,16 @@ for the time-walk curves.
 | Frames cut by RUN at LT_LOG2 = 30 | small estimates keep their precision | six estimates from 7.5e-9 to 8.9e-8 exact, R x 2^30 / span equal to 2 W N M / span | `test` (top_rs_cut_log30, top_rs_cut_log18) |
 | Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost as the randoms trailer says, LM_DROP_LIVE 43 in one drop tag after the deadline, no pair word lost | `test` (top_rs_deadline) |
 | RUN toggled 24 times against a stalled consumer, packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
-| Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_lm 99.6% and 99.5%, brg_live with the randoms 98.4% and 96.7%), 153 of 153 cover points of the plan | `coverage` |
-| Mutants | every mutant killed, at most two waived | 40 killed, 2 waived, of 42 (21 control and 21 data rows) | `mutants` |
-| Formal proofs | proved, bounded depth stated | 21 of 21 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24) and window (20 to 40) | `formal` |
+| Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_match 100% and 100%, brg_lm 99.6% and 99.5%, brg_live 98.4% and 96.7%), 172 of 172 cover points of the plan | `coverage` |
+| Mutants | every mutant killed, at most two waived | 42 killed, 2 waived, of 44 (22 control and 22 data rows) | `mutants` |
+| Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's product taken from the unit) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 320,551 cells, 74,170 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 71 ps to spare by the synthesis layout estimate (370.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 45.3 ps (WC, brg_coinc), worst hold slack 10.1 ps (BC, brg_adc_ingest and brg_csr) | `pnr` (brg_match and brg_live from `tools/pnr.sh`) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 30.7% (4.47 mW idle, 14.56 mW rated load, WC; the WALK table and its registers leak 38.7 uW), missed | `pnr` (brg_match and brg_live from `tools/pnr.sh`) |
-| CI run time | half an hour | 44 minutes, missed | `.ci/run` (the test command above) |
+| CI run time | half an hour | 20 minutes (test 451 s, coverage 634 s) on eight cores shared with other runs | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
 sections 4 and 5, and what was not run or reached is in its section 6.
@@ -198,7 +198,6 @@ specification states as its rules are not listed here.
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
 | Idle power is 30.7% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.47 mW idle figure |
-| The CI run takes 44 minutes against the half-hour aim | the test and coverage steps take 1,041 s and 1,240 s of it on a loaded machine |
 | With the time-walk correction on, timestamps are within 1.980 LSB of the double-precision model against 1 LSB | the specified floor of the slope term and the block's sum of four floored lanes, which a steep segment turns into up to 2 LSB; the vector file is listed in `dv/known_failures.list` (verification section 6.9) |
 | The whole block has 71 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over three syntheses of this release's RTL, and the routed units keep at least 45.3 ps at WC |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 46.1 ps to spare |
