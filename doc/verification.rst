@@ -1397,8 +1397,8 @@ Run                                RTL                        Outcome
 ``make pnr``                       release 1.7 before the     every unit passes, the power step fails
                                    two brg_match gates and    on the idle ratio (sections 5.4, 5.5)
                                    the brg_live_sweep names
-``tools/pnr.sh brg_match           release 1.7 before the     pass, power with the activity run again
-brg_live``                         second brg_match gate
+``tools/pnr.sh brg_match``         release 1.7 before the     pass, power with the activity run again
+with brg_live                      second brg_match gate
 ``tools/pnr.sh brg_match``         final RTL of release 1.7   pass, power with the activity run again
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change
