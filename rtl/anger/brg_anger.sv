@@ -344,6 +344,8 @@ module brg_anger
           block: head[LATENCY-1].block,
           coarse: head[LATENCY-1].coarse,
           sum: work[LATENCY-1] ? sum_q[LATENCY-1] : '0,
+          // INTERIM: fraction sum not yet carried
+          frac_sum: '0,
           ix: bin_x_s10,
           iy: bin_y_s10,
           crystal: posmap_s10 ? map_entry[XTAL_W-1:0] : '0,

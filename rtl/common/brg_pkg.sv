@@ -87,7 +87,11 @@ package brg_pkg;
   localparam int HIT_COARSE_W   = 22;
   localparam int FINE_CODE_W    = 7;
   localparam int TDC_WORD_W     = BLOCK_W + FINE_CODE_W + HIT_COARSE_W;
-  localparam int FINE_W         = 12;
+  // FINE entries in 1/65536 of a period; a hit carries its 16-bit fraction
+  // and brg_match rounds the timestamp once to FRAC_W bits (section 8.6.1)
+  localparam int FINE_W         = 16;
+  localparam int FINE_EXTRA_W   = FINE_W - FRAC_W;
+  localparam int HIT_TIME_W     = COARSE_W + FINE_W;
   localparam int SKEW_W         = 16;
   localparam int TOF_W          = 16;
 
@@ -110,6 +114,11 @@ package brg_pkg;
   localparam int SPEC_BINS      = 128;
   localparam int CD_BINS        = 128;
   localparam int CD_COUNT_W     = 24;
+  // bits kept below each lane's floor, and their sum over the four lanes
+  localparam int LANE_FRAC_W    = 8;
+  localparam int FRAC_SUM_W     = LANE_FRAC_W + 2;
+  // walk sum S256 = 256 S + fraction sum + 2 (section 8.6.1)
+  localparam int WALK_S_W       = ANGER_SUM_W + LANE_FRAC_W;
 
   // ---------------------------------------------------------------------------
   // Time-walk correction (section 8.6.1 of the specification)
@@ -124,17 +133,21 @@ package brg_pkg;
   localparam int WALK_WORD_W        = 2 * WALK_VALUE_W;
   localparam int WALK_W_LSB         = 0;
   localparam int WALK_D_LSB         = WALK_VALUE_W;
-  // offset within a segment, 0 to 2^15 - 1
-  localparam int WALK_POS_W         = 15;
+  // offset within a segment in 1/256 of a unit of S, 0 to 2^23 - 1
+  localparam int WALK_POS_W         = 2 ** WALK_SHIFT_W - 1 + LANE_FRAC_W;
   // descriptor word: WALK_BASE [17:0], WALK_SHIFT [27:24]
   localparam int WALK_BASE_LSB      = 0;
   localparam int WALK_SHIFT_LSB     = 24;
-  // SKEW plus WALK, both 16-bit signed
-  localparam int WALK_SUM_W         = SKEW_W + 1;
-  // u = S - WALK_BASE, signed
-  localparam int WALK_U_W           = WALK_BASE_W + 1;
+  // u = S256 - 256 WALK_BASE, signed
+  localparam int WALK_U_W           = WALK_S_W + 1;
   // D * f, signed
   localparam int WALK_PRODUCT_W     = WALK_VALUE_W + WALK_POS_W;
+  // INTERIM: release 1.7 width of SKEW plus WALK, removed with the new arithmetic
+  localparam int WALK_SUM_W         = SKEW_W + 1;
+  // WALK16, the correction in sixteenths of an LSB, saturated to 20 bits
+  localparam int WALK16_W           = WALK_VALUE_W + FINE_EXTRA_W;
+  // 16 SKEW + WALK16, signed
+  localparam int WALK_CORR_W        = WALK16_W + 1;
 
   // ---------------------------------------------------------------------------
   // Links and list mode
@@ -312,6 +325,8 @@ package brg_pkg;
     logic [BLOCK_W-1:0]      block;
     coarse_t                 coarse;
     lane_energy_t            lane;
+    // sum over the four lanes of the LANE_FRAC_W bits below each floor
+    logic [FRAC_SUM_W-1:0]   frac_sum;
   } pe_event_t;
 
   // position result
@@ -320,6 +335,7 @@ package brg_pkg;
     logic [BLOCK_W-1:0]      block;
     coarse_t                 coarse;
     logic [ANGER_SUM_W-1:0]  sum;
+    logic [FRAC_SUM_W-1:0]   frac_sum;
     logic [MAP_BIN_W-1:0]    ix;
     logic [MAP_BIN_W-1:0]    iy;
     logic [XTAL_W-1:0]       crystal;
@@ -337,15 +353,15 @@ package brg_pkg;
     logic [ENERGY_W-1:0]     energy;
     // scatter recovery: an ok event with ICS_E_LOW <= E < E_LOW
     logic                    partial;
-    // Anger sum S of the event, for the time-walk correction
-    logic [ANGER_SUM_W-1:0]  sum;
+    // walk sum S256 = 256 S + fraction sum + 2, for the time-walk correction
+    logic [WALK_S_W-1:0]     walk_sum;
   } energy_event_t;
 
   // extended TDC hit
   typedef struct packed {
     logic [BLOCK_W-1:0]      block;
     coarse_t                 coarse;
-    logic [FRAC_W-1:0]       frac;
+    logic [FINE_W-1:0]       frac;
   } hit_t;
 
   typedef struct packed {

@@ -252,7 +252,8 @@ module brg_energy
           energy: work[LATENCY-1] ? energy_s4 : '0,
           partial: work[LATENCY-1] && in_partial,
           // the Anger sum S goes on to the time-walk correction of brg_match
-          sum: work[LATENCY-1] ? sum_s4 : '0
+          // INTERIM: fraction sum not yet added
+          walk_sum: work[LATENCY-1] ? WALK_S_W'(sum_s4) << LANE_FRAC_W : '0
       };
       flood_addr_q <= {head[LATENCY-1].iy, head[LATENCY-1].ix};
       spec_addr_q <= {spec_index_q[LATENCY-1], spectrum_bin(energy_s4, cfg.spec_shift)};

@@ -112,13 +112,13 @@ module brg_energy_checker
   // The Anger sum goes on to the time-walk correction with every ok record,
   // whatever the window decides.
   a_sum_kept :
-  assert property (out_valid && was_ok |-> out_data.sum == sent_last.sum)
+  assert property (out_valid && was_ok |-> out_data.walk_sum == (WALK_S_W'(sent_last.sum) << LANE_FRAC_W))
   else
-    $error("Anger sum %0d passed on as %0d", $sampled(sent_last.sum), $sampled(out_data.sum));
+    $error("Anger sum %0d passed on as %0d", $sampled(sent_last.sum), $sampled(out_data.walk_sum));
 
   a_sum_zero :
-  assert property (out_valid && !was_ok |-> out_data.sum == '0)
-  else $error("record that is not ok carries Anger sum %0d", $sampled(out_data.sum));
+  assert property (out_valid && !was_ok |-> out_data.walk_sum == '0)
+  else $error("record that is not ok carries Anger sum %0d", $sampled(out_data.walk_sum));
 
   a_window :
   assert property (

@@ -252,7 +252,8 @@ module brg_match
         .clk        (gclk),
         .rst_n      (rst_n),
         .push       (hit_valid && hit_in.block == BLOCK_W'(block)),
-        .push_hit   ({hit_in.coarse, hit_in.frac}),
+        // INTERIM: top FRAC_W bits of the 16-bit fraction
+        .push_hit   ({hit_in.coarse, hit_in.frac[FINE_W-1-:FRAC_W]}),
         .join_here  (stage_valid[ST_JOIN] && record_stage[ST_JOIN].block == BLOCK_W'(block)),
         .join_pop   (join_pop),
         .expire_time(expire_time),
@@ -394,7 +395,8 @@ module brg_match
       .event_valid(stage_valid[ST_EVENT]),
       .event_ok   (event_in.status == EV_OK),
       .event_block(event_in.block),
-      .event_sum  (event_in.sum),
+      // INTERIM: whole units of the walk sum
+      .event_sum  (event_in.walk_sum[WALK_S_W-1:LANE_FRAC_W]),
       .join_skew  (join_record.skew),
       .correction (join_correction),
       .table_req  (walk_req),
@@ -542,6 +544,6 @@ module brg_match
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.sum};
+  assign unused_inputs = ^{cfg, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.walk_sum};
 
 endmodule

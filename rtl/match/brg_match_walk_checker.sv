@@ -136,7 +136,7 @@ module brg_match_walk_checker
     int desc_entry;
     int seg_entry;
     desc_entry = TBL_WALK_DESC_BASE + int'(join_record.block);
-    offset     = int'(join_record.sum) - int'(shadow_word[desc_entry][WALK_BASE_LSB+:WALK_BASE_W]);
+    offset     = int'(join_record.walk_sum >> LANE_FRAC_W) - int'(shadow_word[desc_entry][WALK_BASE_LSB+:WALK_BASE_W]);
     shift      = int'(shadow_word[desc_entry][WALK_SHIFT_LSB+:WALK_SHIFT_W]);
     quotient   = offset >>> shift;
     below      = offset < 0;

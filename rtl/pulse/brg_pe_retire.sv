@@ -184,6 +184,8 @@ module brg_pe_retire
       event_data.block  <= retire_head.block;
       event_data.coarse <= retire_head.coarse;
       event_data.lane   <= release_ok ? result_head : '0;
+      // INTERIM: fraction sum not yet built
+      event_data.frac_sum <= '0;
     end
   end
 
