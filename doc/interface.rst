@@ -472,7 +472,7 @@ Address        Name             Access  Reset         Content
 0x0080         LM_ESHIFT        RW      0x00000008    [3:0] list-mode energy shift
 0x0084         TAG_INTERVAL     RW      0x00000000    [31:0] periods, 0 stops time tags
 0x0088         SNAP_INTERVAL    RW      0x00000000    [31:0] periods, 0 stops periodic snapshots
-0x008C         VERSION          RO      0x00000107    release, major [15:8], minor [7:0]
+0x008C         VERSION          RO      0x00000108    release, major [15:8], minor [7:0]
 0x0090         ICS_E_LOW        RW      0x00000000    [15:0] lower energy limit of a partial
 0x0094         ICS_WINDOW       RW      0x00000001    [2:0] recovery window, periods, 1 to 4
 0x0098 + 4k    ICS_ADJ[k]       RW      0x00000000    block adjacency rows ``4k`` to ``4k + 3``, k = 0, 1
@@ -503,7 +503,7 @@ written value, and the TDC uses it clamped to 12 to 24. LT_LOG2 likewise
 reads back as written, and brg_live uses it clamped to 18 to 30. LM_TOF_SHORT
 and LM_E_SHORT read back as written and are used clamped to 4 to 15 and 1 to
 7, and LM_FLUSH is used as 1 when written 0. VERSION holds the release of the
-design, 1.7.
+design, 1.8.
 
 6.2 Register fields
 -------------------
@@ -921,9 +921,18 @@ corrected with the 12.4 baseline ``bl`` of the trigger record:
 
 ``v = ((acc << 4) - (bl - 32768) * SUMH) >>> (4 + shift)``
 
-and the lane value is ``v`` clamped to [0, 65535]. The result record holds the
-status, the block, the trigger's coarse time and the four lane values.
-Records leave in queue order, at most one per clock.
+and the lane value is ``v`` clamped to [0, 65535]. The eight bits below the
+lane's floor are
+
+``g = ((((acc << 4) - (bl - 32768) * SUMH) << 8) >>> (4 + shift)) mod 256``
+
+so that ``v + g / 256`` is the corrected lane within 1/256 of a unit. Where
+``4 + shift`` is less than 8 the low bits of ``g`` are 0 and ``g`` is exact. A
+lane clamped at 0 or at 65535 has ``g = 0``. The fraction sum ``G`` is the sum
+of ``g`` over the four lanes (10 bits). The result record holds the status,
+the block, the trigger's coarse time, the four lane values and ``G``; a record
+that is not ok has ``G = 0``. Records leave in queue order, at most one per
+clock.
 
 8.3 Anger arithmetic
 --------------------
@@ -945,8 +954,9 @@ With the four lane values A, B, C and D:
 * ``crystal = POSMAP[block * 4096 + iy * 64 + ix][7:0]`` and
   ``layer = POSMAP[block * 4096 + iy * 64 + ix][8]``.
 
-Non-ok records pass with no arithmetic and with crystal and layer 0. Every
-record leaves the unit 11 clocks after it enters.
+The fraction sum ``G`` of section 8.2 passes through unchanged with S.
+Non-ok records pass with no arithmetic and with crystal and layer 0, and S and
+``G`` 0. Every record leaves the unit 11 clocks after it enters.
 
 8.4 Energy
 ----------
@@ -961,6 +971,14 @@ ICS_EN are sampled in the clock in which the record's energy is classified,
 the last clock before the record leaves the unit, so a change acts on the
 records classified from the next clock. Every record leaves the unit 5 clocks after it
 enters.
+
+Every record that was ok when it entered carries on to brg_match the walk
+sum ``S256 = 256 * S + G + 2`` (26 bits), the Anger sum in 1/256 of a unit
+(section 8.6.1); other records carry 0. ``G`` lies within 4 x 255 of
+256 times the sum of the four lanes' fractions, and the 2 centres the four
+floors, so ``S256 / 256`` lies within 1/128 of a unit of the exact sum of the
+four corrected lanes. E, the position, the window and the histograms use S
+and do not change.
 
 The flood histogram adds one to bin ``iy * 64 + ix`` for every event of
 FLOOD_BLOCK that was ok before the window and, when FLOOD_WINDOW_ONLY is set,
@@ -984,7 +1002,8 @@ arrives while a clear pass runs is dropped and counted in HIST_DROP.
 
 An accepted word with block ``b``, code ``c`` and coarse ``hc`` gives the hit
 coarse time ``t = {now[43:22], hc}``, less 2^22 when ``hc > now[21:0]``, with
-``now`` of the accept clock, and the fraction ``FINE[b * 128 + c]``.
+``now`` of the accept clock, and the fraction ``FINE[b * 128 + c]``, 16 bits
+in 1/65536 of a period, which the hit carries to brg_match.
 TDC_HITS counts accepted words. The hit leaves the TDC three clocks after the
 clock of its word.
 
@@ -995,7 +1014,13 @@ While CD_MODE and RUN are set, accepted words of CD_BLOCK add one to bin
 bins, the total and CD_DONE. CD_BUILD writes, in one pass of 128 clocks, for
 ``c = 0 .. 127``:
 
-``FINE[CD_BLOCK * 128 + c] = min(4095, (sum over k < c of bin[k] + floor(bin[c] / 2)) >> (CD_LOG2 - 12))``
+``FINE[CD_BLOCK * 128 + c] = min(65535, round((2 * sum over k < c of bin[k] + bin[c]) * 2^15 / 2^CD_LOG2))``
+
+the centre of bin ``c`` in 1/65536 of a period. For CD_LOG2 up to 15 the value
+is exact: ``(2 * sum + bin[c]) << (15 - CD_LOG2)``. For CD_LOG2 above 15 it is
+``(2 * sum + bin[c] + 2^(CD_LOG2 - 16)) >> (CD_LOG2 - 15)``, rounding half
+up. CD_LOG2 takes 12 to 24; a value below 12 is used as 12 and one above 24 as
+24.
 
 8.6 Match
 ---------
@@ -1037,10 +1062,12 @@ and MATCH_TOL do not change while RUN is set.
 
 A matched ok event gives a single:
 
-* timestamp ``{th, frac} - sign_extend(C)`` (56-bit modular), where
-  ``C = SKEW[layer * 2048 + block * 256 + crystal] + WALK`` in 17 bits, signed,
-  and ``WALK`` is the time-walk correction of section 8.6.1 with WALK_EN set
-  and 0 with it clear,
+* timestamp ``T = ({th, FINE16} - 16 * SKEW[layer * 2048 + block * 256 + crystal] - WALK16 + 8) >> 4``,
+  computed 60-bit modular and kept as 56 bits, where ``FINE16`` is the hit's
+  16-bit fraction and ``WALK16`` the time-walk correction of section 8.6.1 in
+  sixteenths of an LSB with WALK_EN set, and 0 with it clear. The timestamp is
+  thus rounded once, half up, to 1/4096 of a period. With WALK_EN clear
+  ``T = {th, 0} + ((FINE16 + 8) >> 4) - SKEW``,
 * crystal address ``{SECTOR_ID, block, crystal}`` and its layer,
 * energy E.
 
@@ -1050,33 +1077,60 @@ A matched ok event gives a single:
 The TDC hit of a block comes from a leading-edge discriminator on the block's
 summed signal, so a small pulse gives a later hit than a large one that starts
 at the same instant. With WALK_EN set, brg_match corrects this walk per block
-from the event's Anger sum ``S`` (section 8.3, the unsigned 18-bit sum of the
-four lanes), which brg_energy passes on with every record.
+from the event's walk sum ``S256`` (section 8.4), the Anger sum in 1/256 of a
+unit, which brg_energy passes on with every record.
 
-Each block ``b`` has a descriptor, WALK_BASE (18 bits, unsigned) and WALK_SHIFT
-(``s``, 0 to 15), and 16 segment words, each a start value ``W[k]`` and a rise
-``D[k]``, 16-bit signed in fraction units (the SKEW format), all in table 10,
-WALK (section 9.1). With ``u = S - WALK_BASE`` taken as a signed number:
+Each block ``b`` has a descriptor, WALK_BASE (18 bits, unsigned, in units of
+S) and WALK_SHIFT (``s``, 0 to 15), and 16 segment words, each a start value
+``W[k]`` and a rise ``D[k]``, 16-bit signed in fraction units (the SKEW
+format), all in table 10, WALK (section 9.1). Segment ``k`` covers
+``2^s`` units of S. With ``u = S256 - 256 * WALK_BASE`` taken as a signed
+number:
 
-* ``k = clamp(u >> s, 0, 15)``, the segment,
-* ``f = u mod 2^s`` when ``0 <= u >> s <= 15``; ``f = 0`` when ``u < 0``
-  (below the first segment); ``f = 2^s - 1`` when ``u >> s > 15`` (past the
-  last),
-* ``WALK = sat16(W[k] + floor(D[k] * f / 2^s))``, the division rounding toward
-  minus infinity (an arithmetic shift of the 31-bit signed product), and
-  ``sat16`` limiting the sum to -32768 to 32767.
+* ``k = clamp(u >> (s + 8), 0, 15)``, the segment,
+* ``f = u mod 2^(s + 8)`` when ``0 <= u >> (s + 8) <= 15``; ``f = 0`` when
+  ``u < 0`` (below the first segment); ``f = 2^(s + 8) - 1`` when
+  ``u >> (s + 8) > 15`` (past the last),
+* ``WALK16 = sat20(16 * W[k] + floor((D[k] * f + 2^(s + 3)) / 2^(s + 4)))``,
+  the correction in sixteenths of an LSB: the quotient rounds half up (an
+  arithmetic shift of the 39-bit signed product plus its half), and ``sat20``
+  limits the sum to -2^19 to 2^19 - 1.
 
-The single's timestamp is ``t(h) - SKEW - WALK`` (section 8.6), so a positive
-correction makes the single earlier. WALK moves a time by at most 8 periods,
-as SKEW can, and the two together by at most 16, which the front-end latency
-bound of section 10.3 absorbs. Software keeps a curve continuous by loading
-``W[k+1] = W[k] + D[k]``, and the saturation then never acts. A change of
-``S`` by one unit changes WALK by about ``|D[k]| / 2^s`` fraction units, and
-the floor makes WALK up to one unit lower than the curve's exact value. Where a
-curve is steep, the difference between the block's ``S``, a sum of four floored
-lanes, and an exact sum thus shows in the timestamp. With WALK_EN clear,
-every timestamp is the one of release 1.6, and the walk registers of brg_match
-do not load; they load only with ok records while WALK_EN is set.
+The single's timestamp is ``({th, FINE16} - 16 * SKEW - WALK16 + 8) >> 4``
+(section 8.6), so a positive correction makes the single earlier, and the only
+rounding of the time is the final one. WALK16 moves a time by at most 8
+periods, as SKEW can, and the two together by at most 16, which the front-end
+latency bound of section 10.3 absorbs. Software keeps a curve continuous by
+loading ``W[k+1] = W[k] + D[k]``, and the saturation then never acts.
+
+Accuracy. Against an exact evaluation of the same piecewise-linear curve at
+the exact sum of the four corrected lanes, a timestamp with WALK_EN set
+differs by at most
+
+``1/2 + 1/16 + 1/32 + R / 128`` LSB
+
+where 1/2 is the final rounding, 1/16 the fine table (loaded within 1/16 LSB
+of the calibrated fraction), 1/32 the rounding of WALK16, and ``R`` the
+segment's rise in LSB per unit of S (``|D[k]| / 2^s``), which turns the walk
+sum's 1/128 of a unit into time. The bound holds on two conditions: the curve
+is continuous (``W[k+1] = W[k] + D[k]``), and no segment rises more than 48
+LSB per unit of S (``|D[k]| <= 48 * 2^s``), which keeps the bound under 0.97
+LSB. A table with a step between segments can differ by the step near a
+segment edge. With WALK_EN clear the bound is 9/16 LSB.
+
+A fine table loaded as ``16 * round(x)`` plus the residual
+``round(16 * (x - round(x)))`` limited to -8 to 7, where ``x`` is the
+calibrated fraction in 1/4096 of a period, instead of ``round(16 * x)``, keeps
+every timestamp with WALK_EN clear equal to the release 1.7 value of
+``round(x)``. TOF (section 8.9) floors half the difference of two timestamps,
+so with WALK_EN set its error can exceed 1 LSB by a few hundredths where both
+corrections round near their limits in opposite directions.
+
+With WALK_EN clear, every timestamp is ``{th, 0} + ((FINE16 + 8) >> 4) -
+SKEW``. The SKEW term loads for every matched event, and WALK16 enters it as 0
+for any record that is not an ok record with WALK_EN set, so no register of
+the walk stages reaches a timestamp with WALK_EN clear. The walk registers of
+brg_match load only with ok records while WALK_EN is set.
 
 Partials are corrected by their own ``S`` like any single, so the recovery
 window of section 8.7.1 compares corrected times. The match window of section
@@ -1955,7 +2009,7 @@ Id    Name      Owner           Size   Address                             Entry
 2     POSMAP    brg_anger       32768  ``block * 4096 + iy * 64 + ix``     [8] layer, [7:0] crystal
 3     GAIN      brg_energy      4096   ``layer * 2048 + block * 256 + c``  16-bit unsigned gain, 2.14
 4     SKEW      brg_match       4096   ``layer * 2048 + block * 256 + c``  16-bit signed skew, fraction units
-5     FINE      brg_tdc         1024   ``block * 128 + code``              12-bit fraction
+5     FINE      brg_tdc         1024   ``block * 128 + code``              16-bit fraction, 1/65536 period
 6     FLOOD     brg_energy      4096   ``iy * 64 + ix``                    16-bit bin
 7     SPECTRA   brg_energy      4096   ``select * 128 + bin``              16-bit bin
 8     CDHIST    brg_tdc         128    ``bin``                             24-bit bin
@@ -2334,7 +2388,7 @@ No.   Change                                                      Reason
       STALE_LIMIT periods, then is stale
 4     pile-up decided from a saturating gap counter when the      the 16-bit index wrap rejected good singles at low rates
       trigger fires
-5     built fine-table values clamped at 4095                     a code beyond the last calibrated bin wrapped to fraction 0
+5     built fine-table values clamped at 65535                    a code beyond the last calibrated bin wrapped to fraction 0
 6     stale check covers the worst-case service time              samples could be overwritten during a long service
 7     TDC words are discarded at once while RUN is clear          simpler than draining, and the fine tables see no lookups
 8     watermarks coalesced in a pending register at full FIFOs    a full FIFO must not stall the sorter or lose progress
@@ -2380,6 +2434,11 @@ No.   Change                                                      Reason
                                                                   by more than the 8 periods the latency bound allows
 29    WALK_EN is bit 54 of the format word, and WALK_CTRL sits    bit 54 is free in the format word, and 0x0128 is the next
       at 0x0128                                                   free register address
+30    FINE entries are 16 bits in 1/65536 of a period (release    the timestamp is rounded once, after the fine fraction, SKEW
+      1.8); a release 1.7 value of 2048 now reads as 1/32 of a    and the walk correction are summed in sixteenths of an LSB
+      period, so software loads 16-bit values
+31    the walk sum carries eight fraction bits per lane, and      the sum of four floored lanes lay up to four units low, which
+      WALK16 is rounded half up in sixteenths of an LSB           a steep segment turned into several LSB
 ====  ==========================================================  ================================================================
 
 15 Protocol Models

@@ -12,7 +12,7 @@ package brg_reg_pkg;
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   localparam logic [APB_DATA_W-1:0] BRG_ID_VALUE      = 'h4252_4701;
-  localparam logic [APB_DATA_W-1:0] BRG_VERSION_VALUE = 'h0000_0107;
+  localparam logic [APB_DATA_W-1:0] BRG_VERSION_VALUE = 'h0000_0108;
 
   // ---------------------------------------------------------------------------
   // Addresses
