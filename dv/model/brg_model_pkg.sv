@@ -9,7 +9,14 @@ package brg_model_pkg;
 
   localparam longint unsigned TIME_MASK = (64'd1 << TIME_W) - 1;
   localparam longint unsigned COARSE_MASK = (64'd1 << COARSE_W) - 1;
+  localparam longint unsigned HIT_TIME_MASK = (64'd1 << HIT_TIME_W) - 1;
   localparam int HISTORY = 4096;
+  localparam int FINE_MAX = (1 << FINE_W) - 1;
+  localparam int FINE_HALF = 1 << (FINE_EXTRA_W - 1);
+  // centres the four floored lanes in the walk sum
+  localparam int WALK_SUM_CENTRE = 2;
+  localparam longint WALK16_MAX = (longint'(1) << (WALK16_W - 1)) - 1;
+  localparam longint WALK16_MIN = -(longint'(1) << (WALK16_W - 1));
 
   // ---------------------------------------------------------------------------
   // Records
@@ -29,6 +36,8 @@ package brg_model_pkg;
     int              block;
     longint unsigned coarse;
     int              lane[NUM_CHANNELS];
+    int              lane_frac[NUM_CHANNELS];
+    int              frac_sum;
     int              peak;
     longint unsigned ready;
     int              settle;
@@ -41,6 +50,8 @@ package brg_model_pkg;
     int              block;
     longint unsigned coarse;
     int              sum;
+    int              frac_sum;
+    int              walk_sum;
     int              ix;
     int              iy;
     int              crystal;
@@ -343,7 +354,7 @@ package brg_model_pkg;
         int'(TBL_POSMAP): posmap[addr] = 16'(data[MAP_ENTRY_W-1:0]);
         int'(TBL_GAIN):   gain[addr] = int'(data[15:0]);
         int'(TBL_SKEW):   skew[addr] = int'(data[15:0]);
-        int'(TBL_FINE):   fine[addr] = int'(data[11:0]);
+        int'(TBL_FINE):   fine[addr] = int'(data[FINE_W-1:0]);
         int'(TBL_WALK):   walk_write(addr, data);
         default: ;
       endcase
@@ -383,34 +394,42 @@ package brg_model_pkg;
       return sext(int'(walk_seg[block][k][WALK_D_LSB+:WALK_VALUE_W]), WALK_VALUE_W);
     endfunction
 
-    // segment and offset of a sum, clamped below the first and past the last segment
-    function void walk_place(int block, int sum, output int k, output longint f);
+    // Segment and position of a walk sum S256 in 1/256 of a unit, clamped below the
+    // first and past the last segment.
+    function void walk_place(int block, int walk_sum, output int k, output longint f);
       longint u;
-      int     s;
-      u = longint'(sum) - longint'(walk_base(block));
-      s = walk_shift(block);
+      int     width;
+      u     = longint'(walk_sum) - (longint'(walk_base(block)) <<< LANE_FRAC_W);
+      width = walk_shift(block) + LANE_FRAC_W;
       if (u < 0) begin
         k = 0;
         f = 0;
-      end else if ((u >>> s) > WALK_SEGS - 1) begin
+      end else if ((u >>> width) > WALK_SEGS - 1) begin
         k = WALK_SEGS - 1;
-        f = (longint'(1) << s) - 1;
+        f = (longint'(1) << width) - 1;
       end else begin
-        k = int'(u >>> s);
-        f = u & ((longint'(1) << s) - 1);
+        k = int'(u >>> width);
+        f = u & ((longint'(1) << width) - 1);
       end
     endfunction
 
-    // WALK of a block at Anger sum S, in fraction units
-    function int walk_value(int block, int sum);
+    // WALK16 before saturation, in sixteenths of an LSB
+    function longint walk_unsaturated(int block, int walk_sum);
       int     k;
+      int     s;
       longint f;
+      walk_place(block, walk_sum, k, f);
+      s = walk_shift(block);
+      return 16 * longint'(walk_start(block, k)) +
+             ((longint'(walk_rise(block, k)) * f + (longint'(1) << (s + 3))) >>> (s + 4));
+    endfunction
+
+    // WALK16 of a block at walk sum S256
+    function int walk_value(int block, int walk_sum);
       longint value;
-      walk_place(block, sum, k, f);
-      value = longint'(walk_start(block, k)) +
-              ((longint'(walk_rise(block, k)) * f) >>> walk_shift(block));
-      if (value > 32767) value = 32767;
-      if (value < -32768) value = -32768;
+      value = walk_unsaturated(block, walk_sum);
+      if (value > WALK16_MAX) value = WALK16_MAX;
+      if (value < WALK16_MIN) value = WALK16_MIN;
       return int'(value);
     endfunction
 
@@ -861,13 +880,18 @@ package brg_model_pkg;
       longint best;
       longint total;
       longint value;
+      longint corrected;
 
       ev.status = status;
       ev.block  = trig.block;
       ev.coarse = trig.coarse;
       ev.trig   = trig;
       ev.peak   = 0;
-      foreach (ev.lane[c]) ev.lane[c] = 0;
+      foreach (ev.lane[c]) begin
+        ev.lane[c]      = 0;
+        ev.lane_frac[c] = 0;
+      end
+      ev.frac_sum = 0;
       if (status != EV_OK) return ev;
 
       slot   = cfg.block_kernel[trig.block];
@@ -902,13 +926,18 @@ package brg_model_pkg;
         end
       end
 
-      // baseline correction
+      // baseline correction, with eight bits kept below each lane's floor
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        value = ((acc[ev.peak][c] <<< 4) -
-                 longint'(trig.baseline[c] - 32768) * longint'(cfg.sumh[slot])) >>> (4 + shift);
+        corrected = (acc[ev.peak][c] <<< 4) -
+                    longint'(trig.baseline[c] - 32768) * longint'(cfg.sumh[slot]);
+        value     = corrected >>> (4 + shift);
+        ev.lane_frac[c] = int'(((corrected <<< LANE_FRAC_W) >>> (4 + shift)) &
+                               ((longint'(1) << LANE_FRAC_W) - 1));
+        if (value < 0 || value > 65535) ev.lane_frac[c] = 0;
         if (value < 0) value = 0;
         if (value > 65535) value = 65535;
-        ev.lane[c] = int'(value);
+        ev.lane[c]  = int'(value);
+        ev.frac_sum += ev.lane_frac[c];
       end
       events++;
       return ev;
@@ -1165,7 +1194,7 @@ package brg_model_pkg;
       add("LM_ESHIFT",     'h0080, 1,  ACCESS_RW,    32'h0000_000F, 32'h0000_0008);
       add("TAG_INTERVAL",  'h0084, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
       add("SNAP_INTERVAL", 'h0088, 1,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
-      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0107);
+      add("VERSION",       'h008C, 1,  ACCESS_RO,    32'h0000_0000, 32'h0000_0108);
       add("ICS_E_LOW",     'h0090, 1,  ACCESS_RW,    32'h0000_FFFF, 32'h0000_0000);
       add("ICS_WINDOW",    'h0094, 1,  ACCESS_RW,    32'h0000_0007, 32'h0000_0001);
       add("ICS_ADJ",       'h0098, 2,  ACCESS_RW,    32'hFFFF_FFFF, 32'h0000_0000);
@@ -1632,6 +1661,8 @@ package brg_model_pkg;
       an.coarse    = ev.coarse;
       an.event_rec = ev;
       an.sum       = 0;
+      an.frac_sum  = 0;
+      an.walk_sum  = 0;
       an.ix        = 0;
       an.iy        = 0;
       an.crystal   = 0;
@@ -1645,7 +1676,9 @@ package brg_model_pkg;
       s  = ev.lane[0] + ev.lane[1] + ev.lane[2] + ev.lane[3];
       nx = longint'(ev.lane[1] + ev.lane[3]) - longint'(ev.lane[0] + ev.lane[2]);
       ny = longint'(ev.lane[0] + ev.lane[1]) - longint'(ev.lane[2] + ev.lane[3]);
-      an.sum = int'(s);
+      an.sum      = int'(s);
+      an.frac_sum = ev.frac_sum;
+      an.walk_sum = (int'(s) << LANE_FRAC_W) + ev.frac_sum + WALK_SUM_CENTRE;
       if (s == 0) begin
         an.ix       = 32;
         an.iy       = 32;
@@ -1718,14 +1751,20 @@ package brg_model_pkg;
       if (cd_total >= (longint'(1) << cfg.cd_log2_used())) cd_done = 1;
     endfunction
 
-    // FINE entries that CD_BUILD writes for CD_BLOCK
+    // FINE entries that CD_BUILD writes for CD_BLOCK: each bin's centre in 1/65536 of
+    // a period, rounded half up
     function void cd_build(output int fine[CD_BINS]);
       longint below;
+      longint twice;
       longint value;
+      int     log2;
+      log2  = cfg.cd_log2_used();
       below = 0;
       for (int c = 0; c < CD_BINS; c++) begin
-        value   = (below + longint'(cd_bins[c] / 2)) >>> (cfg.cd_log2_used() - 12);
-        fine[c] = (value > 4095) ? 4095 : int'(value);
+        twice = 2 * below + longint'(cd_bins[c]);
+        if (log2 <= 15) value = twice << (15 - log2);
+        else value = (twice + (longint'(1) << (log2 - 16))) >> (log2 - 15);
+        fine[c] = (value > FINE_MAX) ? FINE_MAX : int'(value);
         below += longint'(cd_bins[c]);
       end
     endfunction
@@ -1800,6 +1839,7 @@ package brg_model_pkg;
       int found;
       longint r;
       longint correction;
+      longint unsigned wide;
       b = an.block;
 
       // hits past their timeout
@@ -1828,12 +1868,13 @@ package brg_model_pkg;
         return 0;
       end
 
-      // SKEW and WALK add in 17 bits, so neither sum nor difference wraps
-      last_walk = cfg.walk_enable ? cfg.walk_value(b, an.sum) : 0;
-      correction = longint'(sext(cfg.skew[cfg.layered_index(an.layer, b, an.crystal)], 16)) +
+      // one rounding, half up, of the time in sixteenths of an LSB
+      last_walk  = (cfg.walk_enable && an.status == EV_OK) ? cfg.walk_value(b, an.walk_sum) : 0;
+      correction = 16 * longint'(sext(cfg.skew[cfg.layered_index(an.layer, b, an.crystal)], 16)) +
                    longint'(last_walk);
-      single.ts = ((fifo[b][found].coarse << FRAC_W) + longint'(fifo[b][found].frac) -
-                   correction) & TIME_MASK;
+      wide       = ((fifo[b][found].coarse << FINE_W) + longint'(fifo[b][found].frac) -
+                    correction + longint'(FINE_HALF)) & HIT_TIME_MASK;
+      single.ts  = (wide >> FINE_EXTRA_W) & TIME_MASK;
       single.crystal = (cfg.sector_id << 11) | (b << 8) | an.crystal;
       single.layer   = an.layer[0];
       single.energy  = an.energy;
@@ -1864,29 +1905,31 @@ package brg_model_pkg;
 
     function void count_walk_case(m_anger_t an);
       int     k;
+      int     width;
       longint f;
       longint u;
-      longint value;
       if (!cfg.walk_enable) begin
         walk_case("off");
         return;
       end
       walked++;
       walk_blocks.push_back(an.block);
-      walk_sums.push_back(an.sum);
-      cfg.walk_place(an.block, an.sum, k, f);
-      u = longint'(an.sum) - longint'(cfg.walk_base(an.block));
+      walk_sums.push_back(an.walk_sum);
+      cfg.walk_place(an.block, an.walk_sum, k, f);
+      width = cfg.walk_shift(an.block) + LANE_FRAC_W;
+      u     = longint'(an.walk_sum) - (longint'(cfg.walk_base(an.block)) <<< LANE_FRAC_W);
       if (u < 0) walk_case("below");
-      else if ((u >>> cfg.walk_shift(an.block)) > WALK_SEGS - 1) walk_case("past");
+      else if ((u >>> width) > WALK_SEGS - 1) walk_case("past");
       if (f == 0) walk_case("f_zero");
-      if (f == (longint'(1) << cfg.walk_shift(an.block)) - 1) walk_case("f_max");
+      if (f == (longint'(1) << width) - 1) walk_case("f_max");
       if (cfg.walk_rise(an.block, k) < 0) walk_case("negative_d");
       if (cfg.walk_shift(an.block) == 0) walk_case("shift0");
       if (cfg.walk_shift(an.block) == 15) walk_case("shift15");
       if (an.partial) walk_case("partial");
-      value = longint'(cfg.walk_start(an.block, k)) +
-              ((longint'(cfg.walk_rise(an.block, k)) * f) >>> cfg.walk_shift(an.block));
-      if (value > 32767 || value < -32768) walk_case("saturated");
+      if (cfg.walk_unsaturated(an.block, an.walk_sum) !=
+          longint'(cfg.walk_value(an.block, an.walk_sum))) begin
+        walk_case("saturated");
+      end
     endfunction
 
     // hits still waiting at the end time out
@@ -4117,6 +4160,7 @@ package brg_model_pkg;
       for (int k = 0; k < WALK_SEGS; k++) begin
         line = {line, $sformatf(" %0d %0d", cfg.walk_start(an.block, k), cfg.walk_rise(an.block, k))};
       end
+      line = {line, $sformatf(" %0d %0d %0d", an.walk_sum, h.frac, match.last_walk)};
       return line;
     endfunction
 

@@ -537,7 +537,7 @@ package brg_tb_env_pkg;
           TBL_POSMAP: mcfg.posmap[addr+i] = 16'(data[i] & 9'h1ff);
           TBL_GAIN:   mcfg.gain[addr+i] = data[i] & 16'hffff;
           TBL_SKEW:   mcfg.skew[addr+i] = data[i] & 16'hffff;
-          TBL_FINE:   mcfg.fine[addr+i] = data[i] & 12'hfff;
+          TBL_FINE:   mcfg.fine[addr+i] = data[i] & 16'hffff;
           TBL_WALK:   mcfg.walk_write(addr + i, 32'(data[i]));
           default: ;
         endcase

@@ -373,6 +373,10 @@ package brg_tb_pkg;
   localparam real PERIOD_PS       = 1.0e6 / 360.0;
   localparam real PS_PER_FRACTION = PERIOD_PS / 4096.0;
 
+  // residual sixteenths of a fine entry about its rounded fraction
+  localparam int  FINE_RESIDUAL_MIN = -8;
+  localparam int  FINE_RESIDUAL_MAX = 7;
+
   // Walk curves a / sqrt(S) + c on the reference kernel (output shift 8) pass through
   // about 1 ns at S = 870 (50 keV) and 100 ps at S = 8,600 (511 keV), each block
   // a few percent apart from the next.
@@ -487,8 +491,16 @@ package brg_tb_pkg;
     endfunction
 
     // ---- tables the testbench loads -----------------------------------------
+    // The entry is 16 round(x) plus the rounded sixteenths of x - round(x), limited to
+    // -8 .. 7, so that a timestamp with WALK_EN clear rounds to round(x) exactly.
     function int fine_entry(int b, int c);
-      return int'($floor(fine_real[b][c] + 0.5));
+      int whole;
+      int residual;
+      whole    = int'($floor(fine_real[b][c] + 0.5));
+      residual = int'($floor(16.0 * (fine_real[b][c] - real'(whole)) + 0.5));
+      if (residual > FINE_RESIDUAL_MAX) residual = FINE_RESIDUAL_MAX;
+      if (residual < FINE_RESIDUAL_MIN) residual = FINE_RESIDUAL_MIN;
+      return 16 * whole + residual;
     endfunction
 
     function real yield_of(int b, int c, int layer);

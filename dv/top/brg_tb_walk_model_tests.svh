@@ -336,7 +336,7 @@
           int w;
           int f;
           if (env.model.match.walk_blocks[i] != b) continue;
-          u = env.model.match.walk_sums[i] - env.mcfg.walk_base(b);
+          u = (env.model.match.walk_sums[i] >>> LANE_FRAC_W) - env.mcfg.walk_base(b);
           w = 1 << env.mcfg.walk_shift(b);
           if (u < w - WALK_EDGE_SPAN || u >= WALK_SEGS * w) continue;
           f = (u + WALK_EDGE_SPAN) % w;
