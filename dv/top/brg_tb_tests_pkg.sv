@@ -12,6 +12,12 @@ package brg_tb_tests_pkg;
 
   localparam longint unsigned CLOCKS_PER_US = 360;
 
+  // fine table entries, 16 bits in 1/65536 of a period
+  localparam int     FINE_ENTRY_MAX  = (1 << FINE_W) - 1;
+  localparam longint FINE_ROUND_HALF = longint'(1) << (FINE_EXTRA_W - 1);
+  localparam int     CD_LOG2_LOW     = 12;
+  localparam int     CD_LOG2_HIGH    = 24;
+
   // Edges from the one that completes the CTRL write to the first at which the new RUN
   // value classifies an accepted import beat
   localparam int RUN_EDGE_OFFSET = 1;
@@ -117,6 +123,12 @@ package brg_tb_tests_pkg;
 
     function void remote(int imp, longint unsigned coarse, int phase, real kev);
       env.scanner.add_remote(imp, env.scanner.sector_of(imp), (coarse << FRAC_W) + phase, kev);
+    endfunction
+
+    // Fraction that a FINE entry adds to a timestamp with WALK_EN clear, in 1/4096 of
+    // a period. It reaches 4096 for the entries that round up into the next period.
+    function longint fine_fraction(int block, int code);
+      return (longint'(env.mcfg.fine[block * 128 + code]) + FINE_ROUND_HALF) >> FINE_EXTRA_W;
     endfunction
 
     // Reset held for six clocks, and the environment's records of the run cleared. The
@@ -272,6 +284,7 @@ package brg_tb_tests_pkg;
           if (!known) lm_probe_tests(name, known);
           if (!known) walk_model_tests(name, known);
           if (!known) walk_tests(name, known);
+          if (!known) fine_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -1856,6 +1869,40 @@ package brg_tb_tests_pkg;
       end
     endtask
 
+    // Centre of a code-density bin from twice the counts below it plus its own, rounded
+    // half up at 1/65536 of a period and clamped to the largest entry
+    function int cd_centre(longint twice, int log2);
+      longint value;
+      if (log2 < CD_LOG2_LOW) log2 = CD_LOG2_LOW;
+      if (log2 > CD_LOG2_HIGH) log2 = CD_LOG2_HIGH;
+      value = ((twice << (FINE_W - 1)) + (longint'(1) << (log2 - 1))) >> log2;
+      return (value > FINE_ENTRY_MAX) ? FINE_ENTRY_MAX : int'(value);
+    endfunction
+
+    // The entries that CD_BUILD writes from the model's bins, checked against the model's
+    // own build, and taken into the table mirror
+    function void cd_expect_build(int block, int log2, string label, output int built[CD_BINS]);
+      int     modelled[CD_BINS];
+      longint below;
+      int     wrong;
+      below = 0;
+      foreach (built[c]) begin
+        built[c] = cd_centre(2 * below + longint'(env.model.tdc.cd_bins[c]), log2);
+        below += longint'(env.model.tdc.cd_bins[c]);
+      end
+      env.model.tdc.cd_build(modelled);
+      wrong = 0;
+      foreach (built[c]) begin
+        if (modelled[c] == built[c]) continue;
+        if (wrong < 4) begin
+          env.fail($sformatf("%s: model builds FINE[%0d] as %0d, the bin centre is %0d", label,
+                             block * 128 + c, modelled[c], built[c]));
+        end
+        wrong++;
+      end
+      foreach (built[c]) env.mcfg.fine[block * 128 + c] = built[c];
+    endfunction
+
     // code density on codes 0 to 99, built into FINE, then a hit on code 100
     task test_cd_build_clamp();
       localparam int BLOCK = 5;
@@ -1925,17 +1972,16 @@ package brg_tb_tests_pkg;
       env.wait_idle();
       env.apb.read(REG_IRQ_STATUS, irq_status);
       if (irq_status[IRQ_CMD_IGNORED]) env.fail("CD_BUILD ignored while STATUS.IDLE was set");
-      env.model.tdc.cd_build(built);
-      foreach (built[c]) env.mcfg.fine[BLOCK * 128 + c] = built[c];
+      cd_expect_build(BLOCK, 12, "code density", built);
       env.apb.table_read(TBL_FINE, BLOCK * 128, CD_BINS, data);
       foreach (data[c]) begin
         if (data[c] != built[c]) begin
           env.fail($sformatf("FINE[%0d] reads %0d after CD_BUILD, expected %0d", BLOCK * 128 + c,
                              data[c], built[c]));
         end
-        if (c >= 100 && data[c] != 4095) begin
-          env.fail($sformatf("FINE[%0d] reads %0d above the last populated bin, expected 4095",
-                             BLOCK * 128 + c, data[c]));
+        if (c >= 100 && data[c] != FINE_ENTRY_MAX) begin
+          env.fail($sformatf("FINE[%0d] reads %0d above the last populated bin, expected %0d",
+                             BLOCK * 128 + c, data[c], FINE_ENTRY_MAX));
         end
       end
       env.apb.table_read(TBL_FINE, OTHER * 128, CD_BINS, data);
@@ -4150,7 +4196,7 @@ package brg_tb_tests_pkg;
             continue;
           end
           expected_ts = (((t[c] + matched_offset[c]) << FRAC_W) +
-                         longint'(env.mcfg.fine[blocks[c] * 128 + matched_code[c]]) -
+                         fine_fraction(blocks[c], matched_code[c]) -
                          longint'(sext(env.mcfg.skew[blocks[c] * 256 + crystal], 16))) & TIME_MASK;
           if (longint'(env.exp.beats[i][TIME_W-1:0]) != expected_ts) begin
             env.fail($sformatf("case %0d: single at 0x%014h, expected 0x%014h", c,
@@ -4510,7 +4556,7 @@ package brg_tb_tests_pkg;
     // SKEW entry that gives a hit of code 0 the fraction wanted, written while idle
     task ics_fraction(int block, int layer, int crystal, int frac);
       int value[$];
-      value = '{(env.mcfg.fine[block * 128] - frac) & 16'hffff};
+      value = '{int'(fine_fraction(block, 0) - longint'(frac)) & 16'hffff};
       env.table_write(TBL_SKEW, ics_index(layer, block, crystal), value);
     endtask
 
@@ -4628,7 +4674,7 @@ package brg_tb_tests_pkg;
           ics_events[i].seen_crystal   = env.model.anger_q[k].crystal;
           ics_events[i].seen_layer     = env.model.anger_q[k].layer;
           ics_events[i].ts = ((ics_events[i].hit << FRAC_W) +
-                              longint'(env.mcfg.fine[ics_events[i].block * 128]) -
+                              fine_fraction(ics_events[i].block, 0) -
                               longint'(sext(env.mcfg.skew[ics_index(ics_events[i].seen_layer,
                                                                     ics_events[i].block,
                                                                     ics_events[i].seen_crystal)], 16))) &
@@ -7243,6 +7289,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_lm_probe.svh"
 `include "brg_tb_walk_model_tests.svh"
 `include "brg_tb_walk_tests.svh"
+`include "brg_tb_fine_tests.svh"
   endclass
 
 endpackage
