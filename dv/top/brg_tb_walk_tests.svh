@@ -11,6 +11,7 @@
         "walk_back_to_back":  test_walk_back_to_back();
         "walk_reset":         test_walk_reset();
         "walk_random_state":  test_walk_random_state();
+        "walk_off_random_state": test_walk_off_random_state();
         "walk_rated_load":    test_walk_rated(200);
         "walk_ics_edges":     test_walk_ics_edges();
         default: known = 0;
@@ -21,16 +22,22 @@
     // =========================================================================
     // Table mirror and reference
     // =========================================================================
-    localparam int  WALK_VALUE_MAX      = 32767;
-    localparam int  WALK_VALUE_MIN      = -32768;
-    localparam int  WALK_DESC_MASK      = 32'h0F03_FFFF;
-    localparam int  WALK_SHIFT_MAX      = (1 << WALK_SHIFT_W) - 1;
+    localparam int     WALK_ENTRY_MAX = (1 << (WALK_VALUE_W - 1)) - 1;
+    localparam int     WALK_ENTRY_MIN = -(1 << (WALK_VALUE_W - 1));
+    localparam int     WALK_DESC_MASK = 32'h0F03_FFFF;
+    localparam int     WALK_SHIFT_MAX = (1 << WALK_SHIFT_W) - 1;
+    localparam longint WALK16_MAX     = (longint'(1) << (WALK16_W - 1)) - 1;
+    localparam longint WALK16_MIN     = -(longint'(1) << (WALK16_W - 1));
+    localparam int     WALK_SUM_ONE   = 1 << LANE_FRAC_W;
 
     // photon levels of the corner runs, keV
     localparam int  WALK_LEVELS         = 5;
     localparam int  WALK_CORNER_SPACING = 152;
     localparam int  WALK_CAL_REPEATS    = 2;
     localparam int  WALK_REPEATS        = 16;
+    localparam int  WALK_SWEEP_PHOTONS  = 2400;
+    localparam int  WALK_SWEEP_SPACING  = 96;
+    localparam real WALK_SWEEP_REACH    = 0.002;
 
     typedef enum int {
       WALK_CASE_BELOW,
@@ -43,6 +50,8 @@
       WALK_CASE_SATURATED,
       WALK_CASE_OFF,
       WALK_CASE_PARTIAL,
+      WALK_CASE_SLOPE_TIE,
+      WALK_CASE_TIME_TIE,
       WALK_CASE_CTRL_REFUSED,
       WALK_CASE_TABLE_REFUSED,
       WALK_CASE_CASES
@@ -55,16 +64,21 @@
       int crystal;
       int sum;
       int energy;
+      int skew;
+      int walk_sum;
+      int fine;
+      int walk16;
     } walk_record_t;
 
-    // where a sum falls on its block's curve
+    // where a walk sum falls on its block's curve, and WALK16 there
     typedef struct {
-      int  k;
-      int  f;
-      bit  below;
-      bit  past;
-      bit  saturated;
-      int  value;
+      int     k;
+      longint f;
+      bit     below;
+      bit     past;
+      bit     saturated;
+      bit     tie;
+      longint value;
     } walk_point_t;
 
     covergroup cg_walk_case with function sample(int kind);
@@ -79,6 +93,8 @@
         bins saturated      = {WALK_CASE_SATURATED};
         bins off            = {WALK_CASE_OFF};
         bins partial        = {WALK_CASE_PARTIAL};
+        bins slope_tie      = {WALK_CASE_SLOPE_TIE};
+        bins time_tie       = {WALK_CASE_TIME_TIE};
         bins ctrl_refused   = {WALK_CASE_CTRL_REFUSED};
         bins table_refused  = {WALK_CASE_TABLE_REFUSED};
       }
@@ -145,70 +161,126 @@
       d[WALK_SEGS-1] = next - start[WALK_SEGS-1];
     endfunction
 
-    // WALK of a sum on the mirrored curve
-    function walk_point_t walk_point(int block, int sum);
+    // WALK16 of a walk sum S256 on the mirrored curve
+    function walk_point_t walk_point(int block, int walk_sum);
       walk_point_t p;
-      int u;
-      int s;
+      longint u;
       longint product;
       longint value;
-      s = walk_shift[block];
-      u = sum - walk_base[block];
+      int s;
+      int width;
+      s     = walk_shift[block];
+      width = s + LANE_FRAC_W;
+      u     = longint'(walk_sum) - longint'(walk_base[block]) * WALK_SUM_ONE;
       p.below = 0;
       p.past  = 0;
       if (u < 0) begin
         p.k     = 0;
         p.f     = 0;
         p.below = 1;
-      end else if ((u >>> s) > WALK_SEGS - 1) begin
+      end else if ((u >>> width) > WALK_SEGS - 1) begin
         p.k    = WALK_SEGS - 1;
-        p.f    = (1 << s) - 1;
+        p.f    = (longint'(1) << width) - 1;
         p.past = 1;
       end else begin
-        p.k = u >>> s;
-        p.f = u & ((1 << s) - 1);
+        p.k = int'(u >>> width);
+        p.f = u & ((longint'(1) << width) - 1);
       end
-      product = longint'(walk_d[block][p.k]) * longint'(p.f);
-      value   = longint'(walk_w[block][p.k]) + (product >>> s);
-      p.saturated = value > WALK_VALUE_MAX || value < WALK_VALUE_MIN;
-      if (value > WALK_VALUE_MAX) value = WALK_VALUE_MAX;
-      if (value < WALK_VALUE_MIN) value = WALK_VALUE_MIN;
-      p.value = int'(value);
+
+      // rounded half up at sixteenths of an LSB, then limited to 20 bits
+      product = longint'(walk_d[block][p.k]) * p.f;
+      p.tie   = (product & ((longint'(1) << (s + 4)) - 1)) == (longint'(1) << (s + 3));
+      value   = 16 * longint'(walk_w[block][p.k]) +
+                ((product + (longint'(1) << (s + 3))) >>> (s + 4));
+      p.saturated = value > WALK16_MAX || value < WALK16_MIN;
+      if (value > WALK16_MAX) value = WALK16_MAX;
+      if (value < WALK16_MIN) value = WALK16_MIN;
+      p.value = value;
       return p;
     endfunction
 
+    // fields of a vector record, split at spaces
+    function void walk_fields(string line, output string fields[$]);
+      int from;
+      fields.delete();
+      from = 0;
+      for (int i = 0; i <= line.len(); i++) begin
+        if (i < line.len() && line[i] != " ") continue;
+        if (i > from) fields.push_back(line.substr(from, i - 1));
+        from = i + 1;
+      end
+    endfunction
+
     // records of local singles from index first on, which carry the Anger sum
+    // signed decimal field, which atoi() would take as 0 where a minus leads
+    function int walk_number(string field);
+      int value;
+      if ($sscanf(field, "%d", value) != 1) value = 0;
+      return value;
+    endfunction
+
+    // The walk sum, the hit's FINE entry and the model's WALK16 close the record.
     function void walk_records(int first, output walk_record_t rows[$]);
       walk_record_t r;
-      int ix;
-      int iy;
+      string fields[$];
+      int last;
       rows.delete();
       for (int i = first; i < env.model.records.size(); i++) begin
-        if ($sscanf(env.model.records[i], "single %d %d %d %d %d %d %d", r.trig_id, r.block, ix,
-                    iy, r.crystal, r.sum, r.energy) != 7) begin
+        walk_fields(env.model.records[i], fields);
+        last = fields.size() - 1;
+        if (last < 15 || fields[0] != "single") begin
           env.fail($sformatf("walk: model record %0d not parsed: %s", i,
                              env.model.records[i].substr(0, 40)));
           continue;
         end
+        r.trig_id  = walk_number(fields[1]);
+        r.block    = walk_number(fields[2]);
+        r.crystal  = walk_number(fields[5]);
+        r.sum      = walk_number(fields[6]);
+        r.energy   = walk_number(fields[7]);
+        r.skew     = walk_number(fields[12]);
+        r.walk_sum = walk_number(fields[last-2]);
+        r.fine     = walk_number(fields[last-1]);
+        r.walk16   = walk_number(fields[last]);
         rows.push_back(r);
       end
     endfunction
 
-    // the cases of the correction that these singles met, with WALK_EN as given
+    // The cases of the correction that these singles met, with WALK_EN as given. The
+    // walk sum must be 256 S plus at most 4 x 255 plus 2, and WALK16 must agree here,
+    // in the model's function and in the model's own record.
     function void walk_classify(walk_record_t rows[$], bit enabled);
       walk_point_t p;
+      longint      modelled;
+      longint      sixteenths;
       foreach (rows[i]) begin
-        if (!enabled) begin
-          walk_hits[WALK_CASE_OFF]++;
-          continue;
-        end
-        p = walk_point(rows[i].block, rows[i].sum);
-        if (p.value != env.mcfg.walk_value(rows[i].block, rows[i].sum)) begin
+        if (rows[i].walk_sum < rows[i].sum * WALK_SUM_ONE + 2 ||
+            rows[i].walk_sum > rows[i].sum * WALK_SUM_ONE + 4 * (WALK_SUM_ONE - 1) + 2) begin
           walk_disagree++;
           if (walk_disagree <= 4) begin
-            env.fail($sformatf("walk: block %0d S %0d gives WALK %0d here and %0d in the model",
-                               rows[i].block, rows[i].sum, p.value,
-                               env.mcfg.walk_value(rows[i].block, rows[i].sum)));
+            env.fail($sformatf("walk: block %0d S %0d with walk sum %0d in the model", rows[i].block,
+                               rows[i].sum, rows[i].walk_sum));
+          end
+        end
+        if (!enabled) begin
+          walk_hits[WALK_CASE_OFF]++;
+          if (rows[i].walk16 != 0) begin
+            walk_disagree++;
+            if (walk_disagree <= 4) begin
+              env.fail($sformatf("walk: block %0d WALK16 %0d in the model with WALK_EN clear",
+                                 rows[i].block, rows[i].walk16));
+            end
+          end
+          continue;
+        end
+        p        = walk_point(rows[i].block, rows[i].walk_sum);
+        modelled = longint'(env.mcfg.walk_value(rows[i].block, rows[i].walk_sum));
+        if (p.value != modelled || p.value != longint'(rows[i].walk16)) begin
+          walk_disagree++;
+          if (walk_disagree <= 4) begin
+            env.fail($sformatf("walk: trigger %0d of block %0d, S256 %0d gives WALK16 %0d here, %0d in the model and %0d in its record",
+                               rows[i].trig_id, rows[i].block, rows[i].walk_sum, p.value, modelled,
+                               rows[i].walk16));
           end
         end
         if (p.below) walk_hits[WALK_CASE_BELOW]++;
@@ -218,12 +290,15 @@
           walk_hits[WALK_CASE_SHIFT15]++;
         end
         if (!p.below && !p.past && p.f == 0) walk_hits[WALK_CASE_F_ZERO]++;
-        if (!p.below && !p.past && walk_shift[rows[i].block] > 0 &&
-            p.f == (1 << walk_shift[rows[i].block]) - 1) begin
+        if (!p.below && !p.past &&
+            p.f == (longint'(1) << (walk_shift[rows[i].block] + LANE_FRAC_W)) - 1) begin
           walk_hits[WALK_CASE_F_MAX]++;
         end
         if (walk_d[rows[i].block][p.k] < 0 && p.f > 0) walk_hits[WALK_CASE_NEGATIVE_D]++;
         if (p.saturated) walk_hits[WALK_CASE_SATURATED]++;
+        if (p.tie) walk_hits[WALK_CASE_SLOPE_TIE]++;
+        sixteenths = longint'(rows[i].fine) - 16 * longint'(rows[i].skew) - p.value;
+        if ((sixteenths & 15) == 8) walk_hits[WALK_CASE_TIME_TIE]++;
         if (rows[i].energy < env.mcfg.e_low) walk_hits[WALK_CASE_PARTIAL]++;
       end
     endfunction
@@ -323,6 +398,74 @@
       last = t;
     endtask
 
+    // Photons of blocks 1 and 3 within WALK_SWEEP_REACH of the level of their narrow
+    // curves, each at a phase of its own. Without noise a photon gives the same walk sum
+    // in every run, so the curves of the second run can be placed on sums that the first
+    // run measured.
+    real walk_sweep_kev[$];
+    int  walk_sweep_phase[$];
+
+    function void walk_plan_sweep();
+      int block;
+      walk_sweep_kev.delete();
+      walk_sweep_phase.delete();
+      for (int n = 0; n < WALK_SWEEP_PHOTONS; n++) begin
+        block = walk_sweep_block(n);
+        walk_sweep_kev.push_back(walk_level_kev(walk_sweep_level(block)) *
+                                 (1.0 + WALK_SWEEP_REACH * (real'($urandom_range(0, 9999)) / 5000.0 - 1.0)));
+        walk_sweep_phase.push_back($urandom_range(0, 4095));
+      end
+    endfunction
+
+    function int walk_sweep_block(int n);
+      return (n % 2 == 0) ? 1 : 3;
+    endfunction
+
+    function int walk_sweep_level(int block);
+      return (block == 1) ? 4 : 3;
+    endfunction
+
+    task walk_place_sweep(longint unsigned from, output longint unsigned last);
+      longint unsigned t;
+      int block;
+      t = from;
+      foreach (walk_sweep_kev[n]) begin
+        block = walk_sweep_block(n);
+        photon(block, walk_crystal(block), walk_sweep_kev[n], t, walk_sweep_phase[n]);
+        if (n % 4 == 0) remote(0, t + 1, 300, 511.0);
+        t += WALK_SWEEP_SPACING;
+      end
+      last = t;
+    endtask
+
+    // Bases of blocks 1 and 3 that put one measured walk sum at f = 0 and another at
+    // f = 2^(s+8) - 1, both inside the curve. With WALK_SHIFT 0, f is the sum's low byte
+    // wherever the base lies. With WALK_SHIFT 1 the parity of the segment start decides
+    // between 0 and 256 added to it.
+    function bit walk_edge_bases(walk_record_t rows[$], output int base1, output int base3);
+      int zero[NUM_BLOCKS];
+      int full[NUM_BLOCKS];
+      foreach (zero[b]) begin
+        zero[b] = -1;
+        full[b] = -1;
+      end
+      foreach (rows[i]) begin
+        if (rows[i].walk_sum % WALK_SUM_ONE == 0) zero[rows[i].block] = rows[i].walk_sum;
+        if (rows[i].walk_sum % WALK_SUM_ONE == WALK_SUM_ONE - 1) full[rows[i].block] = rows[i].walk_sum;
+      end
+      if (zero[1] >= 0 && full[3] >= 0) begin
+        base1 = zero[1] / WALK_SUM_ONE - 7;
+        base3 = full[3] / WALK_SUM_ONE - 15;
+        return 1;
+      end
+      if (full[1] >= 0 && zero[3] >= 0) begin
+        base1 = full[1] / WALK_SUM_ONE - 7;
+        base3 = zero[3] / WALK_SUM_ONE - 14;
+        return 1;
+      end
+      return 0;
+    endfunction
+
     function real walk_level_kev(int level);
       case (level)
         0:       return 150.0;
@@ -387,7 +530,7 @@
     //   5  a step table that saturates low
     //   6  a falling curve with levels past its end
     //   7  the rendered curve of the block
-    task walk_design(real sums[NUM_BLOCKS][WALK_LEVELS]);
+    task walk_design(real sums[NUM_BLOCKS][WALK_LEVELS], int base1, int base3);
       int w[WALK_SEGS];
       int d[WALK_SEGS];
       int start[WALK_SEGS];
@@ -399,17 +542,17 @@
 
       for (int k = 0; k < WALK_SEGS; k++) start[k] = 2000 - 90 * k;
       walk_continuous(start, w, d);
-      walk_load_block(1, int'(sums[1][4]) - 8, 0, w, d);
+      walk_load_block(1, base1, 0, w, d);
 
       for (int k = 0; k < WALK_SEGS; k++) start[k] = -32768 + 2000 * k;
       walk_continuous(start, w, d);
-      w[0] = WALK_VALUE_MAX;
-      d[0] = WALK_VALUE_MIN;
+      w[0] = WALK_ENTRY_MAX;
+      d[0] = WALK_ENTRY_MIN;
       walk_load_block(2, 0, WALK_SHIFT_MAX, w, d);
 
       for (int k = 0; k < WALK_SEGS; k++) start[k] = 1500 - 7 * k * k;
       walk_continuous(start, w, d);
-      walk_load_block(3, int'(sums[3][3]) - 16, 1, w, d);
+      walk_load_block(3, base3, 1, w, d);
 
       foreach (w[k]) begin
         w[k] = 30000;
@@ -444,17 +587,24 @@
       longint unsigned last;
       int first;
       int level;
+      int base1;
+      int base3;
 
+      // Without noise the sweep's sums stay on the narrow curves.
       imports(1, 8'h01);
       knobs.pileup_percent = 0;
       knobs.walk_render    = 1;
       knobs.walk_en        = 0;
+      knobs.noise_sigma    = 0.0;
+      knobs.drift_codes    = 0.0;
       env.bring_up();
       env.set_walk(0);
 
       // sums measured with the correction off
       env.set_run(1);
       walk_place_levels(WALK_CAL_REPEATS, last);
+      walk_plan_sweep();
+      walk_place_sweep(last, last);
       walk_wait_until(last + 400);
       walk_stop();
       env.model.join_ready();
@@ -483,13 +633,21 @@
       end
       walk_classify(rows, 0);
       first = env.model.records.size();
+      $display("walk corners: %0d singles with the correction off", first);
+      if (!walk_edge_bases(rows, base1, base3)) begin
+        env.fail("walk corners: no walk sums of blocks 1 and 3 to put at f = 0 and f = 2^(s+8) - 1");
+        base1 = int'(sums[1][4]) - 8;
+        base3 = int'(sums[3][3]) - 16;
+      end
+      $display("walk corners: WALK_BASE %0d in block 1 and %0d in block 3", base1, base3);
 
       // the curves, then the run with the correction on
-      walk_design(sums);
+      walk_design(sums, base1, base3);
       env.set_walk(1);
       walk_expect_ctrl(1, "after the write at idle");
       env.set_run(1);
       walk_place_levels(WALK_REPEATS, last);
+      walk_place_sweep(last, last);
       walk_wait_until(last + 400);
       env.drain_and_check();
       walk_check_formats('{0, 1}, "walk corners");
@@ -500,7 +658,8 @@
       walk_classify(rows, 1);
       walk_require('{WALK_CASE_BELOW, WALK_CASE_PAST, WALK_CASE_SHIFT0, WALK_CASE_SHIFT15,
                      WALK_CASE_F_ZERO, WALK_CASE_F_MAX, WALK_CASE_NEGATIVE_D,
-                     WALK_CASE_SATURATED, WALK_CASE_OFF}, "walk corners");
+                     WALK_CASE_SATURATED, WALK_CASE_SLOPE_TIE, WALK_CASE_TIME_TIE,
+                     WALK_CASE_OFF}, "walk corners");
     endtask
 
     // =========================================================================
@@ -726,6 +885,48 @@
       walk_require('{WALK_CASE_OFF}, "walk random state");
     endtask
 
+    // From random state with walk rendered and a random table, runs with WALK_EN clear,
+    // set and clear again. The walk registers start from whatever state they were given
+    // and keep the last walk record's values into the third run, where neither may reach
+    // a timestamp.
+    task test_walk_off_random_state();
+      localparam int RUN_US = 60;
+      bit settings[3] = '{0, 1, 0};
+      walk_record_t rows[$];
+      int first;
+
+      imports(1, 8'h01);
+      knobs.walk_render = 1;
+      knobs.walk_en     = 0;
+      env.bring_up();
+      walk_expect_ctrl(0, "after reset from random state");
+      for (int a = 0; a < TBL_WALK_SIZE; a++) env.write_walk_word(a, $urandom);
+      walk_take_mirror();
+
+      first = 0;
+      foreach (settings[r]) begin
+        env.set_walk(settings[r]);
+        walk_expect_ctrl(settings[r], $sformatf("before run %0d", r));
+        env.set_run(1);
+        env.run_traffic(int'(RUN_US * CLOCKS_PER_US));
+        if (r < 2) begin
+          walk_stop();
+          env.model.join_ready();
+          walk_records(first, rows);
+          walk_classify(rows, settings[r]);
+          $display("walk off from random state: run %0d, WALK_EN %0d, %0d singles", r, settings[r],
+                   rows.size());
+          if (rows.size() == 0) env.fail($sformatf("walk off from random state: no single in run %0d", r));
+          first = env.model.records.size();
+        end
+      end
+      env.drain_and_check();
+      walk_records(first, rows);
+      walk_classify(rows, 0);
+      walk_check_formats('{0, 1, 0}, "walk off from random state");
+      walk_require('{WALK_CASE_OFF}, "walk off from random state");
+    endtask
+
     // =========================================================================
     // Load
     // =========================================================================
@@ -804,10 +1005,13 @@
       end
       foreach (rows[i]) begin
         if (rows[i].energy >= env.mcfg.e_low) continue;
-        p = walk_point(rows[i].block, rows[i].sum);
+        p = walk_point(rows[i].block, rows[i].walk_sum);
         if (p.below || p.past) continue;
-        if (p.k < WALK_SEGS - 1 && p.f >= (1 << WALK_ICS_SHIFT) - WALK_ICS_NEAR) under[p.k+1]++;
-        if (p.k > 0 && p.f < WALK_ICS_NEAR) over[p.k]++;
+        if (p.k < WALK_SEGS - 1 &&
+            p.f >= longint'((1 << WALK_ICS_SHIFT) - WALK_ICS_NEAR) * WALK_SUM_ONE) begin
+          under[p.k+1]++;
+        end
+        if (p.k > 0 && p.f < longint'(WALK_ICS_NEAR) * WALK_SUM_ONE) over[p.k]++;
       end
       edges = 0;
       for (int k = 1; k < WALK_SEGS; k++) begin
