@@ -33,16 +33,22 @@ module brg_tdc_density
   // ---------------------------------------------------------------------------
   // Limits
   // ---------------------------------------------------------------------------
-  localparam int LOG2_MIN = FINE_W;
+  localparam int LOG2_MIN = 12;
   localparam int LOG2_MAX = CD_COUNT_W;
   localparam int TOTAL_W = CD_COUNT_W + 1;
-  localparam int PREFIX_W = 32;
   localparam int SCALE_W = $clog2(LOG2_MAX - LOG2_MIN + 1);
   localparam logic [FINE_W-1:0] FINE_MAX = '1;
+
+  // Centres are summed at the scale of the smallest CD_LOG2, which needs no
+  // shift. A larger setting shifts right by its distance from it, rounding.
+  localparam int BIN_SHIFT = FINE_W - 1 - LOG2_MIN;
+  localparam int PREFIX_SHIFT = BIN_SHIFT + 1;
+  localparam int ACCUM_W = CD_COUNT_W + FINE_CODE_W + PREFIX_SHIFT + 1;
 
   logic [CD_LOG2_W-1:0] log2_eff;
   logic [  TOTAL_W-1:0] total_last;
   logic [  SCALE_W-1:0] shift;
+  logic [  ACCUM_W-1:0] half_unit;
 
   // out-of-range settings are held to the supported 12 to 24
   always_comb begin
@@ -57,6 +63,7 @@ module brg_tdc_density
 
   assign total_last = (TOTAL_W'(1) << log2_eff) - 1'b1;
   assign shift      = SCALE_W'(log2_eff - CD_LOG2_W'(LOG2_MIN));
+  assign half_unit  = (ACCUM_W'(1) << shift) >> 1;
 
   logic                   scan_active;
   logic [FINE_CODE_W-1:0] scan_code;
@@ -133,18 +140,19 @@ module brg_tdc_density
   logic                   bin_valid;
   logic [FINE_CODE_W-1:0] bin_code;
   logic [ CD_COUNT_W-1:0] bin_value;
-  logic                   half_valid;
-  logic [FINE_CODE_W-1:0] half_code;
-  logic [   PREFIX_W-1:0] half_sum;
-  logic [   PREFIX_W-1:0] prefix;
-  logic [   PREFIX_W-1:0] scaled;
+  logic                   round_valid;
+  logic [FINE_CODE_W-1:0] round_code;
+  logic [    SCALE_W-1:0] build_shift;
+  logic [    ACCUM_W-1:0] accumulator;
+  logic [    ACCUM_W-1:0] rounded;
+  logic [    ACCUM_W-1:0] scaled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_active <= 1'b0;
       scan_code   <= '0;
       bin_valid   <= 1'b0;
-      half_valid  <= 1'b0;
+      round_valid <= 1'b0;
       fine_we     <= 1'b0;
     end else begin
       if (build) begin
@@ -154,9 +162,9 @@ module brg_tdc_density
         scan_active <= scan_code != FINE_CODE_W'(CD_BINS - 1);
         scan_code   <= scan_code + 1'b1;
       end
-      bin_valid  <= scan_active;
-      half_valid <= bin_valid;
-      fine_we    <= half_valid;
+      bin_valid   <= scan_active;
+      round_valid <= bin_valid;
+      fine_we     <= round_valid;
     end
   end
 
@@ -168,27 +176,29 @@ module brg_tdc_density
     end
   end
 
-  // prefix below the code plus half the code's own bin
+  // The accumulator starts at the rounding half and gains twice each bin, so
+  // the centre of a code is one add and the prefix never meets the shifter.
   always_ff @(posedge clk) begin
     if (build) begin
-      prefix <= '0;
+      build_shift <= shift;
+      accumulator <= half_unit;
     end else if (bin_valid) begin
-      prefix    <= prefix + PREFIX_W'(bin_value);
-      half_sum  <= prefix + PREFIX_W'(bin_value >> 1);
-      half_code <= bin_code;
+      accumulator <= accumulator + (ACCUM_W'(bin_value) << PREFIX_SHIFT);
+      rounded     <= accumulator + (ACCUM_W'(bin_value) << BIN_SHIFT);
+      round_code  <= bin_code;
     end
   end
 
   // scale and clamp
-  assign scaled = half_sum >> shift;
+  assign scaled = rounded >> build_shift;
 
   always_ff @(posedge clk) begin
-    if (half_valid) begin
-      fine_code  <= half_code;
-      fine_value <= (scaled > PREFIX_W'(FINE_MAX)) ? FINE_MAX : scaled[FINE_W-1:0];
+    if (round_valid) begin
+      fine_code  <= round_code;
+      fine_value <= (scaled > ACCUM_W'(FINE_MAX)) ? FINE_MAX : scaled[FINE_W-1:0];
     end
   end
 
-  assign busy = scan_active || bin_valid || half_valid || fine_we || update_valid;
+  assign busy = scan_active || bin_valid || round_valid || fine_we || update_valid;
 
 endmodule
