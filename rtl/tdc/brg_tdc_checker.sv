@@ -18,8 +18,12 @@ module brg_tdc_checker
     input logic                   build,
     input logic                   clear,
     input logic                   table_write,
-    input logic [            4:0] log2_eff,
+    input logic                   fine_ack,
+    input logic [ TBL_DATA_W-1:0] table_rdata,
+    input logic [  CD_LOG2_W-1:0] cd_log2,
+    input logic [  CD_LOG2_W-1:0] log2_eff,
     input logic [FINE_CODE_W-1:0] build_code,
+    input logic [     FINE_W-1:0] build_value,
     input logic [ CD_COUNT_W-1:0] histogram       [CD_BINS]
 );
 
@@ -31,6 +35,10 @@ module brg_tdc_checker
   localparam int BUILD_START = 4;
   localparam int SUM_W = CD_COUNT_W + FINE_CODE_W + 1;
   localparam int PASS_W = $clog2(CD_BINS + 1);
+  localparam int LOG2_MIN = 12;
+  localparam int LOG2_MAX = 24;
+  localparam int CENTRE_SHIFT = FINE_W - 1;
+  localparam longint FINE_MAX = (longint'(1) << FINE_W) - 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -64,12 +72,31 @@ module brg_tdc_checker
   assert property (table_req |-> ##TABLE_LATENCY table_ack)
   else $error("table request not answered after %0d clocks", TABLE_LATENCY);
 
+  a_fine_width :
+  assert property (fine_ack |-> table_rdata[TBL_DATA_W-1:FINE_W] == '0)
+  else $error("FINE read-back 0x%08h has bits above the entry", $sampled(table_rdata));
+
   // ---------------------------------------------------------------------------
   // Code-density total
   // ---------------------------------------------------------------------------
-  logic [SUM_W-1:0] bin_total;
-  logic             bins_counted;
-  logic [      4:0] log2_prev;
+  logic [    SUM_W-1:0] bin_total;
+  logic                 bins_counted;
+  logic [CD_LOG2_W-1:0] log2_prev;
+  logic [CD_LOG2_W-1:0] log2_expected;
+
+  always_comb begin
+    if (cd_log2 < CD_LOG2_W'(LOG2_MIN)) begin
+      log2_expected = CD_LOG2_W'(LOG2_MIN);
+    end else if (cd_log2 > CD_LOG2_W'(LOG2_MAX)) begin
+      log2_expected = CD_LOG2_W'(LOG2_MAX);
+    end else begin
+      log2_expected = cd_log2;
+    end
+  end
+
+  a_log2_clamp :
+  assert property (log2_eff == log2_expected)
+  else $error("CD_LOG2 %0d used as %0d", $sampled(cd_log2), $sampled(log2_eff));
 
   always_comb begin
     bin_total = '0;
@@ -132,6 +159,49 @@ module brg_tdc_checker
   a_build_first :
   assert property (build_we && !$past(build_we) |-> build_code == '0);
 
+  // ---------------------------------------------------------------------------
+  // Build values
+  // ---------------------------------------------------------------------------
+  logic   [CD_LOG2_W-1:0] build_log2;
+  longint                 centre_sum;
+  longint                 centre_rounded;
+  logic   [   FINE_W-1:0] centre_expected;
+
+  always_ff @(posedge clk) begin
+    if (build) begin
+      build_log2 <= log2_eff;
+    end
+  end
+
+  // The bins hold still during a pass, so the centre is taken from them directly.
+  always_comb begin
+    centre_sum = longint'(histogram[build_code]);
+    for (int bin = 0; bin < CD_BINS; bin++) begin
+      if (bin < int'(build_code)) begin
+        centre_sum = centre_sum + 2 * longint'(histogram[bin]);
+      end
+    end
+    centre_rounded = ((centre_sum << CENTRE_SHIFT) + ((longint'(1) << build_log2) >> 1)) >>
+        build_log2;
+    centre_expected = FINE_W'((centre_rounded > FINE_MAX) ? FINE_MAX : centre_rounded);
+  end
+
+  a_build_value :
+  assert property (build_we |-> build_value == centre_expected)
+  else
+    $error(
+        "FINE code %0d built as %0d, expected %0d",
+        $sampled(
+            build_code
+        ),
+        $sampled(
+            build_value
+        ),
+        $sampled(
+            centre_expected
+        )
+    );
+
 endmodule
 
 bind brg_tdc brg_tdc_checker u_tdc_checker (
@@ -148,7 +218,11 @@ bind brg_tdc brg_tdc_checker u_tdc_checker (
     .build           (cmd.cd_build),
     .clear           (cmd.cd_clear),
     .table_write     (u_density.table_write),
+    .fine_ack        (fine_ack),
+    .table_rdata     (tbl.rdata),
+    .cd_log2         (cfg.cd_log2),
     .log2_eff        (u_density.log2_eff),
     .build_code      (build_code),
+    .build_value     (build_value),
     .histogram       (u_density.histogram)
 );
