@@ -299,6 +299,10 @@
 #define BRG_TBL_WALK_SEG_ADDR(block, k)          (16u * (block) + (k))
 #define BRG_TBL_WALK_DESC_ADDR(block)            (128u + (block))
 
+/* fine table entry, in 1/65536 of a period */
+#define BRG_FINE_WIDTH              16u
+#define BRG_FINE_MASK               0x0000FFFFu
+
 /* position map entry */
 #define BRG_POSMAP_CRYSTAL_MASK     0x000000FFu
 #define BRG_POSMAP_LAYER            8u

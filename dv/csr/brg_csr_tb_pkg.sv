@@ -1068,10 +1068,10 @@ package brg_csr_tb_pkg;
 
       // table access after reset
       env.write(REG_TBL_SEL, 32'(TBL_FINE));
-      env.write(REG_TBL_DATA, 32'hABC);
+      env.write(REG_TBL_DATA, 32'hABCD);
       env.write(REG_TBL_ADDR, 0);
       env.read(REG_TBL_DATA, data);
-      env.check(data == 32'hABC, "table read after reset");
+      env.check(data == 32'hABCD, "table read after reset");
     endtask
 
     // -------------------------------------------------------------------------
@@ -2283,6 +2283,8 @@ package brg_csr_tb_pkg;
       header_value("BRG_WALK_BASE_MASK", int'(field_mask(WALK_BASE_W, WALK_BASE_LSB)));
       header_value("BRG_WALK_SHIFT_LSB", WALK_SHIFT_LSB);
       header_value("BRG_WALK_SHIFT_MASK", int'(field_mask(WALK_SHIFT_W, WALK_SHIFT_LSB)));
+      header_value("BRG_FINE_WIDTH", FINE_W);
+      header_value("BRG_FINE_MASK", int'(field_mask(FINE_W, 0)));
       header_value("BRG_POSMAP_CRYSTAL_MASK", int'(field_mask(XTAL_W, 0)));
       header_value("BRG_POSMAP_LAYER", int'(MAP_ENTRY_W - LAYER_W));
       header_value("BRG_DESC_TYPE_LSB", int'(DESC_TYPE_LSB));
