@@ -166,6 +166,7 @@ module brg_tdc_checker
   longint                 centre_sum;
   longint                 centre_rounded;
   logic   [   FINE_W-1:0] centre_expected;
+  logic                   centre_half;
 
   always_ff @(posedge clk) begin
     if (build) begin
@@ -184,7 +185,16 @@ module brg_tdc_checker
     centre_rounded = ((centre_sum << CENTRE_SHIFT) + ((longint'(1) << build_log2) >> 1)) >>
         build_log2;
     centre_expected = FINE_W'((centre_rounded > FINE_MAX) ? FINE_MAX : centre_rounded);
+    centre_half = build_log2 > CD_LOG2_W'(CENTRE_SHIFT) &&
+        ((centre_sum << CENTRE_SHIFT) & ((longint'(1) << build_log2) - 1)) ==
+        (longint'(1) << build_log2) >> 1;
   end
+
+  c_build_clamped :
+  cover property (build_we && centre_rounded > FINE_MAX);
+
+  c_build_half_up :
+  cover property (build_we && centre_half);
 
   a_build_value :
   assert property (build_we |-> build_value == centre_expected)
