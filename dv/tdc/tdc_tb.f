@@ -1,0 +1,1 @@
+dv/tdc/tb_tdc.sv
