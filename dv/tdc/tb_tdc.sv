@@ -178,7 +178,7 @@ module tb_tdc;
     end
   endfunction
 
-  // counts loaded through the table port, built into one block, then every
+  // bins loaded through the table port, built into one block, then every
   // FINE entry of that block and a few of the others read back
   task automatic build_case(input string what, input int block, input int log2,
                             input int counts[CD_BINS]);
@@ -324,7 +324,7 @@ module tb_tdc;
     end
     stop_run();
 
-    // words while stopped are counted as discards only
+    // words while stopped give no hit
     for (int count = 0; count < 20; count++) begin
       send_word($urandom_range(NUM_BLOCKS - 1), $urandom_range(CD_BINS - 1), 1'b0);
     end
@@ -337,8 +337,8 @@ module tb_tdc;
     $display("fine: %0d read-backs and %0d hits checked", values_checked, hits_checked);
   endtask
 
-  // directed counts at CD_LOG2 12, 16 and 24, the clamped settings, and
-  // saturated counts
+  // directed bins at CD_LOG2 12, 16 and 24, the clamped settings, and
+  // saturated bins
   task automatic test_build();
     int counts[CD_BINS];
 
@@ -400,7 +400,7 @@ module tb_tdc;
     $display("build: %0d FINE values checked", values_checked);
   endtask
 
-  // hits counted into the counts until the total, then built
+  // hits counted into the bins until the total, then built
   task automatic test_count();
     int counts    [CD_BINS];
     int read_back;
