@@ -996,6 +996,11 @@
       env.drain_and_check();
       walk_check_formats('{1}, "walk recovery");
 
+      // a run whose sorter output the model gave up on compares no corrected time
+      if (env.model.unknown.size() > 0) begin
+        env.fail("walk recovery: sorter output not predicted, so no exported time was compared");
+      end
+
       // partials just under and just over each interior edge
       walk_records(0, rows);
       walk_classify(rows, 1);
