@@ -21,9 +21,9 @@ module brg_pe_peak
     output logic                      context_pop,
 
     // corrected lanes
-    output logic         result_push,
-    output lane_energy_t result,
-    output logic         busy
+    output logic       result_push,
+    output pe_result_t result,
+    output logic       busy
 );
 
   typedef logic signed [NUM_CHANNELS-1:0][ACC_W-1:0] lanes_t;
@@ -282,21 +282,38 @@ module brg_pe_peak
   end
 
   // shift, clamp at zero, saturate
-  logic signed [      DIFF_W-1:0]               scaled;
+  // The lane keeps eight bits below its floor. (x4_diff << 8) >>> (shift + 4)
+  // equals (x4_diff << 4) >>> shift, so the barrel shift takes SHIFT alone.
+  localparam int FRAC_LEFT_W = LANE_FRAC_W - BASE_FRAC_W;
+  localparam int SCALED_W = DIFF_W + FRAC_LEFT_W;
+  localparam int WHOLE_W = SCALED_W - LANE_FRAC_W;
+
+  localparam logic signed [WHOLE_W-1:0] LANE_MAX = WHOLE_W'(2 ** LANE_E_W - 1);
+
+  logic signed [    SCALED_W-1:0]               scaled;
+  logic signed [     WHOLE_W-1:0]               whole;
   logic        [    LANE_E_W-1:0]               lane_value;
+  logic        [ LANE_FRAC_W-1:0]               lane_frac;
+  logic                                         clamped;
+  logic        [  FRAC_SUM_W-1:0]               frac_sum;
+  logic        [  FRAC_SUM_W-1:0]               frac_sum_raw;
+  logic        [  FRAC_SUM_W-1:0]               frac_total;
   logic        [NUM_CHANNELS-2:0][LANE_E_W-1:0] lane_values;
 
-  localparam logic signed [DIFF_W-1:0] LANE_MAX = DIFF_W'(2 ** LANE_E_W - 1);
-
-  assign scaled = x4_diff >>> ((SHIFT_W + 1)'(x4_shift) + (SHIFT_W + 1)'(BASE_FRAC_W));
+  assign scaled    = $signed({x4_diff, {FRAC_LEFT_W{1'b0}}}) >>> x4_shift;
+  assign whole     = scaled[SCALED_W-1:LANE_FRAC_W];
+  assign lane_frac = scaled[LANE_FRAC_W-1:0];
 
   always_comb begin
-    if (scaled < 0) begin
+    if (whole < 0) begin
       lane_value = '0;
-    end else if (scaled > LANE_MAX) begin
+      clamped    = 1'b1;
+    end else if (whole > LANE_MAX) begin
       lane_value = '1;
+      clamped    = 1'b1;
     end else begin
-      lane_value = LANE_E_W'(scaled);
+      lane_value = LANE_E_W'(whole);
+      clamped    = 1'b0;
     end
   end
 
@@ -306,8 +323,22 @@ module brg_pe_peak
     end
   end
 
+  // fraction sum of the lanes so far, cleared with the last lane
+  // The sum is formed before the clamp is known, so the adder runs beside the
+  // saturation compare rather than after it.
+  assign frac_sum_raw = frac_sum + FRAC_SUM_W'(lane_frac);
+  assign frac_total   = clamped ? frac_sum : frac_sum_raw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frac_sum <= '0;
+    end else if (x4_valid) begin
+      frac_sum <= x4_last ? '0 : frac_total;
+    end
+  end
+
   assign result_push = x4_valid && x4_last;
-  assign result = {lane_value, lane_values};
+  assign result = '{lane: {lane_value, lane_values}, frac_sum: frac_total};
   assign busy        = q1_valid || q2_valid || best_valid || lane_active || x0_valid || x1_valid
                        || x2_valid || x3_valid || x4_valid;
 

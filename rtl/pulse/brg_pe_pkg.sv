@@ -112,6 +112,12 @@ package brg_pe_pkg;
     baselines_t         baseline;
   } pe_context_t;
 
+  // corrected lanes of one trigger and the sum of their fraction bits
+  typedef struct packed {
+    lane_energy_t          lane;
+    logic [FRAC_SUM_W-1:0] frac_sum;
+  } pe_result_t;
+
   // record in queue order, waiting to leave
   typedef struct packed {
     ev_status_e         status;

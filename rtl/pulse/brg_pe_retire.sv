@@ -24,8 +24,8 @@ module brg_pe_retire
     output logic        inflight_room,
 
     // corrected lanes from the core
-    input logic         result_push,
-    input lane_energy_t result,
+    input logic       result_push,
+    input pe_result_t result,
 
     // event stream
     output logic      event_valid,
@@ -39,7 +39,7 @@ module brg_pe_retire
   localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1);
   localparam int CONTEXT_W = $bits(pe_context_t);
   localparam int RETIRE_W = $bits(pe_retire_t);
-  localparam int RESULT_W = $bits(lane_energy_t);
+  localparam int RESULT_W = $bits(pe_result_t);
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -63,22 +63,22 @@ module brg_pe_retire
   // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  logic                              retire_full;
-  logic                              retire_empty;
-  pe_retire_t                        retire_head;
-  logic                              context_empty;
-  logic                              result_empty;
-  logic                              result_pop;
-  lane_energy_t                      result_head;
+  logic                            retire_full;
+  logic                            retire_empty;
+  pe_retire_t                      retire_head;
+  logic                            context_empty;
+  logic                            result_empty;
+  logic                            result_pop;
+  pe_result_t                      result_head;
 
   // The context and result FIFOs are as deep as the in-flight limit, so
   // their full flags and the occupancy counts are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [RETIRE_COUNT_W-1:0] retire_count;
-  logic                              context_full;
-  logic         [    INFLIGHT_W-1:0] context_count;
-  logic                              result_full;
-  logic         [    INFLIGHT_W-1:0] result_count;
+  logic       [RETIRE_COUNT_W-1:0] retire_count;
+  logic                            context_full;
+  logic       [    INFLIGHT_W-1:0] context_count;
+  logic                            result_full;
+  logic       [    INFLIGHT_W-1:0] result_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   brg_fifo #(
@@ -180,12 +180,11 @@ module brg_pe_retire
 
   always_ff @(posedge retire_clk) begin
     if (retire_pop) begin
-      event_data.status <= retire_head.status;
-      event_data.block  <= retire_head.block;
-      event_data.coarse <= retire_head.coarse;
-      event_data.lane   <= release_ok ? result_head : '0;
-      // INTERIM: fraction sum not yet built
-      event_data.frac_sum <= '0;
+      event_data.status   <= retire_head.status;
+      event_data.block    <= retire_head.block;
+      event_data.coarse   <= retire_head.coarse;
+      event_data.lane     <= release_ok ? result_head.lane : '0;
+      event_data.frac_sum <= release_ok ? result_head.frac_sum : '0;
     end
   end
 

@@ -231,16 +231,16 @@ module brg_pulse_eng
   // ---------------------------------------------------------------------------
   // Core: address generator, operands, MAC lanes, peak and correction
   // ---------------------------------------------------------------------------
-  logic                                       step_valid;
-  step_desc_t                                 step;
-  logic                                       out_valid;
-  logic                                       out_final;
-  logic signed  [NUM_CHANNELS-1:0][ACC_W-1:0] acc;
-  pe_context_t                                context_head;
-  logic         [      SLOT_W-1:0]            context_kernel;
-  logic                                       context_pop;
-  logic                                       result_push;
-  lane_energy_t                               result;
+  logic                                      step_valid;
+  step_desc_t                                step;
+  logic                                      out_valid;
+  logic                                      out_final;
+  logic signed [NUM_CHANNELS-1:0][ACC_W-1:0] acc;
+  pe_context_t                               context_head;
+  logic        [      SLOT_W-1:0]            context_kernel;
+  logic                                      context_pop;
+  logic                                      result_push;
+  pe_result_t                                result;
 
   brg_pe_agen u_agen (
       .clk       (gclk),

@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_pulse_eng_checker.sv : table port and coefficient checks
+// brg_pulse_eng_checker.sv : table port, coefficient and result checks
 // =============================================================================
 
 module brg_pulse_eng_checker
@@ -23,7 +23,20 @@ module brg_pulse_eng_checker
     input logic                   desc_ack,
     input logic                   issue_valid,
     input logic [COEF_ADDR_W-1:0] issue_addr,
-    input logic [     COEF_W-1:0] coef_rdata
+    input logic [     COEF_W-1:0] coef_rdata,
+
+    input logic                                      handover,
+    input logic signed [NUM_CHANNELS-1:0][ACC_W-1:0] corr_acc,
+    input baselines_t                                corr_baseline,
+    input logic signed [      SUMH_W-1:0]            corr_sumh,
+    input logic        [     SHIFT_W-1:0]            corr_shift,
+    input logic                                      result_push,
+    input pe_result_t                                result,
+    input logic                                      lane_valid,
+    input logic                                      lane_negative,
+    input logic                                      lane_clamped,
+    input logic        [ LANE_FRAC_W-1:0]            lane_frac,
+    input logic        [     SHIFT_W-1:0]            lane_shift
 );
 
   default clocking cb @(posedge clk);
@@ -109,6 +122,81 @@ module brg_pulse_eng_checker
   c_coef_odd_tap :
   cover property (issued && coef_known(issued_key) && issued_key[0]);
 
+  // ---------------------------------------------------------------------------
+  // Corrected lanes and their fraction sum
+  // ---------------------------------------------------------------------------
+  // The correction registers load at a handover and hold for at least five
+  // clocks, and the result leaves a fixed number of clocks later.
+  localparam int RESULT_LATENCY = 8;
+  localparam longint BASELINE_ZERO = 64'd1 << (BASELINE_W - 1);
+  localparam longint LANE_TOP = (64'd1 << LANE_E_W) - 1;
+  localparam longint FRAC_MASK = (64'd1 << LANE_FRAC_W) - 1;
+
+  logic       correcting;
+  pe_result_t reference;
+
+  function automatic pe_result_t corrected(
+      input logic signed [NUM_CHANNELS-1:0][ACC_W-1:0] acc, input baselines_t baseline,
+      input logic signed [SUMH_W-1:0] sumh, input logic [SHIFT_W-1:0] shift);
+    pe_result_t value;
+    longint     x;
+    longint     whole;
+    longint     frac;
+    longint     frac_sum;
+    int         scale;
+    scale    = BASE_FRAC_W + int'(shift);
+    frac_sum = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      x     = (longint'($signed(acc[c])) <<< BASE_FRAC_W)
+          - (longint'(baseline[c]) - BASELINE_ZERO) * longint'(sumh);
+      whole = x >>> scale;
+      frac = ((x <<< LANE_FRAC_W) >>> scale) & FRAC_MASK;
+      if (whole < 0) begin
+        whole = 0;
+        frac  = 0;
+      end else if (whole > LANE_TOP) begin
+        whole = LANE_TOP;
+        frac  = 0;
+      end
+      value.lane[c] = LANE_E_W'(whole);
+      frac_sum += frac;
+    end
+    value.frac_sum = FRAC_SUM_W'(frac_sum);
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      correcting <= 1'b0;
+    end else begin
+      correcting <= handover;
+    end
+  end
+
+  assign reference = corrected(corr_acc, corr_baseline, corr_sumh, corr_shift);
+
+  a_result_latency :
+  assert property (result_push |-> $past(correcting, RESULT_LATENCY))
+  else $error("corrected lanes not %0d clocks after their handover", RESULT_LATENCY);
+
+  a_result_lanes :
+  assert property (result_push |-> result.lane == $past(reference.lane, RESULT_LATENCY))
+  else $error("corrected lanes differ from the baseline correction of the outputs");
+
+  a_result_fraction :
+  assert property (result_push |-> result.frac_sum == $past(reference.frac_sum, RESULT_LATENCY))
+  else $error("fraction sum differs from the baseline correction of the outputs");
+
+  c_fraction_clamped_low :
+  cover property (lane_valid && lane_clamped && lane_negative && (lane_frac != '0));
+
+  c_fraction_clamped_high :
+  cover property (lane_valid && lane_clamped && !lane_negative && (lane_frac != '0));
+
+  c_fraction_exact :
+  cover property (lane_valid && !lane_clamped && (lane_shift < SHIFT_W'(LANE_FRAC_W - BASE_FRAC_W))
+      && (lane_frac != '0));
+
 endmodule
 
 bind brg_pulse_eng brg_pulse_eng_checker #(
@@ -129,5 +217,18 @@ bind brg_pulse_eng brg_pulse_eng_checker #(
     .desc_ack   (desc_ack),
     .issue_valid(issue.valid),
     .issue_addr ({issue.kernel, issue.tap}),
-    .coef_rdata (coef_rdata)
+    .coef_rdata (coef_rdata),
+
+    .handover     (u_peak.handover),
+    .corr_acc     (u_peak.corr_acc),
+    .corr_baseline(u_peak.corr_baseline),
+    .corr_sumh    (u_peak.corr_sumh),
+    .corr_shift   (u_peak.corr_shift),
+    .result_push  (result_push),
+    .result       (result),
+    .lane_valid   (u_peak.x4_valid),
+    .lane_negative(u_peak.x4_diff[brg_pe_pkg::DIFF_W-1]),
+    .lane_clamped (u_peak.clamped),
+    .lane_frac    (u_peak.lane_frac),
+    .lane_shift   (u_peak.x4_shift)
 );
