@@ -6,8 +6,11 @@ package pe_tb_pkg;
   import brg_pkg::*;
   import brg_model_pkg::*;
 
-  localparam int LANES       = NUM_CHANNELS;
-  localparam int QUEUE_DEPTH = 16;
+  localparam int LANES         = NUM_CHANNELS;
+  localparam int QUEUE_DEPTH   = 16;
+  localparam int LANE_TOP      = (1 << LANE_E_W) - 1;
+  localparam int FRAC_MASK     = (1 << LANE_FRAC_W) - 1;
+  localparam int BASELINE_ZERO = 1 << (BASELINE_W - 1);
 
   typedef int lanes_t[LANES];
 
@@ -104,6 +107,10 @@ package pe_tb_pkg;
     int                  model_stale;
     int                  model_pileups;
     int                  model_queue_ovf;
+    int                  fractions_nonzero;
+    int                  fractions_low;
+    int                  fractions_high;
+    int                  fractions_both;
     bit                  verbose;
 
     function new(brg_pulse_unit_model model_handle);
@@ -142,6 +149,46 @@ package pe_tb_pkg;
       $error("%s", text);
     endfunction
 
+    // Sum of the eight bits below each corrected lane of the chosen output.
+    // A clamped lane gives none, and the counts note clamps that drop bits.
+    function int fraction_sum(m_event_t ev);
+      int     slot;
+      int     scale;
+      int     total;
+      bit     low;
+      bit     high;
+      longint acc;
+      longint x;
+      longint whole;
+      longint frac;
+      slot  = model.cfg.block_kernel[ev.block];
+      scale = BASE_FRAC_W + model.cfg.kernel_shift(slot);
+      total = 0;
+      low   = 0;
+      high  = 0;
+      for (int c = 0; c < LANES; c++) begin
+        acc = 0;
+        for (int k = 0; k < model.cfg.kernel_len(slot); k++) begin
+          acc += longint'(model.cfg.tap(slot, k)) * longint'(model.ingest.stored(
+              ev.trig.index + model.cfg.kernel_offset(slot) + ev.peak - k, LANES * ev.block + c));
+        end
+        x = (acc <<< BASE_FRAC_W) - longint'(ev.trig.baseline[c] - BASELINE_ZERO) *
+            longint'(model.cfg.sumh[slot]);
+        whole = x >>> scale;
+        frac  = ((x <<< LANE_FRAC_W) >>> scale) & FRAC_MASK;
+        if (whole < 0 || whole > LANE_TOP) begin
+          if (frac != 0 && whole < 0) low = 1;
+          if (frac != 0 && whole > LANE_TOP) high = 1;
+          frac = 0;
+        end
+        total += int'(frac);
+      end
+      fractions_low += int'(low);
+      fractions_high += int'(high);
+      fractions_both += int'(low && high);
+      return total;
+    endfunction
+
     // a trigger the queue took or dropped in this clock
     function void queued(pe_trigger trig, bit dropped);
       if (dropped && model.queue.size() < QUEUE_DEPTH) begin
@@ -176,6 +223,7 @@ package pe_tb_pkg;
       ev_status_e status;
       m_event_t   predicted;
       string      where;
+      int         expected_frac;
       checked++;
       if (expected.size() == 0 || !model.head(record, status)) begin
         fail($sformatf("unexpected record block %0d status %0d", event_data.block,
@@ -200,6 +248,9 @@ package pe_tb_pkg;
           fail($sformatf("%s: status %0d, expected pile-up", where, event_data.status));
         end
         if (event_data.lane != '0) fail($sformatf("%s: pile-up record carries lanes", where));
+        if (event_data.frac_sum != '0) begin
+          fail($sformatf("%s: pile-up record carries fraction sum %0d", where, event_data.frac_sum));
+        end
         pileup_count++;
         return;
       end
@@ -217,6 +268,9 @@ package pe_tb_pkg;
         end
         predicted = model.leave(1);
         if (event_data.lane != '0) fail($sformatf("%s: stale record carries lanes", where));
+        if (event_data.frac_sum != '0) begin
+          fail($sformatf("%s: stale record carries fraction sum %0d", where, event_data.frac_sum));
+        end
         stale_count++;
         return;
       end
@@ -240,7 +294,13 @@ package pe_tb_pkg;
                          predicted.lane[lane]));
         end
       end
-      if (verbose) $display("ok %s lanes %p", where, predicted.lane);
+      expected_frac = fraction_sum(predicted);
+      if (int'(event_data.frac_sum) != expected_frac) begin
+        fail($sformatf("%s: fraction sum got %0d expected %0d", where, event_data.frac_sum,
+                       expected_frac));
+      end
+      if (expected_frac != 0) fractions_nonzero++;
+      if (verbose) $display("ok %s lanes %p fraction sum %0d", where, predicted.lane, expected_frac);
       ok_count++;
     endfunction
   endclass

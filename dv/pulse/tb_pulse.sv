@@ -64,6 +64,7 @@ module tb_pulse;
 
   request_t            requests[longint][$];
   lanes_t              forced[longint];
+  lanes_t              forced_baseline[longint];
   longint              cycle;
   longint              next_sample;
   longint              written;
@@ -130,6 +131,11 @@ module tb_pulse;
         trig.index  = index_of(next_sample);
         trig.coarse = coarse_t'(next_sample * NUM_BLOCKS + block);
         foreach (trig.baseline[lane]) trig.baseline[lane] = int'($urandom_range(65535));
+        if (forced_baseline.exists(next_sample * NUM_BLOCKS + block)) begin
+          foreach (trig.baseline[lane]) begin
+            trig.baseline[lane] = forced_baseline[next_sample*NUM_BLOCKS+block][lane];
+          end
+        end
         trig.tail   = due[i].tail;
         trig.close  = last_trigger_valid[block]
                       && (next_sample - last_trigger[block] < longint'(cfg.pileup_len));
@@ -761,6 +767,121 @@ module tb_pulse;
     wait_samples(80);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Fraction bits
+  // ---------------------------------------------------------------------------
+  localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+  localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
+  localparam int BASELINE_OFFSET_MIN = -(1 << (BASELINE_W - 1));
+  localparam int BASELINE_OFFSET_MAX = (1 << (BASELINE_W - 1)) - 1;
+  localparam int GAIN_MARGIN_PERCENT = 106;
+
+  // Every tap is the same odd value C, so that a window of one sample value x
+  // per lane gives X = C m (16 x - (bl - 32768)). C m lies between 1.06 and 2
+  // times 2^(shift + 4), so a full-scale lane saturates and a lane of random x
+  // and baseline can land anywhere in range.
+  function automatic pe_kernel flat_kernel(int shift);
+    pe_kernel kern = new();
+    longint   scale = longint'(1) << (BASE_FRAC_W + shift);
+    int       coef_low;
+    int       coef_high;
+    int       coef;
+    kern.ktype   = $urandom_range(1) ? int'(KERNEL_SYMMETRIC) : int'(KERNEL_GENERAL);
+    kern.taps    = (shift == 0) ? 1 : (shift <= 6) ? 3 : 31;
+    kern.outputs = 1;
+    kern.offset  = 0;
+    kern.shift   = shift;
+    coef_low     = int'((scale * GAIN_MARGIN_PERCENT / 100 + kern.taps - 1) / kern.taps);
+    coef_high    = int'((2 * scale) / kern.taps);
+    if (coef_high > 32767) coef_high = 32767;
+    coef = $urandom_range(coef_high, coef_low) | 1;
+    if (coef > coef_high) coef -= 2;
+    foreach (kern.coef[k]) kern.coef[k] = (k < kern.stored_taps()) ? coef : 0;
+    kern.program_sumh();
+    return kern;
+  endfunction
+
+  // One trigger of a flat kernel: a lane clamped at zero, a saturated lane and
+  // two lanes in range, in random lane order, each with an odd baseline offset
+  // so that the bits below the floor are not all zero.
+  function automatic void fraction_record(longint sample, int block);
+    pe_kernel kern = slot_kernel[cfg.block_kernel[block]];
+    longint   scale = longint'(1) << (BASE_FRAC_W + kern.shift);
+    longint   gain = longint'(kern.coef[0]) * longint'(kern.taps);
+    longint   span;
+    int       order[LANES] = '{0, 1, 2, 3};
+    int       level[LANES];
+    int       offset[LANES];
+    lanes_t   window;
+    lanes_t   baseline;
+    order.shuffle();
+    level[order[0]]  = SAMPLE_MIN + $urandom_range(100);
+    offset[order[0]] = $urandom_range(BASELINE_OFFSET_MAX, 20000) | 1;
+    // Near full scale against the lowest baseline offsets, 16 x - (bl - 32768)
+    // exceeds 62500, which the margin of C m carries past 65535.
+    level[order[1]]  = SAMPLE_MAX - $urandom_range(20);
+    offset[order[1]] = BASELINE_OFFSET_MIN + ($urandom_range(2700) | 1);
+    span = (longint'(LANE_TOP) * scale) / gain;
+    for (int i = 2; i < LANES; i++) begin
+      int lane = order[i];
+      int target = $urandom_range(int'(span), 1);
+      do begin
+        offset[lane] = int'($urandom_range(BASELINE_OFFSET_MAX - BASELINE_OFFSET_MIN)) + BASELINE_OFFSET_MIN;
+        level[lane]  = (target + offset[lane]) / 16;
+        if (level[lane] < SAMPLE_MIN) level[lane] = SAMPLE_MIN;
+        if (level[lane] > SAMPLE_MAX) level[lane] = SAMPLE_MAX;
+        offset[lane] = 16 * level[lane] - target;
+      end while (offset[lane] < BASELINE_OFFSET_MIN || offset[lane] > BASELINE_OFFSET_MAX);
+    end
+    foreach (window[lane]) begin
+      window[lane]   = level[lane];
+      baseline[lane] = offset[lane] - BASELINE_OFFSET_MIN;
+    end
+    for (int k = 0; k < kern.taps; k++) forced[(sample-k)*NUM_BLOCKS+block] = window;
+    forced_baseline[sample*NUM_BLOCKS+block] = baseline;
+    request(sample, block);
+  endfunction
+
+  // SHIFT up to 4 keeps the bits below the floor exact, larger shifts floor them
+  task automatic test_fraction();
+    localparam int ROUNDS = 4;
+    localparam int SPACING = 64;
+    int shifts[5] = '{0, 3, 4, 9, 15};
+    int records;
+    gap_min = 4;
+    gap_max = 5;
+    strobes_on = 1;
+    records = 0;
+    foreach (shifts[i]) begin
+      drain();
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        load_kernel(block, flat_kernel(shifts[i]), block == 0);
+      end
+      wait_samples(40);
+      for (int round = 0; round < ROUNDS; round++) begin
+        for (int block = 0; block < NUM_BLOCKS; block++) begin
+          fraction_record(next_sample + 40 + round * SPACING + block % 3, block);
+          records++;
+        end
+      end
+      wait_samples(40 + ROUNDS * SPACING + 80);
+    end
+    drain();
+    $display("fraction: %0d records, %0d with a fraction sum, bits dropped at zero in %0d,",
+             board.ok_count, board.fractions_nonzero, board.fractions_low);
+    $display("fraction: at saturation in %0d, at both in %0d", board.fractions_high,
+             board.fractions_both);
+    if (board.ok_count != records) begin
+      board.fail($sformatf("%0d ok records of %0d", board.ok_count, records));
+    end
+    if (board.fractions_both < records * 9 / 10) begin
+      board.fail("too few records clamped at both ends");
+    end
+    if (board.fractions_nonzero < records * 9 / 10) begin
+      board.fail("too few records with a fraction sum");
+    end
+  endtask
+
   // random kernels, rates and pile-up
   task automatic test_random();
     gap_min = 4;
@@ -829,6 +950,7 @@ module tb_pulse;
       "tie":            test_tie();
       "reject_dropped": test_reject_dropped();
       "idle":           test_idle();
+      "fraction":       test_fraction();
       default:          $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
