@@ -45,11 +45,13 @@ module tb_anger;
   string     test_name;
   int        errors;
   longint    cycle;
-  entry_t    map_ref      [int];
-  pe_event_t sent         [$];
+  entry_t    map_ref        [int];
+  pe_event_t sent           [$];
   int        records;
   int        looked_up;
   int        second_layer;
+  int        fractions;
+  int        zero_fractions;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -126,6 +128,7 @@ module tb_anger;
   function automatic void check_record(input anger_event_t record);
     pe_event_t entered;
     int        addr;
+    int        lane_sum;
     if (sent.size() == 0) begin
       fail("position record with no event sent");
       return;
@@ -143,8 +146,21 @@ module tb_anger;
     end
     if (record.status != EV_OK) begin
       if (record.crystal != '0 || record.layer != 1'b0) fail("non-ok record carries a crystal");
+      if (record.sum != '0 || record.frac_sum != '0) begin
+        fail($sformatf("non-ok record carries sums %0d and %0d", record.sum, record.frac_sum));
+      end
       return;
     end
+    lane_sum = 0;
+    foreach (entered.lane[c]) lane_sum += int'(entered.lane[c]);
+    if (int'(record.sum) != lane_sum || record.sum_zero != (lane_sum == 0)) begin
+      fail($sformatf("sum %0d flag %0d, lanes sum to %0d", record.sum, record.sum_zero, lane_sum));
+    end
+    if (record.frac_sum != entered.frac_sum) begin
+      fail($sformatf("fraction sum %0d, sent %0d", record.frac_sum, entered.frac_sum));
+    end
+    fractions++;
+    if (lane_sum == 0 && entered.frac_sum != '0) zero_fractions++;
     addr = int'(record.block) * BLOCK_SIZE + int'(record.iy) * MAP_BINS + int'(record.ix);
     if (map_ref.exists(addr)) begin
       looked_up++;
@@ -162,7 +178,9 @@ module tb_anger;
     end
   endfunction
 
-  task automatic send_event(input int block, input bit ok, input bit zero);
+  // A record that is not ok may arrive with a fraction sum, which the unit
+  // must not pass on.
+  task automatic send_event(input int block, input bit ok, input bit zero, input int frac_sum = -1);
     pe_event_t event_data;
     event_data.status = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
     event_data.block  = BLOCK_W'(block);
@@ -170,6 +188,8 @@ module tb_anger;
     for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
       event_data.lane[lane] = (ok && !zero) ? LANE_E_W'($urandom_range(65535)) : '0;
     end
+    if (frac_sum < 0) frac_sum = $urandom_range(4 * 255);
+    event_data.frac_sum = FRAC_SUM_W'(frac_sum);
     @(negedge clk);
     events.valid = 1'b1;
     events.data  = event_data;
@@ -268,6 +288,30 @@ module tb_anger;
     if (second_layer < looked_up / 4) fail($sformatf("only %0d layer 1 entries", second_layer));
   endtask
 
+  // Fraction sums at their edges and at random pass with every ok record,
+  // zero sums included, at full rate and with gaps.
+  task automatic test_fraction();
+    int edges[6] = '{0, 1, 255, 256, 4 * 255, (1 << FRAC_SUM_W) - 1};
+    for (int round = 0; round < 20; round++) begin
+      foreach (edges[i]) begin
+        send_event($urandom_range(NUM_BLOCKS - 1), $urandom_range(5) != 0, $urandom_range(2) == 0,
+                   edges[i]);
+      end
+      for (int count = 0; count < 200; count++) begin
+        send_event($urandom_range(NUM_BLOCKS - 1), $urandom_range(5) != 0, $urandom_range(9) == 0);
+        if ($urandom_range(7) == 0) begin
+          @(negedge clk);
+          events.valid = 1'b0;
+        end
+      end
+      drain();
+    end
+    $display("fraction: %0d ok records checked, %0d of them with a zero sum and a fraction sum",
+             fractions, zero_fractions);
+    if (fractions < 3000) fail($sformatf("only %0d ok records checked", fractions));
+    if (zero_fractions < 200) fail($sformatf("only %0d zero sums with a fraction", zero_fractions));
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n        = 1'b0;
@@ -283,19 +327,22 @@ module tb_anger;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n        = 1'b0;
-    errors       = 0;
-    records      = 0;
-    looked_up    = 0;
-    second_layer = 0;
-    cycle        = 0;
-    cfg          = '0;
+    rst_n          = 1'b0;
+    errors         = 0;
+    records        = 0;
+    looked_up      = 0;
+    second_layer   = 0;
+    fractions      = 0;
+    zero_fractions = 0;
+    cycle          = 0;
+    cfg            = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "table";
     apply_reset();
     case (test_name)
-      "table":  test_table();
+      "table": test_table();
       "lookup": test_lookup();
-      default:  $fatal(1, "unknown test %s", test_name);
+      "fraction": test_fraction();
+      default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
     if (errors == 0) $display("TEST PASSED");

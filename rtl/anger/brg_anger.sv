@@ -45,9 +45,10 @@ module brg_anger
   localparam int LATENCY = 11;
 
   typedef struct packed {
-    ev_status_e         status;
-    logic [BLOCK_W-1:0] block;
-    coarse_t            coarse;
+    ev_status_e            status;
+    logic [BLOCK_W-1:0]    block;
+    coarse_t               coarse;
+    logic [FRAC_SUM_W-1:0] frac_sum;
   } head_t;
 
   typedef logic [ANGER_SUM_W-1:0] sum_t;
@@ -134,7 +135,8 @@ module brg_anger
       head[1] <= '{
           status: events.data.status,
           block: events.data.block,
-          coarse: events.data.coarse
+          coarse: events.data.coarse,
+          frac_sum: event_ok ? events.data.frac_sum : '0
       };
     end
     for (int s = 2; s <= LATENCY - 1; s++) begin
@@ -344,8 +346,7 @@ module brg_anger
           block: head[LATENCY-1].block,
           coarse: head[LATENCY-1].coarse,
           sum: work[LATENCY-1] ? sum_q[LATENCY-1] : '0,
-          // INTERIM: fraction sum not yet carried
-          frac_sum: '0,
+          frac_sum: head[LATENCY-1].frac_sum,
           ix: bin_x_s10,
           iy: bin_y_s10,
           crystal: posmap_s10 ? map_entry[XTAL_W-1:0] : '0,

@@ -76,10 +76,27 @@ module brg_anger_checker
   a_not_ok_zero :
   assert property (
     out_valid && (out_data.status != EV_OK) |->
-        (out_data.sum == '0) && (out_data.ix == '0) && (out_data.iy == '0)
-        && (out_data.crystal == '0) && !out_data.layer && !out_data.sum_zero
+        (out_data.sum == '0) && (out_data.frac_sum == '0) && (out_data.ix == '0)
+        && (out_data.iy == '0) && (out_data.crystal == '0) && !out_data.layer
+        && !out_data.sum_zero
   )
   else $error("non-ok record carries arithmetic");
+
+  logic [ANGER_SUM_W-1:0] lane_sum;
+
+  assign lane_sum = ANGER_SUM_W'(sent_last.lane[0]) + ANGER_SUM_W'(sent_last.lane[1])
+      + ANGER_SUM_W'(sent_last.lane[2]) + ANGER_SUM_W'(sent_last.lane[3]);
+
+  a_sum :
+  assert property (out_valid && (out_data.status == EV_OK) |-> out_data.sum == lane_sum)
+  else $error("Anger sum %0d of lanes summing to %0d", $sampled(out_data.sum), $sampled(lane_sum));
+
+  // The fraction sum passes with every ok record, a zero sum included.
+  a_fraction_kept :
+  assert property (
+    out_valid && (out_data.status == EV_OK) |-> out_data.frac_sum == sent_last.frac_sum
+  )
+  else $error("fraction sum changed in the pipeline");
 
   a_zero_centre :
   assert property (
