@@ -173,11 +173,11 @@ module tb_energy;
     sent = expected.pop_front();
     want = sent.record;
     records++;
-    if (sent.ok && record.sum === want.sum) begin
+    if (sent.ok && record.walk_sum === want.walk_sum) begin
       sums_checked++;
       if (record.status == EV_ENERGY) sums_rejected++;
     end
-    if (!sent.ok && record.sum === '0) sums_zero++;
+    if (!sent.ok && record.walk_sum === '0) sums_zero++;
     if (sent.ok) begin
       full    = want.energy >= cfg_classified.e_low && want.energy <= cfg_classified.e_high;
       partial = cfg_classified.ics_enable && want.energy >= cfg_classified.ics_e_low
@@ -194,21 +194,21 @@ module tb_energy;
     end
     if (record !== want) begin
       fail($sformatf(
-           "status %0d block %0d layer %0d crystal %0d energy %0d partial %0d sum %0d, expected %0d %0d %0d %0d %0d %0d %0d",
+           "status %0d block %0d layer %0d crystal %0d energy %0d partial %0d walk sum %0d, expected %0d %0d %0d %0d %0d %0d %0d",
            record.status,
            record.block,
            record.layer,
            record.crystal,
            record.energy,
            record.partial,
-           record.sum,
+           record.walk_sum,
            want.status,
            want.block,
            want.layer,
            want.crystal,
            want.energy,
            want.partial,
-           want.sum
+           want.walk_sum
            ));
     end
   endfunction
@@ -236,8 +236,10 @@ module tb_energy;
              ($urandom_range(7) == 0) ? longint'($urandom) : longint'($urandom_range(4095)));
   endtask
 
+  // The walk sum is 256 S + G + 2 in its 26 bits. A record that is not ok
+  // may arrive with a fraction sum, which the unit must not pass on.
   task automatic send_sum(input int block, input int crystal, input int layer, input bit ok,
-                          input longint sum);
+                          input longint sum, input int frac_sum = -1);
     anger_event_t event_data;
     sent_t        sent;
     gain_t        gain;
@@ -247,6 +249,8 @@ module tb_energy;
     event_data.status = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
     event_data.block = BLOCK_W'(block);
     event_data.coarse = coarse_t'({$urandom, $urandom});
+    if (frac_sum < 0) frac_sum = $urandom_range(4 * 255);
+    event_data.frac_sum = FRAC_SUM_W'(frac_sum);
     if (ok) begin
       event_data.sum     = ANGER_SUM_W'(sum);
       event_data.ix      = MAP_BIN_W'($urandom);
@@ -261,7 +265,8 @@ module tb_energy;
     sent.record.crystal = event_data.crystal;
     sent.record.layer   = event_data.layer;
     if (ok) begin
-      sent.record.sum = event_data.sum;
+      sent.record.walk_sum = WALK_S_W'((longint'(event_data.sum) << LANE_FRAC_W)
+          + longint'(event_data.frac_sum) + 2);
       gain   = gain_ref[gain_addr(layer, block, crystal)];
       energy = (longint'(event_data.sum) * longint'(gain)) >> GAIN_FRAC_W;
       if (energy > 65535) energy = 65535;
@@ -608,13 +613,16 @@ module tb_energy;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Anger sum passed on
+  // Walk sum passed on
   // ---------------------------------------------------------------------------
-  // Every ok record carries the sum it was sent with, whether the window
-  // keeps it, rejects it or saturates its energy. Records that are not ok
-  // carry zero.
+  // Every ok record carries the walk sum of the sum and fraction sum it was
+  // sent with, whether the window keeps it, rejects it or saturates its
+  // energy. Records that are not ok carry zero. The fraction sums 253 and 254
+  // carry into S, and four lanes of 65535 with 1020 give the largest walk sum.
   task automatic test_sum();
+    localparam longint LANES_TOP = NUM_CHANNELS * ((1 << LANE_E_W) - 1);
     longint edges[$];
+    int     fractions[$];
     int     block;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       for (int c = 0; c < 16; c++) begin
@@ -624,23 +632,27 @@ module tb_energy;
     end
     cfg.e_low  = ENERGY_W'(1000);
     cfg.e_high = ENERGY_W'(30000);
-    edges = '{0, 1, 2, 999, 1000, 30000, 30001, 65535, 65536, (1 << ANGER_SUM_W) - 2,
-              (1 << ANGER_SUM_W) - 1};
+    edges = '{0, 1, 2, 999, 1000, 30000, 30001, 65535, 65536, LANES_TOP - 1, LANES_TOP};
+    fractions = '{0, 1, 253, 254, 255, 256, 4 * 255};
     for (int round = 0; round < 4; round++) begin
       foreach (edges[i]) begin
-        send_sum($urandom_range(1), $urandom_range(15), $urandom_range(1), 1'b1, edges[i]);
-        if ($urandom_range(1) == 0) pause();
+        foreach (fractions[f]) begin
+          send_sum($urandom_range(1), $urandom_range(15), $urandom_range(1), 1'b1, edges[i],
+                   fractions[f]);
+          if ($urandom_range(1) == 0) pause();
+        end
       end
     end
     for (int count = 0; count < 4000; count++) begin
       block = $urandom_range(1);
       send_sum(block, $urandom_range(15), $urandom_range(1), $urandom_range(7) != 0,
-               longint'($urandom_range((1 << ANGER_SUM_W) - 1)));
+               longint'($urandom_range(int'(LANES_TOP))));
       if ($urandom_range(3) == 0) pause();
     end
     drain();
-    $display("sum: %0d ok records with their sum, %0d of them rejected by the window, %0d not ok with zero",
-             sums_checked, sums_rejected, sums_zero);
+    $display("sum: %0d ok records with their walk sum, %0d of them rejected by the window",
+             sums_checked, sums_rejected);
+    $display("sum: %0d records not ok with zero", sums_zero);
     if (sums_checked < 3000) fail($sformatf("only %0d sums checked", sums_checked));
     if (sums_rejected < 100) fail($sformatf("only %0d rejected records with a sum", sums_rejected));
     if (sums_zero < 200) fail($sformatf("only %0d records that are not ok", sums_zero));

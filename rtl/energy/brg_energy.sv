@@ -32,6 +32,10 @@ module brg_energy
   localparam int SELECT_W = $clog2(SPEC_SELECTS);
   localparam int SPEC_BIN_W = $clog2(SPEC_BINS);
 
+  // Each lane's fraction is floored to 1/256 of a unit, half a step low on
+  // average, so the walk sum of four lanes takes 2/256 back.
+  localparam int WALK_SUM_CENTRE = 2;
+
   // pipeline depth from positions to energies
   localparam int LATENCY = 5;
 
@@ -157,26 +161,32 @@ module brg_energy
   logic [ANGER_SUM_W-1:0] sum_s1;
   logic [ANGER_SUM_W-1:0] sum_s2;
   logic [ANGER_SUM_W-1:0] sum_s3;
-  logic [ANGER_SUM_W-1:0] sum_s4;
+  logic [ FRAC_SUM_W-1:0] frac_s1;
+  logic [ FRAC_SUM_W-1:0] frac_s2;
+  logic [ FRAC_SUM_W-1:0] frac_s3;
+  logic [   WALK_S_W-1:0] walk_sum_s4;
   logic [     GAIN_W-1:0] gain_s2;
   logic [   SCALED_W-1:0] scaled_s3;
   logic [   ENERGY_W-1:0] energy_s4;
 
   always_ff @(posedge gclk) begin
     if (gain_lookup) begin
-      sum_s1 <= positions.data.sum;
+      sum_s1  <= positions.data.sum;
+      frac_s1 <= positions.data.frac_sum;
     end
     if (valid[1] && work[1]) begin
       sum_s2  <= sum_s1;
+      frac_s2 <= frac_s1;
       gain_s2 <= gain_rdata;
     end
     if (valid[2] && work[2]) begin
       scaled_s3 <= SCALED_W'((PRODUCT_W'(sum_s2) * PRODUCT_W'(gain_s2)) >> GAIN_FRAC_W);
       sum_s3    <= sum_s2;
+      frac_s3   <= frac_s2;
     end
     if (valid[3] && work[3]) begin
-      energy_s4 <= (scaled_s3[SCALED_W-1:ENERGY_W] != '0) ? '1 : scaled_s3[ENERGY_W-1:0];
-      sum_s4    <= sum_s3;
+      energy_s4   <= (scaled_s3[SCALED_W-1:ENERGY_W] != '0) ? '1 : scaled_s3[ENERGY_W-1:0];
+      walk_sum_s4 <= {sum_s3, LANE_FRAC_W'(0)} + WALK_S_W'(frac_s3) + WALK_S_W'(WALK_SUM_CENTRE);
     end
   end
 
@@ -251,9 +261,8 @@ module brg_energy
           layer: head[LATENCY-1].layer,
           energy: work[LATENCY-1] ? energy_s4 : '0,
           partial: work[LATENCY-1] && in_partial,
-          // the Anger sum S goes on to the time-walk correction of brg_match
-          // INTERIM: fraction sum not yet added
-          walk_sum: work[LATENCY-1] ? WALK_S_W'(sum_s4) << LANE_FRAC_W : '0
+          // walk sum on to the time-walk correction of brg_match
+          walk_sum: work[LATENCY-1] ? walk_sum_s4 : '0
       };
       flood_addr_q <= {head[LATENCY-1].iy, head[LATENCY-1].ix};
       spec_addr_q <= {spec_index_q[LATENCY-1], spectrum_bin(energy_s4, cfg.spec_shift)};

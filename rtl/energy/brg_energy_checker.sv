@@ -109,16 +109,22 @@ module brg_energy_checker
   )
   else $error("status changed other than by the window");
 
-  // The Anger sum goes on to the time-walk correction with every ok record,
+  // The walk sum goes on to the time-walk correction with every ok record,
   // whatever the window decides.
-  a_sum_kept :
-  assert property (out_valid && was_ok |-> out_data.walk_sum == (WALK_S_W'(sent_last.sum) << LANE_FRAC_W))
-  else
-    $error("Anger sum %0d passed on as %0d", $sampled(sent_last.sum), $sampled(out_data.walk_sum));
+  localparam int WALK_SUM_CENTRE = 2;
 
-  a_sum_zero :
+  logic [WALK_S_W-1:0] walk_sum_due;
+
+  assign walk_sum_due = (WALK_S_W'(sent_last.sum) << LANE_FRAC_W) + WALK_S_W'(sent_last.frac_sum)
+      + WALK_S_W'(WALK_SUM_CENTRE);
+
+  a_walk_sum :
+  assert property (out_valid && was_ok |-> out_data.walk_sum == walk_sum_due)
+  else $error("walk sum %0d, expected %0d", $sampled(out_data.walk_sum), $sampled(walk_sum_due));
+
+  a_walk_sum_zero :
   assert property (out_valid && !was_ok |-> out_data.walk_sum == '0)
-  else $error("record that is not ok carries Anger sum %0d", $sampled(out_data.walk_sum));
+  else $error("record that is not ok carries walk sum %0d", $sampled(out_data.walk_sum));
 
   a_window :
   assert property (
