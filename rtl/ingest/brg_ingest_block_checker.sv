@@ -120,6 +120,11 @@ module brg_ingest_block_checker
   assert property (dead_amount <= pileup_len)
   else $error("dead amount %0d above PILEUP_LEN", dead_amount);
 
+  // brg_adc_ingest drops the top bit when it registers the amounts
+  a_dead_top_clear :
+  assert property (!dead_amount[PILEUP_LEN_W-1])
+  else $error("dead amount %0d needs the top bit", dead_amount);
+
   a_dead_stopped :
   assert property (!(sum_valid && run) |-> dead_amount == '0)
   else $error("dead amount outside a decision with RUN set");
