@@ -37,9 +37,24 @@ module brg_live
   localparam int DEAD_IDX_W   = BLOCK_W;
   localparam int MEAS_STATE_W = 2;
 
-  typedef logic [LT_LOG2_W-1:0]  log2_t;
-  typedef logic [WINDOW_W-1:0]   window_t;
-  typedef logic [LT_FRAME_W-1:0] frame_t;
+  // LT_LOG2 is used clamped to LT_LOG2_MIN to LT_LOG2_MAX. Its top bit is
+  // then set, the offset mask is set below LT_LOG2_MIN and clear from
+  // LT_LOG2_MAX up, and frame bounds are multiples of 2^LT_LOG2_MIN. The
+  // registers hold only the bits that can change.
+  localparam int LOG2_HELD_W = LT_LOG2_W - 1;
+  localparam int MASK_HELD_W = LT_LOG2_MAX - LT_LOG2_MIN;
+  localparam int BOUND_W     = COARSE_W - LT_LOG2_MIN;
+
+  typedef logic [LT_LOG2_W-1:0]   log2_t;
+  typedef logic [LOG2_HELD_W-1:0] log2_held_t;
+  typedef logic [MASK_HELD_W-1:0] mask_held_t;
+  typedef logic [BOUND_W-1:0]     bound_t;
+  typedef logic [WINDOW_W-1:0]    window_t;
+  typedef logic [LT_FRAME_W-1:0]  frame_t;
+
+  if (LT_LOG2_MIN < 2 ** LOG2_HELD_W || LT_LOG2_MAX >= 2 ** LT_LOG2_W) begin : g_log2_check
+    $error("brg_live: the clamped LT_LOG2 values must all have the top bit set");
+  end
 
   typedef enum logic [MEAS_STATE_W-1:0] {
     MEAS_CLOSED,
@@ -55,6 +70,23 @@ module brg_live
       return log2_t'(LT_LOG2_MAX);
     end
     return log2;
+  endfunction
+
+  // full values of the held fields
+  function automatic log2_t log2_of(input log2_held_t held);
+    return {1'b1, held};
+  endfunction
+
+  function automatic coarse_t mask_of(input mask_held_t held);
+    return {(COARSE_W - LT_LOG2_MAX)'(0), held, {LT_LOG2_MIN{1'b1}}};
+  endfunction
+
+  function automatic coarse_t time_of(input bound_t bound);
+    return {bound, LT_LOG2_MIN'(0)};
+  endfunction
+
+  function automatic bound_t bound_of(input coarse_t time_value);
+    return bound_t'(time_value >> LT_LOG2_MIN);
   endfunction
 
   // offset bits of a coarse time within its frame
@@ -119,8 +151,11 @@ module brg_live
   // Measurement
   // ---------------------------------------------------------------------------
   meas_state_e meas_state;
+  log2_held_t  meas_log2_q;
   log2_t       meas_log2;
+  mask_held_t  meas_mask_q;
   coarse_t     meas_mask;
+  log2_held_t  wait_log2_q;
   log2_t       wait_log2;
   logic        meas_randoms;
   logic        wait_randoms;
@@ -138,11 +173,19 @@ module brg_live
   logic        open_randoms;
   window_t     open_window;
   logic        frame_open;
-  coarse_t     frame_start;
+  bound_t      frame_start_q;
+  bound_t      frame_end_q;
   coarse_t     frame_end;
   frame_t      frame_number;
   logic        frame_opened;
+  bound_t      span_end_q;
   coarse_t     span_end;
+
+  assign meas_log2 = log2_of(meas_log2_q);
+  assign meas_mask = mask_of(meas_mask_q);
+  assign wait_log2 = log2_of(wait_log2_q);
+  assign frame_end = time_of(frame_end_q);
+  assign span_end  = time_of(span_end_q);
 
   // LT_EN, LT_LOG2, RS_EN and WINDOW are taken at the RUN rise, also when the
   // opening waits.
@@ -339,26 +382,26 @@ module brg_live
 
   always_ff @(posedge gclk) begin
     if (start_request) begin
-      wait_log2   <= clamp_log2(cfg.lt_log2);
+      wait_log2_q <= LOG2_HELD_W'(clamp_log2(cfg.lt_log2));
       wait_window <= cfg.window;
     end
     if (open_now) begin
-      meas_log2   <= open_log2;
-      meas_mask   <= open_mask;
+      meas_log2_q <= LOG2_HELD_W'(open_log2);
+      meas_mask_q <= open_mask[LT_LOG2_MAX-1:LT_LOG2_MIN];
       meas_window <= open_window;
       open_time   <= now;
     end
 
     if (open_now || (reopen_now && !reopen_next)) begin
-      frame_start  <= now_frame_start;
-      frame_end    <= now_frame_end;
-      frame_number <= now_frame;
-      frame_opened <= 1'b1;
+      frame_start_q <= bound_of(now_frame_start);
+      frame_end_q   <= bound_of(now_frame_end);
+      frame_number  <= now_frame;
+      frame_opened  <= 1'b1;
     end else if (reopen_now || (frame_ends && frame_follows)) begin
-      frame_start  <= frame_end;
-      frame_end    <= frame_end + meas_length;
-      frame_number <= frame_number + 1'b1;
-      frame_opened <= reopen_now;
+      frame_start_q <= frame_end_q;
+      frame_end_q   <= bound_of(frame_end + meas_length);
+      frame_number  <= frame_number + 1'b1;
+      frame_opened  <= reopen_now;
     end
   end
 
@@ -392,10 +435,10 @@ module brg_live
 
   always_ff @(posedge gclk) begin
     if (open_now || (run_rise && (meas_state == MEAS_OPEN))) begin
-      span_end      <= now_frame_end;
+      span_end_q    <= bound_of(now_frame_end);
       segment_start <= now;
     end else if (span_due) begin
-      span_end      <= span_end + meas_length;
+      span_end_q    <= bound_of(span_end + meas_length);
       segment_start <= span_end;
     end
 
@@ -594,7 +637,7 @@ module brg_live
       .rst_n          (rst_n),
       .now            (now),
       .job_push       (frame_ends),
-      .job_start      (frame_start),
+      .job_start      (frame_start_q),
       .job_frame      (frame_number),
       .job_opened     (frame_opened),
       .job_stopped    (meas_close),

@@ -68,7 +68,7 @@ module brg_live_checker
     input logic  [LT_WORD_W-1:0] write_word,
     input logic                 modify_valid,
     input logic                 modify_forward,
-    input logic  [LT_WORD_W-1:0] source,
+    input logic  [2*LT_COUNT_W-1:0] source,
     input logic                 walk_active,
     input logic                 walk_parity,
     input logic                 counts_busy,
@@ -290,7 +290,8 @@ module brg_live_checker
   else $error("operation stages of the reference differ from the unit");
 
   a_modify_source :
-  assert property (settled && modify_stage.valid |-> source == reference_word(modify_stage.addr))
+  assert property (settled && modify_stage.valid
+                   |-> source == (2 * LT_COUNT_W)'(reference_word(modify_stage.addr)))
   else $error("operation on word %0d read %h, the word holds %h", $sampled(modify_stage.addr),
               $sampled(source), $sampled(reference_word(modify_stage.addr)));
 

@@ -43,9 +43,10 @@ module brg_live_counts
   localparam int PAIR_COUNT_W    = $clog2(PAIR_DEPTH + 1);
   localparam int IN_FLIGHT_W     = 2;
 
-  typedef logic [ADDR_W-1:0]     addr_t;
-  typedef logic [LT_WORD_W-1:0]  word_t;
-  typedef logic [LT_COUNT_W-1:0] count_t;
+  typedef logic [ADDR_W-1:0]       addr_t;
+  typedef logic [LT_WORD_W-1:0]    word_t;
+  typedef logic [LT_COUNT_W-1:0]   count_t;
+  typedef logic [2*LT_COUNT_W-1:0] count_pair_t;
 
   typedef struct packed {
     addr_t crystal;
@@ -64,16 +65,17 @@ module brg_live_counts
     count_t               even;
   } pair_entry_t;
 
-  // even-frame count in the low field, odd-frame count above it, top bit zero
-  function automatic count_t count_of(input word_t word, input logic parity);
-    return word[parity*LT_COUNT_W+:LT_COUNT_W];
+  // Even-frame count in the low field, odd-frame count above it. The top bit
+  // of a RAM word is always written zero, so it is not held.
+  function automatic count_t count_of(input count_pair_t counts, input logic parity);
+    return counts[parity*LT_COUNT_W+:LT_COUNT_W];
   endfunction
 
-  function automatic word_t with_count(input word_t word, input logic parity, input count_t count);
-    word_t merged;
-    merged                                = word;
+  function automatic count_pair_t with_count(input count_pair_t counts, input logic parity,
+                                             input count_t count);
+    count_pair_t merged;
+    merged                                = counts;
     merged[parity*LT_COUNT_W+:LT_COUNT_W] = count;
-    merged[LT_WORD_W-1]                   = 1'b0;
     return merged;
   endfunction
 
@@ -169,22 +171,24 @@ module brg_live_counts
   // ---------------------------------------------------------------------------
   // One operation per two clocks: a read, its data the next clock, the
   // modify stage and the write. A read never shares a clock with a write.
-  logic  read_valid;
-  op_t   read_op;
-  logic  modify_valid;
-  op_t   modify_op;
-  logic  modify_forward;
-  word_t modify_data;
-  logic  write_valid;
-  logic  write_enable;
-  addr_t write_addr;
-  word_t write_word;
-  logic  write_now;
-  logic  issue_free;
-  logic  issue_inc;
-  logic  issue_sweep;
-  op_t   issue_op;
+  logic        read_valid;
+  op_t         read_op;
+  logic        modify_valid;
+  op_t         modify_op;
+  logic        modify_forward;
+  count_pair_t modify_data;
+  logic        write_valid;
+  logic        write_enable;
+  addr_t       write_addr;
+  count_pair_t write_counts;
+  word_t       write_word;
+  logic        write_now;
+  logic        issue_free;
+  logic        issue_inc;
+  logic        issue_sweep;
+  op_t         issue_op;
 
+  assign write_word  = word_t'(write_counts);
   assign write_now   = write_valid && write_enable;
   assign issue_free  = !clearing && !read_valid && !write_now;
   assign issue_inc   = issue_free && !inc_empty;
@@ -250,11 +254,11 @@ module brg_live_counts
   // Read, modify and write stages
   // ---------------------------------------------------------------------------
   word_t  ram_rdata;
-  word_t  source;
+  count_pair_t source;
   count_t count;
   logic   count_full;
   logic   count_zero;
-  word_t  modify_word;
+  count_pair_t modify_word;
   logic   modify_write;
   count_t even_count;
   logic   pair_done;
@@ -283,12 +287,12 @@ module brg_live_counts
     end
     if (read_valid) begin
       modify_op      <= read_op;
-      modify_data    <= ram_rdata;
+      modify_data    <= count_pair_t'(ram_rdata);
       modify_forward <= write_valid && (write_addr == read_op.addr);
     end
   end
 
-  assign source     = modify_forward ? write_word : modify_data;
+  assign source     = modify_forward ? write_counts : modify_data;
   assign count      = count_of(source, modify_op.parity);
   assign count_full = (count == '1);
   assign count_zero = (count == '0);
@@ -308,7 +312,7 @@ module brg_live_counts
     if (modify_valid) begin
       write_enable <= modify_write;
       write_addr   <= modify_op.addr;
-      write_word   <= modify_word;
+      write_counts <= modify_word;
     end
   end
 
@@ -387,6 +391,11 @@ module brg_live_counts
       .wdata      (ram_wdata),
       .rdata      (ram_rdata)
   );
+
+  // the macro word is one bit wider than the two counts
+  logic unused_ram_top;
+
+  assign unused_ram_top = ram_rdata[LT_WORD_W-1];
 
   assign busy = clearing || !inc_empty || read_valid || modify_valid || write_valid || walk_active
               || (pairs_in_flight != '0) || !pair_empty;

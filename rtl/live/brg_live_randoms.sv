@@ -51,6 +51,10 @@ module brg_live_randoms
   // e = EXP_OFFSET - zeros - log2.
   localparam int EXP_OFFSET = PRODUCT_W - (RS_MANT_W - 1);
 
+  // log2 lies in LT_LOG2_MIN to LT_LOG2_MAX and is held less LT_LOG2_MIN,
+  // which takes one bit fewer.
+  localparam int LOG2_RISE_W = $clog2(LT_LOG2_MAX - LT_LOG2_MIN + 1);
+
   typedef logic [COUNT_W-1:0]   count_t;
   typedef logic [SCALED_W-1:0]  scaled_t;
   typedef logic [PRODUCT_W-1:0] product_t;
@@ -141,11 +145,11 @@ module brg_live_randoms
   // ---------------------------------------------------------------------------
   // Scan start
   // ---------------------------------------------------------------------------
-  logic [NUM_BLOCKS-1:0]    local_nonzero;
-  logic [     PAIRS-1:0]    pair_nonzero;
+  logic [ NUM_BLOCKS-1:0]   local_nonzero;
+  logic [      PAIRS-1:0]   pair_nonzero;
   logic                     any_saturated;
-  logic [  WINDOW_W-1:0]    scan_window;
-  logic [ LT_LOG2_W-1:0]    scan_log2;
+  logic [   WINDOW_W-1:0]   scan_window;
+  logic [LOG2_RISE_W-1:0]   scan_log2_rise;
   logic                     scan_any_saturated;
 
   always_comb begin
@@ -165,7 +169,7 @@ module brg_live_randoms
     if (scan_start) begin
       scan_parity_held   <= scan_parity;
       scan_window        <= window;
-      scan_log2          <= log2;
+      scan_log2_rise     <= LOG2_RISE_W'(log2 - LT_LOG2_W'(LT_LOG2_MIN));
       scan_any_saturated <= any_saturated;
     end
   end
@@ -365,7 +369,8 @@ module brg_live_randoms
     result.import_index = normal_tag.pair[PAIR_W-1-:IMPORT_W];
     result.remote       = normal_tag.pair[BLOCK_W-1:0];
     result.mantissa     = RS_MANT_W'(shifted >> (NORMAL_W - RS_MANT_W));
-    result.exponent     = RS_EXP_W'(EXP_OFFSET) - RS_EXP_W'(normal_zeros) - RS_EXP_W'(scan_log2);
+    result.exponent     = RS_EXP_W'(EXP_OFFSET - LT_LOG2_MIN) - RS_EXP_W'(normal_zeros)
+                        - RS_EXP_W'(scan_log2_rise);
   end
 
   // ---------------------------------------------------------------------------

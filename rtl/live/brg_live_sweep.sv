@@ -10,11 +10,11 @@ module brg_live_sweep
     input coarse_t now,
 
     // ended frames
-    input logic                     job_push,
-    input coarse_t                  job_start,
-    input logic    [LT_FRAME_W-1:0] job_frame,
-    input logic                     job_opened,
-    input logic                     job_stopped,
+    input logic                          job_push,
+    input logic [COARSE_W-1:LT_LOG2_MIN] job_start,
+    input logic [        LT_FRAME_W-1:0] job_frame,
+    input logic                          job_opened,
+    input logic                          job_stopped,
 
     // measurement
     input logic    [LT_LOG2_W-1:0] meas_log2,
@@ -68,7 +68,23 @@ module brg_live_sweep
   localparam int START_DELAY   = 16;
   localparam int SWEEP_STATE_W = 4;
 
-  typedef logic [LT_FRAME_W-1:0] frame_t;
+  // Frame starts are multiples of 2^LT_LOG2_MIN, and each deadline lies a
+  // fixed offset above one, so only the bits from LT_LOG2_MIN up are held.
+  localparam int BOUND_W = COARSE_W - LT_LOG2_MIN;
+
+  // Every sweep word is a tag with a subtype below 8, so the kind and the top
+  // subtype bit are fixed and not held.
+  localparam int                          SUBTYPE_HELD_W = TAG_SUBTYPE_W - 1;
+  localparam int                          WORD_HELD_W    = TAG_SUBTYPE_LSB + SUBTYPE_HELD_W;
+  localparam logic [LM_W-WORD_HELD_W-1:0] WORD_TOP       = {LM_TAG, 1'b0};
+
+  typedef logic [LT_FRAME_W-1:0]     frame_t;
+  typedef logic [BOUND_W-1:0]        bound_t;
+  typedef logic [SUBTYPE_HELD_W-1:0] subtype_held_t;
+
+  if ((TAG_FRAME | TAG_DEAD | TAG_PAIR | TAG_RANDOMS) >= 2 ** SUBTYPE_HELD_W) begin : g_subtype_check
+    $error("brg_live_sweep: a sweep subtype needs the top subtype bit");
+  end
 
   typedef enum logic [SWEEP_STATE_W-1:0] {
     SWEEP_IDLE,
@@ -86,10 +102,10 @@ module brg_live_sweep
 
   // an ended frame waiting for or under its sweep
   typedef struct packed {
-    coarse_t start;
-    frame_t  frame;
-    logic    opened;
-    logic    stopped;
+    bound_t start;
+    frame_t frame;
+    logic   opened;
+    logic   stopped;
   } job_t;
 
   // ---------------------------------------------------------------------------
@@ -129,6 +145,9 @@ module brg_live_sweep
   // Deadlines
   // ---------------------------------------------------------------------------
   sweep_state_e sweep_state;
+  coarse_t      job_time;
+  bound_t       start_deadline_q;
+  bound_t       expire_deadline_q;
   coarse_t      start_deadline;
   coarse_t      expire_deadline;
   coarse_t      start_offset;
@@ -140,15 +159,20 @@ module brg_live_sweep
   // (k + 1) F + 16 and (k + 2) F - 8192 from the frame start k F. Both
   // compares are registered, so the sweep starts a clock after its deadline
   // and the expiry deadline is held one below. A frame that the drain ended
-  // has all its span and dead amounts, and is swept without the wait.
-  assign start_offset  = ({meas_mask[COARSE_W-2:0], 1'b1} & ~meas_mask) | coarse_t'(START_DELAY);
-  assign expire_offset = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
-  assign start_due     = !coarse_lt(now, start_deadline);
+  // has all its span and dead amounts, and is swept without the wait. The
+  // frame start has no bits below LT_LOG2_MIN, so there a deadline takes those
+  // of its offset, which are the same at every LT_LOG2.
+  assign start_offset    = ({meas_mask[COARSE_W-2:0], 1'b1} & ~meas_mask) | coarse_t'(START_DELAY);
+  assign expire_offset   = {meas_mask[COARSE_W-2:0], 1'b1} & ~coarse_t'(LT_DEADLINE_MARGIN);
+  assign job_time        = {job.start, LT_LOG2_MIN'(0)};
+  assign start_deadline  = {start_deadline_q, start_offset[LT_LOG2_MIN-1:0]};
+  assign expire_deadline = {expire_deadline_q, expire_offset[LT_LOG2_MIN-1:0]};
+  assign start_due       = !coarse_lt(now, start_deadline);
 
   always_ff @(posedge clk) begin
     if (sweep_state == SWEEP_SETUP) begin
-      start_deadline  <= job.start + start_offset;
-      expire_deadline <= job.start + expire_offset;
+      start_deadline_q  <= job.start + start_offset[COARSE_W-1:LT_LOG2_MIN];
+      expire_deadline_q <= job.start + expire_offset[COARSE_W-1:LT_LOG2_MIN];
     end
   end
 
@@ -156,13 +180,13 @@ module brg_live_sweep
   // Output word
   // ---------------------------------------------------------------------------
   logic                       out_valid;
-  logic [           LM_W-1:0] out_word;
+  logic [    WORD_HELD_W-1:0] out_word;
   logic                       out_pair;
   logic                       out_estimate;
   logic                       out_moves;
   logic                       out_free;
   logic                       out_load;
-  logic [           LM_W-1:0] out_next;
+  logic [    WORD_HELD_W-1:0] out_next;
   logic [LT_PAIR_COUNT_W-1:0] pairs_written;
   logic [LT_PAIR_COUNT_W-1:0] pairs_lost;
   logic                       frame_saturated;
@@ -181,11 +205,10 @@ module brg_live_sweep
   assign job_pop      = (sweep_state == SWEEP_LAST) && out_moves;
 
   always_comb begin
-    out_load                                 = 1'b0;
-    out_next                                 = '0;
-    out_next[LM_W-1-:LM_KIND_W]              = LM_TAG;
-    out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_FRAME;
-    out_next[LT_FRAME_LSB+:LT_FRAME_W]       = job.frame;
+    out_load                                  = 1'b0;
+    out_next                                  = '0;
+    out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_FRAME);
+    out_next[LT_FRAME_LSB+:LT_FRAME_W]        = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
         out_load                             = out_free;
@@ -193,34 +216,34 @@ module brg_live_sweep
         out_next[LT_STOP_BIT]                = job.stopped;
         out_next[LT_LOG2_LSB+:LT_LOG2_W]     = meas_log2;
         out_next[LT_WINDOW_LSB+:LT_WINDOW_W] = LT_WINDOW_W'(meas_window - 1'b1);
-        out_next[COARSE_W-1:0]               = job.start;
+        out_next[COARSE_W-1:0]               = job_time;
       end
       SWEEP_DEAD: begin
-        out_load                                 = out_free;
-        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_DEAD;
-        out_next[LT_BLOCK_LSB+:BLOCK_W]          = dead_index;
-        out_next[LT_DEAD_W-1:0]                  = dead_swept;
+        out_load                                  = out_free;
+        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_DEAD);
+        out_next[LT_BLOCK_LSB+:BLOCK_W]           = dead_index;
+        out_next[LT_DEAD_W-1:0]                   = dead_swept;
       end
       SWEEP_PAIRS: begin
-        out_load                                 = pair_pop;
-        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_PAIR;
-        out_next[LT_PAIR_LSB+:LT_PAIR_W]         = pair_index;
-        out_next[LT_ODD_LSB+:LT_COUNT_W]         = pair_odd;
-        out_next[LT_COUNT_W-1:0]                 = pair_even;
+        out_load                                  = pair_pop;
+        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_PAIR);
+        out_next[LT_PAIR_LSB+:LT_PAIR_W]          = pair_index;
+        out_next[LT_ODD_LSB+:LT_COUNT_W]          = pair_odd;
+        out_next[LT_COUNT_W-1:0]                  = pair_even;
       end
       SWEEP_ESTIMATES: begin
-        out_load                                 = estimate_pop;
-        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W] = TAG_RANDOMS;
-        out_next[RS_SATURATED_BIT]               = estimate.saturated;
-        out_next[RS_BLOCK_LSB+:BLOCK_W]          = estimate.block;
-        out_next[RS_IMPORT_LSB+:IMPORT_W]        = estimate.import_index;
-        out_next[RS_REMOTE_LSB+:BLOCK_W]         = estimate.remote;
-        out_next[RS_EXP_LSB+:RS_EXP_W]           = estimate.exponent;
-        out_next[RS_MANT_W-1:0]                  = estimate.mantissa;
+        out_load                                  = estimate_pop;
+        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_RANDOMS);
+        out_next[RS_SATURATED_BIT]                = estimate.saturated;
+        out_next[RS_BLOCK_LSB+:BLOCK_W]           = estimate.block;
+        out_next[RS_IMPORT_LSB+:IMPORT_W]         = estimate.import_index;
+        out_next[RS_REMOTE_LSB+:BLOCK_W]          = estimate.remote;
+        out_next[RS_EXP_LSB+:RS_EXP_W]            = estimate.exponent;
+        out_next[RS_MANT_W-1:0]                   = estimate.mantissa;
       end
       SWEEP_RANDOMS: begin
         out_load                                  = !out_valid;
-        out_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W]  = TAG_RANDOMS;
+        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_RANDOMS);
         out_next[RS_END_BIT]                      = 1'b1;
         out_next[RS_SATURATED_BIT]                = randoms_saturated;
         out_next[RS_LOST_LSB+:RS_WORD_COUNT_W]    = estimates_lost;
@@ -328,7 +351,7 @@ module brg_live_sweep
   // Outputs
   // ---------------------------------------------------------------------------
   assign live_valid   = out_valid;
-  assign live_word    = out_word;
+  assign live_word    = {WORD_TOP, out_word};
   assign live_expired = expired;
 
   logic pending;
