@@ -110,39 +110,49 @@ module brg_lm
   // ---------------------------------------------------------------------------
   // Word format and packing settings
   // ---------------------------------------------------------------------------
+  // The format word's kind, subtype and spare bits are fixed, and its layer
+  // and packing bits are layer_format and packed_mode, so only the other
+  // settings of the RUN rise are held.
+  typedef struct packed {
+    logic                        walk;
+    logic [SECTOR_W-1:0]         sector;
+    logic [LM_ESHIFT_W-1:0]      eshift;
+    logic [PACK_TOF_SHIFT_W-1:0] tof_shift;
+    logic [PACK_TOF_SHORT_W-1:0] tof_short;
+    logic                        e_drop;
+    logic [PACK_E_SHORT_W-1:0]   e_short;
+    logic [PACK_E_BASE_W-1:0]    e_base;
+    logic [PACK_FLUSH_W-1:0]     flush;
+  } format_t;
+
   // These flops sit behind the unit gate. A change of RUN opens the gate, so
   // run_q never misses an edge and the settings load with the gate open.
-  logic                  run_q;
-  logic                  run_rise;
-  logic                  layer_format;
-  logic                  packed_mode;
-  logic [      LM_W-1:0] format_word;
-  logic [      LM_W-1:0] format_next;
-  logic                  rise_pending;
-  logic                  rise_push;
+  logic            run_q;
+  logic            run_rise;
+  logic            layer_format;
+  logic            packed_mode;
+  format_t         format_held;
+  logic [LM_W-1:0] format_word;
+  logic            rise_pending;
+  logic            rise_push;
 
   assign run_rise = cfg.run && !run_q;
 
   always_comb begin
-    format_next                                       = '0;
-    format_next[LM_W-1-:LM_KIND_W]                    = LM_TAG;
-    format_next[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W]       = TAG_FORMAT;
-    format_next[TAG_FORMAT_BIT]                       = cfg.lm_doi;
-    format_next[TAG_PACKED_BIT]                       = cfg.lm_compress;
-    format_next[FMT_WALK_BIT]                         = cfg.walk_enable;
-    format_next[FMT_SECTOR_LSB+:SECTOR_W]             = cfg.sector_id;
-    format_next[FMT_ESHIFT_LSB+:LM_ESHIFT_W]          = cfg.lm_eshift;
-    format_next[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = cfg.lm_tof_shift;
-    format_next[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W]  =
-        (cfg.lm_tof_short < PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN))
-        ? PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN) : cfg.lm_tof_short;
-    format_next[FMT_E_DROP_BIT]                       = cfg.lm_e_drop;
-    format_next[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]      =
-        (cfg.lm_e_short < PACK_E_SHORT_W'(PACK_E_SHORT_MIN))
-        ? PACK_E_SHORT_W'(PACK_E_SHORT_MIN) : cfg.lm_e_short;
-    format_next[FMT_E_BASE_LSB+:PACK_E_BASE_W]        = cfg.lm_e_base;
-    format_next[FMT_FLUSH_LSB+:PACK_FLUSH_W]          =
-        (cfg.lm_flush == '0) ? PACK_FLUSH_W'(1) : cfg.lm_flush;
+    format_word                                       = '0;
+    format_word[LM_W-1-:LM_KIND_W]                    = LM_TAG;
+    format_word[TAG_SUBTYPE_LSB+:TAG_SUBTYPE_W]       = TAG_FORMAT;
+    format_word[TAG_FORMAT_BIT]                       = layer_format;
+    format_word[TAG_PACKED_BIT]                       = packed_mode;
+    format_word[FMT_WALK_BIT]                         = format_held.walk;
+    format_word[FMT_SECTOR_LSB+:SECTOR_W]             = format_held.sector;
+    format_word[FMT_ESHIFT_LSB+:LM_ESHIFT_W]          = format_held.eshift;
+    format_word[FMT_TOF_SHIFT_LSB+:PACK_TOF_SHIFT_W]  = format_held.tof_shift;
+    format_word[FMT_TOF_SHORT_LSB+:PACK_TOF_SHORT_W]  = format_held.tof_short;
+    format_word[FMT_E_DROP_BIT]                       = format_held.e_drop;
+    format_word[FMT_E_SHORT_LSB+:PACK_E_SHORT_W]      = format_held.e_short;
+    format_word[FMT_E_BASE_LSB+:PACK_E_BASE_W]        = format_held.e_base;
+    format_word[FMT_FLUSH_LSB+:PACK_FLUSH_W]          = format_held.flush;
   end
 
   // A rise waits here until its format entry enters the packer queue. Rises
@@ -167,7 +177,17 @@ module brg_lm
 
   always_ff @(posedge gclk) begin
     if (run_rise) begin
-      format_word <= format_next;
+      format_held.walk      <= cfg.walk_enable;
+      format_held.sector    <= cfg.sector_id;
+      format_held.eshift    <= cfg.lm_eshift;
+      format_held.tof_shift <= cfg.lm_tof_shift;
+      format_held.tof_short <= (cfg.lm_tof_short < PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN))
+                             ? PACK_TOF_SHORT_W'(PACK_TOF_SHORT_MIN) : cfg.lm_tof_short;
+      format_held.e_drop    <= cfg.lm_e_drop;
+      format_held.e_short   <= (cfg.lm_e_short < PACK_E_SHORT_W'(PACK_E_SHORT_MIN))
+                             ? PACK_E_SHORT_W'(PACK_E_SHORT_MIN) : cfg.lm_e_short;
+      format_held.e_base    <= cfg.lm_e_base;
+      format_held.flush     <= (cfg.lm_flush == '0) ? PACK_FLUSH_W'(1) : cfg.lm_flush;
     end
   end
 
@@ -425,9 +445,15 @@ module brg_lm
   // ---------------------------------------------------------------------------
   // Live-time staging
   // ---------------------------------------------------------------------------
+  // Live-time words are tags with a subtype below 8, so the kind and the top
+  // subtype bit are not staged.
+  localparam int                          LIVE_HELD_W = TAG_SUBTYPE_LSB + TAG_SUBTYPE_W - 1;
+  localparam logic [LM_W-LIVE_HELD_W-1:0] LIVE_TOP    = {LM_TAG, 1'b0};
+
   logic                    live_full;
   logic                    live_empty;
   logic                    live_pop;
+  logic [ LIVE_HELD_W-1:0] live_stage_head;
   logic [        LM_W-1:0] live_head;
   logic [LIVE_COUNT_W-1:0] live_count;
   logic                    live_drop;
@@ -438,19 +464,25 @@ module brg_lm
 
   brg_fifo #(
       .DEPTH(LIVE_DEPTH),
-      .WIDTH(LM_W)
+      .WIDTH(LIVE_HELD_W)
   ) u_live_stage (
       .clk      (gclk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (live.valid && !live_full),
-      .push_data(live.word),
+      .push_data(live.word[LIVE_HELD_W-1:0]),
       .full     (live_full),
       .pop      (live_pop),
-      .pop_data (live_head),
+      .pop_data (live_stage_head),
       .empty    (live_empty),
       .count    (live_count)
   );
+
+  assign live_head = {LIVE_TOP, live_stage_head};
+
+  logic unused_live_top;
+
+  assign unused_live_top = ^live.word[LM_W-1:LIVE_HELD_W];
 
   // ---------------------------------------------------------------------------
   // Tag words

@@ -510,6 +510,13 @@ module brg_lm_checker
   a_live_known :
   assert property (@(posedge clk) disable iff (!rst_n) live_valid |-> !$isunknown(live_word));
 
+  // the live stage holds neither the kind nor the top subtype bit
+  a_live_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_valid |-> live_word[LM_W-1-:LM_KIND_W] == LM_TAG
+                   && !live_word[TAG_SUBTYPE_LSB+TAG_SUBTYPE_W-1])
+  else $error("live word %h is no tag of a subtype below 8", live_word);
+
   c_lm_live_word :
   cover property (@(posedge clk) disable iff (!rst_n) live_pop);
 
