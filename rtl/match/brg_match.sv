@@ -27,10 +27,10 @@ module brg_match
   localparam int FIFO_DEPTH = 8;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int SLOT_SEL_W = $clog2(FIFO_DEPTH);
-  localparam int HIT_W = COARSE_W + FRAC_W;
+  localparam int HIT_W = HIT_TIME_W;
   localparam int SKEW_ADDR_W = $clog2(TBL_SKEW_SIZE);
   localparam int LOW_W = 32;
-  localparam int HIGH_W = TIME_W - LOW_W;
+  localparam int HIGH_W = HIT_TIME_W - LOW_W;
 
   // record pipeline stages
   localparam int ST_EVENT = 0;
@@ -252,8 +252,7 @@ module brg_match
         .clk        (gclk),
         .rst_n      (rst_n),
         .push       (hit_valid && hit_in.block == BLOCK_W'(block)),
-        // INTERIM: top FRAC_W bits of the 16-bit fraction
-        .push_hit   ({hit_in.coarse, hit_in.frac[FINE_W-1-:FRAC_W]}),
+        .push_hit   ({hit_in.coarse, hit_in.frac}),
         .join_here  (stage_valid[ST_JOIN] && record_stage[ST_JOIN].block == BLOCK_W'(block)),
         .join_pop   (join_pop),
         .expire_time(expire_time),
@@ -299,8 +298,8 @@ module brg_match
   // one 44-bit compare per bound and entry
   always_comb begin
     for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
-      old_flag[slot] = coarse_lt(compare_entries[slot][HIT_W-1:FRAC_W], bound_old);
-      new_flag[slot] = coarse_lt(bound_new, compare_entries[slot][HIT_W-1:FRAC_W]);
+      old_flag[slot] = coarse_lt(compare_entries[slot][HIT_W-1:FINE_W], bound_old);
+      new_flag[slot] = coarse_lt(bound_new, compare_entries[slot][HIT_W-1:FINE_W]);
       if (COUNT_W'(slot) >= compare_count) begin
         old_flag[slot] = push_old;
         new_flag[slot] = push_new;
@@ -382,7 +381,7 @@ module brg_match
   logic                  walk_req;
   logic                  walk_ack;
   logic [TBL_DATA_W-1:0] walk_rdata;
-  logic [WALK_SUM_W-1:0] join_correction;
+  logic [  WALK16_W-1:0] join_walk16;
 
   assign walk_req = tbl.req && tbl.sel == TBL_WALK;
 
@@ -395,10 +394,8 @@ module brg_match
       .event_valid(stage_valid[ST_EVENT]),
       .event_ok   (event_in.status == EV_OK),
       .event_block(event_in.block),
-      // INTERIM: whole units of the walk sum
-      .event_sum  (event_in.walk_sum[WALK_S_W-1:LANE_FRAC_W]),
-      .join_skew  (join_record.skew),
-      .correction (join_correction),
+      .event_sum  (event_in.walk_sum),
+      .walk16     (join_walk16),
       .table_req  (walk_req),
       .table_we   (tbl.we),
       .table_addr (tbl.addr),
@@ -416,60 +413,69 @@ module brg_match
   // ---------------------------------------------------------------------------
   // Timestamp less skew and walk
   // ---------------------------------------------------------------------------
-  logic                       single_low;
-  logic    [       HIT_W-1:0] hit_low_stage;
-  logic    [  WALK_SUM_W-1:0] correction_low_stage;
-  logic    [       LOW_W-1:0] correction_low;
-  logic    [LOCAL_XTAL_W-1:0] xtal_low_stage;
-  logic                       layer_low_stage;
-  logic    [    ENERGY_W-1:0] energy_low_stage;
-  logic                       partial_low_stage;
-  logic                       partial_high_stage;
-  logic                       partial_q;
-  logic    [         LOW_W:0] low_diff;
-  logic                       single_high;
-  logic    [       LOW_W-1:0] ts_low;
-  logic                       borrow;
-  logic                       correction_negative;
-  logic    [      HIGH_W-1:0] hit_high;
-  logic    [LOCAL_XTAL_W-1:0] xtal_high_stage;
-  logic                       layer_high_stage;
-  logic    [    ENERGY_W-1:0] energy_high_stage;
-  single_t                    single_q;
+  // The time is summed in 1/65536 of a period, 60 bits modular, and rounded
+  // once when the four extra bits are dropped.
+  localparam int ADJUST_W = WALK_CORR_W + 1;
+  localparam logic signed [ADJUST_W-1:0] ROUND_HALF = ADJUST_W'(2 ** (FINE_EXTRA_W - 1));
+
+  logic signed [          ADJUST_W-1:0] skew_fine;
+  logic signed [          ADJUST_W-1:0] join_adjust;
+  logic                                 single_low;
+  logic        [             HIT_W-1:0] hit_low_stage;
+  logic signed [          ADJUST_W-1:0] adjust_low_stage;
+  logic        [      LOCAL_XTAL_W-1:0] xtal_low_stage;
+  logic                                 layer_low_stage;
+  logic        [          ENERGY_W-1:0] energy_low_stage;
+  logic                                 partial_low_stage;
+  logic                                 partial_high_stage;
+  logic                                 partial_q;
+  logic        [               LOW_W:0] low_sum;
+  logic                                 single_high;
+  logic        [LOW_W-FINE_EXTRA_W-1:0] ts_low;
+  logic                                 carry;
+  logic                                 adjust_negative;
+  logic        [            HIGH_W-1:0] hit_high;
+  logic        [      LOCAL_XTAL_W-1:0] xtal_high_stage;
+  logic                                 layer_high_stage;
+  logic        [          ENERGY_W-1:0] energy_high_stage;
+  single_t                              single_q;
+
+  // 8 - 16 SKEW - WALK16, with WALK16 already 0 for any record but a walk record
+  assign skew_fine   = ADJUST_W'($signed({join_record.skew, FINE_EXTRA_W'(0)}));
+  assign join_adjust = ROUND_HALF - skew_fine - ADJUST_W'($signed(join_walk16));
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_JOIN]) begin
-      single_low           <= event_ok && matched;
-      hit_low_stage        <= join_entries[match_slot];
-      correction_low_stage <= join_correction;
-      xtal_low_stage       <= {join_record.block, join_record.crystal};
-      layer_low_stage      <= join_record.layer;
-      energy_low_stage     <= join_record.energy;
-      partial_low_stage    <= join_record.partial;
+      single_low        <= event_ok && matched;
+      hit_low_stage     <= join_entries[match_slot];
+      adjust_low_stage  <= join_adjust;
+      xtal_low_stage    <= {join_record.block, join_record.crystal};
+      layer_low_stage   <= join_record.layer;
+      energy_low_stage  <= join_record.energy;
+      partial_low_stage <= join_record.partial;
     end
   end
 
-  // low 32 bits first, the borrow and the correction sign finish the top
-  assign correction_low = LOW_W'($signed(correction_low_stage));
-  assign low_diff       = {1'b0, hit_low_stage[LOW_W-1:0]} - {1'b0, correction_low};
+  // low 32 bits first, the carry and the sign of the adjustment finish the top
+  assign low_sum = {1'b0, hit_low_stage[LOW_W-1:0]} + {1'b0, LOW_W'(adjust_low_stage)};
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_TS_LOW]) begin
-      single_high         <= single_low;
-      ts_low              <= low_diff[LOW_W-1:0];
-      borrow              <= low_diff[LOW_W];
-      correction_negative <= correction_low_stage[WALK_SUM_W-1];
-      hit_high            <= hit_low_stage[TIME_W-1:LOW_W];
-      xtal_high_stage     <= xtal_low_stage;
-      layer_high_stage    <= layer_low_stage;
-      energy_high_stage   <= energy_low_stage;
-      partial_high_stage  <= partial_low_stage;
+      single_high        <= single_low;
+      ts_low             <= low_sum[LOW_W-1:FINE_EXTRA_W];
+      carry              <= low_sum[LOW_W];
+      adjust_negative    <= adjust_low_stage[ADJUST_W-1];
+      hit_high           <= hit_low_stage[HIT_W-1:LOW_W];
+      xtal_high_stage    <= xtal_low_stage;
+      layer_high_stage   <= layer_low_stage;
+      energy_high_stage  <= energy_low_stage;
+      partial_high_stage <= partial_low_stage;
     end
   end
 
   always_ff @(posedge gclk) begin
     if (stage_valid[ST_TS_HIGH]) begin
-      single_q.ts      <= {hit_high + HIGH_W'(correction_negative) - HIGH_W'(borrow), ts_low};
+      single_q.ts      <= {hit_high + HIGH_W'(carry) - HIGH_W'(adjust_negative), ts_low};
       single_q.crystal <= {cfg.sector_id, xtal_high_stage};
       single_q.layer   <= layer_high_stage;
       single_q.energy  <= energy_high_stage;
@@ -544,6 +550,8 @@ module brg_match
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.walk_sum};
+  assign unused_inputs = ^{
+    cfg, tbl.addr, tbl.wdata, event_centre.coarse, event_centre.walk_sum, low_sum[FINE_EXTRA_W-1:0]
+  };
 
 endmodule

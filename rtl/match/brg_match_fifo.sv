@@ -7,7 +7,7 @@ module brg_match_fifo
 #(
     parameter  int DEPTH   = 8,
     localparam int COUNT_W = $clog2(DEPTH + 1),
-    localparam int HIT_W   = COARSE_W + FRAC_W
+    localparam int HIT_W   = HIT_TIME_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +47,7 @@ module brg_match_fifo
 
   // The head is the oldest hit of the block, so one compare per limit keeps
   // it fresh. A record at the join owns the FIFO in that clock.
-  assign oldest    = entry[0][HIT_W-1:FRAC_W];
+  assign oldest    = entry[0][HIT_W-1:FINE_W];
   assign timed_out = !coarse_lt(expire_time, oldest);
   assign stale     = purge_valid && coarse_lt(oldest, purge_bound);
   assign remove    = !join_here && (count != '0) && (timed_out || stale);

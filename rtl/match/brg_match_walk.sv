@@ -5,24 +5,23 @@
 module brg_match_walk
   import brg_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   cg_open,
-    input  logic                   test_cg_en,
-    input  logic                   walk_enable,
-    input  logic                   event_valid,
-    input  logic                   event_ok,
-    input  logic [    BLOCK_W-1:0] event_block,
-    input  logic [ANGER_SUM_W-1:0] event_sum,
-    input  logic [     SKEW_W-1:0] join_skew,
-    output logic [ WALK_SUM_W-1:0] correction,
-    input  logic                   table_req,
-    input  logic                   table_we,
-    input  logic [ TBL_ADDR_W-1:0] table_addr,
-    input  logic [ TBL_DATA_W-1:0] table_wdata,
-    output logic                   table_ack,
-    output logic [ TBL_DATA_W-1:0] table_rdata,
-    output logic                   busy
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  cg_open,
+    input  logic                  test_cg_en,
+    input  logic                  walk_enable,
+    input  logic                  event_valid,
+    input  logic                  event_ok,
+    input  logic [   BLOCK_W-1:0] event_block,
+    input  logic [  WALK_S_W-1:0] event_sum,
+    output logic [  WALK16_W-1:0] walk16,
+    input  logic                  table_req,
+    input  logic                  table_we,
+    input  logic [TBL_ADDR_W-1:0] table_addr,
+    input  logic [TBL_DATA_W-1:0] table_wdata,
+    output logic                  table_ack,
+    output logic [TBL_DATA_W-1:0] table_rdata,
+    output logic                  busy
 );
 
   // ---------------------------------------------------------------------------
@@ -41,6 +40,7 @@ module brg_match_walk
 
   typedef logic [WALK_SHIFT_W-1:0] shift_t;
   typedef logic [WALK_POS_W-1:0] position_t;
+  typedef logic [LANE_FRAC_W-1:0] fraction_t;
 
   logic [NUM_AT-1:0] walk_stage;
   logic              event_load;
@@ -71,25 +71,34 @@ module brg_match_walk
   // ---------------------------------------------------------------------------
   // Descriptors
   // ---------------------------------------------------------------------------
-  logic   [ NUM_BLOCKS-1:0][WALK_BASE_W-1:0] desc_base;
-  shift_t [ NUM_BLOCKS-1:0]                  desc_shift;
+  logic   [NUM_BLOCKS-1:0][WALK_BASE_W-1:0] desc_base;
+  shift_t [NUM_BLOCKS-1:0]                  desc_shift;
 
   // ---------------------------------------------------------------------------
   // Offset and clamp flags
   // ---------------------------------------------------------------------------
-  logic   [   WALK_U_W-1:0]                  offset_next;
-  shift_t                                    shift_next;
-  logic                                      below_next;
-  logic                                      past_next;
-  logic   [WALK_BASE_W-1:0]                  centre_offset;
-  shift_t                                    centre_shift;
-  logic                                      centre_below;
-  logic                                      centre_past;
-  logic   [    BLOCK_W-1:0]                  centre_block;
+  // The offset is kept in whole units of S, u >> 8, and the eight fraction
+  // bits of u, which are those of S256, travel beside it.
+  localparam int UNITS_W = WALK_BASE_W + 1;
 
-  assign shift_next  = desc_shift[event_block];
-  assign offset_next = {1'b0, event_sum} - {1'b0, desc_base[event_block]};
-  assign below_next  = offset_next[WALK_U_W-1];
+  logic      [ANGER_SUM_W-1:0] sum_units;
+  fraction_t                   sum_fraction;
+  logic      [   UNITS_W-1:0] offset_next;
+  shift_t                      shift_next;
+  logic                        below_next;
+  logic                        past_next;
+  logic      [WALK_BASE_W-1:0] centre_offset;
+  fraction_t                   centre_fraction;
+  shift_t                      centre_shift;
+  logic                        centre_below;
+  logic                        centre_past;
+  logic      [    BLOCK_W-1:0] centre_block;
+
+  assign sum_units    = event_sum[WALK_S_W-1:LANE_FRAC_W];
+  assign sum_fraction = event_sum[LANE_FRAC_W-1:0];
+  assign shift_next   = desc_shift[event_block];
+  assign offset_next  = {1'b0, sum_units} - {1'b0, desc_base[event_block]};
+  assign below_next   = offset_next[UNITS_W-1];
 
   // past the last segment when a bit at or above s + 4 is set
   always_comb begin
@@ -104,26 +113,33 @@ module brg_match_walk
 
   always_ff @(posedge walk_gclk) begin
     if (event_load) begin
-      centre_offset <= offset_next[WALK_BASE_W-1:0];
-      centre_shift  <= shift_next;
-      centre_below  <= below_next;
-      centre_past   <= past_next;
-      centre_block  <= event_block;
+      centre_offset   <= offset_next[WALK_BASE_W-1:0];
+      centre_fraction <= sum_fraction;
+      centre_shift    <= shift_next;
+      centre_below    <= below_next;
+      centre_past     <= past_next;
+      centre_block    <= event_block;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Segment and position
   // ---------------------------------------------------------------------------
-  logic      [WALK_SEG_W-1:0] quotient;
-  position_t                  position_mask;
-  logic      [WALK_SEG_W-1:0] segment;
-  position_t                  position_next;
-  position_t                  compare_position;
-  shift_t                     compare_shift;
+  localparam int SCALE_W = $clog2(WALK_PRODUCT_W);
+  // the slope is shifted by s + 3 first and by the last bit after its round
+  localparam int SLOPE_SHIFT = LANE_FRAC_W - FINE_EXTRA_W - 1;
 
-  assign quotient      = WALK_SEG_W'(centre_offset >> centre_shift);
-  assign position_mask = position_t'((WALK_BASE_W'(1) << centre_shift) - 1'b1);
+  typedef logic [SCALE_W-1:0] scale_t;
+
+  logic      [ WALK_SEG_W-1:0] quotient;
+  logic      [WALK_BASE_W-1:0] unit_mask;
+  logic      [ WALK_SEG_W-1:0] segment;
+  position_t                   position_next;
+  position_t                   compare_position;
+  scale_t                      compare_scale;
+
+  assign quotient  = WALK_SEG_W'(centre_offset >> centre_shift);
+  assign unit_mask = (WALK_BASE_W'(1) << centre_shift) - 1'b1;
 
   always_comb begin
     if (centre_below) begin
@@ -131,30 +147,32 @@ module brg_match_walk
       position_next = '0;
     end else if (centre_past) begin
       segment       = WALK_SEG_W'(SEG_LAST);
-      position_next = position_mask;
+      position_next = position_t'({unit_mask, {LANE_FRAC_W{1'b1}}});
     end else begin
       segment       = quotient;
-      position_next = position_t'(centre_offset) & position_mask;
+      position_next = position_t'({centre_offset & unit_mask, centre_fraction});
     end
   end
 
   always_ff @(posedge walk_gclk) begin
     if (walk_stage[AT_CENTRE]) begin
       compare_position <= position_next;
-      compare_shift    <= centre_shift;
+      compare_scale    <= scale_t'(centre_shift) + scale_t'(SLOPE_SHIFT);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Table access
   // ---------------------------------------------------------------------------
-  logic                   access_we;
-  logic [WALK_ADDR_W-1:0] access_addr;
-  logic [WALK_WORD_W-1:0] access_wdata;
-  logic                   access_desc;
-  logic [    BLOCK_W-1:0] access_block;
-  logic [ TBL_DATA_W-1:0] desc_rdata;
-  logic                   table_busy;
+  logic                     access_we;
+  logic   [WALK_ADDR_W-1:0] access_addr;
+  logic   [WALK_WORD_W-1:0] access_wdata;
+  logic                     access_desc;
+  logic   [    BLOCK_W-1:0] access_block;
+  logic   [WALK_BASE_W-1:0] read_base;
+  shift_t                   read_shift;
+  logic   [ TBL_DATA_W-1:0] desc_rdata;
+  logic                     table_busy;
 
   always_ff @(posedge walk_gclk) begin
     if (!rst_n) begin
@@ -184,13 +202,18 @@ module brg_match_walk
     end
   end
 
-  // descriptor read-back, other bits zero
+  // descriptor read-back
   always_ff @(posedge walk_gclk) begin
     if (table_access && access_desc && !access_we) begin
-      desc_rdata                               <= '0;
-      desc_rdata[WALK_BASE_LSB+:WALK_BASE_W]   <= desc_base[access_block];
-      desc_rdata[WALK_SHIFT_LSB+:WALK_SHIFT_W] <= desc_shift[access_block];
+      read_base  <= desc_base[access_block];
+      read_shift <= desc_shift[access_block];
     end
+  end
+
+  always_comb begin
+    desc_rdata                               = '0;
+    desc_rdata[WALK_BASE_LSB+:WALK_BASE_W]   = read_base;
+    desc_rdata[WALK_SHIFT_LSB+:WALK_SHIFT_W] = read_shift;
   end
 
   assign table_busy = table_access || table_ack;
@@ -242,61 +265,71 @@ module brg_match_walk
   // multiplier inputs hold still otherwise.
   logic signed [  WALK_VALUE_W-1:0] seg_start;
   logic signed [  WALK_VALUE_W-1:0] seg_rise;
+  logic signed [      WALK_POS_W:0] position_signed;
   logic signed [WALK_PRODUCT_W-1:0] rise_wide;
   logic signed [WALK_PRODUCT_W-1:0] position_wide;
   logic signed [WALK_PRODUCT_W-1:0] product_next;
   logic signed [WALK_PRODUCT_W-1:0] join_product;
   logic signed [  WALK_VALUE_W-1:0] join_start;
-  shift_t                           join_shift;
+  scale_t                           join_scale;
 
-  assign seg_start     = seg_rdata[WALK_W_LSB+:WALK_VALUE_W];
-  assign seg_rise      = seg_rdata[WALK_D_LSB+:WALK_VALUE_W];
-  assign rise_wide     = WALK_PRODUCT_W'(seg_rise);
-  assign position_wide = WALK_PRODUCT_W'(compare_position);
-  assign product_next  = rise_wide * position_wide;
+  assign seg_start       = seg_rdata[WALK_W_LSB+:WALK_VALUE_W];
+  assign seg_rise        = seg_rdata[WALK_D_LSB+:WALK_VALUE_W];
+  assign position_signed = {1'b0, compare_position};
+  assign rise_wide       = WALK_PRODUCT_W'(seg_rise);
+  assign position_wide   = WALK_PRODUCT_W'(position_signed);
+  assign product_next    = rise_wide * position_wide;
 
   always_ff @(posedge walk_gclk) begin
     if (walk_stage[AT_COMPARE]) begin
       join_product <= product_next;
       join_start   <= seg_start;
-      join_shift   <= compare_shift;
+      join_scale   <= compare_scale;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Correction
   // ---------------------------------------------------------------------------
-  localparam logic signed [WALK_SUM_W-1:0] WALK_MAX = WALK_SUM_W'(2 ** (WALK_VALUE_W - 1) - 1);
-  localparam logic signed [WALK_SUM_W-1:0] WALK_MIN = -WALK_SUM_W'(2 ** (WALK_VALUE_W - 1));
+  // The slope and 32 W are summed in 1/32 LSB with a carry in of one, and the
+  // last shift then rounds the slope half up and adds 16 W in one adder.
+  localparam int SLOPE_W = WALK16_W + 1;
+  localparam int RAW_W = SLOPE_W + 1;
+  localparam logic signed [SLOPE_W-1:0] WALK16_MAX = SLOPE_W'(2 ** (WALK16_W - 1) - 1);
+  localparam logic signed [SLOPE_W-1:0] WALK16_MIN = -SLOPE_W'(2 ** (WALK16_W - 1));
 
   logic signed [WALK_PRODUCT_W-1:0] slope_wide;
-  logic signed [  WALK_VALUE_W-1:0] slope;
-  logic signed [    WALK_SUM_W-1:0] walk_sum;
-  logic signed [  WALK_VALUE_W-1:0] walk;
-  logic signed [    WALK_SUM_W-1:0] skew_wide;
+  logic signed [       SLOPE_W-1:0] slope_fine;
+  logic signed [       SLOPE_W-1:0] start_fine;
+  logic signed [         RAW_W-1:0] raw_fine;
+  logic signed [       SLOPE_W-1:0] walk_raw;
+  logic signed [      WALK16_W-1:0] walk_value;
 
-  // |D * f| < 2^15 * 2^s, so the floored quotient fits the value width
-  assign slope_wide = join_product >>> join_shift;
-  assign slope      = WALK_VALUE_W'(slope_wide);
-  assign walk_sum   = WALK_SUM_W'(join_start) + WALK_SUM_W'(slope);
+  // |D f| < 2^(s + 23), so the slope fits 21 bits after the first shift
+  assign slope_wide = join_product >>> join_scale;
+  assign slope_fine = SLOPE_W'(slope_wide);
+  assign start_fine = {join_start, (FINE_EXTRA_W + 1)'(0)};
+  assign raw_fine   = RAW_W'(slope_fine) + RAW_W'(start_fine) + RAW_W'(1);
+  assign walk_raw   = SLOPE_W'(raw_fine >>> 1);
 
   always_comb begin
-    if (walk_sum > WALK_MAX) begin
-      walk = WALK_VALUE_W'(WALK_MAX);
-    end else if (walk_sum < WALK_MIN) begin
-      walk = WALK_VALUE_W'(WALK_MIN);
+    if (walk_raw > WALK16_MAX) begin
+      walk_value = WALK16_W'(WALK16_MAX);
+    end else if (walk_raw < WALK16_MIN) begin
+      walk_value = WALK16_W'(WALK16_MIN);
     end else begin
-      walk = WALK_VALUE_W'(walk_sum);
+      walk_value = WALK16_W'(walk_raw);
     end
   end
 
-  assign skew_wide = WALK_SUM_W'($signed(join_skew));
-  assign correction = walk_stage[AT_JOIN] ? skew_wide + WALK_SUM_W'(walk) : skew_wide;
+  // Anything but a walk record at the join gives 0, so no register of these
+  // stages, none of which is reset, reaches a timestamp with WALK_EN clear.
+  assign walk16 = walk_stage[AT_JOIN] ? walk_value : '0;
 
-  assign busy = (|walk_stage) || table_busy;
+  assign busy   = (|walk_stage) || table_busy;
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{table_addr, table_wdata, slope_wide};
+  assign unused_inputs = ^{table_addr, table_wdata, slope_wide, raw_fine[0]};
 
 endmodule
