@@ -83,7 +83,7 @@ module brg_match_walk
 
   logic      [ANGER_SUM_W-1:0] sum_units;
   fraction_t                   sum_fraction;
-  logic      [   UNITS_W-1:0] offset_next;
+  logic      [    UNITS_W-1:0] offset_next;
   shift_t                      shift_next;
   logic                        below_next;
   logic                        past_next;
@@ -125,9 +125,9 @@ module brg_match_walk
   // ---------------------------------------------------------------------------
   // Segment and position
   // ---------------------------------------------------------------------------
-  localparam int SCALE_W = $clog2(WALK_PRODUCT_W);
   // the slope is shifted by s + 3 first and by the last bit after its round
   localparam int SLOPE_SHIFT = LANE_FRAC_W - FINE_EXTRA_W - 1;
+  localparam int SCALE_W = $clog2(2 ** WALK_SHIFT_W + SLOPE_SHIFT);
 
   typedef logic [SCALE_W-1:0] scale_t;
 
