@@ -22,7 +22,7 @@ module brg_match_walk_checker
     input logic                           tbl_ack,
     input logic          [TBL_DATA_W-1:0] tbl_rdata,
     input logic          [    SKEW_W-1:0] join_skew,
-    input logic          [    TIME_W-1:0] join_hit,
+    input logic          [HIT_TIME_W-1:0] join_hit,
     input logic                           out_valid,
     input time_t                          out_ts,
     input logic                           out_partial
@@ -35,8 +35,9 @@ module brg_match_walk_checker
 
   localparam int SEG_WORDS = TBL_WALK_DESC_BASE;
   localparam int SEG_LAST = WALK_SEGS - 1;
-  localparam int WALK_MAX = 2 ** (WALK_VALUE_W - 1) - 1;
-  localparam int WALK_MIN = -(2 ** (WALK_VALUE_W - 1));
+  localparam int WALK16_MAX = 2 ** (WALK16_W - 1) - 1;
+  localparam int WALK16_MIN = -(2 ** (WALK16_W - 1));
+  localparam int FINE_SCALE = 2 ** FINE_EXTRA_W;
 
   // ---------------------------------------------------------------------------
   // Table shadow
@@ -111,35 +112,45 @@ module brg_match_walk_checker
   // ---------------------------------------------------------------------------
   // Reference correction
   // ---------------------------------------------------------------------------
-  int     offset;
-  int     shift;
-  int     quotient;
-  int     segment;
-  int     position;
-  int     start;
-  int     rise;
-  int     walk_sum;
-  int     walk;
-  int     correction;
-  longint product;
-  logic   join_walk;
-  logic   below;
-  logic   past;
-  logic   in_curve;
-  logic   saturated;
-  logic   table_known;
-  time_t  expected_ts;
+  int                      u;
+  int                      shift;
+  int                      quotient;
+  int                      segment;
+  int                      position;
+  int                      start;
+  int                      rise;
+  int                      walk;
+  longint                  product;
+  longint                  half;
+  longint                  walk_sum;
+  longint                  correction;
+  logic                    join_walk;
+  logic                    below;
+  logic                    past;
+  logic                    in_curve;
+  logic                    saturated;
+  logic                    saturated_low;
+  logic                    slope_tie;
+  logic                    time_tie;
+  logic                    table_known;
+  logic   [HIT_TIME_W-1:0] fine_sum;
+  time_t                   expected_ts;
 
   assign join_walk = sent[JOIN_LATENCY-1] && join_record.status == EV_OK && walk_enable;
 
+  // u = S256 - 256 WALK_BASE, k and f from u >> (s + 8), then
+  // WALK16 = sat20(16 W[k] + ((D[k] f + 2^(s + 3)) >>> (s + 4)))
   always_comb begin
     int desc_entry;
     int seg_entry;
+    int base;
+    int drop;
     desc_entry = TBL_WALK_DESC_BASE + int'(join_record.block);
-    offset     = int'(join_record.walk_sum >> LANE_FRAC_W) - int'(shadow_word[desc_entry][WALK_BASE_LSB+:WALK_BASE_W]);
+    base       = int'(shadow_word[desc_entry][WALK_BASE_LSB+:WALK_BASE_W]);
     shift      = int'(shadow_word[desc_entry][WALK_SHIFT_LSB+:WALK_SHIFT_W]);
-    quotient   = offset >>> shift;
-    below      = offset < 0;
+    u          = int'(join_record.walk_sum) - base * (2 ** LANE_FRAC_W);
+    quotient   = u >>> (shift + LANE_FRAC_W);
+    below      = u < 0;
     past       = quotient > SEG_LAST;
     in_curve   = !below && !past;
     if (below) begin
@@ -147,21 +158,29 @@ module brg_match_walk_checker
       position = 0;
     end else if (past) begin
       segment  = SEG_LAST;
-      position = (1 << shift) - 1;
+      position = (1 << (shift + LANE_FRAC_W)) - 1;
     end else begin
       segment  = quotient;
-      position = offset % (1 << shift);
+      position = u % (1 << (shift + LANE_FRAC_W));
     end
-    seg_entry   = int'(join_record.block) * WALK_SEGS + segment;
-    start       = int'($signed(shadow_word[seg_entry][WALK_W_LSB+:WALK_VALUE_W]));
-    rise        = int'($signed(shadow_word[seg_entry][WALK_D_LSB+:WALK_VALUE_W]));
-    product     = longint'(rise) * longint'(position);
-    walk_sum    = start + int'(product >>> shift);
-    saturated   = walk_sum > WALK_MAX || walk_sum < WALK_MIN;
-    walk        = (walk_sum > WALK_MAX) ? WALK_MAX : (walk_sum < WALK_MIN) ? WALK_MIN : walk_sum;
-    correction  = int'($signed(join_skew)) + (join_walk ? walk : 0);
+    seg_entry     = int'(join_record.block) * WALK_SEGS + segment;
+    start         = int'($signed(shadow_word[seg_entry][WALK_W_LSB+:WALK_VALUE_W]));
+    rise          = int'($signed(shadow_word[seg_entry][WALK_D_LSB+:WALK_VALUE_W]));
+    product       = longint'(rise) * longint'(position);
+    drop          = shift + LANE_FRAC_W - FINE_EXTRA_W;
+    half          = longint'(1) <<< (drop - 1);
+    walk_sum      = longint'(start) * FINE_SCALE + ((product + half) >>> drop);
+    saturated     = walk_sum > WALK16_MAX || walk_sum < WALK16_MIN;
+    saturated_low = walk_sum < WALK16_MIN;
+    slope_tie     = ((product + half) & (2 * half - 1)) == 0;
+    walk          = int'(walk_sum);
+    if (walk_sum > WALK16_MAX) walk = WALK16_MAX;
+    if (walk_sum < WALK16_MIN) walk = WALK16_MIN;
+    correction  = longint'($signed(join_skew)) * FINE_SCALE + (join_walk ? longint'(walk) : 0);
     table_known = !join_walk || (shadow_known[desc_entry] && shadow_known[seg_entry]);
-    expected_ts = join_hit - TIME_W'(correction);
+    fine_sum    = join_hit - HIT_TIME_W'(correction) + HIT_TIME_W'(FINE_SCALE / 2);
+    expected_ts = fine_sum[HIT_TIME_W-1:FINE_EXTRA_W];
+    time_tie    = fine_sum[FINE_EXTRA_W-1:0] == '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -175,7 +194,7 @@ module brg_match_walk_checker
   assert property (out_valid |-> out_ts == $past(expected_ts, OUTPUT_LATENCY))
   else
     $error(
-        "single at 0x%0h, expected hit less SKEW and WALK 0x%0h",
+        "single at 0x%0h, expected 0x%0h from hit, SKEW and WALK16",
         out_ts,
         $past(
             expected_ts, OUTPUT_LATENCY
@@ -207,11 +226,17 @@ module brg_match_walk_checker
   c_walk_f_zero :
   cover property (join_walk && in_curve && position == 0);
   c_walk_f_max :
-  cover property (join_walk && in_curve && shift > 0 && position == (1 << shift) - 1);
+  cover property (join_walk && in_curve && position == (1 << (shift + LANE_FRAC_W)) - 1);
   c_walk_negative_d :
   cover property (join_walk && rise < 0);
   c_walk_saturated :
   cover property (join_walk && saturated);
+  c_walk_saturated_low :
+  cover property (join_walk && saturated_low);
+  c_walk_slope_tie :
+  cover property (join_walk && in_curve && slope_tie);
+  c_walk_time_tie :
+  cover property (out_valid && $past(join_walk && time_tie, OUTPUT_LATENCY));
   c_walk_off :
   cover property (out_valid && !walk_enable);
   c_walk_partial :

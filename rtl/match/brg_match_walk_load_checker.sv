@@ -7,17 +7,19 @@ module brg_match_walk_load_checker
 #(
     parameter int NUM_AT = 3
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              walk_enable,
-    input logic              event_valid,
-    input logic              event_ok,
-    input logic              event_load,
-    input logic [NUM_AT-1:0] walk_stage,
-    input logic              seg_en,
-    input logic              seg_table,
-    input logic              table_req,
-    input logic              table_ack
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  walk_enable,
+    input logic                  event_valid,
+    input logic                  event_ok,
+    input logic                  event_load,
+    input logic [    NUM_AT-1:0] walk_stage,
+    input logic                  seg_en,
+    input logic                  seg_table,
+    input logic                  table_req,
+    input logic                  table_ack,
+    input logic [WALK_POS_W-1:0] position,
+    input logic [  WALK16_W-1:0] walk16
 );
 
   default clocking cb @(posedge clk);
@@ -36,6 +38,14 @@ module brg_match_walk_load_checker
   a_walk_segment_read :
   assert property (seg_en |-> seg_table || walk_stage[0])
   else $error("segment array read outside a walk record or table access");
+
+  a_walk_position_held :
+  assert property (!walk_stage[0] |=> $stable(position))
+  else $error("multiplier position loaded outside a walk record");
+
+  a_walk16_zero :
+  assert property (!walk_stage[NUM_AT-1] |-> walk16 == '0)
+  else $error("WALK16 0x%0h without a walk record at the join", walk16);
 
   a_walk_table_ack :
   assert property (table_req |-> ##[1:TBL_MAX_LATENCY] table_ack)
@@ -60,5 +70,7 @@ bind brg_match_walk brg_match_walk_load_checker #(
     .seg_en     (seg_en),
     .seg_table  (seg_table),
     .table_req  (table_req),
-    .table_ack  (table_ack)
+    .table_ack  (table_ack),
+    .position   (compare_position),
+    .walk16     (walk16)
 );
