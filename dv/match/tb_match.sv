@@ -56,7 +56,7 @@ module tb_match;
   string     test_name;
   int        errors;
   longint    cycle;
-  expected_t expected       [$];
+  expected_t expected        [$];
   int        singles_seen;
   int        partial_singles;
   int        orphans_sent;
@@ -89,8 +89,8 @@ module tb_match;
   // ---------------------------------------------------------------------------
   // Tables
   // ---------------------------------------------------------------------------
-  logic [    SKEW_W-1:0] skew_model [TBL_SKEW_SIZE];
-  logic [TBL_DATA_W-1:0] walk_model [TBL_WALK_SIZE];
+  logic [    SKEW_W-1:0] skew_model[TBL_SKEW_SIZE];
+  logic [TBL_DATA_W-1:0] walk_model[TBL_WALK_SIZE];
 
   // one access, answered 1 to TBL_MAX_LATENCY clocks after the request
   task automatic table_access(input logic [TBL_SEL_W-1:0] sel, input int addr, input bit we,
@@ -132,7 +132,10 @@ module tb_match;
   // Time-walk reference
   // ---------------------------------------------------------------------------
   localparam int SUM_MAX = 2 ** ANGER_SUM_W - 1;
-  localparam int WALK_LIMIT = 2 ** (WALK_VALUE_W - 1);
+  localparam int WALK_SUM_MAX = 2 ** WALK_S_W - 1;
+  localparam int UNIT = 2 ** LANE_FRAC_W;
+  localparam int WORD_LIMIT = 2 ** (WALK_VALUE_W - 1);
+  localparam int WALK16_LIMIT = 2 ** (WALK16_W - 1);
 
   typedef enum int {
     SEEN_BELOW,
@@ -142,7 +145,10 @@ module tb_match;
     SEEN_F_ZERO,
     SEEN_F_MAX,
     SEEN_NEGATIVE_D,
-    SEEN_SATURATED,
+    SEEN_SATURATED_HIGH,
+    SEEN_SATURATED_LOW,
+    SEEN_SLOPE_TIE,
+    SEEN_TIME_TIE,
     SEEN_OFF,
     SEEN_PARTIAL,
     NUM_SEEN
@@ -152,72 +158,106 @@ module tb_match;
 
   function automatic int signed16(input logic [TBL_DATA_W-1:0] word, input int lsb);
     int value = int'(word >> lsb) & 'hFFFF;
-    return (value >= WALK_LIMIT) ? value - 2 * WALK_LIMIT : value;
+    return (value >= WORD_LIMIT) ? value - 2 * WORD_LIMIT : value;
   endfunction
 
-  // k = clamp(u >> s, 0, 15), f the offset in the segment, then
-  // sat16(W[k] + floor(D[k] * f / 2^s))
-  function automatic int walk_of(input int block, input int sum, input bit tally);
-    logic [TBL_DATA_W-1:0] desc;
-    logic [TBL_DATA_W-1:0] word;
-    int                    base;
-    int                    shift;
-    int                    u;
-    int                    k;
-    longint                f;
-    longint                product;
-    longint                total;
-    longint                scale;
-    longint                residue;
-    int                    start;
-    int                    rise;
-    desc  = walk_model[TBL_WALK_DESC_BASE+block];
-    base  = int'(desc & 32'h0003_FFFF);
-    shift = int'((desc >> 24) & 32'hF);
-    u     = sum - base;
+  function automatic int base_of(input int block);
+    return int'(walk_model[TBL_WALK_DESC_BASE+block] & 32'h0003_FFFF);
+  endfunction
+
+  function automatic int shift_of(input int block);
+    return int'((walk_model[TBL_WALK_DESC_BASE+block] >> 24) & 32'hF);
+  endfunction
+
+  // floor(a / 2^n) for any sign of a
+  function automatic longint floor_div(input longint a, input int n);
+    longint scale;
+    longint residue;
+    scale   = longint'(1) << n;
+    residue = ((a % scale) + scale) % scale;
+    return (a - residue) / scale;
+  endfunction
+
+  // u = S256 - 256 WALK_BASE, k = clamp(u >> (s + 8), 0, 15), f the rest of
+  // u in its segment, then WALK16 = sat20(16 W[k] + round(D[k] f / 2^(s + 4)))
+  // with the quotient rounded half up
+  function automatic int walk16_of(input int block, input int walk_sum, input bit tally);
+    logic   [TBL_DATA_W-1:0] word;
+    int                      shift;
+    int                      width;
+    longint                  u;
+    int                      k;
+    longint                  f;
+    longint                  product;
+    longint                  half;
+    longint                  total;
+    int                      start;
+    int                      rise;
+    shift = shift_of(block);
+    width = shift + LANE_FRAC_W;
+    u     = longint'(walk_sum) - longint'(base_of(block)) * UNIT;
     if (u < 0) begin
       k = 0;
       f = 0;
-    end else if ((u >> shift) > 15) begin
+    end else if ((u >> width) > 15) begin
       k = 15;
-      f = (longint'(1) << shift) - 1;
+      f = (longint'(1) << width) - 1;
     end else begin
-      k = u >> shift;
-      f = u - (k << shift);
+      k = int'(u >> width);
+      f = u - (longint'(k) << width);
     end
     word    = walk_model[block*WALK_SEGS+k];
     start   = signed16(word, 0);
     rise    = signed16(word, 16);
     product = longint'(rise) * f;
-    scale   = longint'(1) << shift;
-    // remainder taken positive, so the division floors
-    residue = ((product % scale) + scale) % scale;
-    total   = longint'(start) + (product - residue) / scale;
+    half    = longint'(1) << (shift + 3);
+    total   = 16 * longint'(start) + floor_div(product + half, shift + 4);
     if (tally) begin
       if (u < 0) seen[SEEN_BELOW]++;
-      if (u >= 0 && (u >> shift) > 15) seen[SEEN_PAST]++;
+      if (u >= 0 && (u >> width) > 15) seen[SEEN_PAST]++;
       if (shift == 0) seen[SEEN_SHIFT0]++;
       if (shift == 15) seen[SEEN_SHIFT15]++;
-      if (u >= 0 && (u >> shift) <= 15 && f == 0) seen[SEEN_F_ZERO]++;
-      if (u >= 0 && (u >> shift) <= 15 && shift > 0 && f == (longint'(1) << shift) - 1) begin
-        seen[SEEN_F_MAX]++;
-      end
+      if (u >= 0 && (u >> width) <= 15 && f == 0) seen[SEEN_F_ZERO]++;
+      if (u >= 0 && (u >> width) <= 15 && f == (longint'(1) << width) - 1) seen[SEEN_F_MAX]++;
       if (rise < 0) seen[SEEN_NEGATIVE_D]++;
-      if (total >= WALK_LIMIT || total < -WALK_LIMIT) seen[SEEN_SATURATED]++;
+      if (total >= WALK16_LIMIT) seen[SEEN_SATURATED_HIGH]++;
+      if (total < -WALK16_LIMIT) seen[SEEN_SATURATED_LOW]++;
+      if (u >= 0 && (product + half) % (2 * half) == 0) seen[SEEN_SLOPE_TIE]++;
     end
-    if (total >= WALK_LIMIT) return WALK_LIMIT - 1;
-    if (total < -WALK_LIMIT) return -WALK_LIMIT;
+    if (total >= WALK16_LIMIT) return WALK16_LIMIT - 1;
+    if (total < -WALK16_LIMIT) return -WALK16_LIMIT;
     return int'(total);
   endfunction
 
-  // SKEW, plus WALK with WALK_EN set, in 17 bits
-  function automatic int correction_of(input energy_event_t record);
+  // 16 SKEW, plus WALK16 with WALK_EN set, in 1/16 LSB
+  function automatic longint correction_of(input energy_event_t record);
     int skew;
     int address;
+    int walk16;
     address = int'(record.layer) * LAYER_SIZE + int'(record.block) * 256 + int'(record.crystal);
     skew = int'($signed(skew_model[address]));
-    if (!cfg.walk_enable) return skew;
-    return skew + walk_of(int'(record.block), int'(record.sum), 1'b0);
+    if (!cfg.walk_enable) return 16 * longint'(skew);
+    walk16 = walk16_of(int'(record.block), int'(record.walk_sum), 1'b0);
+    return 16 * longint'(skew) + longint'(walk16);
+  endfunction
+
+  // ({coarse, FINE16} - 16 SKEW - WALK16 + 8) >> 4, 60 bits modular
+  function automatic time_t timestamp_of(input hit_t hit, input energy_event_t record);
+    logic [HIT_TIME_W-1:0] fine;
+    fine = {hit.coarse, hit.frac} - HIT_TIME_W'(correction_of(record)) + HIT_TIME_W'(8);
+    return fine[HIT_TIME_W-1:FINE_EXTRA_W];
+  endfunction
+
+  // one time in eight the fraction's low bits put the time exactly half way
+  function automatic logic [FINE_W-1:0] pick_fraction(input energy_event_t record);
+    logic [FINE_W-1:0] fraction;
+    logic [HIT_TIME_W-1:0] correction;
+    fraction = FINE_W'($urandom);
+    if ($urandom_range(7) == 0) begin
+      correction = HIT_TIME_W'(correction_of(record));
+      fraction[FINE_EXTRA_W-1:0] = FINE_EXTRA_W'(correction) + FINE_EXTRA_W'(8);
+    end
+    return fraction;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -234,8 +274,13 @@ module tb_match;
       end else begin
         want = expected.pop_front();
         if (singles.data !== want.single || singles.partial !== want.partial) begin
-          fail($sformatf("single 0x%0h partial %0d, expected 0x%0h partial %0d", singles.data,
-                         singles.partial, want.single, want.partial));
+          fail($sformatf(
+               "single 0x%0h partial %0d, expected 0x%0h partial %0d",
+               singles.data,
+               singles.partial,
+               want.single,
+               want.partial
+               ));
         end
       end
     end
@@ -261,7 +306,7 @@ module tb_match;
     record.partial = ok && partial;
     hit.block      = record.block;
     hit.coarse     = record.coarse + coarse_t'($signed($urandom_range(0, 6)) - 3);
-    hit.frac       = FRAC_W'($urandom);
+    hit.frac       = pick_fraction(record);
     if (with_hit) begin
       @(negedge clk);
       hits.valid = 1'b1;
@@ -277,11 +322,11 @@ module tb_match;
     @(negedge clk);
     energies.valid = 1'b0;
     if (ok && with_hit) begin
-      outcome.single.ts      = {hit.coarse, hit.frac} - time_t'(correction_of(record));
+      outcome.single.ts      = timestamp_of(hit, record);
       outcome.single.crystal = {cfg.sector_id, record.block, record.crystal};
       outcome.single.layer   = record.layer;
       outcome.single.energy  = record.energy;
-      outcome.partial       = record.partial;
+      outcome.partial        = record.partial;
       expected.push_back(outcome);
     end
     if (ok && !with_hit) begin
@@ -320,11 +365,11 @@ module tb_match;
       fail($sformatf("SINGLES counted %0d, %0d singles seen", singles_counted, singles_seen));
     end
     if (partial_singles < 100 || partial_orphans < 30) begin
-      fail($sformatf("only %0d partial singles and %0d partial orphans", partial_singles,
-                     partial_orphans));
+      fail($sformatf(
+           "only %0d partial singles and %0d partial orphans", partial_singles, partial_orphans));
     end
-    $display("partials: %0d singles (%0d partials), %0d ADC orphans (%0d partials)",
-             singles_seen, partial_singles, orphans_sent, partial_orphans);
+    $display("partials: %0d singles (%0d partials), %0d ADC orphans (%0d partials)", singles_seen,
+             partial_singles, orphans_sent, partial_orphans);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -361,7 +406,9 @@ module tb_match;
       shift = $urandom_range(15);
       if (block == shift_zero_block) shift = 0;
       if (block == shift_max_block) shift = 15;
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: base = $urandom_range(3);
         1: base = SUM_MAX - $urandom_range(3);
         default: base = $urandom_range(SUM_MAX);
@@ -394,34 +441,38 @@ module tb_match;
     end
   endtask
 
-  // near 0, near the top, on both sides of a segment edge, near the base, or
-  // anywhere
+  // near 0, near the top, on both sides of a segment edge, near the base, on
+  // a half-way product, or anywhere, all in 1/256 of a unit
   function automatic int pick_sum(input int block);
-    logic [TBL_DATA_W-1:0] desc;
-    int                    base;
-    int                    shift;
-    int                    sum;
-    desc  = walk_model[TBL_WALK_DESC_BASE+block];
-    base  = int'(desc & 32'h0003_FFFF);
-    shift = int'((desc >> 24) & 32'hF);
-    case ($urandom_range(9))
-      0: sum = $urandom_range(3);
-      1: sum = SUM_MAX - $urandom_range(3);
-      2, 3, 4: sum = base + ($urandom_range(WALK_SEGS) << shift) + $urandom_range(2) - 1;
-      5: sum = base + $urandom_range(4) - 2;
-      6, 7: sum = base + $urandom_range((WALK_SEGS << shift) - 1);
-      default: sum = $urandom_range(SUM_MAX);
+    longint base;
+    int     width;
+    longint sum;
+    base  = longint'(base_of(block)) * UNIT;
+    width = shift_of(block) + LANE_FRAC_W;
+    case ($urandom_range(
+        10
+    ))
+      0: sum = $urandom_range(3 * UNIT);
+      1: sum = WALK_SUM_MAX - $urandom_range(3 * UNIT);
+      2, 3, 4: sum = base + (longint'($urandom_range(WALK_SEGS)) << width) + $urandom_range(2) - 1;
+      5: sum = base + $urandom_range(4 * UNIT) - 2 * UNIT;
+      // f an odd multiple of 2^(s + 3), a tie of the slope's rounding for odd D
+      6:
+      sum = base + (longint'($urandom_range(WALK_SEGS - 1)) << width) +
+          (longint'(2 * $urandom_range(15) + 1) << (width - 5));
+      7, 8: sum = base + (longint'($urandom) % (longint'(WALK_SEGS) << width));
+      default: sum = $urandom_range(WALK_SUM_MAX);
     endcase
     if (sum < 0) sum = 0;
-    if (sum > SUM_MAX) sum = SUM_MAX;
-    return sum;
+    if (sum > WALK_SUM_MAX) sum = WALK_SUM_MAX;
+    return int'(sum);
   endfunction
 
   // Hits first, one a clock, then the records back to back. Every record has
   // its hit, so each takes the front hit of its block in record order.
   task automatic walk_burst();
     int            count;
-    energy_event_t burst[BURST_MAX];
+    energy_event_t burst     [BURST_MAX];
     hit_t          burst_hits[BURST_MAX];
     coarse_t       start;
     expected_t     outcome;
@@ -430,20 +481,20 @@ module tb_match;
     for (int i = 0; i < count; i++) begin
       energy_event_t record;
       bit            ok;
-      ok             = $urandom_range(7) != 0;
-      record         = '0;
-      record.status  = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
-      record.block   = BLOCK_W'($urandom_range(NUM_BLOCKS - 1));
-      record.coarse  = start + coarse_t'(i);
-      record.crystal = XTAL_W'($urandom_range(CRYSTALS - 1));
-      record.layer   = 1'($urandom_range(1));
-      record.energy  = ENERGY_W'($urandom);
-      record.partial = ok && $urandom_range(3) == 0;
-      record.sum     = ANGER_SUM_W'(pick_sum(int'(record.block)));
-      burst[i]       = record;
+      ok                   = $urandom_range(7) != 0;
+      record               = '0;
+      record.status        = ok ? EV_OK : ev_status_e'($urandom_range(1, 3));
+      record.block         = BLOCK_W'($urandom_range(NUM_BLOCKS - 1));
+      record.coarse        = start + coarse_t'(i);
+      record.crystal       = XTAL_W'($urandom_range(CRYSTALS - 1));
+      record.layer         = 1'($urandom_range(1));
+      record.energy        = ENERGY_W'($urandom);
+      record.partial       = ok && $urandom_range(3) == 0;
+      record.walk_sum      = WALK_S_W'(pick_sum(int'(record.block)));
+      burst[i]             = record;
       burst_hits[i].block  = record.block;
       burst_hits[i].coarse = record.coarse + coarse_t'($signed($urandom_range(0, 6)) - 3);
-      burst_hits[i].frac   = FRAC_W'($urandom);
+      burst_hits[i].frac   = pick_fraction(record);
     end
     for (int i = 0; i < count; i++) begin
       hits.valid = 1'b1;
@@ -456,18 +507,20 @@ module tb_match;
       energies.data  = burst[i];
       @(negedge clk);
       if (burst[i].status == EV_OK) begin
-        outcome.single.ts = {burst_hits[i].coarse, burst_hits[i].frac} -
-            time_t'(correction_of(burst[i]));
+        outcome.single.ts      = timestamp_of(burst_hits[i], burst[i]);
         outcome.single.crystal = {cfg.sector_id, burst[i].block, burst[i].crystal};
         outcome.single.layer   = burst[i].layer;
         outcome.single.energy  = burst[i].energy;
         outcome.partial        = burst[i].partial;
         expected.push_back(outcome);
         if (cfg.walk_enable) begin
-          void'(walk_of(int'(burst[i].block), int'(burst[i].sum), 1'b1));
+          void'(walk16_of(int'(burst[i].block), int'(burst[i].walk_sum), 1'b1));
           seen[SEEN_PARTIAL] += int'(burst[i].partial);
         end else begin
           seen[SEEN_OFF]++;
+        end
+        if (({burst_hits[i].frac} - FINE_W'(correction_of(burst[i]))) % 16 == 8) begin
+          seen[SEEN_TIME_TIE] += int'(cfg.walk_enable);
         end
       end
     end
@@ -493,7 +546,10 @@ module tb_match;
         "f_zero",
         "f_max",
         "negative_d",
-        "saturated",
+        "saturated_high",
+        "saturated_low",
+        "slope_tie",
+        "time_tie",
         "off",
         "partial"
     };
@@ -520,6 +576,16 @@ module tb_match;
       walk_phase(1'b0, phase == 1);
     end
     report_seen(1'b0);
+  endtask
+
+  // WALK_EN clear from a random start state, with the WALK table never written
+  task automatic test_walk_random_state();
+    load_skews();
+    cfg.walk_enable = 1'b0;
+    repeat (WALK_BURSTS) walk_burst();
+    drain();
+    report_seen(1'b0);
+    if (seen[SEEN_OFF] == 0) fail("no single with WALK_EN clear");
   endtask
 
   // A reset lands on records in flight with WALK_EN set, and clears WALK_EN as
@@ -606,6 +672,7 @@ module tb_match;
     orphans_counted = 0;
     singles_counted = 0;
     seen            = '{default: 0};
+    walk_model      = '{default: '0};
     cfg             = '0;
     cfg.match_tol   = 8'd8;
     cfg.hit_timeout = 16'd2048;
@@ -623,6 +690,7 @@ module tb_match;
       "walk_off":    test_walk_off();
       "walk_table":  test_walk_table();
       "walk_reset":  test_walk_reset();
+      "walk_random_state": test_walk_random_state();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("TEST PASSED");
