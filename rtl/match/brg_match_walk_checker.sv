@@ -195,7 +195,9 @@ module brg_match_walk_checker
   else
     $error(
         "single at 0x%0h, expected 0x%0h from hit, SKEW and WALK16",
-        out_ts,
+        $sampled(
+            out_ts
+        ),
         $past(
             expected_ts, OUTPUT_LATENCY
         )

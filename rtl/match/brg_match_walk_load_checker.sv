@@ -45,7 +45,7 @@ module brg_match_walk_load_checker
 
   a_walk16_zero :
   assert property (!walk_stage[NUM_AT-1] |-> walk16 == '0)
-  else $error("WALK16 0x%0h without a walk record at the join", walk16);
+  else $error("WALK16 0x%0h without a walk record at the join", $sampled(walk16));
 
   a_walk_table_ack :
   assert property (table_req |-> ##[1:TBL_MAX_LATENCY] table_ack)
