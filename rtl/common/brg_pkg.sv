@@ -142,8 +142,6 @@ package brg_pkg;
   localparam int WALK_U_W           = WALK_S_W + 1;
   // D * f, signed
   localparam int WALK_PRODUCT_W     = WALK_VALUE_W + WALK_POS_W;
-  // INTERIM: release 1.7 width of SKEW plus WALK, removed with the new arithmetic
-  localparam int WALK_SUM_W         = SKEW_W + 1;
   // WALK16, the correction in sixteenths of an LSB, saturated to 20 bits
   localparam int WALK16_W           = WALK_VALUE_W + FINE_EXTRA_W;
   // 16 SKEW + WALK16, signed
