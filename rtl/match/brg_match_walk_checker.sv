@@ -89,7 +89,19 @@ module brg_match_walk_checker
 
   a_walk_readback :
   assert property (tbl_ack && read_pending && shadow_known[read_addr] |-> tbl_rdata == read_expected)
-  else $error("WALK entry %0d reads 0x%0h, written 0x%0h", read_addr, tbl_rdata, read_expected);
+  else
+    $error(
+        "WALK entry %0d reads 0x%0h, written 0x%0h",
+        $sampled(
+            read_addr
+        ),
+        $sampled(
+            tbl_rdata
+        ),
+        $sampled(
+            read_expected
+        )
+    );
 
   // ---------------------------------------------------------------------------
   // Record at the join
