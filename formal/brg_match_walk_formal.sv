@@ -5,12 +5,11 @@
 module brg_match_walk_formal
   import brg_pkg::*;
 (
-    input logic                   clk,
-    input logic                   neighbour_valid,
-    input logic                   neighbour_ok,
-    input logic [    BLOCK_W-1:0] neighbour_block,
-    input logic [ANGER_SUM_W-1:0] neighbour_sum,
-    input logic [     SKEW_W-1:0] join_skew
+    input logic                clk,
+    input logic                neighbour_valid,
+    input logic                neighbour_ok,
+    input logic [ BLOCK_W-1:0] neighbour_block,
+    input logic [WALK_S_W-1:0] neighbour_sum
 );
 
   // ---------------------------------------------------------------------------
@@ -42,7 +41,7 @@ module brg_match_walk_formal
   // Free constants
   // ---------------------------------------------------------------------------
   logic [     BLOCK_W-1:0] block;
-  logic [ ANGER_SUM_W-1:0] sum;
+  logic [    WALK_S_W-1:0] sum;
   logic [ WALK_BASE_W-1:0] base;
   logic [WALK_SHIFT_W-1:0] shift;
   logic [WALK_VALUE_W-1:0] start;
@@ -66,68 +65,77 @@ module brg_match_walk_formal
   // ---------------------------------------------------------------------------
   localparam int WIDE_W = 2 * TBL_DATA_W;
   localparam int SEG_LAST = WALK_SEGS - 1;
+  localparam int WALK16_MAX = 2 ** (WALK16_W - 1) - 1;
+  localparam int WALK16_MIN = -(2 ** (WALK16_W - 1));
 
-  logic signed [    WIDE_W-1:0] offset;
+  logic signed [    WIDE_W-1:0] width;
+  logic signed [    WIDE_W-1:0] u;
   logic signed [    WIDE_W-1:0] quotient;
   logic                         below;
   logic                         past;
   logic        [WALK_SEG_W-1:0] segment;
   logic signed [    WIDE_W-1:0] position;
+  logic signed [    WIDE_W-1:0] product_reference;
   logic signed [    WIDE_W-1:0] product;
+  logic signed [    WIDE_W-1:0] half;
   logic signed [    WIDE_W-1:0] total;
   logic signed [    WIDE_W-1:0] walk;
   logic signed [    WIDE_W-1:0] expected;
 
   always_comb begin
-    offset   = WIDE_W'(sum) - WIDE_W'(base);
-    quotient = offset >>> shift;
-    below    = offset < 0;
+    width    = WIDE_W'(shift) + LANE_FRAC_W;
+    u        = WIDE_W'(sum) - (WIDE_W'(base) <<< LANE_FRAC_W);
+    quotient = u >>> width;
+    below    = u < 0;
     past     = quotient > SEG_LAST;
     if (below) begin
       segment  = '0;
       position = '0;
     end else if (past) begin
       segment  = WALK_SEG_W'(SEG_LAST);
-      position = (WIDE_W'(1) << shift) - 1;
+      position = (WIDE_W'(1) <<< width) - 1;
     end else begin
       segment  = WALK_SEG_W'(quotient);
-      position = offset - (quotient << shift);
+      position = u - (quotient <<< width);
     end
-    // The product comes from the unit, whose operands p_operands proves.
-    // A check of the multiplier against a second one ran 15 minutes undecided.
+    product_reference = WIDE_W'($signed(rise)) * position;
+    // The product comes from the unit, whose operands p_operands proves. A
+    // check against product_reference ran 20 minutes undecided.
     product = WIDE_W'($signed(u_walk.join_product));
-    total   = WIDE_W'($signed(start)) + (product >>> shift);
-    if (total > 2 ** (WALK_VALUE_W - 1) - 1) begin
-      walk = 2 ** (WALK_VALUE_W - 1) - 1;
-    end else if (total < -(2 ** (WALK_VALUE_W - 1))) begin
-      walk = -(2 ** (WALK_VALUE_W - 1));
+    half = WIDE_W'(1) <<< (width - FINE_EXTRA_W - 1);
+    total = (WIDE_W'($signed(start)) <<< FINE_EXTRA_W) +
+        ((product + half) >>> (width - FINE_EXTRA_W));
+    if (total > WALK16_MAX) begin
+      walk = WALK16_MAX;
+    end else if (total < WALK16_MIN) begin
+      walk = WALK16_MIN;
     end else begin
       walk = total;
     end
-    expected = WIDE_W'($signed(join_skew)) + (walk_enable ? walk : '0);
+    expected = walk_enable ? walk : '0;
   end
 
   // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
-  logic                   rst_n;
-  logic                   event_valid;
-  logic                   event_ok;
-  logic [    BLOCK_W-1:0] event_block;
-  logic [ANGER_SUM_W-1:0] event_sum;
-  logic [ WALK_SUM_W-1:0] correction;
-  logic                   table_req;
-  logic                   table_we;
-  logic [ TBL_ADDR_W-1:0] table_addr;
-  logic [ TBL_DATA_W-1:0] table_wdata;
-  logic                   table_ack;
-  logic [ TBL_DATA_W-1:0] table_rdata;
-  logic                   busy;
-  logic [ TBL_DATA_W-1:0] desc_word;
-  logic [ TBL_DATA_W-1:0] seg_word;
-  logic [ TBL_ADDR_W-1:0] desc_addr;
-  logic [ TBL_ADDR_W-1:0] seg_addr;
-  logic                   neighbour_step;
+  logic                  rst_n;
+  logic                  event_valid;
+  logic                  event_ok;
+  logic [   BLOCK_W-1:0] event_block;
+  logic [  WALK_S_W-1:0] event_sum;
+  logic [  WALK16_W-1:0] walk16;
+  logic                  table_req;
+  logic                  table_we;
+  logic [TBL_ADDR_W-1:0] table_addr;
+  logic [TBL_DATA_W-1:0] table_wdata;
+  logic                  table_ack;
+  logic [TBL_DATA_W-1:0] table_rdata;
+  logic                  busy;
+  logic [TBL_DATA_W-1:0] desc_word;
+  logic [TBL_DATA_W-1:0] seg_word;
+  logic [TBL_ADDR_W-1:0] desc_addr;
+  logic [TBL_ADDR_W-1:0] seg_addr;
+  logic                  neighbour_step;
 
   assign rst_n          = step != '0;
   assign neighbour_step = step == STEP_W'(STEP_EVENT - 1) || step == STEP_W'(STEP_EVENT + 1);
@@ -165,8 +173,7 @@ module brg_match_walk_formal
       .event_ok   (event_ok),
       .event_block(event_block),
       .event_sum  (event_sum),
-      .join_skew  (join_skew),
-      .correction (correction),
+      .walk16     (walk16),
       .table_req  (table_req),
       .table_we   (table_we),
       .table_addr (table_addr),
@@ -175,6 +182,17 @@ module brg_match_walk_formal
       .table_rdata(table_rdata),
       .busy       (busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Product stage
+  // ---------------------------------------------------------------------------
+  // D sign-extended and f zero-extended, from the registers at the multiplier
+  logic signed [WALK_PRODUCT_W-1:0] operand_product;
+
+  always_ff @(posedge clk) begin
+    operand_product <= WALK_PRODUCT_W'($signed(u_walk.seg_rdata[WALK_D_LSB+:WALK_VALUE_W])) *
+        WALK_PRODUCT_W'({1'b0, u_walk.compare_position});
+  end
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -188,7 +206,7 @@ module brg_match_walk_formal
 
   assign operands_match = u_walk.seg_rdata == seg_word[WALK_WORD_W-1:0] &&
                           u_walk.compare_position == WALK_POS_W'(position) &&
-                          u_walk.compare_shift == shift;
+                          WIDE_W'(u_walk.compare_scale) == width - FINE_EXTRA_W - 1;
   assign ack_step       = step == STEP_W'(STEP_DESC_WRITE + STEP_ACK) ||
                           step == STEP_W'(STEP_SEG_WRITE + STEP_ACK) ||
                           step == STEP_W'(STEP_DESC_READ + STEP_ACK) ||
@@ -199,7 +217,13 @@ module brg_match_walk_formal
       p_operands : assert (operands_match);
     end
     if (step == STEP_W'(STEP_JOIN)) begin
-      p_correction : assert (correction == WALK_SUM_W'(expected));
+      p_walk16 : assert (walk16 == WALK16_W'(expected));
+    end
+    if (step == STEP_W'(STEP_JOIN) && walk_enable) begin
+      p_product : assert (u_walk.join_product == operand_product);
+    end
+    if (step != '0 && !walk_enable) begin
+      p_off : assert (walk16 == '0);
     end
     if (step != '0) begin
       p_ack_timing : assert (table_ack == ack_step);
@@ -235,9 +259,12 @@ module brg_match_walk_formal
     c_past : cover (tracked_walk && past);
     c_shift15 : cover (tracked_walk && !below && !past && shift == WALK_SHIFT_W'(SEG_LAST));
     c_position_max :
-    cover (tracked_walk && !below && !past && shift != '0 && position == (WIDE_W'(1) << shift) - 1);
+    cover (tracked_walk && !below && !past && position == (WIDE_W'(1) <<< width) - 1);
     c_negative_rise : cover (tracked_walk && !below && $signed(rise) < 0 && position != '0);
-    c_saturated : cover (tracked_walk && walk != total);
+    c_slope_tie :
+    cover (tracked_walk && !below && ((product_reference + half) & ((half <<< 1) - 1)) == '0);
+    c_saturated_high : cover (tracked_walk && total > WALK16_MAX);
+    c_saturated_low : cover (tracked_walk && total < WALK16_MIN);
     c_neighbours : cover (tracked_walk && before_seen && after_seen);
   end
 
