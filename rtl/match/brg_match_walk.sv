@@ -322,8 +322,9 @@ module brg_match_walk
     end
   end
 
-  // Anything but a walk record at the join gives 0, so no register of these
-  // stages, none of which is reset, reaches a timestamp with WALK_EN clear.
+  // Anything but a walk record at the join gives 0, so the data registers of
+  // these stages, which have no reset, never reach a timestamp with WALK_EN
+  // clear.
   assign walk16 = walk_stage[AT_JOIN] ? walk_value : '0;
 
   assign busy   = (|walk_stage) || table_busy;
