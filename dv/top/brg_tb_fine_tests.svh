@@ -20,7 +20,7 @@
     localparam int FINE_PHOTON_GAP    = 100;
     localparam int FINE_REMOTE_EVERY  = 4;
 
-    // 24-bit bin limit, and the bins of the build at CD_LOG2 24 that aim at a residue
+    // bin limit, and a bin and the rounding unit of twice the count at CD_LOG2 24
     localparam int     CD_BIN_MAX      = (1 << CD_COUNT_W) - 1;
     localparam int     CD_WIDE_BIN     = 140000;
     localparam longint CD_WIDE_ULP     = longint'(1) << (CD_LOG2_HIGH - FINE_W + 1);
@@ -29,7 +29,7 @@
     int fine_build_block[FINE_BUILDS] = '{1, 4, 6};
     int fine_build_log2[FINE_BUILDS]  = '{12, 16, 24};
 
-    // builds whose rounding met each case
+    // bins of the builds that met each case of the rounding
     int fine_odd_bins;
     int fine_ties;
     int fine_clamped;
