@@ -31,6 +31,7 @@ PLAIN_BOUND = 9.0 / 16.0
 WALK16_LOW = -32768.0
 WALK16_HIGH = 32767.0 + 15.0 / 16.0
 ROUNDING_SLACK = 1e-9
+STEEP_SLOPE = 7.0
 
 
 def wrap_signed(value, bits=TIME_BITS):
@@ -180,6 +181,7 @@ def check_file(path, singles, pairs, fine, posmap):
     sum_error = 0.0
     fine_error = 0.0
     over_bound = []
+    steep = []
     for key, single in singles.items():
         energy, x, y, total = double_single(single)
         energy_double[key] = energy
@@ -214,6 +216,8 @@ def check_file(path, singles, pairs, fine, posmap):
         if single["walk_en"]:
             sum_error = max(sum_error, abs(single["walk_sum"] / LANE_FRACTION_STEPS - lane_sum))
             bound = walk_bound(single, lane_sum)
+            if walk_slope(single, lane_sum) >= STEEP_SLOPE:
+                steep.append(abs(error))
         else:
             bound = PLAIN_BOUND
         if abs(error) > bound + ROUNDING_SLACK:
@@ -272,6 +276,11 @@ def check_file(path, singles, pairs, fine, posmap):
               f"{np.abs(walk_errors).max():.3f} LSB, mean signed {mean:+.4f} LSB "
               f"(target within {MEAN_TOLERANCE})")
         print(f"walk sum within {sum_error:.5f} of the exact lane sum (bound {WALK_SUM_BOUND:.5f})")
+        if steep:
+            print(f"walk singles in segments rising at least {STEEP_SLOPE:.0f} LSB per unit of S: "
+                  f"{len(steep)}, timestamp error max {max(steep):.3f} LSB")
+        else:
+            print(f"walk singles in segments rising at least {STEEP_SLOPE:.0f} LSB per unit of S: none")
         summary += f", {over} of {len(walk_keys)} walk singles over 1 LSB, mean signed {mean:+.4f} LSB"
     print(f"singles over their timestamp bound: {len(over_bound)}")
     for single_id, error, bound in over_bound[:20]:

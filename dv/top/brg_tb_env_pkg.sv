@@ -549,19 +549,24 @@ package brg_tb_env_pkg;
       return int'($floor(200.0 + 100.0 * $sin(3.141592653589793 * (k + 0.5) / 32.0) + 0.5));
     endfunction
 
+    // A coefficient shift divides every coefficient by 2^coef_shift, rounded, so that
+    // a smaller output shift keeps the block's S range.
     task load_kernel(int slot, int taps, int offset, int shift,
-                     kernel_type_e kind = KERNEL_SYMMETRIC, nout_e nout = NOUT_2);
+                     kernel_type_e kind = KERNEL_SYMMETRIC, nout_e nout = NOUT_2,
+                     int coef_shift = 0);
       int coef[$];
       int desc[$];
       int sumh;
       int half;
-      half = (taps + 1) / 2;
-      sumh = 0;
+      int scale;
+      half  = (taps + 1) / 2;
+      sumh  = 0;
+      scale = 1 << coef_shift;
       if (kind == KERNEL_GENERAL) begin
-        for (int k = 0; k < taps; k++) coef.push_back(kernel_coef(k));
+        for (int k = 0; k < taps; k++) coef.push_back((kernel_coef(k) + scale / 2) / scale);
         foreach (coef[k]) sumh += coef[k];
       end else begin
-        for (int k = 0; k < half; k++) coef.push_back(kernel_coef(k));
+        for (int k = 0; k < half; k++) coef.push_back((kernel_coef(k) + scale / 2) / scale);
         for (int k = 0; k < taps; k++) begin
           // the centre of an odd antisymmetric kernel is zero
           if (kind != KERNEL_ANTISYMMETRIC) sumh += coef[(k < half) ? k : taps - 1 - k];

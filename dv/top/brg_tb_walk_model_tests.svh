@@ -2,17 +2,6 @@
 // brg_tb_walk_model_tests.svh : time-walk tests against the model
 // =============================================================================
 
-    task walk_model_tests(string name, output bit known);
-      known = 1;
-      case (name)
-        "walk_accuracy":     test_walk_accuracy();
-        "walk_residual":     test_walk_residual(1, -1);
-        "walk_residual_off": test_walk_residual(0, -1);
-        "walk_kernel_shift": test_walk_residual(1, WALK_SHIFT_BLOCK);
-        default: known = 0;
-      endcase
-    endtask
-
     // =========================================================================
     // Time walk
     // =========================================================================
@@ -34,15 +23,41 @@
     localparam int  WALK_EDGE_SPACING  = 60;
     localparam int  WALK_ACCURACY_US   = 100;
 
-    // Node rounding (0.5) and the floor of D f / 2^s (below 1) add to the curve's own
-    // interpolation error.
-    localparam real WALK_TABLE_ERROR   = 1.5;
+    // Timestamp bound with WALK_EN set: the final rounding, the fine table and the
+    // rounding of WALK16, plus the segment's rise times the walk sum's 1/128 of a unit.
+    // The node rounding of a fitted curve (up to 0.5) is not added, because the final
+    // rounding averages to about 1/32 over a segment's hits.
+    localparam real WALK_ROUNDING_BOUND = 0.5 + 1.0 / 16.0 + 1.0 / 32.0;
+    localparam real WALK_SUM_ERROR      = 1.0 / 128.0;
+    localparam real WALK_OFF_BOUND      = 9.0 / 16.0;
+    localparam int  WALK_RISE_LIMIT     = 48;
 
     // With WALK_EN clear, the mean residual of every populated segment must equal the
-    // mean walk rendered on its hits within WALK_TABLE_ERROR plus three standard errors,
+    // mean walk rendered on its hits within WALK_OFF_BOUND plus three standard errors,
     // and in some segment of every block it must exceed that segment's bound plus three
     // standard errors by this many fraction units (203 ps).
     localparam real WALK_OFF_MARGIN    = 300.0;
+
+    // directed curves of the accuracy test
+    localparam int  WALK_STEEP_BLOCK   = 5;
+    localparam int  WALK_STEEP_SHIFT   = 4;
+    localparam int  WALK_STEEP_RISE    = 8;
+    localparam int  WALK_STEEP_MIN     = 4;
+    localparam int  WALK_EXACT_BLOCK   = 4;
+    localparam int  WALK_EXACT_SLOT    = 6;
+    localparam int  WALK_EXACT_SHIFT   = 4;
+    localparam int  WALK_EXACT_RISE    = -8;
+    localparam int  WALK_EXACT_LIFT    = 64;
+    localparam int  WALK_EXACT_MIN     = 6;
+
+    // Photons aimed at the lowest 16 units of S of the two directed curves. A block's
+    // S lands a few tens of units above the noise-free aim, so the aim is spread over
+    // WALK_DIRECTED_SPAN on either side. Each block takes one photon every 240 clocks,
+    // past the pile-up length.
+    localparam int  WALK_DIRECTED_PHOTONS = 128;
+    localparam int  WALK_DIRECTED_SPACING = 120;
+    localparam int  WALK_DIRECTED_CENTRE  = 8;
+    localparam real WALK_DIRECTED_SPAN    = 80.0;
 
     // Timing noise of one hit: the rendered jitter, the 32-unit TDC code and the 9-unit
     // ripple of the scanner's fine values. A segment's standard error is never taken
@@ -50,6 +65,17 @@
     // spread by chance.
     localparam real WALK_TDC_BIN       = 32.0;
     localparam real WALK_FINE_RIPPLE   = 9.0;
+
+    task walk_model_tests(string name, output bit known);
+      known = 1;
+      case (name)
+        "walk_accuracy":     test_walk_accuracy();
+        "walk_residual":     test_walk_residual(1, -1);
+        "walk_residual_off": test_walk_residual(0, -1);
+        "walk_kernel_shift": test_walk_residual(1, WALK_SHIFT_BLOCK);
+        default: known = 0;
+      endcase
+    endtask
 
     typedef struct {
       int  count;
@@ -64,20 +90,52 @@
     endfunction
 
     // Largest distance between the rendered curve and its chord over segment k, from
-    // the curvature at the segment's start, where it is largest for a / sqrt(S) + c.
+    // the curvature at the segment's start, where it is largest for a / sqrt(S) + c,
+    // plus the timestamp bound of the segment.
     function real walk_bound(int b, int k);
       real h;
       real d;
       real start;
       real curvature;
+      real rise;
       h     = walk_segment_width(b);
+      rise  = real'(env.mcfg.walk_rise(b, k));
+      if (rise < 0.0) rise = -rise;
       d     = (h / 8.0 < 1.0) ? 1.0 : h / 8.0;
       start = real'(env.mcfg.walk_base(b)) + real'(k) * h;
       if (start < d + 1.0) start = d + 1.0;
       curvature = (env.scanner.walk_fraction(b, start + d) - 2.0 * env.scanner.walk_fraction(b, start) +
                    env.scanner.walk_fraction(b, start - d)) / (d * d);
       if (curvature < 0.0) curvature = -curvature;
-      return h * h / 8.0 * curvature + WALK_TABLE_ERROR;
+      return h * h / 8.0 * curvature + WALK_ROUNDING_BOUND + rise / h * WALK_SUM_ERROR;
+    endfunction
+
+    // The bound holds for continuous curves that rise at most WALK_RISE_LIMIT LSB per
+    // unit of S, so a loaded table outside these conditions fails the test.
+    function void check_walk_conditions(string label);
+      longint limit;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        limit = longint'(WALK_RISE_LIMIT) << env.mcfg.walk_shift(b);
+        for (int k = 0; k < WALK_SEGS; k++) begin
+          if (longint'(env.mcfg.walk_rise(b, k)) > limit || longint'(env.mcfg.walk_rise(b, k)) < -limit) begin
+            env.fail($sformatf("%s: block %0d segment %0d rises %0d over 2^%0d units of S", label, b, k,
+                               env.mcfg.walk_rise(b, k), env.mcfg.walk_shift(b)));
+          end
+          if (k < WALK_SEGS - 1 &&
+              env.mcfg.walk_start(b, k + 1) != env.mcfg.walk_start(b, k) + env.mcfg.walk_rise(b, k)) begin
+            env.fail($sformatf("%s: block %0d curve steps between segments %0d and %0d", label, b, k,
+                               k + 1));
+          end
+        end
+      end
+    endfunction
+
+    // half-width of the band aimed at each side of a segment edge
+    function real walk_edge_span(int b);
+      real span;
+      span = real'(WALK_EDGE_SPAN);
+      if (span > walk_segment_width(b) / 2.0) span = walk_segment_width(b) / 2.0;
+      return span;
     endfunction
 
     // segment of a predicted sum, -1 below the first and WALK_SEGS past the last
@@ -118,7 +176,9 @@
     // 8 periods. The crystal is not compared, because the block may place a small pulse
     // in a neighbouring crystal. The residual is the timestamp plus the skew of the
     // crystal the block found, less the true interaction time. Segments are taken from
-    // the scanner's S.
+    // the scanner's S. A recovered single carries the earlier of two corrected times
+    // under the crystal of the larger deposit, which may sit in the other block, so
+    // recovered singles and the two hits of each are left out.
     function void walk_residuals(string label, bit enable, int shift_block);
       longint     seen[int][$];
       int         seen_crystal[int][$];
@@ -143,9 +203,20 @@
       real        deviation;
       real        noise;
       bit         found;
+      bit         recovered_ts[longint];
+      int         recovered;
+      int         expected;
 
+      foreach (env.model.local_q[i]) begin
+        if (env.model.local_q[i].recovered) recovered_ts[longint'(env.model.local_q[i].ts)] = 1;
+      end
+      recovered = 0;
       foreach (env.exp.beats[i]) begin
         if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+        if (recovered_ts.exists(longint'(env.exp.beats[i][TIME_W-1:0]))) begin
+          recovered++;
+          continue;
+        end
         key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+XTAL_W+:BLOCK_W]);
         seen[key].push_back(longint'(env.exp.beats[i][TIME_W-1:0]));
         seen_crystal[key].push_back(int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:XTAL_W]));
@@ -197,10 +268,10 @@
         cells[h.block][k].walk   += h.walk_fx;
       end
 
-      $display("%s: %0d hits rendered, %0d found among the exported singles, %0d not found, %0d below the first segment, %0d past the last",
-               label, env.scanner.walk_hits.size(), matched, unmatched, below, past);
-      if (env.scanner.walk_hits.size() == 0 ||
-          real'(matched) < WALK_MATCHED_MIN * real'(env.scanner.walk_hits.size())) begin
+      expected = env.scanner.walk_hits.size() - 2 * recovered;
+      $display("%s: %0d hits rendered, %0d recovered singles left out, %0d hits found among the exported singles, %0d not found, %0d below the first segment, %0d past the last",
+               label, env.scanner.walk_hits.size(), recovered, matched, unmatched, below, past);
+      if (expected <= 0 || real'(matched) < WALK_MATCHED_MIN * real'(expected)) begin
         env.fail($sformatf("%s: fewer than %.0f%% of the rendered hits found as singles", label,
                            100.0 * WALK_MATCHED_MIN));
       end
@@ -229,8 +300,8 @@
                                label, b, n, mean, bound, se));
           end
           deviation = mean - walk;
-          if (!enable && (deviation > WALK_TABLE_ERROR + WALK_SIGMAS * se ||
-                          deviation < -WALK_TABLE_ERROR - WALK_SIGMAS * se)) begin
+          if (!enable && (deviation > WALK_OFF_BOUND + WALK_SIGMAS * se ||
+                          deviation < -WALK_OFF_BOUND - WALK_SIGMAS * se)) begin
             env.fail($sformatf("%s: block %0d segment %0d mean residual %.2f is not the rendered walk %.2f",
                                label, b, n, mean, walk));
           end
@@ -276,6 +347,7 @@
         env.reg_write(REG_BLOCK_KERNEL, kernels);
       end
       env.load_walk_curves();
+      check_walk_conditions(label);
       env.set_walk(enable);
       env.set_run(1);
       fork
@@ -297,56 +369,91 @@
     // Traffic with scatter recovery and walk on, and for every block and inner segment
     // edge four photons aimed at sums spread over WALK_EDGE_SPAN on either side of it.
     // Block 7's curve starts at a fifth of its kernel's S range and block 6's ends at
-    // half of it, so sums below the first and past the last segment occur.
+    // half of it, so sums below the first and past the last segment occur. Block 5's
+    // lowest segment rises 8 LSB per unit of S. Block 4 runs a kernel with output shift
+    // 4, whose lanes carry exact fraction bits, under a curve of WALK_SHIFT 0 whose
+    // segments all fall by 8 LSB.
     task test_walk_accuracy();
       real low;
       real high;
       int  edge_below;
       int  edge_above;
+      bit [31:0] kernels;
       imports(1, 8'h01);
       knobs.scatter_percent = SCATTER_PERCENT;
       recovery_knobs(1);
       knobs.walk_render = 1;
       knobs.walk_en     = 0;
       env.bring_up();
+      env.load_kernel(WALK_EXACT_SLOT, KERNEL_TAPS, KERNEL_OFFSET, WALK_EXACT_SHIFT, KERNEL_SYMMETRIC,
+                      NOUT_2, KERNEL_SHIFT - WALK_EXACT_SHIFT);
+      kernels = {8{4'(KERNEL_SLOT)}};
+      kernels[4*WALK_EXACT_BLOCK+:4] = 4'(WALK_EXACT_SLOT);
+      env.reg_write(REG_BLOCK_KERNEL, kernels);
       env.walk_sum_range(7, low, high);
       env.walk_low[7] = low + 0.2 * (high - low);
       env.walk_sum_range(6, low, high);
       env.walk_high[6] = low + 0.5 * (high - low);
       env.load_walk_curves();
+      load_steep_curve(WALK_STEEP_BLOCK);
+      load_exact_curve(WALK_EXACT_BLOCK);
+      check_walk_conditions("walk accuracy");
       env.set_walk(1);
       env.set_run(1);
       fork
         env.run_traffic(int'(WALK_ACCURACY_US * CLOCKS_PER_US));
-        walk_edge_photons();
+        begin
+          walk_edge_photons();
+          walk_directed_photons();
+        end
       join
       env.drain_and_check();
       print_walk_cases("walk accuracy");
 
-      // model sums near the inner segment edges
+      // model sums near the inner segment edges, in 1/256 of a unit
       edge_below = 0;
       edge_above = 0;
       for (int b = 0; b < NUM_BLOCKS; b++) begin
-        int below_b;
-        int above_b;
+        longint width;
+        longint span;
+        int     below_b;
+        int     above_b;
+        int     first_b;
+        int     curve_b;
+        width   = longint'(1) << (env.mcfg.walk_shift(b) + LANE_FRAC_W);
+        span    = longint'(walk_edge_span(b) * 256.0);
         below_b = 0;
         above_b = 0;
+        first_b = 0;
+        curve_b = 0;
         foreach (env.model.match.walk_blocks[i]) begin
-          int u;
-          int w;
-          int f;
+          longint u;
+          longint f;
           if (env.model.match.walk_blocks[i] != b) continue;
-          u = (env.model.match.walk_sums[i] >>> LANE_FRAC_W) - env.mcfg.walk_base(b);
-          w = 1 << env.mcfg.walk_shift(b);
-          if (u < w - WALK_EDGE_SPAN || u >= WALK_SEGS * w) continue;
-          f = (u + WALK_EDGE_SPAN) % w;
-          if (f < WALK_EDGE_SPAN) below_b++;
-          else if (f < 2 * WALK_EDGE_SPAN) above_b++;
+          u = longint'(env.model.match.walk_sums[i]) - (longint'(env.mcfg.walk_base(b)) <<< LANE_FRAC_W);
+          if (u >= 0 && u < width) first_b++;
+          if (u >= 0 && u < WALK_SEGS * width) curve_b++;
+          if (u < width - span || u >= WALK_SEGS * width) continue;
+          f = (u + span) % width;
+          if (f < span) below_b++;
+          else if (f < 2 * span) above_b++;
         end
-        $display("walk accuracy: block %0d, %0d singles within %0d of an inner edge below it, %0d above",
-                 b, below_b, WALK_EDGE_SPAN, above_b);
+        $display("walk accuracy: block %0d, %0d singles within %.1f of an inner edge below it, %0d above, %0d in the first segment",
+                 b, below_b, walk_edge_span(b), above_b, first_b);
         if (below_b == 0 || above_b == 0) begin
           env.fail($sformatf("walk accuracy: block %0d lacks singles on one side of its segment edges", b));
+        end
+        if (b == WALK_STEEP_BLOCK && first_b < WALK_STEEP_MIN) begin
+          env.fail($sformatf("walk accuracy: %0d singles in the steep lowest segment of block %0d, %0d needed",
+                             first_b, b, WALK_STEEP_MIN));
+        end
+        if (b == WALK_EXACT_BLOCK) begin
+          $display("walk accuracy: block %0d, exact lanes at WALK_SHIFT 0 with D = %0d, %0d singles inside the curve",
+                   b, WALK_EXACT_RISE, curve_b);
+          if (curve_b < WALK_EXACT_MIN) begin
+            env.fail($sformatf("walk accuracy: %0d singles inside the WALK_SHIFT 0 curve of block %0d, %0d needed",
+                               curve_b, b, WALK_EXACT_MIN));
+          end
         end
         edge_below += below_b;
         edge_above += above_b;
@@ -356,6 +463,52 @@
       if (!env.model.match.walk_cases.exists("below") || !env.model.match.walk_cases.exists("past")) begin
         env.fail("walk accuracy: no single below the first segment or past the last");
       end
+    endtask
+
+    // WALK_SHIFT 4 from an eighth of the block's S range up: the nodes from the second
+    // on follow the rendered walk, and the lowest segment rises WALK_STEEP_RISE LSB per
+    // unit of S.
+    task load_steep_curve(int b);
+      real low;
+      real high;
+      int  base;
+      int  node[WALK_SEGS+1];
+      int  start[WALK_SEGS];
+      int  rise[WALK_SEGS];
+      env.walk_sum_range(b, low, high);
+      base = int'($floor(low + (high - low) / 8.0));
+      for (int k = 1; k <= WALK_SEGS; k++) begin
+        node[k] = int'($floor(env.scanner.walk_fraction(b, real'(base + (k << WALK_STEEP_SHIFT))) + 0.5));
+      end
+      node[0] = node[1] - WALK_STEEP_RISE * (1 << WALK_STEEP_SHIFT);
+      for (int k = 0; k < WALK_SEGS; k++) begin
+        start[k] = node[k];
+        rise[k]  = node[k+1] - node[k];
+      end
+      env.load_walk_block(b, base, WALK_STEEP_SHIFT, start, rise);
+      $display("walk block %0d: WALK_BASE %0d, WALK_SHIFT %0d, lowest segment D %0d (steep curve)", b, base,
+               WALK_STEEP_SHIFT, rise[0]);
+    endtask
+
+    // WALK_SHIFT 0 at the middle of the block's S range, every segment falling by
+    // WALK_EXACT_RISE, lifted so that the curve stays near the rendered walk
+    task load_exact_curve(int b);
+      real low;
+      real high;
+      int  base;
+      int  top;
+      int  start[WALK_SEGS];
+      int  rise[WALK_SEGS];
+      env.walk_sum_range(b, low, high);
+      base = int'($floor((low + high) / 2.0));
+      top  = int'($floor(env.scanner.walk_fraction(b, real'(base + WALK_SEGS / 2)) + 0.5)) + WALK_EXACT_LIFT;
+      for (int k = 0; k < WALK_SEGS; k++) begin
+        start[k] = top + k * WALK_EXACT_RISE;
+        rise[k]  = WALK_EXACT_RISE;
+      end
+      env.load_walk_block(b, base, 0, start, rise);
+      $display("walk block %0d: WALK_BASE %0d, WALK_SHIFT 0, W[0] %0d, D %0d (exact lanes)", b, base, top,
+               WALK_EXACT_RISE);
     endtask
 
     // photons around every inner edge of every block, each aimed by its noise-free S
@@ -372,10 +525,29 @@
             crystal = $urandom_range(0, 255);
             t_fx    = ((vif.now + WALK_LEAD) << FRAC_W) + longint'($urandom_range(0, 4095));
             target  = real'(env.mcfg.walk_base(b)) + real'(k) * walk_segment_width(b) +
-                      (2.0 * uniform() - 1.0) * real'(WALK_EDGE_SPAN);
+                      (2.0 * uniform() - 1.0) * walk_edge_span(b);
             kev     = env.scanner.kev_for_sum(b, crystal, target, t_fx);
             env.scanner.add_local(b, crystal, kev, t_fx, 4);
           end
         end
+      end
+    endtask
+
+    // photons in turn for the exact-lane and the steep curve
+    task walk_directed_photons();
+      longint unsigned t_fx;
+      real             target;
+      real             kev;
+      int              crystal;
+      int              b;
+      for (int i = 0; i < 2 * WALK_DIRECTED_PHOTONS; i++) begin
+        repeat (WALK_DIRECTED_SPACING) @(posedge vif.clk);
+        b       = (i % 2 == 0) ? WALK_EXACT_BLOCK : WALK_STEEP_BLOCK;
+        crystal = $urandom_range(0, 255);
+        t_fx    = ((vif.now + WALK_LEAD) << FRAC_W) + longint'($urandom_range(0, 4095));
+        target  = real'(env.mcfg.walk_base(b) + WALK_DIRECTED_CENTRE) +
+                  (2.0 * uniform() - 1.0) * WALK_DIRECTED_SPAN;
+        kev     = env.scanner.kev_for_sum(b, crystal, target, t_fx);
+        env.scanner.add_local(b, crystal, kev, t_fx, 4);
       end
     endtask
