@@ -52,6 +52,7 @@ rtl/coinc/brg_coinc_window.sv
 rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
+rtl/lm/brg_lm_format.sv
 rtl/lm/brg_lm_tags.sv
 rtl/live/brg_live_counts.sv
 rtl/live/brg_live_randoms.sv

@@ -14,6 +14,7 @@ rtl/coinc/brg_coinc.sv
 rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
+rtl/lm/brg_lm_format.sv
 rtl/lm/brg_lm_tags.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv

@@ -10,6 +10,7 @@ rtl/common/brg_fifo_checker.sv
 rtl/lm/brg_lm_pack_acc.sv
 rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
+rtl/lm/brg_lm_format.sv
 rtl/lm/brg_lm_tags.sv
 rtl/lm/brg_lm_checker.sv
 rtl/lm/brg_lm_pack_checker.sv
