@@ -249,7 +249,7 @@ package brg_pkg;
   localparam int LT_PAIR_COUNT_W    = LT_PAIR_W + 1;
   localparam int LT_FIFO_DEPTH      = 4;
   localparam int LT_DEADLINE_MARGIN = 8192;
-  localparam int DEAD_AMOUNT_W      = PILEUP_LEN_W;
+  localparam int DEAD_AMOUNT_W      = PILEUP_LEN_W - 1;
 
   // fields of the live-time tags, all with the frame number mod 4 on top
   localparam int LT_FRAME_LSB       = 56;
