@@ -79,11 +79,14 @@ endtask
 // ---------------------------------------------------------------------------
 // A block dead throughout a frame of 2^30 periods
 // ---------------------------------------------------------------------------
-// Every report stands for 1020 periods, with now stepping 255 periods a clock
-// and one report every fourth clock, so 2^28 dead strobes of block 0 fit in
-// the frame. The span is not checked, because now does not count clocks.
+// Block 0 reports the largest amount that a block can send, 127 strobes from a
+// far look-back at PILEUP_LEN 128 after a gap saturated at 255. Now steps 127
+// periods a clock and a report comes every fourth clock, so each report stands
+// for 127 strobes and 2^28 dead strobes of block 0 fit in the frame. The span
+// is not checked, because now does not count clocks.
 task automatic test_dead_limit();
   localparam int LOG2 = 30;
+  localparam int AMOUNT_MAX = 127;
   localparam longint DEAD_MAX = longint'(1) << 28;
   coarse_t f;
   frame_t  opening;
@@ -91,7 +94,7 @@ task automatic test_dead_limit();
   longint  total;
   int      amount [NUM_BLOCKS];
 
-  watchdog = 6_000_000;
+  watchdog = 10_000_000;
   f        = frame_len(LOG2);
   start(LOG2, 3 * f - 40_000);
   opening = new_frame(2, LOG2, 1'b1);
@@ -101,10 +104,10 @@ task automatic test_dead_limit();
   mark(3 * f);
 
   total  = 0;
-  stride = 255;
+  stride = AMOUNT_MAX;
   while (total < DEAD_MAX) begin
     for (int b = 0; b < NUM_BLOCKS; b++) amount[b] = 0;
-    amount[0] = (DEAD_MAX - total >= 255) ? 255 : int'(DEAD_MAX - total);
+    amount[0] = (DEAD_MAX - total >= AMOUNT_MAX) ? AMOUNT_MAX : int'(DEAD_MAX - total);
     amount[5] = 1;
     total += amount[0];
     full.dead[5]++;

@@ -11,6 +11,7 @@ module brg_live_random_tb
 
   localparam int RESET_CLOCKS    = 4;
   localparam int DECISION_CLOCKS = 4;
+  localparam int GAP_MAX         = (1 << PILEUP_LEN_W) - 1;
 
   logic clk = 1'b0;
 
@@ -158,6 +159,16 @@ module brg_live_random_tb
 
   function automatic bit chance(int per_mille);
     return $urandom_range(999) < per_mille;
+  endfunction
+
+  // A close trigger gives at most 2, and a far look-back stays below both
+  // PILEUP_LEN and 256 - PILEUP_LEN because the gap saturates at 255.
+  function automatic int amount_limit(int length);
+    int close_limit;
+    int far_limit;
+    close_limit = (length < 2) ? length : 2;
+    far_limit   = (length - 1 < GAP_MAX - length) ? length - 1 : GAP_MAX - length;
+    return (close_limit > far_limit) ? close_limit : far_limit;
   endfunction
 
   function automatic int active_log2();
@@ -391,7 +402,7 @@ module brg_live_random_tb
       amount[b] = '0;
       // with rise_dead, the strobe of a RUN rise clock reports every block
       if (chance(near ? near_share : dead_share) || (rise_dead && strobe.coarse == rise_now)) begin
-        amount[b] = chance(big_share) ? DEAD_AMOUNT_W'(pick(1, pileup_len)) : DEAD_AMOUNT_W'(1);
+        amount[b] = DEAD_AMOUNT_W'(chance(big_share) ? pick(1, amount_limit(pileup_len)) : 1);
         any       = 1;
       end
     end
