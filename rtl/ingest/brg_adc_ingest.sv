@@ -404,16 +404,11 @@ module brg_adc_ingest
   // The amounts of a decision are registered before they leave the unit, so
   // the trigger compares do not reach into brg_live's gate enable. They load
   // only near a trigger, and coarse_q still holds the strobe's time then.
-  // An amount stays below 2^(PILEUP_LEN_W - 1), because a close trigger adds
-  // at most 2 and a far look-back is below both PILEUP_LEN and
-  // 2^PILEUP_LEN_W - PILEUP_LEN. The top bit is therefore not held.
-  localparam int DEAD_HELD_W = PILEUP_LEN_W - 1;
-
   logic                                   dead_clk;
   logic                                   dead_decided;
   logic                                   dead_valid_q;
   coarse_t                                dead_coarse_q;
-  logic [NUM_BLOCKS-1:0][DEAD_HELD_W-1:0] dead_amount_q;
+  logic [NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount_q;
 
   assign dead_decided = |dead_amount;
 
@@ -436,7 +431,7 @@ module brg_adc_ingest
     if (dead_decided) begin
       dead_coarse_q <= coarse_q;
       for (int block = 0; block < NUM_BLOCKS; block++) begin
-        dead_amount_q[block] <= DEAD_HELD_W'(dead_amount[block]);
+        dead_amount_q[block] <= dead_amount[block];
       end
     end
   end
@@ -445,7 +440,7 @@ module brg_adc_ingest
   assign dead.coarse = dead_coarse_q;
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_dead_amount
-    assign dead.amount[block] = dead_valid_q ? DEAD_AMOUNT_W'(dead_amount_q[block]) : '0;
+    assign dead.amount[block] = dead_valid_q ? dead_amount_q[block] : '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -176,7 +176,13 @@ module brg_ingest_block
     end
   end
 
+  // A far look-back is below both PILEUP_LEN and 2^PILEUP_LEN_W - PILEUP_LEN,
+  // and a close one is at most 1, so the top bit of look is never set.
   assign dead_amount = (sum_valid && run) ? DEAD_AMOUNT_W'(keep) + DEAD_AMOUNT_W'(look) : '0;
+
+  logic unused_look_top;
+
+  assign unused_look_top = look[PILEUP_LEN_W-1];
 
   // ---------------------------------------------------------------------------
   // Baseline freeze

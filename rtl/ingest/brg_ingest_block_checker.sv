@@ -24,7 +24,8 @@ module brg_ingest_block_checker
     input logic                    hold,
     input logic [             7:0] hold_count,
     input logic [            15:0] freeze_count,
-    input logic [PILEUP_LEN_W-1:0] dead_amount
+    input logic [PILEUP_LEN_W-1:0] look,
+    input logic [DEAD_AMOUNT_W-1:0] dead_amount
 );
 
   localparam int GAP_MAX = (1 << PILEUP_LEN_W) - 1;
@@ -120,10 +121,10 @@ module brg_ingest_block_checker
   assert property (dead_amount <= pileup_len)
   else $error("dead amount %0d above PILEUP_LEN", dead_amount);
 
-  // brg_adc_ingest drops the top bit when it registers the amounts
+  // the dead amount has no room for the top bit of a look-back
   a_dead_top_clear :
-  assert property (!dead_amount[PILEUP_LEN_W-1])
-  else $error("dead amount %0d needs the top bit", dead_amount);
+  assert property (!look[PILEUP_LEN_W-1])
+  else $error("look-back %0d needs the top bit of PILEUP_LEN", look);
 
   a_dead_stopped :
   assert property (!(sum_valid && run) |-> dead_amount == '0)
@@ -187,5 +188,6 @@ bind brg_ingest_block brg_ingest_block_checker u_block_checker (
     .hold         (hold),
     .hold_count   (hold_count),
     .freeze_count (freeze_count),
+    .look         (look),
     .dead_amount  (dead_amount)
 );
