@@ -111,6 +111,8 @@ package pe_tb_pkg;
     int                  fractions_low;
     int                  fractions_high;
     int                  fractions_both;
+    int                  lanes_below_one;
+    int                  lanes_at_top;
     bit                  verbose;
 
     function new(brg_pulse_unit_model model_handle);
@@ -150,7 +152,8 @@ package pe_tb_pkg;
     endfunction
 
     // Sum of the eight bits below each corrected lane of the chosen output.
-    // A clamped lane gives none, and the counts note clamps that drop bits.
+    // A clamped lane gives none, and the counts note clamps that drop bits and
+    // lanes at either edge of the range that keep them.
     function int fraction_sum(m_event_t ev);
       int     slot;
       int     scale;
@@ -181,6 +184,8 @@ package pe_tb_pkg;
           if (frac != 0 && whole > LANE_TOP) high = 1;
           frac = 0;
         end
+        if (frac != 0 && whole == 0) lanes_below_one++;
+        if (frac != 0 && whole == LANE_TOP) lanes_at_top++;
         total += int'(frac);
       end
       fractions_low += int'(low);

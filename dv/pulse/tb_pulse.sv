@@ -775,6 +775,17 @@ module tb_pulse;
   localparam int BASELINE_OFFSET_MIN = -(1 << (BASELINE_W - 1));
   localparam int BASELINE_OFFSET_MAX = (1 << (BASELINE_W - 1)) - 1;
   localparam int GAIN_MARGIN_PERCENT = 106;
+  localparam int BASELINE_STEP = 1 << BASE_FRAC_W;
+
+  function automatic longint floor_div(longint numerator, longint divisor);
+    longint quotient = numerator / divisor;
+    if (numerator % divisor != 0 && numerator < 0) quotient--;
+    return quotient;
+  endfunction
+
+  function automatic longint ceil_div(longint numerator, longint divisor);
+    return -floor_div(-numerator, divisor);
+  endfunction
 
   // Every tap is the same odd value C, so that a window of one sample value x
   // per lane gives X = C m (16 x - (bl - 32768)). C m lies between 1.06 and 2
@@ -801,18 +812,78 @@ module tb_pulse;
     return kern;
   endfunction
 
+  // A window that is not flat gives X = C t with t = 16 S - m (bl - 32768) and
+  // S the sum of its m samples. Steps of C alone are fine enough to land a
+  // lane in (0, 1) or in [65535, 65536), which steps of C m never are. The
+  // target t is drawn among those that keep nonzero bits below the floor.
+  function automatic bit edge_target(pe_kernel kern, longint whole, output longint target);
+    int     scale_w = BASE_FRAC_W + kern.shift;
+    longint scale = longint'(1) << scale_w;
+    longint coef = longint'(kern.coef[0]);
+    longint first;
+    longint last;
+    longint start;
+    longint candidate;
+    target = 0;
+    first  = ceil_div(whole * scale, coef);
+    last   = floor_div((whole + 1) * scale - 1, coef);
+    if (first < 1) first = 1;
+    if (last < first) return 0;
+    start = first + longint'($urandom_range(int'(last - first)));
+    for (longint i = 0; i <= last - first; i++) begin
+      candidate = first + (start - first + i) % (last - first + 1);
+      if ((((coef * candidate) <<< LANE_FRAC_W) >>> scale_w) & FRAC_MASK) begin
+        target = candidate;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // baseline offset and window sum with 16 S - m offset equal to target
+  function automatic bit place_target(longint target, int taps, output int offset,
+                                      output longint sum);
+    longint low;
+    longint high;
+    longint pick;
+    offset = 0;
+    sum    = 0;
+    low    = ceil_div(longint'(BASELINE_STEP) * taps * SAMPLE_MIN - target, taps);
+    high   = floor_div(longint'(BASELINE_STEP) * taps * SAMPLE_MAX - target, taps);
+    if (low < BASELINE_OFFSET_MIN) low = BASELINE_OFFSET_MIN;
+    if (high > BASELINE_OFFSET_MAX) high = BASELINE_OFFSET_MAX;
+    if (high < low) return 0;
+    pick = low + longint'($urandom_range(int'(high - low)));
+    for (int step = 0; step < BASELINE_STEP; step++) begin
+      if ((target + taps * pick) % BASELINE_STEP == 0) break;
+      pick++;
+    end
+    if (pick > high) pick -= BASELINE_STEP;
+    if (pick < low || (target + taps * pick) % BASELINE_STEP != 0) return 0;
+    offset = int'(pick);
+    sum    = (target + taps * pick) / BASELINE_STEP;
+    return 1;
+  endfunction
+
   // One trigger of a flat kernel: a lane clamped at zero, a saturated lane and
   // two lanes in range, in random lane order, each with an odd baseline offset
-  // so that the bits below the floor are not all zero.
-  function automatic void fraction_record(longint sample, int block);
+  // so that the bits below the floor are not all zero. With edges set, the two
+  // in-range lanes move to (0, 1) and to exactly 65535 where the kernel can
+  // reach them.
+  function automatic void fraction_record(longint sample, int block, bit edges);
     pe_kernel kern = slot_kernel[cfg.block_kernel[block]];
     longint   scale = longint'(1) << (BASE_FRAC_W + kern.shift);
     longint   gain = longint'(kern.coef[0]) * longint'(kern.taps);
     longint   span;
+    longint   edge_target_value;
+    longint   edge_sum;
+    int       edge_offset;
     int       order[LANES] = '{0, 1, 2, 3};
+    longint   edge_whole[2] = '{0, LANE_TOP};
     int       level[LANES];
     int       offset[LANES];
-    lanes_t   window;
+    longint   sum[LANES];
+    lanes_t   window[MAX_TAPS];
     lanes_t   baseline;
     order.shuffle();
     level[order[0]]  = SAMPLE_MIN + $urandom_range(100);
@@ -833,11 +904,28 @@ module tb_pulse;
         offset[lane] = 16 * level[lane] - target;
       end while (offset[lane] < BASELINE_OFFSET_MIN || offset[lane] > BASELINE_OFFSET_MAX);
     end
-    foreach (window[lane]) begin
-      window[lane]   = level[lane];
-      baseline[lane] = offset[lane] - BASELINE_OFFSET_MIN;
+    foreach (sum[lane]) sum[lane] = longint'(level[lane]) * kern.taps;
+
+    // lanes at the clamp edges
+    if (edges) begin
+      foreach (edge_whole[i]) begin
+        if (edge_target(kern, edge_whole[i], edge_target_value)
+            && place_target(edge_target_value, kern.taps, edge_offset, edge_sum)) begin
+          offset[order[i+2]] = edge_offset;
+          sum[order[i+2]]    = edge_sum;
+        end
+      end
     end
-    for (int k = 0; k < kern.taps; k++) forced[(sample-k)*NUM_BLOCKS+block] = window;
+
+    // window samples, the sum spread over the taps
+    foreach (window[k]) begin
+      foreach (window[k][lane]) begin
+        longint base = floor_div(sum[lane], kern.taps);
+        window[k][lane] = int'(base) + int'(k < sum[lane] - base * kern.taps);
+      end
+    end
+    foreach (baseline[lane]) baseline[lane] = offset[lane] - BASELINE_OFFSET_MIN;
+    for (int k = 0; k < kern.taps; k++) forced[(sample-k)*NUM_BLOCKS+block] = window[k];
     forced_baseline[sample*NUM_BLOCKS+block] = baseline;
     request(sample, block);
   endfunction
@@ -845,32 +933,40 @@ module tb_pulse;
   // SHIFT up to 4 keeps the bits below the floor exact, larger shifts floor them
   task automatic test_fraction();
     localparam int ROUNDS = 4;
+    localparam int EDGE_ROUNDS = 2;
     localparam int SPACING = 64;
     int shifts[5] = '{0, 3, 4, 9, 15};
     int records;
+    int edge_records;
     gap_min = 4;
     gap_max = 5;
     strobes_on = 1;
     records = 0;
+    edge_records = 0;
     foreach (shifts[i]) begin
       drain();
       for (int block = 0; block < NUM_BLOCKS; block++) begin
         load_kernel(block, flat_kernel(shifts[i]), block == 0);
       end
       wait_samples(40);
-      for (int round = 0; round < ROUNDS; round++) begin
+      for (int round = 0; round < ROUNDS + EDGE_ROUNDS; round++) begin
         for (int block = 0; block < NUM_BLOCKS; block++) begin
-          fraction_record(next_sample + 40 + round * SPACING + block % 3, block);
+          fraction_record(next_sample + 40 + round * SPACING + block % 3, block, round >= ROUNDS);
           records++;
+          // A single tap C above 16 steps the lane by more than 1 at SHIFT 0,
+          // so only larger shifts are sure to reach both edges.
+          if (round >= ROUNDS && shifts[i] > 0) edge_records++;
         end
       end
-      wait_samples(40 + ROUNDS * SPACING + 80);
+      wait_samples(40 + (ROUNDS + EDGE_ROUNDS) * SPACING + 80);
     end
     drain();
     $display("fraction: %0d records, %0d with a fraction sum, bits dropped at zero in %0d,",
              board.ok_count, board.fractions_nonzero, board.fractions_low);
     $display("fraction: at saturation in %0d, at both in %0d", board.fractions_high,
              board.fractions_both);
+    $display("fraction: lanes with bits in (0, 1) %0d, at 65535 %0d, %0d needed of each",
+             board.lanes_below_one, board.lanes_at_top, edge_records);
     if (board.ok_count != records) begin
       board.fail($sformatf("%0d ok records of %0d", board.ok_count, records));
     end
@@ -879,6 +975,12 @@ module tb_pulse;
     end
     if (board.fractions_nonzero < records * 9 / 10) begin
       board.fail("too few records with a fraction sum");
+    end
+    if (board.lanes_below_one < edge_records) begin
+      board.fail("too few lanes in (0, 1) with bits below the floor");
+    end
+    if (board.lanes_at_top < edge_records) begin
+      board.fail("too few lanes at 65535 with bits below the floor");
     end
   endtask
 
