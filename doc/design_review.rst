@@ -748,3 +748,90 @@ whole plan before its design started. Its findings W1 to W5 are listed below.
      - Stated as a system rule (specification section 8.6.1): every
        instance of a scanner uses the same setting. No link bit is added.
      - top_four_instances_walk (every instance with WALK_EN set)
+
+9 Review of the Time-Walk Arithmetic
+====================================
+
+Release 1.7 missed the 1 LSB timestamp target with WALK_EN set (1.98 LSB in
+the accuracy check), because the correction floored its slope term, used a
+sum of four floored lanes and rounded twice at 1/4096 of a period. The revised
+arithmetic (a walk sum with eight fraction bits per lane, 16-bit fine tables,
+the correction in sixteenths of an LSB and one rounding of the timestamp) was
+reviewed by one reader against the requirements and the whole plan before its
+design started. Its findings W6 to W10 are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W6
+     - With four fraction bits per lane the sum is within 1/8 of a unit, and
+       the bound was first called exact by construction. WALK_SHIFT 0,
+       D = -8, four lanes of exactly 1000: the centring constant alone moves
+       S by 1/8 unit, 1 LSB at that rise, and the timestamp misses by
+       1.5 LSB. A walk of 1 ns at S = 100 on a / sqrt(S) rises about 7.4 LSB
+       per unit. A table with a step between segments misses by the step
+       near an edge.
+     - high
+     - Eight fraction bits per lane, so the walk sum lies within 1/128 of a
+       unit. The bound (1/2 + 1/16 + 1/32 + rise / 128 LSB) is stated for
+       continuous curves rising at most 48 LSB per unit of S, and the
+       specification gives both conditions (section 8.6.1).
+     - top_walk_accuracy (a block whose lowest segment rises at least
+       7 LSB per unit of S, and exact lanes at WALK_SHIFT 0 with D = -8,
+       strict at 1 LSB in the double-precision check), pe_fraction,
+       match_walk_random_1 to 3
+   * - W7
+     - TOF = (t_A - t_B) >>> 1 spends up to 1/2 LSB on its floor. Two
+       corrected singles at 0.69 LSB in opposite directions give a TOF
+       1.09 LSB off although both timestamps meet their bound.
+     - medium
+     - TOF is no longer claimed within 1 LSB by construction with WALK_EN
+       set. The accuracy check keeps TOF strict and lists an over with its
+       count and the two timestamps' errors. With WALK_EN clear the tests
+       load the fine table so that every timestamp equals its release 1.7
+       value, which keeps the TOF bound of 1 LSB.
+     - top_walk_accuracy (TOF with WALK_EN set), the vector files of
+       top_main_one_import, top_rated_load and top_doi_rated_load (WALK_EN
+       clear, figures of release 1.7)
+   * - W8
+     - "With WALK_EN clear the walk stages do not load": if the sum with
+       SKEW were a walk-stage register without reset, a random initial
+       state would offset every single by the stale value.
+     - medium
+     - SKEW loads for every matched event, and WALK16 enters the sum as 0
+       for any record that is not a walk record.
+     - top_walk_off_random_state, top_walk_off_random_match,
+       match_walk_random_state, match_walk_random_state_walk, and the walk
+       proof (WALK16 zero with WALK_EN clear from any start state)
+   * - W9
+     - The 16-bit fine table changes table 5: a release 1.7 value of 2048
+       now reads as 1/32 of a period, silently. The memory table still said
+       12 bits, and only brg_match and brg_energy were named for layout
+       although brg_tdc, brg_pulse_eng and brg_anger also change. At
+       CD_LOG2 12, floor(bin / 2) moves an odd bin's centre by 1/2 LSB.
+     - medium
+     - Table 5 keeps its id with a 16-bit entry, and the specification, the
+       header, the read-back and every test that loads it change with it
+       (departure 30). The fine tables are 8 x 128 x 16 bits in one
+       2048 x 39 macro. CD_BUILD writes the exact bin centre,
+       round((2 x sum below + bin) x 2^15 / 2^CD_LOG2). Layout and power
+       are restated for all five units.
+     - top_fine_table, top_cd_build_clamp, tdc_fine, tdc_build,
+       csr_header, ``make pnr`` (15 macros, all five units laid out again)
+   * - W10
+     - A recovered scatter single takes the earlier of two jittered,
+       corrected times, so its residual has a mean near -sigma / sqrt(pi)
+       (about 83 LSB at sigma = 100 ps), far outside three standard errors
+       of a segment mean.
+     - low
+     - The residual test compares a recovered single with the model's
+       earlier of the two true times, or leaves recovered singles out of
+       the segment means.
+     - top_walk_residual (recovered singles and their two hits left
+       out of the segment means)

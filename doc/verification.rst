@@ -285,6 +285,9 @@ walk curves fitted per block,      top_walk_accuracy             c_walk_below, c
 singles on both sides of segment                                 c_walk_f_zero, c_walk_negative_d,
 edges, sums below the first and                                  c_walk_partial, cg_walk.cp_case.below,
 past the last segment, partials,                                 .past, .f_max, .negative_d, .partial
+a lowest segment rising at least
+7 LSB per unit of S, exact lanes
+at WALK_SHIFT 0 with D = -8,
 timestamps and TOF against the
 double-precision model
 walk rendered on photopeak and     top_walk_residual,            c_walk_negative_d, c_walk_f_max,
@@ -313,6 +316,13 @@ and WALK_EN set
 recovery with partials on both     top_walk_ics_edges            c_walk_partial
 sides of a segment edge
 four instances with WALK_EN set    top_four_instances_walk       none
+random initial state of            top_walk_off_random_state,    c_walk_off
+brg_match_walk or brg_match, runs  top_walk_off_random_match
+with WALK_EN clear, set and clear
+FINE written and read back at 16   top_fine_table,               c_build_clamped, c_build_half_up
+bits, CD_BUILD at CD_LOG2 12, 16   top_cd_build_clamp
+and 24 with odd bins, ties and
+clamps, then hits on every code
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -576,6 +586,7 @@ ok and stale records leave only after their start conditions     start condition
 a stale record is stale by the time it leaves                    stale rule
 an ok record is not stale at the write that made it ready        stale rule
 lane values of every ok record                                   filter arithmetic
+fraction sum G of every record, 0 for records that are not ok    filter arithmetic
 a trigger is dropped only while 16 records are held              model queue
 QUEUE_OVF, STALE, PILEUP and PE_EVENTS totals                    model counts
 descriptor and coefficient read-back, also after reset           model table contents
@@ -593,6 +604,19 @@ of 1, 2 and 4, offsets 0 and 63, stalls in every phase, the store and index
 wraps, and long random streams. The model configuration and ingest stage are
 built without drawing from the stimulus thread's generator, so each listed seed
 gives the stimulus it was chosen for.
+
+pe_fraction checks the bits below each lane's floor. It runs flat kernels at
+SHIFT 0, 3, 4, 9 and 15, and every record holds a lane clamped at 0 and a
+saturated lane, both with nonzero bits below the floor, beside two lanes in
+range. Two more rounds at each shift move the lanes in range to the edges, one
+lane in (0, 1) and one at exactly 65535, both with nonzero bits below the
+floor, which windows of unequal samples reach at every shift but 0. The test
+fails when fewer than nine in ten records reach both clamps, or fewer than 64
+lanes reach each edge.
+The anger and energy testbenches (``dv/anger``, ``dv/energy``) check that G
+passes brg_anger unchanged (anger_fraction) and that brg_energy forms
+``S256 = 256 S + G + 2`` at the edges of G, across the carry into S and at the
+largest sum (energy_sum).
 
 2.3.2 Register block
 ~~~~~~~~~~~~~~~~~~~~
@@ -676,6 +700,9 @@ match_walk_table     every WALK entry written and read back, again after a
 match_walk_reset     a reset on a burst in flight with WALK_EN set, which
                      clears WALK_EN, then bursts with WALK_EN set again, four
                      times
+match_walk_random_   WALK_EN clear with brg_match (or brg_match_walk, in
+state, match_walk_   match_walk_random_state_walk) from a random start state
+random_state_walk    and the WALK table unwritten
 ===================  ==========================================================
 
 Records come in bursts of one to eight, back to back, each behind its own
@@ -683,36 +710,70 @@ hit, and every ok record gives a single. Each table phase draws a WALK_BASE
 near 0, near 2^18 - 1 or anywhere for each block, a shift from 0 to 15 with
 one block at 0 and one at 15, and random bits outside the descriptor fields,
 which must not read back. S is drawn near 0, near 2^18 - 1, on both sides of
-every segment edge, near the base, inside the curve or anywhere. WALK_EN and
-the tables change only while the unit is idle. The random tests fail when any
-of the ten time-walk cover cases below is missing from their own records.
+every segment edge, near the base, inside the curve or anywhere, with random
+bits below the unit of S256, and every hit carries a 16-bit fraction. WALK_EN
+and the tables change only while the unit is idle. The random tests fail when any
+of the time-walk cover cases below is missing from their own records.
 
 The bound checker ``brg_match_walk_checker`` keeps a shadow of the WALK table
-from the table writes and recomputes the correction of every single from the
-record's S, so every test that runs brg_match checks its timestamps. It also
-checks read-back, that WALK_EN and the table hold while records are in
-flight, and that the walk registers load only for ok records while WALK_EN is
-set. The cover points are the following.
+from the table writes and recomputes WALK16 and the timestamp of every single
+from the record's S256 and the hit's 16-bit fraction, so every test that runs
+brg_match checks its timestamps. It also checks read-back, that WALK_EN and
+the table hold while records are in flight, that WALK16 is 0 at the join for
+any record that is not a walk record, and that the multiplier's position
+loads only for walk records. A copy of the tree in which the walk inputs were
+taken one clock early failed a_walk_timestamp in match_walk_random_1. The
+cover points are the following.
 
 ==================  ===========================================================
 Cover point         Case
 ==================  ===========================================================
 c_walk_below        u < 0 on an ok record with WALK_EN set
-c_walk_past         u >> s > 15
+c_walk_past         u >> (s + 8) > 15
 c_walk_shift0       s = 0
 c_walk_shift15      s = 15
 c_walk_f_zero       f = 0 inside the curve
-c_walk_f_max        f = 2^s - 1 inside the curve, s > 0
+c_walk_f_max        f = 2^(s + 8) - 1 inside the curve
 c_walk_negative_d   D < 0
-c_walk_saturated    W plus the slope term outside 16 bits
+c_walk_saturated    16 W plus the slope term outside 20 bits
+c_walk_saturated_   16 W plus the slope term below -2^19
+low
+c_walk_slope_tie    the slope term's rounding at an exact half
+c_walk_time_tie     the timestamp's rounding at an exact half
 c_walk_off          an ok record matched with WALK_EN clear
 c_walk_partial      a partial corrected with WALK_EN set
 ==================  ===========================================================
 
 The top-level tests top_smoke, top_main_one_import, top_rated_load and
-top_ics_rated_load run with WALK_EN clear. The vector files of
-top_main_one_import and top_rated_load were identical to those written
-before the correction was added to brg_match.
+top_ics_rated_load run with WALK_EN clear. Their fine tables are loaded as
+``16 round(x)`` plus the residual limited to -8 to 7 (specification section
+8.6.1), so their timestamps are those of release 1.7, and the accuracy figures
+of their vector files did not move.
+
+2.3.5 TDC
+~~~~~~~~~
+
+The testbench in ``dv/tdc`` drives brg_tdc directly with TDC words, the time
+base and table accesses. Its reference computes each hit's coarse time and
+fraction and each built FINE entry from section 8.5 of the specification. The
+tests are listed below.
+
+==========  ==================================================================
+Test        Stimulus
+==========  ==================================================================
+tdc_fine    every FINE entry written with 16-bit patterns and read back, then
+            3,000 hits against the table
+tdc_build   bins loaded through CDHIST, then CD_BUILD at CD_LOG2 12, 13, 15,
+            16, 20 and 24, and at 3 and 31 (used as 12 and 24), with a
+            clamped 65535, an exact half at 12, halves rounded up at 16 and 24
+            and saturated bins
+tdc_count   4,096 hits counted into the bins, then a build from them
+==========  ==================================================================
+
+The checker ``brg_tdc_checker`` adds that a FINE read returns zero above bit
+15, that CD_LOG2 is used clamped to 12 to 24, and that every built value
+equals the centre worked out from the bins. The last holds because CD_BUILD
+runs only while the unit is idle, so the bins do not change during a pass.
 
 2.4 Activity dumps
 ------------------
@@ -1639,22 +1700,11 @@ over the whole window, so the 8-bit TOF code of the reduced setting is long
 for about half of them (0.660 with every word full). Every record decodes to
 the expected word.
 
-With the time-walk correction on, timestamps miss the 1 LSB target against
-the double-precision model in top_walk_accuracy: 54 of its 542 walk singles
-are over 1 LSB, the worst 1.980 LSB, and TOF differences stay within 0.735
-LSB. In segments that rise at most 0.25 LSB per unit of S the worst is 1.353
-LSB. Two causes add up, both in the correction that section 8.6.1 of the
-specification states. The floor of ``D * f / 2^s`` adds up to 1 LSB below the
-curve to the fine table's rounding of 0.5 LSB, and the block's S, a sum of four
-floored lanes, lies about 2 units below the exact sum, which the steepest
-segment of the rendered curves (up to 1.1 LSB per unit of S, near 50 keV)
-turns into about 2 LSB. The block agrees with the transaction model on every
-single, so no RTL change within the stated arithmetic can close the gap.
-Rounding the slope term to nearest would remove the first cause and a finer
-first segment or rounded lanes the second; neither was tried, because the
-arithmetic is the release's stated rule. The vector file is listed in
-``dv/known_failures.list``, and the three vector files without walk still
-meet the target.
+Release 1.7 missed the 1 LSB timestamp target with the time-walk correction
+on (1.980 LSB, 54 of 542 walk singles over), because of the floored slope
+term, the sum of four floored lanes and two roundings at 1/4096 of a period.
+Release 1.8 meets it with the arithmetic of section 8.6.1 of the
+specification: @@ACC@@.
 
 The CI run of release 1.6 took 44 minutes against the half-hour aim. The run
 of release 1.7 took 20 minutes, on eight cores that also ran ``make gls``,
