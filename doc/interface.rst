@@ -928,7 +928,8 @@ lane's floor are
 
 so that ``v + g / 256`` is the corrected lane within 1/256 of a unit. Where
 ``4 + shift`` is less than 8 the low bits of ``g`` are 0 and ``g`` is exact. A
-lane clamped at 0 or at 65535 has ``g = 0``. The fraction sum ``G`` is the sum
+lane clamped to 0 (``v < 0``) or saturated (``v > 65535``) has ``g = 0``, while
+a lane of exactly 0 or 65535 keeps its bits. The fraction sum ``G`` is the sum
 of ``g`` over the four lanes (10 bits). The result record holds the status,
 the block, the trigger's coarse time, the four lane values and ``G``; a record
 that is not ok has ``G = 0``. Records leave in queue order, at most one per
@@ -1115,8 +1116,11 @@ segment's rise in LSB per unit of S (``|D[k]| / 2^s``), which turns the walk
 sum's 1/128 of a unit into time. The bound holds on two conditions: the curve
 is continuous (``W[k+1] = W[k] + D[k]``), and no segment rises more than 48
 LSB per unit of S (``|D[k]| <= 48 * 2^s``), which keeps the bound under 0.97
-LSB. A table with a step between segments can differ by the step near a
-segment edge. With WALK_EN clear the bound is 9/16 LSB.
+LSB. Below WALK_BASE the exact curve is taken as ``W[0]``, and past the last
+segment as its value at ``f = 2^(s + 8) - 1``, 1/256 of a unit before the end
+of segment 15, as the block holds it. A table with a step between segments can
+differ by the step near a segment edge. With WALK_EN clear the bound is 9/16
+LSB.
 
 A fine table loaded as ``16 * round(x)`` plus the residual
 ``round(16 * (x - round(x)))`` limited to -8 to 7, where ``x`` is the
