@@ -1755,4 +1755,12 @@ Release  VERSION     Added
                      only with RS_EN, the randoms clock gate inside
                      brg_live_randoms with its checker on the free clock, and
                      named field widths across the RTL
+1.8      0x00000108  time-walk arithmetic in sixteenths of an LSB with one rounding
+                     of the timestamp: eight fraction bits per lane and their sum
+                     G from the pulse engine, the walk sum S256 from brg_energy,
+                     16-bit FINE entries with the code-density build rounded to the
+                     bin centre, WALK16 in its own multiply stage, and constant
+                     register bits removed in brg_live, brg_lm, brg_adc_ingest
+                     and brg_match_walk, with the format word split out of brg_lm
+                     into brg_lm_format
 =======  ==========  ===============================================================
