@@ -66,6 +66,17 @@
     localparam real WALK_TDC_BIN       = 32.0;
     localparam real WALK_FINE_RIPPLE   = 9.0;
 
+    // Residuals with scatter recovery. Singles keep energies from E_LOW (about 359 keV)
+    // up, so they populate only the four or five segments above it. A recovered single is
+    // held to its own allowance, which takes the sum noise at WALK_ICS_SIGMAS rather
+    // than three, because several hundred singles are compared one by one.
+    localparam real WALK_ICS_SHARE         = 0.3;
+    localparam int  WALK_ICS_SPACING       = 72;
+    localparam int  WALK_ICS_STRIDE        = 3;
+    localparam int  WALK_ICS_SEGMENTS_MIN  = 4;
+    localparam int  WALK_ICS_RECOVERED_MIN = 100;
+    localparam real WALK_ICS_SIGMAS        = 4.0;
+
     task walk_model_tests(string name, output bit known);
       known = 1;
       case (name)
@@ -73,6 +84,7 @@
         "walk_residual":     test_walk_residual(1, -1);
         "walk_residual_off": test_walk_residual(0, -1);
         "walk_kernel_shift": test_walk_residual(1, WALK_SHIFT_BLOCK);
+        "walk_residual_ics": test_walk_residual_ics();
         default: known = 0;
       endcase
     endtask
@@ -171,6 +183,28 @@
       end
     endtask
 
+    // Photons of the residual test with recovery, a share of them photopeak photons that
+    // leave a Compton deposit in an adjacent block. Blocks are visited in steps of three,
+    // so that a block sees its own photons and the deposits scattered from both sides at
+    // least two slots apart (144 clocks), past the pile-up length of 32 samples.
+    task walk_scatter_photons(int count);
+      int  b;
+      real kev;
+      longint unsigned t_fx;
+      for (int i = 0; i < count; i++) begin
+        repeat (WALK_ICS_SPACING) @(posedge vif.clk);
+        b    = (WALK_ICS_STRIDE * i) % NUM_BLOCKS;
+        t_fx = ((vif.now + WALK_LEAD) << FRAC_W) + longint'($urandom_range(0, 4095));
+        if (uniform() < WALK_ICS_SHARE) begin
+          env.scanner.add_scatter(b, $urandom_range(0, 255), 511.0 * (1.0 + 0.05 * gaussian()), t_fx);
+          continue;
+        end
+        if (uniform() < WALK_PEAK_SHARE) kev = 511.0 * (1.0 + 0.05 * gaussian());
+        else kev = WALK_DRAW_LOW + (WALK_DRAW_HIGH - WALK_DRAW_LOW) * uniform();
+        env.scanner.add_local(b, $urandom_range(0, 255), kev, t_fx, 4);
+      end
+    endtask
+
     // ---- residuals ---------------------------------------------------------------
     // Every rendered hit is found among the exported singles by block and a time within
     // 8 periods. The crystal is not compared, because the block may place a small pulse
@@ -178,8 +212,11 @@
     // crystal the block found, less the true interaction time. Segments are taken from
     // the scanner's S. A recovered single carries the earlier of two corrected times
     // under the crystal of the larger deposit, which may sit in the other block, so
-    // recovered singles and the two hits of each are left out.
-    function void walk_residuals(string label, bit enable, int shift_block);
+    // recovered singles and the two hits of each are left out. With partials in the
+    // run, an unpaired partial leaves no single, so the share of hits found is taken
+    // over the exported singles instead.
+    function void walk_residuals(string label, bit enable, int shift_block,
+                                 int segments_min = WALK_SEGMENTS_MIN, bit partials = 0);
       longint     seen[int][$];
       int         seen_crystal[int][$];
       int         crystal;
@@ -205,18 +242,21 @@
       bit         found;
       bit         recovered_ts[longint];
       int         recovered;
+      int         kept;
       int         expected;
 
       foreach (env.model.local_q[i]) begin
         if (env.model.local_q[i].recovered) recovered_ts[longint'(env.model.local_q[i].ts)] = 1;
       end
       recovered = 0;
+      kept      = 0;
       foreach (env.exp.beats[i]) begin
         if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
         if (recovered_ts.exists(longint'(env.exp.beats[i][TIME_W-1:0]))) begin
           recovered++;
           continue;
         end
+        kept++;
         key = int'(env.exp.beats[i][LINK_CRYSTAL_LSB+XTAL_W+:BLOCK_W]);
         seen[key].push_back(longint'(env.exp.beats[i][TIME_W-1:0]));
         seen_crystal[key].push_back(int'(env.exp.beats[i][LINK_CRYSTAL_LSB+:XTAL_W]));
@@ -268,12 +308,13 @@
         cells[h.block][k].walk   += h.walk_fx;
       end
 
-      expected = env.scanner.walk_hits.size() - 2 * recovered;
+      expected = partials ? kept : env.scanner.walk_hits.size() - 2 * recovered;
       $display("%s: %0d hits rendered, %0d recovered singles left out, %0d hits found among the exported singles, %0d not found, %0d below the first segment, %0d past the last",
                label, env.scanner.walk_hits.size(), recovered, matched, unmatched, below, past);
       if (expected <= 0 || real'(matched) < WALK_MATCHED_MIN * real'(expected)) begin
-        env.fail($sformatf("%s: fewer than %.0f%% of the rendered hits found as singles", label,
-                           100.0 * WALK_MATCHED_MIN));
+        env.fail($sformatf("%s: fewer than %.0f%% of the %s found", label, 100.0 * WALK_MATCHED_MIN,
+                           partials ? "exported singles matched to rendered hits" :
+                                      "rendered hits found as singles"));
       end
 
       $display("%s: timing noise of one hit %.2f fraction units", label, noise);
@@ -319,10 +360,169 @@
                                WALK_OFF_MARGIN));
           end
         end
-        if (populated < WALK_SEGMENTS_MIN) begin
+        if (populated < segments_min) begin
           env.fail($sformatf("%s: block %0d has %0d populated segments, %0d needed", label, b,
-                             populated, WALK_SEGMENTS_MIN));
+                             populated, segments_min));
         end
+      end
+    endfunction
+
+    // ---- recovered singles ---------------------------------------------------------
+    // walk sum noise of one block
+    function real walk_sum_noise(int b);
+      int  slot;
+      real taps;
+      slot = env.mcfg.block_kernel[b];
+      taps = 0.0;
+      for (int k = 0; k < env.mcfg.kernel_len(slot); k++) begin
+        taps += real'(env.mcfg.tap(slot, k)) ** 2;
+      end
+      return 2.0 * $sqrt(knobs.noise_sigma ** 2 + 1.0 / 12.0) * $sqrt(taps) /
+             real'(longint'(1) << env.mcfg.kernel_shift(slot));
+    endfunction
+
+    // Allowance of one partial: the bound of its segment or of the steeper one below,
+    // which a noisy sum can reach, the TDC code and fine ripple, and the sum noise
+    // through the slope of the rendered walk.
+    function real walk_hit_allowance(int b, int k, real sum);
+      real bound;
+      real slope;
+      bound = walk_bound(b, k);
+      if (k > 0 && walk_bound(b, k - 1) > bound) bound = walk_bound(b, k - 1);
+      slope = (env.scanner.walk_fraction(b, sum + 1.0) - env.scanner.walk_fraction(b, sum - 1.0)) / 2.0;
+      if (slope < 0.0) slope = -slope;
+      return bound + WALK_TDC_BIN / 2.0 + WALK_FINE_RIPPLE + WALK_ICS_SIGMAS * slope * walk_sum_noise(b);
+    endfunction
+
+    // rendered hit of a partial, by block and the nearest true time within 8 periods
+    function int walk_hit_of(m_single_t partial);
+      int     b;
+      int     best;
+      longint gap;
+      longint nearest;
+      b    = (partial.crystal >> XTAL_W) & ((1 << BLOCK_W) - 1);
+      best = -1;
+      foreach (env.scanner.walk_hits[j]) begin
+        if (env.scanner.walk_hits[j].block != b) continue;
+        gap = time_diff(partial.ts, env.scanner.walk_hits[j].t_fx);
+        if (gap < 0) gap = -gap;
+        if (gap >= 8 * 4096) continue;
+        if (best < 0 || gap < nearest) begin
+          best    = j;
+          nearest = gap;
+        end
+      end
+      return best;
+    endfunction
+
+    // A recovered single leaves at the earlier of the two corrected times of its
+    // partials. The reference of each partial is its rendered hit time less the rendered
+    // walk and the SKEW of the crystal the block found, so the jitter of both hits is in
+    // the reference and the earlier reference carries no bias. The TDC error of either
+    // hit can swap which of the two is earlier, so the single is held to the larger
+    // allowance of the two.
+    function void walk_recovered(string label);
+      int         at_ts[longint];
+      m_single_t  by_id[int];
+      m_single_t  single;
+      m_single_t  partial;
+      walk_hit_t  h;
+      longint     ts;
+      int         left_out;
+      int         checked;
+      int         outside;
+      int         hit;
+      int         id;
+      int         b;
+      int         k;
+      int         xtal;
+      bit         usable;
+      bit         have_worst;
+      real        offset;
+      real        r;
+      real        allowance;
+      real        margin;
+      real        worst;
+      real        true_sum;
+      real        reference_sum;
+
+      foreach (env.model.local_q[i]) begin
+        if (env.model.local_q[i].recovered) at_ts[longint'(env.model.local_q[i].ts)] = i;
+      end
+      foreach (env.model.partials_q[i]) by_id[env.model.partials_q[i].trig_id] = env.model.partials_q[i];
+      left_out      = 0;
+      checked       = 0;
+      outside       = 0;
+      worst         = 0.0;
+      have_worst    = 0;
+      true_sum      = 0.0;
+      reference_sum = 0.0;
+
+      foreach (env.exp.beats[i]) begin
+        if (env.exp.beats[i][LINK_TYPE_LSB+:2] != LINK_SINGLE) continue;
+        ts = longint'(env.exp.beats[i][TIME_W-1:0]);
+        if (!at_ts.exists(ts)) continue;
+        left_out++;
+        single    = env.model.local_q[at_ts[ts]];
+        r         = 0.0;
+        allowance = 0.0;
+        usable    = 1;
+        for (int n = 0; n < 2; n++) begin
+          id = (n == 0) ? single.trig_id : single.partner_id;
+          if (!by_id.exists(id)) begin
+            env.fail($sformatf("%s: recovered single at 0x%014h has no partial of trigger %0d", label, ts, id));
+            usable = 0;
+            break;
+          end
+          partial = by_id[id];
+          hit     = walk_hit_of(partial);
+          if (hit < 0) begin
+            env.fail($sformatf("%s: partial at 0x%014h of the recovered single at 0x%014h has no rendered hit",
+                               label, partial.ts, ts));
+            usable = 0;
+            break;
+          end
+          h    = env.scanner.walk_hits[hit];
+          b    = h.block;
+          xtal = partial.crystal & ((1 << XTAL_W) - 1);
+          k    = walk_segment_of(b, h.sum);
+          if (k < 0 || k >= WALK_SEGS) begin
+            usable = 0;
+            break;
+          end
+          offset = real'(time_diff(ts, h.hit_fx)) + h.walk_fx + real'(env.scanner.skew_entry(b, xtal, partial.layer));
+          if (n == 0 || offset > r) r = offset;
+          if (walk_hit_allowance(b, k, h.sum) > allowance) allowance = walk_hit_allowance(b, k, h.sum);
+          if (n == 0) begin
+            true_sum += real'(time_diff(ts, h.t_fx)) + real'(env.scanner.skew_entry(b, xtal, partial.layer));
+          end
+        end
+        if (!usable) begin
+          outside++;
+          continue;
+        end
+        checked++;
+        reference_sum += r;
+        margin = allowance - ((r < 0.0) ? -r : r);
+        if (!have_worst || margin < worst) begin
+          worst      = margin;
+          have_worst = 1;
+        end
+        if (margin < 0.0) begin
+          env.fail($sformatf("%s: recovered single at 0x%014h lies %.2f from the earlier reference, allowance %.2f",
+                             label, ts, r, allowance));
+        end
+      end
+
+      $display("%s: %0d recovered singles left out of the segment means, %0d compared with the earlier reference, %0d not compared",
+               label, left_out, checked, outside);
+      if (checked > 0) begin
+        $display("%s: recovered singles, mean residual %.2f against the earlier reference and %.2f against the true time, smallest margin %.2f (fraction units)",
+                 label, reference_sum / checked, true_sum / checked, worst);
+      end
+      if (left_out < WALK_ICS_RECOVERED_MIN || checked < WALK_ICS_RECOVERED_MIN) begin
+        env.fail($sformatf("%s: %0d recovered singles left out and %0d compared, %0d needed", label, left_out,
+                           checked, WALK_ICS_RECOVERED_MIN));
       end
     endfunction
 
@@ -363,6 +563,34 @@
                            label, shift_block, env.mcfg.walk_shift(shift_block),
                            env.mcfg.walk_shift((shift_block + 1) % NUM_BLOCKS)));
       end
+    endtask
+
+    // Photons as in the residual test with WALK_EN set, a share of them scattering into an
+    // adjacent block, and recovery on with partials from ICS_E_LOW up to E_LOW.
+    task test_walk_residual_ics();
+      string label;
+      label = "walk residual ics";
+      imports(1, 8'h01);
+      knobs.local_rate_khz = 0;
+      recovery_knobs(1);
+      knobs.walk_render    = 1;
+      knobs.walk_en        = 0;
+      env.bring_up();
+      env.load_walk_curves();
+      check_walk_conditions(label);
+      env.set_walk(1);
+      env.set_run(1);
+      fork
+        env.run_traffic(WALK_PHOTONS * WALK_ICS_SPACING + 2 * WALK_LEAD);
+        walk_scatter_photons(WALK_PHOTONS);
+      join
+      env.drain_and_check();
+      if (env.model.unknown.size() > 0) begin
+        env.fail($sformatf("%s: sorter output not predicted, so recovered singles are not known", label));
+      end
+      print_walk_cases(label);
+      walk_residuals(label, 1, -1, WALK_ICS_SEGMENTS_MIN, 1);
+      walk_recovered(label);
     endtask
 
     // ---- accuracy ------------------------------------------------------------------
