@@ -7,7 +7,7 @@ singles with a crystal address, a calibrated energy and a 56-bit timestamp,
 exchanges them with up to eight opposing sectors over 128-bit AXI4-Stream
 links, forms prompt and delayed coincidences with an earliest-winner policy and
 writes 64-bit list-mode words. Software sees APB4 registers (`sw/brg_regs.h`).
-This is release 1.7 of the block, and the VERSION register reads 0x00000107.
+This is release 1.8 of the block, and the VERSION register reads 0x00000108.
 
 The specification is `doc/interface.rst`, the verification plan and its
 results are in `doc/verification.rst`, and the design review findings and
@@ -52,13 +52,16 @@ The units and the main data paths between them are shown below.
 - Anger ratios through a seeded Newton-Raphson reciprocal, a 64 x 64 position
   map per block, per-crystal gain, energy window, flood histogram and 32
   crystal spectra.
-- TDC coarse extension to 44 bits, per-block fine tables and a code-density
-  table builder. Event-to-hit matching with orphan counts on both sides, and
+- TDC coarse extension to 44 bits, per-block fine tables of 16-bit fractions
+  and a code-density table builder that writes each code's bin centre. Event-to-hit matching with orphan counts on both sides, and
   skew per crystal and layer.
-- Time-walk correction, new in release 1.7. With WALK_CTRL.WALK_EN set,
-  brg_match corrects the walk of each block's leading-edge TDC hit from the
-  event's Anger sum, along a piecewise-linear curve of 16 segments per block
-  held in table 10 (WALK). The format word of each run carries WALK_EN.
+- Time-walk correction. With WALK_CTRL.WALK_EN set, brg_match corrects the
+  walk of each block's leading-edge TDC hit from the event's Anger sum, along
+  a piecewise-linear curve of 16 segments per block held in table 10 (WALK).
+  Since release 1.8 the sum keeps eight fraction bits per lane, the
+  correction is summed with the fine fraction and SKEW in sixteenths of an
+  LSB, and the timestamp is rounded once. The format word of each run carries
+  WALK_EN.
 - 32-entry timestamp-ordered sorter with watermark release, AXI4-Stream
   singles export and eight imports, ownership table, and a nine-input
   tournament merge with stale detection.
@@ -132,10 +135,8 @@ checkers added).
 
 ## 4 Measured Results
 
-The figures below were measured on release 1.7, and each names the make
-target that measured it. Some figures of earlier features differ slightly from
-those of release 1.6, because the scanner's pulse rendering was reorganized
-for the time-walk curves.
+The figures below were measured on release 1.8, and each names the make
+target that measured it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -158,9 +159,10 @@ for the time-walk curves.
 | Photopeak energy against the double-precision model | within 0.25% | at most 0.044% | `test` (accuracy check) |
 | Crystal and layer identity | equal except within one map bin of a boundary | 0 crystal and 0 layer misses (1,939 singles in four vector files, 264 of them in layer 1) | `test` (accuracy check) |
 | Timestamps and TOF differences | within 1 LSB | at most 0.50 LSB and 0.75 LSB | `test` (accuracy check) |
-| Timestamps and TOF with the time-walk correction on, against the double-precision model | within 1 LSB | timestamps at most 1.980 LSB, 54 of 542 singles over 1 LSB (1.353 LSB where a segment rises at most 0.25 LSB per unit of S), TOF at most 0.735 LSB, missed | `test` (accuracy check of top_walk_accuracy) |
+| Timestamps and TOF with the time-walk correction on, against the double-precision model | within 1 LSB, mean signed timestamp error within 0.1 LSB | timestamps at most 0.560 LSB over 786 walk singles (0.438 LSB in segments rising at least 7 LSB per unit of S), mean signed error +0.0125 LSB, TOF at most 0.740 LSB over 17 pairs, walk sum within 1/128 of the exact lane sum | `test` (accuracy check of top_walk_accuracy) |
+| Fine tables and code-density build | 16-bit read-back, bin centres rounded half up | every FINE entry read back as written, builds at CD_LOG2 12, 16 and 24 equal to the model with 211 odd bins, 97 exact halves rounded up and 9 centres clamped at 65535 | `test` (top_fine_table, tdc_build) |
 | Time-walk correction against the model | every single's timestamp equal to the model | equal for every single, with sums below the first segment and past the last, WALK_SHIFT 0 and 15, f at 0 and at its largest, negative D and a saturated sum, and WALK_EN set and clear in back-to-back runs | `test` (top_walk_corners, top_walk_back_to_back, top_walk_registers, match_walk_random_1 to 3) |
-| Walk residuals against the true interaction time, photopeak and partial energies | with WALK_EN set, each populated segment's mean within the curve's interpolation bound plus three standard errors; with it clear, the walk shows | met in every populated segment of the eight blocks, also with one block on a kernel of larger output shift; with WALK_EN clear each block's second segment misses its bound by 574 to 749 fraction units (0.39 to 0.51 ns) | `test` (top_walk_residual, top_walk_residual_off, top_walk_kernel_shift) |
+| Walk residuals against the true interaction time, photopeak and partial energies | with WALK_EN set, each populated segment's mean within the timestamp bound plus three standard errors; with it clear, the walk shows | met in every populated segment of the eight blocks, also with one block on a kernel of larger output shift and with scatter recovery on (397 recovered singles each within its allowance of the earlier of its two rendered times, and left out of the means); with WALK_EN clear each block's second segment misses its bound by 575 to 750 fraction units (0.39 to 0.51 ns) | `test` (top_walk_residual, top_walk_residual_off, top_walk_kernel_shift, top_walk_residual_ics) |
 | Rated load with WALK_EN set and walk rendered | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0, latency 4.81 us | `test` (top_walk_rated_load) |
 | Merge rate | one merged single per two clocks | 2,000 singles in 4,000 clocks | `test` (xchg_merge_rate) |
 | Four instances, sector pairs formed once | every pair exactly once | no pair emitted twice, 40.4% of triples over two sector pairs share a single (a property of the partitioning), 42.0% with two-layer maps, 11.4% with scatter recovery on (13 to 17 recovered singles per sector, latency at most 4.59 us), latency at most 4.32 us with WALK_EN set in every instance | `test` (top_four_instances, top_four_instances_doi, top_four_instances_ics, top_four_instances_walk) |
@@ -180,9 +182,9 @@ for the time-walk curves.
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 320,551 cells, 74,170 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 71 ps to spare by the synthesis layout estimate (370.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 45.3 ps (WC, brg_coinc), worst hold slack 10.1 ps (BC, brg_adc_ingest and brg_csr) | `pnr` (brg_match and brg_live from `tools/pnr.sh`) |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 40.1 ps (WC, brg_live), worst hold slack 10.0 ps (BC, brg_xchg); brg_match 68,134 cells with 45.7 ps at WC | `pnr` (brg_adc_ingest, brg_lm and brg_live from `tools/pnr.sh`) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.7% (4.47 mW idle, 14.56 mW rated load, WC; the WALK table and its registers leak 38.7 uW), missed | `pnr` (brg_match and brg_live from `tools/pnr.sh`) |
+| Idle power against rated-load power | under 25% | 30.6% (4.49 mW idle, 14.66 mW rated load, WC), missed | `pnr` (`tools/pnr.sh --power-only` over all twelve layouts) |
 | CI run time | half an hour | 20 minutes (test 451 s, coverage 634 s) on eight cores shared with other runs | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
@@ -197,9 +199,7 @@ specification states as its rules are not listed here.
 |---|---|
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
-| Idle power is 30.7% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.47 mW idle figure |
-| With the time-walk correction on, timestamps are within 1.980 LSB of the double-precision model against 1 LSB | the specified floor of the slope term and the block's sum of four floored lanes, which a steep segment turns into up to 2 LSB; the vector file is listed in `dv/known_failures.list` (verification section 6.9) |
+| Idle power is 30.6% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.49 mW idle figure |
 | The whole block has 71 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over three syntheses of this release's RTL, and the routed units keep at least 45.3 ps at WC |
-| The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 46.1 ps to spare |
-| brg_lm holds 609 lines of logic after its port list, 643 with it (lines that are neither blank nor comments) | at the split limit of about 600 lines after brg_lm_tags was split out; the format word's walk bit and the named widths added 12 lines, and it was not split again |
+| The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 40.1 ps to spare at WC |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
