@@ -1041,45 +1041,42 @@ The units were laid out from the RTL of this revision. The following table
 gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
 Cells are the standard cells after layout, buffers included and fill and tap
 cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
-rows come from one run of ``make pnr`` over the twelve units on the RTL of
-release 1.7 before its last two brg_match changes and the renaming of two
-field widths in brg_live_sweep, which took 14 minutes on eight cores with
-three layouts at once. The brg_live row comes from ``tools/pnr.sh brg_match
-brg_live`` after the renaming (5 minutes), and the brg_match row from
-``tools/pnr.sh brg_match`` on the final RTL (9 minutes), whose walk registers
-and segment array take clock gates of their own.
+rows come from one run of ``make pnr`` over the twelve units (13 minutes on
+eight cores with three layouts at once, shared with simulation runs) on the
+release 1.8 RTL before the split of brg_lm_format and the narrower dead
+amount. brg_adc_ingest, brg_lm and brg_live, the only units that those changes
+touched, were laid out again with ``tools/pnr.sh brg_adc_ingest brg_lm
+brg_live`` (4 minutes), so every row is of the final RTL. The power figures of
+section 5.5 come from ``tools/pnr.sh --power-only`` over all twelve layouts.
+The first ``make pnr`` ran its activity step before the testbench loaded
+16-bit fine tables, so its rated-load run failed and it printed no table.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,130       0   214.9   474.9     68.2     10.1    0         0      5,354
-brg_pulse_eng     45,012       5   158.2   485.6     80.7     13.6    0         0     39,735
-brg_anger         13,428       4   242.7   522.3     76.6     11.4    0         0     37,965
-brg_energy        11,390       3   201.1   491.3     98.4     13.3    0         0     45,429
-brg_tdc           24,203       1   145.3   392.6     90.8     16.3    0         0     38,453
-brg_match         66,931       1    64.2   938.4     95.2     22.6    0         0     50,597
-brg_sort          28,216       0    78.5   927.1    108.3     26.4    0         0      6,472
-brg_xchg         124,544       0   109.0   408.4     82.6     13.8    0         0     23,335
-brg_coinc         50,282       0    45.3   543.9     81.1     11.5    0         0      9,357
-brg_lm            44,645       0   106.2   537.4     84.0     15.8    0         0      8,846
-brg_csr           44,086       0   286.5   619.4     60.9     10.1    0         0      7,244
-brg_live          49,053       1    46.1   906.4    102.5     26.7    0         0     83,418
+brg_adc_ingest    30,414       0   158.3   458.7     73.9     10.3    0         0      5,354
+brg_pulse_eng     45,132       5   168.7   489.4     83.7     10.6    0         0     39,825
+brg_anger         13,377       4   346.7   571.3     83.7     12.2    0         0     38,092
+brg_energy        12,422       3   118.3   459.6     91.8     20.7    0         0     45,527
+brg_tdc           24,583       1   121.7   394.4     94.7     16.1    0         0     38,527
+brg_match         68,134       1    45.7   924.8     90.3     19.2    0         0     51,941
+brg_sort          27,948       0    74.4   924.2    105.1     25.5    0         0      6,481
+brg_xchg         124,795       0    55.2   414.0     78.3     10.0    0         0     23,372
+brg_coinc         50,081       0    67.8   535.3     68.7     11.9    0         0      9,354
+brg_lm            44,182       0    45.3   564.0     84.5     14.2    0         0      8,822
+brg_csr           44,544       0   204.3   580.8     76.6     10.1    0         0      7,233
+brg_live          50,925       1    40.1   913.9    112.3     14.7    0         0     83,288
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
-to its RTL. The power step failed the run on the idle power ratio, as the next
-section shows, and a failed step ends the target before ``make gls``, which
-was then run on its own (section 4.4). The time-walk correction takes
-brg_match from 38,642 to 66,931 cells, most of them the 4,096 flops of the
-segment array and its read multiplexer, and its die area from 37,990 to
-50,597 um2. The array stays in flops, so the block holds 15 macros (design
-review finding W3). The smallest setup slack is brg_coinc's 45.3 ps at WC,
-against 137.3 ps in release 1.6 on RTL that changed only in the names of its
-field widths, and brg_live gave 157.4 ps in the full run and 46.1 ps in its
-second layout. The slack of a unit thus moves by about 100 ps between
-synthesis runs of the whole block. brg_match's worst path is the expiry
-subtraction from the ``now`` input, not the correction, which kept at least
-452 ps in a synthesis of brg_match_walk alone.
+to its RTL. The block holds 15 macros. The fine tables are 8 x 128 x 16 bits
+in the same 2048 x 39 macro of brg_tdc (design review finding W9). The 16 x 23
+multiply and the 60-bit timestamp take brg_match from 66,931 to 68,134 cells,
+and its slack from 64.2 to 45.7 ps at WC. Its worst path remains the expiry
+subtraction from the ``now`` input. The smallest setup slack is brg_live's
+40.1 ps at WC, against 46.1 ps in release 1.7. As in earlier releases, the
+slack of a unit moves by tens of picoseconds between synthesis runs of the
+whole block.
 
 5.5 Idle power
 --------------
@@ -1095,41 +1092,36 @@ test, starting 1,830 clocks after the clock that sets RUN, at the first
 coincidence word, not at the format word written 8 clocks after the rise. The
 idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
 clocks after its RUN clock. Neither test sets RS_EN or WALK_EN. The method
-is given in section 5.3. The figures come from the power step of ``make pnr``,
-the brg_live row from ``tools/pnr.sh brg_match brg_live`` and the brg_match row
-from ``tools/pnr.sh brg_match`` on the final RTL, each with the activity run
-again. The totals are summed from the rows below. The last column is the idle
-figure of release 1.6.
+is given in section 5.3. The figures come from ``tools/pnr.sh --power-only``
+over the twelve layouts of section 5.4, with the activity runs of the final
+testbench. The totals are summed from the rows below. The last column is the
+idle figure of release 1.7.
 
 ===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.6
+Unit             Idle    Rated load   Idle, rel. 1.7
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.678        0.711           0.689
-brg_pulse_eng     1.339        3.176           1.359
-brg_anger         0.545        0.644           0.541
-brg_energy        0.414        0.466           0.413
-brg_tdc           0.183        0.270           0.184
-brg_match         0.243        2.294           0.198
-brg_sort          0.068        1.640           0.068
-brg_xchg          0.368        2.290           0.340
-brg_coinc         0.121        1.974           0.121
-brg_lm            0.098        0.248           0.097
-brg_csr           0.179        0.244           0.177
-brg_live          0.231        0.600           0.236
-total             4.467       14.557           4.424
+brg_adc_ingest    0.691        0.725           0.678
+brg_pulse_eng     1.344        3.199           1.339
+brg_anger         0.544        0.649           0.545
+brg_energy        0.420        0.473           0.414
+brg_tdc           0.184        0.272           0.183
+brg_match         0.243        2.419           0.243
+brg_sort          0.068        1.635           0.068
+brg_xchg          0.346        2.192           0.368
+brg_coinc         0.122        1.990           0.121
+brg_lm            0.097        0.246           0.098
+brg_csr           0.196        0.260           0.179
+brg_live          0.235        0.599           0.231
+total             4.487       14.659           4.467
 ===============  ======  ===========  ==============
 
-Idle power is 30.7% of rated-load power, so the requirement of 25% is still
+Idle power is 30.6% of rated-load power, so the requirement of 25% is still
 missed, as it was after the two attempts below (30.1% in release 1.1). The
-time-walk registers and table (u_walk, 25,954 cells) take 38.7 uW at idle,
-all of it leakage, most of it the 4,096 flops of the segment array, so
-brg_match rose by 45 uW at idle. In the first run of ``make pnr`` on this
-release the segment array and the walk registers shared brg_match's core
-gate, which every event and hit opens, and brg_match took 4.037 mW at rated
-load with WALK_EN clear (ratio 27.4%, reached by wasted clock power). They now
-take gates of their own, which open only for records with WALK_EN set and
-WALK table accesses, and brg_match takes 2.294 mW at rated load (2.207 mW in
-release 1.6). The attempts are listed below.
+release 1.8 arithmetic moves brg_match's rated-load figure from 2.294 to 2.419
+mW (the wider hit FIFOs and timestamp adder are clocked with every hit and
+event). The other units change by at most 0.1 mW, which is the spread between
+synthesis runs (brg_xchg, whose RTL did not change, went from 2.290 to 2.192
+mW at rated load). The attempts are listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -1154,6 +1146,8 @@ release 1.6: singles-rate randoms, counts       4.424  14.420  30.7%
 and estimator behind a gate of their own
 release 1.7: time-walk correction, walk         4.467  14.557  30.7%
 registers and table behind gates of their own
+release 1.8: walk sum with fraction bits,       4.487  14.659  30.6%
+16-bit fine tables, one rounding
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -1166,7 +1160,7 @@ What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
 strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
 baselines and trigger state that are loaded once a strobe. These are 3.2 mW
-of the 4.47 mW. The rest is cell leakage, clock roots above the gates, one
+of the 4.49 mW. The rest is cell leakage, clock roots above the gates, one
 watermark a microsecond on each import and the export, and the time base.
 Below 25% would need idle power under 3.6 mW at this rated-load figure, so
 everything besides those 3.2 mW would have to fit in 0.5 mW, where it takes
