@@ -1526,10 +1526,13 @@ Three proofs cover part of their unit, and simulation checks the rest:
   are checked by the packer's checker with its own coder, the unit testbench
   and the top-level decoders.
 * ``formal/brg_match_walk.sby`` is bounded at depth 22, which covers the
-  walk pipeline and a table access, and takes the 16 x 15 product from the
-  unit instead of checking it, because a check against a second multiplier
-  was still undecided after about 15 minutes. The product is checked in
-  simulation only, by the bound checker's recomputation of every single.
+  walk pipeline and a table access. Its product property builds the reference
+  from the unit's own operand registers with the same 39-bit multiply, so it
+  proves the operand extension and the load clock but not the multiplier's
+  gates. A check against the harness's own product was still undecided after
+  20 minutes, and after 5 more with the operands assumed. The product is
+  checked in simulation only, by the bound checker's recomputation of every
+  single.
 
 6.5 Cases reached only by unit testbenches
 ------------------------------------------
@@ -1648,20 +1651,36 @@ rewritten. M31 was drawn as a control row and M32 and M33 as data rows. M34
 (control) and M35 to M37 (data) were drawn over the lines that scatter
 recovery added, M38 and M39 (control) and M40 and M41 (data) over the lines of
 brg_live and the ingest's dead amounts, M42 (control) and M43 (data) over the
-packer, M44 (control) and M45 (data) over the randoms estimator, and M46
-(control) and M47 (data) over the time-walk correction, so the table holds 22
-control and 22 data rows. Older rows follow their lines, which moved with new
-ports and fields, the named widths of release 1.7 and the splits of brg_lm
-(brg_lm_tags) and brg_live (brg_live_sweep).
+packer, M44 (control) and M45 (data) over the randoms estimator, M46
+(control) and M47 (data) over the time-walk correction, and M48 (control) and
+M49 (data) over the release 1.8 arithmetic, so the table holds 23 control and
+23 data rows. Both of the last two fell in the pulse engine's output stage.
+M48 (a lane of value 0 treated as clamped) first survived pe_fraction, whose
+lanes in range never lay in (0, 1), and the test was extended until it
+failed. Older rows follow their lines, which moved with new ports and fields,
+the named widths of release 1.7, the constant bits removed in release 1.8 and
+the splits of brg_lm (brg_lm_tags, brg_lm_format) and brg_live
+(brg_live_sweep).
 
-The checker assertions changed in release 1.7 each failed on a copy of the
-tree with the fault they target (a deliberate test fault, not kept): the
-randoms checker's a_count_gated, a_gate_idle and a_saturated_at_done, the
-live checker's a_randoms_fields_held and a_randoms_import_held, the register
-checker's WALK_EN assertions and the energy checker's sum check. The walk
-proof failed on three faults planted in copies. No fault was planted to show
-that the walk checker's timestamp assertion catches a record taken one clock
-early.
+The checker assertions added or changed in release 1.8 each failed on a copy
+of the tree with the fault they target (a deliberate test fault, not kept):
+in the pulse engine's checkers a_result_fraction, a_result_lanes,
+a_result_latency, a_ok_fraction, a_ok_lanes, a_not_ok_zero and a_ok_has_result,
+in the anger checker a_fraction_kept, a_not_ok_zero and a_sum, in the energy
+checker a_walk_sum and a_walk_sum_zero, in the TDC checker a_fine_width,
+a_log2_clamp and a_build_value, and in the walk checkers a_walk16_zero,
+a_walk_position_held and a_walk_readback. A copy in which brg_match_walk takes
+its inputs one clock early failed a_walk_timestamp ("single at
+0x1234567039e152, expected 0x1234567039ea9e from hit, SKEW and WALK16") in
+match_walk_random_1. The walk proof failed on five faults planted in copies.
+A copy of the NumPy check that left G out of S256 failed with 39 singles over
+1 LSB. The ingest's a_dead_top_clear now asserts on the look-back before the
+narrower dead amount. It was not shown failing on a planted fault, because no
+test runs PILEUP_LEN above 128 with REJECT_BOTH, where a faulty look-back
+could set its top bit. The new tests that take the W8 case
+(top_walk_off_random_state, top_walk_off_random_match) were not run against a
+copy in which a walk register leaks into the timestamp, but the walk proof and
+a_walk16_zero were.
 
 Of 63 one-line faults planted by hand in copies of brg_live and brg_lm, apart
 from the mutant table, the earlier tests caught most. Eight were judged
