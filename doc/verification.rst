@@ -1599,6 +1599,11 @@ cases below by other means:
   the restart tests let the imports drain before the stop.
 * Delayed words of a compressed run are compared in the settings of the last
   run only.
+* In top_four_instances_ics some instances leave their sorter output open,
+  where a single reaches the sorter about the release of a partial. The run
+  then compares counters only for those instances and prints which were not
+  compared. top_walk_ics_edges fails instead when this happens, and its seed
+  was chosen so that the whole run is predicted.
 
 6.7 Allowances and checker limits
 ---------------------------------
@@ -1640,6 +1645,19 @@ The tests and checkers below accept a range or see less than the whole case:
 * The checker cover point c_lm_direct_wait (a plain word waiting for the
   packer to empty after a RUN rise) was not reached by any test. It is not a
   point of the test plan.
+* top_walk_accuracy checks TOF on 17 pairs only, because its singles are
+  placed for the walk curves rather than for pairs. Its steep block has 8
+  singles in the segment rising 8 LSB per unit of S, and its block with exact
+  lanes 10 singles inside its curve, against required minimums of 4 and 6.
+* The walk residual tests pass with segment margins of 2 to 4 fraction units,
+  so another seed could fail by chance. top_walk_residual_ics populates only
+  4 or 5 segments per block, because its ordinary singles start at E_LOW.
+* pe_fraction reaches a lane in (0, 1) at every shift but 0, where the single
+  tap of a flat kernel is at least 17, so one step of the lane is more than
+  one unit.
+* The register-block testbench stands in for the table owners with 32-bit
+  entries, so the 16-bit width of table 5 is checked in the TDC testbench,
+  its checker and top_fine_table, not there.
 
 6.8 Mutants and planted faults
 ------------------------------
