@@ -706,10 +706,10 @@ whole plan before its design started. Its findings W1 to W5 are listed below.
        ``WALK = W[k] + ((D[k] * f) >> WALK_SHIFT)`` and one 16 x 15 multiply
        in a stage of its own. The steps are gone, but the test of this fix
        showed that the slope still turns the sum's truncation and the floor
-       into more than 1 LSB where a curve is steep (specification section
-       8.6.1), so the target is still missed there.
+       into more than 1 LSB where a curve is steep, so the target was still
+       missed there until the arithmetic of finding W6.
      - top_walk_accuracy (singles on both sides of every inner segment
-       edge, a listed known failure of the double-precision check),
+       edge, strict in the double-precision check),
        match_walk_random_1 to 3
    * - W2
      - RUN falls and rises six clocks later with WALK_EN newly set. Queued
