@@ -900,7 +900,7 @@ and after it, and the run fails when either is zero.
 -----------
 
 The results of ``make gls`` on the final RTL of this revision, whose
-synthesis gives 320,551 cells (74,170 of them registers, 80 clock gates and
+synthesis gives 320,810 cells (74,696 of them registers, 80 clock gates and
 15 macros), are listed below.
 
 ===============================  ==============================================
@@ -909,11 +909,12 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       241,119, every control output known
-synthesis and simulation         80 s and 40 s, beside the CI run
+synthesis and simulation         173 s and 137 s, beside the CI run and
+                                 ``make test-long``
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
-so ``make gls`` was run on its own after it.
+so ``make gls`` was run on its own, on the final RTL.
 
 An earlier revision of the exchange failed this run. Once an import's first
 beat arrived, ``s_imp_tready`` went unknown, because a new deadline register
@@ -925,12 +926,12 @@ The checker was also tried on faults planted in copies of the netlist. The
 a_known_after_reset, and a run with every cell register started at 0 failed
 a_unknown_at_start.
 
-Synthesis turns 163 register bits into constants (section 5.6), 154 of them
-already in release 1.6, where this section gave a stale count of 4. The bits
-were not traced one by one in release 1.6 or 1.7. Where no reset sets such a
-bit, synthesis chooses the power-up value that makes it constant. A
-register removed in this way cannot show X on the netlist. The same checker, added by
-hand to the RTL run of top_smoke, also found every control output known.
+Synthesis reports 4 register bits turned into constants, the four bits of
+the merge snapshots that section 5.6 keeps, where release 1.7 gave 163. Where
+no reset sets such a bit, synthesis chooses the power-up value that makes it
+constant. A register removed in this way cannot show X on the netlist. The
+same checker, added by hand to the RTL run of top_smoke, also found every
+control output known.
 
 The run times were measured on eight cores shared with other runs, and they
 vary with that load.
@@ -1430,6 +1431,43 @@ merge group 0 (``g_snapshot[0].snapshot``). That group holds the local input,
 which is never absent, and its winner always comes from inputs 0 to 2, so
 these bits never change. The three groups share one record type, so the bits
 stay in the text and synthesis removes them.
+
+In release 1.8 the count had grown to 163 bits in the synthesis note of
+release 1.7. The bits were traced again from the register record of a flat
+synthesis of the release 1.8 RTL while its units still carried stand-in lines
+for the new fields, which gave 211 bits in the note and 260 in the record. The
+register record of the final RTL lists 4, and the note gives 4. The bits by
+unit, before and after, are listed below.
+
+===============  ======  =====  ===============================================
+Unit             Before  After  What the constant bits were
+===============  ======  =====  ===============================================
+brg_live            156      0  frame bounds and span end below bit 18, offset
+                                mask bits fixed by the LT_LOG2 clamp, the top
+                                bit of LT_LOG2 and of the randoms scan's log2,
+                                sweep deadlines and job starts below bit 18,
+                                the tag kind of sweep words, the count RAM
+                                word's zero top bit, the top bit of each dead
+                                amount (DEAD_AMOUNT_W is now 7)
+brg_match            34      0  spare bits of the descriptor read-back,
+                                position and walk-sum bits of the stand-in
+brg_lm               30      0  kind, subtype and spare bits of the format
+                                word, tag kind of the staged live words
+brg_pulse_eng        10      0  fraction sum of the stand-in
+brg_anger            10      0  fraction sum of the stand-in
+brg_adc_ingest        8      0  top bit of each block's dead amount
+brg_energy            8      0  walk-sum fraction bits of the stand-in
+brg_xchg              4      4  snapshot bits of merge groups 0 and 1
+total               260      4
+===============  ======  =====  ===============================================
+
+The four bits left are ``g_snapshot[0].snapshot`` bits 90, 91 and 95 and
+``g_snapshot[1].snapshot`` bit 91. Group 0 only ever wins from inputs 0 to 2
+and is never absent, and group 1 only from inputs 3 to 5, so these bits never
+change. The three groups share one record type, so the bits stay in the text
+and synthesis removes them. Besides the bits that synthesis found, 21 flops of
+brg_live that could never change (bits 16, 17 and 30 of the measurement mask
+and bits 16 and 17 of several frame registers) were removed as well.
 
 6 What Was Not Run or Reached
 =============================
