@@ -1426,11 +1426,8 @@ total             1,142      4
 A counter strobe carries the shared increment type, wide enough for eight
 blocks at once, and most units count at most one or two events a clock, so
 those strobes are now registered at the width of their largest increment and
-widened at the port. The four bits left are in the first-level snapshot of
-merge group 0 (``g_snapshot[0].snapshot``). That group holds the local input,
-which is never absent, and its winner always comes from inputs 0 to 2, so
-these bits never change. The three groups share one record type, so the bits
-stay in the text and synthesis removes them.
+widened at the port. The four bits left are those of the merge snapshots that
+the next paragraphs describe.
 
 In release 1.8 the count had grown to 163 bits in the synthesis note of
 release 1.7. The bits were traced again from the register record of a flat
