@@ -1509,9 +1509,13 @@ The following points were not run or not checked:
   timed only against the unit budgets of section 5.2 (35% of the period on
   each side), and the brg_top glue logic and the clock tree across units were
   not placed or timed. The synthesis estimate of the whole block with wires
-  leaves 38 ps of the clock (5 ps in release 1.5, 191 ps in release 1.4),
-  which is a thin margin for a whole-block layout. The routed units keep at
-  least 84.3 ps at WC.
+  leaves 97 ps of the clock in release 1.8 (between 7 and 71 ps over three
+  syntheses of release 1.7), which is a thin margin for a whole-block layout.
+  The routed units keep at least 40.1 ps at WC. The slack report of the
+  synthesis tool itself, run in the script that wrote the register record of
+  section 5.6 (outside the make targets), printed a worst slack of -162 ps for
+  the same RTL, while OpenSTA on the netlist of ``make synth`` gives 346 ps
+  without wires. The difference was not investigated.
 * DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
   flow's was run, and LVS was not run.
 * The power replays play each unit's input ports through its routed netlist.

@@ -180,7 +180,7 @@ target that measured it.
 | Mutants | every mutant killed, at most two waived | 42 killed, 2 waived, of 44 (22 control and 22 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's product taken from the unit) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 320,551 cells, 74,170 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 71 ps to spare by the synthesis layout estimate (370.4 ps by its timing report without wires) | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 320,810 cells, 74,696 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 97 ps to spare by the synthesis layout estimate (346.3 ps by OpenSTA without wires), 4 register bits constant | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 40.1 ps (WC, brg_live), worst hold slack 10.0 ps (BC, brg_xchg); brg_match 68,134 cells with 45.7 ps at WC | `pnr` (brg_adc_ingest, brg_lm and brg_live from `tools/pnr.sh`) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
@@ -200,6 +200,6 @@ specification states as its rules are not listed here.
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
 | Idle power is 30.6% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.49 mW idle figure |
-| The whole block has 71 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over three syntheses of this release's RTL, and the routed units keep at least 45.3 ps at WC |
+| The whole block has 97 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over three syntheses of release 1.7, the routed units keep at least 40.1 ps at WC, and a slack report of the synthesis tool outside the make targets printed -162 ps (verification section 6.2) |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 40.1 ps to spare at WC |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
