@@ -1774,10 +1774,10 @@ Release 1.7 missed the 1 LSB timestamp target with the time-walk correction on
 (1.980 LSB, 54 of 542 walk singles over), because of the floored slope term,
 the sum of four floored lanes and two roundings at 1/4096 of a period. Release
 1.8 meets it with the arithmetic of section 8.6.1 of the specification: in
-top_walk_accuracy the 786 walk singles lie within 0.560 LSB of the double-
-precision model with a mean signed error of +0.0125 LSB, the 18 in segments
-rising at least 7 LSB per unit of S within 0.438 LSB, and TOF within 0.740 LSB
-over 17 pairs.
+top_walk_accuracy the 786 walk singles lie within 0.560 LSB of the
+double-precision model with a mean signed error of +0.0125 LSB, the 18 in
+segments rising at least 7 LSB per unit of S within 0.438 LSB, and TOF within
+0.740 LSB over 17 pairs.
 
 The CI run of release 1.6 took 44 minutes against the half-hour aim. The run
 of release 1.7 took 20 minutes, on eight cores that also ran ``make gls``,
