@@ -969,6 +969,63 @@
     localparam int WALK_ICS_BASE  = 512;
     localparam int WALK_ICS_NEAR  = 64;
 
+    // full-energy pacing photons, clocks
+    localparam int  WALK_PACE_SPACING = 256;
+    localparam int  WALK_PACE_START   = 512;
+    localparam int  WALK_PACE_LEAD    = 224;
+    localparam int  WALK_PACE_TAIL    = 512;
+    localparam int  WALK_PACE_GUARD   = 16;
+    localparam int  WALK_PACE_LOOK    = 1024;
+    localparam real WALK_PACE_KEV     = 511.0;
+
+    // Block with no deposit within the pile-up length and a guard of t, or -1. Every
+    // deposit in that reach is already made, because the scanner runs 400 clocks ahead
+    // in steps of 32 and the photon is placed at most WALK_PACE_LEAD ahead.
+    function int walk_pace_block(longint unsigned t);
+      longint unsigned t_fx;
+      longint reach;
+      longint gap;
+      bit busy[NUM_BLOCKS];
+      int first;
+      t_fx  = t << FRAC_W;
+      reach = longint'(STROBE_PERIOD * env.mcfg.pileup_len + WALK_PACE_GUARD) << FRAC_W;
+      foreach (busy[b]) busy[b] = 0;
+      for (int k = env.scanner.deposits.size() - 1; k >= 0; k--) begin
+        gap = time_diff(env.scanner.deposits[k].t_fx, t_fx);
+        if (gap < -(longint'(WALK_PACE_LOOK) << FRAC_W)) break;
+        if (gap > -reach && gap < reach) busy[env.scanner.deposits[k].block] = 1;
+      end
+      first = $urandom_range(0, NUM_BLOCKS - 1);
+      for (int n = 0; n < NUM_BLOCKS; n++) begin
+        if (!busy[(first + n) % NUM_BLOCKS]) return (first + n) % NUM_BLOCKS;
+      end
+      return -1;
+    endfunction
+
+    // Pacing runs WALK_PACE_TAIL clocks past the traffic, as the scanner's last photons
+    // fall up to 400 clocks after it stops.
+    task walk_pace(int clocks, output int placed, output int skipped);
+      longint unsigned t;
+      longint unsigned stop;
+      int block;
+      placed  = 0;
+      skipped = 0;
+      t       = vif.now + WALK_PACE_START;
+      stop    = vif.now + longint'(clocks + WALK_PACE_TAIL);
+      while (coarse_diff(stop, t) > 0) begin
+        while (coarse_diff(t, vif.now) > WALK_PACE_LEAD) @(posedge vif.clk);
+        block = walk_pace_block(t);
+        if (block < 0) begin
+          skipped++;
+        end else begin
+          photon(block, $urandom_range(0, (1 << XTAL_W) - 1), WALK_PACE_KEV, t,
+                 $urandom_range(0, (1 << FRAC_W) - 1));
+          placed++;
+        end
+        t += WALK_PACE_SPACING;
+      end
+    endtask
+
     task test_walk_ics_edges();
       walk_record_t rows[$];
       walk_point_t p;
@@ -978,6 +1035,8 @@
       int over[WALK_SEGS];
       int edges;
       int recovered;
+      int paced;
+      int skipped;
 
       imports(1, 8'h01);
       knobs.local_rate_khz  = 2000;
@@ -992,7 +1051,16 @@
       end
       env.set_walk(1);
       env.set_run(1);
-      env.run_traffic(int'(100 * CLOCKS_PER_US));
+
+      // The model cannot tell whether an entry that reaches the sorter about the
+      // release of a partial is held for its pair check. Pacing photons keep the entry
+      // behind every partial well ahead of that release, as a gap of the random
+      // traffic alone would now and then reach the sorter latency.
+      fork
+        env.run_traffic(int'(100 * CLOCKS_PER_US));
+        walk_pace(int'(100 * CLOCKS_PER_US), paced, skipped);
+      join
+      $display("walk recovery: %0d pacing photons, %0d skipped for pile-up", paced, skipped);
       env.drain_and_check();
       walk_check_formats('{1}, "walk recovery");
 
