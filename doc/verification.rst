@@ -1472,33 +1472,32 @@ and bits 16 and 17 of several frame registers) were removed as well.
 6.1 Runs
 --------
 
-The runs behind the release 1.7 figures of this document and of the README,
+The runs behind the release 1.8 figures of this document and of the README,
 and the RTL that each one saw, are listed below.
 
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.7,  pass in 20 minutes, with the two
-                                   clean clone, empty HOME    rated-load compression tests and the
-                                                              walk accuracy vectors listed as known
-                                                              failures
-``make gls``                       final RTL of release 1.7   pass (section 4.4)
-``make test-long``                 final RTL of release 1.7   7 of 7 pass
-``make pnr``                       release 1.7 before the     every unit passes, the power step fails
-                                   two brg_match gates and    on the idle ratio (sections 5.4, 5.5)
-                                   the brg_live_sweep names
-``tools/pnr.sh brg_match``         release 1.7 before the     pass, power with the activity run again
-with brg_live                      second brg_match gate
-``tools/pnr.sh brg_match``         final RTL of release 1.7   pass, power with the activity run again
+``.ci/run``                        final RTL of release 1.8,  @@CI@@
+                                   clean clone, empty HOME
+``make gls``                       final RTL of release 1.8   pass (section 4.4)
+``make test-long``                 final RTL of release 1.8   7 of 7 pass
+``make pnr``                       release 1.8 before the     every unit passes, the activity step
+                                   split of brg_lm_format     fails because the testbench did not
+                                   and the narrower dead      yet load 16-bit fine tables, so no
+                                   amount                     power and no table
+``tools/pnr.sh brg_adc_ingest``    final RTL of release 1.8   pass
+with brg_lm and brg_live
+``tools/pnr.sh --power-only``      final RTL of release 1.8,  power fails on the idle ratio (section
+                                   all twelve layouts         5.5), table of section 5.4
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change
 =================================  =========================  ========================================
 
 Only documents changed after the CI run. The protocol models were not run on
-release 1.7, and they do not cover the last RTL change of release 1.6 or the
-time-walk correction, which changes no protocol they model. The totals of
-section 5.5 combine the full layout run with the units that were laid out
-again.
+releases 1.7 and 1.8, and they do not cover the last RTL change of release
+1.6, the time-walk correction or its new arithmetic, which change no protocol
+they model.
 
 6.2 Layout, timing and power
 ----------------------------

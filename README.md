@@ -112,7 +112,7 @@ The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list, waivers with reasons in `rtl/lint.vlt` |
-| `test` | 370 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 381 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 44 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -177,8 +177,8 @@ target that measured it.
 | Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost as the randoms trailer says, LM_DROP_LIVE 43 in one drop tag after the deadline, no pair word lost | `test` (top_rs_deadline) |
 | RUN toggled 24 times against a stalled consumer, packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
 | Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_match 100% and 100%, brg_lm 99.6% and 99.5%, brg_live 98.4% and 96.7%), 172 of 172 cover points of the plan | `coverage` |
-| Mutants | every mutant killed, at most two waived | 42 killed, 2 waived, of 44 (22 control and 22 data rows) | `mutants` |
-| Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's product taken from the unit) | `formal` |
+| Mutants | every mutant killed, at most two waived | 44 killed, 2 waived, of 46 (23 control and 23 data rows) | `mutants` |
+| Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's reference product built from the unit's own operand registers) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 320,810 cells, 74,696 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 97 ps to spare by the synthesis layout estimate (346.3 ps by OpenSTA without wires), 4 register bits constant | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,119 after release | `gls` |
