@@ -1640,8 +1640,11 @@ cases below by other means:
 * In top_four_instances_ics some instances leave their sorter output open,
   where a single reaches the sorter about the release of a partial. The run
   then compares counters only for those instances and prints which were not
-  compared. top_walk_ics_edges fails instead when this happens, and its seed
-  was chosen so that the whole run is predicted.
+  compared. top_walk_ics_edges fails instead when this happens. It places a
+  511 keV photon every 256 clocks in a block free of nearby deposits, so that
+  the entry behind any partial reaches the sorter well before the partial is
+  due, outside the window the model cannot decide, and its runs are
+  predicted in both simulators.
 
 6.7 Allowances and checker limits
 ---------------------------------
