@@ -292,9 +292,13 @@ timestamps and TOF against the
 double-precision model
 walk rendered on photopeak and     top_walk_residual,            c_walk_negative_d, c_walk_f_max,
 partial energies, mean residual    top_walk_residual_off         c_walk_off, cg_walk.cp_case.negative_d,
-per segment within the curve's                                   .off
+per segment within the timestamp                                  .off
 bound with WALK_EN set, the
 uncorrected walk with it clear
+walk residuals with scatter into   top_walk_residual_ics         c_walk_partial
+adjacent blocks and ICS_EN set,
+recovered singles against the
+earlier of their two times
 one block on a kernel with output  top_walk_kernel_shift         c_walk_negative_d, c_walk_f_zero,
 shift 10 and its own descriptor                                  cg_walk.cp_case.kernel_shift
 walk corners from loaded curves:   top_walk_corners              c_walk_below, c_walk_past, c_walk_shift0,
@@ -686,24 +690,24 @@ copy of the SKEW and WALK tables and the formula of the time-walk correction,
 written from the specification without reference to the RTL. The tests are
 listed below.
 
-===================  ==========================================================
-Test                 Stimulus
-===================  ==========================================================
-match_partials       partials and full events with and without a hit, non-ok
-                     records, SKEW zero, with the ADC_ORPHAN and SINGLES counts
-match_walk_random_1  six phases of random tables, continuous and discontinuous
-to 3                 curves, with WALK_EN set in four and clear in two
-match_walk_off       WALK_EN clear over two random tables
-match_walk_table     every WALK entry written and read back, again after a
-                     reset, with SKEW reads between them, then one phase with
-                     WALK_EN set
-match_walk_reset     a reset on a burst in flight with WALK_EN set, which
-                     clears WALK_EN, then bursts with WALK_EN set again, four
-                     times
-match_walk_random_   WALK_EN clear with brg_match (or brg_match_walk, in
-state, match_walk_   match_walk_random_state_walk) from a random start state
-random_state_walk    and the WALK table unwritten
-===================  ==========================================================
+============================  ==========================================================
+Test                          Stimulus
+============================  ==========================================================
+match_partials                partials and full events with and without a hit, non-ok
+                              records, SKEW zero, with the ADC_ORPHAN and SINGLES counts
+match_walk_random_1           six phases of random tables, continuous and discontinuous
+to 3                          curves, with WALK_EN set in four and clear in two
+match_walk_off                WALK_EN clear over two random tables
+match_walk_table              every WALK entry written and read back, again after a
+                              reset, with SKEW reads between them, then one phase with
+                              WALK_EN set
+match_walk_reset              a reset on a burst in flight with WALK_EN set, which
+                              clears WALK_EN, then bursts with WALK_EN set again, four
+                              times
+match_walk_random_state       WALK_EN clear with brg_match from a random start state
+                              and the WALK table unwritten
+match_walk_random_state_walk  the same with brg_match_walk from a random start state
+============================  ==========================================================
 
 Records come in bursts of one to eight, back to back, each behind its own
 hit, and every ok record gives a single. Each table phase draws a WALK_BASE
@@ -725,24 +729,23 @@ loads only for walk records. A copy of the tree in which the walk inputs were
 taken one clock early failed a_walk_timestamp in match_walk_random_1. The
 cover points are the following.
 
-==================  ===========================================================
-Cover point         Case
-==================  ===========================================================
-c_walk_below        u < 0 on an ok record with WALK_EN set
-c_walk_past         u >> (s + 8) > 15
-c_walk_shift0       s = 0
-c_walk_shift15      s = 15
-c_walk_f_zero       f = 0 inside the curve
-c_walk_f_max        f = 2^(s + 8) - 1 inside the curve
-c_walk_negative_d   D < 0
-c_walk_saturated    16 W plus the slope term outside 20 bits
-c_walk_saturated_   16 W plus the slope term below -2^19
-low
-c_walk_slope_tie    the slope term's rounding at an exact half
-c_walk_time_tie     the timestamp's rounding at an exact half
-c_walk_off          an ok record matched with WALK_EN clear
-c_walk_partial      a partial corrected with WALK_EN set
-==================  ===========================================================
+=====================  ===========================================================
+Cover point            Case
+=====================  ===========================================================
+c_walk_below           u < 0 on an ok record with WALK_EN set
+c_walk_past            u >> (s + 8) > 15
+c_walk_shift0          s = 0
+c_walk_shift15         s = 15
+c_walk_f_zero          f = 0 inside the curve
+c_walk_f_max           f = 2^(s + 8) - 1 inside the curve
+c_walk_negative_d      D < 0
+c_walk_saturated       16 W plus the slope term outside 20 bits
+c_walk_saturated_low   16 W plus the slope term below -2^19
+c_walk_slope_tie       the slope term's rounding at an exact half
+c_walk_time_tie        the timestamp's rounding at an exact half
+c_walk_off             an ok record matched with WALK_EN clear
+c_walk_partial         a partial corrected with WALK_EN set
+=====================  ===========================================================
 
 The top-level tests top_smoke, top_main_one_import, top_rated_load and
 top_ics_rated_load run with WALK_EN clear. Their fine tables are loaded as
