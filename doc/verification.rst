@@ -1481,8 +1481,9 @@ and the RTL that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.8,  @@CI@@
-                                   clean clone, empty HOME
+``.ci/run``                        final RTL of release 1.8,  pass in 20 minutes, with the two
+                                   clean clone, empty HOME    rated-load compression tests listed as
+                                                              known failures
 ``make gls``                       final RTL of release 1.8   pass (section 4.4)
 ``make test-long``                 final RTL of release 1.8   7 of 7 pass
 ``make pnr``                       release 1.8 before the     every unit passes, the activity step
@@ -1784,11 +1785,11 @@ double-precision model with a mean signed error of +0.0125 LSB, the 18 in
 segments rising at least 7 LSB per unit of S within 0.438 LSB, and TOF within
 0.740 LSB over 17 pairs.
 
-The CI run of release 1.6 took 44 minutes against the half-hour aim. The run
-of release 1.7 took 20 minutes, on eight cores that also ran ``make gls``,
-``make test-long`` and three syntheses at the time, so the aim is met. Its
-steps took 8 s (lint), 451 s (test), 44 s (elab and mutants), 634 s (coverage)
-and 57 s (formal).
+The CI run of release 1.6 took 44 minutes against the half-hour aim. The runs
+of releases 1.7 and 1.8 took 20 minutes each, so the aim is met. The run of
+release 1.8 took 1,185 s on eight cores that ran nothing else of weight: 10 s
+(lint), 513 s (test), 51 s (elab and mutants), 553 s (coverage) and 58 s
+(formal).
 
 7 Revision History
 ==================

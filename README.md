@@ -176,7 +176,7 @@ target that measured it.
 | Frames cut by RUN at LT_LOG2 = 30 | small estimates keep their precision | six estimates from 7.5e-9 to 8.9e-8 exact, R x 2^30 / span equal to 2 W N M / span | `test` (top_rs_cut_log30, top_rs_cut_log18) |
 | Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost as the randoms trailer says, LM_DROP_LIVE 43 in one drop tag after the deadline, no pair word lost | `test` (top_rs_deadline) |
 | RUN toggled 24 times against a stalled consumer, packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
-| Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.2% of branch points (brg_match 100% and 100%, brg_lm 99.6% and 99.5%, brg_live 98.4% and 96.7%), 172 of 172 cover points of the plan | `coverage` |
+| Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.3% of branch points (brg_match 100% and 100%, brg_tdc 99.1% and 98.2%, brg_live 98.5% and 96.7%), 180 of 180 cover points of the plan | `coverage` |
 | Mutants | every mutant killed, at most two waived | 44 killed, 2 waived, of 46 (23 control and 23 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's reference product built from the unit's own operand registers) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
@@ -185,7 +185,7 @@ target that measured it.
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 40.1 ps (WC, brg_live), worst hold slack 10.0 ps (BC, brg_xchg); brg_match 68,134 cells with 45.7 ps at WC | `pnr` (brg_adc_ingest, brg_lm and brg_live from `tools/pnr.sh`) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 30.6% (4.49 mW idle, 14.66 mW rated load, WC), missed | `pnr` (`tools/pnr.sh --power-only` over all twelve layouts) |
-| CI run time | half an hour | 20 minutes (test 451 s, coverage 634 s) on eight cores shared with other runs | `.ci/run` (the test command above) |
+| CI run time | half an hour | 20 minutes (lint 10 s, test 513 s, elaboration and mutants 51 s, coverage 553 s, formal 58 s) on eight cores | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
 sections 4 and 5, and what was not run or reached is in its section 6.
