@@ -194,6 +194,12 @@ package brg_pkg;
   localparam logic [TAG_SUBTYPE_W-1:0] TAG_FORMAT  = TAG_SUBTYPE_W'(6);
   localparam logic [TAG_SUBTYPE_W-1:0] TAG_RANDOMS = TAG_SUBTYPE_W'(7);
 
+  // Live-time words are tags with a subtype below 8, so their kind and top
+  // subtype bit are fixed and brg_live_sweep and brg_lm hold only the rest.
+  localparam int                               LIVE_SUBTYPE_W   = TAG_SUBTYPE_W - 1;
+  localparam int                               LIVE_WORD_HELD_W = TAG_SUBTYPE_LSB + LIVE_SUBTYPE_W;
+  localparam logic [LM_W-LIVE_WORD_HELD_W-1:0] LIVE_WORD_TOP    = {LM_TAG, 1'b0};
+
   // time tag and format word bits: words that follow use the layer format,
   // and coincidences that follow are packed
   localparam int TAG_FORMAT_BIT      = 56;

@@ -72,17 +72,11 @@ module brg_live_sweep
   // fixed offset above one, so only the bits from LT_LOG2_MIN up are held.
   localparam int BOUND_W = COARSE_W - LT_LOG2_MIN;
 
-  // Every sweep word is a tag with a subtype below 8, so the kind and the top
-  // subtype bit are fixed and not held.
-  localparam int                          SUBTYPE_HELD_W = TAG_SUBTYPE_W - 1;
-  localparam int                          WORD_HELD_W    = TAG_SUBTYPE_LSB + SUBTYPE_HELD_W;
-  localparam logic [LM_W-WORD_HELD_W-1:0] WORD_TOP       = {LM_TAG, 1'b0};
-
   typedef logic [LT_FRAME_W-1:0]     frame_t;
   typedef logic [BOUND_W-1:0]        bound_t;
-  typedef logic [SUBTYPE_HELD_W-1:0] subtype_held_t;
+  typedef logic [LIVE_SUBTYPE_W-1:0] subtype_held_t;
 
-  if ((TAG_FRAME | TAG_DEAD | TAG_PAIR | TAG_RANDOMS) >= 2 ** SUBTYPE_HELD_W) begin : g_subtype_check
+  if ((TAG_FRAME | TAG_DEAD | TAG_PAIR | TAG_RANDOMS) >= 2 ** LIVE_SUBTYPE_W) begin : g_subtype_check
     $error("brg_live_sweep: a sweep subtype needs the top subtype bit");
   end
 
@@ -179,20 +173,20 @@ module brg_live_sweep
   // ---------------------------------------------------------------------------
   // Output word
   // ---------------------------------------------------------------------------
-  logic                       out_valid;
-  logic [    WORD_HELD_W-1:0] out_word;
-  logic                       out_pair;
-  logic                       out_estimate;
-  logic                       out_moves;
-  logic                       out_free;
-  logic                       out_load;
-  logic [    WORD_HELD_W-1:0] out_next;
-  logic [LT_PAIR_COUNT_W-1:0] pairs_written;
-  logic [LT_PAIR_COUNT_W-1:0] pairs_lost;
-  logic                       frame_saturated;
-  logic [RS_WORD_COUNT_W-1:0] estimates_written;
-  logic [RS_WORD_COUNT_W-1:0] estimates_lost;
-  logic                       randoms_saturated;
+  logic                        out_valid;
+  logic [LIVE_WORD_HELD_W-1:0] out_word;
+  logic                        out_pair;
+  logic                        out_estimate;
+  logic                        out_moves;
+  logic                        out_free;
+  logic                        out_load;
+  logic [LIVE_WORD_HELD_W-1:0] out_next;
+  logic [ LT_PAIR_COUNT_W-1:0] pairs_written;
+  logic [ LT_PAIR_COUNT_W-1:0] pairs_lost;
+  logic                        frame_saturated;
+  logic [ RS_WORD_COUNT_W-1:0] estimates_written;
+  logic [ RS_WORD_COUNT_W-1:0] estimates_lost;
+  logic                        randoms_saturated;
 
   assign sweep_parity = job.frame[0];
   assign sweep_start  = (sweep_state == SWEEP_WAIT) && start_ready && inc_empty;
@@ -207,7 +201,7 @@ module brg_live_sweep
   always_comb begin
     out_load                                  = 1'b0;
     out_next                                  = '0;
-    out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_FRAME);
+    out_next[TAG_SUBTYPE_LSB+:LIVE_SUBTYPE_W] = subtype_held_t'(TAG_FRAME);
     out_next[LT_FRAME_LSB+:LT_FRAME_W]        = job.frame;
     unique case (sweep_state)
       SWEEP_HEADER: begin
@@ -220,20 +214,20 @@ module brg_live_sweep
       end
       SWEEP_DEAD: begin
         out_load                                  = out_free;
-        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_DEAD);
+        out_next[TAG_SUBTYPE_LSB+:LIVE_SUBTYPE_W] = subtype_held_t'(TAG_DEAD);
         out_next[LT_BLOCK_LSB+:BLOCK_W]           = dead_index;
         out_next[LT_DEAD_W-1:0]                   = dead_swept;
       end
       SWEEP_PAIRS: begin
         out_load                                  = pair_pop;
-        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_PAIR);
+        out_next[TAG_SUBTYPE_LSB+:LIVE_SUBTYPE_W] = subtype_held_t'(TAG_PAIR);
         out_next[LT_PAIR_LSB+:LT_PAIR_W]          = pair_index;
         out_next[LT_ODD_LSB+:LT_COUNT_W]          = pair_odd;
         out_next[LT_COUNT_W-1:0]                  = pair_even;
       end
       SWEEP_ESTIMATES: begin
         out_load                                  = estimate_pop;
-        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_RANDOMS);
+        out_next[TAG_SUBTYPE_LSB+:LIVE_SUBTYPE_W] = subtype_held_t'(TAG_RANDOMS);
         out_next[RS_SATURATED_BIT]                = estimate.saturated;
         out_next[RS_BLOCK_LSB+:BLOCK_W]           = estimate.block;
         out_next[RS_IMPORT_LSB+:IMPORT_W]         = estimate.import_index;
@@ -243,7 +237,7 @@ module brg_live_sweep
       end
       SWEEP_RANDOMS: begin
         out_load                                  = !out_valid;
-        out_next[TAG_SUBTYPE_LSB+:SUBTYPE_HELD_W] = subtype_held_t'(TAG_RANDOMS);
+        out_next[TAG_SUBTYPE_LSB+:LIVE_SUBTYPE_W] = subtype_held_t'(TAG_RANDOMS);
         out_next[RS_END_BIT]                      = 1'b1;
         out_next[RS_SATURATED_BIT]                = randoms_saturated;
         out_next[RS_LOST_LSB+:RS_WORD_COUNT_W]    = estimates_lost;
@@ -351,7 +345,7 @@ module brg_live_sweep
   // Outputs
   // ---------------------------------------------------------------------------
   assign live_valid   = out_valid;
-  assign live_word    = {WORD_TOP, out_word};
+  assign live_word    = {LIVE_WORD_TOP, out_word};
   assign live_expired = expired;
 
   logic pending;

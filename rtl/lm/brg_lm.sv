@@ -383,18 +383,13 @@ module brg_lm
   // ---------------------------------------------------------------------------
   // Live-time staging
   // ---------------------------------------------------------------------------
-  // Live-time words are tags with a subtype below 8, so the kind and the top
-  // subtype bit are not staged.
-  localparam int                          LIVE_HELD_W = TAG_SUBTYPE_LSB + TAG_SUBTYPE_W - 1;
-  localparam logic [LM_W-LIVE_HELD_W-1:0] LIVE_TOP    = {LM_TAG, 1'b0};
-
-  logic                    live_full;
-  logic                    live_empty;
-  logic                    live_pop;
-  logic [ LIVE_HELD_W-1:0] live_stage_head;
-  logic [        LM_W-1:0] live_head;
-  logic [LIVE_COUNT_W-1:0] live_count;
-  logic                    live_drop;
+  logic                        live_full;
+  logic                        live_empty;
+  logic                        live_pop;
+  logic [LIVE_WORD_HELD_W-1:0] live_stage_head;
+  logic [            LM_W-1:0] live_head;
+  logic [    LIVE_COUNT_W-1:0] live_count;
+  logic                        live_drop;
 
   // An expired word moves whether or not it finds room.
   assign live.ready = !live_full;
@@ -402,13 +397,13 @@ module brg_lm
 
   brg_fifo #(
       .DEPTH(LIVE_DEPTH),
-      .WIDTH(LIVE_HELD_W)
+      .WIDTH(LIVE_WORD_HELD_W)
   ) u_live_stage (
       .clk      (gclk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (live.valid && !live_full),
-      .push_data(live.word[LIVE_HELD_W-1:0]),
+      .push_data(live.word[LIVE_WORD_HELD_W-1:0]),
       .full     (live_full),
       .pop      (live_pop),
       .pop_data (live_stage_head),
@@ -416,11 +411,11 @@ module brg_lm
       .count    (live_count)
   );
 
-  assign live_head = {LIVE_TOP, live_stage_head};
+  assign live_head = {LIVE_WORD_TOP, live_stage_head};
 
   logic unused_live_top;
 
-  assign unused_live_top = ^live.word[LM_W-1:LIVE_HELD_W];
+  assign unused_live_top = ^live.word[LM_W-1:LIVE_WORD_HELD_W];
 
   // ---------------------------------------------------------------------------
   // Tag words
