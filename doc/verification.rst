@@ -1050,7 +1050,9 @@ eight cores with three layouts at once, shared with simulation runs) on the
 release 1.8 RTL before the split of brg_lm_format and the narrower dead
 amount. brg_adc_ingest, brg_lm and brg_live, the only units that those changes
 touched, were laid out again with ``tools/pnr.sh brg_adc_ingest brg_lm
-brg_live`` (4 minutes), so every row is of the final RTL. The power figures of
+brg_live`` (4 minutes), so every row is of the final RTL, apart from one
+later change that moved the held width of a live-time word from brg_lm and
+brg_live_sweep into brg_pkg with the same values. The power figures of
 section 5.5 come from ``tools/pnr.sh --power-only`` over all twelve layouts.
 The first ``make pnr`` ran its activity step before the testbench loaded
 16-bit fine tables, so its rated-load run failed and it printed no table.
@@ -1481,7 +1483,7 @@ and the RTL that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.8,  pass in 20 minutes, with the two
+``.ci/run``                        final RTL of release 1.8,  pass in 19 minutes, with the two
                                    clean clone, empty HOME    rated-load compression tests listed as
                                                               known failures
 ``make gls``                       final RTL of release 1.8   pass (section 4.4)
@@ -1786,9 +1788,9 @@ segments rising at least 7 LSB per unit of S within 0.438 LSB, and TOF within
 0.740 LSB over 17 pairs.
 
 The CI run of release 1.6 took 44 minutes against the half-hour aim. The runs
-of releases 1.7 and 1.8 took 20 minutes each, so the aim is met. The run of
-release 1.8 took 1,185 s on eight cores that ran nothing else of weight: 10 s
-(lint), 513 s (test), 51 s (elab and mutants), 553 s (coverage) and 58 s
+of releases 1.7 and 1.8 took 20 and 19 minutes, so the aim is met. The run of
+release 1.8 took 1,112 s on eight cores that ran nothing else of weight: 10 s
+(lint), 436 s (test), 49 s (elab and mutants), 556 s (coverage) and 61 s
 (formal).
 
 7 Revision History

@@ -185,7 +185,7 @@ target that measured it.
 | Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 40.1 ps (WC, brg_live), worst hold slack 10.0 ps (BC, brg_xchg); brg_match 68,134 cells with 45.7 ps at WC | `pnr` (brg_adc_ingest, brg_lm and brg_live from `tools/pnr.sh`) |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 30.6% (4.49 mW idle, 14.66 mW rated load, WC), missed | `pnr` (`tools/pnr.sh --power-only` over all twelve layouts) |
-| CI run time | half an hour | 20 minutes (lint 10 s, test 513 s, elaboration and mutants 51 s, coverage 553 s, formal 58 s) on eight cores | `.ci/run` (the test command above) |
+| CI run time | half an hour | 19 minutes (lint 10 s, test 436 s, elaboration and mutants 49 s, coverage 556 s, formal 61 s) on eight cores | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
 sections 4 and 5, and what was not run or reached is in its section 6.
