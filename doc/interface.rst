@@ -161,7 +161,8 @@ after ``rst_n`` rises are ignored.
 
 ``time_sync`` is synchronous. A rising edge (high in a clock after a low clock)
 loads the time base from TIME_PRESET while STATUS.IDLE is set, so ``now``
-equals TIME_PRESET in the next clock. Otherwise the edge is ignored and
+equals TIME_PRESET in the second clock after the clock of the edge, as after
+CMD.TIME_LOAD. Otherwise the edge is ignored and
 IRQ_TIME_IGNORED is set.
 
 ``test_cg_en`` holds every clock gate open. Clock gating is functionally
@@ -257,6 +258,8 @@ Bits        Field      Meaning
 [70:56]     crystal    single only, crystal address
 [55:0]      time       timestamp of a single, or time of a watermark
 ==========  =========  ===================================================
+
+A watermark sends the single-only fields as zero, and a receiver ignores them.
 
 A received beat of an invalid type is dropped and counted as an import order
 error. The sector field is informational and not checked on receipt. The
@@ -626,8 +629,8 @@ Bits     Field      Function
 [31:24]  ROW3       blocks adjacent to block 3 (ICS_ADJ[1]: block 7)
 =======  =========  ===================================================
 
-Reading TIME_NOW_L latches ``now[43:32]``, which the next TIME_NOW_H read
-returns.
+A TIME_NOW_L read returns ``now`` of its setup clock and latches
+``now[43:32]``, which the next TIME_NOW_H read returns.
 
 WALK_CTRL holds one field, WALK_EN in bit 0, which turns on the time-walk
 correction of section 8.6.1. It can be written only while STATUS.IDLE is set;
@@ -871,7 +874,8 @@ single-port banks take the place of its dual-port sample memory (section 4.3),
 and the first sample of each output is carried over from the previous one.
 
 The trigger queue holds 16 records in order. A record that finds it full is
-dropped and counted (QUEUE_OVF). A record enters with status pile-up when
+dropped and counted (QUEUE_OVF). A record frees its place in the queue when it
+starts, or when it leaves the head as a pile-up or stale record. A record enters with status pile-up when
 ``tail`` or ``close`` is set. Under REJECT_BOTH, a ``close`` record also marks
 as pile-up the record that the queue last took for the same block, if that
 record is still in the queue and no record of the block has been dropped for a
@@ -1102,7 +1106,8 @@ The single's timestamp is ``({th, FINE16} - 16 * SKEW - WALK16 + 8) >> 4``
 rounding of the time is the final one. WALK16 moves a time by at most 8
 periods, as SKEW can, and the two together by at most 16, which the front-end
 latency bound of section 10.3 absorbs. Software keeps a curve continuous by
-loading ``W[k+1] = W[k] + D[k]``, and the saturation then never acts.
+loading ``W[k+1] = W[k] + D[k]``. When the curve is continuous and its end
+``W[15] + D[15]`` lies within -32768 to 32767, the saturation never acts.
 
 Accuracy. Against an exact evaluation of the same piecewise-linear curve at
 the exact sum of the four corrected lanes, a timestamp with WALK_EN set
@@ -1113,8 +1118,9 @@ differs by at most
 where 1/2 is the final rounding, 1/16 the fine table (loaded within 1/16 LSB
 of the calibrated fraction), 1/32 the rounding of WALK16, and ``R`` the
 segment's rise in LSB per unit of S (``|D[k]| / 2^s``), which turns the walk
-sum's 1/128 of a unit into time. The bound holds on two conditions: the curve
-is continuous (``W[k+1] = W[k] + D[k]``), and no segment rises more than 48
+sum's 1/128 of a unit into time. The bound holds on three conditions: the
+curve is continuous (``W[k+1] = W[k] + D[k]``), its end ``W[15] + D[15]`` lies
+within the 16-bit range, and no segment rises more than 48
 LSB per unit of S (``|D[k]| <= 48 * 2^s``), which keeps the bound under 0.97
 LSB. Below WALK_BASE the exact curve is taken as ``W[0]``, and past the last
 segment as its value at ``f = 2^(s + 8) - 1``, 1/256 of a unit before the end
@@ -1446,8 +1452,9 @@ words. A word that finds it full is dropped and counted by kind, and one drop
 tag follows as soon as there is room. Drop tags are never dropped.
 
 With TAG_EN set and TAG_INTERVAL non-zero, time tags fall due at
-``T0 + k * TAG_INTERVAL``, ``k = 1, 2, ...``, where ``T0`` is ``now`` when
-TAG_EN was set or at the last time load. No tag time is skipped, and the next
+``T0 + k * TAG_INTERVAL``, ``k = 1, 2, ...``, where ``T0`` is ``now`` of the
+first clock in which the units see TAG_EN set (the clock after the access phase
+of the write) or at the last time load. No tag time is skipped, and the next
 deadline is armed when a tag is written. TIME_TAGS counts each tag as it falls
 due. A gating tag has the time of its edge. A time or gating tag with time T
 is written once the prompt watermark, or the time of a prompt pair that
@@ -1466,7 +1473,8 @@ A write of a new non-zero TAG_INTERVAL leaves the armed deadline in place and
 spaces the deadlines after it. Writing TAG_INTERVAL to zero disarms the
 deadline but keeps a held time tag, which is still written. Once TAG_INTERVAL
 is non-zero again and no time tag is held, the next deadline is armed at
-``now + TAG_INTERVAL``, as when TAG_EN is set.
+``now + TAG_INTERVAL``, with ``now`` of the first clock in which the units see
+the new value, as when TAG_EN is set.
 
 A deadline reached in the clock of a write of TAG_EN or TAG_INTERVAL, or of a
 time load, falls due and is counted before the write or load takes effect, so
@@ -1844,8 +1852,10 @@ as at the rise, and software changes it only while RUN is clear.
 
 RUN rises that wait together for the packer, as when RUN is toggled against a
 stalled consumer, are followed by exactly one format word, which carries the
-settings of the last of them. No word is written between those rises.
-A rise in the clock in which that format word enters the packer's queue is
+settings of the last of them. No word is written between those rises. A rise
+waits for the packer when the packer's queue, which holds two entries, has no
+room for its format word. A rise whose format word finds room keeps its own
+word. A rise in the clock in which that format word enters the packer's queue is
 not one of them. It waits for a format word of its own, with its own
 settings, which follows the first.
 
@@ -2040,7 +2050,8 @@ A WALK segment word holds ``W[k]`` in [15:0] and ``D[k]`` in [31:16], both
 [27:24]. Both read back as written in those fields, with the other bits zero.
 The segment words of the eight blocks are 4,096 bits and are kept in flops.
 
-The fields of descriptor word 0 are listed below. Word 1 holds SUMH in bits
+The fields of descriptor word 0 are listed below. Bits of word 0 outside its
+fields are not stored and read as zero. Word 1 holds SUMH in bits
 [21:0], signed, which software sets to the sum of the ``m`` expanded taps.
 
 =======  ========  ===========================================================
