@@ -982,10 +982,13 @@ port between two units                    35% of period   20 ps
 ========================================  ==============  ==============
 
 A unit port that is a port of brg_top carries the same name in the unit, which
-``syn/unit_netlists.py`` checks. A path from a unit-to-unit input to a
-unit-to-unit output is left 30% of the period. The rule gives each unit its
-own budget. Paths between units are not timed as a whole, since no top-level
-layout is built.
+``syn/unit_netlists.py`` checks. The delays are those outside the unit. Each
+unit may therefore use 65% of the period on its side of a link between two
+units, and 30% on a path from a unit-to-unit input straight to a unit-to-unit
+output. The two sides of one link may take 130% of the period together, so the
+unit budgets are layout targets only and put no bound on a path between units.
+Such paths are timed in the assembled block, as described at the end of this
+section.
 
 Before placement the reset net has no buffer tree, so the floorplan's repair
 is run with paths from ``rst_n`` excluded (``syn/brg_unit_floorplan.sdc``).
@@ -999,6 +1002,29 @@ sets it again from the clock arrivals of that corner: the early latency is the
 soonest arrival at a register, and the late latency is the latest of the early
 arrivals.
 
+No layout of brg_top is built. Instead, ``syn/block_timing.tcl`` times the
+assembled block at WC and at BC after the unit sign-off runs. It reads the top
+module of the same synthesis, with its glue cells, and the routed netlist of
+every unit, reads each unit's extracted parasitics onto that unit's instance,
+and takes the constraints of ``syn/brg_top.sdc``. The clock is propagated from
+the ``clk`` port of brg_top through the tree of each unit. The nets of brg_top
+itself have no parasitics, so the following are left out:
+
+* the wires of brg_top between units and to and from the glue cells, which
+  have neither resistance nor capacitance
+* a top-level clock tree and the wire from the ``clk`` port to each unit, so
+  every unit's tree starts at the same time
+* the resistance of the port wires inside the units on a net that crosses a
+  unit border, whose capacitance is counted at the driver
+
+The paths that cross a unit border are those through a unit port. They are
+reported in two groups, the paths between units and the paths to or from a
+port of brg_top. The run gives the worst setup and hold slack of the whole
+block and of each group, and the ten worst paths of each group, one for each
+endpoint. Note that the port delays of ``syn/brg_top.sdc`` are taken from the
+``clk`` port with no clock latency, while the unit sign-off takes them from a
+port clock that follows the unit's tree.
+
 5.3 Pass criteria
 -----------------
 
@@ -1010,10 +1036,13 @@ A unit passes when all of the following hold:
 * the equivalence checker proves the routed netlist equal to the unit's RTL
   (exit 0, and an undecided proof fails)
 
-``syn/pnr_report.py`` prints the table and fails on a missing report, a
-missing line or a line it cannot parse. Where the reference of a unit holds an
-x (an index past an array, for example), the equivalence check lets the
-netlist take any value there.
+The assembled block passes when its setup and hold slack are not negative at
+WC and at BC, over the whole block and in both groups of border paths.
+
+``syn/pnr_report.py`` prints the unit table and the block figures, and fails
+on a missing report, a missing line or a line it cannot parse. Where the
+reference of a unit holds an x (an index past an array, for example), the
+equivalence check lets the netlist take any value there.
 
 The idle power requirement is checked on the sum of the units. Activity comes
 from top_idle and top_rated_load, each dumped from time 0, so that reset,
@@ -1510,10 +1539,11 @@ they model.
 
 The following points were not run or not checked:
 
-* No layout of brg_top as a whole was built, so the paths between units are
-  timed only against the unit budgets of section 5.2 (35% of the period on
-  each side), and the brg_top glue logic and the clock tree across units were
-  not placed or timed. The synthesis estimate of the whole block with wires
+* No layout of brg_top as a whole was built. The paths between units are
+  timed in the assembled block from the routed units (section 5.2), with ideal
+  wires between units, no top-level clock tree and the brg_top glue logic not
+  placed, so the delay of the wires between units and the skew of a top-level
+  clock tree are not checked. The synthesis estimate of the whole block with wires
   leaves 97 ps of the clock in release 1.8 (between 7 and 71 ps over three
   syntheses of release 1.7), which is a thin margin for a whole-block layout.
   The routed units keep at least 40.1 ps at WC. The slack report of the

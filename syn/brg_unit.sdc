@@ -13,8 +13,10 @@ create_clock -name clk_ports -period $clk_period
 set_clock_uncertainty 50 [get_clocks clk_ports]
 
 # unit-to-unit ports
-# Each side of a link between two units gets 35% of the period, which leaves
-# 30% to a path from a unit input straight to a unit output.
+# Every port between two units gets 35% of the period outside the unit, so a
+# unit may use 65% on its side of a link and 30% on a path straight through.
+# The two sides of a link add up to more than the period. These budgets are
+# layout targets only, and syn/block_timing.tcl times the paths between units.
 set unit_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay  -clock clk_ports -max [expr {0.35 * $clk_period}] $unit_inputs
 set_output_delay -clock clk_ports -max [expr {0.35 * $clk_period}] [all_outputs]

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 # =============================================================================
-# pnr_report.py : table of the unit layouts, equivalence and power
+# pnr_report.py : table of the layouts, block timing, equivalence and power
 # =============================================================================
-"""Table of the routed units, their equivalence and the idle power ratio."""
+"""Table of the routed units, their equivalence, the assembled block's timing
+and the idle power ratio."""
 
 import argparse
 import json
@@ -19,6 +20,10 @@ DURATION_TOLERANCE = 1e-4
 REPEAT_TOLERANCE = 1e-6
 GROUP_RE = re.compile(r"^(.+?)\s+(\d+)\s+([-0-9.]+)\s+([-0-9.]+)\s+([-0-9.]+)%$")
 VERDICT_RE = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
+BLOCK_RE = re.compile(r"^block (\S+) (\S+) (\S+)(?: (\S+) (\S+))?$")
+BLOCK_CLASSES = {"units": "between units", "ports": "to or from a port of brg_top"}
+BLOCK_KEYS = ("setup_wns", "hold_wns") + tuple(
+    f"{group}_{kind}_wns" for group in BLOCK_CLASSES for kind in ("setup", "hold"))
 
 
 class ReportError(Exception):
@@ -181,6 +186,69 @@ def read_verdict(path):
     return word, int(code)
 
 
+def read_block(path, corner):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    values = {"paths": {}}
+    for line in path.read_text().splitlines():
+        if not line.startswith("block "):
+            continue
+        match = BLOCK_RE.match(line.strip())
+        if not match or match.group(1) != corner:
+            raise ReportError(f"{path}: cannot parse {line.strip()!r}")
+        _, key, value, start, end = match.groups()
+        try:
+            slack = float(value)
+        except ValueError as error:
+            raise ReportError(f"{path}: cannot parse {line.strip()!r}") from error
+        kind = re.fullmatch(r"(units|ports)_(setup|hold)_path", key)
+        if kind and start:
+            values["paths"].setdefault(kind.groups(), []).append((slack, start, end))
+        elif key in BLOCK_KEYS + ("border_pins",) and not start:
+            values[key] = slack
+        else:
+            raise ReportError(f"{path}: cannot parse {line.strip()!r}")
+    for key in BLOCK_KEYS + ("border_pins",):
+        if key not in values:
+            raise ReportError(f"{path}: no line for {key}")
+    for group in BLOCK_CLASSES:
+        for kind in ("setup", "hold"):
+            if (group, kind) not in values["paths"]:
+                raise ReportError(f"{path}: no {kind} path {BLOCK_CLASSES[group]}")
+    return values
+
+
+# brg_top timed as a whole from the routed units, so that a path between two
+# units is held to the period and not to the two units' port budgets.
+def block_lines(build):
+    blocks = {corner: read_block(build / "block" / f"{corner}.log", corner)
+              for corner in CORNERS}
+    lines = ["Assembled block from the routed units at 360 MHz, slack in ps, with ideal "
+             "top-level wires and no top-level clock tree.",
+             "Border paths pass through a unit port, between units or to or from a port "
+             "of brg_top.",
+             f"{'corner':<8}{'setup':>9}{'hold':>9}{'units setup':>14}{'units hold':>12}"
+             f"{'ports setup':>14}{'ports hold':>12}"]
+    failures = []
+    for corner, values in blocks.items():
+        lines.append(f"{corner:<8}" + "".join(
+            f"{values[key]:>{width}.1f}" for key, width in zip(BLOCK_KEYS, (9, 9, 14, 12, 14, 12))))
+        for key in BLOCK_KEYS:
+            if values[key] < 0:
+                failures.append(f"{key.removesuffix('_wns').replace('_', ' ')} {corner}")
+    for group, label in BLOCK_CLASSES.items():
+        for kind in ("setup", "hold"):
+            corner = min(CORNERS, key=lambda c: blocks[c][f"{group}_{kind}_wns"])
+            lines.append("")
+            lines.append(f"Worst {kind} paths {label} at {corner}, one for each endpoint:")
+            for slack, start, end in blocks[corner]["paths"][(group, kind)]:
+                lines.append(f"  {slack:>9.1f}  {start}  ->  {end}")
+    lines.append("")
+    lines.append("assembled block: " + ("pass" if not failures else
+                                        "FAIL: " + ", ".join(failures)))
+    return lines, failures
+
+
 def unit_row(build, unit, window):
     base = f"asap7/{unit}/base"
     logs = build / "flow" / unit / "logs" / base
@@ -249,6 +317,8 @@ def main():
     parser.add_argument("build", type=Path, help="build/pnr folder")
     parser.add_argument("units", nargs="+")
     parser.add_argument("--power", action="store_true", help="require power lines")
+    parser.add_argument("--block", action="store_true",
+                        help="require the timing of the assembled block")
     parser.add_argument("--repeat", metavar="UNIT",
                         help="unit whose log holds replays played twice (with --power)")
     args = parser.parse_args()
@@ -282,6 +352,15 @@ def main():
               f"  {row['equivalence']:<14}{row['result']}")
 
     status = 0
+    if args.block:
+        try:
+            lines, failures = block_lines(args.build)
+            print()
+            print("\n".join(lines))
+            if failures:
+                status = 1
+        except ReportError as error:
+            errors.append(str(error))
     if args.power and rows and len(rows) == len(args.units):
         period_us = window["period_ps"] * 1e-6
         print()

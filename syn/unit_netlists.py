@@ -96,6 +96,11 @@ def main():
         path.write_text("".join(modules[unit]))
         print(f"{path}: {len(modules[unit])} lines")
 
+    # top module alone, for the timing of the assembled block
+    path = out_dir / "brg_top.v"
+    path.write_text("".join(modules["brg_top"]))
+    print(f"{path}: {len(modules['brg_top'])} lines")
+
 
 if __name__ == "__main__":
     main()
