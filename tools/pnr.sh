@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr.sh : unit layouts, sign-off timing, equivalence and power
+# pnr.sh : unit layouts, sign-off and block timing, equivalence and power
 # =============================================================================
 # usage: tools/pnr.sh [--power-only] [UNIT...] ; all units of brg_top by default
 set -uo pipefail
@@ -88,6 +88,22 @@ if [[ $power_only == 0 ]]; then
     echo "$unit BC"
   done | xargs -P "$jobs" -L 1 bash -c 'signoff "$0" "$1"'
   step_done "sign-off timing"
+
+  # brg_top from its routed units, one run for each corner
+  rm -rf "$build/block"
+  mkdir -p "$build/block"
+  block() {
+    local corner=$1 libs
+    [[ $corner == WC ]] && libs=$WC_LIBS || libs=$BC_LIBS
+    CORNER=$corner LIBS=$libs BLOCK_TOP=$root/$build/units/brg_top.v \
+      BLOCK_FLOW=$root/$build/flow UNITS="${all_units[*]}" \
+      laypnr -no_init -exit syn/block_timing.tcl > "$build/block/$corner.log" 2>&1 \
+      || echo "block timing at $corner failed, see $build/block/$corner.log"
+  }
+  block WC &
+  block BC &
+  wait
+  step_done "block timing"
 fi
 
 # power of each routed unit over the windows of the idle and rated-load tests
@@ -154,6 +170,6 @@ fi
 echo
 status=0
 [[ $power_status == 0 ]] || status=1
-python3 syn/pnr_report.py --power --repeat "$repeat_unit" "$build" "${units[@]}" || status=1
+python3 syn/pnr_report.py --power --block --repeat "$repeat_unit" "$build" "${units[@]}" || status=1
 echo "make pnr took $(( ($(date +%s) - start) / 60 )) minutes"
 exit $status
