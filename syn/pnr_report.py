@@ -7,6 +7,7 @@ and the idle power ratio."""
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -201,6 +202,8 @@ def read_block(path, corner):
             slack = float(value)
         except ValueError as error:
             raise ReportError(f"{path}: cannot parse {line.strip()!r}") from error
+        if not math.isfinite(slack):
+            raise ReportError(f"{path}: no finite figure in {line.strip()!r}")
         kind = re.fullmatch(r"(units|ports)_(setup|hold)_path", key)
         if kind and start:
             values["paths"].setdefault(kind.groups(), []).append((slack, start, end))
