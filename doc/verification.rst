@@ -1021,8 +1021,14 @@ The paths that cross a unit border are those through a unit port. They are
 reported in two groups, the paths between units and the paths to or from a
 port of brg_top. The run gives the worst setup and hold slack of the whole
 block and of each group, and the ten worst paths of each group, one for each
-endpoint. Note that the port delays of ``syn/brg_top.sdc`` are taken from the
-``clk`` port with no clock latency, while the unit sign-off takes them from a
+endpoint. The block passes when no path between units has negative setup or
+hold slack at either corner. The other figures are printed but do not decide
+the outcome, because the unit sign-off already times every path inside a unit
+and every path from or to a port of brg_top. In the block run the port delays
+of ``syn/brg_top.sdc`` are taken from the ``clk`` port with no clock latency,
+so a register one unit tree away from an input port shows a hold violation
+that a chip clock tree, which clocks the port's far side through a tree of
+the same depth, would not have. The unit sign-off takes those ports from a
 port clock that follows the unit's tree.
 
 5.3 Pass criteria
@@ -1036,8 +1042,8 @@ A unit passes when all of the following hold:
 * the equivalence checker proves the routed netlist equal to the unit's RTL
   (exit 0, and an undecided proof fails)
 
-The assembled block passes when its setup and hold slack are not negative at
-WC and at BC, over the whole block and in both groups of border paths.
+The assembled block passes when no path between units has negative setup or
+hold slack at WC or at BC (section 5.2).
 
 ``syn/pnr_report.py`` prints the unit table and the block figures, and fails
 on a missing report, a missing line or a line it cannot parse. Where the

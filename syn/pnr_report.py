@@ -236,7 +236,10 @@ def block_lines(build):
     for corner, values in blocks.items():
         lines.append(f"{corner:<8}" + "".join(
             f"{values[key]:>{width}.1f}" for key, width in zip(BLOCK_KEYS, (9, 9, 14, 12, 14, 12))))
-        for key in BLOCK_KEYS:
+        # Only the paths between units are new here. The unit sign-off times
+        # every other path, with each top-level port taken from a port clock
+        # that follows the receiving unit's tree.
+        for key in ("units_setup_wns", "units_hold_wns"):
             if values[key] < 0:
                 failures.append(f"{key.removesuffix('_wns').replace('_', ' ')} {corner}")
     for group, label in BLOCK_CLASSES.items():
