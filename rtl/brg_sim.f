@@ -9,6 +9,7 @@ rtl/common/brg_delay_checker.sv
 rtl/anger/brg_anger_checker.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv
+rtl/coinc/brg_coinc_gate_checker.sv
 rtl/csr/brg_csr_checker.sv
 rtl/energy/brg_energy_checker.sv
 rtl/energy/brg_energy_hist_checker.sv

@@ -18,6 +18,7 @@ rtl/lm/brg_lm_format.sv
 rtl/lm/brg_lm_tags.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv
+rtl/coinc/brg_coinc_gate_checker.sv
 rtl/lm/brg_lm_checker.sv
 rtl/lm/brg_lm_pack_checker.sv
 dv/model/brg_model_pkg.sv

@@ -27,20 +27,24 @@ module brg_coinc
   // Clock gate
   // ---------------------------------------------------------------------------
   logic gclk;
+  logic activity;
   logic prompt_busy;
   logic prompt_open;
   logic delay_busy;
+  logic delay_wake;
   logic delayed_busy;
   logic delayed_open;
   logic delayed_clear;
   logic flush_busy;
 
+  assign activity = merged.valid || prompt_busy || delay_wake || delayed_busy || delayed_clear
+                  || flush_busy || cmd.time_load;
+
   brg_clock_gate u_clock_gate (
-      .clk(clk),
-      .enable      (merged.valid || prompt_busy || delay_busy || delayed_busy
-                  || delayed_clear || flush_busy || cmd.time_load || cg_open),
+      .clk        (clk),
+      .enable     (activity || cg_open),
       .test_enable(test_cg_en),
-      .gclk(gclk)
+      .gclk       (gclk)
   );
 
   // ---------------------------------------------------------------------------
@@ -95,7 +99,8 @@ module brg_coinc
       .out_beat    (delayed_beat),
       .inc_drop    (inc_delay_drop),
       .held        (delay_held),
-      .busy        (delay_busy)
+      .busy        (delay_busy),
+      .wake        (delay_wake)
   );
 
   // The delayed watermark has no consumer, because delayed words are not

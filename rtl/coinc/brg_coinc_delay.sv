@@ -18,7 +18,8 @@ module brg_coinc_delay
     output mbeat_t                      out_beat,
     output cnt_inc_t                    inc_drop,
     output logic     [DELAY_HELD_W-1:0] held,
-    output logic                        busy
+    output logic                        busy,
+    output logic                        wake
 );
 
   // ---------------------------------------------------------------------------
@@ -179,6 +180,7 @@ module brg_coinc_delay
   // Two-clock ordered merge
   // ---------------------------------------------------------------------------
   phase_e phase;
+  logic   select_work;
   logic   pending;
   time_t  local_time;
   time_t  import_time;
@@ -196,11 +198,15 @@ module brg_coinc_delay
   assign local_time  = local_empty ? local_front : local_head.ts;
   assign import_time = import_empty ? import_front : import_head.single.ts;
 
+  assign select_work = front_valid && (pending || !local_empty || !import_empty);
+
+  // The phase leaves SELECT only for work, so an idle merge carries no phase
+  // across a shut unit gate.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       phase <= PHASE_SELECT;
     end else begin
-      phase <= (phase == PHASE_SELECT) ? PHASE_EMIT : PHASE_SELECT;
+      phase <= ((phase == PHASE_SELECT) && select_work) ? PHASE_EMIT : PHASE_SELECT;
     end
   end
 
@@ -209,7 +215,7 @@ module brg_coinc_delay
     if (!rst_n || flush) begin
       select_valid <= 1'b0;
     end else if (phase == PHASE_SELECT) begin
-      select_valid <= front_valid && (pending || !local_empty || !import_empty);
+      select_valid <= select_work;
     end
   end
 
@@ -284,5 +290,9 @@ module brg_coinc_delay
 
   assign busy = in_valid || pending || select_valid || out_valid || drop_q
               || (local_count != '0) || (import_count != '0);
+
+  // A path turned off while idle still clears its frontier and last time in
+  // one gated clock, as it would with the gate open.
+  assign wake = busy || (flush && (front_valid || last_valid));
 
 endmodule
