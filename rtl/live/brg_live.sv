@@ -239,7 +239,6 @@ module brg_live
   assign merged_time  = merged.data.single.ts[TIME_W-1:FRAC_W];
   assign merged_local = !merged.data.wm && (merged.data.origin == '0);
   assign meas_active  = (meas_state == MEAS_OPEN) || ((meas_state == MEAS_WAITING) && cfg.run);
-  assign beat_capture = merged.valid && (meas_active || start_request);
 
   // import singles that pass the OWNED and FAN tests of the randoms counts
   assign merged_offset = merged.data.single.crystal[CRYSTAL_W-1-:SECTOR_W] - cfg.sector_id;
@@ -247,10 +246,14 @@ module brg_live
                        && cfg.fan[merged_offset];
 
   // Only local singles, counted import singles and beats that end the frame
-  // open the gate, so the watermarks of an idle stream pass unseen.
+  // open the gate, so the watermarks of an idle stream pass unseen. Another
+  // beat is taken only in a clock that opens the measurement or the frame,
+  // because whether it met an open gate otherwise depends on the gate setting.
   assign beat_wake = merged.valid && meas_active
                    && (merged_local || (merged_remote && meas_randoms && (meas_state == MEAS_OPEN))
                        || (frame_open && !coarse_lt(merged_time, frame_end)));
+  assign beat_capture = merged.valid
+                      && (beat_wake || ((meas_active || start_request) && (run_rise || open_now)));
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin

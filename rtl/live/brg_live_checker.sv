@@ -538,6 +538,21 @@ module brg_live_checker
   else $error("live-time core gate open at idle traffic");
 
   // ---------------------------------------------------------------------------
+  // Nothing moves while the gate may be shut
+  // ---------------------------------------------------------------------------
+  // Checked on the free clock, so it bites when the gate is held open.
+  a_shut_gate_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !activity |=> $stable({run_q, measuring, waiting, frame_open, beat_valid, live_valid,
+                           live_expired, sweep_pending, sweep_running, inc_randoms, clearing,
+                           walk_active}))
+  else $error("live-time state changed in a clock that does not open the core gate");
+
+  a_expired_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) live_expired |-> sweep_pending)
+  else $error("sweep expiry held with no frame to sweep");
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   c_live_forward :

@@ -265,7 +265,9 @@ module brg_live_sweep
       expired     <= 1'b0;
       start_ready <= 1'b0;
     end else begin
-      expired <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP)
+      // The expiry clears as the sweep ends, because the gate of an idle
+      // sweep is shut and the flag would otherwise hold until the next job.
+      expired <= (sweep_state != SWEEP_IDLE) && (sweep_state != SWEEP_SETUP) && !job_pop
                && !coarse_lt(now, expire_deadline);
       start_ready <= (sweep_state == SWEEP_WAIT) && (start_due || job.stopped);
 
