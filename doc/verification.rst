@@ -1540,8 +1540,13 @@ checkers name RTL signals that the netlist does not keep (section 4.2).
 
 The unit clock gates are checked by the tests and by a few assertions (the
 exchange merge takes and emits only with its gate enabled, and the queue and
-retire checkers sample the free clock). No proof shows that each gate is open
-in every clock in which its registers must load. The list-mode gate relies on
+retire checkers sample the free clock). The coincidence and live-time
+checkers also sample the free clock and assert that no state of brg_coinc or
+of the live-time core changes in a clock whose activity would leave the unit
+gate shut. These checks bite only while the gate is held open, as in the
+``dv/coinc`` tests with ``+CG_OPEN`` and the ``dv/live_random`` tests without
+``+GATE``. No proof shows that each gate is open in every clock in which its
+registers must load. The list-mode gate relies on
 its order compares settling within two clocks of a change. The randoms checker
 samples the free clock and checks that no count moves while the randoms gate is
 shut, but in the ``dv/live_random`` tests without ``+GATE`` the gate is forced
