@@ -185,15 +185,18 @@ module tb_sort;
   endtask
 
   // Waits until the sorter has released everything, then compares the beats.
+  // With RUN clear and a drain watermark still owed, idle must stay clear.
   task automatic finish(input string name, input int recovered, input int unpaired,
-                        input int early);
+                        input int early, input bit drain_owed = 1'b0);
     int waited = 0;
-    while ((!idle || dut.entry_valid != '0) && waited < 5000) begin
+    while ((drain_owed ? dut.in_valid || sorted.valid : !idle) || dut.entry_valid != '0
+           && waited < 5000) begin
       clocks(1);
       waited++;
     end
     clocks(4);
     if (waited >= 5000) fail($sformatf("%s: the sorter did not drain", name));
+    if (drain_owed && idle) fail($sformatf("%s: idle set with a drain watermark owed", name));
     if (beats.size() != expected.size()) begin
       fail($sformatf("%s: %0d beats, %0d expected", name, beats.size(), expected.size()));
     end
@@ -371,7 +374,7 @@ module tb_sort;
     cfg.run = 1'b0;
     expected.push_back(single_beat(t, crystal_of(1, 3), 16'd450));
     expected.push_back(mark(t + 3 * 4096));
-    finish("run_clear", 1, 1, 0);
+    finish("run_clear", 1, 1, 0, 1'b1);
 
     // a reset drops held partials with no count
     start(16, 1);
@@ -380,6 +383,54 @@ module tb_sort;
     send(t + 4096, crystal_of(1, 3), 16'd230, 1'b1);
     start(16, 1);
     finish("reset_held", 0, 0, 0);
+
+    test_drain();
+  endtask
+
+  // Stopped after a single, idle stays clear until a watermark has passed the
+  // single by 1056 periods, and then sets with no further beat.
+  task automatic test_drain();
+    localparam time_t DRAIN_SPAN = time_t'((1024 + 32) * 4096);
+    localparam int INTERVAL = 64;
+    localparam int LIMIT = 4000;
+    time_t t;
+    int    waited;
+    int    passed_at;
+    int    drain_marks;
+
+    start(16, 1, INTERVAL);
+    t = at(now + 2, 0);
+    send(t, crystal_of(4, 1), 16'd450, 1'b0);
+    waited = 0;
+    while (!(sorted.valid && !sorted.data.wm) && waited < 100) begin
+      clocks(1);
+      waited++;
+    end
+    if (waited >= 100) fail("drain: the single never left");
+    clocks(2);
+    cfg.run = 1'b0;
+
+    passed_at   = -1;
+    drain_marks = 0;
+    for (int k = 0; k < LIMIT; k++) begin
+      clocks(1);
+      if (sorted.valid && passed_at >= 0) fail($sformatf("drain: beat %0d clocks after the last", k - passed_at));
+      if (sorted.valid && sorted.data.wm && passed_at < 0) begin
+        drain_marks++;
+        if (!time_lt(sorted.data.single.ts, t + DRAIN_SPAN)) passed_at = k;
+      end
+      if (passed_at < 0 && idle) begin
+        fail($sformatf("drain: idle set %0d clocks after the stop, %0d watermarks sent", k,
+                       drain_marks));
+      end
+      if (passed_at >= 0 && k > passed_at + 2 && !idle) begin
+        fail($sformatf("drain: idle clear %0d clocks after the last watermark", k - passed_at));
+      end
+      if (passed_at >= 0 && k > passed_at + 4 * INTERVAL) break;
+    end
+    if (passed_at < 0) fail($sformatf("drain: no watermark passed the single in %0d clocks", LIMIT));
+    $display("drain: %0d watermarks after the stop, the last %0d clocks after it", drain_marks,
+             passed_at);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -188,6 +188,7 @@ package brg_sort_random_pkg;
     int              loads;
     int              reset_partials;
     int              join_wait_max;
+    longint          drain_clocks;
     int              release_delay[int];
 
     observed_t       seen_at[longint];
@@ -554,6 +555,7 @@ package brg_sort_random_pkg;
       bit        full;
       bit        done;
       bit        drop_seen;
+      bit        draining;
       time_t     dropped;
       entry_t    entry;
       int        ids[2];
@@ -733,17 +735,28 @@ package brg_sort_random_pkg;
         end
       end
 
-      // idle, which may clear around a beat, a time load or a RUN edge
+      // idle, which may clear around a beat, a time load or a RUN edge, and
+      // stays clear while RUN is clear and a drain watermark is still to come
       if (clock_seen.time_load || run != seen_at[sample - 1].run) quiet_from = sample + 4;
       if (held.size() == 0) busy_since = -1;
       else if (busy_since < 0) busy_since = sample;
       if (held.size() != 0) empty_since = -1;
       else if (empty_since < 0) empty_since = sample;
+      // The idle of the next clock already sees a RUN fall in that clock.
+      draining = single_valid && !stop_sure;
       if (empty_since >= 0 && sample - empty_since > 3 && sample - arrival_at > 3
           && !seen_at[sample].in_valid && !output_seen.in_valid
-          && sample - last_beat_at > 2 && sample > quiet_from && !output_seen.idle) begin
+          && sample - last_beat_at > 2 && sample > quiet_from
+          && !(draining && (!run || !output_seen.run)) && !output_seen.idle) begin
         fail(sample, "idle clear with an empty buffer");
         empty_since = sample;
+      end
+      if (draining && !stop_maybe && !run && !output_seen.run && sample > quiet_from) begin
+        drain_clocks++;
+        if (output_seen.idle) begin
+          fail(sample, $sformatf("idle set while RUN is clear and watermarks have not passed %h",
+                                 last_single));
+        end
       end
       if (busy_since >= 0 && sample - busy_since > 3 && output_seen.idle) begin
         fail(sample, $sformatf("idle set with %0d entries held", held.size()));
@@ -769,6 +782,8 @@ package brg_sort_random_pkg;
       $display("forced releases of a partial head with the arrival behind it: %0d", arrival_behind);
       $display("  joined with the arrival %0d, past it %0d", arrival_joined, arrival_skipped);
       $display("watermark stops with RUN clear %0d, restarts %0d, time loads %0d", stops, restarts, loads);
+      $display("clocks with RUN clear and a drain watermark to come, idle checked clear: %0d",
+               drain_clocks);
       $display("unpaired with a 17-bit sum whose low 16 bits fall in the window: %0d", sum_carries);
       $display("unpaired with no valid last beat: %0d, joins across the wrap of time: %0d",
                unpaired_first, wrap_joins);

@@ -561,6 +561,21 @@ module brg_sort
   assign inc_sort_early    = cnt_inc_t'(early_q);
   assign inc_ics_recovered = cnt_inc_t'(recovered_q);
   assign inc_ics_unpaired  = cnt_inc_t'(unpaired_q);
-  assign idle           = !in_valid && !entry_valid[0] && !out_valid;
+
+  // Drain watermarks to come
+  // The flag is registered on the free clock, because the gate can be shut
+  // when draining changes. It also takes out_valid to cover its own clock of
+  // lag, since draining changes only in or just after a beat clock.
+  logic drain_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_busy <= 1'b0;
+    end else begin
+      drain_busy <= draining || out_valid;
+    end
+  end
+
+  assign idle = !in_valid && !entry_valid[0] && !out_valid && !(drain_busy && !cfg.run);
 
 endmodule

@@ -34,7 +34,8 @@ module brg_sort_checker
     input logic              join_now,
     input logic              drop,
     input cnt_inc_t          inc_ics_recovered,
-    input cnt_inc_t          inc_ics_unpaired
+    input cnt_inc_t          inc_ics_unpaired,
+    input logic              idle
 );
 
   default clocking cb @(posedge clk);
@@ -69,6 +70,13 @@ module brg_sort_checker
       last_seen, out_beat.single.ts
   ))
   else $error("sorter repeated a watermark");
+
+  // A watermark that leaves with RUN clear is a drain watermark, and the
+  // unit may not read idle in the two clocks that decide it.
+  a_drain_not_idle :
+  assert property (out_valid && out_beat.wm && !cfg.run |-> !$past(idle && !cfg.run)
+      && !$past(idle && !cfg.run, 2))
+  else $error("drain watermark %h after idle was reported", out_beat.single.ts);
 
   // ---------------------------------------------------------------------------
   // Insertion array
@@ -391,5 +399,6 @@ bind brg_sort brg_sort_checker #(
     .join_now          (join_now),
     .drop              (drop),
     .inc_ics_recovered (inc_ics_recovered),
-    .inc_ics_unpaired  (inc_ics_unpaired)
+    .inc_ics_unpaired  (inc_ics_unpaired),
+    .idle              (idle)
 );
