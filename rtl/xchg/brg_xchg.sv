@@ -421,6 +421,28 @@ module brg_xchg
       .gclk       (gclk)
   );
 
-  assign idle = !local_busy && !(|import_busy) && !merged_valid;
+  // Merge output behind a member
+  // A frontier ahead of the merge output is still to be emitted. The flag is
+  // registered on the free clock and also takes the busy terms, because a
+  // watermark that leaves a FIFO moves its frontier in the next clock.
+  logic [MERGE_INPUTS-1:0] member_ahead;
+  logic                    merge_behind;
+
+  always_comb begin
+    for (int i = 0; i < MERGE_INPUTS; i++) begin
+      member_ahead[i] = entry[i].rank == RANK_TIME
+          && (!merge_time_valid || time_lt(merge_time, entry[i].head.ts));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_behind <= 1'b0;
+    end else begin
+      merge_behind <= |member_ahead || local_busy || |import_busy;
+    end
+  end
+
+  assign idle = !local_busy && !(|import_busy) && !merged_valid && !merge_behind;
 
 endmodule

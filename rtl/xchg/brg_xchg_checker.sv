@@ -26,7 +26,8 @@ module brg_xchg_checker
     input time_t                              merge_time,
     input logic                               merge_time_valid,
     input logic                               membership_change,
-    input logic                               merge_enable
+    input logic                               merge_enable,
+    input logic                               idle
 );
 
   default clocking cb @(posedge clk);
@@ -271,6 +272,10 @@ module brg_xchg_checker
   assert property (merged_valid |-> merge_enable)
   else $error("merged beat while the merge gate is closed");
 
+  a_merge_not_idle :
+  assert property (disable iff (!rst_n) merged_valid && $past(rst_n) |-> !$past(idle))
+  else $error("merged beat %h after idle was reported", merged_beat.single.ts);
+
 endmodule
 
 bind brg_xchg brg_xchg_checker u_xchg_checker (
@@ -294,5 +299,6 @@ bind brg_xchg brg_xchg_checker u_xchg_checker (
     .merge_time          (merge_time),
     .merge_time_valid    (merge_time_valid),
     .membership_change   (|import_change),
-    .merge_enable        (merge_enable)
+    .merge_enable        (merge_enable),
+    .idle                (idle)
 );
