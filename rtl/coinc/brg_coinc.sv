@@ -149,7 +149,20 @@ module brg_coinc
 
   assign flush_busy = (flush_left != '0) || (inc_delay_flush != '0);
 
-  assign idle = !merged.valid && !prompt_busy && !prompt_open && !delay_busy
+  // brg_lm compares the prompt watermark a clock after it is written, so the
+  // unit stays busy for that clock. The flag runs on the free clock because
+  // the gate can shut behind the write.
+  logic prompt_settle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prompt_settle <= 1'b0;
+    end else begin
+      prompt_settle <= prompt_busy;
+    end
+  end
+
+  assign idle = !merged.valid && !prompt_busy && !prompt_settle && !prompt_open && !delay_busy
               && !delayed_busy && !delayed_open && !flush_busy;
 
 endmodule
