@@ -276,6 +276,7 @@ module brg_lm
   logic    gate_event;
   logic    gate_tag_drop;
   logic    tags_active;
+  logic    tags_pending;
 
   brg_lm_tags u_tags (
       .clk          (clk),
@@ -304,7 +305,8 @@ module brg_lm
       .tag_due      (tag_due),
       .gate_event   (gate_event),
       .gate_tag_drop(gate_tag_drop),
-      .active       (tags_active)
+      .active       (tags_active),
+      .pending      (tags_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -740,8 +742,9 @@ module brg_lm
                   || (snap_armed && (!cfg.snap_periodic || (cfg.snap_interval == '0)))
                   || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
 
-  // A partial word waiting for its timeout keeps the unit busy but not the gate.
+  // A partial word waiting for its timeout keeps the unit busy but not the gate,
+  // and so does a tag that the prompt watermark has reached.
   assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid && !live.valid
-              && pack_empty;
+              && pack_empty && !tags_pending;
 
 endmodule

@@ -72,7 +72,8 @@ module brg_lm_checker
     input logic                 gate_waiting,
     input logic                 delayed_waiting,
     input logic                 snapshot_waiting,
-    input logic                 drop_waiting
+    input logic                 drop_waiting,
+    input logic                 idle
 );
 
   // ---------------------------------------------------------------------------
@@ -389,6 +390,13 @@ module brg_lm_checker
   ))
   else $error("tags out of time order");
 
+  // A tag is written only once the watermark has reached it or a pair at or
+  // past it waits, and either keeps the unit busy in the clock before.
+  a_tag_not_idle :
+  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+    time_taken || gate_taken |-> !$past(idle))
+  else $error("%0s tag written after idle was reported", time_taken ? "time" : "gating");
+
   a_one_order_word :
   assert property (@(posedge gclk) disable iff (!rst_n) $onehot0(
       {prompt_pop, time_taken, gate_taken}
@@ -603,5 +611,6 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .gate_waiting     (direct_ok && take_gate),
     .delayed_waiting  (direct_ok && !delayed_empty),
     .snapshot_waiting (snap_state == SNAP_WORD),
-    .drop_waiting     (drop_count != '0)
+    .drop_waiting     (drop_count != '0),
+    .idle             (idle)
 );

@@ -35,7 +35,8 @@ module brg_lm_tags
     output logic                         tag_due,
     output logic                         gate_event,
     output logic                         gate_tag_drop,
-    output logic                         active
+    output logic                         active,
+    output logic                         pending
 );
 
   // ---------------------------------------------------------------------------
@@ -227,6 +228,27 @@ module brg_lm_tags
                      && (!order_prompt || !prompt_before_gate)
                      && (!order_armed || !time_before_gate)
                      && (gate_reached || order_prompt);
+
+  // ---------------------------------------------------------------------------
+  // Tags the stream has reached
+  // ---------------------------------------------------------------------------
+  // A held tag, or an armed deadline, at or below the prompt watermark will be
+  // written, so it counts as work. The compares run on the free clock against
+  // the live watermark, because the gate stays shut while the watermark moves
+  // under an armed deadline.
+  logic time_pending;
+  logic gate_pending;
+
+  assign time_pending = tag_enable && (tag_armed || time_held) && !coarse_lt(wm, tag_time);
+  assign gate_pending = gate_held && !coarse_lt(wm, gate_time);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      pending <= 1'b0;
+    end else begin
+      pending <= wm_valid && (time_pending || gate_pending);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Gate enable
