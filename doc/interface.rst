@@ -651,9 +651,12 @@ Unit   Name               Unit   Name
 =====  ===============    =====  ===============
 
 A unit is idle when it holds no work: its storage is empty, nothing is in
-flight and no command pass runs. A due timer and a held time or gating tag
-do not count as work. Note that brg_lm is not idle while its output FIFO holds
-words, so a stalled list-mode output keeps STATUS.IDLE clear.
+flight and no command pass runs. A due timer and a held tag count as work only
+while a beat of the stream will still reach them. A merge output behind the
+frontier of a merge input and a time or gating tag at or below the prompt
+watermark keep their unit busy, and after RUN falls so do the sorter's drain
+watermarks (section 8.7). Note that brg_lm is not idle while its output FIFO
+holds words, so a stalled list-mode output keeps STATUS.IDLE clear.
 
 6.4 Errors
 ----------
@@ -1177,10 +1180,10 @@ when RUN rises.
 
 While RUN is clear, watermarks go on until one has passed the time of the last
 released single by 1056 periods (``(2^10 + 32) << 12``), and then the sorter
-sends none, so the block can settle to STATUS.IDLE. The limit covers the
-widest delayed window (DELAY_OFFSET plus WINDOW) with a margin. When RUN
-rises after the watermarks have stopped, the WM_INTERVAL count starts at the
-rise.
+sends none, so the block can settle to STATUS.IDLE. UNIT_IDLE[6] stays clear
+until the last of them has left. The limit covers the widest delayed window
+(DELAY_OFFSET plus WINDOW) with a margin. When RUN rises after the watermarks
+have stopped, the WM_INTERVAL count starts at the rise.
 
 8.7.1 Scatter recovery
 ^^^^^^^^^^^^^^^^^^^^^^
