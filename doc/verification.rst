@@ -450,15 +450,16 @@ The pulse engine, the exchange (with the sorter), the coincidence and list-mode
 units, and the register block have testbenches of their own in ``dv/pulse``,
 ``dv/xchg``, ``dv/coinc`` and ``dv/csr``. The sorter has two more. The directed
 one in ``dv/sort`` checks the pair rule of scatter recovery at its edges, the
-release timing of partials and a full buffer. The random one in
-``dv/sort_random`` checks every beat and count against a reference of the
-sorter written from the specification alone, with singles only, with scatter
-pairs at every ICS_WINDOW and random adjacency, with a full buffer, at the
-window edges and across the time wrap, and each of its tests fails when it
-does not reach the cases it is written for. All four take every expected value
-from the stages of the block model in ``dv/model/brg_model_pkg.sv``, which the
-top-level tests also use and which was written from the specification without
-reference to the RTL.
+release timing of partials, a full buffer and idle through the drain after a
+stop. The random one in ``dv/sort_random`` checks every beat and count against
+a reference of the sorter written from the specification alone, with singles
+only, with scatter pairs at every ICS_WINDOW and random adjacency, with a full
+buffer, at the window edges and across the time wrap, and each of its tests
+fails when it does not reach the cases it is written for. Its idle check also
+fails when idle is set while RUN is clear and a drain watermark is still to
+come. All four take every expected value from the stages of the block model in
+``dv/model/brg_model_pkg.sv``, which the top-level tests also use and which was
+written from the specification without reference to the RTL.
 
 The live-time unit brg_live has two testbenches. The directed one in
 ``dv/live`` drives its ports with chosen frames and checks the dead-count limit
