@@ -30,7 +30,6 @@ module brg_coinc_tb;
   logic                         m_lm_tvalid;
   logic                         m_lm_tready;
   logic     [         LM_W-1:0] m_lm_tdata;
-  logic                         snap_latch;
   logic     [    CNT_IDX_W-1:0] snap_index;
   logic     [        CNT_W-1:0] snap_value;
   cnt_inc_t [COINC_NUM_CNT-1:0] inc_prompt;
@@ -110,7 +109,9 @@ module brg_coinc_tb;
       .m_lm_tvalid      (m_lm_tvalid),
       .m_lm_tready      (m_lm_tready),
       .m_lm_tdata       (m_lm_tdata),
-      .snap_latch       (snap_latch),
+      .snap_start       (snap_start),
+      .snap_held        (snap_held),
+      .snap_busy        (snap_busy),
       .snap_index       (snap_index),
       .snap_value       (snap_value),
       .inc_words        (inc_words),
@@ -139,15 +140,28 @@ module brg_coinc_tb;
   end
 
   // ---------------------------------------------------------------------------
-  // Counters and the snapshot shadow stand-in
+  // Counters and the snapshot shadow
   // ---------------------------------------------------------------------------
-  longint                   counter      [NUM_CNT];
-  longint                   counter_start[NUM_CNT];
-  logic         [CNT_W-1:0] shadow       [NUM_CNT];
-  int                       latches;
-  lm_scoreboard             scoreboard;
+  longint                             counter       [NUM_CNT];
+  longint                             counter_start [NUM_CNT];
+  logic   [NUM_CNT_USED-1:0][CNT_W-1:0] counter_values;
+  logic                               snap_latch;
+  logic                               snap_start;
+  logic                               snap_held;
+  logic                               snap_busy;
+  int                                 latches;
+  lm_scoreboard                       scoreboard;
 
+  // The shadow takes counter_values, which hold the counts before this
+  // clock's increments, and the scoreboard records the same values.
   always @(posedge clk) begin
+    if (rst_n && snap_latch) begin
+      for (int i = 0; i < NUM_CNT; i++) begin
+        scoreboard.snapshot_values[latches%256][i] =
+            (i < NUM_CNT_USED) ? longint'(CNT_W'(counter[i])) : 0;
+      end
+      latches <= latches + 1;
+    end
     if (rst_n) begin
       for (int i = 0; i < COINC_NUM_CNT; i++) begin
         counter[CNT_P_PAIRS+i] += longint'(inc_prompt[i]);
@@ -166,19 +180,26 @@ module brg_coinc_tb;
       counter[CNT_LM_COUNT_RECORDS] += longint'(inc_records);
       counter[CNT_LM_PACKED_WORDS] += longint'(inc_packed_words);
     end
+    for (int i = 0; i < NUM_CNT_USED; i++) counter_values[i] <= CNT_W'(counter[i]);
   end
 
-  // Values before this clock's increments are latched, as in the register block.
-  always @(posedge clk) begin
-    if (rst_n && snap_latch) begin
-      foreach (shadow[i]) begin
-        shadow[i] <= CNT_W'(counter[i]);
-        scoreboard.snapshot_values[latches%256][i] = longint'(CNT_W'(counter[i]));
-      end
-      latches <= latches + 1;
-    end
-    snap_value <= shadow[snap_index];
-  end
+  brg_csr_snapshot u_snapshot (
+      .clk       (clk),
+      .gated_clk (clk),
+      .rst_n     (rst_n),
+      .command   (cmd.snapshot),
+      .time_load (cmd.time_load),
+      .periodic  (cfg.snap_periodic),
+      .interval  (cfg.snap_interval),
+      .now       (now),
+      .counters  (counter_values),
+      .snap_busy (snap_busy),
+      .snap_latch(snap_latch),
+      .snap_start(snap_start),
+      .snap_held (snap_held),
+      .snap_index(snap_index),
+      .snap_value(snap_value)
+  );
 
   // ---------------------------------------------------------------------------
   // List-mode sink with backpressure
@@ -702,7 +723,6 @@ module brg_coinc_tb;
     drops_at_drop_tag = 0;
     gate_running  = 0;
     foreach (counter[i]) counter[i] = longint'($urandom);
-    foreach (shadow[i]) shadow[i] = '0;
     default_config();
     start           = 44'h100_0000;
     delayed_checked = 1;

@@ -16,6 +16,7 @@ rtl/lm/brg_lm_pack.sv
 rtl/lm/brg_lm.sv
 rtl/lm/brg_lm_format.sv
 rtl/lm/brg_lm_tags.sv
+rtl/csr/brg_csr_snapshot.sv
 rtl/coinc/brg_coinc_checker.sv
 rtl/coinc/brg_coinc_flush_checker.sv
 rtl/lm/brg_lm_checker.sv

@@ -33,7 +33,9 @@ interface brg_csr_tb_if
   logic     [NUM_IMPORTS-1:0] import_stale;
   logic                       cd_done;
   cnt_inc_t [    NUM_CNT-1:0] cnt_inc;
-  logic                       snap_latch;
+  logic                       snap_busy;
+  logic                       snap_start;
+  logic                       snap_held;
   logic     [  CNT_IDX_W-1:0] snap_index;
   logic     [      CNT_W-1:0] snap_value;
   logic                       irq;

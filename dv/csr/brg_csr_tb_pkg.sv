@@ -52,7 +52,9 @@ package brg_csr_tb_pkg;
     logic [NUM_IMPORTS-1:0]                import_stale;
     logic                                  cd_done;
     cnt_inc_t [NUM_CNT-1:0]                cnt_inc;
-    logic                                  snap_latch;
+    logic                                  snap_busy;
+    logic                                  snap_start;
+    logic                                  snap_held;
     logic [CNT_IDX_W-1:0]                  snap_index;
     logic [CNT_W-1:0]                      snap_value;
     logic                                  irq;
@@ -229,6 +231,8 @@ package brg_csr_tb_pkg;
     int                   mismatches;
     int                   inc_mode;
     int                   inc_density;
+    int                   busy_clocks;
+    int                   starts;
 
     function new(virtual brg_csr_tb_if bus);
       this.bus    = bus;
@@ -238,6 +242,8 @@ package brg_csr_tb_pkg;
       mismatches  = 0;
       inc_mode    = 0;
       inc_density = 4;
+      busy_clocks = 0;
+      starts      = 0;
     endfunction
 
     function void check(input bit condition, input string what);
@@ -267,7 +273,9 @@ package brg_csr_tb_pkg;
       s.import_stale = bus.import_stale;
       s.cd_done      = bus.cd_done;
       s.cnt_inc      = bus.cnt_inc;
-      s.snap_latch   = bus.snap_latch;
+      s.snap_busy    = bus.snap_busy;
+      s.snap_start   = bus.snap_start;
+      s.snap_held    = bus.snap_held;
       s.snap_index   = bus.snap_index;
       s.snap_value   = bus.snap_value;
       s.irq          = bus.irq;
@@ -311,7 +319,7 @@ package brg_csr_tb_pkg;
       in.import_stale = s.import_stale;
       in.cd_done      = s.cd_done;
       in.cnt_inc      = s.cnt_inc;
-      in.snap_latch   = s.snap_latch;
+      in.snap_busy    = s.snap_busy;
       in.snap_index   = s.snap_index;
       in.tbl_ack      = '0;
       in.tbl_rdata    = '0;
@@ -352,6 +360,8 @@ package brg_csr_tb_pkg;
         mismatches++;
         $error("model: cfg differs, observed %p expected %p", s.cfg, e.cfg);
       end
+      if (s.snap_start !== e.snap_start) mismatch("snap_start", 64'(s.snap_start), 64'(e.snap_start));
+      if (s.snap_held !== e.snap_held) mismatch("snap_held", 64'(s.snap_held), 64'(e.snap_held));
       if (e.snap_known && s.snap_value !== e.snap_value) begin
         mismatch("snap_value", 64'(s.snap_value), 64'(e.snap_value));
       end
@@ -384,6 +394,27 @@ package brg_csr_tb_pkg;
       end
     endtask
 
+    // brg_lm stand-in: the shadow is read for busy_clocks clocks after each
+    // start, from the clock after the start
+    task drive_busy();
+      int remaining;
+      remaining = 0;
+      forever begin
+        @(posedge bus.clk);
+        if (bus.rst_n !== 1'b1) begin
+          remaining = 0;
+          bus.snap_busy <= 1'b0;
+        end else if (bus.snap_start === 1'b1) begin
+          starts++;
+          remaining = busy_clocks;
+          bus.snap_busy <= (busy_clocks > 0);
+        end else if (remaining > 0) begin
+          remaining--;
+          if (remaining == 0) bus.snap_busy <= 1'b0;
+        end
+      end
+    endtask
+
     task start();
       bus.rst_n        <= 1'b0;
       bus.test_cg_en   <= 1'b0;
@@ -399,7 +430,7 @@ package brg_csr_tb_pkg;
       bus.import_stale <= '0;
       bus.cd_done      <= 1'b0;
       bus.cnt_inc      <= '0;
-      bus.snap_latch   <= 1'b0;
+      bus.snap_busy    <= 1'b0;
       bus.snap_index   <= '0;
       for (int u = 0; u < NUM_OWNERS; u++) begin
         responder[u] = new(u, tbl_vif[u], bus);
@@ -407,6 +438,7 @@ package brg_csr_tb_pkg;
       fork
         monitor();
         drive_increments();
+        drive_busy();
         responder[OWNER_INGEST].run();
         responder[OWNER_PULSE].run();
         responder[OWNER_ANGER].run();
@@ -428,7 +460,8 @@ package brg_csr_tb_pkg;
 
     // control outputs are known once reset has been seen
     function void check_known();
-      check(!$isunknown({bus.pready, bus.pslverr, bus.cmd, bus.now, bus.irq, bus.cg_open}),
+      check(!$isunknown({bus.pready, bus.pslverr, bus.cmd, bus.now, bus.irq, bus.cg_open,
+                         bus.snap_start, bus.snap_held}),
             "control output unknown after reset");
       check(!$isunknown(bus.cfg), "cfg unknown after reset");
       for (int u = 0; u < NUM_OWNERS; u++) begin
@@ -923,9 +956,7 @@ package brg_csr_tb_pkg;
       env.inc_density = 50;
       repeat (3) begin
         env.clocks($urandom_range(20, 80));
-        env.bus.snap_latch <= 1'b1;
-        @(posedge env.bus.clk);
-        env.bus.snap_latch <= 1'b0;
+        latch_snapshot();
         for (int i = 0; i < NUM_CNT; i++) begin
           env.bus.snap_index <= CNT_IDX_W'(i);
           @(posedge env.bus.clk);
@@ -937,10 +968,8 @@ package brg_csr_tb_pkg;
       end
 
       // latch in the clock of a clear
-      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
-      env.bus.snap_latch <= 1'b1;
+      env.write(REG_CMD, (32'h1 << CMD_SNAPSHOT) | (32'h1 << CMD_CNT_CLEAR));
       @(posedge env.bus.clk);
-      env.bus.snap_latch <= 1'b0;
       env.inc_mode = 0;
       for (int i = 0; i < NUM_CNT; i++) begin
         env.bus.snap_index <= CNT_IDX_W'(i);
@@ -1118,10 +1147,9 @@ package brg_csr_tb_pkg;
           env.bus.test_cg_en <= ($urandom_range(0, 3) == 0);
           @(posedge env.bus.clk);
         end else if (choice < 94) begin
-          env.bus.snap_latch <= 1'b1;
+          env.busy_clocks = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 140);
           env.bus.snap_index <= CNT_IDX_W'($urandom());
-          @(posedge env.bus.clk);
-          env.bus.snap_latch <= 1'b0;
+          env.master.write(REG_CMD, 32'h1 << CMD_SNAPSHOT, 4'hF, error);
         end else if (choice < 99) begin
           env.clocks($urandom_range(1, 5));
         end else begin
@@ -1272,6 +1300,12 @@ package brg_csr_tb_pkg;
                                                  data, unpaired));
     endtask
 
+    // a snapshot command, returning after the clock in which it latches
+    task latch_snapshot();
+      env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+      @(posedge env.bus.clk);
+    endtask
+
     task ics_snapshot_expect(input int index, input longint value, input string what);
       env.bus.snap_index <= CNT_IDX_W'(index);
       env.clocks(2);
@@ -1327,9 +1361,7 @@ package brg_csr_tb_pkg;
       end
 
       // snapshot words hold the values of the latch clock
-      env.bus.snap_latch <= 1'b1;
-      @(posedge env.bus.clk);
-      env.bus.snap_latch <= 1'b0;
+      latch_snapshot();
       env.bus.cnt_inc[CNT_ICS_RECOVERED] <= 5'd7;
       env.bus.cnt_inc[CNT_ICS_UNPAIRED]  <= 5'd9;
       @(posedge env.bus.clk);
@@ -1340,9 +1372,7 @@ package brg_csr_tb_pkg;
       recovered += 7;
       unpaired  += 9;
       ics_counter_expect(recovered, unpaired, "after the latch");
-      env.bus.snap_latch <= 1'b1;
-      @(posedge env.bus.clk);
-      env.bus.snap_latch <= 1'b0;
+      latch_snapshot();
       ics_snapshot_expect(CNT_ICS_UNPAIRED, unpaired, "second latch");
       ics_snapshot_expect(CNT_ICS_RECOVERED, recovered, "second latch");
 
@@ -1516,9 +1546,7 @@ package brg_csr_tb_pkg;
       counter_range_increments(CNT_LT_FRAMES, total);
 
       // snapshot words of the latch clock
-      env.bus.snap_latch <= 1'b1;
-      @(posedge env.bus.clk);
-      env.bus.snap_latch <= 1'b0;
+      latch_snapshot();
       env.bus.cnt_inc[CNT_LM_DROP_LIVE] <= 5'd3;
       @(posedge env.bus.clk);
       env.bus.cnt_inc <= '0;
@@ -1983,9 +2011,7 @@ package brg_csr_tb_pkg;
       counter_range_increments(CNT_LM_COUNT_RECORDS, total);
 
       // snapshot words of the latch clock
-      env.bus.snap_latch <= 1'b1;
-      @(posedge env.bus.clk);
-      env.bus.snap_latch <= 1'b0;
+      latch_snapshot();
       env.bus.cnt_inc[CNT_LM_COUNT_RECORDS] <= 5'd3;
       env.bus.cnt_inc[CNT_LM_PACKED_WORDS]  <= 5'd2;
       @(posedge env.bus.clk);

@@ -28,7 +28,7 @@ module brg_lm_random_tb;
   logic            m_lm_tvalid;
   logic            m_lm_tready;
   logic [LM_W-1:0] m_lm_tdata;
-  logic            snap_latch;
+  logic            snap_busy;
   logic [CNT_IDX_W-1:0] snap_index;
   cnt_inc_t        inc_words;
   cnt_inc_t        inc_drop_prompt;
@@ -69,7 +69,9 @@ module brg_lm_random_tb;
       .m_lm_tvalid      (m_lm_tvalid),
       .m_lm_tready      (m_lm_tready),
       .m_lm_tdata       (m_lm_tdata),
-      .snap_latch       (snap_latch),
+      .snap_start       (1'b0),
+      .snap_held        (1'b0),
+      .snap_busy        (snap_busy),
       .snap_index       (snap_index),
       .snap_value       ('0),
       .inc_words        (inc_words),
@@ -93,7 +95,7 @@ module brg_lm_random_tb;
     input wm_valid = pairs.wm_valid, wm = pairs.wm;
     input inc_words, inc_drop_prompt, inc_drop_delayed, inc_drop_tag, inc_drop_snapshot;
     input inc_drop_live, inc_time_tags, inc_gate_tags, inc_snapshots, inc_records;
-    input inc_packed_words, snap_latch;
+    input inc_packed_words, snap_busy;
     input live_valid, live_word, live_expired, live_ready = live.ready;
     input cmd;
     // internal strobes: a time tag written, and a format entry into the packer queue
@@ -534,7 +536,7 @@ module brg_lm_random_tb;
     seen.time_load     = mon.cmd.time_load === 1'b1;
     seen.time_written  = mon.time_written === 1'b1;
     if (mon.rise_push === 1'b1) push_samples.push_back(sample);
-    seen.unknown       = $isunknown({mon.m_lm_tvalid, mon.idle, mon.snap_latch, mon.inc_words,
+    seen.unknown       = $isunknown({mon.m_lm_tvalid, mon.idle, mon.snap_busy, mon.inc_words,
                                      mon.inc_drop_prompt, mon.inc_drop_delayed, mon.inc_drop_tag,
                                      mon.inc_drop_snapshot, mon.inc_drop_live, mon.inc_time_tags,
                                      mon.inc_gate_tags, mon.inc_snapshots, mon.inc_records,

@@ -1074,7 +1074,7 @@ package brg_model_pkg;
     logic [NUM_IMPORTS-1:0]               import_stale;
     logic                                 cd_done;
     logic [NUM_CNT-1:0][CNT_INC_W-1:0]    cnt_inc;
-    logic                                 snap_latch;
+    logic                                 snap_busy;
     logic [CNT_IDX_W-1:0]                 snap_index;
     logic [NUM_UNITS-1:0]                 tbl_ack;
     logic [NUM_UNITS-1:0][TBL_DATA_W-1:0] tbl_rdata;
@@ -1090,6 +1090,8 @@ package brg_model_pkg;
     bit                  irq;
     bit [NUM_UNITS-1:0]  cg_open;
     cfg_t                cfg;
+    bit                  snap_start;
+    bit                  snap_held;
     bit                  snap_known;
     bit [CNT_W-1:0]      snap_value;
     bit                  tbl_req;
@@ -1125,6 +1127,10 @@ package brg_model_pkg;
     bit                   shadow_known;
     bit [CNT_W-1:0]       snap_q;
     bit                   snap_known;
+    bit                   snap_armed;
+    bit [COARSE_W-1:0]    snap_deadline;
+    bit                   snap_start_q;
+    bit                   snap_held_q;
     bit                   cd_prev;
     bit [NUM_IMPORTS-1:0] stale_prev;
     m_apb_e               apb;
@@ -1303,6 +1309,9 @@ package brg_model_pkg;
       cmd_q      = '0;
       clear_q    = 0;
       settle     = 0;
+      snap_armed   = 0;
+      snap_start_q = 0;
+      snap_held_q  = 0;
       foreach (counter[i]) counter[i] = '0;
       cd_prev    = 0;
       stale_prev = '0;
@@ -1474,6 +1483,8 @@ package brg_model_pkg;
       e.now        = now;
       e.irq        = irq_q;
       e.cfg        = port_cfg();
+      e.snap_start = snap_start_q;
+      e.snap_held  = snap_held_q;
       e.snap_known = snap_known;
       e.snap_value = snap_q;
       e.tbl_req    = req_q;
@@ -1499,6 +1510,13 @@ package brg_model_pkg;
       bit [31:0]        data;
       m_reg_t           r;
       int               addr;
+      bit               periodic;
+      bit [31:0]        interval;
+      bit               arm;
+      bit               due;
+      bit               request;
+      bit               shadow_busy;
+      bit               latch;
 
       if (in.rst_n !== 1'b1) begin
         reset();
@@ -1570,6 +1588,23 @@ package brg_model_pkg;
         default: apb = APB_IDLE;
       endcase
 
+      // Snapshot requests of this clock: the command pulse and the periodic
+      // deadline latch at once unless the words of the last snapshot are
+      // still being read, and are held until then.
+      periodic    = reg_value("CTRL")[CTRL_SNAP_PERIODIC];
+      interval    = reg_value("SNAP_INTERVAL");
+      arm         = periodic && interval != 0 && !snap_armed;
+      due         = snap_armed && !coarse_lt(now, snap_deadline);
+      request     = cmd_q.snapshot || due;
+      shadow_busy = snap_start_q || in.snap_busy;
+      latch       = (request || snap_held_q) && !shadow_busy;
+      if (arm) snap_deadline = now + COARSE_W'(interval);
+      else if (due) snap_deadline = snap_deadline + COARSE_W'(interval);
+      if (cmd_q.time_load || !periodic || interval == 0) snap_armed = 0;
+      else if (arm) snap_armed = 1;
+      snap_held_q  = (request || snap_held_q) && shadow_busy;
+      snap_start_q = latch;
+
       // time base and commands
       now               = load_q ? preset() : now + 1'b1;
       load_q            = (sync_rise || command[CMD_TIME_LOAD]) && idle_now;
@@ -1586,7 +1621,7 @@ package brg_model_pkg;
       // snapshot shadow, counters
       if (shadow_known) snap_q = shadow[in.snap_index];
       snap_known = shadow_known;
-      if (in.snap_latch) begin
+      if (latch) begin
         shadow       = counter;
         shadow_known = 1;
       end

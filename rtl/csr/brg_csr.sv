@@ -31,7 +31,9 @@ module brg_csr
     input  logic           [NUM_IMPORTS-1:0] import_stale,
     input  logic                             cd_done,
     input  cnt_inc_t       [    NUM_CNT-1:0] cnt_inc,
-    input  logic                             snap_latch,
+    input  logic                             snap_busy,
+    output logic                             snap_start,
+    output logic                             snap_held,
     input  logic           [  CNT_IDX_W-1:0] snap_index,
     output logic           [      CNT_W-1:0] snap_value,
            brg_tbl_if.host                   tbl_ingest,
@@ -72,6 +74,7 @@ module brg_csr
   coarse_t                             time_preset;
   logic                                time_ignored;
   logic                                counter_clear;
+  logic                                snap_latch;
   logic    [   NUM_CNT-1:0][CNT_W-1:0] counters;
 
   // ---------------------------------------------------------------------------
@@ -172,7 +175,7 @@ module brg_csr
   );
 
   // ---------------------------------------------------------------------------
-  // Commands, time base and counters
+  // Commands, time base, counters and snapshots
   // ---------------------------------------------------------------------------
   brg_csr_events u_events (
       .clk          (clk),
@@ -223,8 +226,16 @@ module brg_csr
       .clk       (clk),
       .gated_clk (gated_clk),
       .rst_n     (rst_n),
+      .command   (cmd.snapshot),
+      .time_load (cmd.time_load),
+      .periodic  (cfg.snap_periodic),
+      .interval  (cfg.snap_interval),
+      .now       (now),
       .counters  (counters[NUM_CNT_USED-1:0]),
+      .snap_busy (snap_busy),
       .snap_latch(snap_latch),
+      .snap_start(snap_start),
+      .snap_held (snap_held),
       .snap_index(snap_index),
       .snap_value(snap_value)
   );

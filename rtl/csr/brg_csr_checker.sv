@@ -38,7 +38,16 @@ module brg_csr_checker
     input cmd_t                    cmd,
     input coarse_t                 now,
     input coarse_t                 time_preset,
-    input logic    [NUM_UNITS-1:0] cg_open
+    input logic    [NUM_UNITS-1:0] cg_open,
+
+    // snapshots
+    input logic                                snap_due,
+    input logic                                snap_latch,
+    input logic                                snap_start,
+    input logic                                snap_held,
+    input logic                                snap_busy,
+    input logic [NUM_CNT_USED-1:0][CNT_W-1:0] counters,
+    input logic [NUM_CNT_USED-1:0][CNT_W-1:0] shadow
 );
 
   default clocking cb @(posedge clk);
@@ -206,6 +215,36 @@ module brg_csr_checker
   assert property (cmd.snapshot |=> !cmd.snapshot)
   else $error("snapshot command longer than one clock");
 
+  // ---------------------------------------------------------------------------
+  // Snapshots
+  // ---------------------------------------------------------------------------
+  // A command or deadline latches in its own clock unless brg_lm still writes
+  // the words of the previous snapshot, and a held request latches as soon
+  // as the shadow is free.
+  a_snapshot_command_latch :
+  assert property (cmd.snapshot && !snap_start && !snap_busy |-> snap_latch)
+  else $error("snapshot command did not latch in the clock it took effect");
+
+  a_snapshot_due_latch :
+  assert property (snap_due && !snap_start && !snap_busy |-> snap_latch)
+  else $error("snapshot deadline did not latch in the clock it fell due");
+
+  a_snapshot_held :
+  assert property ((cmd.snapshot || snap_due) && (snap_start || snap_busy) |=> snap_held)
+  else $error("snapshot request lost while the shadow was read");
+
+  a_snapshot_held_latch :
+  assert property (snap_held && !snap_start && !snap_busy |-> snap_latch)
+  else $error("held snapshot request did not latch once the shadow was free");
+
+  a_snapshot_latch_free :
+  assert property (snap_latch |-> !snap_start && !snap_busy)
+  else $error("shadow latched while brg_lm read it");
+
+  a_snapshot_values :
+  assert property (snap_latch |=> shadow == $past(counters))
+  else $error("shadow differs from the counters of the latch clock");
+
   a_time_load_idle :
   assert property (cmd.time_load |-> $past(idle))
   else $error("time load while not idle");
@@ -247,5 +286,12 @@ bind brg_csr brg_csr_checker u_csr_checker (
     .cmd(cmd),
     .now(now),
     .time_preset(time_preset),
-    .cg_open(cg_open)
+    .cg_open(cg_open),
+    .snap_due(u_snapshot.due),
+    .snap_latch(snap_latch),
+    .snap_start(snap_start),
+    .snap_held(snap_held),
+    .snap_busy(snap_busy),
+    .counters(counters[NUM_CNT_USED-1:0]),
+    .shadow(u_snapshot.shadow)
 );

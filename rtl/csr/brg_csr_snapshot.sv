@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_csr_snapshot.sv : counter shadow for list-mode snapshots
+// brg_csr_snapshot.sv : snapshot requests and counter shadow
 // =============================================================================
 
 module brg_csr_snapshot
@@ -7,20 +7,76 @@ module brg_csr_snapshot
 #(
     localparam int NUM_USED = NUM_CNT_USED
 ) (
-    input  logic                            clk,
-    input  logic                            gated_clk,
-    input  logic                            rst_n,
-    input  logic [ NUM_USED-1:0][CNT_W-1:0] counters,
-    input  logic                            snap_latch,
-    input  logic [CNT_IDX_W-1:0]            snap_index,
-    output logic [    CNT_W-1:0]            snap_value
+    input  logic                                  clk,
+    input  logic                                  gated_clk,
+    input  logic                                  rst_n,
+    input  logic                                  command,
+    input  logic                                  time_load,
+    input  logic                                  periodic,
+    input  logic [SNAP_INTERVAL_W-1:0]            interval,
+    input  coarse_t                               now,
+    input  logic [       NUM_USED-1:0][CNT_W-1:0] counters,
+    input  logic                                  snap_busy,
+    output logic                                  snap_latch,
+    output logic                                  snap_start,
+    output logic                                  snap_held,
+    input  logic [      CNT_IDX_W-1:0]            snap_index,
+    output logic [          CNT_W-1:0]            snap_value
 );
 
+  logic                            armed;
+  logic                            arm;
+  logic                            due;
+  coarse_t                         deadline;
+  logic                            request;
+  logic                            shadow_busy;
   logic [ NUM_USED-1:0][CNT_W-1:0] shadow;
-  logic                            latched;
   logic [CNT_IDX_W-1:0]            value_index;
   logic                            value_load;
   logic [    CNT_W-1:0]            value_next;
+
+  // ---------------------------------------------------------------------------
+  // Periodic deadline
+  // ---------------------------------------------------------------------------
+  assign arm = periodic && (interval != '0) && !armed;
+  assign due = armed && !coarse_lt(now, deadline);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || time_load) begin
+      armed <= 1'b0;
+    end else begin
+      armed <= periodic && (interval != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm) begin
+      deadline <= now + COARSE_W'(interval);
+    end else if (due) begin
+      deadline <= deadline + COARSE_W'(interval);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Latch
+  // ---------------------------------------------------------------------------
+  // brg_lm reads the shadow from the clock after the latch until its last
+  // word is written. A request meanwhile is held, and further requests merge
+  // into it. A command pulse still high in the first clock of a reset does
+  // not latch.
+  assign request     = command || due;
+  assign shadow_busy = snap_start || snap_busy;
+  assign snap_latch  = rst_n && (request || snap_held) && !shadow_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_start <= 1'b0;
+      snap_held  <= 1'b0;
+    end else begin
+      snap_start <= snap_latch;
+      snap_held  <= (request || snap_held) && shadow_busy;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shadow on the gated clock
@@ -36,16 +92,8 @@ module brg_csr_snapshot
   // ---------------------------------------------------------------------------
   // The output follows shadow[snap_index] one clock late, as a register loaded
   // only when the index or the shadow has changed. The shadow changes only at
-  // a latch, which latched marks for the following clock.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      latched <= 1'b0;
-    end else begin
-      latched <= snap_latch;
-    end
-  end
-
-  assign value_load = latched || (snap_index != value_index);
+  // a latch, which snap_start marks for the following clock.
+  assign value_load = snap_start || (snap_index != value_index);
 
   // reserved indices read zero
   always_comb begin

@@ -21,7 +21,9 @@ module brg_lm
     output logic                            m_lm_tvalid,
     input  logic                            m_lm_tready,
     output logic            [     LM_W-1:0] m_lm_tdata,
-    output logic                            snap_latch,
+    input  logic                            snap_start,
+    input  logic                            snap_held,
+    output logic                            snap_busy,
     output logic            [CNT_IDX_W-1:0] snap_index,
     input  logic            [    CNT_W-1:0] snap_value,
     output cnt_inc_t                        inc_words,
@@ -63,10 +65,9 @@ module brg_lm
   localparam int ALL_DROPS_W = 3;
 
   typedef enum logic [1:0] {
-    SNAP_IDLE  = 2'd0,
-    SNAP_LATCH = 2'd1,
-    SNAP_READ  = 2'd2,
-    SNAP_WORD  = 2'd3
+    SNAP_IDLE = 2'd0,
+    SNAP_READ = 2'd1,
+    SNAP_WORD = 2'd2
   } snap_state_e;
 
   typedef enum logic [3:0] {
@@ -310,58 +311,26 @@ module brg_lm
   // ---------------------------------------------------------------------------
   // Snapshots
   // ---------------------------------------------------------------------------
+  // brg_csr latches the shadow and raises snap_start in the next clock. The
+  // index is 0 whenever the unit is idle, so the shadow's read port loads the
+  // first word in the start clock and the word is offered in the clock after.
   snap_state_e             snap_state;
-  logic                    snap_request;
-  logic                    snap_armed;
-  logic                    snap_arm;
-  logic                    snap_due;
-  coarse_t                 snap_deadline;
   logic        [SEQ_W-1:0] snap_sequence;
   logic                    snap_taken;
-
-  assign snap_arm = cfg.snap_periodic && (cfg.snap_interval != '0) && !snap_armed;
-  assign snap_due = snap_armed && !coarse_lt(now, snap_deadline);
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n || cmd.time_load) begin
-      snap_armed <= 1'b0;
-    end else if (!cfg.snap_periodic || (cfg.snap_interval == '0)) begin
-      snap_armed <= 1'b0;
-    end else if (snap_arm) begin
-      snap_armed <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (snap_arm) begin
-      snap_deadline <= now + COARSE_W'(cfg.snap_interval);
-    end else if (snap_due) begin
-      snap_deadline <= snap_deadline + COARSE_W'(cfg.snap_interval);
-    end
-  end
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       snap_state    <= SNAP_IDLE;
-      snap_request  <= 1'b0;
       snap_index    <= '0;
       snap_sequence <= '0;
     end else begin
-      if (cmd.snapshot || snap_due) begin
-        snap_request <= 1'b1;
-      end else if (snap_state == SNAP_LATCH) begin
-        snap_request <= 1'b0;
-      end
-
       unique case (snap_state)
         SNAP_IDLE: begin
-          if (snap_request) begin
-            snap_state <= SNAP_LATCH;
-            snap_index <= '0;
+          if (snap_start) begin
+            snap_state <= SNAP_WORD;
           end
         end
-        SNAP_LATCH: snap_state <= SNAP_READ;
-        SNAP_READ:  snap_state <= SNAP_WORD;
+        SNAP_READ: snap_state <= SNAP_WORD;
         SNAP_WORD: begin
           if (snap_taken) begin
             snap_index <= snap_index + 1'b1;
@@ -378,7 +347,7 @@ module brg_lm
     end
   end
 
-  assign snap_latch = (snap_state == SNAP_LATCH);
+  assign snap_busy = (snap_state != SNAP_IDLE);
 
   // ---------------------------------------------------------------------------
   // Live-time staging
@@ -701,7 +670,7 @@ module brg_lm
       drop_live_q     <= live_drop;
       time_tags_q     <= tag_due;
       gate_tags_q     <= gate_event;
-      snapshots_q     <= snap_latch;
+      snapshots_q     <= snap_start;
       records_q       <= record_packed;
       packed_words_q  <= pack_out_ready && pack_out_packed;
     end
@@ -731,14 +700,13 @@ module brg_lm
 
   assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
-                    || (snap_state != SNAP_IDLE) || snap_request || (live_count != '0)
+                    || snap_busy || snap_start || snap_held || (live_count != '0)
                     || rise_pending || !pack_queue_empty;
 
   assign activity = pairs.prompt_valid || pairs.delayed_valid || live.valid || words_held
                   || counting || run_change || tags_active
-                  || snap_due || snap_arm || cmd.snapshot || cmd.time_load
-                  || (snap_armed && (!cfg.snap_periodic || (cfg.snap_interval == '0)))
-                  || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
+                  || cmd.time_load || pack_active || (pack_drain && !pack_empty)
+                  || (pack_empty && !pack_quiet);
 
   // A partial word waiting for its timeout keeps the unit busy but not the gate.
   assign idle = !words_held && !pairs.prompt_valid && !pairs.delayed_valid && !live.valid

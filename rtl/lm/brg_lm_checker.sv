@@ -41,7 +41,9 @@ module brg_lm_checker
     input logic                 m_lm_tvalid,
     input logic                 m_lm_tready,
     input logic     [ LM_W-1:0] m_lm_tdata,
-    input logic                 snap_latch,
+    input logic                 snap_start,
+    input logic                 snap_busy,
+    input logic     [CNT_IDX_W-1:0] snap_index,
     input logic                 delayed_valid,
     input time_t                delayed_time,
     input logic                 prompt_pop,
@@ -97,8 +99,23 @@ module brg_lm_checker
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_lm_tvalid |-> !$isunknown(m_lm_tdata));
 
-  a_latch_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_latch |=> !snap_latch);
+  // ---------------------------------------------------------------------------
+  // Snapshot words
+  // ---------------------------------------------------------------------------
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_start |=> !snap_start);
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_start |-> !snap_busy)
+  else $error("snapshot started while the previous one was written");
+
+  a_start_word :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_start |=> snapshot_waiting)
+  else $error("first snapshot word not offered in the clock after the start");
+
+  a_idle_index :
+  assert property (@(posedge clk) disable iff (!rst_n) !snap_busy |-> snap_index == '0)
+  else $error("snapshot index %0d while no snapshot is written", snap_index);
 
   // ---------------------------------------------------------------------------
   // Word format
@@ -572,7 +589,9 @@ bind brg_lm brg_lm_checker u_lm_checker (
     .m_lm_tvalid      (m_lm_tvalid),
     .m_lm_tready      (m_lm_tready),
     .m_lm_tdata       (m_lm_tdata),
-    .snap_latch       (snap_latch),
+    .snap_start       (snap_start),
+    .snap_busy        (snap_busy),
+    .snap_index       (snap_index),
     .delayed_valid    (pairs.delayed_valid),
     .delayed_time     (pairs.delayed.ts),
     .prompt_pop       (prompt_pop),

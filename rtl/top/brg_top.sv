@@ -63,7 +63,9 @@ module brg_top
   cnt_inc_t [NUM_CNT-1:0]              cnt_inc;
   logic [NUM_IMPORTS-1:0]              import_stale;
   logic                                cd_done;
-  logic                                snap_latch;
+  logic                                snap_start;
+  logic                                snap_held;
+  logic                                snap_busy;
   logic [CNT_IDX_W-1:0]                snap_index;
   logic [CNT_W-1:0]                    snap_value;
 
@@ -372,7 +374,9 @@ module brg_top
     .m_lm_tvalid          (m_lm_tvalid),
     .m_lm_tready          (m_lm_tready),
     .m_lm_tdata           (m_lm_tdata),
-    .snap_latch           (snap_latch),
+    .snap_start           (snap_start),
+    .snap_held            (snap_held),
+    .snap_busy            (snap_busy),
     .snap_index           (snap_index),
     .snap_value           (snap_value),
     .inc_words            (inc_lm_words),
@@ -437,7 +441,9 @@ module brg_top
     .import_stale (import_stale),
     .cd_done      (cd_done),
     .cnt_inc      (cnt_inc),
-    .snap_latch   (snap_latch),
+    .snap_busy    (snap_busy),
+    .snap_start   (snap_start),
+    .snap_held    (snap_held),
     .snap_index   (snap_index),
     .snap_value   (snap_value),
     .tbl_ingest   (tbl_ingest.host),
