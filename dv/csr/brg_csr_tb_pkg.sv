@@ -952,7 +952,15 @@ package brg_csr_tb_pkg;
     // Snapshot shadow
     // -------------------------------------------------------------------------
     task test_snapshot();
-      env.inc_mode = 1;
+      logic    [31:0] base   [NUM_CNT];
+      logic    [31:0] data;
+      coarse_t        clear_now;
+      coarse_t        arm_now;
+      longint         expected;
+      int             earlier;
+
+      // random increments, every word against the model
+      env.inc_mode    = 1;
       env.inc_density = 50;
       repeat (3) begin
         env.clocks($urandom_range(20, 80));
@@ -967,14 +975,72 @@ package brg_csr_tb_pkg;
         end
       end
 
-      // latch in the clock of a clear
-      env.write(REG_CMD, (32'h1 << CMD_SNAPSHOT) | (32'h1 << CMD_CNT_CLEAR));
-      @(posedge env.bus.clk);
-      env.inc_mode = 0;
+      // SNAPSHOT and CNT_CLEAR in one write, with single increments in the
+      // access clock A and in A + 1 and A + 2. The latch in A + 1 takes the
+      // increment of A and the values before the clear.
+      env.inc_mode = 3;
+      env.bus.cnt_inc <= '0;
+      env.clocks(2);
+      for (int i = 0; i < NUM_CNT; i++) env.read(entry(REG_COUNTER, i), base[i]);
+      fork
+        env.write(REG_CMD, (32'h1 << CMD_SNAPSHOT) | (32'h1 << CMD_CNT_CLEAR));
+        begin
+          @(posedge env.bus.clk);
+          env.bus.cnt_inc[CNT_STROBE_ERR] <= 5'd1;
+          @(posedge env.bus.clk);
+          env.bus.cnt_inc <= '0;
+          env.bus.cnt_inc[CNT_TRIGGERS] <= 5'd1;
+          @(posedge env.bus.clk);
+          env.bus.cnt_inc <= '0;
+          env.bus.cnt_inc[CNT_QUEUE_OVF] <= 5'd1;
+          @(posedge env.bus.clk);
+          env.bus.cnt_inc <= '0;
+        end
+      join
+      env.check(env.master.waits == 0, "CMD write with wait states");
+      env.check(base[CNT_TRIGGERS] != 0 && base[CNT_QUEUE_OVF] != 0,
+                "counters zero before the clear");
       for (int i = 0; i < NUM_CNT; i++) begin
-        env.bus.snap_index <= CNT_IDX_W'(i);
-        @(posedge env.bus.clk);
+        ics_snapshot_expect(i, longint'(base[i]) + ((i == CNT_STROBE_ERR) ? 1 : 0),
+                            "snapshot with clear");
       end
+      for (int i = 0; i < NUM_CNT; i++) begin
+        env.read(entry(REG_COUNTER, i), data);
+        expected = (i == CNT_TRIGGERS || i == CNT_QUEUE_OVF) ? 1 : 0;
+        env.check(data == 32'(expected), $sformatf(
+                  "counter %0d reads %0d after the clear, expected %0d", i, data, expected));
+      end
+
+      // TRIGGERS counts every clock from the clear, so its word names the clock
+      // of the periodic latch, the first SNAP_INTERVAL periods after the arm.
+      env.bus.cnt_inc[CNT_TRIGGERS] <= 5'd1;
+      env.write(REG_CMD, 32'h1 << CMD_CNT_CLEAR);
+      clear_now = env.bus.now;
+      env.write(REG_SNAP_INTERVAL, 32'd40);
+      earlier = env.starts;
+      env.write(REG_CTRL, 32'h1 << CTRL_SNAP_PERIODIC);
+      arm_now = env.bus.now;
+      for (int k = 0; k < 100 && env.starts == earlier; k++) @(posedge env.bus.clk);
+      env.write(REG_CTRL, 32'h0);
+      env.bus.cnt_inc <= '0;
+      env.check(env.starts == earlier + 1, $sformatf(
+                "%0d periodic snapshots in the first interval", env.starts - earlier));
+      expected = longint'(arm_now) + 40 - longint'(clear_now);
+      ics_snapshot_expect(CNT_TRIGGERS, expected, "periodic snapshot");
+
+      // requests while the words are read are held and merge into one
+      env.busy_clocks = 60;
+      earlier = env.starts;
+      latch_snapshot();
+      env.clocks(5);
+      repeat (3) begin
+        env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+        env.clocks(3);
+      end
+      env.clocks(80);
+      env.check(env.starts == earlier + 2, $sformatf(
+                "%0d snapshots from one request and three held", env.starts - earlier));
+      env.busy_clocks = 0;
       env.check(env.model.snap_known, "snapshot never compared");
     endtask
 
