@@ -1479,8 +1479,10 @@ A snapshot (CMD.SNAPSHOT, or every SNAP_INTERVAL periods from the time
 SNAP_PERIODIC was set while SNAP_PERIODIC and a non-zero SNAP_INTERVAL) latches
 every counter in one clock, with the values held before that clock's
 increments and clear, and writes the 64 words at one word per two clocks, so
-a snapshot takes 128 clocks. A request while a snapshot is being written is
-held, and further requests merge into it.
+a snapshot takes 128 clocks. The latch falls in the clock in which the command
+takes effect or the deadline falls due. A request while a snapshot is being
+written is held and latches in the clock after the last word of that snapshot,
+and further requests merge into it.
 
 Delayed words, snapshot words and drop tags are not ordered against prompt
 words or tags.
@@ -2356,10 +2358,10 @@ give it a clock gate. A register of one bit on the ungated clock takes its
 input in every clock. A flop toggles only when its input changes, and one flop
 cannot share a clock gate, so a load enable would add logic and save nothing.
 These one-bit registers are the stage flags of the ingest, the CD_DONE edge,
-interrupt, time-load and snapshot-latch flags of the register block, the
-``time_sync`` edge, the ``gate_in`` synchronizer and edge of list mode, and
-the due flags of the exchange imports. Timers compare a stored
-deadline with the ungated ``now``, so an armed timer does not hold a gate open,
+interrupt, time-load and snapshot flags (armed, start and held request) of the
+register block, the ``time_sync`` edge, the ``gate_in`` synchronizer and edge
+of list mode, and the due flags of the exchange imports. Timers compare a
+stored deadline with the ungated ``now``, so an armed timer does not hold a gate open,
 and a due deadline opens it. A deadline is armed at reset release, at each
 time-base load, when RUN rises, at each event that moves it and, for the
 exchange's stale deadlines, at each write of SORT_LATENCY or STALE_LIMIT, and

@@ -626,12 +626,14 @@ largest sum (energy_sum).
 ~~~~~~~~~~~~~~~~~~~~
 
 The testbench drives APB transfers, the unit idle, import stale and
-code-density inputs, ``time_sync``, counter increments and snapshot latches,
-and six stand-in table owners that answer after one to eight clocks. The model
-stage ``brg_csr_model`` holds its own copy of the register map of the interface
-specification, section 6.1 (address, access type, field mask and reset
-value), and the table list of section 9.1. It is stepped in every clock with
-the sampled pins, and the outputs below are compared with its prediction.
+code-density inputs, ``time_sync``, counter increments, a stand-in for the
+list-mode unit that reads the snapshot shadow for a set number of clocks after
+each start, and six stand-in table owners that answer after one to eight
+clocks. The model stage ``brg_csr_model`` holds its own copy of the register
+map of the interface specification, section 6.1 (address, access type, field
+mask and reset value), and the table list of section 9.1. It is stepped in
+every clock with the sampled pins, and the outputs below are compared with its
+prediction.
 
 ==============================  ================================================
 Output                          Compared
@@ -639,6 +641,7 @@ Output                          Compared
 ``pready``, ``pslverr``         every clock, low during reset
 ``prdata``                      in the access clock of every read
 ``cmd``, ``now``, ``irq``       every clock outside reset
+``snap_start``, ``snap_held``   every clock outside reset
 ``cg_open``                     every clock, all ones during reset
 ``cfg``                         every clock outside reset, every field
 ``snap_value``                  every clock after the first snapshot latch
@@ -657,6 +660,20 @@ specification leaves to the unit: a read returns the value held in the setup
 clock, ``snap_value`` follows ``snap_index`` by one clock, and a ``time_sync``
 load shows in ``now`` two clocks after the first high clock, as a TIME_LOAD
 command does after its access phase.
+
+csr_snapshot writes SNAPSHOT and CNT_CLEAR in one CMD write, with single
+increments in the access clock and in the two clocks after it. The words must
+hold the counters before the clear with only the access clock's increment.
+The test then takes the clock of the first periodic latch from a counter that
+counts in every clock, and checks that three requests while the shadow is read
+make one held snapshot. The snapshot assertions each failed on a copy of the
+tree with a planted fault. A latch one clock after the command failed
+a_snapshot_command_latch, a copy without the periodic request failed
+a_snapshot_due_latch, mutant M12 (the held request dropped) failed
+a_snapshot_held, a shadow loaded in the start clock failed a_snapshot_values,
+and brg_lm taking one more clock to its first word failed a_start_word in
+coinc_snapshots. a_snapshot_held_latch, a_snapshot_latch_free, a_start_pulse,
+a_start_free and a_idle_index were not shown failing.
 
 2.3.3 Packed tables
 ~~~~~~~~~~~~~~~~~~~
