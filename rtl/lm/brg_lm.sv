@@ -641,7 +641,6 @@ module brg_lm
   logic       drop_live_q;
   logic       time_tags_q;
   logic       gate_tags_q;
-  logic       snapshots_q;
   logic       records_q;
   logic       packed_words_q;
 
@@ -655,7 +654,6 @@ module brg_lm
       drop_live_q     <= 1'b0;
       time_tags_q     <= 1'b0;
       gate_tags_q     <= 1'b0;
-      snapshots_q     <= 1'b0;
       records_q       <= 1'b0;
       packed_words_q  <= 1'b0;
     end else begin
@@ -670,12 +668,13 @@ module brg_lm
       drop_live_q     <= live_drop;
       time_tags_q     <= tag_due;
       gate_tags_q     <= gate_event;
-      snapshots_q     <= snap_start;
       records_q       <= record_packed;
       packed_words_q  <= pack_out_ready && pack_out_packed;
     end
   end
 
+  // snap_start is already a register of brg_csr, so SNAPSHOTS takes it as it
+  // stands and counts each snapshot in the clock after its latch.
   assign inc_words         = cnt_inc_t'(words_q);
   assign inc_drop_prompt   = cnt_inc_t'(drop_prompt_q);
   assign inc_drop_delayed  = cnt_inc_t'(drop_delayed_q);
@@ -684,7 +683,7 @@ module brg_lm
   assign inc_drop_live     = cnt_inc_t'(drop_live_q);
   assign inc_time_tags     = cnt_inc_t'(time_tags_q);
   assign inc_gate_tags     = cnt_inc_t'(gate_tags_q);
-  assign inc_snapshots     = cnt_inc_t'(snapshots_q);
+  assign inc_snapshots     = cnt_inc_t'(snap_start);
   assign inc_records       = cnt_inc_t'(records_q);
   assign inc_packed_words  = cnt_inc_t'(packed_words_q);
 
@@ -696,7 +695,7 @@ module brg_lm
 
   assign counting = words_q || (drop_prompt_q != '0) || (drop_delayed_q != '0)
                   || (drop_tag_q != '0) || drop_snapshot_q || drop_live_q || time_tags_q
-                  || gate_tags_q || snapshots_q || records_q || packed_words_q;
+                  || gate_tags_q || records_q || packed_words_q;
 
   assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
