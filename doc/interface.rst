@@ -1477,12 +1477,15 @@ its marker enters the packer's queue.
 
 A snapshot (CMD.SNAPSHOT, or every SNAP_INTERVAL periods from the time
 SNAP_PERIODIC was set while SNAP_PERIODIC and a non-zero SNAP_INTERVAL) latches
-every counter in one clock, with the values held before that clock's
-increments and clear, and writes the 64 words at one word per two clocks, so
-a snapshot takes 128 clocks. The latch falls in the clock in which the command
-takes effect or the deadline falls due. A request while a snapshot is being
-written is held and latches in the clock after the last word of that snapshot,
-and further requests merge into it.
+every counter in one clock, with the values held before that clock's increments
+and clear, and writes the 64 words at one word per two clocks, so a snapshot
+takes 128 clocks. The latch falls in the clock in which the command takes
+effect or the deadline falls due. A request while a snapshot is being written
+is held and latches in the clock after the last word of that snapshot, and
+further requests merge into it. The counts of brg_lm (indices 42 to 49 and 56
+to 58) are added in the clock after their event (for SNAPSHOTS, the latch), so
+a snapshot latched in the clock after a time tag falls due does not hold that
+tag in TIME_TAGS.
 
 Delayed words, snapshot words and drop tags are not ordered against prompt
 words or tags.
