@@ -360,7 +360,9 @@ package brg_csr_tb_pkg;
         mismatches++;
         $error("model: cfg differs, observed %p expected %p", s.cfg, e.cfg);
       end
-      if (s.snap_start !== e.snap_start) mismatch("snap_start", 64'(s.snap_start), 64'(e.snap_start));
+      if (s.snap_start !== e.snap_start) begin
+        mismatch("snap_start", 64'(s.snap_start), 64'(e.snap_start));
+      end
       if (s.snap_held !== e.snap_held) mismatch("snap_held", 64'(s.snap_held), 64'(e.snap_held));
       if (e.snap_known && s.snap_value !== e.snap_value) begin
         mismatch("snap_value", 64'(s.snap_value), 64'(e.snap_value));
