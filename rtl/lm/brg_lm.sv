@@ -21,7 +21,9 @@ module brg_lm
     output logic                            m_lm_tvalid,
     input  logic                            m_lm_tready,
     output logic            [     LM_W-1:0] m_lm_tdata,
-    output logic                            snap_latch,
+    input  logic                            snap_start,
+    input  logic                            snap_held,
+    output logic                            snap_busy,
     output logic            [CNT_IDX_W-1:0] snap_index,
     input  logic            [    CNT_W-1:0] snap_value,
     output cnt_inc_t                        inc_words,
@@ -63,10 +65,9 @@ module brg_lm
   localparam int ALL_DROPS_W = 3;
 
   typedef enum logic [1:0] {
-    SNAP_IDLE  = 2'd0,
-    SNAP_LATCH = 2'd1,
-    SNAP_READ  = 2'd2,
-    SNAP_WORD  = 2'd3
+    SNAP_IDLE = 2'd0,
+    SNAP_READ = 2'd1,
+    SNAP_WORD = 2'd2
   } snap_state_e;
 
   typedef enum logic [3:0] {
@@ -312,58 +313,26 @@ module brg_lm
   // ---------------------------------------------------------------------------
   // Snapshots
   // ---------------------------------------------------------------------------
+  // brg_csr latches the shadow and raises snap_start in the next clock. The
+  // index is 0 whenever the unit is idle, so the shadow's read port loads the
+  // first word in the start clock and the word is offered in the clock after.
   snap_state_e             snap_state;
-  logic                    snap_request;
-  logic                    snap_armed;
-  logic                    snap_arm;
-  logic                    snap_due;
-  coarse_t                 snap_deadline;
   logic        [SEQ_W-1:0] snap_sequence;
   logic                    snap_taken;
-
-  assign snap_arm = cfg.snap_periodic && (cfg.snap_interval != '0) && !snap_armed;
-  assign snap_due = snap_armed && !coarse_lt(now, snap_deadline);
-
-  always_ff @(posedge gclk) begin
-    if (!rst_n || cmd.time_load) begin
-      snap_armed <= 1'b0;
-    end else if (!cfg.snap_periodic || (cfg.snap_interval == '0)) begin
-      snap_armed <= 1'b0;
-    end else if (snap_arm) begin
-      snap_armed <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (snap_arm) begin
-      snap_deadline <= now + COARSE_W'(cfg.snap_interval);
-    end else if (snap_due) begin
-      snap_deadline <= snap_deadline + COARSE_W'(cfg.snap_interval);
-    end
-  end
 
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       snap_state    <= SNAP_IDLE;
-      snap_request  <= 1'b0;
       snap_index    <= '0;
       snap_sequence <= '0;
     end else begin
-      if (cmd.snapshot || snap_due) begin
-        snap_request <= 1'b1;
-      end else if (snap_state == SNAP_LATCH) begin
-        snap_request <= 1'b0;
-      end
-
       unique case (snap_state)
         SNAP_IDLE: begin
-          if (snap_request) begin
-            snap_state <= SNAP_LATCH;
-            snap_index <= '0;
+          if (snap_start) begin
+            snap_state <= SNAP_WORD;
           end
         end
-        SNAP_LATCH: snap_state <= SNAP_READ;
-        SNAP_READ:  snap_state <= SNAP_WORD;
+        SNAP_READ: snap_state <= SNAP_WORD;
         SNAP_WORD: begin
           if (snap_taken) begin
             snap_index <= snap_index + 1'b1;
@@ -380,7 +349,7 @@ module brg_lm
     end
   end
 
-  assign snap_latch = (snap_state == SNAP_LATCH);
+  assign snap_busy = (snap_state != SNAP_IDLE);
 
   // ---------------------------------------------------------------------------
   // Live-time staging
@@ -674,7 +643,6 @@ module brg_lm
   logic       drop_live_q;
   logic       time_tags_q;
   logic       gate_tags_q;
-  logic       snapshots_q;
   logic       records_q;
   logic       packed_words_q;
 
@@ -688,7 +656,6 @@ module brg_lm
       drop_live_q     <= 1'b0;
       time_tags_q     <= 1'b0;
       gate_tags_q     <= 1'b0;
-      snapshots_q     <= 1'b0;
       records_q       <= 1'b0;
       packed_words_q  <= 1'b0;
     end else begin
@@ -703,12 +670,13 @@ module brg_lm
       drop_live_q     <= live_drop;
       time_tags_q     <= tag_due;
       gate_tags_q     <= gate_event;
-      snapshots_q     <= snap_latch;
       records_q       <= record_packed;
       packed_words_q  <= pack_out_ready && pack_out_packed;
     end
   end
 
+  // snap_start is already a register of brg_csr, so SNAPSHOTS takes it as it
+  // stands and counts each snapshot in the clock after its latch.
   assign inc_words         = cnt_inc_t'(words_q);
   assign inc_drop_prompt   = cnt_inc_t'(drop_prompt_q);
   assign inc_drop_delayed  = cnt_inc_t'(drop_delayed_q);
@@ -717,7 +685,7 @@ module brg_lm
   assign inc_drop_live     = cnt_inc_t'(drop_live_q);
   assign inc_time_tags     = cnt_inc_t'(time_tags_q);
   assign inc_gate_tags     = cnt_inc_t'(gate_tags_q);
-  assign inc_snapshots     = cnt_inc_t'(snapshots_q);
+  assign inc_snapshots     = cnt_inc_t'(snap_start);
   assign inc_records       = cnt_inc_t'(records_q);
   assign inc_packed_words  = cnt_inc_t'(packed_words_q);
 
@@ -729,18 +697,17 @@ module brg_lm
 
   assign counting = words_q || (drop_prompt_q != '0) || (drop_delayed_q != '0)
                   || (drop_tag_q != '0) || drop_snapshot_q || drop_live_q || time_tags_q
-                  || gate_tags_q || snapshots_q || records_q || packed_words_q;
+                  || gate_tags_q || records_q || packed_words_q;
 
   assign words_held = prompt_in_valid || delayed_in_valid || (prompt_count != '0)
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
-                    || (snap_state != SNAP_IDLE) || snap_request || (live_count != '0)
+                    || snap_busy || snap_start || snap_held || (live_count != '0)
                     || rise_pending || !pack_queue_empty;
 
   assign activity = pairs.prompt_valid || pairs.delayed_valid || live.valid || words_held
                   || counting || run_change || tags_active
-                  || snap_due || snap_arm || cmd.snapshot || cmd.time_load
-                  || (snap_armed && (!cfg.snap_periodic || (cfg.snap_interval == '0)))
-                  || pack_active || (pack_drain && !pack_empty) || (pack_empty && !pack_quiet);
+                  || cmd.time_load || pack_active || (pack_drain && !pack_empty)
+                  || (pack_empty && !pack_quiet);
 
   // A partial word waiting for its timeout keeps the unit busy but not the gate,
   // and so does a tag that the prompt watermark has reached.
