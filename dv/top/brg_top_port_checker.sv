@@ -144,6 +144,26 @@ module brg_top_port_checker
       .tdata    (m_exp_tdata)
   );
 
+  brg_drain_checker u_drain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .m_exp_tvalid(m_exp_tvalid),
+      .m_exp_tready(m_exp_tready),
+      .m_exp_tdata (m_exp_tdata),
+      .m_lm_tvalid (m_lm_tvalid),
+      .m_lm_tready (m_lm_tready),
+      .m_lm_tdata  (m_lm_tdata)
+  );
+
   brg_axis_checker #(
       .WIDTH(LM_W)
   ) u_list_mode (

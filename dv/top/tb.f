@@ -8,5 +8,6 @@ dv/top/brg_tb_tests_pkg.sv
 dv/top/brg_axis_checker.sv
 dv/top/brg_apb_checker.sv
 dv/top/brg_link_order_checker.sv
+dv/top/brg_drain_checker.sv
 dv/top/brg_top_port_checker.sv
 dv/top/brg_tb_top.sv
