@@ -327,6 +327,23 @@ FINE written and read back at 16   top_fine_table,               c_build_clamped
 bits, CD_BUILD at CD_LOG2 12, 16   top_cd_build_clamp
 and 24 with odd bins, ties and
 clamps, then hits on every code
+SNAPSHOT with CNT_CLEAR in one     top_snap_clear                c_lm_snapshot
+CMD write and CNT_CLEAR two
+clocks after SNAPSHOT, with
+STROBE_ERR, TDC_DISCARD and
+IMPORT_DISCARD non-zero
+periodic snapshots due in the      top_snap_clock                c_lm_snapshot, c_lm_time_tag
+clock of a time tag, command
+snapshots latched in the clock
+before, at and after a deadline,
+one with CNT_CLEAR
+STATUS.IDLE after RUN falls with   top_idle_drain_merge          c_lm_time_tag
+the merge held by a lagging
+import and time tags held, six
+random settings
+STATUS.IDLE between the sorter's   top_idle_drain_sorter         none
+drain watermarks, six random
+WM_INTERVAL settings
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -435,6 +452,26 @@ The compression tests rest on the following points:
   evenly over the window.
 * ``top_pack_plain_packed`` runs the same stimulus twice in one simulation,
   plain and then packed, from one saved random state on the same clock phase.
+
+The snapshot and drained-stream tests rest on the following points:
+
+* Every run of ``brg_tb_top`` checks the drained stream in
+  ``brg_drain_checker``, which the port checker holds. From a STATUS read that
+  returns IDLE until a CTRL write sets RUN, an export beat or a list-mode word
+  fails the run. Snapshot words are left out, because a snapshot can be taken
+  at any time, and so are drop tags once a snapshot word has been written.
+* ``top_snap_clear`` counts what it sends with RUN clear (close strobe pairs,
+  TDC words and import watermarks, 2 to 9 of each) and compares each snapshot
+  with the counters read just before the command. After the clear, SNAPSHOTS
+  must read 1 when the latch and the clear share a clock and 0 when the clear
+  comes two clocks later.
+* ``top_snap_clock`` loads the time base first, so that the clock of every
+  ``now`` value follows from the access phase of the load, and takes the
+  deadlines from the time tags written. TIME_TAGS counts a tag in the clock in
+  which ``now`` equals its time.
+* The drain tests poll STATUS back to back from the RUN fall. IDLE must set
+  within L + 1056 + 4 x WM_INTERVAL + 2000 clocks of the fall, and the test
+  then watches for as long again.
 
 2.2 Closure
 -----------
@@ -864,6 +901,8 @@ Check                     Files                                         On the n
 ========================  ============================================  ===============
 port protocols            ``brg_top_port_checker.sv`` and the APB,      run
                           AXI4-Stream and export order checkers in it
+drained stream            ``brg_drain_checker.sv``, in the port         run
+                          checker
 scoreboard and model      ``brg_tb_env_pkg.sv``, ``dv/model``           run
 known control outputs     ``brg_known_outputs_checker.sv``              run, netlist
                                                                         only
