@@ -335,8 +335,8 @@ IMPORT_DISCARD non-zero
 periodic snapshots due in the      top_snap_clock                c_lm_snapshot, c_lm_time_tag
 clock of a time tag, command
 snapshots latched in the clock
-before, at and after a deadline,
-one with CNT_CLEAR
+before and at a deadline, one
+with CNT_CLEAR
 STATUS.IDLE after RUN falls with   top_idle_drain_merge          c_lm_time_tag
 the merge held by a lagging
 import and time tags held, six
@@ -462,13 +462,14 @@ The snapshot and drained-stream tests rest on the following points:
   at any time, and so are drop tags once a snapshot word has been written.
 * ``top_snap_clear`` counts what it sends with RUN clear (close strobe pairs,
   TDC words and import watermarks, 2 to 9 of each) and compares each snapshot
-  with the counters read just before the command. After the clear, SNAPSHOTS
-  must read 1 when the latch and the clear share a clock and 0 when the clear
-  comes two clocks later.
+  with the counters read just before the command. The specification does not
+  give the clock in which an event reaches its counter, so after a clear two
+  clocks behind the SNAPSHOT write, SNAPSHOTS may read 0 or 1.
 * ``top_snap_clock`` loads the time base first, so that the clock of every
   ``now`` value follows from the access phase of the load, and takes the
-  deadlines from the time tags written. TIME_TAGS counts a tag in the clock in
-  which ``now`` equals its time.
+  deadlines from the time tags written. A tag is counted no earlier than the
+  clock in which ``now`` equals its time, so a snapshot latched in that clock
+  or the one before must not hold it.
 * The drain tests poll STATUS back to back from the RUN fall. IDLE must set
   within L + 1056 + 4 x WM_INTERVAL + 2000 clocks of the fall, and the test
   then watches for as long again.

@@ -21,7 +21,7 @@
     localparam int SNAP_SETTLE       = 400;
     localparam int STROBE_PAIR_GAP   = 24;
     localparam int CLOCK_PERIODIC    = 4;
-    localparam int CLOCK_AIMS        = 4;
+    localparam int CLOCK_AIMS        = 3;
 
     localparam int DRAIN_ROUNDS      = 6;
     localparam int MERGE_RUN_CLOCKS  = 6000;
@@ -168,13 +168,14 @@
         env.scan_list_mode();
         check_snapshot($sformatf("round %0d", round), round, held);
 
-        // The latch is one clock after the SNAPSHOT access phase and the clear one clock
-        // after its own, so SNAPSHOTS keeps the latch only when both fall in one clock.
-        // LM_WORDS loses the snapshot words written before the clear, at most one.
+        // SNAPSHOTS counts the latch no earlier than the clear of the same write. Two
+        // clocks later its count may fall on either side of the clear, and LM_WORDS
+        // loses the snapshot words written before it, at most one.
         read_all_counters(cleared);
         for (int i = 0; i < NUM_CNT; i++) begin
           if (i == CNT_LM_WORDS) continue;
-          expected = (i == CNT_SNAPSHOTS && clear_now == snap_now) ? 32'd1 : 32'd0;
+          if (i == CNT_SNAPSHOTS && clear_now != snap_now && cleared[i] <= 1) continue;
+          expected = (i == CNT_SNAPSHOTS) ? 32'd1 : 32'd0;
           if (cleared[i] != expected) begin
             env.fail($sformatf("round %0d: counter %0d reads %0d after the clear, expected %0d",
                                round, i, cleared[i], expected));
@@ -212,9 +213,10 @@
     endtask
 
     // SNAP_PERIODIC and TAG_EN rise in one CTRL write with equal intervals, so each
-    // periodic snapshot falls due in the clock in which a time tag falls due and TIME_TAGS
-    // counts it. Command snapshots are then aimed at the clock before, at and after later
-    // deadlines, the last with CNT_CLEAR in the same write.
+    // periodic snapshot falls due in the clock in which a time tag falls due. Command
+    // snapshots are then aimed at the clock before and at later deadlines, the last with
+    // CNT_CLEAR in the same write. A tag is counted no earlier than the clock in which it
+    // falls due, so none of these snapshots may hold it.
     task test_snap_clock();
       int interval;
       longint unsigned t0;
@@ -222,7 +224,7 @@
       longint unsigned deadline;
       longint unsigned latch[CLOCK_AIMS];
       longint unsigned access;
-      int offset[CLOCK_AIMS] = '{-1, 0, 1, 0};
+      int offset[CLOCK_AIMS] = '{-1, 0, 0};
       int periodic;
       int base;
       bit [31:0] command;
@@ -303,7 +305,7 @@
         end
       end
 
-      // the clear and the tag in one clock leave the tag's count, and the latch's
+      // the tag due in the clock of the clear, and the latch, count after it
       if (time_tags_after != 1) begin
         env.fail($sformatf("TIME_TAGS reads %0d after a clear in the clock of a deadline, expected 1",
                            time_tags_after));
