@@ -333,10 +333,11 @@ clocks after SNAPSHOT, with
 STROBE_ERR, TDC_DISCARD and
 IMPORT_DISCARD non-zero
 periodic snapshots due in the      top_snap_clock                c_lm_snapshot, c_lm_time_tag
-clock of a time tag, command
-snapshots latched in the clock
-before and at a deadline, one
-with CNT_CLEAR
+clock of a time tag, the last
+in the clock of a CNT_CLEAR,
+command snapshots latched in the
+clock before and at a deadline,
+one with CNT_CLEAR
 STATUS.IDLE after RUN falls with   top_idle_drain_merge          c_lm_time_tag
 the merge held by a lagging
 import and time tags held, six
@@ -469,7 +470,9 @@ The snapshot and drained-stream tests rest on the following points:
   ``now`` value follows from the access phase of the load, and takes the
   deadlines from the time tags written. A tag is counted no earlier than the
   clock in which ``now`` equals its time, so a snapshot latched in that clock
-  or the one before must not hold it.
+  or the one before must not hold it. The last periodic snapshot falls due in
+  the clock in which a CNT_CLEAR takes effect, so a latch one clock late would
+  hold the cleared counts.
 * The drain tests poll STATUS back to back from the RUN fall. IDLE must set
   within L + 1056 + 4 x WM_INTERVAL + 2000 clocks of the fall, and the test
   then watches for as long again.

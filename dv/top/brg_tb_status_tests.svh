@@ -193,11 +193,13 @@
     // =========================================================================
     // Snapshot latch clock against tag deadlines
     // =========================================================================
-    // time tags with T before a clock, as written to list mode
-    function int tags_before(longint unsigned at);
+    // time tags with T from one clock up to another, as written to list mode
+    function int tags_between(longint unsigned from, longint unsigned at);
       int count;
       count = 0;
-      foreach (env.time_tags[k]) if (coarse_diff(env.time_tags[k], at) < 0) count++;
+      foreach (env.time_tags[k]) begin
+        if (coarse_diff(env.time_tags[k], from) >= 0 && coarse_diff(env.time_tags[k], at) < 0) count++;
+      end
       return count;
     endfunction
 
@@ -213,14 +215,16 @@
     endtask
 
     // SNAP_PERIODIC and TAG_EN rise in one CTRL write with equal intervals, so each
-    // periodic snapshot falls due in the clock in which a time tag falls due. Command
-    // snapshots are then aimed at the clock before and at later deadlines, the last with
-    // CNT_CLEAR in the same write. A tag is counted no earlier than the clock in which it
-    // falls due, so none of these snapshots may hold it.
+    // periodic snapshot falls due in the clock in which a time tag falls due, and the
+    // last one meets a CNT_CLEAR. Command snapshots are then aimed at the clock before
+    // and at later deadlines, the last with CNT_CLEAR in the same write. A tag is counted
+    // no earlier than the clock in which it falls due, so none of these snapshots may
+    // hold it.
     task test_snap_clock();
       int interval;
       longint unsigned t0;
       longint unsigned first_tag;
+      longint unsigned cleared_at;
       longint unsigned deadline;
       longint unsigned latch[CLOCK_AIMS];
       longint unsigned access;
@@ -243,7 +247,21 @@
       t0 = env.apb.last_now;
       $display("snap_clock: TAG_INTERVAL and SNAP_INTERVAL %0d, both set at 0x%011h", interval, t0);
 
-      // periodic snapshots, then the first tag after them fixes the later deadlines
+      // the first tag gives the periodic deadlines, the last of which meets a clear
+      do begin
+        repeat (SNAP_SETTLE) @(posedge vif.clk);
+        env.scan_list_mode();
+      end while (env.time_tags.size() == 0 && coarse_diff(vif.now, t0 + 2 * interval) < 0);
+      if (env.time_tags.size() == 0) begin
+        env.fail("no time tag within two intervals of TAG_EN");
+        return;
+      end
+      cleared_at = env.time_tags[0] + longint'(CLOCK_PERIODIC - 1) * interval;
+      command_at(cleared_at, 32'(1) << CMD_CNT_CLEAR, access);
+      $display("snap_clock: CNT_CLEAR in the access phase at 0x%011h, periodic deadline 0x%011h",
+               access, cleared_at);
+
+      // then the first tag after the periodic snapshots fixes the later deadlines
       while (coarse_diff(vif.now, t0 + CLOCK_PERIODIC * interval + interval / 2) < 0) begin
         @(posedge vif.clk);
       end
@@ -295,13 +313,17 @@
           env.fail($sformatf("periodic snapshot %0d holds TIME_TAGS %0d, expected %0d from the tag due in its clock",
                              k + 1, env.snapshot_values[k][CNT_TIME_TAGS], k));
         end
+        if (env.snapshot_values[k][CNT_SNAPSHOTS] != 32'(k)) begin
+          env.fail($sformatf("periodic snapshot %0d holds SNAPSHOTS %0d, expected %0d",
+                             k + 1, env.snapshot_values[k][CNT_SNAPSHOTS], k));
+        end
       end
       for (int j = 0; j < CLOCK_AIMS; j++) begin
         base = periodic + j;
-        if (env.snapshot_values[base][CNT_TIME_TAGS] != 32'(tags_before(latch[j]))) begin
+        if (env.snapshot_values[base][CNT_TIME_TAGS] != 32'(tags_between(cleared_at, latch[j]))) begin
           env.fail($sformatf("snapshot latched at 0x%011h (deadline offset %0d) holds TIME_TAGS %0d, expected %0d",
                              latch[j], offset[j], env.snapshot_values[base][CNT_TIME_TAGS],
-                             tags_before(latch[j])));
+                             tags_between(cleared_at, latch[j])));
         end
       end
 
