@@ -463,9 +463,9 @@ The snapshot and drained-stream tests rest on the following points:
   at any time, and so are drop tags once a snapshot word has been written.
 * ``top_snap_clear`` counts what it sends with RUN clear (close strobe pairs,
   TDC words and import watermarks, 2 to 9 of each) and compares each snapshot
-  with the counters read just before the command. The specification does not
-  give the clock in which an event reaches its counter, so after a clear two
-  clocks behind the SNAPSHOT write, SNAPSHOTS may read 0 or 1.
+  with the counters read just before the command. The test takes no clock for
+  the count of a latch in SNAPSHOTS, so after a clear two clocks behind the
+  SNAPSHOT write, SNAPSHOTS may read 0 or 1.
 * ``top_snap_clock`` loads the time base first, so that the clock of every
   ``now`` value follows from the access phase of the load, and takes the
   deadlines from the time tags written. A tag is counted no earlier than the
