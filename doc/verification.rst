@@ -327,6 +327,20 @@ FINE written and read back at 16   top_fine_table,               c_build_clamped
 bits, CD_BUILD at CD_LOG2 12, 16   top_cd_build_clamp
 and 24 with odd bins, ties and
 clamps, then hits on every code
+one stimulus from reset with       top_cg_transparency_1,        none
+test_cg_en high, CG_ENABLE clear   top_cg_transparency_2,
+and CG_FORCE bits, changed in      top_cg_transparency_live_1,
+mid-run, every port event and      top_cg_transparency_live_2
+register read in the clock of the
+reference run but PE_BUSY
+rst_n low for one clock with 16    top_reset_one_clock           none
+triggers queued, APB transfer in
+the first clock after
+rst_n low for one and two clocks   top_reset_short_random        none
+at random points of traffic
+reset in a write to a shared word  top_reset_table_write         none
+of COEF, POSMAP, GAIN, SKEW,
+FLOOD and SPECTRA
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its

@@ -285,6 +285,7 @@ package brg_tb_tests_pkg;
           if (!known) walk_model_tests(name, known);
           if (!known) walk_tests(name, known);
           if (!known) fine_tests(name, known);
+          if (!known) cg_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7290,6 +7291,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_walk_model_tests.svh"
 `include "brg_tb_walk_tests.svh"
 `include "brg_tb_fine_tests.svh"
+`include "brg_tb_cg_tests.svh"
   endclass
 
 endpackage
