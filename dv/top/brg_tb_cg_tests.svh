@@ -131,7 +131,10 @@
             shown++;
           end
         end
-        if (differ > 0) begin
+        if (differ > 0 && a.size() != b.size()) begin
+          env.fail($sformatf("%s: %0d %ss against %0d in the reference", label, a.size(),
+                             PORT_NAMES[kind], b.size()));
+        end else if (differ > 0) begin
           env.fail($sformatf("%s: %0d of %0d %ss differ from the reference, %0d of them only in the clock",
                              label, differ, b.size(), PORT_NAMES[kind], moved));
         end
