@@ -286,6 +286,7 @@ package brg_tb_tests_pkg;
           if (!known) walk_tests(name, known);
           if (!known) fine_tests(name, known);
           if (!known) status_tests(name, known);
+          if (!known) cg_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7292,6 +7293,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_walk_tests.svh"
 `include "brg_tb_fine_tests.svh"
 `include "brg_tb_status_tests.svh"
+`include "brg_tb_cg_tests.svh"
   endclass
 
 endpackage
