@@ -346,13 +346,13 @@ module tb_pulse;
     end
   endtask
 
-  task automatic apply_reset(input longint first_sample);
+  task automatic apply_reset(input longint first_sample, input int length = 5);
     rst_n   = 1'b0;
     cg_open = 1'b1;
     ingest.store_we   = 1'b0;
     ingest.trig_valid = 1'b0;
     tbl.req = 1'b0;
-    clocks(4);
+    clocks(length - 1);
     board.reset();
     requests.delete();
     foreach (pending[block]) pending[block].delete();
@@ -640,6 +640,35 @@ module tb_pulse;
     end
     for (int sample = 40; sample < 300; sample += 5) request(next_sample + sample, sample % 8);
     wait_samples(320);
+  endtask
+
+  // reset of one clock with sixteen ok triggers queued behind m = 32, N = 4
+  task automatic test_reset_one_clock();
+    int waited = 0;
+    gap_min = 4;
+    gap_max = 4;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_GENERAL, 32, 4, 0));
+    end
+    cfg.pileup_len = 8'd2;
+    strobes_on = 1;
+    wait_samples(40);
+    for (int trigger = 0; trigger < 18; trigger++) request(next_sample + 2 + trigger, trigger % 8);
+    while (int'(dut.u_queue.count) != TRIG_QUEUE_DEPTH) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 400) begin
+        board.fail("trigger queue never filled");
+        break;
+      end
+    end
+    $display("reset of one clock with %0d triggers queued", dut.u_queue.count);
+    stale_total  = board.stale_total();
+    pileup_total = board.pileups_total();
+    events_total = board.events_total();
+    apply_reset(0, 1);
+    for (int sample = 20; sample < 200; sample += 9) request(next_sample + sample, sample % 8);
+    wait_samples(220);
   endtask
 
   // enable duty at a tenth of rated load, mean 900 clocks between triggers
@@ -1039,21 +1068,22 @@ module tb_pulse;
     default_config();
     apply_reset(first_sample);
     case (test_name)
-      "kernels":        test_kernels();
-      "wrap":           test_wrap();
-      "back_to_back":   test_back_to_back();
-      "queue_full":     test_queue_full();
-      "stale":          test_stale();
-      "pileup_keep":    test_pileup(0);
-      "pileup_both":    test_pileup(1);
-      "reset":          test_reset();
-      "duty":           test_duty();
-      "random":         test_random();
-      "tie":            test_tie();
-      "reject_dropped": test_reject_dropped();
-      "idle":           test_idle();
-      "fraction":       test_fraction();
-      default:          $fatal(1, "unknown test %s", test_name);
+      "kernels":         test_kernels();
+      "wrap":            test_wrap();
+      "back_to_back":    test_back_to_back();
+      "queue_full":      test_queue_full();
+      "stale":           test_stale();
+      "pileup_keep":     test_pileup(0);
+      "pileup_both":     test_pileup(1);
+      "reset":           test_reset();
+      "reset_one_clock": test_reset_one_clock();
+      "duty":            test_duty();
+      "random":          test_random();
+      "tie":             test_tie();
+      "reject_dropped":  test_reject_dropped();
+      "idle":            test_idle();
+      "fraction":        test_fraction();
+      default:           $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
   end

@@ -23,15 +23,15 @@ module brg_apb_checker (
 
   // phases
   a_setup_first :
-  assert property ($rose(psel) |-> !penable)
+  assert property ($past(rst_n) && $rose(psel) |-> !penable)
   else $error("APB transfer started in the access phase");
 
   a_access_follows :
-  assert property (psel && !penable |=> psel && penable)
+  assert property (rst_n && psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by access");
 
   a_held_in_access :
-  assert property (psel && penable && !pready |=> psel && penable && $stable(
+  assert property (rst_n && psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite

@@ -17,11 +17,11 @@ module brg_axis_checker #(
 
   // source holds a beat until it is taken
   a_valid_held :
-  assert property (disable iff (!rst_n) tvalid && !tready |=> tvalid)
+  assert property (disable iff (!rst_n) rst_n && tvalid && !tready |=> tvalid)
   else $error("%m: tvalid dropped before the handshake");
 
   a_data_held :
-  assert property (disable iff (!rst_n) tvalid && !tready |=> $stable(tdata))
+  assert property (disable iff (!rst_n) rst_n && tvalid && !tready |=> $stable(tdata))
   else $error("%m: tdata changed while waiting");
 
   // known values outside reset

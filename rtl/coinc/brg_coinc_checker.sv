@@ -46,7 +46,7 @@ module brg_coinc_checker
   end
 
   a_beat_spacing :
-  assert property (beat_valid |=> !beat_valid)
+  assert property (rst_n && beat_valid |=> !beat_valid)
   else $error("comparator beats on consecutive clocks");
 
   a_beat_order :
@@ -93,11 +93,11 @@ module brg_coinc_checker
               pair.crystal_a, pair.crystal_b);
 
   a_pair_then_mark :
-  assert property (pair_valid |=> clear || (wm_valid && time_lt($past(pair.ts), wm)))
+  assert property (rst_n && pair_valid |=> clear || (wm_valid && time_lt($past(pair.ts), wm)))
   else $error("closing watermark not after the pair");
 
   a_mark_monotonic :
-  assert property (wm_valid && $past(wm_valid) |-> time_le($past(wm), wm))
+  assert property ($past(rst_n) && wm_valid && $past(wm_valid) |-> time_le($past(wm), wm))
   else $error("comparator watermark went back");
 
   // ---------------------------------------------------------------------------

@@ -42,11 +42,11 @@ module brg_coinc_flush_checker
   // Path empty after a flush and while it is counted
   // ---------------------------------------------------------------------------
   a_flush_empties :
-  assert property (delayed_clear |=> held == '0)
+  assert property (rst_n && delayed_clear |=> held == '0)
   else $error("delayed path still holds singles after a flush");
 
   a_off_stays_empty :
-  assert property (!delayed_run |=> held == '0)
+  assert property (rst_n && !delayed_run |=> held == '0)
   else $error("single entered the delayed path while it was off");
 
   a_empty_while_counting :

@@ -75,7 +75,8 @@ module brg_fifo_checker #(
     else $error("pop from an empty FIFO");
 
   a_count_step: assert property (
-    !flush |=> count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty))
+    rst_n && !flush |=>
+        count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty))
   );
 
   a_count_matches: assert property (count == ref_count)

@@ -42,7 +42,7 @@ module brg_tbl_ram_checker #(
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
-  a_ack_latency: assert property (table_req |-> ##3 table_ack);
+  a_ack_latency: assert property (rst_n && table_req |-> ##3 table_ack);
 
   a_ack_once: assert property (table_ack |-> $past(stage_capture));
 

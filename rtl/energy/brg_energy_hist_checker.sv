@@ -116,7 +116,7 @@ module brg_energy_hist_checker
   else $error("two accesses to the histogram RAM in one clock");
 
   a_write_follows_read :
-  assert property (read |=> write)
+  assert property (rst_n && read |=> write)
   else $error("histogram read without its write");
 
   a_pending_write :
@@ -139,7 +139,7 @@ module brg_energy_hist_checker
   else $error("saturated bin changed by an update");
 
   a_read_current :
-  assert property (pending && $past(stored_valid) |-> ram_rdata == $past(stored))
+  assert property ($past(rst_n) && pending && $past(stored_valid) |-> ram_rdata == $past(stored))
   else $error("histogram read returned a stale word");
 
   a_table_merge :
@@ -187,7 +187,7 @@ module brg_energy_hist_checker
   else $error("histogram update during a table access");
 
   a_clear_busy :
-  assert property (clear |=> !idle)
+  assert property (rst_n && clear |=> !idle)
   else $error("unit idle during a clear pass");
 
   c_forward_other_half :

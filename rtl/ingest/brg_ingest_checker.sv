@@ -39,7 +39,7 @@ module brg_ingest_checker
   // Strobes
   // ---------------------------------------------------------------------------
   a_strobe_spacing :
-  assert property (accept |=> !accept [* STROBE_PERIOD - 1])
+  assert property (rst_n && accept |=> !accept [* STROBE_PERIOD - 1])
   else $error("accepted strobes closer than %0d clocks", STROBE_PERIOD);
 
   a_strobe_counted :
@@ -65,20 +65,21 @@ module brg_ingest_checker
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     a_pending_kept :
-    assert property (pending_valid[block] && !pick[block] |=> pending_valid[block])
+    assert property (rst_n && pending_valid[block] && !pick[block] |=> pending_valid[block])
     else $error("pending trigger of block %0d lost", block);
 
     a_overflow_counted :
-    assert property (fire[block] && pending_valid[block] && !pick[block] |=> inc_pending_ovf != '0)
+    assert property (rst_n && fire[block] && pending_valid[block] && !pick[block]
+                     |=> inc_pending_ovf != '0)
     else $error("pending overflow of block %0d not counted", block);
 
     a_pick_out :
-    assert property (pick[block] |=> trig_valid && trig_block == BLOCK_W'(block));
+    assert property (rst_n && pick[block] |=> trig_valid && trig_block == BLOCK_W'(block));
 
     // With PILEUP_STEP at zero or above a block never triggers on two
     // consecutive strobes, so every record is served within eight clocks.
     a_served :
-    assert property (pending_valid[block] |-> ##[0:NUM_BLOCKS-1] pick[block])
+    assert property (rst_n && pending_valid[block] |-> ##[0:NUM_BLOCKS-1] pick[block])
     else $error("pending trigger of block %0d waited too long", block);
   end
 
@@ -112,10 +113,10 @@ module brg_ingest_checker
   else $error("dead valid does not match the amounts");
 
   a_dead_decided :
-  assert property (dead_valid |-> $past(sum_valid && run));
+  assert property ($past(rst_n) && dead_valid |-> $past(sum_valid && run));
 
   a_dead_time :
-  assert property (dead_valid |-> dead_coarse == $past(accept_time))
+  assert property ($past(rst_n) && dead_valid |-> dead_coarse == $past(accept_time))
   else $error("dead strobe time is not the accept time of its strobe");
 
   a_run_count :

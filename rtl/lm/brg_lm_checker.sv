@@ -89,7 +89,7 @@ module brg_lm_checker
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_lm_tvalid && !m_lm_tready |=> m_lm_tvalid && $stable(
+    rst_n && m_lm_tvalid && !m_lm_tready |=> m_lm_tvalid && $stable(
       m_lm_tdata
   ))
   else $error("list-mode word changed before it moved");
@@ -98,7 +98,8 @@ module brg_lm_checker
   assert property (@(posedge clk) disable iff (!rst_n) m_lm_tvalid |-> !$isunknown(m_lm_tdata));
 
   a_latch_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_latch |=> !snap_latch);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && snap_latch |=> !snap_latch);
 
   // ---------------------------------------------------------------------------
   // Word format
@@ -211,7 +212,7 @@ module brg_lm_checker
   // ---------------------------------------------------------------------------
   a_pack_in_hold :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    pack_in_valid && !pack_in_ready |=> pack_in_valid && $stable(pack_in_entry))
+    rst_n && pack_in_valid && !pack_in_ready |=> pack_in_valid && $stable(pack_in_entry))
   else $error("packer input changed before it was taken");
 
   a_pack_in_known :
@@ -220,8 +221,8 @@ module brg_lm_checker
 
   a_pack_out_hold :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    pack_out_valid && !pack_out_ready |=> pack_out_valid && $stable(pack_out_word)
-                                          && $stable(pack_out_packed))
+    rst_n && pack_out_valid && !pack_out_ready |=> pack_out_valid && $stable(pack_out_word)
+                                                   && $stable(pack_out_packed))
   else $error("packer word changed before it was written");
 
   a_pack_out_known :
@@ -295,12 +296,12 @@ module brg_lm_checker
 
   a_records_counted :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    1'b1 |=> inc_records == cnt_inc_t'($past(record_packed)))
+    rst_n |=> inc_records == cnt_inc_t'($past(record_packed)))
   else $error("LM_COUNT_RECORDS differs from the records packed");
 
   a_packed_words_counted :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    1'b1 |=> inc_packed_words == cnt_inc_t'($past(pack_out_ready && pack_out_packed)))
+    rst_n |=> inc_packed_words == cnt_inc_t'($past(pack_out_ready && pack_out_packed)))
   else $error("LM_PACKED_WORDS differs from the packed words written");
 
   c_lm_pack_wait_room :
@@ -426,7 +427,7 @@ module brg_lm_checker
 
   a_drops_counted :
   assert property (@(posedge gclk) disable iff (!rst_n)
-    drops_now != '0 |=> longint'(inc_drop_prompt) + longint'(inc_drop_delayed)
+    rst_n && drops_now != '0 |=> longint'(inc_drop_prompt) + longint'(inc_drop_delayed)
       + longint'(inc_drop_tag) + longint'(inc_drop_snapshot) + longint'(inc_drop_live)
       == longint'($past(
       drops_now
@@ -499,12 +500,12 @@ module brg_lm_checker
 
   a_live_drop_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    live_drop |=> inc_drop_live == cnt_inc_t'(1))
+    rst_n && live_drop |=> inc_drop_live == cnt_inc_t'(1))
   else $error("live word dropped and not counted");
 
   a_live_drop_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !live_drop |=> inc_drop_live == '0)
+    rst_n && !live_drop |=> inc_drop_live == '0)
   else $error("LM_DROP_LIVE differs from the live words dropped");
 
   a_live_known :

@@ -46,8 +46,8 @@ module brg_lm_pack_checker
   // Handshakes
   // ---------------------------------------------------------------------------
   a_out_hold :
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_word)
-                                               && $stable(out_packed))
+  assert property (rst_n && out_valid && !out_ready |=> out_valid && $stable(out_word)
+                                                        && $stable(out_packed))
   else $error("packer output changed before it was written");
 
   a_out_known :

@@ -44,7 +44,7 @@ module brg_match_checker
 
   // a purge bound only ever moves forward while it is held
   a_bound_forward :
-  assert property (purge_valid && $past(
+  assert property ($past(rst_n) && purge_valid && $past(
       purge_valid
   ) |-> !coarse_lt(
       purge_bound, $past(purge_bound)
@@ -55,7 +55,7 @@ module brg_match_checker
   assert property (remove |-> timed_out || purge_valid);
 
   a_count_step :
-  assert property (1'b1 |=> count == $past(
+  assert property (rst_n |=> count == $past(
       count
   ) - (($past(
       join_here
@@ -157,7 +157,7 @@ module brg_match_single_checker
   // ADC orphan one clock earlier.
   a_ok_outcome :
   assert property (
-    sent[LATENCY-1] && (sent_last.status == EV_OK) |->
+    $past(rst_n) && sent[LATENCY-1] && (sent_last.status == EV_OK) |->
         out_valid != $past(inc_adc_orphan != '0)
   )
   else $error("ok record neither a single nor an ADC orphan");

@@ -40,7 +40,7 @@ module brg_match_walk_load_checker
   else $error("segment array read outside a walk record or table access");
 
   a_walk_position_held :
-  assert property (!walk_stage[0] |=> $stable(position))
+  assert property (rst_n && !walk_stage[0] |=> $stable(position))
   else $error("multiplier position loaded outside a walk record");
 
   a_walk16_zero :
@@ -48,7 +48,7 @@ module brg_match_walk_load_checker
   else $error("WALK16 0x%0h without a walk record at the join", $sampled(walk16));
 
   a_walk_table_ack :
-  assert property (table_req |-> ##[1:TBL_MAX_LATENCY] table_ack)
+  assert property (rst_n && table_req |-> ##[1:TBL_MAX_LATENCY] table_ack)
   else $error("WALK table request without an answer");
 
   a_walk_ack_cause :

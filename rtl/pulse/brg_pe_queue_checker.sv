@@ -48,7 +48,8 @@ module brg_pe_queue_checker
   assert property (empty == (count == '0));
 
   a_count_step :
-  assert property (count == $past(count) + QUEUE_COUNT_W'($past(push)) - QUEUE_COUNT_W'($past(pop)))
+  assert property ($past(rst_n) |->
+      count == $past(count) + QUEUE_COUNT_W'($past(push)) - QUEUE_COUNT_W'($past(pop)))
   else $error("trigger queue count stepped wrongly");
 
   a_push_or_drop :

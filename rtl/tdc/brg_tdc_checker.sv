@@ -49,7 +49,7 @@ module brg_tdc_checker
   // Hit path
   // ---------------------------------------------------------------------------
   a_hit_latency :
-  assert property (accept |-> ##HIT_LATENCY hit_valid)
+  assert property (rst_n && accept |-> ##HIT_LATENCY hit_valid)
   else $error("accepted TDC word did not leave after %0d clocks", HIT_LATENCY);
 
   a_hit_source :
@@ -145,19 +145,20 @@ module brg_tdc_checker
   end
 
   a_build_start :
-  assert property (build |-> ##BUILD_START build_we && build_code == '0)
+  assert property (rst_n && build |-> ##BUILD_START build_we && build_code == '0)
   else $error("build pass did not start %0d clocks after the command", BUILD_START);
 
   a_build_order :
-  assert property (build_we && $past(build_we) |-> build_code == $past(build_code) + 1'b1)
+  assert property ($past(rst_n) && build_we && $past(build_we)
+                   |-> build_code == $past(build_code) + 1'b1)
   else $error("build pass skipped a code");
 
   a_build_length :
-  assert property (!build_we && $past(build_we) |-> pass_length == PASS_W'(CD_BINS))
+  assert property ($past(rst_n) && !build_we && $past(build_we) |-> pass_length == PASS_W'(CD_BINS))
   else $error("build pass wrote %0d codes", $sampled(pass_length));
 
   a_build_first :
-  assert property (build_we && !$past(build_we) |-> build_code == '0);
+  assert property ($past(rst_n) && build_we && !$past(build_we) |-> build_code == '0);
 
   // ---------------------------------------------------------------------------
   // Build values

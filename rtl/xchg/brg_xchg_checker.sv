@@ -47,7 +47,8 @@ module brg_xchg_checker
   // Export link
   // ---------------------------------------------------------------------------
   a_export_hold :
-  assert property (disable iff (!rst_n) m_exp_tvalid && !m_exp_tready |=> m_exp_tvalid && $stable(
+  assert property (disable iff (!rst_n)
+    rst_n && m_exp_tvalid && !m_exp_tready |=> m_exp_tvalid && $stable(
       m_exp_tdata
   ))
   else $error("export beat changed or vanished before its handshake");
@@ -152,7 +153,7 @@ module brg_xchg_checker
     a_import_hold :
     assert property (
       disable iff (!rst_n)
-      s_imp_tvalid[i] && !s_imp_tready[i]
+      rst_n && s_imp_tvalid[i] && !s_imp_tready[i]
         |=> s_imp_tvalid[i] && $stable(
         s_imp_tdata[i*LINK_W+:LINK_W]
     ))
@@ -192,7 +193,8 @@ module brg_xchg_checker
   else $error("merge repeated a watermark");
 
   a_merge_rate :
-  assert property (@(posedge gclk) disable iff (!rst_n) merged_valid |=> !merged_valid)
+  assert property (@(posedge gclk) disable iff (!rst_n)
+    rst_n && merged_valid |=> !merged_valid)
   else $error("merge emitted beats on consecutive clocks");
 
   // ---------------------------------------------------------------------------
@@ -255,7 +257,8 @@ module brg_xchg_checker
   assign waiting = all_ready && !merged_valid && !membership_change && !time_load;
 
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting ##1 waiting |=> !waiting)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rst_n && waiting) ##1 waiting |=> !waiting)
   else $error("merge held a beat three clocks with every member ready");
 
   // ---------------------------------------------------------------------------

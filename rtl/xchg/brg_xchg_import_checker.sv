@@ -43,15 +43,15 @@ module brg_xchg_import_checker
   // RUN at the accepting edge decides
   // ---------------------------------------------------------------------------
   a_run_clear_discards :
-  assert property (accepted && !run |=> in_discard)
+  assert property (rst_n && accepted && !run |=> in_discard)
   else $error("beat accepted with RUN clear was not discarded");
 
   a_run_set_enters :
-  assert property (accepted && run && type_ok |=> fifo_push)
+  assert property (rst_n && accepted && run && type_ok |=> fifo_push)
   else $error("beat accepted with RUN set did not enter the import FIFO");
 
   a_run_set_invalid :
-  assert property (accepted && run && !type_ok |=> in_invalid)
+  assert property (rst_n && accepted && run && !type_ok |=> in_invalid)
   else $error("invalid beat accepted with RUN set was not counted as an order error");
 
 endmodule

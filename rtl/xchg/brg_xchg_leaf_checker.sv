@@ -39,7 +39,7 @@ module brg_xchg_leaf_checker
   // Frontiers only rise while the input stays in service. The merge relies on
   // this when it acts on a snapshot one clock old.
   a_frontier_rises :
-  assert property (frontier_valid && !clear && !discard |=> !frontier_valid || $past(
+  assert property (rst_n && frontier_valid && !clear && !discard |=> !frontier_valid || $past(
       clear
   ) || $past(
       discard
