@@ -235,6 +235,28 @@ module tb_anger;
     $display("table: %0d entries written and read back", map_ref.size());
   endtask
 
+  // A reset between the read and the write-back of a POSMAP write loses the
+  // write, and the other entries of the word keep their values.
+  task automatic test_reset_table_write();
+    localparam int WORD = 4 * 1365;
+    for (int lane = 0; lane < 4; lane++) map_write(WORD + lane, random_entry());
+    @(negedge clk);
+    tbl.req   = 1'b1;
+    tbl.we    = 1'b1;
+    tbl.sel   = TBL_POSMAP;
+    tbl.addr  = TBL_ADDR_W'(WORD + 2);
+    tbl.wdata = 32'(~map_ref[WORD+2]);
+    @(negedge clk);
+    tbl.req = 1'b0;
+    rst_n   = 1'b0;
+    clocks(3);
+    rst_n = 1'b1;
+    clocks(2);
+    for (int lane = 0; lane < 4; lane++) map_check(WORD + lane);
+    map_write(WORD + 2, ~map_ref[WORD+2]);
+    for (int lane = 0; lane < 4; lane++) map_check(WORD + lane);
+  endtask
+
   // Lane patterns whose entries differ in the layer bit alone or in every
   // bit, so an entry that spills into its neighbour or loses bit 8 shows up.
   task automatic test_layer_lanes(ref int addrs[$]);
@@ -342,6 +364,7 @@ module tb_anger;
       "table": test_table();
       "lookup": test_lookup();
       "fraction": test_fraction();
+      "reset_table_write": test_reset_table_write();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();

@@ -386,6 +386,33 @@ module tb_energy;
     $display("gain: %0d entries written and read back", gain_ref.size());
   endtask
 
+  // A reset between the read and the write-back of a GAIN write loses the
+  // write, and the other layer of the crystal keeps its gain.
+  task automatic test_reset_table_write();
+    localparam int ENTRY = 2730;
+    gain_write(ENTRY, 16'hefa9);
+    gain_write(ENTRY + 1, 16'h5878);
+    gain_write(ENTRY + LAYER_SIZE, 16'h3c21);
+    @(negedge clk);
+    tbl.req   = 1'b1;
+    tbl.we    = 1'b1;
+    tbl.sel   = TBL_GAIN;
+    tbl.addr  = TBL_ADDR_W'(ENTRY);
+    tbl.wdata = 32'h0000_c5f5;
+    @(negedge clk);
+    tbl.req = 1'b0;
+    rst_n   = 1'b0;
+    clocks(3);
+    rst_n = 1'b1;
+    clocks(2);
+    gain_check(ENTRY);
+    gain_check(ENTRY + 1);
+    gain_check(ENTRY + LAYER_SIZE);
+    gain_write(ENTRY, 16'hc5f5);
+    gain_check(ENTRY);
+    gain_check(ENTRY + LAYER_SIZE);
+  endtask
+
   // Two blocks get different gains in their two layers. Events come at full
   // rate with a random layer, then the spectrum selects are checked with
   // selects that share a crystal but not its layer.
@@ -699,6 +726,7 @@ module tb_energy;
       "ics_histograms": test_ics_histograms();
       "ics_toggle": test_ics_toggle();
       "sum":    test_sum();
+      "reset_table_write": test_reset_table_write();
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     drain();

@@ -671,6 +671,31 @@ module tb_pulse;
     wait_samples(220);
   endtask
 
+  // A reset between the read and the write-back of a COEF write loses the
+  // write, and the other entry of the word keeps its value.
+  task automatic test_reset_table_write();
+    localparam int ENTRY = 3 * MAX_TAPS + 10;
+    logic [31:0] rdata;
+    table_write(TBL_COEF, ENTRY, 32'h0000_1234);
+    table_write(TBL_COEF, ENTRY + 1, 32'hffff_9876);
+    @(negedge clk);
+    tbl.req   = 1'b1;
+    tbl.we    = 1'b1;
+    tbl.sel   = TBL_COEF;
+    tbl.addr  = TBL_ADDR_W'(ENTRY);
+    tbl.wdata = 32'h0000_0c5f;
+    @(negedge clk);
+    tbl.req = 1'b0;
+    apply_reset(0, 3);
+    table_access(0, TBL_COEF, ENTRY, 32'd0, rdata);
+    if (rdata !== 32'h0000_1234) board.fail($sformatf("cut COEF write: entry reads %h", rdata));
+    table_access(0, TBL_COEF, ENTRY + 1, 32'd0, rdata);
+    if (rdata !== 32'hffff_9876) board.fail($sformatf("other entry of the word reads %h", rdata));
+    table_check(TBL_COEF, ENTRY + 1);
+    table_write(TBL_COEF, ENTRY, 32'h0000_0c5f);
+    table_check(TBL_COEF, ENTRY);
+  endtask
+
   // enable duty at a tenth of rated load, mean 900 clocks between triggers
   task automatic test_duty();
     longint start_cycle;
@@ -1068,22 +1093,23 @@ module tb_pulse;
     default_config();
     apply_reset(first_sample);
     case (test_name)
-      "kernels":         test_kernels();
-      "wrap":            test_wrap();
-      "back_to_back":    test_back_to_back();
-      "queue_full":      test_queue_full();
-      "stale":           test_stale();
-      "pileup_keep":     test_pileup(0);
-      "pileup_both":     test_pileup(1);
-      "reset":           test_reset();
-      "reset_one_clock": test_reset_one_clock();
-      "duty":            test_duty();
-      "random":          test_random();
-      "tie":             test_tie();
-      "reject_dropped":  test_reject_dropped();
-      "idle":            test_idle();
-      "fraction":        test_fraction();
-      default:           $fatal(1, "unknown test %s", test_name);
+      "kernels":           test_kernels();
+      "wrap":              test_wrap();
+      "back_to_back":      test_back_to_back();
+      "queue_full":        test_queue_full();
+      "stale":             test_stale();
+      "pileup_keep":       test_pileup(0);
+      "pileup_both":       test_pileup(1);
+      "reset":             test_reset();
+      "reset_one_clock":   test_reset_one_clock();
+      "reset_table_write": test_reset_table_write();
+      "duty":              test_duty();
+      "random":            test_random();
+      "tie":               test_tie();
+      "reject_dropped":    test_reject_dropped();
+      "idle":              test_idle();
+      "fraction":          test_fraction();
+      default:             $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
   end

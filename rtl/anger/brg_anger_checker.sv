@@ -110,11 +110,11 @@ module brg_anger_checker
   // Operand isolation
   // ---------------------------------------------------------------------------
   a_stage3_holds :
-  assert property (!stage2_work |=> $stable(stage3))
+  assert property (rst_n && !stage2_work |=> $stable(stage3))
   else $error("normalize stage loaded without ok work");
 
   a_stage4_holds :
-  assert property (!stage3_work |=> $stable(stage4))
+  assert property (rst_n && !stage3_work |=> $stable(stage4))
   else $error("seed stage loaded without ok work");
 
   // ---------------------------------------------------------------------------
@@ -140,6 +140,9 @@ module brg_anger_checker
   localparam int MAP_SIZE = TBL_POSMAP_SIZE;
 
   logic [MAP_ENTRY_W-1:0] ref_map       [int];
+  logic                   write_pending;
+  int                     write_key;
+  logic [MAP_ENTRY_W-1:0] write_entry;
   logic                   read_expected;
   logic [MAP_ENTRY_W-1:0] read_entry;
   logic                   lookup_ok;
@@ -154,11 +157,21 @@ module brg_anger_checker
     return ref_map.exists(key) ? ref_map[key] : '0;
   endfunction
 
-  // An associative array takes no nonblocking write. Writes come only during a
-  // table access, when no lookup is checked.
+  // A write reaches the reference at its ack, when the word is written back.
+  // A reset before the ack may or may not have written the word, so the entry
+  // is dropped. An associative array takes no nonblocking write, and writes
+  // come only during a table access, when no lookup is checked.
   always @(posedge clk) begin
-    if (tbl_req && (tbl_sel == TBL_POSMAP) && (int'(tbl_addr) < MAP_SIZE) && tbl_we) begin
-      ref_map[int'(tbl_addr)] = tbl_wdata[MAP_ENTRY_W-1:0];
+    if (!rst_n) begin
+      if (write_pending) ref_map.delete(write_key);
+      write_pending <= 1'b0;
+    end else if (tbl_req && (tbl_sel == TBL_POSMAP) && (int'(tbl_addr) < MAP_SIZE) && tbl_we) begin
+      write_pending <= 1'b1;
+      write_key     <= int'(tbl_addr);
+      write_entry   <= tbl_wdata[MAP_ENTRY_W-1:0];
+    end else if (tbl_ack && write_pending) begin
+      ref_map[write_key] = write_entry;
+      write_pending <= 1'b0;
     end
   end
 

@@ -200,6 +200,9 @@ module brg_energy_checker
   typedef logic [GAIN_W-1:0] gain_t;
 
   gain_t                 ref_gain         [int];
+  logic                  write_pending;
+  int                    write_key;
+  gain_t                 write_gain;
   logic                  read_expected;
   gain_t                 read_gain;
   logic                  gain_checked;
@@ -215,11 +218,22 @@ module brg_energy_checker
     return ref_gain.exists(key) ? ref_gain[key] : '0;
   endfunction
 
-  // An associative array takes no nonblocking write. Writes come only during a
-  // table access, when no record is checked.
+  // A write reaches the reference at its ack, when the word is written back.
+  // A reset before the ack may or may not have written the word, so the entry
+  // is dropped. An associative array takes no nonblocking write, and writes
+  // come only during a table access, when no record is checked.
   always @(posedge clk) begin
-    if (tbl_req && (tbl_sel == TBL_GAIN) && (int'(tbl_addr) < TBL_GAIN_SIZE) && tbl_we) begin
-      ref_gain[int'(tbl_addr)] = tbl_wdata[GAIN_W-1:0];
+    if (!rst_n) begin
+      if (write_pending) ref_gain.delete(write_key);
+      write_pending <= 1'b0;
+    end else if (tbl_req && (tbl_sel == TBL_GAIN) && (int'(tbl_addr) < TBL_GAIN_SIZE)
+                 && tbl_we) begin
+      write_pending <= 1'b1;
+      write_key     <= int'(tbl_addr);
+      write_gain    <= tbl_wdata[GAIN_W-1:0];
+    end else if (tbl_ack && write_pending) begin
+      ref_gain[write_key] = write_gain;
+      write_pending <= 1'b0;
     end
   end
 

@@ -43,9 +43,14 @@ module brg_match_walk_checker
   // Table shadow
   // ---------------------------------------------------------------------------
   // The table keeps its contents through reset, so the shadow does too. An
-  // entry counts as known from its first write.
+  // entry counts as known from its first write. A write reaches the shadow at
+  // its ack, and a reset before the ack drops the entry, because the write may
+  // or may not have been taken.
   logic [WALK_WORD_W-1:0] shadow_word [TBL_WALK_SIZE];
   logic                   shadow_known[TBL_WALK_SIZE];
+  logic                   write_pending;
+  logic [ TBL_ADDR_W-1:0] write_addr;
+  logic [WALK_WORD_W-1:0] write_word;
 
   initial begin
     for (int entry = 0; entry < TBL_WALK_SIZE; entry++) begin
@@ -54,9 +59,17 @@ module brg_match_walk_checker
   end
 
   always @(posedge clk) begin
-    if (tbl_req && tbl_we && tbl_sel == TBL_WALK && int'(tbl_addr) < TBL_WALK_SIZE) begin
-      shadow_word[tbl_addr]  <= tbl_wdata[WALK_WORD_W-1:0];
-      shadow_known[tbl_addr] <= 1'b1;
+    if (!rst_n) begin
+      if (write_pending) shadow_known[write_addr] <= 1'b0;
+      write_pending <= 1'b0;
+    end else if (tbl_req && tbl_we && tbl_sel == TBL_WALK && int'(tbl_addr) < TBL_WALK_SIZE) begin
+      write_pending <= 1'b1;
+      write_addr    <= tbl_addr;
+      write_word    <= tbl_wdata[WALK_WORD_W-1:0];
+    end else if (tbl_ack && write_pending) begin
+      shadow_word[write_addr]  <= write_word;
+      shadow_known[write_addr] <= 1'b1;
+      write_pending            <= 1'b0;
     end
   end
 
@@ -219,7 +232,7 @@ module brg_match_walk_checker
   // Setting and table held while records are in flight
   // ---------------------------------------------------------------------------
   a_walk_enable_stable :
-  assert property (busy |-> $stable(walk_enable))
+  assert property ($past(rst_n) && busy |-> $stable(walk_enable))
   else $error("WALK_EN changed with records in the matcher");
 
   a_walk_table_quiet :

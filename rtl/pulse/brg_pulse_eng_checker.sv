@@ -69,6 +69,9 @@ module brg_pulse_eng_checker
   // Coefficients are tracked from their first table write, because they hold
   // unknown values after power-up and keep them through a reset.
   logic [COEF_W-1:0] ref_coef      [int];
+  logic              write_pending;
+  int                write_key;
+  logic [COEF_W-1:0] write_coef;
   logic              read_expected;
   logic [COEF_W-1:0] read_entry;
   int                table_key;
@@ -85,11 +88,21 @@ module brg_pulse_eng_checker
 
   assign table_key = int'(tbl_addr[COEF_ADDR_W-1:0]);
 
-  // An associative array takes no nonblocking write. Writes come only during a
-  // table access, when no operand is checked.
+  // A write reaches the reference at its ack, when the word is written back.
+  // A reset before the ack may or may not have written the word, so the entry
+  // is dropped. An associative array takes no nonblocking write, and writes
+  // come only during a table access, when no operand is checked.
   always @(posedge clk) begin
-    if (tbl_req && tbl_we && (tbl_sel == TBL_COEF)) begin
-      ref_coef[table_key] = tbl_wdata[COEF_W-1:0];
+    if (!rst_n) begin
+      if (write_pending) ref_coef.delete(write_key);
+      write_pending <= 1'b0;
+    end else if (tbl_req && tbl_we && (tbl_sel == TBL_COEF)) begin
+      write_pending <= 1'b1;
+      write_key     <= table_key;
+      write_coef    <= tbl_wdata[COEF_W-1:0];
+    end else if (tbl_ack && write_pending) begin
+      ref_coef[write_key] = write_coef;
+      write_pending <= 1'b0;
     end
   end
 
