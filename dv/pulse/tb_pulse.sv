@@ -252,8 +252,30 @@ module tb_pulse;
   always @(posedge dut.u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].tile_clk) macro_edges++;
   always @(posedge dut.u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].tile_clk) macro_edges++;
 
+  // clocks with each enable of the unit high
+  localparam int ENABLES = 8;
+
+  string        enable_names[ENABLES] = '{
+      "core gate", "queue gate", "write tracking gate", "retire gate", "store bank 0 macros",
+      "store bank 1 macros", "COEF macro", "any enable"
+  };
+  logic [ENABLES-1:0] enables;
+  longint       enable_clocks[ENABLES] = '{default: 0};
+
+  // The enables are counted in this process rather than a new one, because
+  // another process ahead of the main thread would change the stimulus drawn
+  // for each seed.
   always @(posedge clk) begin
     if (ingest.store_we) store_writes++;
+    enables = {
+      1'b0, dut.u_coef_ram.u_ram.en, dut.u_store.g_bank[1].u_bank.en,
+      dut.u_store.g_bank[0].u_bank.en, dut.u_retire.retire_enable, dut.u_queue.write_enable,
+      dut.u_queue.queue_enable, dut.core_enable
+    };
+    enables[ENABLES-1] = |enables[ENABLES-2:0];
+    for (int index = 0; index < ENABLES; index++) begin
+      if (enables[index] === 1'b1) enable_clocks[index]++;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -700,8 +722,11 @@ module tb_pulse;
   task automatic test_duty();
     longint start_cycle;
     longint busy_start;
+    longint enable_start[ENABLES];
     int     triggers = 0;
     real    duty;
+    string  met;
+    string  missed;
     gap_min = 4;
     gap_max = 4;
     cfg.pileup_len = 8'd40;
@@ -710,8 +735,9 @@ module tb_pulse;
     end
     strobes_on = 1;
     wait_samples(20);
-    start_cycle = cycle;
-    busy_start  = busy_clocks;
+    start_cycle  = cycle;
+    busy_start   = busy_clocks;
+    enable_start = enable_clocks;
     for (longint sample = next_sample + 10; sample < next_sample + 60_000;) begin
       request(sample, $urandom_range(NUM_BLOCKS - 1));
       triggers++;
@@ -722,6 +748,15 @@ module tb_pulse;
     $display("core gate enable duty at 10%% load: %0.2f%% over %0d clocks, %0d triggers", duty,
              cycle - start_cycle, triggers);
     if (duty >= 20.0) board.fail("core gate enable duty at 10% load is 20% or more");
+    for (int index = 0; index < ENABLES; index++) begin
+      real share = 100.0 * real'(enable_clocks[index] - enable_start[index])
+                   / real'(cycle - start_cycle);
+      $display("%s duty at 10%% load: %0.2f%%", enable_names[index], share);
+      if (share < 20.0) met = {met, met == "" ? "" : ", ", enable_names[index]};
+      else missed = {missed, missed == "" ? "" : ", ", enable_names[index]};
+    end
+    $display("enables under 20%% at 10%% load: %s; at 20%% or more: %s", met,
+             missed == "" ? "none" : missed);
   endtask
 
   // Strobes without triggers clock only the write tracking and the two macros

@@ -77,6 +77,23 @@ interface brg_tb_if
   always @(posedge clk) if (live_gate_enable === 1'b1) live_gate_clocks <= live_gate_clocks + 1;
   always @(posedge clk) if (live_ram_enable === 1'b1) live_ram_clocks <= live_ram_clocks + 1;
 
+  // clocks with each enable of brg_pulse_eng high
+  localparam int PE_ENABLES = 8;
+
+  string pe_enable_names[PE_ENABLES] = '{
+      "core gate", "queue gate", "write tracking gate", "retire gate", "store bank 0 macros",
+      "store bank 1 macros", "COEF macro", "any enable"
+  };
+
+  logic   [PE_ENABLES-1:0] pe_enable;
+  longint                  pe_enable_clocks[PE_ENABLES] = '{default: 0};
+
+  always @(posedge clk) begin
+    for (int index = 0; index < PE_ENABLES; index++) begin
+      if (pe_enable[index] === 1'b1) pe_enable_clocks[index] <= pe_enable_clocks[index] + 1;
+    end
+  end
+
   // clock count and time base mirror
   logic    [63:0] cycle = '0;
   longint         now_offset = 0;

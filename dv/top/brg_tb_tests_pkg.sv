@@ -967,13 +967,21 @@ package brg_tb_tests_pkg;
 
     // pulse engine enable duty at 10% of rated load
     task test_power();
-      real duty;
+      real    duty;
+      longint enable_start[];
+      longint window_start;
+      longint window;
+      string  met;
+      string  missed;
       imports(1, 8'h01);
       knobs.local_rate_khz = 400;
       env.bring_up();
 
       // table loading opens the engine gate, so its clocks are cleared before the run
       env.reg_write(REG_CMD, 32'(1) << CMD_CNT_CLEAR);
+      window_start = longint'(vif.cycle);
+      enable_start = new[$size(vif.pe_enable_clocks)];
+      foreach (enable_start[i]) enable_start[i] = vif.pe_enable_clocks[i];
       env.set_run(1);
       env.run_traffic(int'(200 * CLOCKS_PER_US));
       env.allow_losses = 0;
@@ -983,6 +991,18 @@ package brg_tb_tests_pkg;
       $display("pulse engine enable duty at 10%% load: %.2f%% of %0d clocks, limit 20%%",
                100.0 * duty, env.run_cycles);
       if (duty >= 0.20) env.fail("pulse engine enable duty at 10% load is 20% or more");
+
+      // every enable of the unit from the counter clear to the counter read
+      window = longint'(vif.cycle) - window_start;
+      foreach (enable_start[i]) begin
+        real share = real'(vif.pe_enable_clocks[i] - enable_start[i]) / real'(window);
+        $display("pulse engine %s: %.2f%% of %0d clocks", vif.pe_enable_names[i], 100.0 * share,
+                 window);
+        if (share < 0.20) met = {met, met == "" ? "" : ", ", vif.pe_enable_names[i]};
+        else missed = {missed, missed == "" ? "" : ", ", vif.pe_enable_names[i]};
+      end
+      $display("pulse engine enables under 20%% at 10%% load: %s; at 20%% or more: %s", met,
+               missed == "" ? "none" : missed);
     endtask
 
     // rated load: 4 M/s of local singles, and 32 M/s of import singles over eight

@@ -57,6 +57,14 @@ module brg_tb_top;
   assign tb_if.sort_gate_enable = u_dut.u_sort.u_clock_gate.enable;
   assign tb_if.live_gate_enable = u_dut.u_live.u_clock_gate.enable;
   assign tb_if.live_ram_enable  = u_dut.u_live.u_counts.ram_en;
+  assign tb_if.pe_enable[0] = u_dut.u_pulse_eng.core_enable;
+  assign tb_if.pe_enable[1] = u_dut.u_pulse_eng.u_queue.queue_enable;
+  assign tb_if.pe_enable[2] = u_dut.u_pulse_eng.u_queue.write_enable;
+  assign tb_if.pe_enable[3] = u_dut.u_pulse_eng.u_retire.retire_enable;
+  assign tb_if.pe_enable[4] = u_dut.u_pulse_eng.u_store.g_bank[0].u_bank.en;
+  assign tb_if.pe_enable[5] = u_dut.u_pulse_eng.u_store.g_bank[1].u_bank.en;
+  assign tb_if.pe_enable[6] = u_dut.u_pulse_eng.u_coef_ram.u_ram.en;
+  assign tb_if.pe_enable[7] = |tb_if.pe_enable[6:0];
 `endif
 
   // Port checks sit outside brg_top so that a random start state leaves them alone
