@@ -2371,9 +2371,12 @@ CG_ENABLE set and CG_FORCE clear.
 
 At 10% of rated load the core gate enable must be high in under 20% of clocks.
 It is open about 55 clocks per trigger for the reference kernel, so about 6%
-is expected. In the idle test (RUN set, baseline noise only, imports carrying
-watermarks only), the reported power must be under 25% of the rated-load
-figure.
+is expected. The requirement that the pulse engine's enables be active in
+under 20% of cycles is checked on the core gate alone, because the write
+tracking gate and the clocks of the store macros open on every accepted
+strobe, one clock in four at any load. In the idle test (RUN set, baseline
+noise only, imports carrying watermarks only), the reported power must be
+under 25% of the rated-load figure.
 
 14 Departures from the Plan
 ===========================

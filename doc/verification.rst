@@ -1763,6 +1763,18 @@ Idle power is 30.7% of rated-load power against the 25% required (section
 gates that cut idle power also cut rated-load power, which came to 14.56 mW
 where about 19 mW was expected.
 
+The requirement that the pulse engine's enables be active in under 20% of
+clocks at 10% load is met by every enable but the write tracking gate, and not
+by the unit as a whole. In top_power_10pct (``make test``) the core gate
+enable is high in 7.22% of clocks, the queue gate's in 0.75%, the retire
+gate's in 0.62%, the macro enable of each store bank in 16.39% and that of the
+COEF macro in 3.95%. The write tracking gate opens in 25.00%, and some enable
+of the unit in 31.04%. pe_duty gives 5.67%, 0.59%, 0.49%, 15.57%, 3.12%,
+25.00% and 29.66% in the same order. Every accepted strobe writes the store,
+which opens the write tracking gate and the macros of one bank, one clock in
+four at any load. No attempt was made, because meeting the figure needs
+another store write path. Only the core gate is checked by the tests.
+
 The rated-load compression tests, top_pack_rated_lossless and
 top_pack_rated_reduced, miss the plan's figures of 0.93 (lossless) and 0.65
 (reduced) packed words per coincidence with 0.943 and 0.743, and are listed

@@ -141,7 +141,7 @@ target that measured it.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Reference kernel service (symmetric, 32 taps, N = 2) | at most 48 clocks per trigger | 42.7 clocks back to back | `test` (pe_back_to_back) |
-| Pulse engine core enable duty at 10% load | under 20% | 7.2% at top level, 5.7% in the unit testbench | `test` (top_power_10pct, pe_duty) |
+| Pulse engine enable duty at 10% load | under 20% | core gate 7.2% at top level and 5.7% in the unit testbench, checked; queue gate 0.75% and 0.59%, retire gate 0.62% and 0.49%, each store bank's macros 16.4% and 15.6%, COEF macro 3.9% and 3.1%, write tracking gate 25.0% in both (missed), any enable of the unit 31.0% and 29.7% (missed) | `test` (top_power_10pct, pe_duty) |
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
 | Rated load over 2 ms | as above | 8,082 triggers and 6,735 coincidence outcomes, late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
@@ -199,6 +199,7 @@ specification states as its rules are not listed here.
 |---|---|
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
+| The pulse engine's write tracking gate is enabled in 25.0% of clocks at 10% load, and some enable of the unit in 31.0%, against 20% (`test`, top_power_10pct) | every accepted strobe writes the store, which opens the write tracking gate and the macros of one store bank, one clock in four at any load; meeting the figure would need another store write path |
 | Idle power is 30.6% of rated-load power against 25% | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take 3.2 mW of the 4.49 mW idle figure |
 | The whole block has 97 ps of slack in the synthesis estimate with wires | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 71 ps over three syntheses of release 1.7, the routed units keep at least 40.1 ps at WC, and a slack report of the synthesis tool outside the make targets printed -162 ps (verification section 6.2) |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 40.1 ps to spare at WC |
