@@ -19,7 +19,14 @@ module brg_apb_checker (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // phases
   a_setup_first :
@@ -27,11 +34,11 @@ module brg_apb_checker (
   else $error("APB transfer started in the access phase");
 
   a_access_follows :
-  assert property (rst_n && psel && !penable |=> psel && penable)
+  assert property (psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by access");
 
   a_held_in_access :
-  assert property (rst_n && psel && penable && !pready |=> psel && penable && $stable(
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite

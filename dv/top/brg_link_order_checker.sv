@@ -33,9 +33,16 @@ module brg_link_order_checker
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // A time load clears the last beat, so the first beat after a load that
   // moves time back is not compared with the old time.
-  default disable iff (!rst_n); a_known_type :
+  default disable iff (!rst_n || !rst_n_q); a_known_type :
   assert property (tvalid |-> kind == LINK_SINGLE || kind == LINK_WATERMARK)
   else $error("%m: beat type %b", kind);
 

@@ -35,7 +35,14 @@ module brg_anger_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Delay line
@@ -110,11 +117,11 @@ module brg_anger_checker
   // Operand isolation
   // ---------------------------------------------------------------------------
   a_stage3_holds :
-  assert property (rst_n && !stage2_work |=> $stable(stage3))
+  assert property (!stage2_work |=> $stable(stage3))
   else $error("normalize stage loaded without ok work");
 
   a_stage4_holds :
-  assert property (rst_n && !stage3_work |=> $stable(stage4))
+  assert property (!stage3_work |=> $stable(stage4))
   else $error("seed stage loaded without ok work");
 
   // ---------------------------------------------------------------------------

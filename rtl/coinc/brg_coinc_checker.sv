@@ -28,7 +28,14 @@ module brg_coinc_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || clear);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q || clear);
 
   // ---------------------------------------------------------------------------
   // Input stream
@@ -46,7 +53,7 @@ module brg_coinc_checker
   end
 
   a_beat_spacing :
-  assert property (rst_n && beat_valid |=> !beat_valid)
+  assert property (beat_valid |=> !beat_valid)
   else $error("comparator beats on consecutive clocks");
 
   a_beat_order :
@@ -93,7 +100,7 @@ module brg_coinc_checker
               pair.crystal_a, pair.crystal_b);
 
   a_pair_then_mark :
-  assert property (rst_n && pair_valid |=> clear || (wm_valid && time_lt($past(pair.ts), wm)))
+  assert property (pair_valid |=> clear || (wm_valid && time_lt($past(pair.ts), wm)))
   else $error("closing watermark not after the pair");
 
   a_mark_monotonic :

@@ -21,7 +21,14 @@ module brg_coinc_flush_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   logic [DELAY_HELD_W:0] held;
 
@@ -42,11 +49,11 @@ module brg_coinc_flush_checker
   // Path empty after a flush and while it is counted
   // ---------------------------------------------------------------------------
   a_flush_empties :
-  assert property (rst_n && delayed_clear |=> held == '0)
+  assert property (delayed_clear |=> held == '0)
   else $error("delayed path still holds singles after a flush");
 
   a_off_stays_empty :
-  assert property (rst_n && !delayed_run |=> held == '0)
+  assert property (!delayed_run |=> held == '0)
   else $error("single entered the delayed path while it was off");
 
   a_empty_while_counting :

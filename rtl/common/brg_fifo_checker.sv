@@ -23,7 +23,14 @@ module brg_fifo_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Reference queue
@@ -75,8 +82,7 @@ module brg_fifo_checker #(
     else $error("pop from an empty FIFO");
 
   a_count_step: assert property (
-    rst_n && !flush |=>
-        count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty))
+    !flush |=> count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty))
   );
 
   a_count_matches: assert property (count == ref_count)

@@ -19,7 +19,14 @@ module brg_tbl_ram_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Port sharing
@@ -42,7 +49,7 @@ module brg_tbl_ram_checker #(
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
-  a_ack_latency: assert property (rst_n && table_req |-> ##3 table_ack);
+  a_ack_latency: assert property (table_req |-> ##3 table_ack);
 
   a_ack_once: assert property (table_ack |-> $past(stage_capture));
 

@@ -44,7 +44,14 @@ module brg_csr_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -61,11 +68,11 @@ module brg_csr_checker
   // APB4 requester rules
   // ---------------------------------------------------------------------------
   a_setup_then_access :
-  assert property (rst_n && psel && !penable |=> psel && penable)
+  assert property (psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by an access phase");
 
   a_request_stable :
-  assert property (rst_n && psel && (!penable || !pready) |=> $stable(
+  assert property (psel && (!penable || !pready) |=> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -88,15 +95,15 @@ module brg_csr_checker
   else $error("PREADY outside an access phase");
 
   a_register_no_wait :
-  assert property (rst_n && psel && !penable && !tbl_launch |=> pready)
+  assert property (psel && !penable && !tbl_launch |=> pready)
   else $error("register access with a wait state");
 
   a_table_wait_min :
-  assert property (rst_n && tbl_launch |=> !pready ##1 !pready)
+  assert property (tbl_launch |=> !pready ##1 !pready)
   else $error("table access answered before the unit could ack");
 
   a_table_wait_max :
-  assert property (rst_n && tbl_launch |-> ##[3:TBL_MAX_LATENCY+2] pready)
+  assert property (tbl_launch |-> ##[3:TBL_MAX_LATENCY+2] pready)
   else $error("table access not completed within the ack latency");
 
   a_table_only_idle :
@@ -111,8 +118,7 @@ module brg_csr_checker
   // Sector
   // ---------------------------------------------------------------------------
   a_sector_write_busy :
-  assert property (rst_n && psel && !penable && pwrite && (paddr == REG_SECTOR_ID) && !idle
-                   |=> pslverr)
+  assert property (psel && !penable && pwrite && (paddr == REG_SECTOR_ID) && !idle |=> pslverr)
   else $error("SECTOR_ID write while not idle went ahead");
 
   a_sector_stable :
@@ -132,8 +138,7 @@ module brg_csr_checker
       && !idle;
 
   a_walk_write_busy :
-  assert property (rst_n && walk_write_busy
-                   |=> pslverr && $stable(walk_enable) ##1 $stable(walk_enable))
+  assert property (walk_write_busy |=> pslverr && $stable(walk_enable) ##1 $stable(walk_enable))
   else $error("WALK_CTRL write while not idle went ahead");
 
   a_walk_stable :
@@ -170,15 +175,15 @@ module brg_csr_checker
   else $error("table request without an APB access");
 
   a_req_pulse :
-  assert property (rst_n && |tbl_req |=> !(|tbl_req) until tbl_ack)
+  assert property (|tbl_req |=> !(|tbl_req) until tbl_ack)
   else $error("second table request before the ack");
 
   a_ack_latency :
-  assert property (rst_n && |tbl_req |-> ##[1:TBL_MAX_LATENCY] tbl_ack)
+  assert property (|tbl_req |-> ##[1:TBL_MAX_LATENCY] tbl_ack)
   else $error("unit did not ack within TBL_MAX_LATENCY");
 
   a_ack_one_clock :
-  assert property (rst_n && |tbl_unit_ack |=> !(|tbl_unit_ack))
+  assert property (|tbl_unit_ack |=> !(|tbl_unit_ack))
   else $error("table ack longer than one clock");
 
   a_ack_owner :
@@ -205,7 +210,7 @@ module brg_csr_checker
   else $error("code-density clear while not idle or longer than one clock");
 
   a_snapshot_pulse :
-  assert property (rst_n && cmd.snapshot |=> !cmd.snapshot)
+  assert property (cmd.snapshot |=> !cmd.snapshot)
   else $error("snapshot command longer than one clock");
 
   a_time_load_idle :
@@ -217,7 +222,7 @@ module brg_csr_checker
   else $error("time base did not advance by one");
 
   a_time_load :
-  assert property (rst_n && cmd.time_load |=> now == $past(time_preset))
+  assert property (cmd.time_load |=> now == $past(time_preset))
   else $error("time base not loaded from the preset");
 
 endmodule

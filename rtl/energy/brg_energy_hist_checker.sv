@@ -60,7 +60,14 @@ module brg_energy_hist_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Shadow of the RAM words
@@ -116,7 +123,7 @@ module brg_energy_hist_checker
   else $error("two accesses to the histogram RAM in one clock");
 
   a_write_follows_read :
-  assert property (rst_n && read |=> write)
+  assert property (read |=> write)
   else $error("histogram read without its write");
 
   a_pending_write :
@@ -187,7 +194,7 @@ module brg_energy_hist_checker
   else $error("histogram update during a table access");
 
   a_clear_busy :
-  assert property (rst_n && clear |=> !idle)
+  assert property (clear |=> !idle)
   else $error("unit idle during a clear pass");
 
   c_forward_other_half :

@@ -33,7 +33,14 @@ module brg_ingest_block_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Triggers
@@ -54,7 +61,7 @@ module brg_ingest_block_checker
 
   // The gap restarts on every trigger decision, also while stopped.
   a_gap_restart :
-  assert property (rst_n && sum_valid && (threshold_hit || tail_hit) |=> gap == PILEUP_LEN_W'(1))
+  assert property (sum_valid && (threshold_hit || tail_hit) |=> gap == PILEUP_LEN_W'(1))
   else $error("gap not restarted by a trigger");
 
   // ---------------------------------------------------------------------------
@@ -151,7 +158,7 @@ module brg_ingest_block_checker
   assert property (sum_valid && !run |-> !hold);
 
   a_stopped_cleared :
-  assert property (rst_n && sum_valid && !run |=> !lifted && hold_count == '0 && freeze_count == '0)
+  assert property (sum_valid && !run |=> !lifted && hold_count == '0 && freeze_count == '0)
   else $error("freeze state kept while stopped");
 
   a_lifted_updates :
@@ -159,7 +166,7 @@ module brg_ingest_block_checker
   else $error("lifted block froze its baselines");
 
   a_lift_end :
-  assert property (rst_n && sum_valid && lifted && !above_rearm |=> !lifted && hold_count == '0)
+  assert property (sum_valid && lifted && !above_rearm |=> !lifted && hold_count == '0)
   else $error("lift ended without clearing the hold");
 
   a_freeze_bounded :

@@ -33,13 +33,20 @@ module brg_ingest_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Strobes
   // ---------------------------------------------------------------------------
   a_strobe_spacing :
-  assert property (rst_n && accept |=> !accept [* STROBE_PERIOD - 1])
+  assert property (accept |=> !accept [* STROBE_PERIOD - 1])
   else $error("accepted strobes closer than %0d clocks", STROBE_PERIOD);
 
   a_strobe_counted :
@@ -65,21 +72,20 @@ module brg_ingest_checker
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     a_pending_kept :
-    assert property (rst_n && pending_valid[block] && !pick[block] |=> pending_valid[block])
+    assert property (pending_valid[block] && !pick[block] |=> pending_valid[block])
     else $error("pending trigger of block %0d lost", block);
 
     a_overflow_counted :
-    assert property (rst_n && fire[block] && pending_valid[block] && !pick[block]
-                     |=> inc_pending_ovf != '0)
+    assert property (fire[block] && pending_valid[block] && !pick[block] |=> inc_pending_ovf != '0)
     else $error("pending overflow of block %0d not counted", block);
 
     a_pick_out :
-    assert property (rst_n && pick[block] |=> trig_valid && trig_block == BLOCK_W'(block));
+    assert property (pick[block] |=> trig_valid && trig_block == BLOCK_W'(block));
 
     // With PILEUP_STEP at zero or above a block never triggers on two
     // consecutive strobes, so every record is served within eight clocks.
     a_served :
-    assert property (rst_n && pending_valid[block] |-> ##[0:NUM_BLOCKS-1] pick[block])
+    assert property (pending_valid[block] |-> ##[0:NUM_BLOCKS-1] pick[block])
     else $error("pending trigger of block %0d waited too long", block);
   end
 

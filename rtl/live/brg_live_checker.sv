@@ -91,7 +91,14 @@ module brg_live_checker
   default clocking cb @(posedge gclk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   logic                 local_single;
   logic                 any_issue;
@@ -127,8 +134,7 @@ module brg_live_checker
   else $error("single pushed into a full crystal FIFO");
 
   a_fifo_full_dropped :
-  assert property (rst_n && single_seen && single_counted && inc_full
-                   |=> inc_lt_drop == cnt_inc_t'(1))
+  assert property (single_seen && single_counted && inc_full |=> inc_lt_drop == cnt_inc_t'(1))
   else $error("single refused by a full crystal FIFO not counted in LT_DROP");
 
   a_fifo_pop_empty :
@@ -403,28 +409,27 @@ module brg_live_checker
                           && (arrival_local ? !inc_full : arrival_accepted);
 
   a_randoms_increment :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && expect_increment
-    |=> inc_randoms && inc_randoms_parity == $past(single_parity)
-        && inc_randoms_local == $past(arrival_local)
-        && inc_randoms_block == $past(arrival_block)
-        && (inc_randoms_local || inc_randoms_import == $past(arrival_import)))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    expect_increment |=> inc_randoms && inc_randoms_parity == $past(single_parity)
+                         && inc_randoms_local == $past(arrival_local)
+                         && inc_randoms_block == $past(arrival_block)
+                         && (inc_randoms_local || inc_randoms_import == $past(arrival_import)))
   else $error("counted single without its randoms increment");
 
   a_randoms_no_increment :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && !expect_increment |=> !inc_randoms)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    !expect_increment |=> !inc_randoms)
   else $error("randoms increment without a counted single");
 
   // The beat's randoms fields hold unless the beat of the clock before can be
   // counted in an open measurement with RS_EN.
   a_randoms_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     $past(rst_n) && !(measuring && randoms_on) |-> $stable(beat_remote) && $stable(beat_import))
   else $error("randoms fields of a beat loaded without RS_EN");
 
   a_randoms_import_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     $past(rst_n) && !(measuring && randoms_on && arrival_accepted) |-> $stable(beat_import))
   else $error("import index of a beat loaded for a single the randoms counts do not take");
 
@@ -513,7 +518,7 @@ module brg_live_checker
   // Live handshake
   // ---------------------------------------------------------------------------
   a_live_hold :
-  assert property (rst_n && live_valid && !live_ready && !live_expired |=> live_valid
+  assert property (live_valid && !live_ready && !live_expired |=> live_valid
                    && $stable(live_word))
   else $error("live word changed before list mode took it");
 
@@ -533,7 +538,7 @@ module brg_live_checker
   // sweep, the core clock gate stays shut, so nothing in the unit loads. A
   // dead amount and a boundary each keep it open one clock longer.
   a_gate_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     $past(rst_n) && run && run_q && measuring && !local_single && !(merged_accepted && randoms_on)
     && !beat_valid
     && !beat_wake && !dead_valid && $past(!dead_valid) && !span_due && $past(!span_due)

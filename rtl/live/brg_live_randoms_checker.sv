@@ -56,7 +56,14 @@ module brg_live_randoms_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   function automatic int count_index(input logic is_local, input logic [IMPORT_W-1:0] import_index,
                                      input logic [BLOCK_W-1:0] block);
@@ -134,7 +141,7 @@ module brg_live_randoms_checker
   else $error("scan_done without a scan_start");
 
   a_done_pulse :
-  assert property (rst_n && scan_done |=> !scan_done)
+  assert property (scan_done |=> !scan_done)
   else $error("scan_done longer than one clock");
 
   a_busy_in_scan :
@@ -181,13 +188,13 @@ module brg_live_randoms_checker
   end
 
   a_count_step :
-  assert property (rst_n |=> counts == $past(count_next))
+  assert property (1'b1 |=> counts == $past(count_next))
   else $error("counts moved other than by the increment and the scan's zeroing");
 
   // The checker runs on the free clock, so the shadow also takes increments
   // that a shut gate would lose.
   a_count_gated :
-  assert property (rst_n && !gate_open |=> $stable(counts))
+  assert property (!gate_open |=> $stable(counts))
   else $error("a count changed in a clock with the randoms gate shut");
 
   a_gate_idle :
@@ -285,7 +292,7 @@ module brg_live_randoms_checker
   else $error("estimate popped while none is valid");
 
   a_estimate_hold :
-  assert property (rst_n && estimate_valid && !estimate_pop |=> estimate_valid && $stable(estimate))
+  assert property (estimate_valid && !estimate_pop |=> estimate_valid && $stable(estimate))
   else $error("estimate changed before its pop");
 
   a_scan_saturated :
@@ -303,11 +310,11 @@ module brg_live_randoms_checker
   // Enable-held registers
   // ---------------------------------------------------------------------------
   a_operands_held :
-  assert property (rst_n && !issue |=> $stable(operands))
+  assert property (!issue |=> $stable(operands))
   else $error("estimate operands loaded without an issue");
 
   a_pipe_held :
-  assert property (rst_n && stage_valid == '0 |=> $stable(pipe))
+  assert property (stage_valid == '0 |=> $stable(pipe))
   else $error("estimate pipeline loaded with no estimate in it");
 
   // ---------------------------------------------------------------------------

@@ -75,6 +75,13 @@ module brg_lm_checker
     input logic                 drop_waiting
 );
 
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // ---------------------------------------------------------------------------
   // AXI4-Stream output
   // ---------------------------------------------------------------------------
@@ -88,18 +95,18 @@ module brg_lm_checker
   else $error("m_lm_tvalid high in reset");
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_lm_tvalid && !m_lm_tready |=> m_lm_tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    m_lm_tvalid && !m_lm_tready |=> m_lm_tvalid && $stable(
       m_lm_tdata
   ))
   else $error("list-mode word changed before it moved");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lm_tvalid |-> !$isunknown(m_lm_tdata));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    m_lm_tvalid |-> !$isunknown(m_lm_tdata));
 
   a_latch_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && snap_latch |=> !snap_latch);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) snap_latch |=> !snap_latch);
 
   // ---------------------------------------------------------------------------
   // Word format
@@ -123,7 +130,7 @@ module brg_lm_checker
   end
 
   a_format_at_run_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) $past(
       rst_n
   ) && $changed(
       layer_format
@@ -133,15 +140,15 @@ module brg_lm_checker
   else $error("word format changed other than in the clock after a RUN rise");
 
   a_format_value :
-  assert property (@(posedge clk) disable iff (!rst_n) layer_format == format_expected)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) layer_format == format_expected)
   else $error("word format differs from LM_DOI at the last RUN rise");
 
   a_packed_value :
-  assert property (@(posedge clk) disable iff (!rst_n) packed_mode == packed_expected)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) packed_mode == packed_expected)
   else $error("packing differs from LM_COMPRESS at the last RUN rise");
 
   a_tag_format :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     time_taken |-> time_word[TAG_FORMAT_BIT] == layer_format
                    && time_word[TAG_PACKED_BIT] == packed_mode)
   else $error("time tag without the format in use");
@@ -182,86 +189,86 @@ module brg_lm_checker
   end
 
   a_rise_entry_owed :
-  assert property (@(posedge gclk) disable iff (!rst_n) rise_entry_pushed |-> rise_owed)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) rise_entry_pushed |-> rise_owed)
   else $error("format entry without a RUN rise since the last one");
 
   a_rise_entry_kept :
-  assert property (@(posedge gclk) disable iff (!rst_n) rise_owed |-> rise_pending)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) rise_owed |-> rise_pending)
   else $error("RUN rise lost its format entry");
 
   a_rise_entry_first :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     pack_push && rise_owed |-> rise_entry_pushed)
   else $error("packer entry ahead of the format entry of a RUN rise");
 
   a_rise_accepted :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     rise_accepted <= rise_pushed && (!pack_queue_empty || rise_accepted == rise_pushed))
   else $error("format entries lost or repeated in the packer queue");
 
   a_rise_word :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     rise_entry_pushed |-> pack_push_entry.word == format_rise)
   else $error("format entry differs from the settings at the last RUN rise");
 
   c_lm_rises_shared :
-  cover property (@(posedge clk) disable iff (!rst_n) run && !run_last && rise_owed);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_q) run && !run_last && rise_owed);
 
   // ---------------------------------------------------------------------------
   // Packer handshake
   // ---------------------------------------------------------------------------
   a_pack_in_hold :
-  assert property (@(posedge gclk) disable iff (!rst_n)
-    rst_n && pack_in_valid && !pack_in_ready |=> pack_in_valid && $stable(pack_in_entry))
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    pack_in_valid && !pack_in_ready |=> pack_in_valid && $stable(pack_in_entry))
   else $error("packer input changed before it was taken");
 
   a_pack_in_known :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     pack_in_valid |-> !$isunknown(pack_in_entry));
 
   a_pack_out_hold :
-  assert property (@(posedge gclk) disable iff (!rst_n)
-    rst_n && pack_out_valid && !pack_out_ready |=> pack_out_valid && $stable(pack_out_word)
-                                                   && $stable(pack_out_packed))
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    pack_out_valid && !pack_out_ready |=> pack_out_valid && $stable(pack_out_word)
+                                          && $stable(pack_out_packed))
   else $error("packer word changed before it was written");
 
   a_pack_out_known :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     pack_out_valid |-> !$isunknown({pack_out_word, pack_out_packed}));
 
   a_pack_out_written :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     pack_out_ready |-> pack_out_valid && out_push && out_word == pack_out_word)
   else $error("packer word taken but not written");
 
   a_pack_out_first :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     pack_out_valid && !out_full && !drop_waiting |-> pack_out_ready)
   else $error("packer word waits behind a word other than a drop tag");
 
   a_pack_never_dropped :
-  assert property (@(posedge gclk) disable iff (!rst_n) word_drop |-> !pack_source)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) word_drop |-> !pack_source)
   else $error("a packed, format or tag word from the packer was dropped");
 
   a_pack_out_kind :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     pack_out_valid |-> pack_out_packed == (pack_out_word[LM_W-1-:2] == LM_PROMPT))
   else $error("packed flag disagrees with the word kind");
 
   // In compressed mode every prompt, delayed, time and gating word goes
   // through the packer, so none can be dropped at the output FIFO.
   a_packed_no_direct :
-  assert property (@(posedge gclk) disable iff (!rst_n) packed_mode |-> !direct_source)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) packed_mode |-> !direct_source)
   else $error("plain word written in compressed mode");
 
   a_time_never_dropped :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     packed_mode && time_taken |-> pack_push && pack_push_entry.kind == PACK_MARKER
                                   && pack_push_entry.word == time_word)
   else $error("time tag left the prompt order without entering the packer");
 
   a_direct_after_packer :
-  assert property (@(posedge gclk) disable iff (!rst_n)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     direct_source |-> pack_empty && pack_queue_empty && !rise_pending)
   else $error("plain word written while the packer holds words");
 
@@ -291,31 +298,32 @@ module brg_lm_checker
 
   // An empty packer has written every tag and format word that it was given.
   a_marked_written :
-  assert property (@(posedge gclk) disable iff (!rst_n) pack_empty |-> marked.size() == 0)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    pack_empty |-> marked.size() == 0)
   else $error("packer empty with a tag or format word never written");
 
   a_records_counted :
-  assert property (@(posedge gclk) disable iff (!rst_n)
-    rst_n |=> inc_records == cnt_inc_t'($past(record_packed)))
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    1'b1 |=> inc_records == cnt_inc_t'($past(record_packed)))
   else $error("LM_COUNT_RECORDS differs from the records packed");
 
   a_packed_words_counted :
-  assert property (@(posedge gclk) disable iff (!rst_n)
-    rst_n |=> inc_packed_words == cnt_inc_t'($past(pack_out_ready && pack_out_packed)))
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    1'b1 |=> inc_packed_words == cnt_inc_t'($past(pack_out_ready && pack_out_packed)))
   else $error("LM_PACKED_WORDS differs from the packed words written");
 
   c_lm_pack_wait_room :
-  cover property (@(posedge gclk) disable iff (!rst_n) pack_out_valid && out_full);
+  cover property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) pack_out_valid && out_full);
 
   c_lm_pack_input_held :
-  cover property (@(posedge gclk) disable iff (!rst_n) pack_in_valid && !pack_in_ready);
+  cover property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) pack_in_valid && !pack_in_ready);
 
   c_lm_direct_wait :
-  cover property (@(posedge gclk) disable iff (!rst_n)
+  cover property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     !packed_mode && !pack_empty && (prompt_waiting || delayed_waiting));
 
   c_lm_rise_compressed :
-  cover property (@(posedge gclk) disable iff (!rst_n)
+  cover property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
     rise_entry_pushed && pack_push_entry.word[TAG_PACKED_BIT]);
 
   // ---------------------------------------------------------------------------
@@ -334,7 +342,7 @@ module brg_lm_checker
   end
 
   a_delayed_order :
-  assert property (@(posedge clk) disable iff (!rst_n || time_load)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q || time_load)
     delayed_valid && delayed_seen |-> time_le(
       delayed_last, delayed_time
   ))
@@ -370,28 +378,28 @@ module brg_lm_checker
   end
 
   a_tag_after_prompt :
-  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q || time_load)
     tag_now && prompt_seen |-> coarse_lt(
       prompt_last, tag_time
   ))
   else $error("tag written after a prompt word that is not earlier");
 
   a_prompt_after_tag :
-  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q || time_load)
     prompt_pop && tag_seen |-> !coarse_lt(
       prompt_coarse, tag_last
   ))
   else $error("prompt word after a later tag");
 
   a_tag_order :
-  assert property (@(posedge gclk) disable iff (!rst_n || time_load)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q || time_load)
     tag_now && tag_seen |-> !coarse_lt(
       tag_time, tag_last
   ))
   else $error("tags out of time order");
 
   a_one_order_word :
-  assert property (@(posedge gclk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) $onehot0(
       {prompt_pop, time_taken, gate_taken}
   ));
 
@@ -421,13 +429,13 @@ module brg_lm_checker
   end
 
   a_drops_carried :
-  assert property (@(posedge gclk) disable iff (!rst_n || drop_saturated)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q || drop_saturated)
     dropped_total == tagged_total + longint'(drop_count))
   else $error("drop tags do not carry every dropped word");
 
   a_drops_counted :
-  assert property (@(posedge gclk) disable iff (!rst_n)
-    rst_n && drops_now != '0 |=> longint'(inc_drop_prompt) + longint'(inc_drop_delayed)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    drops_now != '0 |=> longint'(inc_drop_prompt) + longint'(inc_drop_delayed)
       + longint'(inc_drop_tag) + longint'(inc_drop_snapshot) + longint'(inc_drop_live)
       == longint'($past(
       drops_now
@@ -457,83 +465,85 @@ module brg_lm_checker
   end
 
   a_live_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_ready == (int'(live_count) < LIVE_DEPTH))
   else $error("live staging ready does not follow its room");
 
   // Once staged, a live word leaves only through the output FIFO.
   a_live_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_in_total == live_out_total + longint'(live_count))
   else $error("a staged live word was lost");
 
   a_live_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_pop |-> int'(out_count) < LIVE_ROOM && out_push && out_word == live_head)
   else $error("live word written with the output FIFO at or above half full");
 
   a_live_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_pop |-> !prompt_waiting && !time_waiting && !gate_waiting && !delayed_waiting
                  && !snapshot_waiting && !pack_out_valid)
   else $error("live word written ahead of a waiting word");
 
   // past a deadline a drop tag waits while live words are staged
   a_drop_yields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     drop_written |-> live_count == '0 || !live_expired)
   else $error("drop tag written past a deadline while live words are staged");
 
   a_drop_goes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     drop_waiting && !out_full && (live_count == '0 || !live_expired) |-> drop_written)
   else $error("drop tag held with room and no expired live word staged");
 
   a_live_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_pop |-> !direct_source && !pack_source && !drop_written);
 
   a_live_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_drop == (live_valid && live_expired && !live_ready))
   else $error("live word dropped other than expired at a full staging FIFO");
 
   a_live_drop_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && live_drop |=> inc_drop_live == cnt_inc_t'(1))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    live_drop |=> inc_drop_live == cnt_inc_t'(1))
   else $error("live word dropped and not counted");
 
   a_live_drop_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && !live_drop |=> inc_drop_live == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    !live_drop |=> inc_drop_live == '0)
   else $error("LM_DROP_LIVE differs from the live words dropped");
 
   a_live_known :
-  assert property (@(posedge clk) disable iff (!rst_n) live_valid |-> !$isunknown(live_word));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    live_valid |-> !$isunknown(live_word));
 
   // the live stage holds neither the kind nor the top subtype bit
   a_live_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_valid |-> live_word[LM_W-1-:LM_KIND_W] == LM_TAG
                    && !live_word[TAG_SUBTYPE_LSB+TAG_SUBTYPE_W-1])
   else $error("live word %h is no tag of a subtype below 8", live_word);
 
   c_lm_live_word :
-  cover property (@(posedge clk) disable iff (!rst_n) live_pop);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_q) live_pop);
 
   c_lm_live_wait_room :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_count != '0 && int'(out_count) >= LIVE_ROOM);
 
   c_lm_live_wait_word :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     live_count != '0 && int'(out_count) < LIVE_ROOM && out_push && !live_pop);
 
   c_lm_live_stage_full :
-  cover property (@(posedge clk) disable iff (!rst_n) live_valid && !live_ready && !live_expired);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    live_valid && !live_ready && !live_expired);
 
   c_lm_live_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) live_drop);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_q) live_drop);
 
 endmodule
 

@@ -40,14 +40,21 @@ module brg_lm_pack_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
   a_out_hold :
-  assert property (rst_n && out_valid && !out_ready |=> out_valid && $stable(out_word)
-                                                        && $stable(out_packed))
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_word)
+                                               && $stable(out_packed))
   else $error("packer output changed before it was written");
 
   a_out_known :

@@ -25,7 +25,14 @@ module brg_match_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_count_range :
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q); a_count_range :
   assert property (count <= COUNT_W'(DEPTH));
 
   a_no_pop_empty :
@@ -55,7 +62,7 @@ module brg_match_checker
   assert property (remove |-> timed_out || purge_valid);
 
   a_count_step :
-  assert property (rst_n |=> count == $past(
+  assert property (1'b1 |=> count == $past(
       count
   ) - (($past(
       join_here
@@ -112,7 +119,14 @@ module brg_match_single_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Delay line

@@ -25,7 +25,14 @@ module brg_match_walk_load_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_walk_load_ok :
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q); a_walk_load_ok :
   assert property (event_load |-> event_valid && event_ok && walk_enable)
   else $error("walk registers loaded without an ok record and WALK_EN");
 
@@ -40,7 +47,7 @@ module brg_match_walk_load_checker
   else $error("segment array read outside a walk record or table access");
 
   a_walk_position_held :
-  assert property (rst_n && !walk_stage[0] |=> $stable(position))
+  assert property (!walk_stage[0] |=> $stable(position))
   else $error("multiplier position loaded outside a walk record");
 
   a_walk16_zero :
@@ -48,7 +55,7 @@ module brg_match_walk_load_checker
   else $error("WALK16 0x%0h without a walk record at the join", $sampled(walk16));
 
   a_walk_table_ack :
-  assert property (rst_n && table_req |-> ##[1:TBL_MAX_LATENCY] table_ack)
+  assert property (table_req |-> ##[1:TBL_MAX_LATENCY] table_ack)
   else $error("WALK table request without an answer");
 
   a_walk_ack_cause :

@@ -40,7 +40,14 @@ module brg_sort_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Reference of the last beat
@@ -102,7 +109,7 @@ module brg_sort_checker
   else $error("release threshold valid in the first clock after reset");
 
   a_threshold_after_load :
-  assert property (rst_n && time_load |=> !release_time_valid)
+  assert property (time_load |=> !release_time_valid)
   else $error("release threshold valid in the clock after a time load");
 
   // ---------------------------------------------------------------------------
@@ -198,16 +205,15 @@ module brg_sort_checker
   else $error("partial opener with a partner in the window was not joined");
 
   a_ics_join_output :
-  assert property (rst_n && join_now
-                   |=> out_valid && !out_beat.wm && out_beat.single == $past(joined))
+  assert property (join_now |=> out_valid && !out_beat.wm && out_beat.single == $past(joined))
   else $error("recovered single differs from its pair");
 
   a_ics_partial_not_single :
-  assert property (rst_n && opener_partial && !join_now |=> !out_valid || out_beat.wm)
+  assert property (opener_partial && !join_now |=> !out_valid || out_beat.wm)
   else $error("a partial left the sorter as a single");
 
   a_ics_drop_beat :
-  assert property (rst_n && drop |=> out_valid == $past(drop_after_last)
+  assert property (drop |=> out_valid == $past(drop_after_last)
                    && (!out_valid || (out_beat.wm && out_beat.single.ts == $past(opener_ts))))
   else $error("unpaired partial left the wrong beat");
 

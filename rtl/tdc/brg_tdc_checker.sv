@@ -43,13 +43,20 @@ module brg_tdc_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Hit path
   // ---------------------------------------------------------------------------
   a_hit_latency :
-  assert property (rst_n && accept |-> ##HIT_LATENCY hit_valid)
+  assert property (accept |-> ##HIT_LATENCY hit_valid)
   else $error("accepted TDC word did not leave after %0d clocks", HIT_LATENCY);
 
   a_hit_source :
@@ -145,7 +152,7 @@ module brg_tdc_checker
   end
 
   a_build_start :
-  assert property (rst_n && build |-> ##BUILD_START build_we && build_code == '0)
+  assert property (build |-> ##BUILD_START build_we && build_code == '0)
   else $error("build pass did not start %0d clocks after the command", BUILD_START);
 
   a_build_order :

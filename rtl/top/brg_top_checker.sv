@@ -26,7 +26,14 @@ module brg_top_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   a_ingest_strobes: assert property (
     (|{cnt_inc[CNT_TRIGGERS], cnt_inc[CNT_TAIL_TRIGGERS], cnt_inc[CNT_STROBE_ERR]}) |-> ingest_enable

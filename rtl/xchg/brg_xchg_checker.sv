@@ -32,6 +32,13 @@ module brg_xchg_checker
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // ---------------------------------------------------------------------------
   // Reset behaviour
   // ---------------------------------------------------------------------------
@@ -47,15 +54,15 @@ module brg_xchg_checker
   // Export link
   // ---------------------------------------------------------------------------
   a_export_hold :
-  assert property (disable iff (!rst_n)
-    rst_n && m_exp_tvalid && !m_exp_tready |=> m_exp_tvalid && $stable(
+  assert property (disable iff (!rst_n || !rst_n_q)
+    m_exp_tvalid && !m_exp_tready |=> m_exp_tvalid && $stable(
       m_exp_tdata
   ))
   else $error("export beat changed or vanished before its handshake");
 
   a_export_type :
   assert property (
-    disable iff (!rst_n)
+    disable iff (!rst_n || !rst_n_q)
     m_exp_tvalid |-> m_exp_tdata[LINK_TYPE_LSB+:2] inside {LINK_SINGLE, LINK_WATERMARK})
   else $error("export beat of an invalid type");
 
@@ -73,7 +80,7 @@ module brg_xchg_checker
 
   a_export_monotonic :
   assert property (
-    disable iff (!rst_n)
+    disable iff (!rst_n || !rst_n_q)
     m_exp_tvalid && m_exp_tready && export_last_valid
       |-> time_le(
       export_last, m_exp_tdata[LINK_TIME_LSB+:TIME_W]
@@ -118,12 +125,12 @@ module brg_xchg_checker
   end
 
   a_export_single_queued :
-  assert property (disable iff (!rst_n) export_single |-> shadow_count != '0)
+  assert property (disable iff (!rst_n || !rst_n_q) export_single |-> shadow_count != '0)
   else $error("export single that the export queue never took");
 
   a_export_layer :
   assert property (
-    disable iff (!rst_n)
+    disable iff (!rst_n || !rst_n_q)
     export_single && shadow_count != '0
       |-> m_exp_tdata[LINK_LAYER_BIT] == export_expected.layer)
   else $error("export single of crystal %0h with layer %0b, the sorter gave %0b",
@@ -132,7 +139,7 @@ module brg_xchg_checker
 
   a_export_fields :
   assert property (
-    disable iff (!rst_n)
+    disable iff (!rst_n || !rst_n_q)
     export_single && shadow_count != '0
       |-> m_exp_tdata[LINK_TIME_LSB+:TIME_W] == export_expected.ts
       && m_exp_tdata[LINK_CRYSTAL_LSB+:CRYSTAL_W] == export_expected.crystal
@@ -142,7 +149,7 @@ module brg_xchg_checker
 
   a_export_watermark_layer :
   assert property (
-    disable iff (!rst_n)
+    disable iff (!rst_n || !rst_n_q)
     m_exp_tvalid && m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_WATERMARK |-> !m_exp_tdata[LINK_LAYER_BIT])
   else $error("export watermark with the layer bit set");
 
@@ -152,8 +159,8 @@ module brg_xchg_checker
   for (genvar i = 0; i < NUM_IMPORTS; i++) begin : g_import
     a_import_hold :
     assert property (
-      disable iff (!rst_n)
-      rst_n && s_imp_tvalid[i] && !s_imp_tready[i]
+      disable iff (!rst_n || !rst_n_q)
+      s_imp_tvalid[i] && !s_imp_tready[i]
         |=> s_imp_tvalid[i] && $stable(
         s_imp_tdata[i*LINK_W+:LINK_W]
     ))
@@ -177,7 +184,7 @@ module brg_xchg_checker
 
   a_merge_monotonic :
   assert property (
-    @(posedge gclk) disable iff (!rst_n)
+    @(posedge gclk) disable iff (!rst_n || !rst_n_q)
     merged_valid && merge_last_valid |-> time_le(
       merge_last, merged_beat.single.ts
   ))
@@ -185,7 +192,7 @@ module brg_xchg_checker
 
   a_merge_watermark_advances :
   assert property (
-    @(posedge gclk) disable iff (!rst_n)
+    @(posedge gclk) disable iff (!rst_n || !rst_n_q)
     merged_valid && merged_beat.wm && merge_last_valid
       |-> time_lt(
       merge_last, merged_beat.single.ts
@@ -193,8 +200,8 @@ module brg_xchg_checker
   else $error("merge repeated a watermark");
 
   a_merge_rate :
-  assert property (@(posedge gclk) disable iff (!rst_n)
-    rst_n && merged_valid |=> !merged_valid)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    merged_valid |=> !merged_valid)
   else $error("merge emitted beats on consecutive clocks");
 
   // ---------------------------------------------------------------------------
@@ -221,18 +228,19 @@ module brg_xchg_checker
   end
 
   a_take_one :
-  assert property (@(posedge gclk) disable iff (!rst_n) $onehot0(take))
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q) $onehot0(take))
   else $error("merge took from more than one input in a clock");
 
   a_taken_emitted :
   assert property (
-    @(posedge gclk) disable iff (!rst_n)
+    @(posedge gclk) disable iff (!rst_n || !rst_n_q)
     taken_q |-> merged_valid && !merged_beat.wm && merged_beat.origin == taken_origin
       && merged_beat.single == taken_single)
   else $error("single taken from input %0d was not the next merged beat", taken_origin);
 
   a_emitted_taken :
-  assert property (@(posedge gclk) disable iff (!rst_n) merged_valid && !merged_beat.wm |-> taken_q)
+  assert property (@(posedge gclk) disable iff (!rst_n || !rst_n_q)
+    merged_valid && !merged_beat.wm |-> taken_q)
   else $error("merged single without a take");
 
   // ---------------------------------------------------------------------------
@@ -257,8 +265,8 @@ module brg_xchg_checker
   assign waiting = all_ready && !merged_valid && !membership_change && !time_load;
 
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rst_n && waiting) ##1 waiting |=> !waiting)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    waiting ##1 waiting |=> !waiting)
   else $error("merge held a beat three clocks with every member ready");
 
   // ---------------------------------------------------------------------------

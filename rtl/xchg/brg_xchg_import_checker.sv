@@ -20,7 +20,14 @@ module brg_xchg_import_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   logic accepted;
   logic type_ok;
@@ -43,15 +50,15 @@ module brg_xchg_import_checker
   // RUN at the accepting edge decides
   // ---------------------------------------------------------------------------
   a_run_clear_discards :
-  assert property (rst_n && accepted && !run |=> in_discard)
+  assert property (accepted && !run |=> in_discard)
   else $error("beat accepted with RUN clear was not discarded");
 
   a_run_set_enters :
-  assert property (rst_n && accepted && run && type_ok |=> fifo_push)
+  assert property (accepted && run && type_ok |=> fifo_push)
   else $error("beat accepted with RUN set did not enter the import FIFO");
 
   a_run_set_invalid :
-  assert property (rst_n && accepted && run && !type_ok |=> in_invalid)
+  assert property (accepted && run && !type_ok |=> in_invalid)
   else $error("invalid beat accepted with RUN set was not counted as an order error");
 
 endmodule

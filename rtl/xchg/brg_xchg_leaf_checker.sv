@@ -22,7 +22,14 @@ module brg_xchg_leaf_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   a_count_range :
   assert property (count <= 2'd2)
@@ -39,7 +46,7 @@ module brg_xchg_leaf_checker
   // Frontiers only rise while the input stays in service. The merge relies on
   // this when it acts on a snapshot one clock old.
   a_frontier_rises :
-  assert property (rst_n && frontier_valid && !clear && !discard |=> !frontier_valid || $past(
+  assert property (frontier_valid && !clear && !discard |=> !frontier_valid || $past(
       clear
   ) || $past(
       discard
