@@ -1705,6 +1705,13 @@ The tests and checkers below accept a range or see less than the whole case:
 * The register-block testbench stands in for the table owners with 32-bit
   entries, so the 16-bit width of table 5 is checked in the TDC testbench,
   its checker and top_fine_table, not there.
+* Every bound property is off at the clock edge that ends a reset, and a
+  property that looks back is also off in the first clock after it, so a
+  reset of one clock is legal input. The COEF, POSMAP, GAIN and WALK
+  references of the checkers take a write at its ack and drop the entry when
+  a reset cuts the access, which leaves it unchecked until it is written
+  again (pe_reset_one_clock, pe_reset_table_write, energy_reset_table_write,
+  anger_reset_table_write).
 
 6.8 Mutants and planted faults
 ------------------------------
