@@ -1821,6 +1821,13 @@ The tests and checkers below accept a range or see less than the whole case:
 * The register-block testbench stands in for the table owners with 32-bit
   entries, so the 16-bit width of table 5 is checked in the TDC testbench,
   its checker and top_fine_table, not there.
+* Every bound property is off at the clock edge that ends a reset, and a
+  property that looks back is also off in the first clock after it, so a
+  reset of one clock is legal input. The COEF, POSMAP, GAIN and WALK
+  references of the checkers take a write at its ack and drop the entry when
+  a reset cuts the access, which leaves it unchecked until it is written
+  again (pe_reset_one_clock, pe_reset_table_write, energy_reset_table_write,
+  anger_reset_table_write).
 
 6.8 Mutants and planted faults
 ------------------------------
@@ -1878,6 +1885,18 @@ Idle power is 30.7% of rated-load power against the 25% required (section
 5.5). It was missed after two attempts in release 1.1 (30.1% at best). The
 gates that cut idle power also cut rated-load power, which came to 14.56 mW
 where about 19 mW was expected.
+
+The requirement that the pulse engine's enables be active in under 20% of
+clocks at 10% load is met by every enable but the write tracking gate, and not
+by the unit as a whole. In top_power_10pct (``make test``) the core gate
+enable is high in 7.22% of clocks, the queue gate's in 0.75%, the retire
+gate's in 0.62%, the macro enable of each store bank in 16.39% and that of the
+COEF macro in 3.95%. The write tracking gate opens in 25.00%, and some enable
+of the unit in 31.04%. pe_duty gives 5.67%, 0.59%, 0.49%, 15.57%, 3.12%,
+25.00% and 29.66% in the same order. Every accepted strobe writes the store,
+which opens the write tracking gate and the macros of one bank, one clock in
+four at any load. No attempt was made, because meeting the figure needs
+another store write path. Only the core gate is checked by the tests.
 
 The rated-load compression tests, top_pack_rated_lossless and
 top_pack_rated_reduced, miss the plan's figures of 0.93 (lossless) and 0.65

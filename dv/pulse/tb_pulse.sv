@@ -252,8 +252,30 @@ module tb_pulse;
   always @(posedge dut.u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].tile_clk) macro_edges++;
   always @(posedge dut.u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].tile_clk) macro_edges++;
 
+  // clocks with each enable of the unit high
+  localparam int ENABLES = 8;
+
+  string        enable_names[ENABLES] = '{
+      "core gate", "queue gate", "write tracking gate", "retire gate", "store bank 0 macros",
+      "store bank 1 macros", "COEF macro", "any enable"
+  };
+  logic [ENABLES-1:0] enables;
+  longint       enable_clocks[ENABLES] = '{default: 0};
+
+  // The enables are counted in this process rather than a new one, because
+  // another process ahead of the main thread would change the stimulus drawn
+  // for each seed.
   always @(posedge clk) begin
     if (ingest.store_we) store_writes++;
+    enables = {
+      1'b0, dut.u_coef_ram.u_ram.en, dut.u_store.g_bank[1].u_bank.en,
+      dut.u_store.g_bank[0].u_bank.en, dut.u_retire.retire_enable, dut.u_queue.write_enable,
+      dut.u_queue.queue_enable, dut.core_enable
+    };
+    enables[ENABLES-1] = |enables[ENABLES-2:0];
+    for (int index = 0; index < ENABLES; index++) begin
+      if (enables[index] === 1'b1) enable_clocks[index]++;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -346,13 +368,13 @@ module tb_pulse;
     end
   endtask
 
-  task automatic apply_reset(input longint first_sample);
+  task automatic apply_reset(input longint first_sample, input int length = 5);
     rst_n   = 1'b0;
     cg_open = 1'b1;
     ingest.store_we   = 1'b0;
     ingest.trig_valid = 1'b0;
     tbl.req = 1'b0;
-    clocks(4);
+    clocks(length - 1);
     board.reset();
     requests.delete();
     foreach (pending[block]) pending[block].delete();
@@ -642,12 +664,69 @@ module tb_pulse;
     wait_samples(320);
   endtask
 
+  // reset of one clock with sixteen ok triggers queued behind m = 32, N = 4
+  task automatic test_reset_one_clock();
+    int waited = 0;
+    gap_min = 4;
+    gap_max = 4;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      load_kernel(block, make_kernel(KERNEL_GENERAL, 32, 4, 0));
+    end
+    cfg.pileup_len = 8'd2;
+    strobes_on = 1;
+    wait_samples(40);
+    for (int trigger = 0; trigger < 18; trigger++) request(next_sample + 2 + trigger, trigger % 8);
+    while (int'(dut.u_queue.count) != TRIG_QUEUE_DEPTH) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 400) begin
+        board.fail("trigger queue never filled");
+        break;
+      end
+    end
+    $display("reset of one clock with %0d triggers queued", dut.u_queue.count);
+    stale_total  = board.stale_total();
+    pileup_total = board.pileups_total();
+    events_total = board.events_total();
+    apply_reset(0, 1);
+    for (int sample = 20; sample < 200; sample += 9) request(next_sample + sample, sample % 8);
+    wait_samples(220);
+  endtask
+
+  // A reset between the read and the write-back of a COEF write loses the
+  // write, and the other entry of the word keeps its value.
+  task automatic test_reset_table_write();
+    localparam int ENTRY = 3 * MAX_TAPS + 10;
+    logic [31:0] rdata;
+    table_write(TBL_COEF, ENTRY, 32'h0000_1234);
+    table_write(TBL_COEF, ENTRY + 1, 32'hffff_9876);
+    @(negedge clk);
+    tbl.req   = 1'b1;
+    tbl.we    = 1'b1;
+    tbl.sel   = TBL_COEF;
+    tbl.addr  = TBL_ADDR_W'(ENTRY);
+    tbl.wdata = 32'h0000_0c5f;
+    @(negedge clk);
+    tbl.req = 1'b0;
+    apply_reset(0, 3);
+    table_access(0, TBL_COEF, ENTRY, 32'd0, rdata);
+    if (rdata !== 32'h0000_1234) board.fail($sformatf("cut COEF write: entry reads %h", rdata));
+    table_access(0, TBL_COEF, ENTRY + 1, 32'd0, rdata);
+    if (rdata !== 32'hffff_9876) board.fail($sformatf("other entry of the word reads %h", rdata));
+    table_check(TBL_COEF, ENTRY + 1);
+    table_write(TBL_COEF, ENTRY, 32'h0000_0c5f);
+    table_check(TBL_COEF, ENTRY);
+  endtask
+
   // enable duty at a tenth of rated load, mean 900 clocks between triggers
   task automatic test_duty();
     longint start_cycle;
     longint busy_start;
+    longint enable_start[ENABLES];
     int     triggers = 0;
     real    duty;
+    string  met;
+    string  missed;
     gap_min = 4;
     gap_max = 4;
     cfg.pileup_len = 8'd40;
@@ -656,8 +735,9 @@ module tb_pulse;
     end
     strobes_on = 1;
     wait_samples(20);
-    start_cycle = cycle;
-    busy_start  = busy_clocks;
+    start_cycle  = cycle;
+    busy_start   = busy_clocks;
+    enable_start = enable_clocks;
     for (longint sample = next_sample + 10; sample < next_sample + 60_000;) begin
       request(sample, $urandom_range(NUM_BLOCKS - 1));
       triggers++;
@@ -668,6 +748,15 @@ module tb_pulse;
     $display("core gate enable duty at 10%% load: %0.2f%% over %0d clocks, %0d triggers", duty,
              cycle - start_cycle, triggers);
     if (duty >= 20.0) board.fail("core gate enable duty at 10% load is 20% or more");
+    for (int index = 0; index < ENABLES; index++) begin
+      real share = 100.0 * real'(enable_clocks[index] - enable_start[index])
+                   / real'(cycle - start_cycle);
+      $display("%s duty at 10%% load: %0.2f%%", enable_names[index], share);
+      if (share < 20.0) met = {met, met == "" ? "" : ", ", enable_names[index]};
+      else missed = {missed, missed == "" ? "" : ", ", enable_names[index]};
+    end
+    $display("enables under 20%% at 10%% load: %s; at 20%% or more: %s", met,
+             missed == "" ? "none" : missed);
   endtask
 
   // Strobes without triggers clock only the write tracking and the two macros
@@ -1039,21 +1128,23 @@ module tb_pulse;
     default_config();
     apply_reset(first_sample);
     case (test_name)
-      "kernels":        test_kernels();
-      "wrap":           test_wrap();
-      "back_to_back":   test_back_to_back();
-      "queue_full":     test_queue_full();
-      "stale":          test_stale();
-      "pileup_keep":    test_pileup(0);
-      "pileup_both":    test_pileup(1);
-      "reset":          test_reset();
-      "duty":           test_duty();
-      "random":         test_random();
-      "tie":            test_tie();
-      "reject_dropped": test_reject_dropped();
-      "idle":           test_idle();
-      "fraction":       test_fraction();
-      default:          $fatal(1, "unknown test %s", test_name);
+      "kernels":           test_kernels();
+      "wrap":              test_wrap();
+      "back_to_back":      test_back_to_back();
+      "queue_full":        test_queue_full();
+      "stale":             test_stale();
+      "pileup_keep":       test_pileup(0);
+      "pileup_both":       test_pileup(1);
+      "reset":             test_reset();
+      "reset_one_clock":   test_reset_one_clock();
+      "reset_table_write": test_reset_table_write();
+      "duty":              test_duty();
+      "random":            test_random();
+      "tie":               test_tie();
+      "reject_dropped":    test_reject_dropped();
+      "idle":              test_idle();
+      "fraction":          test_fraction();
+      default:             $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
   end

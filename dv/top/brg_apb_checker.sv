@@ -19,11 +19,18 @@ module brg_apb_checker (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // phases
   a_setup_first :
-  assert property ($rose(psel) |-> !penable)
+  assert property ($past(rst_n) && $rose(psel) |-> !penable)
   else $error("APB transfer started in the access phase");
 
   a_access_follows :

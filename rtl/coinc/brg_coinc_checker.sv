@@ -28,7 +28,14 @@ module brg_coinc_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || clear);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q || clear);
 
   // ---------------------------------------------------------------------------
   // Input stream
@@ -97,7 +104,7 @@ module brg_coinc_checker
   else $error("closing watermark not after the pair");
 
   a_mark_monotonic :
-  assert property (wm_valid && $past(wm_valid) |-> time_le($past(wm), wm))
+  assert property ($past(rst_n) && wm_valid && $past(wm_valid) |-> time_le($past(wm), wm))
   else $error("comparator watermark went back");
 
   // ---------------------------------------------------------------------------

@@ -53,7 +53,14 @@ module brg_csr_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -152,7 +159,7 @@ module brg_csr_checker
   // The write is decided in its setup clock, two clocks before the new value
   // shows.
   a_walk_idle :
-  assert property (!$stable(walk_enable) |-> $past(!rst_n) || $past(idle, 2))
+  assert property (!$stable(walk_enable) |-> $past(!rst_n) || $past(!rst_n, 2) || $past(idle, 2))
   else $error("WALK_EN changed by a write taken while not idle");
 
   a_walk_reset :

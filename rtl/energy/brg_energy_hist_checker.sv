@@ -60,7 +60,14 @@ module brg_energy_hist_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Shadow of the RAM words
@@ -139,7 +146,7 @@ module brg_energy_hist_checker
   else $error("saturated bin changed by an update");
 
   a_read_current :
-  assert property (pending && $past(stored_valid) |-> ram_rdata == $past(stored))
+  assert property ($past(rst_n) && pending && $past(stored_valid) |-> ram_rdata == $past(stored))
   else $error("histogram read returned a stale word");
 
   a_table_merge :

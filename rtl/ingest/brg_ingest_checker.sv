@@ -33,7 +33,14 @@ module brg_ingest_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Strobes
@@ -112,10 +119,10 @@ module brg_ingest_checker
   else $error("dead valid does not match the amounts");
 
   a_dead_decided :
-  assert property (dead_valid |-> $past(sum_valid && run));
+  assert property ($past(rst_n) && dead_valid |-> $past(sum_valid && run));
 
   a_dead_time :
-  assert property (dead_valid |-> dead_coarse == $past(accept_time))
+  assert property ($past(rst_n) && dead_valid |-> dead_coarse == $past(accept_time))
   else $error("dead strobe time is not the accept time of its strobe");
 
   a_run_count :

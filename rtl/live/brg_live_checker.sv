@@ -91,7 +91,14 @@ module brg_live_checker
   default clocking cb @(posedge gclk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   logic                 local_single;
   logic                 any_issue;
@@ -402,7 +409,7 @@ module brg_live_checker
                           && (arrival_local ? !inc_full : arrival_accepted);
 
   a_randoms_increment :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     expect_increment |=> inc_randoms && inc_randoms_parity == $past(single_parity)
                          && inc_randoms_local == $past(arrival_local)
                          && inc_randoms_block == $past(arrival_block)
@@ -410,19 +417,20 @@ module brg_live_checker
   else $error("counted single without its randoms increment");
 
   a_randoms_no_increment :
-  assert property (@(posedge clk) disable iff (!rst_n) !expect_increment |=> !inc_randoms)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    !expect_increment |=> !inc_randoms)
   else $error("randoms increment without a counted single");
 
   // The beat's randoms fields hold unless the beat of the clock before can be
   // counted in an open measurement with RS_EN.
   a_randoms_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(measuring && randoms_on) |-> $stable(beat_remote) && $stable(beat_import))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    $past(rst_n) && !(measuring && randoms_on) |-> $stable(beat_remote) && $stable(beat_import))
   else $error("randoms fields of a beat loaded without RS_EN");
 
   a_randoms_import_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(measuring && randoms_on && arrival_accepted) |-> $stable(beat_import))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    $past(rst_n) && !(measuring && randoms_on && arrival_accepted) |-> $stable(beat_import))
   else $error("import index of a beat loaded for a single the randoms counts do not take");
 
   a_randoms_parity_free :
@@ -530,8 +538,9 @@ module brg_live_checker
   // sweep, the core clock gate stays shut, so nothing in the unit loads. A
   // dead amount and a boundary each keep it open one clock longer.
   a_gate_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    run && run_q && measuring && !local_single && !(merged_accepted && randoms_on) && !beat_valid
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
+    $past(rst_n) && run && run_q && measuring && !local_single && !(merged_accepted && randoms_on)
+    && !beat_valid
     && !beat_wake && !dead_valid && $past(!dead_valid) && !span_due && $past(!span_due)
     && !sweep_pending && !counts_busy && !inc_randoms && !randoms_busy && inc_lt_drop == '0
     && inc_lt_frames == '0 && inc_lt_saturated == '0 |-> !activity)
@@ -542,14 +551,14 @@ module brg_live_checker
   // ---------------------------------------------------------------------------
   // Checked on the free clock, so it bites when the gate is held open.
   a_shut_gate_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     !activity |=> $stable({run_q, measuring, waiting, frame_open, beat_valid, live_valid,
                            live_expired, sweep_pending, sweep_running, inc_randoms, clearing,
                            walk_active}))
   else $error("live-time state changed in a clock that does not open the core gate");
 
   a_expired_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) live_expired |-> sweep_pending)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) live_expired |-> sweep_pending)
   else $error("sweep expiry held with no frame to sweep");
 
   // ---------------------------------------------------------------------------

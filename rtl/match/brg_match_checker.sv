@@ -25,7 +25,14 @@ module brg_match_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_count_range :
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q); a_count_range :
   assert property (count <= COUNT_W'(DEPTH));
 
   a_no_pop_empty :
@@ -44,7 +51,7 @@ module brg_match_checker
 
   // a purge bound only ever moves forward while it is held
   a_bound_forward :
-  assert property (purge_valid && $past(
+  assert property ($past(rst_n) && purge_valid && $past(
       purge_valid
   ) |-> !coarse_lt(
       purge_bound, $past(purge_bound)
@@ -112,7 +119,14 @@ module brg_match_single_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Delay line
@@ -157,7 +171,7 @@ module brg_match_single_checker
   // ADC orphan one clock earlier.
   a_ok_outcome :
   assert property (
-    sent[LATENCY-1] && (sent_last.status == EV_OK) |->
+    $past(rst_n) && sent[LATENCY-1] && (sent_last.status == EV_OK) |->
         out_valid != $past(inc_adc_orphan != '0)
   )
   else $error("ok record neither a single nor an ADC orphan");

@@ -25,7 +25,14 @@ module brg_match_walk_load_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_walk_load_ok :
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q); a_walk_load_ok :
   assert property (event_load |-> event_valid && event_ok && walk_enable)
   else $error("walk registers loaded without an ok record and WALK_EN");
 

@@ -32,7 +32,14 @@ module brg_pe_queue_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Occupancy
@@ -48,7 +55,8 @@ module brg_pe_queue_checker
   assert property (empty == (count == '0));
 
   a_count_step :
-  assert property (count == $past(count) + QUEUE_COUNT_W'($past(push)) - QUEUE_COUNT_W'($past(pop)))
+  assert property ($past(rst_n) |->
+      count == $past(count) + QUEUE_COUNT_W'($past(push)) - QUEUE_COUNT_W'($past(pop)))
   else $error("trigger queue count stepped wrongly");
 
   a_push_or_drop :

@@ -43,7 +43,14 @@ module brg_tdc_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The disable condition also takes rst_n as the last edge sampled it,
+  // because rst_n released at an edge is already high when the samples of
+  // that edge, taken in the reset clock, are checked.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
 
   // ---------------------------------------------------------------------------
   // Hit path
@@ -149,15 +156,16 @@ module brg_tdc_checker
   else $error("build pass did not start %0d clocks after the command", BUILD_START);
 
   a_build_order :
-  assert property (build_we && $past(build_we) |-> build_code == $past(build_code) + 1'b1)
+  assert property ($past(rst_n) && build_we && $past(build_we)
+                   |-> build_code == $past(build_code) + 1'b1)
   else $error("build pass skipped a code");
 
   a_build_length :
-  assert property (!build_we && $past(build_we) |-> pass_length == PASS_W'(CD_BINS))
+  assert property ($past(rst_n) && !build_we && $past(build_we) |-> pass_length == PASS_W'(CD_BINS))
   else $error("build pass wrote %0d codes", $sampled(pass_length));
 
   a_build_first :
-  assert property (build_we && !$past(build_we) |-> build_code == '0);
+  assert property ($past(rst_n) && build_we && !$past(build_we) |-> build_code == '0);
 
   // ---------------------------------------------------------------------------
   // Build values
