@@ -1367,7 +1367,12 @@ import singles as they are and the local singles with DELAY_OFFSET << 12
 added, through a 32-entry delay FIFO and a two-input ordered merge, equal
 times local first. The import singles wait for the merge in a 16-entry
 queue. A single that finds the delay FIFO or the import queue full is dropped
-and counted (DELAY_DROP) on the delayed path only. Clearing DELAYED_EN
+and counted (DELAY_DROP) on the delayed path only. A local single leaves the
+delay FIFO at most four clocks after the clock in which a merged beat at or
+past its shifted time reaches brg_coinc, plus two clocks for each single that
+the delayed merge takes ahead of it (import singles of an earlier time and the
+local singles ahead of it in the FIFO). A single that reaches brg_coinc in the
+clock in which an entry leaves, or later, finds that place free. Clearing DELAYED_EN
 flushes the delayed path, as described at the end of this section.
 
 Beats reach each comparator at least two clocks apart, as the merge emits at
