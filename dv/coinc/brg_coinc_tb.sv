@@ -197,6 +197,7 @@ module brg_coinc_tb;
       .snap_latch(snap_latch),
       .snap_start(snap_start),
       .snap_held (snap_held),
+      .snap_wake (),
       .snap_index(snap_index),
       .snap_value(snap_value)
   );

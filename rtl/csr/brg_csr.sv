@@ -75,6 +75,7 @@ module brg_csr
   logic                                time_ignored;
   logic                                counter_clear;
   logic                                snap_latch;
+  logic                                snap_wake;
   logic    [   NUM_CNT-1:0][CNT_W-1:0] counters;
 
   // ---------------------------------------------------------------------------
@@ -85,7 +86,7 @@ module brg_csr
   // The time base, commands and interrupts stay on clk, and the counters have
   // gates of their own. The register file, table window and counter shadow
   // sit behind this gate.
-  assign gate_enable = psel || apb_busy || snap_latch || cg_open[U_CSR];
+  assign gate_enable = psel || apb_busy || snap_latch || snap_wake || cg_open[U_CSR];
 
   brg_clock_gate u_gate (
       .clk        (clk),
@@ -236,6 +237,7 @@ module brg_csr
       .snap_latch(snap_latch),
       .snap_start(snap_start),
       .snap_held (snap_held),
+      .snap_wake (snap_wake),
       .snap_index(snap_index),
       .snap_value(snap_value)
   );

@@ -20,10 +20,12 @@ module brg_csr_snapshot
     output logic                                  snap_latch,
     output logic                                  snap_start,
     output logic                                  snap_held,
+    output logic                                  snap_wake,
     input  logic [      CNT_IDX_W-1:0]            snap_index,
     output logic [          CNT_W-1:0]            snap_value
 );
 
+  logic                            enabled;
   logic                            armed;
   logic                            arm;
   logic                            due;
@@ -38,18 +40,22 @@ module brg_csr_snapshot
   // ---------------------------------------------------------------------------
   // Periodic deadline
   // ---------------------------------------------------------------------------
-  assign arm = periodic && (interval != '0) && !armed;
-  assign due = armed && !coarse_lt(now, deadline);
+  // The deadline sits behind the register gate, which snap_wake opens in
+  // every clock that arms, moves or disarms it.
+  assign enabled   = periodic && (interval != '0);
+  assign arm       = enabled && !armed;
+  assign due       = armed && !coarse_lt(now, deadline);
+  assign snap_wake = time_load || due || (enabled != armed);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n || time_load) begin
       armed <= 1'b0;
     end else begin
-      armed <= periodic && (interval != '0);
+      armed <= enabled;
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (arm) begin
       deadline <= now + COARSE_W'(interval);
     end else if (due) begin
