@@ -2380,9 +2380,10 @@ give it a clock gate. A register of one bit on the ungated clock takes its
 input in every clock. A flop toggles only when its input changes, and one flop
 cannot share a clock gate, so a load enable would add logic and save nothing.
 These one-bit registers are the stage flags of the ingest, the CD_DONE edge,
-interrupt, time-load and snapshot flags (armed, start and held request) of the
+interrupt, time-load and snapshot flags (start and held request) of the
 register block, the ``time_sync`` edge, the ``gate_in`` synchronizer and edge
-of list mode, and the due flags of the exchange imports. Timers compare a
+of list mode, the due flags of the exchange imports, and the idle flags of the
+sorter's drain, the exchange merge and the prompt watermark (section 6.3). Timers compare a
 stored deadline with the ungated ``now``, so an armed timer does not hold a gate open,
 and a due deadline opens it. A deadline is armed at reset release, at each
 time-base load, when RUN rises, at each event that moves it and, for the
