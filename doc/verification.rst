@@ -355,7 +355,9 @@ rst_n low for one clock with 16    top_reset_one_clock           none
 triggers queued, APB transfer in
 the first clock after
 rst_n low for one and two clocks   top_reset_short_random        none
-at random points of traffic
+at random points of traffic, then
+a read of ID or STATUS or a write
+in the first clock after
 reset in a write to a shared word  top_reset_table_write         none
 of COEF, POSMAP, GAIN, SKEW,
 FLOOD and SPECTRA

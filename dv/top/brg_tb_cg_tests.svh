@@ -411,20 +411,26 @@
     endtask
 
     // An APB transfer whose setup phase is the first clock after the reset: a read of ID,
-    // or a write of TAG_INTERVAL (TAG_EN is clear) that a later read must show.
-    task first_clock_access(bit write, bit [31:0] value);
+    // a write of TAG_INTERVAL (TAG_EN is clear) that a later read must show, or a read of
+    // STATUS, in which every unit but brg_live, whose clearing pass runs, holds no work.
+    task first_clock_access(bit write, bit [31:0] value, bit status = 0);
+      localparam bit [NUM_UNITS-1:0] IDLE_AFTER_RESET = ~(NUM_UNITS'(1) << 11);
       bit [31:0] seen;
       vif.psel    <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite  <= write;
-      vif.paddr   <= write ? REG_TAG_INTERVAL : REG_ID;
+      vif.paddr   <= write ? REG_TAG_INTERVAL : status ? REG_STATUS : REG_ID;
       vif.pwdata  <= write ? value : 32'd0;
       vif.pstrb   <= write ? 4'hf : 4'h0;
       @(posedge vif.clk);
       vif.penable <= 1'b1;
       do @(posedge vif.clk); while (vif.pready !== 1'b1);
       if (vif.pslverr !== 1'b0) env.fail("PSLVERR on the first transfer after reset");
-      if (!write && vif.prdata !== BRG_ID_VALUE) begin
+      if (status) begin
+        if ((vif.prdata[STATUS_UNIT_IDLE+:NUM_UNITS] & IDLE_AFTER_RESET) !== IDLE_AFTER_RESET) begin
+          env.fail($sformatf("STATUS reads 0x%08h in the first transfer after reset", vif.prdata));
+        end
+      end else if (!write && vif.prdata !== BRG_ID_VALUE) begin
         env.fail($sformatf("ID reads 0x%08h in the first transfer after reset", vif.prdata));
       end
       env.apb.idle_bus();
@@ -504,7 +510,7 @@
         $display("short reset %0d: %0d clocks of rst_n low, %0d clocks after RUN rose", round,
                  clocks, lead);
         reset_for(clocks);
-        first_clock_access(round % 2, $urandom);
+        first_clock_access(round % 3 == 1, $urandom, round % 3 == 2);
         restart_after_reset();
       end
       env.set_run(1);
