@@ -980,7 +980,7 @@ and after it, and the run fails when either is zero.
 -----------
 
 The results of ``make gls`` on the final RTL of this revision, whose
-synthesis gives 320,810 cells (74,696 of them registers, 80 clock gates and
+synthesis gives 322,358 cells (74,699 of them registers, 80 clock gates and
 15 macros), are listed below.
 
 ===============================  ==============================================
@@ -988,9 +988,8 @@ Figure                           Result
 ===============================  ==============================================
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
-clocks checked after reset       241,119, every control output known
-synthesis and simulation         173 s and 137 s, beside the CI run and
-                                 ``make test-long``
+clocks checked after reset       241,137, every control output known
+synthesis and simulation         222 s and 170 s
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
@@ -1023,7 +1022,7 @@ vary with that load.
 --------
 
 ``make pnr`` lays out each unit that brg_top instantiates on its own, because
-the whole design (about 260,000 cells and 61,000 flops) is too large for one
+the whole design (about 325,000 cells and 75,000 flops) is too large for one
 run. The unit netlists come from one synthesis of brg_top at the slow corner in
 which the twelve units keep their borders and the ports of their text. Each
 unit is then placed, given a clock tree and routed at 360 MHz with the stock
@@ -1035,10 +1034,10 @@ not part of the per-landing CI. The tools of each step are listed in
 ``tools/README.rst``.
 
 The settings are in ``syn/config.mk``. Every unit is laid out at full size,
-brg_xchg included (73,100 cells after synthesis), because its layout takes
+brg_xchg included (75,800 cells after synthesis), because its layout takes
 under ten minutes. Units with the 2048 x 39 macro, which is 167 um tall, get a
 lower core utilization so that the macro fits in a square core. The glue logic
-of brg_top itself (14 cells) is not laid out.
+of brg_top itself (16 cells) is not laid out.
 
 5.2 Unit constraints
 --------------------
@@ -1148,53 +1147,68 @@ window figures stayed at 0.197967 mW idle and 2.182296 mW rated and the ten
 largest idle groups did not change. Every ``make pnr`` replays the idle start
 file of brg_match twice and fails when the two totals differ by more than one
 part in a million. In the run of this revision both totals were
-0.3001410902 mW.
+0.3507087272 mW.
 
 5.4 Results
 -----------
 
-The units were laid out from the RTL of this revision. The following table
-gives the figures of the routed units as ``syn/pnr_report.py`` printed them.
-Cells are the standard cells after layout, buffers included and fill and tap
-cells left out. Slack is in ps at 360 MHz, and area is that of the die. The
-rows come from one run of ``make pnr`` over the twelve units (13 minutes on
-eight cores with three layouts at once, shared with simulation runs) on the
-release 1.8 RTL before the split of brg_lm_format and the narrower dead
-amount. brg_adc_ingest, brg_lm and brg_live, the only units that those changes
-touched, were laid out again with ``tools/pnr.sh brg_adc_ingest brg_lm
-brg_live`` (4 minutes), so every row is of the final RTL, apart from one
-later change that moved the held width of a live-time word from brg_lm and
-brg_live_sweep into brg_pkg with the same values. The power figures of
-section 5.5 come from ``tools/pnr.sh --power-only`` over all twelve layouts.
-The first ``make pnr`` ran its activity step before the testbench loaded
-16-bit fine tables, so its rated-load run failed and it printed no table.
+The units were laid out from the final RTL of this revision by one run of
+``make pnr`` (16 minutes on eight cores, shared with a test run). Its steps
+took 26 s (synthesis), 377 s (layouts), 286 s (sign-off timing), 20 s (block
+timing), 131 s (equivalence), 11 s (activity runs), 16 s (window and port
+cut) and 138 s (power runs). The following table gives the figures of the
+routed units as ``syn/pnr_report.py`` printed them. Cells are the standard
+cells after layout, buffers included and fill and tap cells left out. Slack is
+in ps at 360 MHz, and area is that of the die.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,414       0   158.3   458.7     73.9     10.3    0         0      5,354
-brg_pulse_eng     45,132       5   168.7   489.4     83.7     10.6    0         0     39,825
-brg_anger         13,377       4   346.7   571.3     83.7     12.2    0         0     38,092
-brg_energy        12,422       3   118.3   459.6     91.8     20.7    0         0     45,527
-brg_tdc           24,583       1   121.7   394.4     94.7     16.1    0         0     38,527
-brg_match         68,134       1    45.7   924.8     90.3     19.2    0         0     51,941
-brg_sort          27,948       0    74.4   924.2    105.1     25.5    0         0      6,481
-brg_xchg         124,795       0    55.2   414.0     78.3     10.0    0         0     23,372
-brg_coinc         50,081       0    67.8   535.3     68.7     11.9    0         0      9,354
-brg_lm            44,182       0    45.3   564.0     84.5     14.2    0         0      8,822
-brg_csr           44,544       0   204.3   580.8     76.6     10.1    0         0      7,233
-brg_live          50,925       1    40.1   913.9    112.3     14.7    0         0     83,288
+brg_adc_ingest    30,450       0   178.4   461.6     68.0     10.1    0         0      5,355
+brg_pulse_eng     45,273       5   235.2   525.2     84.8     12.6    0         0     39,827
+brg_anger         13,488       4   487.4   630.4     84.3     13.6    0         0     38,111
+brg_energy        12,564       3   132.3   467.4     81.8     10.6    0         0     45,529
+brg_tdc           24,568       1   158.5   402.2     89.5     16.2    0         0     38,524
+brg_match         69,495       1    29.8   918.3     85.5     22.8    0         0     51,945
+brg_sort          28,061       0    85.5   599.9    108.5     27.1    0         0      6,477
+brg_xchg         124,730       0    77.7   408.9     80.3     13.3    0         0     23,370
+brg_coinc         50,333       0    25.6   532.4     80.8     11.3    0         0      9,355
+brg_lm            43,470       0    73.3   555.5     87.4     16.1    0         0      8,757
+brg_csr           44,292       0   243.4   661.1     79.0     10.2    0         0      7,342
+brg_live          49,613       1   144.6   961.8    109.9     20.4    0         0     83,249
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The block holds 15 macros. The fine tables are 8 x 128 x 16 bits
-in the same 2048 x 39 macro of brg_tdc (design review finding W9). The 16 x 23
-multiply and the 60-bit timestamp take brg_match from 66,931 to 68,134 cells,
-and its slack from 64.2 to 45.7 ps at WC. Its worst path remains the expiry
-subtraction from the ``now`` input. The smallest setup slack is brg_live's
-40.1 ps at WC, against 46.1 ps in release 1.7. As in earlier releases, the
-slack of a unit moves by tens of picoseconds between synthesis runs of the
-whole block.
+in the same 2048 x 39 macro of brg_tdc (design review finding W9). With the
+16 x 23 multiply and the 60-bit timestamp, brg_match has 69,495 cells and
+29.8 ps of setup slack at WC, against 66,931 cells and 64.2 ps in release 1.7.
+Its worst paths end at the expiry time register. The smallest setup slack is
+brg_coinc's 25.6 ps at WC, at the storage of its local delay FIFO, against
+46.1 ps in release 1.7. As in earlier releases, the slack of a unit moves by
+tens of picoseconds between synthesis runs of the whole block (brg_live had
+40.1 ps and brg_coinc 67.8 ps in the first release 1.8 layout).
+
+The assembled block was timed from the routed units in the same run (section
+5.2). Its slack in ps on the paths that cross a unit border, with the worst
+path of each group at each corner, is listed below.
+
+==============  =====  ======  ======  ===================================================================
+Paths           Check  Corner   Slack  Worst path
+==============  =====  ======  ======  ===================================================================
+between units   setup  WC       233.5  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
+between units   setup  BC      1538.6  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
+between units   hold   WC       428.7  u_sort/early_q to u_csr/u_counters.g_group[5].value[40]
+between units   hold   BC       183.9  u_sort/out_beat[50] to u_xchg/u_local_queue.u_fifo.storage[7][50]
+top-level port  setup  WC       200.8  adc_strobe to u_csr/u_counters.g_group[0].value[95]
+top-level port  setup  BC       586.1  rst_n to s_imp_tready[1]
+top-level port  hold   WC       -74.6  pwdata[12] to u_csr/u_regs.pileup_step_q[12]
+top-level port  hold   BC       -77.3  s_imp_tdata[195] to u_xchg/g_import[1].u_import.in_beat[28]
+==============  =====  ======  ======  ===================================================================
+
+Every path between units meets setup and hold at both corners, so the
+assembled block passes (section 5.3). The negative hold slack of the top-level
+input ports is not a pass criterion, for the reason given in section 6.2.
 
 5.5 Idle power
 --------------
@@ -1210,36 +1224,35 @@ test, starting 1,830 clocks after the clock that sets RUN, at the first
 coincidence word, not at the format word written 8 clocks after the rise. The
 idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
 clocks after its RUN clock. Neither test sets RS_EN or WALK_EN. The method
-is given in section 5.3. The figures come from ``tools/pnr.sh --power-only``
-over the twelve layouts of section 5.4, with the activity runs of the final
-testbench. The totals are summed from the rows below. The last column is the
-idle figure of release 1.7.
+is given in section 5.3. The figures come from the run of ``make pnr`` of
+section 5.4. The totals are those of its power step, which adds the unrounded
+unit figures. The last column is the idle figure of release 1.7.
 
 ===============  ======  ===========  ==============
 Unit             Idle    Rated load   Idle, rel. 1.7
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.691        0.725           0.678
-brg_pulse_eng     1.344        3.199           1.339
-brg_anger         0.544        0.649           0.545
-brg_energy        0.420        0.473           0.414
+brg_adc_ingest    0.669        0.702           0.678
+brg_pulse_eng     1.345        3.175           1.339
+brg_anger         0.543        0.645           0.545
+brg_energy        0.416        0.468           0.414
 brg_tdc           0.184        0.272           0.183
-brg_match         0.243        2.419           0.243
-brg_sort          0.068        1.635           0.068
-brg_xchg          0.346        2.192           0.368
-brg_coinc         0.122        1.990           0.121
-brg_lm            0.097        0.246           0.098
-brg_csr           0.196        0.260           0.179
-brg_live          0.235        0.599           0.231
-total             4.487       14.659           4.467
+brg_match         0.247        2.398           0.243
+brg_sort          0.079        1.646           0.068
+brg_xchg          0.349        2.219           0.368
+brg_coinc         0.124        1.977           0.121
+brg_lm            0.093        0.242           0.098
+brg_csr           0.170        0.236           0.179
+brg_live          0.232        0.593           0.231
+total             4.451       14.574           4.467
 ===============  ======  ===========  ==============
 
-Idle power is 30.6% of rated-load power, so the requirement of 25% is still
+Idle power is 30.5% of rated-load power, so the requirement of 25% is still
 missed, as it was after the two attempts below (30.1% in release 1.1). The
-release 1.8 arithmetic moves brg_match's rated-load figure from 2.294 to 2.419
-mW (the wider hit FIFOs and timestamp adder are clocked with every hit and
-event). The other units change by at most 0.1 mW, which is the spread between
-synthesis runs (brg_xchg, whose RTL did not change, went from 2.290 to 2.192
-mW at rated load). The attempts are listed below.
+release 1.8 arithmetic moves brg_match's rated-load figure from 2.294 mW in
+release 1.7 to 2.398 mW (the wider hit FIFOs and timestamp adder are clocked
+with every hit and event). Every other unit is within 0.1 mW of its release
+1.7 figure at rated load and within 0.02 mW at idle. The attempts are listed
+below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -1264,7 +1277,7 @@ release 1.6: singles-rate randoms, counts       4.424  14.420  30.7%
 and estimator behind a gate of their own
 release 1.7: time-walk correction, walk         4.467  14.557  30.7%
 registers and table behind gates of their own
-release 1.8: walk sum with fraction bits,       4.487  14.659  30.6%
+release 1.8: walk sum with fraction bits,       4.451  14.574  30.5%
 16-bit fine tables, one rounding
 =============================================  ======  ======  =====
 
@@ -1276,224 +1289,223 @@ are open for most clocks with either import rate.
 
 What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
-strobe for about 0.53 mW, and the ingest takes 0.68 mW for the lanes, sums,
-baselines and trigger state that are loaded once a strobe. These are 3.2 mW
-of the 4.49 mW. The rest is cell leakage, clock roots above the gates, one
-watermark a microsecond on each import and the export, and the time base.
-Below 25% would need idle power under 3.6 mW at this rated-load figure, so
-everything besides those 3.2 mW would have to fit in 0.5 mW, where it takes
+strobe for about 0.53 mW, and the ingest takes 0.67 mW, most of it for the
+lanes, sums, baselines and trigger state that are loaded once a strobe. These
+are 3.1 mW of the 4.45 mW. The rest is cell leakage, clock roots above the
+gates, one watermark a microsecond on each import and the export, and the time
+base. Below 25% would need idle power under 3.6 mW at this rated-load figure,
+so everything besides those 3.1 mW would have to fit in 0.5 mW, where it takes
 1.3 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
-per-cell report of the power step of release 1.4 (brg_live of release 1.6),
-in uW with their leakage. Registers are
-grouped by the submodule or register they belong to, gates by the register
-group whose inputs they feed ("logic of several groups" where they feed more
-than one), clock buffers by the clock gate above them ("clock tree" above
-every gate), and each macro stands alone.
+per-cell report of the power step of ``make pnr``, in uW with their leakage.
+Registers are grouped by the submodule or register they belong to, gates by
+the register group whose inputs they feed ("logic of several groups" where
+they feed more than one), clock buffers by the clock gate above them ("clock
+tree" above every gate), and each macro stands alone.
 
-brg_adc_ingest, 0.694 mW in the idle window:
+brg_adc_ingest, 0.669 mW in the idle window:
 
-============  ========  =========
-Consumer            uW    Leakage
-============  ========  =========
-sample_q         85.42       9.46
-g_block[4]       46.28       1.91
-g_block[3]       45.95       1.88
-g_block[6]       45.13       1.89
-g_block[1]       45.07       1.91
-g_block[2]       44.94       1.89
-g_block[7]       44.69       1.86
-g_block[5]       44.64       1.86
-g_block[0]       44.45       1.89
-output ports     39.33       8.00
-============  ========  =========
+==========================  ========  =========
+Consumer                          uW    Leakage
+==========================  ========  =========
+sample_q                       78.06       7.77
+g_block[2]                     44.59       1.84
+g_block[7]                     44.52       1.82
+g_block[4]                     44.48       1.86
+g_block[3]                     44.38       1.85
+g_block[6]                     44.35       1.82
+g_block[1]                     44.12       1.84
+g_block[5]                     43.94       1.85
+g_block[0]                     43.75       1.82
+clock gate g_stage_gate[4]     39.15       0.38
+==========================  ========  =========
 
-brg_pulse_eng, 1.430 mW in the idle window:
+brg_pulse_eng, 1.345 mW in the idle window:
 
-=======================================================================  ========  =========
-Consumer                                                                       uW    Leakage
-=======================================================================  ========  =========
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    279.75     130.36
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    268.50     129.03
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_r    265.63     129.02
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_r    260.92     129.02
-macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram           132.85     128.95
-logic of several groups                                                    123.76      13.29
-clock tree                                                                  29.33       0.05
-u_queue                                                                     27.93      23.89
-u_retire                                                                     8.13       8.13
-u_peak                                                                       8.09       8.09
-=======================================================================  ========  =========
+=========================================================================  ========  =========
+Consumer                                                                         uW    Leakage
+=========================================================================  ========  =========
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    262.67     128.91
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    262.16     128.90
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    261.10     128.92
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    260.85     128.91
+macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram             132.15     128.95
+logic of several groups                                                       78.38      10.29
+u_queue                                                                       23.21      19.50
+clock tree                                                                    19.63       0.03
+u_retire                                                                      11.15      11.15
+u_peak                                                                         9.96       9.96
+=========================================================================  ========  =========
 
-brg_anger, 0.545 mW in the idle window:
-
-===============================================================  ========  =========
-Consumer                                                               uW    Leakage
-===============================================================  ========  =========
-macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    130.96     128.93
-macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    130.80     128.91
-macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    130.67     128.91
-macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.16     128.90
-logic of several groups                                              5.24       2.63
-head                                                                 4.63       4.63
-u_posmap                                                             1.30       0.91
-sum_q                                                                1.27       1.27
-clock gate u_clock_gate                                              0.82       0.65
-result                                                               0.70       0.68
-===============================================================  ========  =========
-
-brg_energy, 0.414 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    133.08     129.01
-macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        131.87     128.97
-macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      130.84     129.00
-head                                                                   3.39       3.39
-logic of several groups                                                2.73       2.73
-u_flood                                                                2.66       2.66
-match_s1                                                               2.58       2.58
-u_spectra                                                              2.29       2.29
-output ports                                                           0.78       0.78
-u_gain                                                                 0.70       0.69
-=================================================================  ========  =========
-
-brg_tdc, 0.185 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.77     128.98
-u_density                                                             44.20      44.20
-logic of several groups                                                4.14       4.14
-clock gate u_clock_gate                                                1.61       1.49
-now_q                                                                  1.22       0.83
-word_q                                                                 0.61       0.61
-output ports                                                           0.51       0.51
-density_wdata_q                                                        0.40       0.40
-u_fine_ram                                                             0.36       0.35
-extend_coarse                                                          0.29       0.29
-=================================================================  ========  =========
-
-brg_match, 0.200 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.87     128.92
-logic of several groups                                                7.85       7.85
-expire_time                                                            7.26       1.59
-hit_low_stage                                                          5.20       5.20
-g_fifo[1]                                                              4.30       4.30
-g_fifo[2]                                                              4.27       4.27
-g_fifo[7]                                                              4.23       4.23
-g_fifo[5]                                                              4.18       4.18
-g_fifo[0]                                                              4.13       4.13
-g_fifo[6]                                                              4.13       4.13
-=================================================================  ========  =========
-
-brg_sort, 0.069 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-entry                       36.83      23.70
-logic of several groups      9.30       7.17
-clock gate u_clock_gate      9.21       1.40
-release_coarse               3.89       0.48
-in_single                    1.64       1.23
-entry_due                    1.39       1.01
-wm_deadline                  1.26       0.61
-out_beat                     1.11       0.67
-drain_until                  0.80       0.54
-entry_partial                0.58       0.43
-=======================  ========  =========
-
-brg_xchg, 0.341 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-clock tree                  45.33       0.07
-u_local_queue               31.09      23.34
-logic of several groups     30.94      16.83
-g_import[0]                 21.11      16.08
-g_import[5]                 21.01      15.96
-g_import[1]                 20.77      15.75
-g_import[2]                 20.73      15.71
-g_import[4]                 20.72      15.71
-g_import[6]                 20.66      15.63
-g_import[3]                 20.59      15.55
-=======================  ========  =========
-
-brg_coinc, 0.122 mW in the idle window:
-
-===========================  ========  =========
-Consumer                           uW    Leakage
-===========================  ========  =========
-u_delay                         39.90      35.05
-u_prompt                        26.13      11.92
-u_delayed                       23.55      10.87
-clock gate u_clock_gate         16.64       1.63
-logic of several groups         10.37      10.06
-output ports                     3.49       3.45
-clock gate u_delay               1.84       1.84
-flush_left                       0.23       0.16
-inc_delay_flush                  0.10       0.06
-fill, tap and row-end cells      0.00       0.00
-===========================  ========  =========
-
-brg_lm, 0.084 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-u_out_fifo                  36.47      29.90
-clock tree                   8.21       0.02
-output ports                 7.39       7.09
-clock gate u_clock_gate      6.73       2.42
-u_prompt_stage               4.23       3.54
-logic of several groups      3.99       2.00
-u_live_stage                 3.74       3.32
-snap_deadline                2.48       0.92
-u_delayed_stage              2.47       2.05
-prompt_in                    2.07       1.87
-=======================  ========  =========
-
-brg_csr, 0.177 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-clock tree                  53.86       0.09
-u_counters                  27.08      27.02
-u_snapshot                  24.83      12.86
-logic of several groups     21.82      20.98
-u_timebase                  17.33       0.42
-u_events                     9.71       0.69
-output ports                 9.13       7.43
-u_regs                       8.02       8.96
-clock gate u_counters        2.45       1.33
-u_apb                        1.30       1.39
-=======================  ========  =========
-
-brg_live, 0.236 mW in the idle window (release 1.6):
+brg_anger, 0.543 mW in the idle window:
 
 ===============================================================  ========  =========
 Consumer                                                               uW    Leakage
 ===============================================================  ========  =========
-macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.77     129.04
-u_randoms                                                           68.50      68.50
-logic of several groups                                              8.44       3.70
-dead_count                                                           7.61       7.61
-u_counts                                                             6.06       6.06
-u_sweep                                                              3.52       3.51
-clock tree                                                           3.04       0.01
-clock gate u_randoms_gate                                            2.14       2.04
-dead_amount                                                          1.12       1.12
-clock gate u_clock_gate                                              1.00       0.90
+macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.53     128.95
+macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    130.74     128.94
+macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    130.00     128.91
+macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    129.94     128.90
+head                                                                 5.21       5.21
+logic of several groups                                              4.54       2.14
+sum_q                                                                1.25       1.25
+u_posmap                                                             1.07       0.69
+output ports                                                         0.74       0.74
+num_x_q                                                              0.70       0.70
+===============================================================  ========  =========
+
+brg_energy, 0.416 mW in the idle window:
+
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    133.84     129.05
+macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        131.90     128.99
+macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      130.54     129.02
+head                                                                   3.36       3.36
+logic of several groups                                                2.90       2.90
+u_flood                                                                2.49       2.49
+u_spectra                                                              2.47       2.47
+match_s1                                                               2.46       2.46
+output ports                                                           0.82       0.82
+clock gate u_clock_gate                                                0.75       0.65
+=================================================================  ========  =========
+
+brg_tdc, 0.184 mW in the idle window:
+
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.35     128.96
+u_density                                                             44.29      44.29
+logic of several groups                                                4.22       4.22
+clock gate u_clock_gate                                                1.75       1.64
+now_q                                                                  1.29       0.80
+word_q                                                                 0.69       0.69
+output ports                                                           0.52       0.52
+u_fine_ram                                                             0.41       0.41
+hit_q                                                                  0.34       0.34
+density_wdata_q                                                        0.33       0.33
+=================================================================  ========  =========
+
+brg_match, 0.247 mW in the idle window:
+
+=================================================================  ========  =========
+Consumer                                                                 uW    Leakage
+=================================================================  ========  =========
+macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.98     128.94
+u_walk                                                                39.33      39.33
+expire_time                                                            8.58       1.62
+logic of several groups                                                8.41       8.41
+hit_low_stage                                                          4.85       4.85
+g_fifo[1]                                                              4.72       4.72
+g_fifo[2]                                                              4.71       4.71
+g_fifo[3]                                                              4.55       4.55
+g_fifo[6]                                                              4.54       4.54
+g_fifo[5]                                                              4.52       4.52
+=================================================================  ========  =========
+
+brg_sort, 0.079 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+entry                       39.75      26.61
+clock gate u_clock_gate      9.38       1.45
+logic of several groups      9.06       6.95
+clock tree                   7.39       0.02
+release_coarse               3.93       0.50
+in_single                    1.67       1.26
+wm_deadline                  1.40       0.74
+entry_due                    1.25       0.88
+out_beat                     1.17       0.72
+drain_until                  0.80       0.53
+=======================  ========  =========
+
+brg_xchg, 0.349 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+clock tree                  56.35       0.11
+logic of several groups     31.30      17.16
+u_local_queue               30.02      22.30
+g_import[5]                 21.25      16.22
+g_import[4]                 21.14      16.07
+g_import[2]                 21.08      16.04
+g_import[7]                 20.90      15.90
+g_import[3]                 20.87      15.81
+g_import[0]                 20.74      15.70
+g_import[1]                 20.60      15.54
+=======================  ========  =========
+
+brg_coinc, 0.124 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+u_delay                     40.18      36.05
+u_prompt                    24.99      12.16
+u_delayed                   22.52      11.14
+clock gate u_clock_gate     14.83       1.54
+logic of several groups      9.71       9.43
+clock tree                   7.75       0.02
+clock gate u_delay           1.93       1.92
+output ports                 1.47       1.44
+prompt_settle                0.34       0.00
+flush_left                   0.23       0.18
+=======================  ========  =========
+
+brg_lm, 0.093 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+u_out_fifo                  37.09      30.52
+u_pack                       7.64       6.26
+clock gate u_clock_gate      7.48       2.63
+output ports                 7.08       6.78
+clock tree                   6.97       0.02
+u_tags                       5.58       2.43
+logic of several groups      4.99       2.10
+u_prompt_stage               4.29       3.60
+u_live_stage                 3.37       2.97
+u_delayed_stage              2.44       2.02
+=======================  ========  =========
+
+brg_csr, 0.170 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+clock tree                  44.91       0.06
+logic of several groups     30.44      28.98
+u_snapshot                  25.74      12.60
+u_counters                  22.58      22.51
+u_timebase                  17.45       0.42
+u_events                     9.63       0.60
+output ports                 8.10       5.95
+u_regs                       6.83       7.76
+clock gate u_counters        2.62       1.40
+u_apb                        1.23       1.32
+=======================  ========  =========
+
+brg_live, 0.232 mW in the idle window:
+
+===============================================================  ========  =========
+Consumer                                                               uW    Leakage
+===============================================================  ========  =========
+macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.74     128.97
+u_randoms                                                           63.61      63.61
+logic of several groups                                              7.92       3.45
+dead_count                                                           7.09       7.09
+u_counts                                                             5.88       5.88
+u_sweep                                                              3.35       3.34
+clock tree                                                           2.93       0.01
+clock gate u_randoms                                                 2.28       2.18
+dead_amount                                                          1.68       1.68
+clock gate u_clock_gate                                              0.98       0.88
 ===============================================================  ========  =========
 
 
@@ -1595,27 +1607,27 @@ and the RTL that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.8,  pass in 19 minutes, with the two
-                                   clean clone, empty HOME    rated-load compression tests listed as
-                                                              known failures
-``make gls``                       final RTL of release 1.8   pass (section 4.4)
-``make test-long``                 final RTL of release 1.8   7 of 7 pass
-``make pnr``                       release 1.8 before the     every unit passes, the activity step
-                                   split of brg_lm_format     fails because the testbench did not
-                                   and the narrower dead      yet load 16-bit fine tables, so no
-                                   amount                     power and no table
-``tools/pnr.sh brg_adc_ingest``    final RTL of release 1.8   pass
-with brg_lm and brg_live
-``tools/pnr.sh --power-only``      final RTL of release 1.8,  power fails on the idle ratio (section
-                                   all twelve layouts         5.5), table of section 5.4
+``.ci/run``                        release 1.8 before the     pass in 19 minutes, with the two
+                                   snapshot, idle, gating     rated-load compression tests listed as
+                                   and checker repairs,       known failures
+                                   clean clone, empty HOME
+``make test-long``                 release 1.8 before the     7 of 7 pass
+                                   repairs
+``make pnr``                       final RTL of release 1.8   every unit and the assembled block pass
+                                                              (section 5.4), the power step fails on
+                                                              the idle ratio (section 5.5) and ends
+                                                              the run
+``make gls``                       final RTL of release 1.8   pass (section 4.4), run on its own
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change
 =================================  =========================  ========================================
 
-Only documents changed after the CI run. The protocol models were not run on
-releases 1.7 and 1.8, and they do not cover the last RTL change of release
-1.6, the time-walk correction or its new arithmetic, which change no protocol
-they model.
+The CI run and ``make test-long`` behind these figures saw the RTL before the
+repairs, which changed the snapshot latch, STATUS.IDLE, the delayed merge
+phase and live-time registers that depended on the clock-gate setting, and
+the bound checkers. The protocol models were not run on releases 1.7 and 1.8,
+and they do not cover the last RTL change of release 1.6, the time-walk
+correction or its new arithmetic, which change no protocol they model.
 
 6.2 Layout, timing and power
 ----------------------------
@@ -1626,14 +1638,26 @@ The following points were not run or not checked:
   timed in the assembled block from the routed units (section 5.2), with ideal
   wires between units, no top-level clock tree and the brg_top glue logic not
   placed, so the delay of the wires between units and the skew of a top-level
-  clock tree are not checked. The synthesis estimate of the whole block with wires
-  leaves 97 ps of the clock in release 1.8 (between 7 and 71 ps over three
-  syntheses of release 1.7), which is a thin margin for a whole-block layout.
-  The routed units keep at least 40.1 ps at WC. The slack report of the
-  synthesis tool itself, run in the script that wrote the register record of
-  section 5.6 (outside the make targets), printed a worst slack of -162 ps for
-  the same RTL, while OpenSTA on the netlist of ``make synth`` gives 346 ps
-  without wires. The difference was not investigated.
+  clock tree are not checked. The routed units keep at least 25.6 ps of setup
+  slack at WC.
+* The synthesis estimate of the whole block with wires (``make synth``) leaves
+  6 ps of the clock on the final RTL, where it left 97 ps in the first release
+  1.8 synthesis and between 7 and 71 ps over three syntheses of release 1.7.
+  This is a thin margin for a whole-block layout. Its latest path lies in the
+  randoms estimator of brg_live. OpenSTA on the same netlist gives a worst
+  slack of 273.0 ps without wires. The slack report of the synthesis tool
+  itself, run in the script that wrote the register record of section 5.6
+  (outside the make targets), printed a worst slack of -162 ps on the first
+  release 1.8 RTL and was not run on the final RTL. The difference was not
+  investigated.
+* In the block run the hold paths from the top-level input ports have
+  negative slack, down to -77.3 ps at BC (``s_imp_tdata`` into the import
+  registers of brg_xchg) and -74.6 ps at WC (``pwdata`` into registers of
+  brg_csr). The run takes the port delays of brg_top from the ``clk`` port
+  with no clock latency, while the capturing registers sit one unit clock
+  tree away. The unit sign-off times these ports from a port clock that
+  follows the unit's tree, and no chip-level clock tree is modelled, so these
+  figures are not a pass criterion.
 * DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
   flow's was run, and LVS was not run.
 * The power replays play each unit's input ports through its routed netlist.
@@ -1641,12 +1665,12 @@ The following points were not run or not checked:
   power is not counted. That a replay of one prefix repeats its power is
   checked on brg_match only (section 5.3).
 * Where the RTL reference of a unit holds an unknown value (brg_adc_ingest,
-  brg_pulse_eng, brg_coinc, brg_lm, brg_csr and brg_xchg), the equivalence
+  brg_pulse_eng, brg_xchg, brg_coinc, brg_csr and brg_live), the equivalence
   check lets the netlist take any value, which is a weaker claim at those
   points.
 
-6.3 Gate level and clock gates
-------------------------------
+6.3 Gate level, clock gates and idle status
+-------------------------------------------
 
 The gate-level run checks the block at its ports only, because the bound
 checkers name RTL signals that the netlist does not keep (section 4.2).
@@ -1664,6 +1688,25 @@ its order compares settling within two clocks of a change. The randoms checker
 samples the free clock and checks that no count moves while the randoms gate is
 shut, but in the ``dv/live_random`` tests without ``+GATE`` the gate is forced
 open, so that check is reached only by the gated runs and the top-level tests.
+
+The following weaknesses of the clock gates and of the idle status are known
+and left as they are:
+
+* In brg_xchg_import the ``behind`` test reads ``stale_time``, which
+  brg_xchg_merge registers as ``now`` minus the stale offset on the merge's
+  gated clock. When an import's deadline opens its gate while the merge gate
+  is shut, ``stale_time`` can be old, so by the RTL the stale mark could come
+  about two clocks later than with the gates held open. The gating-transparency
+  tests, top_stale_limit_write and top_stale_service_limit matched clock for
+  clock, so the case was not reproduced, and the RTL was not changed.
+* UNIT_IDLE[7] (brg_xchg) also reads clear during RUN whenever the local
+  frontier is ahead of the merge output, because a merge output behind the
+  frontier of a merge input counts as work (specification, section 6.3).
+* With a very small SORT_LATENCY a single's timestamp can be ahead of
+  ``now``, and brg_lm can then stay busy for a few periods until the armed tag
+  falls due.
+* STATUS.IDLE can still read set in the clock in which a snapshot request
+  takes effect.
 
 6.4 Models and proofs
 ---------------------
@@ -1823,6 +1866,9 @@ The tests and checkers below accept a range or see less than the whole case:
 * The register-block testbench stands in for the table owners with 32-bit
   entries, so the 16-bit width of table 5 is checked in the TDC testbench,
   its checker and top_fine_table, not there.
+* The gating-transparency tests (top_cg_transparency_1 and _2,
+  top_cg_transparency_live_1 and _2) compare runs with each other, not with
+  the model. top_reset_table_write runs no traffic after the cut write.
 * Every bound property is off at the clock edge that ends a reset, and a
   property that looks back is also off in the first clock after it, so a
   reset of one clock is legal input. The COEF, POSMAP, GAIN and WALK
@@ -1883,9 +1929,9 @@ by a test's cycle watchdog.
 6.9 Targets not reached
 -----------------------
 
-Idle power is 30.7% of rated-load power against the 25% required (section
+Idle power is 30.5% of rated-load power against the 25% required (section
 5.5). It was missed after two attempts in release 1.1 (30.1% at best). The
-gates that cut idle power also cut rated-load power, which came to 14.56 mW
+gates that cut idle power also cut rated-load power, which came to 14.57 mW
 where about 19 mW was expected.
 
 The requirement that the pulse engine's enables be active in under 20% of
