@@ -1365,24 +1365,50 @@ package brg_tb_env_pkg;
       end
     endtask
 
-    // Delayed words are not ordered, so they are matched as a multiset, in the settings
-    // of the last run that wrote one.
+    // Delayed words are not ordered, so they are matched as a multiset. Each seen word
+    // is coded in the settings of the format word before it, and a pair left over is
+    // counted in the settings of the last run that wrote a delayed word.
     task compare_delayed();
       int expected[bit [63:0]];
+      int by_last[bit [63:0]][$];
       int extra;
       int missing;
+      int pick;
+      bit used[$];
+      bit [63:0] word;
       bit [63:0] seen[$];
       pack_settings_t settings[$];
       pack_settings_t last;
       plain_of_kind(LM_DELAYED, seen, settings);
       last = (settings.size() > 0) ? settings[$] : settings_at(vif.cycle);
       foreach (model.delayed.pairs[i]) begin
-        expected[brg_pack_codec::expected_word(model.delayed.pairs[i], last)]++;
+        used.push_back(1'b0);
+        by_last[brg_pack_codec::expected_word(model.delayed.pairs[i], last)].push_back(i);
       end
       extra = 0;
-      foreach (seen[i]) begin
-        if (expected.exists(seen[i]) && expected[seen[i]] > 0) expected[seen[i]]--;
+      foreach (seen[k]) begin
+        pick = -1;
+        if (settings[k] == last) begin
+          while (pick < 0 && by_last.exists(seen[k]) && by_last[seen[k]].size() > 0) begin
+            pick = by_last[seen[k]].pop_front();
+            if (used[pick]) pick = -1;
+          end
+        end else begin
+          foreach (model.delayed.pairs[i]) begin
+            if (pick < 0 && !used[i]
+                && seen[k] == brg_pack_codec::expected_word(model.delayed.pairs[i], settings[k])) begin
+              pick = i;
+            end
+          end
+        end
+        if (pick >= 0) used[pick] = 1'b1;
         else extra++;
+      end
+      foreach (model.delayed.pairs[i]) begin
+        if (!used[i]) begin
+          word = brg_pack_codec::expected_word(model.delayed.pairs[i], last);
+          expected[word]++;
+        end
       end
       if (extra > 0) fail($sformatf("%0d delayed words not predicted", extra));
       missing = 0;
