@@ -1607,12 +1607,11 @@ and the RTL that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        release 1.8 before the     pass in 19 minutes, with the two
-                                   snapshot, idle, gating     rated-load compression tests listed as
-                                   and checker repairs,       known failures
-                                   clean clone, empty HOME
-``make test-long``                 release 1.8 before the     7 of 7 pass
-                                   repairs
+``.ci/run``                        final RTL of release 1.8,  pass in 26 minutes beside ``make
+                                   clean clone, empty HOME    test-long``, with the two rated-load
+                                                              compression tests listed as known
+                                                              failures
+``make test-long``                 final RTL of release 1.8   7 of 7 pass
 ``make pnr``                       final RTL of release 1.8   every unit and the assembled block pass
                                                               (section 5.4), the power step fails on
                                                               the idle ratio (section 5.5) and ends
@@ -1622,12 +1621,10 @@ Run                                RTL                        Outcome
                                    last RTL change
 =================================  =========================  ========================================
 
-The CI run and ``make test-long`` behind these figures saw the RTL before the
-repairs, which changed the snapshot latch, STATUS.IDLE, the delayed merge
-phase and live-time registers that depended on the clock-gate setting, and
-the bound checkers. The protocol models were not run on releases 1.7 and 1.8,
-and they do not cover the last RTL change of release 1.6, the time-walk
-correction or its new arithmetic, which change no protocol they model.
+Only documents changed after the CI run. The protocol models were not run on
+releases 1.7 and 1.8, and they do not cover the last RTL change of release
+1.6, the time-walk correction or its new arithmetic, which change no protocol
+they model.
 
 6.2 Layout, timing and power
 ----------------------------
@@ -1889,8 +1886,13 @@ recovery added, M38 and M39 (control) and M40 and M41 (data) over the lines of
 brg_live and the ingest's dead amounts, M42 (control) and M43 (data) over the
 packer, M44 (control) and M45 (data) over the randoms estimator, M46
 (control) and M47 (data) over the time-walk correction, and M48 (control) and
-M49 (data) over the release 1.8 arithmetic, so the table holds 23 control and
-23 data rows. Both of the last two fell in the pulse engine's output stage.
+M49 (data) over the release 1.8 arithmetic. M12 left the table when the
+SNAP_LATCH state of brg_lm was removed, M50 (control) was drawn in its place
+and M51 (control) and M52 (data) over the lines of the snapshot, idle and
+gating repairs, so the table holds 24 control and 24 data rows. M48 and M49
+fell in the pulse engine's output stage. M52 (the prompt-watermark idle flag
+of brg_coinc set by reset) names top_reset_short_random, whose STATUS read in
+the first clock after a reset is the only test that sees it.
 M48 (a lane of value 0 treated as clamped) first survived pe_fraction, whose
 lanes in range never lay in (0, 1), and the test was extended until it
 failed. Older rows follow their lines, which moved with new ports and fields,
@@ -1971,10 +1973,9 @@ segments rising at least 7 LSB per unit of S within 0.438 LSB, and TOF within
 0.740 LSB over 17 pairs.
 
 The CI run of release 1.6 took 44 minutes against the half-hour aim. The runs
-of releases 1.7 and 1.8 took 20 and 19 minutes, so the aim is met. The run of
-release 1.8 took 1,112 s on eight cores that ran nothing else of weight: 10 s
-(lint), 436 s (test), 49 s (elab and mutants), 556 s (coverage) and 61 s
-(formal).
+of release 1.7 and of the final release 1.8 RTL took 20 and 26 minutes, so the
+aim is met. The last run shared its eight cores with ``make test-long``, and
+its coverage step took 706 s.
 
 7 Revision History
 ==================
