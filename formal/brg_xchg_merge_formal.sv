@@ -116,17 +116,14 @@ module brg_xchg_merge_formal
   // ---------------------------------------------------------------------------
   logic   merged_valid;
   mbeat_t merged_beat;
-  coarse_t unused_stale_time;
   logic   unused_stale_time_valid;
-  logic        unused_busy;
+  logic   unused_busy;
 
   brg_xchg_merge u_merge (
       .clk              (clk),
       .group_clk        ({GROUPS{clk}}),
       .rst_n            (rst_n),
       .time_load        (1'b0),
-      .now              ('0),
-      .stale_offset     ('0),
       .entry            (entry),
       .membership_change(1'b0),
       .take             (take),
@@ -134,7 +131,6 @@ module brg_xchg_merge_formal
       .merged_beat      (merged_beat),
       .merge_time       (merge_time),
       .merge_time_valid (merge_time_valid),
-      .stale_time       (unused_stale_time),
       .stale_time_valid (unused_stale_time_valid),
       .busy             (unused_busy)
   );

@@ -148,6 +148,7 @@ module brg_xchg
   // and the gate stays open one more clock to clear it.
   logic        [STALE_OFFSET_W-1:0] offset_next;
   logic        [STALE_OFFSET_W-1:0] stale_offset;
+  logic        [STALE_OFFSET_W-1:0] bound_offset;
   logic        [ STALE_LIMIT_W-1:0] stale_limit;
   logic signed [STALE_OFFSET_W-1:0] limit_step;
   logic                             limits_change;
@@ -180,11 +181,31 @@ module brg_xchg
     end
   end
 
+  // The bound takes the offset of the clock before, so a new offset reaches
+  // it in the clock after the rearm clock. The gate is open in both clocks.
+  always_ff @(posedge limits_clk) begin
+    if (!rst_n) begin
+      bound_offset <= offset_next;
+    end else begin
+      bound_offset <= stale_offset;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stale bound
+  // ---------------------------------------------------------------------------
+  // The bound is now - L - STALE_LIMIT of the clock before. It is formed from
+  // the ungated now, because every import gate reads it and a registered copy
+  // would need the free clock. now advances by one in every clock but the one
+  // after reset or a time load, when stale_time_valid is clear.
+  coarse_t stale_time;
+  logic    stale_time_valid;
+
+  assign stale_time = now - COARSE_W'(bound_offset) - COARSE_W'(1);
+
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  coarse_t                                     stale_time;
-  logic                                        stale_time_valid;
   logic    [NUM_IMPORTS-1:0]                   import_change;
   logic    [NUM_IMPORTS-1:0]                   import_stale_rise;
   logic    [NUM_IMPORTS-1:0]                   import_single;
@@ -271,9 +292,8 @@ module brg_xchg
     end
   end
 
-  // A rearm clock loads the stale bound from the new offset.
-  assign merge_enable = |group_enable || merge_busy || merge_wake || stale_rearm || cmd.time_load
-      || !rst_n || cg_open;
+  assign merge_enable = |group_enable || merge_busy || merge_wake || cmd.time_load || !rst_n
+      || cg_open;
 
   brg_clock_gate u_merge_gate (
       .clk        (clk),
@@ -287,8 +307,6 @@ module brg_xchg
       .group_clk        (group_clk),
       .rst_n            (rst_n),
       .time_load        (cmd.time_load),
-      .now              (now),
-      .stale_offset     (stale_offset),
       .entry            (entry),
       .membership_change(|import_change),
       .take             (take),
@@ -297,7 +315,6 @@ module brg_xchg
       .merged_beat      (merged_beat),
       .merge_time       (merge_time),
       .merge_time_valid (merge_time_valid),
-      .stale_time       (stale_time),
       .stale_time_valid (stale_time_valid),
       .busy             (merge_busy)
   );

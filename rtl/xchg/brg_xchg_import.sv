@@ -233,9 +233,9 @@ module brg_xchg_import
   assign behind = starved && frontier_valid && stale_time_valid && time_lt(
       frontier_time, coarse_to_time(stale_time)
   );
-  // The gate can be shut when a starved input falls behind, and stale_time
-  // then stands still. A deadline against the ungated now reopens it, and the
-  // mark itself still comes from behind.
+  // behind is too slow for the gate enable, so a deadline against now opens
+  // the gate in the clock in which behind first holds, and the mark itself
+  // still comes from behind.
   // The deadline is armed in the clock after the leaf moves its frontier,
   // when the new frontier shows, and again in a rearm clock. Reset, a time
   // load and a stop disarm it, and leave no frontier to arm until the next
@@ -244,7 +244,7 @@ module brg_xchg_import
   logic    behind_armed;
   logic    moved_q;
   logic    rearm_behind;
-  logic    rearm_check;
+  logic    deadline_check;
 
   always_ff @(posedge iclk) begin
     if (!rst_n) begin
@@ -270,13 +270,15 @@ module brg_xchg_import
     end
   end
 
-  // The rearmed deadline shows a clock late, so the gate stays open one more
-  // clock for behind to see the new stale_time in place of it.
+  // A deadline reaches the gate two clocks after the clock that loads it.
+  // After a rearm or a first frontier, behind can first hold in the clock
+  // between, so the gate is kept open in that clock. A later frontier follows
+  // an armed deadline that is no later than its own.
   always_ff @(posedge iclk) begin
     if (!rst_n) begin
-      rearm_check <= 1'b0;
+      deadline_check <= 1'b0;
     end else begin
-      rearm_check <= rearm_behind && !stale;
+      deadline_check <= (rearm_behind || (moved_q && !behind_armed)) && !stale;
     end
   end
 
@@ -355,7 +357,7 @@ module brg_xchg_import
   // even for an input already out of the tree.
   assign gate_enable = (s_tvalid && s_tready) || in_valid || !fifo_empty || head_valid || moved_q
       || (active && !wait_valid) || wait_due || behind_due_q || (stale && frontier_valid)
-      || rearm_wait || rearm_behind || rearm_check
+      || rearm_wait || rearm_behind || deadline_check
       || membership_change || link_owned != owned_q || time_load
       || (!active && (stale || wait_valid || behind_armed || frontier_valid)) || !rst_n || cg_open;
   assign gate_open = gate_enable || test_cg_en;

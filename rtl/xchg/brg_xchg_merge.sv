@@ -6,36 +6,27 @@ module brg_xchg_merge
   import brg_pkg::*;
   import brg_xchg_pkg::*;
 (
-    input logic                         clk,
-    input logic    [        GROUPS-1:0] group_clk,
-    input logic                         rst_n,
-    input logic                         time_load,
-    input coarse_t                      now,
-    input logic    [STALE_OFFSET_W-1:0] stale_offset,
+    input logic              clk,
+    input logic [GROUPS-1:0] group_clk,
+    input logic              rst_n,
+    input logic              time_load,
 
     input  frontier_t [MERGE_INPUTS-1:0] entry,
     input  logic                         membership_change,
     output logic      [MERGE_INPUTS-1:0] take,
     output logic                         emitting,
 
-    output logic    merged_valid,
-    output mbeat_t  merged_beat,
-    output time_t   merge_time,
-    output logic    merge_time_valid,
-    output coarse_t stale_time,
-    output logic    stale_time_valid,
-    output logic    busy
+    output logic   merged_valid,
+    output mbeat_t merged_beat,
+    output time_t  merge_time,
+    output logic   merge_time_valid,
+    output logic   stale_time_valid,
+    output logic   busy
 );
 
   // ---------------------------------------------------------------------------
-  // Stale threshold
+  // Stale bound valid
   // ---------------------------------------------------------------------------
-  // now - L - STALE_LIMIT, from the offset registered by the exchange. The
-  // bound is a whole period, so it is held without fraction bits.
-  always_ff @(posedge clk) begin
-    stale_time <= now - COARSE_W'(stale_offset);
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || time_load) begin
       stale_time_valid <= 1'b0;
