@@ -4,17 +4,28 @@
 
 module brg_xchg_import_checker
   import brg_pkg::*;
+  import brg_xchg_pkg::STALE_OFFSET_W;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       run,
-    input logic       s_tvalid,
-    input logic       s_tready,
-    input logic [1:0] s_type,
-    input logic       in_valid,
-    input logic       fifo_push,
-    input logic       in_discard,
-    input logic       in_invalid
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      run,
+    input logic                      s_tvalid,
+    input logic                      s_tready,
+    input logic [               1:0] s_type,
+    input logic                      in_valid,
+    input logic                      fifo_push,
+    input logic                      in_discard,
+    input logic                      in_invalid,
+    input logic                      time_load,
+    input logic                      active,
+    input coarse_t                   now,
+    input logic [STALE_OFFSET_W-1:0] stale_offset,
+    input coarse_t                   stale_time,
+    input logic                      stale_time_valid,
+    input logic                      starved,
+    input logic                      frontier_valid,
+    input time_t                     frontier_time,
+    input logic                      stale
 );
 
   default clocking cb @(posedge clk);
@@ -61,17 +72,55 @@ module brg_xchg_import_checker
   assert property (accepted && run && !type_ok |=> in_invalid)
   else $error("invalid beat accepted with RUN set was not counted as an order error");
 
+  // ---------------------------------------------------------------------------
+  // Stale bound against the gates held open
+  // ---------------------------------------------------------------------------
+  // The reference is the bound registered on the free clock, which is what
+  // every import reads when no gate is ever shut.
+  coarse_t reference_bound;
+  logic    reference_valid;
+  logic    reference_behind;
+
+  always_ff @(posedge clk) begin
+    reference_bound <= now - COARSE_W'(stale_offset);
+    reference_valid <= rst_n && !time_load;
+  end
+
+  assign reference_behind = starved && frontier_valid && reference_valid
+      && time_lt(frontier_time, coarse_to_time(reference_bound));
+
+  a_stale_bound :
+  assert property (stale_time_valid == reference_valid
+                   && (!reference_valid || stale_time == reference_bound))
+  else $error("stale bound %0h (valid %0b), with the gates open %0h (valid %0b)",
+              $sampled(stale_time), $sampled(stale_time_valid), $sampled(reference_bound),
+              $sampled(reference_valid));
+
+  a_stale_when_behind :
+  assert property (active && !stale && reference_behind |=> stale)
+  else $error("import behind the stale bound was not marked stale in the next clock");
+
 endmodule
 
 bind brg_xchg_import brg_xchg_import_checker u_import_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .run       (run),
-    .s_tvalid  (s_tvalid),
-    .s_tready  (s_tready),
-    .s_type    (s_tdata[LINK_TYPE_LSB+:2]),
-    .in_valid  (in_valid),
-    .fifo_push (fifo_push),
-    .in_discard(in_discard),
-    .in_invalid(in_invalid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run             (run),
+    .s_tvalid        (s_tvalid),
+    .s_tready        (s_tready),
+    .s_type          (s_tdata[LINK_TYPE_LSB+:2]),
+    .in_valid        (in_valid),
+    .fifo_push       (fifo_push),
+    .in_discard      (in_discard),
+    .in_invalid      (in_invalid),
+    .time_load       (time_load),
+    .active          (active),
+    .now             (now),
+    .stale_offset    (stale_offset),
+    .stale_time      (stale_time),
+    .stale_time_valid(stale_time_valid),
+    .starved         (starved),
+    .frontier_valid  (frontier_valid),
+    .frontier_time   (frontier_time),
+    .stale           (stale)
 );
