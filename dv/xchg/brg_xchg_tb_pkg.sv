@@ -23,6 +23,12 @@ package brg_xchg_tb_pkg;
   localparam int   REWRITE_SEND[2] = '{100, 500};
   localparam int   REWRITE_AGE[2] = '{300, 100};
 
+  // quiet merge: clock of the one watermark after RUN rises, and the clocks
+  // from its acceptance to its frontier at the leaf
+  localparam int   QUIET_SEND = 5;
+  localparam int   QUIET_IMPORT = 7;
+  localparam int   FRONTIER_DELAY = 3;
+
   typedef struct {
     key_t            key;
     int              origin;
@@ -271,6 +277,9 @@ package brg_xchg_tb_pkg;
     int                    rewrite_latency;
     int                    rewrite_limit;
     key_t                  rewrite_frontier [2];
+    int                    quiet_age;
+    key_t                  quiet_frontier;
+    longint unsigned       quiet_accepted_at;
 
     // state
     longint unsigned       cycle;
@@ -555,6 +564,28 @@ package brg_xchg_tb_pkg;
           rewrite_limit          = 300;
           stale_wanted           = 8'b0000_0100;
         end
+        "stale_quiet": begin
+          // One import sends a single watermark and then nothing, and the
+          // local input carries only sorter watermarks, so no beat reaches
+          // the merge near the stale deadline.
+          sort_latency           = 145;
+          stale_limit            = 540;
+          wm_interval            = 2376;
+          quiet_age              = 32;
+          void'($value$plusargs("QUIET_AGE=%d", quiet_age));
+          void'($value$plusargs("SORT_LATENCY=%d", sort_latency));
+          void'($value$plusargs("STALE_LIMIT=%d", stale_limit));
+          void'($value$plusargs("WM_INTERVAL=%d", wm_interval));
+          source.rate_per_mille  = 0;
+          directed_imports(8'(1 << QUIET_IMPORT));
+          driver[QUIET_IMPORT].idle_per_mille = 0;
+          // The model takes an import as starved only from the fifth clock
+          // after a beat, two clocks after the leaf holds a watermark, so a
+          // watermark that is due on arrival is marked in the model's due
+          // clock. check_quiet() checks the clock of the mark exactly.
+          merge_model.mark_first = 0;
+          stale_wanted           = 8'(1 << QUIET_IMPORT);
+        end
         "merge_silent": begin
           directed_imports(8'b0000_1000);
           latency_bound          = longint'(sort_latency + stale_limit) + 100;
@@ -720,6 +751,12 @@ package brg_xchg_tb_pkg;
             end
           end
         end
+        "stale_quiet": begin
+          if (cycle == run_rise + QUIET_SEND) begin
+            quiet_frontier = (now_coarse - key_t'(sort_latency + quiet_age)) * FRAC_ONE;
+            send(QUIET_IMPORT, LINK_WATERMARK, quiet_frontier);
+          end
+        end
         "merge_silent": begin
           if (cycle == START_CYCLE + 3000) begin
             remote[6].enabled = 1'b1;
@@ -807,7 +844,9 @@ package brg_xchg_tb_pkg;
       if (reload_at != 0 && at_cycle > reload_at) begin
         return reload_preset + key_t'(at_cycle - reload_at - 1);
       end
-      return (at_cycle > LOAD_CYCLE) ? preset + key_t'(at_cycle - LOAD_CYCLE - 1) : 64'd5000;
+      // The time base advances in every clock, before the first load as well.
+      if (at_cycle <= LOAD_CYCLE) return 64'd5000 + at_cycle;
+      return preset + key_t'(at_cycle - LOAD_CYCLE - 1);
     endfunction
 
     // Everything seen so far is forgotten, so the checks cover what follows.
@@ -1078,6 +1117,7 @@ package brg_xchg_tb_pkg;
       for (int i = 0; i < NUM_IMPORTS; i++) begin
         if (vif.mon.s_imp_tvalid[i] && vif.mon.s_imp_tready[i]) begin
           item    = driver[i].accept();
+          if (name == "stale_quiet" && i == QUIET_IMPORT) quiet_accepted_at = cycle;
           verdict = merge_model.import_beat(i, item.data, import_seq);
           import_seq++;
           if (item.expect_drop && verdict != M_IMPORT_DROP) begin
@@ -1308,30 +1348,51 @@ package brg_xchg_tb_pkg;
       return 0;
     endfunction
 
-    // Without gating every mark comes MARK_DELAY clocks after its due clock.
-    // With gating, a mark due at the write is held to that too, and a later
-    // one may wait for the merge gate to refresh the bound, up to the spread
-    // that the model allows.
+    // Every mark comes MARK_DELAY clocks after its due clock, with the gates
+    // active or open.
     function void check_rewrite();
       longint unsigned due;
       longint unsigned rise;
-      bit              exact;
       foreach (REWRITE_SEND[i]) begin
-        due   = rewrite_due(i);
-        rise  = stale_rise_cycle[i];
-        exact = !gate || due == rewrite_at + 1;
+        due  = rewrite_due(i);
+        rise = stale_rise_cycle[i];
         $display("import %0d: write at clock %0d, due at %0d, marked stale at %0d", i,
                  rewrite_at, due, rise);
         if (due == 0 || rise == 0) begin
           fail($sformatf("import %0d: no due clock or no stale mark", i));
-        end else if (exact && rise != due + MARK_DELAY) begin
+        end else if (rise != due + MARK_DELAY) begin
           fail($sformatf("import %0d marked stale at clock %0d, expected %0d", i, rise,
                          due + MARK_DELAY));
-        end else if (!exact && (rise < due + merge_model.mark_first
-                                || rise > due + merge_model.mark_last)) begin
-          fail($sformatf("import %0d marked stale at clock %0d, expected %0d to %0d", i, rise,
-                         due + merge_model.mark_first, due + merge_model.mark_last));
         end
+      end
+    endfunction
+
+    // The mark must come MARK_DELAY clocks after the first clock whose time
+    // puts the frontier below the bound, with the gates active or open. The
+    // watermark must reach the leaf by then.
+    function void check_quiet();
+      key_t            bound;
+      longint unsigned due;
+      longint unsigned rise;
+
+      due = 0;
+      for (longint unsigned at = quiet_accepted_at; at < traffic_end + drain; at++) begin
+        bound = (now_at(at) - key_t'(sort_latency + stale_limit)) * FRAC_ONE;
+        if (quiet_frontier < bound) begin
+          due = at;
+          break;
+        end
+      end
+      rise = stale_rise_cycle[QUIET_IMPORT];
+      $display("import %0d: watermark accepted at clock %0d, due at %0d, marked stale at %0d",
+               QUIET_IMPORT, quiet_accepted_at, due, rise);
+      if (quiet_accepted_at == 0 || due == 0) begin
+        fail("watermark not accepted or never due");
+      end else if (due < quiet_accepted_at + FRONTIER_DELAY) begin
+        fail("watermark due before its frontier reaches the leaf");
+      end else if (rise != due + MARK_DELAY) begin
+        fail($sformatf("import %0d marked stale at clock %0d, expected %0d", QUIET_IMPORT, rise,
+                       due + MARK_DELAY));
       end
     endfunction
 
@@ -1404,6 +1465,9 @@ package brg_xchg_tb_pkg;
         end
         "stale_rewrite_limit", "stale_rewrite_latency": begin
           check_rewrite();
+        end
+        "stale_quiet": begin
+          check_quiet();
         end
         "stale_rewrite_wait": begin
           // The rule holds from the clock after the write, and the model
