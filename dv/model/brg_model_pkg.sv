@@ -1326,8 +1326,9 @@ package brg_model_pkg;
       return value[address_of(name, index)];
     endfunction
 
-    function bit idle(logic [NUM_UNITS-1:0] unit_idle);
-      return !reg_value("CTRL")[0] && (&unit_idle) && settle == 0;
+    // A snapshot counts as work from the clock of its request on.
+    function bit idle(logic [NUM_UNITS-1:0] unit_idle, bit snap_work);
+      return !reg_value("CTRL")[0] && (&unit_idle) && settle == 0 && !snap_work;
     endfunction
 
     function bit [COARSE_W-1:0] preset();
@@ -1527,7 +1528,18 @@ package brg_model_pkg;
       end
       if (!started) return;
 
-      idle_now   = idle(in.unit_idle);
+      // Snapshot requests of this clock: the command pulse and the periodic
+      // deadline latch at once unless the words of the last snapshot are
+      // still being read, and are held until then.
+      periodic    = reg_value("CTRL")[CTRL_SNAP_PERIODIC];
+      interval    = reg_value("SNAP_INTERVAL");
+      arm         = periodic && interval != 0 && !snap_armed;
+      due         = snap_armed && !coarse_lt(now, snap_deadline);
+      request     = cmd_q.snapshot || due;
+      shadow_busy = snap_start_q || in.snap_busy;
+      latch       = (request || snap_held_q) && !shadow_busy;
+
+      idle_now   = idle(in.unit_idle, request || snap_held_q || shadow_busy);
       complete   = apb == APB_RESPOND && in.psel && in.penable;
       write_done = complete && in.pwrite && !error_q;
       addr       = int'(in.paddr);
@@ -1588,16 +1600,7 @@ package brg_model_pkg;
         default: apb = APB_IDLE;
       endcase
 
-      // Snapshot requests of this clock: the command pulse and the periodic
-      // deadline latch at once unless the words of the last snapshot are
-      // still being read, and are held until then.
-      periodic    = reg_value("CTRL")[CTRL_SNAP_PERIODIC];
-      interval    = reg_value("SNAP_INTERVAL");
-      arm         = periodic && interval != 0 && !snap_armed;
-      due         = snap_armed && !coarse_lt(now, snap_deadline);
-      request     = cmd_q.snapshot || due;
-      shadow_busy = snap_start_q || in.snap_busy;
-      latch       = (request || snap_held_q) && !shadow_busy;
+      // snapshot deadline and requests
       if (arm) snap_deadline = now + COARSE_W'(interval);
       else if (due) snap_deadline = snap_deadline + COARSE_W'(interval);
       if (cmd_q.time_load || !periodic || interval == 0) snap_armed = 0;

@@ -76,6 +76,7 @@ module brg_csr
   logic                                counter_clear;
   logic                                snap_latch;
   logic                                snap_wake;
+  logic                                snap_pending;
   logic    [   NUM_CNT-1:0][CNT_W-1:0] counters;
 
   // ---------------------------------------------------------------------------
@@ -183,6 +184,7 @@ module brg_csr
       .rst_n        (rst_n),
       .run          (cfg.run),
       .unit_idle    (unit_idle),
+      .snap_pending (snap_pending),
       .idle         (idle),
       .cmd_request  (cmd_request),
       .snapshot     (cmd.snapshot),
@@ -224,22 +226,23 @@ module brg_csr
   );
 
   brg_csr_snapshot u_snapshot (
-      .clk       (clk),
-      .gated_clk (gated_clk),
-      .rst_n     (rst_n),
-      .command   (cmd.snapshot),
-      .time_load (cmd.time_load),
-      .periodic  (cfg.snap_periodic),
-      .interval  (cfg.snap_interval),
-      .now       (now),
-      .counters  (counters[NUM_CNT_USED-1:0]),
-      .snap_busy (snap_busy),
-      .snap_latch(snap_latch),
-      .snap_start(snap_start),
-      .snap_held (snap_held),
-      .snap_wake (snap_wake),
-      .snap_index(snap_index),
-      .snap_value(snap_value)
+      .clk         (clk),
+      .gated_clk   (gated_clk),
+      .rst_n       (rst_n),
+      .command     (cmd.snapshot),
+      .time_load   (cmd.time_load),
+      .periodic    (cfg.snap_periodic),
+      .interval    (cfg.snap_interval),
+      .now         (now),
+      .counters    (counters[NUM_CNT_USED-1:0]),
+      .snap_busy   (snap_busy),
+      .snap_latch  (snap_latch),
+      .snap_start  (snap_start),
+      .snap_held   (snap_held),
+      .snap_wake   (snap_wake),
+      .snap_pending(snap_pending),
+      .snap_index  (snap_index),
+      .snap_value  (snap_value)
   );
 
 endmodule

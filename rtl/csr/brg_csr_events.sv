@@ -14,6 +14,7 @@ module brg_csr_events
     // idle
     input  logic                 run,
     input  logic [NUM_UNITS-1:0] unit_idle,
+    input  logic                 snap_pending,
     output logic                 idle,
 
     // commands
@@ -63,7 +64,7 @@ module brg_csr_events
   // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
-  assign idle = !run && (&unit_idle) && (settle_count == '0);
+  assign idle = !run && (&unit_idle) && (settle_count == '0) && !snap_pending;
 
   // ---------------------------------------------------------------------------
   // Commands

@@ -21,6 +21,7 @@ module brg_csr_snapshot
     output logic                                  snap_start,
     output logic                                  snap_held,
     output logic                                  snap_wake,
+    output logic                                  snap_pending,
     input  logic [      CNT_IDX_W-1:0]            snap_index,
     output logic [          CNT_W-1:0]            snap_value
 );
@@ -73,6 +74,10 @@ module brg_csr_snapshot
   assign request     = command || due;
   assign shadow_busy = snap_start || snap_busy;
   assign snap_latch  = rst_n && (request || snap_held) && !shadow_busy;
+
+  // A request counts as work from its own clock, because brg_lm turns busy
+  // only with snap_start in the clock after the latch.
+  assign snap_pending = request || snap_held || shadow_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
