@@ -539,6 +539,7 @@ package brg_csr_tb_pkg;
         "lm_counters": test_lm_counters();
         "walk_ctrl": test_walk_ctrl();
         "walk_table": test_walk_table();
+        "idle_snapshot": test_idle_snapshot();
         default:    $fatal(1, "unknown test %s", name);
       endcase
       env.clocks(4);
@@ -2605,6 +2606,105 @@ package brg_csr_tb_pkg;
       env.check(value == longint'(env.model.reset_value(env.model.address_of("ID"))),
                 "BRG_ID_VALUE differs from the model");
       $display("header against the model: %0d values compared", compared + 1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // STATUS.IDLE across snapshots
+    // -------------------------------------------------------------------------
+    typedef struct packed {
+      bit command;
+      bit start;
+      bit held;
+      bit busy;
+    } snapshot_pins_t;
+
+    snapshot_pins_t snapshot_pins[$];
+    int             command_reads;
+    int             due_reads;
+    int             held_reads;
+
+    // one entry per clock, taken mid-clock, so entry n is clock n
+    task sample_snapshot_pins();
+      snapshot_pins_t pins;
+      forever begin
+        @(negedge env.bus.clk);
+        pins.command = env.bus.cmd.snapshot;
+        pins.start   = env.bus.snap_start;
+        pins.held    = env.bus.snap_held;
+        pins.busy    = env.bus.snap_busy;
+        snapshot_pins.push_back(pins);
+      end
+    endtask
+
+    // Back-to-back STATUS reads. The latch clock shows as snap_start in the
+    // clock after it, so a read is checked once its access clock is sampled.
+    task idle_status_reads(input int count, input string what);
+      logic [31:0] data;
+      int          setup;
+      bit          latch;
+      bit          work;
+      for (int n = 0; n < count; n++) begin
+        setup = snapshot_pins.size();
+        env.read(REG_STATUS, data);
+        latch = snapshot_pins[setup+1].start;
+        work  = snapshot_pins[setup].command || snapshot_pins[setup].held || latch
+             || snapshot_pins[setup].start || snapshot_pins[setup].busy;
+        if (snapshot_pins[setup].command) command_reads++;
+        if (snapshot_pins[setup].held) held_reads++;
+        if (latch && !snapshot_pins[setup].command && !snapshot_pins[setup].held) due_reads++;
+        env.check(data[STATUS_IDLE] == !work, $sformatf(
+                  "%s: STATUS 0x%0h read in clock %0d, snapshot work %0d", what, data, setup,
+                  work));
+      end
+    endtask
+
+    task test_idle_snapshot();
+      logic [31:0] data;
+      int          logged;
+
+      fork
+        sample_snapshot_pins();
+      join_none
+      @(posedge env.bus.clk);
+      env.busy_clocks = 2 * NUM_CNT;
+      command_reads   = 0;
+      due_reads       = 0;
+      held_reads      = 0;
+
+      // command, reads from the first transfer after the write
+      env.read(REG_STATUS, data);
+      env.check(data[STATUS_IDLE], $sformatf("STATUS 0x%0h before the snapshot", data));
+      env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+      idle_status_reads(NUM_CNT + 16, "command");
+      env.check(command_reads == 1, $sformatf(
+                "%0d reads in the clock the command took effect", command_reads));
+
+      // a second command while the words are written is held
+      env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+      idle_status_reads(8, "first of two commands");
+      env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+      idle_status_reads(2 * NUM_CNT + 16, "held command");
+      env.check(env.starts >= 3, $sformatf("%0d snapshots after three commands", env.starts));
+      env.check(held_reads > 0, "no read while a request was held");
+
+      // periodic deadlines, an odd interval moves the due clock across both
+      // clocks of a transfer
+      env.write(REG_SNAP_INTERVAL, 32'd201);
+      env.write(REG_CTRL, 32'h1 << CTRL_SNAP_PERIODIC);
+      idle_status_reads(5 * 201 / 2, "periodic");
+      env.write(REG_CTRL, 32'h0);
+      idle_status_reads(NUM_CNT + 16, "periodic stopped");
+      env.check(due_reads > 0, "no read in the clock a deadline fell due");
+
+      // a table access in the first transfer after the command is refused
+      env.write(REG_TBL_SEL, 32'(TBL_GAIN));
+      env.write(REG_TBL_ADDR, 32'h0);
+      logged = env.requests_logged();
+      env.write(REG_CMD, 32'h1 << CMD_SNAPSHOT);
+      env.expect_error(1'b0, REG_TBL_DATA);
+      env.check(env.requests_logged() == logged, "table access launched after a snapshot command");
+      idle_status_reads(NUM_CNT + 16, "after the refused table access");
+      env.busy_clocks = 0;
     endtask
   endclass
 

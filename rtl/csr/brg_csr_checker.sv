@@ -18,6 +18,7 @@ module brg_csr_checker
     input logic [15:0] paddr,
     input logic [31:0] pwdata,
     input logic [ 3:0] pstrb,
+    input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
 
@@ -200,7 +201,7 @@ module brg_csr_checker
   else $error("table ack from a unit that was not asked");
 
   // ---------------------------------------------------------------------------
-  // Commands and time base
+  // Commands
   // ---------------------------------------------------------------------------
   a_flood_clear_idle :
   assert property (cmd.flood_clear |-> $past(idle) && !$past(cmd.flood_clear))
@@ -252,6 +253,33 @@ module brg_csr_checker
   assert property (snap_latch |=> shadow == $past(counters))
   else $error("shadow differs from the counters of the latch clock");
 
+  // ---------------------------------------------------------------------------
+  // Idle across a snapshot
+  // ---------------------------------------------------------------------------
+  // From the clock of the request to the last word, including the clock before
+  // brg_lm sees snap_start.
+  logic snapshot_work;
+
+  assign snapshot_work = cmd.snapshot || snap_due || snap_held || snap_start || snap_busy;
+
+  a_idle_snapshot :
+  assert property (snapshot_work |-> !idle)
+  else $error("idle while a snapshot is requested, held or written");
+
+  a_status_snapshot :
+  assert property (psel && !penable && !pwrite && (paddr == REG_STATUS) && snapshot_work
+                   |=> !prdata[STATUS_IDLE])
+  else $error("STATUS.IDLE read set in a clock with snapshot work");
+
+  c_status_snapshot_command :
+  cover property (psel && !penable && !pwrite && (paddr == REG_STATUS) && cmd.snapshot);
+
+  c_status_snapshot_due :
+  cover property (psel && !penable && !pwrite && (paddr == REG_STATUS) && snap_due);
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
   a_time_load_idle :
   assert property (cmd.time_load |-> $past(idle))
   else $error("time load while not idle");
@@ -277,6 +305,7 @@ bind brg_csr brg_csr_checker u_csr_checker (
     .pstrb(pstrb),
     .pready(pready),
     .pslverr(pslverr),
+    .prdata(prdata),
     .idle(idle),
     .tbl_sel(tbl_sel),
     .tbl_launch(tbl_launch),
