@@ -564,7 +564,12 @@ Bit    Command       When   Action
 A command takes effect in the clock after the APB access phase. A TIME_LOAD
 therefore shows TIME_PRESET in ``now`` two clocks after the access phase.
 STATUS.IDLE reads clear for three clocks after every accepted FLOOD_CLEAR,
-SPEC_CLEAR, CD_BUILD or CD_CLEAR, and stays clear while the pass runs.
+SPEC_CLEAR, CD_BUILD or CD_CLEAR, and stays clear while the pass runs. It
+also reads clear from the clock in which a SNAPSHOT takes effect or a snapshot
+deadline falls due until the last word of that snapshot, and of any request
+held meanwhile, has been written. A STATUS read that directly follows a
+SNAPSHOT write therefore finds IDLE clear. TIME_LOAD and CNT_CLEAR are complete
+in the clock in which they take effect and do not clear STATUS.IDLE.
 
 The interrupt causes in IRQ_STATUS (and the enables at the same positions of
 IRQ_MASK) are listed below. A bit is set by its event and cleared by writing
