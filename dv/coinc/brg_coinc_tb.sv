@@ -35,6 +35,7 @@ module brg_coinc_tb;
   cnt_inc_t [COINC_NUM_CNT-1:0] inc_prompt;
   cnt_inc_t [COINC_NUM_CNT-1:0] inc_delayed;
   cnt_inc_t                     inc_delay_drop;
+  cnt_inc_t                     inc_delay_flush;
   cnt_inc_t                     inc_words;
   cnt_inc_t                     inc_drop_prompt;
   cnt_inc_t                     inc_drop_delayed;
@@ -81,19 +82,86 @@ module brg_coinc_tb;
   end
 
   brg_coinc u_coinc (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cg_open       (cg_open),
-      .test_cg_en    (1'b0),
-      .cfg           (cfg),
-      .cmd           (cmd),
-      .merged        (merged.dst),
-      .pairs         (pairs.src),
-      .inc_prompt    (inc_prompt),
-      .inc_delayed   (inc_delayed),
-      .inc_delay_drop(inc_delay_drop),
-      .idle          (coinc_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cg_open        (cg_open),
+      .test_cg_en     (1'b0),
+      .cfg            (cfg),
+      .cmd            (cmd),
+      .merged         (merged.dst),
+      .pairs          (pairs.src),
+      .inc_prompt     (inc_prompt),
+      .inc_delayed    (inc_delayed),
+      .inc_delay_drop (inc_delay_drop),
+      .inc_delay_flush(inc_delay_flush),
+      .idle           (coinc_idle)
   );
+
+  // ---------------------------------------------------------------------------
+  // Gates-open copy
+  // ---------------------------------------------------------------------------
+  // The copy takes the same inputs with test_cg_en high. Without +CG_OPEN
+  // every output of the gated unit must match it in every clock.
+  cnt_inc_t [COINC_NUM_CNT-1:0] open_prompt;
+  cnt_inc_t [COINC_NUM_CNT-1:0] open_delayed;
+  cnt_inc_t                     open_delay_drop;
+  cnt_inc_t                     open_delay_flush;
+  logic                         open_idle;
+
+  brg_coinc_if pairs_open ();
+
+  brg_coinc u_coinc_open (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cg_open        (1'b0),
+      .test_cg_en     (1'b1),
+      .cfg            (cfg),
+      .cmd            (cmd),
+      .merged         (merged.dst),
+      .pairs          (pairs_open.src),
+      .inc_prompt     (open_prompt),
+      .inc_delayed    (open_delayed),
+      .inc_delay_drop (open_delay_drop),
+      .inc_delay_flush(open_delay_flush),
+      .idle           (open_idle)
+  );
+
+  clocking open_mon @(posedge clk);
+    input rst_n;
+    input prompt_valid = pairs.prompt_valid, prompt = pairs.prompt;
+    input delayed_valid = pairs.delayed_valid, delayed = pairs.delayed;
+    input wm_valid = pairs.wm_valid, wm = pairs.wm;
+    input inc_prompt, inc_delayed, inc_delay_drop, inc_delay_flush, coinc_idle;
+    input open_prompt_valid = pairs_open.prompt_valid, open_prompt_pair = pairs_open.prompt;
+    input open_delayed_valid = pairs_open.delayed_valid, open_delayed_pair = pairs_open.delayed;
+    input open_wm_valid = pairs_open.wm_valid, open_wm = pairs_open.wm;
+    input open_prompt, open_delayed, open_delay_drop, open_delay_flush, open_idle;
+  endclocking
+
+  int open_reports = 0;
+
+  always @(open_mon) begin
+    if (open_mon.rst_n === 1'b1 && (
+        open_mon.prompt_valid !== open_mon.open_prompt_valid
+        || (open_mon.prompt_valid === 1'b1 && open_mon.prompt !== open_mon.open_prompt_pair)
+        || open_mon.delayed_valid !== open_mon.open_delayed_valid
+        || (open_mon.delayed_valid === 1'b1 && open_mon.delayed !== open_mon.open_delayed_pair)
+        || open_mon.wm_valid !== open_mon.open_wm_valid
+        || (open_mon.wm_valid === 1'b1 && open_mon.wm !== open_mon.open_wm)
+        || {open_mon.inc_prompt, open_mon.inc_delayed, open_mon.inc_delay_drop,
+            open_mon.inc_delay_flush} !== {open_mon.open_prompt, open_mon.open_delayed,
+            open_mon.open_delay_drop, open_mon.open_delay_flush}
+        || open_mon.coinc_idle !== open_mon.open_idle)) begin
+      if (open_reports++ < 5) scoreboard.fail($sformatf(
+          "gated and gates-open units differ: pairs %b%b %b%b, watermark %b %h %b %h, counts %h %h, idle %b %b",
+          open_mon.prompt_valid, open_mon.delayed_valid, open_mon.open_prompt_valid,
+          open_mon.open_delayed_valid, open_mon.wm_valid, open_mon.wm, open_mon.open_wm_valid,
+          open_mon.open_wm, {open_mon.inc_prompt, open_mon.inc_delayed, open_mon.inc_delay_drop,
+          open_mon.inc_delay_flush}, {open_mon.open_prompt, open_mon.open_delayed,
+          open_mon.open_delay_drop, open_mon.open_delay_flush}, open_mon.coinc_idle,
+          open_mon.open_idle));
+    end
+  end
 
   brg_lm u_lm (
       .clk              (clk),

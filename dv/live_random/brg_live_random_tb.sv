@@ -53,6 +53,39 @@ module brg_live_random_tb
       .idle            (idle)
   );
 
+  // ---------------------------------------------------------------------------
+  // Gates-open copy
+  // ---------------------------------------------------------------------------
+  // The copy takes the same inputs with test_cg_en high. Under +GATE every
+  // output of the gated unit must match it in every clock.
+  cnt_inc_t open_frames;
+  cnt_inc_t open_saturated;
+  cnt_inc_t open_drop;
+  logic     open_idle;
+
+  brg_live_if live_open ();
+
+  assign live_open.ready = live.ready;
+
+  brg_live #(
+      .RANDOMS_COUNT_W(RANDOMS_COUNT_W)
+  ) u_live_open (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cg_open         (1'b0),
+      .test_cg_en      (1'b1),
+      .cfg             (cfg),
+      .now             (now),
+      .merged          (merged.dst),
+      .dead            (dead.dst),
+      .stream_idle     (stream_idle),
+      .live            (live_open.src),
+      .inc_lt_frames   (open_frames),
+      .inc_lt_saturated(open_saturated),
+      .inc_lt_drop     (open_drop),
+      .idle            (open_idle)
+  );
+
   clocking mon @(posedge clk);
     input rst_n, now, cfg, stream_idle;
     input beat_valid = merged.valid, beat = merged.data;
@@ -60,7 +93,27 @@ module brg_live_random_tb
     input live_valid = live.valid, live_word = live.word, live_expired = live.expired;
     input live_ready = live.ready;
     input inc_lt_frames, inc_lt_saturated, inc_lt_drop, idle;
+    input open_valid = live_open.valid, open_word = live_open.word, open_expired = live_open.expired;
+    input open_frames, open_saturated, open_drop, open_idle;
   endclocking
+
+  int open_reports = 0;
+
+  function automatic void check_open_copy();
+    if (mon.rst_n !== 1'b1) return;
+    if (mon.live_valid !== mon.open_valid
+        || (mon.live_valid === 1'b1 && {mon.live_word, mon.live_expired}
+            !== {mon.open_word, mon.open_expired})
+        || {mon.inc_lt_frames, mon.inc_lt_saturated, mon.inc_lt_drop}
+           !== {mon.open_frames, mon.open_saturated, mon.open_drop}
+        || mon.idle !== mon.open_idle) begin
+      if (open_reports++ < 5) reference.fail($sformatf(
+          "gated and gates-open units differ: valid %b %b, word %h %h, expired %b %b, counts %h %h, idle %b %b",
+          mon.live_valid, mon.open_valid, mon.live_word, mon.open_word, mon.live_expired,
+          mon.open_expired, {mon.inc_lt_frames, mon.inc_lt_saturated, mon.inc_lt_drop},
+          {mon.open_frames, mon.open_saturated, mon.open_drop}, mon.idle, mon.open_idle));
+    end
+  endfunction
 
   live_reference reference;
   event          observed;
@@ -1172,6 +1225,7 @@ module brg_live_random_tb
         @(negedge clk);
         drive();
         @(mon);
+        check_open_copy();
         reference.observe(collect());
         sample++;
         ->observed;

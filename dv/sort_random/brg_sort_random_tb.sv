@@ -48,11 +48,43 @@ module brg_sort_random_tb;
       .idle             (idle)
   );
 
+  // ---------------------------------------------------------------------------
+  // Gates-open copy
+  // ---------------------------------------------------------------------------
+  // The copy takes the same inputs with test_cg_en high. Under +GATE every
+  // output of the gated unit must match it in every clock.
+  cnt_inc_t open_late;
+  cnt_inc_t open_early;
+  cnt_inc_t open_recovered;
+  cnt_inc_t open_unpaired;
+  logic     open_idle;
+
+  brg_beat_if sorted_open ();
+
+  brg_sort u_sort_open (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cg_open          (1'b0),
+      .test_cg_en       (1'b1),
+      .cfg              (cfg),
+      .cmd              (cmd),
+      .now              (now),
+      .singles          (singles.dst),
+      .sorted           (sorted_open.src),
+      .inc_sort_late    (open_late),
+      .inc_sort_early   (open_early),
+      .inc_ics_recovered(open_recovered),
+      .inc_ics_unpaired (open_unpaired),
+      .idle             (open_idle)
+  );
+
   clocking mon @(posedge clk);
     input rst_n, now, cfg, cmd;
     input in_valid = singles.valid, in_data = singles.data, in_partial = singles.partial;
     input out_valid = sorted.valid, out_data = sorted.data;
     input inc_sort_late, inc_sort_early, inc_ics_recovered, inc_ics_unpaired, idle;
+    input open_valid = sorted_open.valid, open_data = sorted_open.data;
+    input open_late, open_early, open_recovered, open_unpaired, open_idle;
   endclocking
 
   // ---------------------------------------------------------------------------
@@ -369,7 +401,16 @@ module brg_sort_random_tb;
   // Run
   // ---------------------------------------------------------------------------
   int x_reports;
+  int open_reports;
   bit wrapped;
+
+  function automatic bit differs_from_open();
+    return mon.out_valid !== mon.open_valid
+        || (mon.out_valid === 1'b1 && mon.out_data !== mon.open_data)
+        || {mon.inc_sort_late, mon.inc_sort_early, mon.inc_ics_recovered, mon.inc_ics_unpaired}
+           !== {mon.open_late, mon.open_early, mon.open_recovered, mon.open_unpaired}
+        || mon.idle !== mon.open_idle;
+  endfunction
 
   initial begin
     observed_t seen;
@@ -379,6 +420,7 @@ module brg_sort_random_tb;
     if (!$value$plusargs("TRACE_FROM=%d", reference.trace_from)) reference.trace_from = -1;
     if (!$value$plusargs("TRACE_TO=%d", reference.trace_to)) reference.trace_to = -1;
     x_reports = 0;
+    open_reports = 0;
     for (longint sample = 0; sample <= last_sample; sample++) begin
       @(negedge clk);
       drive(sample);
@@ -391,6 +433,14 @@ module brg_sort_random_tb;
         if (x_reports++ < 5) reference.fail(sample, $sformatf(
             "unknown value on an output: valid %b, counts %b %b %b %b, idle %b", mon.out_valid,
             mon.inc_sort_late, mon.inc_sort_early, mon.inc_ics_recovered, mon.inc_ics_unpaired, mon.idle));
+      end
+      if (mon.rst_n === 1'b1 && differs_from_open()) begin
+        if (open_reports++ < 5) reference.fail(sample, $sformatf(
+            "gated and gates-open units differ: valid %b %b, beat %h %h, counts %h %h, idle %b %b",
+            mon.out_valid, mon.open_valid, mon.out_data, mon.open_data,
+            {mon.inc_sort_late, mon.inc_sort_early, mon.inc_ics_recovered, mon.inc_ics_unpaired},
+            {mon.open_late, mon.open_early, mon.open_recovered, mon.open_unpaired}, mon.idle,
+            mon.open_idle));
       end
       reference.observe(seen);
     end
