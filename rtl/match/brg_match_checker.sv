@@ -97,6 +97,48 @@ bind brg_match_fifo brg_match_checker #(
 );
 
 // -----------------------------------------------------------------------------
+// Hit expiry time
+// -----------------------------------------------------------------------------
+
+// The expiry time follows now only in clocks with the matcher's gate open. A
+// clock with a hit held must see the value of the gates-open design, or a
+// timeout would move with the gate.
+module brg_match_expiry_checker
+  import brg_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input coarse_t                     now,
+    input logic    [HIT_TIMEOUT_W-1:0] hit_timeout,
+    input logic                        hits_held,
+    input coarse_t                     expire_time
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  default disable iff (!rst_n || !rst_n_q);
+
+  a_expire_time_fresh :
+  assert property (hits_held |-> expire_time == $past(now) - COARSE_W'($past(hit_timeout)))
+  else $error("hit expiry time stale while a hit is held");
+
+endmodule
+
+bind brg_match brg_match_expiry_checker u_match_expiry_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .now        (now),
+    .hit_timeout(cfg.hit_timeout),
+    .hits_held  (fifo_busy),
+    .expire_time(expire_time)
+);
+
+// -----------------------------------------------------------------------------
 // Output record
 // -----------------------------------------------------------------------------
 
