@@ -200,21 +200,10 @@
     // One run of the stimulus from reset, under one gating setting. Tables keep their
     // contents through the reset, so they are loaded once before the first run.
     task cg_run(gating_t g, cg_features_t f);
-      bit [31:0]       value;
-      int              data[$];
       int              step;
       longint unsigned preset;
 
-      env.start();
-      vif.test_cg_en <= g.test_mode;
-      fork
-        record_ports();
-      join_none
-      env.reset();
-      repeat (4) @(posedge vif.clk);
-      env.adc.enable = 1;
-      env.tdc.enable = 1;
-      env.check_time();
+      cg_start(g);
 
       // settings
       env.configure();
@@ -258,7 +247,27 @@
         env.wait_idle();
       end
 
-      // every register, the counters, and part of each histogram
+      cg_read_back();
+    endtask
+
+    // Reset under one gating setting, with the port record restarted at the release
+    task cg_start(gating_t g);
+      env.start();
+      vif.test_cg_en <= g.test_mode;
+      fork
+        record_ports();
+      join_none
+      env.reset();
+      repeat (4) @(posedge vif.clk);
+      env.adc.enable = 1;
+      env.tdc.enable = 1;
+      env.check_time();
+    endtask
+
+    // every register, the counters, and part of each histogram
+    task cg_read_back();
+      bit [31:0] value;
+      int        data[$];
       for (int a = 0; a <= REG_WALK_CTRL; a += 4) begin
         if (a != REG_TBL_DATA) env.apb.read(reg_addr_t'(a), value);
       end
