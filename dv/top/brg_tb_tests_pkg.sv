@@ -287,6 +287,7 @@ package brg_tb_tests_pkg;
           if (!known) fine_tests(name, known);
           if (!known) status_tests(name, known);
           if (!known) cg_tests(name, known);
+          if (!known) cg_quiet_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7314,6 +7315,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_fine_tests.svh"
 `include "brg_tb_status_tests.svh"
 `include "brg_tb_cg_tests.svh"
+`include "brg_tb_cg_quiet_tests.svh"
   endclass
 
 endpackage
