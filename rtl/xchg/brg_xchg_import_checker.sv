@@ -25,7 +25,15 @@ module brg_xchg_import_checker
     input logic                      starved,
     input logic                      frontier_valid,
     input time_t                     frontier_time,
-    input logic                      stale
+    input logic                      stale,
+    input logic                      cg_open,
+    input logic                      gate_enable,
+    input logic                      fifo_empty,
+    input logic                      head_valid,
+    input logic                      wait_valid,
+    input logic                      behind_armed,
+    input logic                      membership_change,
+    input logic                      owner_change
 );
 
   default clocking cb @(posedge clk);
@@ -100,27 +108,53 @@ module brg_xchg_import_checker
   assert property (active && !stale && reference_behind |=> stale)
   else $error("import behind the stale bound was not marked stale in the next clock");
 
+  // ---------------------------------------------------------------------------
+  // Unused import gate
+  // ---------------------------------------------------------------------------
+  // A disabled import that has held nothing for three clocks is not clocked.
+  // The check also runs in the first clock after reset, whose history is the
+  // reset values.
+  logic holds_nothing;
+  logic quiet;
+
+  assign holds_nothing = !active && !stale && !frontier_valid && !wait_valid && !behind_armed
+      && !s_tvalid && !in_valid && fifo_empty && !head_valid && !time_load;
+  assign quiet = holds_nothing && !cg_open && !membership_change && !owner_change;
+
+  a_unused_gate_shut :
+  assert property (disable iff (!rst_n)
+                   quiet && $past(holds_nothing) && $past(holds_nothing, 2) |-> !gate_enable)
+  else $error("import gate enabled with the import disabled and holding nothing");
+
 endmodule
 
 bind brg_xchg_import brg_xchg_import_checker u_import_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .run             (run),
-    .s_tvalid        (s_tvalid),
-    .s_tready        (s_tready),
-    .s_type          (s_tdata[LINK_TYPE_LSB+:2]),
-    .in_valid        (in_valid),
-    .fifo_push       (fifo_push),
-    .in_discard      (in_discard),
-    .in_invalid      (in_invalid),
-    .time_load       (time_load),
-    .active          (active),
-    .now             (now),
-    .stale_offset    (stale_offset),
-    .stale_time      (stale_time),
-    .stale_time_valid(stale_time_valid),
-    .starved         (starved),
-    .frontier_valid  (frontier_valid),
-    .frontier_time   (frontier_time),
-    .stale           (stale)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .run               (run),
+    .s_tvalid          (s_tvalid),
+    .s_tready          (s_tready),
+    .s_type            (s_tdata[LINK_TYPE_LSB+:2]),
+    .in_valid          (in_valid),
+    .fifo_push         (fifo_push),
+    .in_discard        (in_discard),
+    .in_invalid        (in_invalid),
+    .time_load         (time_load),
+    .active            (active),
+    .now               (now),
+    .stale_offset      (stale_offset),
+    .stale_time        (stale_time),
+    .stale_time_valid  (stale_time_valid),
+    .starved           (starved),
+    .frontier_valid    (frontier_valid),
+    .frontier_time     (frontier_time),
+    .stale             (stale),
+    .cg_open           (cg_open),
+    .gate_enable       (gate_enable),
+    .fifo_empty        (fifo_empty),
+    .head_valid        (head_valid),
+    .wait_valid        (wait_valid),
+    .behind_armed      (behind_armed),
+    .membership_change (membership_change),
+    .owner_change      (link_owned != owned_q)
 );
