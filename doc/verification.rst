@@ -361,6 +361,21 @@ in the first clock after
 reset in a write to a shared word  top_reset_table_write         none
 of COEF, POSMAP, GAIN, SKEW,
 FLOOD and SPECTRA
+one watermark on an import, then   top_cg_stale_quiet,           none
+silence, under five gate           top_cg_stale_random_1,
+settings, STATUS read back to      top_cg_stale_random_2
+back across the stale mark, with
+limits, a silent second import
+and RUN edges drawn per seed
+STATUS read back to back after a   top_idle_snapshot_cmd,        none
+SNAPSHOT write and after every     top_idle_cmd_random_1,
+command, time_sync pulse and       top_idle_cmd_random_2
+table write with RUN clear
+quiet stretches in which only      top_cg_quiet_1, _2, _3,       none
+time acts (stale deadlines, tags,  top_cg_quiet_behind
+snapshots, live time, the delayed
+window, lone events), every port
+event against the gates held open
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its
@@ -475,8 +490,23 @@ The snapshot and drained-stream tests rest on the following points:
 * Every run of ``brg_tb_top`` checks the drained stream in
   ``brg_drain_checker``, which the port checker holds. From a STATUS read that
   returns IDLE until a CTRL write sets RUN, an export beat or a list-mode word
-  fails the run. Snapshot words are left out, because a snapshot can be taken
-  at any time, and so are drop tags once a snapshot word has been written.
+  fails the run. A snapshot word is allowed only when a SNAPSHOT command was
+  written after that read, or when a periodic snapshot began after it with
+  SNAP_PERIODIC set, a non-zero SNAP_INTERVAL written and no command still
+  waiting for its words (126 clocks from the access phase). Drop tags are
+  allowed once a snapshot word has been written.
+* ``top_idle_snapshot_cmd`` reads STATUS back to back after a SNAPSHOT write,
+  0 to 4 clocks after it and with a second SNAPSHOT written during the first.
+  IDLE must read clear up to the clock of the last snapshot word and set within
+  512 clocks after it. ``top_idle_cmd_random`` checks only the rules of
+  section 6.2 of the specification, with the pass lengths of 2048 clocks for
+  FLOOD_CLEAR and SPEC_CLEAR and 128 for CD_BUILD, and checks that an
+  IDLE-only action written while IDLE reads clear is ignored.
+* The stale-mark gating tests compare the clock of the first STATUS read with
+  the mark and of the ``irq`` rise, and every port event, between the gate
+  settings. The mark must also fall one to six clocks after the clock in
+  which the frontier is first behind its bound (section 8.8), as in the block
+  model.
 * ``top_snap_clear`` counts what it sends with RUN clear (close strobe pairs,
   TDC words and import watermarks, 2 to 9 of each) and compares each snapshot
   with the counters read just before the command. The test takes no clock for
@@ -629,6 +659,30 @@ due time, and it takes the sorter's watermarks as observed for the late rule.
 The delayed path of the coincidence stage has no depth, and the coincidence
 tests check that DELAY_DROP stays zero.
 
+The xchg_stale_quiet tests send one watermark on import 7 in the fifth clock of
+RUN and nothing else, with the gates active and held open, and check that the
+mark comes exactly two clocks after the first clock in which the frontier is
+behind its bound. The stale rewrite tests check the clock of every mark
+exactly with the gates active as well. For a watermark that arrives already
+behind its bound, the model counts the import as starved only from the fifth
+clock after the beat, so xchg_stale_quiet_arrival widens the model's lower
+bound for itself alone. The import checker compares the stale bound that each
+import reads, and its valid flag, with a copy registered on the free clock in
+every clock (a_stale_bound), checks that an active import behind that bound is
+stale in the next clock (a_stale_when_behind), and checks that a disabled
+import that has held nothing for three clocks is not clocked, from the first
+clock after reset (a_unused_gate_shut). On the exchange RTL of release 1.8
+before its repairs, a_stale_bound failed in all 20 gated dv/xchg tests and
+a_stale_when_behind in 6 of them.
+
+The random testbenches of brg_coinc, brg_live and brg_sort run a second copy
+of the unit with ``test_cg_en`` high on the same inputs. In every gated test
+(``dv/coinc`` without ``+CG_OPEN``, ``dv/live_random`` and ``dv/sort_random``
+with ``+GATE``), every output must match that copy in every clock after reset.
+Copies of these units with one wake term removed (the sorter's watermark
+deadline, the sweep's start deadline, the coincidence unit's delayed-merge
+wake) failed this comparison.
+
 2.3.1 Pulse engine
 ~~~~~~~~~~~~~~~~~~
 
@@ -732,6 +786,15 @@ a_snapshot_held, a shadow loaded in the start clock failed a_snapshot_values,
 and brg_lm taking one more clock to its first word failed a_start_word in
 coinc_snapshots. a_snapshot_held_latch, a_snapshot_latch_free, a_start_pulse,
 a_start_free and a_idle_index were not shown failing.
+
+csr_idle_snapshot reads STATUS back to back across a SNAPSHOT command, a held
+request and periodic deadlines, and fails when a read returns IDLE set before
+the stand-in has read the last shadow word. a_idle_snapshot asserts that IDLE
+is clear in every clock with a snapshot requested, held, starting or being
+read, and a_status_snapshot that a STATUS read set up in such a clock returns
+IDLE clear. On the register block of release 1.8 before its repair,
+csr_idle_snapshot failed and a_idle_snapshot failed in csr_snapshot.
+a_status_snapshot was not shown failing.
 
 2.3.3 Packed tables
 ~~~~~~~~~~~~~~~~~~~
@@ -1686,24 +1749,34 @@ samples the free clock and checks that no count moves while the randoms gate is
 shut, but in the ``dv/live_random`` tests without ``+GATE`` the gate is forced
 open, so that check is reached only by the gated runs and the top-level tests.
 
+Every register on a gated clock whose next value follows time (``now``, a
+count of clocks, a deadline or a flag set a fixed number of clocks after an
+event) was read in every unit. Each loads only in a clock whose own activity
+opens its gate, or is read only in a clock that follows an open clock of its
+gate. The exchange's stale bound, which every import gate reads, is formed
+from the ungated ``now`` and is not registered, and an import's gate stays
+open in the clock between the load of its first deadline and its first use.
+The matcher's hit expiry time is stale while its gate is shut,
+but it is read only while a FIFO holds a hit, which always follows an open
+edge, and a_expire_time_fresh of ``brg_match_expiry_checker`` checks it in
+every gated run. That assertion failed on a copy whose expiry time loads only
+on hits and records. brg_lm_tags' ``order_settle`` count can stand still
+while the gate is shut, but it only feeds its own gate enable and is reloaded
+by every event that holds a tag, so a frozen value is never used.
+
 The following weaknesses of the clock gates and of the idle status are known
 and left as they are:
 
-* In brg_xchg_import the ``behind`` test reads ``stale_time``, which
-  brg_xchg_merge registers as ``now`` minus the stale offset on the merge's
-  gated clock. When an import's deadline opens its gate while the merge gate
-  is shut, ``stale_time`` can be old, so by the RTL the stale mark could come
-  about two clocks later than with the gates held open. The gating-transparency
-  tests, top_stale_limit_write and top_stale_service_limit matched clock for
-  clock, so the case was not reproduced, and the RTL was not changed.
 * UNIT_IDLE[7] (brg_xchg) also reads clear during RUN whenever the local
   frontier is ahead of the merge output, because a merge output behind the
   frontier of a merge input counts as work (specification, section 6.3).
 * With a very small SORT_LATENCY a single's timestamp can be ahead of
   ``now``, and brg_lm can then stay busy for a few periods until the armed tag
   falls due.
-* STATUS.IDLE can still read set in the clock in which a snapshot request
-  takes effect.
+* A brg_live copy without ``span_due`` in its gate activity passes every
+  gated ``dv/live_random`` test, because a late span add still lands in the
+  clock in which the sweep starts, 16 clocks after the frame end. No test
+  aims at that term.
 
 6.4 Models and proofs
 ---------------------
@@ -1864,8 +1937,16 @@ The tests and checkers below accept a range or see less than the whole case:
   entries, so the 16-bit width of table 5 is checked in the TDC testbench,
   its checker and top_fine_table, not there.
 * The gating-transparency tests (top_cg_transparency_1 and _2,
-  top_cg_transparency_live_1 and _2) compare runs with each other, not with
-  the model. top_reset_table_write runs no traffic after the cut write.
+  top_cg_transparency_live_1 and _2) and the quiet-period tests
+  (top_cg_quiet_1 to _3, top_cg_quiet_behind) compare runs with each other,
+  not with the model. The stale-mark gating tests check the mark against the
+  window of section 8.8 as well. top_reset_table_write runs no traffic after
+  the cut write.
+* The drained-stream checker cannot see the snapshot deadline, so it infers a
+  periodic snapshot from the SNAP_PERIODIC and SNAP_INTERVAL writes. The
+  specification gives no clock count for IDLE to set again after a
+  snapshot's last word, and top_idle_snapshot_cmd allows 512 clocks (2 were
+  seen).
 * Every bound property is off at the clock edge that ends a reset, and a
   property that looks back is also off in the first clock after it, so a
   reset of one clock is legal input. The COEF, POSMAP, GAIN and WALK
@@ -1889,10 +1970,16 @@ packer, M44 (control) and M45 (data) over the randoms estimator, M46
 M49 (data) over the release 1.8 arithmetic. M12 left the table when the
 SNAP_LATCH state of brg_lm was removed, M50 (control) was drawn in its place
 and M51 (control) and M52 (data) over the lines of the snapshot, idle and
-gating repairs, so the table holds 24 control and 24 data rows. M48 and M49
+gating repairs. M53 (control) and M54 (data) were drawn over the lines of the
+stale-bound and idle repairs (``DRAW_SINCE`` at the commit before them, seed
+2201), so the table holds 25 control and 25 data rows. M48 and M49
 fell in the pulse engine's output stage. M52 (the prompt-watermark idle flag
 of brg_coinc set by reset) names top_reset_short_random, whose STATUS read in
 the first clock after a reset is the only test that sees it.
+M54 (an import's deadline flag set by reset) opens the import's gate in the
+first clock after reset, which no output shows. It survived
+xchg_merge_random, whose gates are held open, and a_unused_gate_shut was
+added for it, which kills it in xchg_merge_random_cg.
 M48 (a lane of value 0 treated as clamped) first survived pe_fraction, whose
 lanes in range never lay in (0, 1), and the test was extended until it
 failed. Older rows follow their lines, which moved with new ports and fields,

@@ -112,7 +112,7 @@ The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list, waivers with reasons in `rtl/lint.vlt` |
-| `test` | 396 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 414 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 44 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -157,6 +157,9 @@ target that measured it.
 | Sweep held by backpressure past its deadline | the rest dropped and counted, the next frame of the parity clean | LM_DROP_LIVE 0 before the deadline and 23 in all, 155 pair words written and 22 lost as the trailer says, the next frame of that parity equal to the model | `test` (top_lt_deadline) |
 | Clock gating transparency, the same stimulus from reset under test_cg_en high, CG_ENABLE clear and CG_FORCE bits, changed mid-run | every port and register the same in every clock but PE_BUSY | 0 port events differ from the reference run in 3 settings of each of four runs, with the delayed comparator, live time, randoms, scatter recovery, tags, snapshots and compression drawn per seed | `test` (top_cg_transparency_1, _2, _live_1, _live_2) |
 | STATUS.IDLE after RUN falls, a merge held by a lagging import and the sorter's drain watermarks, six random settings each | no export beat or list-mode word after a STATUS read with IDLE set | 0 beats and 0 words after IDLE, which set 26 to 1,264 clocks after RUN fell | `test` (top_idle_drain_merge, top_idle_drain_sorter) |
+| Stale mark of an import that sent one watermark, with the merge quiet, under five gate settings, and 24 rounds of drawn limits, silent imports and RUN edges under seven | the same clock in every setting, one to six clocks after the frontier falls behind its bound | frontier behind from R+514, IMPORT_STALE[7] first read set at R+517 and irq at R+518 in all five settings, 0 of 24 rounds differ | `test` (top_cg_stale_quiet, top_cg_stale_random_1, _2) |
+| Quiet stretches in which only time acts (stale deadlines, tags, snapshots, live time, the delayed window, lone events), six gate settings each | every port and register the same in every clock but PE_BUSY | 0 port events differ in 6 settings of each of four runs | `test` (top_cg_quiet_1, _2, _3, top_cg_quiet_behind) |
+| STATUS.IDLE read back to back after a SNAPSHOT write, and after every command, time_sync pulse and table write with RUN clear | IDLE clear from the first read after the write until the last snapshot word, and under every rule of specification section 6.2 | first read A+2 clear, last word A+130, IDLE set again A+132; 0 reads with IDLE set inside a rule in 21,351 reads around 96 actions | `test` (top_idle_snapshot_cmd, top_idle_cmd_random_1, _2) |
 | Idle run with LT_EN set, LT_LOG2 = 18, four frames | no count RAM access outside the clearing pass, brg_live's gate open only at frame ends | frames of 10 words, count RAM enabled in 0 clocks after the clearing pass, brg_live's gate open in 2,139 clocks, 2,048 of them in the clearing pass | `test` (top_lt_idle) |
 | Live-time limits | a block dead for a whole frame, 2^28 dead strobes at LT_LOG2 = 30, counts stopping at 2^19 - 1, last frame swept at a stop | 65,536 dead strobes in a span of 262,144 periods, both limits exact, trailer out 3,275 clocks after RUN fell | `test` (top_lt_retrigger, live_dead_limit, live_saturate, top_lt_stop_sweep) |
 | Coincidence latency from the later trigger | within 8 us | at most 4.91 us (200 us run), 4.30 us (2 ms run), 4.32 us with one import silent for 3 ms, 5.03 us and 4.29 us with two layers | `test` (top_rated_load, top_doi_rated_load), `test-long` (top_rated_load_long, top_import_silent_long, top_doi_rated_load_long) |
@@ -208,6 +211,5 @@ specification states as its rules are not listed here.
 | Idle power is 30.5% of rated-load power against 25% (`pnr`) | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take about 3.2 mW of the 4.45 mW idle figure |
 | The whole block has 6 ps of slack in the synthesis estimate with wires (`synth`) | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 97 ps over earlier syntheses, the routed units keep at least 25.6 ps at WC, and a slack report of the synthesis tool outside the make targets once printed -162 ps (verification section 6.2) |
 | In the assembled-block timing, hold paths from brg_top's input ports miss by up to 77.3 ps at BC (`pnr`) | that run takes the port delays of brg_top from the `clk` port with no clock latency, while the capturing registers sit one unit clock tree away; the unit sign-off times the same ports from a port clock that follows the unit's tree and passes, and no chip-level clock tree is modelled |
-| The stale mark of an import may come about two clocks later with the exchange's clock gates active than with them held open | found by reading brg_xchg_import, whose `behind` test reads a stale bound registered on the merge's gated clock; not reproduced by the gating-transparency tests or top_stale_limit_write and top_stale_service_limit, which match clock for clock, so the RTL was not changed |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 144.6 ps to spare at WC |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
