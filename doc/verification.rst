@@ -1043,7 +1043,7 @@ and after it, and the run fails when either is zero.
 -----------
 
 The results of ``make gls`` on the final RTL of this revision, whose
-synthesis gives 322,358 cells (74,699 of them registers, 80 clock gates and
+synthesis gives 319,739 cells (74,672 of them registers, 80 clock gates and
 15 macros), are listed below.
 
 ===============================  ==============================================
@@ -1052,7 +1052,7 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       241,137, every control output known
-synthesis and simulation         222 s and 170 s
+synthesis and simulation         65 s and 38 s
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
@@ -1215,11 +1215,12 @@ part in a million. In the run of this revision both totals were
 5.4 Results
 -----------
 
-The units were laid out from the final RTL of this revision by one run of
-``make pnr`` (16 minutes on eight cores, shared with a test run). Its steps
-took 26 s (synthesis), 377 s (layouts), 286 s (sign-off timing), 20 s (block
-timing), 131 s (equivalence), 11 s (activity runs), 16 s (window and port
-cut) and 138 s (power runs). The following table gives the figures of the
+The units were laid out again from the final RTL of this revision by one run
+of ``make pnr`` (24 minutes on eight cores, shared with a test run). No ECO or
+metal change was made, so the tree holds no ECO script. The steps took 38 s
+(synthesis), 822 s (layouts), 288 s (sign-off timing), 24 s (block timing),
+18 s (activity runs), 20 s (window and port cut), 164 s (power runs) and 44 s
+(equivalence). The following table gives the figures of the
 routed units as ``syn/pnr_report.py`` printed them. Cells are the standard
 cells after layout, buffers included and fill and tap cells left out. Slack is
 in ps at 360 MHz, and area is that of the die.
@@ -1227,30 +1228,27 @@ in ps at 360 MHz, and area is that of the die.
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,450       0   178.4   461.6     68.0     10.1    0         0      5,355
-brg_pulse_eng     45,273       5   235.2   525.2     84.8     12.6    0         0     39,827
-brg_anger         13,488       4   487.4   630.4     84.3     13.6    0         0     38,111
-brg_energy        12,564       3   132.3   467.4     81.8     10.6    0         0     45,529
-brg_tdc           24,568       1   158.5   402.2     89.5     16.2    0         0     38,524
-brg_match         69,495       1    29.8   918.3     85.5     22.8    0         0     51,945
-brg_sort          28,061       0    85.5   599.9    108.5     27.1    0         0      6,477
-brg_xchg         124,730       0    77.7   408.9     80.3     13.3    0         0     23,370
-brg_coinc         50,333       0    25.6   532.4     80.8     11.3    0         0      9,355
-brg_lm            43,470       0    73.3   555.5     87.4     16.1    0         0      8,757
-brg_csr           44,292       0   243.4   661.1     79.0     10.2    0         0      7,342
-brg_live          49,613       1   144.6   961.8    109.9     20.4    0         0     83,249
+brg_adc_ingest    30,255       0   178.3   473.3     73.3     10.3    0         0      5,352
+brg_pulse_eng     46,534       5   137.3   478.7     81.6     13.4    0         0     39,830
+brg_anger         13,767       4   274.1   535.1     88.6     14.4    0         0     38,092
+brg_energy        12,092       3   147.9   470.9     95.3     16.3    0         0     45,532
+brg_tdc           24,600       1   117.5   388.7     94.8     16.6    0         0     38,518
+brg_match         67,870       1    49.1   923.7     79.3     22.9    0         0     51,907
+brg_sort          28,225       0    85.4   601.6    112.2     27.0    0         0      6,477
+brg_xchg         124,704       0    76.9   404.2     81.4     14.8    0         0     23,422
+brg_coinc         50,538       0   100.2   542.5     75.8     10.8    0         0      9,363
+brg_lm            43,173       0    72.2   551.9     91.0     15.8    0         0      8,744
+brg_csr           44,658       0   241.6   591.6     64.3     10.1    0         0      7,331
+brg_live          51,417       1    84.8   924.7    101.4     25.5    0         0     83,262
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
 to its RTL. The block holds 15 macros. The fine tables are 8 x 128 x 16 bits
-in the same 2048 x 39 macro of brg_tdc (design review finding W9). With the
-16 x 23 multiply and the 60-bit timestamp, brg_match has 69,495 cells and
-29.8 ps of setup slack at WC, against 66,931 cells and 64.2 ps in release 1.7.
-Its worst paths end at the expiry time register. The smallest setup slack is
-brg_coinc's 25.6 ps at WC, at the storage of its local delay FIFO, against
-46.1 ps in release 1.7. As in earlier releases, the slack of a unit moves by
-tens of picoseconds between synthesis runs of the whole block (brg_live had
-40.1 ps and brg_coinc 67.8 ps in the first release 1.8 layout).
+in the same 2048 x 39 macro of brg_tdc (design review finding W9). The
+smallest setup slack is brg_match's 49.1 ps at WC, at its hit expiry time
+register, and the smallest hold slack is brg_csr's 10.1 ps at BC. As in earlier releases, the slack of a unit moves by tens of picoseconds
+between synthesis runs of the whole block (brg_coinc had 25.6 ps and brg_match
+29.8 ps in the previous layout of release 1.8, and brg_coinc 100.2 ps now).
 
 The assembled block was timed from the routed units in the same run (section
 5.2). Its slack in ps on the paths that cross a unit border, with the worst
@@ -1259,14 +1257,14 @@ path of each group at each corner, is listed below.
 ==============  =====  ======  ======  ===================================================================
 Paths           Check  Corner   Slack  Worst path
 ==============  =====  ======  ======  ===================================================================
-between units   setup  WC       233.5  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
-between units   setup  BC      1538.6  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
-between units   hold   WC       428.7  u_sort/early_q to u_csr/u_counters.g_group[5].value[40]
-between units   hold   BC       183.9  u_sort/out_beat[50] to u_xchg/u_local_queue.u_fifo.storage[7][50]
-top-level port  setup  WC       200.8  adc_strobe to u_csr/u_counters.g_group[0].value[95]
-top-level port  setup  BC       586.1  rst_n to s_imp_tready[1]
-top-level port  hold   WC       -74.6  pwdata[12] to u_csr/u_regs.pileup_step_q[12]
-top-level port  hold   BC       -77.3  s_imp_tdata[195] to u_xchg/g_import[1].u_import.in_beat[28]
+between units   setup  WC       216.8  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
+between units   setup  BC      1535.3  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
+between units   hold   WC       415.0  u_sort/recovered_q to u_csr/u_counters.g_group[9].value[8]
+between units   hold   BC       155.6  u_adc_ingest/sample_q[336] to a write-data pin of a u_pulse_eng store macro
+top-level port  setup  WC       129.3  rst_n to pslverr
+top-level port  setup  BC       557.0  rst_n to pslverr
+top-level port  hold   WC      -124.2  pwdata[0] to u_csr/u_regs.lm_eshift_q[0]
+top-level port  hold   BC       -90.7  pwdata[0] to u_csr/u_regs.lm_eshift_q[0]
 ==============  =====  ======  ======  ===================================================================
 
 Every path between units meets setup and hold at both corners, so the
@@ -1294,28 +1292,31 @@ unit figures. The last column is the idle figure of release 1.7.
 ===============  ======  ===========  ==============
 Unit             Idle    Rated load   Idle, rel. 1.7
 ===============  ======  ===========  ==============
-brg_adc_ingest    0.669        0.702           0.678
-brg_pulse_eng     1.345        3.175           1.339
-brg_anger         0.543        0.645           0.545
-brg_energy        0.416        0.468           0.414
-brg_tdc           0.184        0.272           0.183
-brg_match         0.247        2.398           0.243
-brg_sort          0.079        1.646           0.068
-brg_xchg          0.349        2.219           0.368
-brg_coinc         0.124        1.977           0.121
-brg_lm            0.093        0.242           0.098
-brg_csr           0.170        0.236           0.179
-brg_live          0.232        0.593           0.231
-total             4.451       14.574           4.467
+brg_adc_ingest    0.665        0.696           0.678
+brg_pulse_eng     1.354        3.202           1.339
+brg_anger         0.545        0.651           0.545
+brg_energy        0.418        0.470           0.414
+brg_tdc           0.184        0.273           0.183
+brg_match         0.242        2.404           0.243
+brg_sort          0.077        1.638           0.068
+brg_xchg          0.342        2.203           0.368
+brg_coinc         0.125        1.985           0.121
+brg_lm            0.097        0.245           0.098
+brg_csr           0.185        0.251           0.179
+brg_live          0.237        0.596           0.231
 ===============  ======  ===========  ==============
 
-Idle power is 30.5% of rated-load power, so the requirement of 25% is still
+Idle power is 30.6% of rated-load power, so the requirement of 25% is still
 missed, as it was after the two attempts below (30.1% in release 1.1). The
 release 1.8 arithmetic moves brg_match's rated-load figure from 2.294 mW in
-release 1.7 to 2.398 mW (the wider hit FIFOs and timestamp adder are clocked
-with every hit and event). Every other unit is within 0.1 mW of its release
-1.7 figure at rated load and within 0.02 mW at idle. The attempts are listed
-below.
+release 1.7 to 2.404 mW (the wider hit FIFOs and timestamp adder are clocked
+with every hit and event). Against the earlier layout of release 1.8 (4.451 mW
+and 14.574 mW), every unit is within 0.015 mW at idle and 0.03 mW at rated
+load. brg_xchg, whose stale bound is formed from the ungated ``now`` with 27
+fewer registers, went from 0.349 to 0.342 mW at idle. brg_csr went from 0.170
+to 0.185 mW with 366 more cells after layout, although its RTL gained only a
+term of its IDLE logic. The cause of that rise was not traced. The attempts
+are listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
@@ -1342,6 +1343,8 @@ release 1.7: time-walk correction, walk         4.467  14.557  30.7%
 registers and table behind gates of their own
 release 1.8: walk sum with fraction bits,       4.451  14.574  30.5%
 16-bit fine tables, one rounding
+release 1.8: stale bound from the ungated       4.473  14.615  30.6%
+time base, snapshot requests in STATUS.IDLE
 =============================================  ======  ======  =====
 
 The first attempt's rated-load test carried 2 M/s of random singles on each
@@ -1354,11 +1357,11 @@ What remains at idle is listed below. The fifteen macros leak 1.93 mW
 (about 129 uW each in the Liberty models), the store writes clock two macros a
 strobe for about 0.53 mW, and the ingest takes 0.67 mW, most of it for the
 lanes, sums, baselines and trigger state that are loaded once a strobe. These
-are 3.1 mW of the 4.45 mW. The rest is cell leakage, clock roots above the
+are 3.1 mW of the 4.47 mW. The rest is cell leakage, clock roots above the
 gates, one watermark a microsecond on each import and the export, and the time
-base. Below 25% would need idle power under 3.6 mW at this rated-load figure,
-so everything besides those 3.1 mW would have to fit in 0.5 mW, where it takes
-1.3 mW now.
+base. Below 25% would need idle power under 3.65 mW at this rated-load
+figure, so everything besides those 3.1 mW would have to fit in 0.55 mW, where
+it takes 1.4 mW now.
 
 The ten largest consumers of each unit in the idle window follow, from the
 per-cell report of the power step of ``make pnr``, in uW with their leakage.
@@ -1367,72 +1370,72 @@ the register group whose inputs they feed ("logic of several groups" where
 they feed more than one), clock buffers by the clock gate above them ("clock
 tree" above every gate), and each macro stands alone.
 
-brg_adc_ingest, 0.669 mW in the idle window:
+brg_adc_ingest, 0.665 mW in the idle window:
 
 ==========================  ========  =========
 Consumer                          uW    Leakage
 ==========================  ========  =========
-sample_q                       78.06       7.77
-g_block[2]                     44.59       1.84
-g_block[7]                     44.52       1.82
-g_block[4]                     44.48       1.86
-g_block[3]                     44.38       1.85
-g_block[6]                     44.35       1.82
-g_block[1]                     44.12       1.84
-g_block[5]                     43.94       1.85
-g_block[0]                     43.75       1.82
-clock gate g_stage_gate[4]     39.15       0.38
+sample_q                       75.63       7.30
+g_block[4]                     46.39       1.81
+g_block[3]                     45.88       1.80
+g_block[0]                     45.81       1.85
+g_block[1]                     45.56       1.83
+g_block[2]                     45.07       1.84
+g_block[6]                     45.06       1.84
+g_block[5]                     44.86       1.86
+g_block[7]                     44.79       1.80
+clock gate g_stage_gate[4]     39.24       0.38
 ==========================  ========  =========
 
-brg_pulse_eng, 1.345 mW in the idle window:
+brg_pulse_eng, 1.354 mW in the idle window:
 
 =========================================================================  ========  =========
 Consumer                                                                         uW    Leakage
 =========================================================================  ========  =========
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    262.67     128.91
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    262.16     128.90
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    261.10     128.92
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    260.85     128.91
-macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram             132.15     128.95
-logic of several groups                                                       78.38      10.29
-u_queue                                                                       23.21      19.50
-clock tree                                                                    19.63       0.03
-u_retire                                                                      11.15      11.15
-u_peak                                                                         9.96       9.96
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    263.37     129.59
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    263.22     129.58
+macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    259.62     128.91
+macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    259.50     128.90
+macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram             132.20     128.95
+logic of several groups                                                       80.85      10.10
+u_queue                                                                       25.31      21.36
+clock tree                                                                    23.73       0.04
+u_retire                                                                      10.70      10.70
+u_peak                                                                         9.57       9.57
 =========================================================================  ========  =========
 
-brg_anger, 0.543 mW in the idle window:
+brg_anger, 0.545 mW in the idle window:
 
 ===============================================================  ========  =========
 Consumer                                                               uW    Leakage
 ===============================================================  ========  =========
-macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.53     128.95
-macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    130.74     128.94
-macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    130.00     128.91
-macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    129.94     128.90
-head                                                                 5.21       5.21
-logic of several groups                                              4.54       2.14
-sum_q                                                                1.25       1.25
-u_posmap                                                             1.07       0.69
-output ports                                                         0.74       0.74
+macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.28     128.91
+macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    131.10     128.91
+macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    130.56     128.93
+macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    130.54     128.96
+head                                                                 5.58       5.58
+logic of several groups                                              4.29       2.65
+sum_q                                                                1.29       1.29
+u_posmap                                                             1.24       0.86
+clock gate u_clock_gate                                              0.82       0.66
 num_x_q                                                              0.70       0.70
 ===============================================================  ========  =========
 
-brg_energy, 0.416 mW in the idle window:
+brg_energy, 0.418 mW in the idle window:
 
 =================================================================  ========  =========
 Consumer                                                                 uW    Leakage
 =================================================================  ========  =========
-macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    133.84     129.05
-macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        131.90     128.99
-macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      130.54     129.02
-head                                                                   3.36       3.36
-logic of several groups                                                2.90       2.90
-u_flood                                                                2.49       2.49
-u_spectra                                                              2.47       2.47
-match_s1                                                               2.46       2.46
-output ports                                                           0.82       0.82
-clock gate u_clock_gate                                                0.75       0.65
+macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        135.64     129.07
+macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      132.56     129.04
+macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.55     129.02
+head                                                                   2.94       2.94
+logic of several groups                                                2.58       2.58
+match_s1                                                               2.49       2.49
+u_spectra                                                              2.27       2.27
+u_flood                                                                2.26       2.26
+output ports                                                           0.94       0.94
+u_gain                                                                 0.76       0.75
 =================================================================  ========  =========
 
 brg_tdc, 0.184 mW in the idle window:
@@ -1440,137 +1443,136 @@ brg_tdc, 0.184 mW in the idle window:
 =================================================================  ========  =========
 Consumer                                                                 uW    Leakage
 =================================================================  ========  =========
-macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.35     128.96
-u_density                                                             44.29      44.29
-logic of several groups                                                4.22       4.22
-clock gate u_clock_gate                                                1.75       1.64
-now_q                                                                  1.29       0.80
-word_q                                                                 0.69       0.69
-output ports                                                           0.52       0.52
-u_fine_ram                                                             0.41       0.41
-hit_q                                                                  0.34       0.34
-density_wdata_q                                                        0.33       0.33
+macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.70     128.98
+u_density                                                             44.59      44.59
+logic of several groups                                                4.09       4.09
+clock gate u_clock_gate                                                1.71       1.61
+now_q                                                                  1.51       0.83
+word_q                                                                 0.62       0.62
+output ports                                                           0.53       0.53
+u_fine_ram                                                             0.39       0.39
+hit_q                                                                  0.33       0.33
+density_wdata_q                                                        0.32       0.32
 =================================================================  ========  =========
 
-brg_match, 0.247 mW in the idle window:
+brg_match, 0.242 mW in the idle window:
 
 =================================================================  ========  =========
 Consumer                                                                 uW    Leakage
 =================================================================  ========  =========
-macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.98     128.94
-u_walk                                                                39.33      39.33
-expire_time                                                            8.58       1.62
-logic of several groups                                                8.41       8.41
-hit_low_stage                                                          4.85       4.85
-g_fifo[1]                                                              4.72       4.72
-g_fifo[2]                                                              4.71       4.71
-g_fifo[3]                                                              4.55       4.55
-g_fifo[6]                                                              4.54       4.54
-g_fifo[5]                                                              4.52       4.52
+macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.60     128.99
+u_walk                                                                39.21      39.21
+logic of several groups                                                8.20       8.20
+expire_time                                                            6.53       1.36
+hit_low_stage                                                          4.86       4.86
+g_fifo[5]                                                              4.63       4.63
+g_fifo[2]                                                              4.53       4.53
+g_fifo[6]                                                              4.44       4.44
+g_fifo[1]                                                              4.37       4.37
+g_fifo[4]                                                              4.37       4.37
 =================================================================  ========  =========
 
-brg_sort, 0.079 mW in the idle window:
+brg_sort, 0.077 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-entry                       39.75      26.61
-clock gate u_clock_gate      9.38       1.45
-logic of several groups      9.06       6.95
-clock tree                   7.39       0.02
-release_coarse               3.93       0.50
-in_single                    1.67       1.26
-wm_deadline                  1.40       0.74
-entry_due                    1.25       0.88
-out_beat                     1.17       0.72
-drain_until                  0.80       0.53
+entry                       36.56      23.42
+clock tree                   9.22       0.02
+clock gate u_clock_gate      9.21       1.39
+logic of several groups      8.86       7.06
+release_coarse               3.98       0.50
+in_single                    1.64       1.23
+wm_deadline                  1.34       0.60
+entry_due                    1.32       0.94
+out_beat                     1.04       0.62
+drain_until                  0.80       0.54
 =======================  ========  =========
 
-brg_xchg, 0.349 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-clock tree                  56.35       0.11
-logic of several groups     31.30      17.16
-u_local_queue               30.02      22.30
-g_import[5]                 21.25      16.22
-g_import[4]                 21.14      16.07
-g_import[2]                 21.08      16.04
-g_import[7]                 20.90      15.90
-g_import[3]                 20.87      15.81
-g_import[0]                 20.74      15.70
-g_import[1]                 20.60      15.54
-=======================  ========  =========
-
-brg_coinc, 0.124 mW in the idle window:
+brg_xchg, 0.342 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-u_delay                     40.18      36.05
-u_prompt                    24.99      12.16
-u_delayed                   22.52      11.14
-clock gate u_clock_gate     14.83       1.54
-logic of several groups      9.71       9.43
-clock tree                   7.75       0.02
-clock gate u_delay           1.93       1.92
-output ports                 1.47       1.44
-prompt_settle                0.34       0.00
-flush_left                   0.23       0.18
+clock tree                  48.59       0.08
+logic of several groups     34.06      16.73
+u_local_queue               30.63      22.90
+g_import[2]                 21.17      16.11
+g_import[5]                 21.06      16.05
+g_import[1]                 20.97      15.92
+g_import[0]                 20.84      15.78
+g_import[6]                 20.78      15.75
+g_import[7]                 20.50      15.49
+g_import[4]                 20.48      15.43
 =======================  ========  =========
 
-brg_lm, 0.093 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-u_out_fifo                  37.09      30.52
-u_pack                       7.64       6.26
-clock gate u_clock_gate      7.48       2.63
-output ports                 7.08       6.78
-clock tree                   6.97       0.02
-u_tags                       5.58       2.43
-logic of several groups      4.99       2.10
-u_prompt_stage               4.29       3.60
-u_live_stage                 3.37       2.97
-u_delayed_stage              2.44       2.02
-=======================  ========  =========
-
-brg_csr, 0.170 mW in the idle window:
+brg_coinc, 0.126 mW in the idle window:
 
 =======================  ========  =========
 Consumer                       uW    Leakage
 =======================  ========  =========
-clock tree                  44.91       0.06
-logic of several groups     30.44      28.98
-u_snapshot                  25.74      12.60
-u_counters                  22.58      22.51
-u_timebase                  17.45       0.42
-u_events                     9.63       0.60
-output ports                 8.10       5.95
-u_regs                       6.83       7.76
-clock gate u_counters        2.62       1.40
-u_apb                        1.23       1.32
+u_delay                     39.53      35.47
+u_prompt                    25.53      12.70
+u_delayed                   22.68      11.24
+clock gate u_clock_gate     14.92       1.55
+logic of several groups     10.17       9.88
+clock tree                   8.19       0.02
+output ports                 1.93       1.90
+clock gate u_delay           1.83       1.83
+prompt_settle                0.35       0.01
+flush_left                   0.22       0.17
 =======================  ========  =========
 
-brg_live, 0.232 mW in the idle window:
+brg_lm, 0.097 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+u_out_fifo                  36.58      30.01
+clock tree                   9.40       0.02
+u_pack                       7.55       6.18
+clock gate u_clock_gate      7.37       2.56
+output ports                 7.05       6.75
+logic of several groups      6.91       2.28
+u_tags                       5.84       2.43
+u_prompt_stage               4.27       3.57
+u_live_stage                 3.39       2.99
+u_delayed_stage              2.43       2.02
+=======================  ========  =========
+
+brg_csr, 0.185 mW in the idle window:
+
+=======================  ========  =========
+Consumer                       uW    Leakage
+=======================  ========  =========
+clock tree                  57.72       0.11
+u_snapshot                  25.93      12.77
+logic of several groups     25.91      24.89
+u_counters                  24.26      24.20
+u_timebase                  17.22       0.40
+output ports                11.50       8.97
+u_events                     9.69       0.66
+u_regs                       8.35       9.32
+clock gate u_counters        2.74       1.51
+u_apb                        1.28       1.37
+=======================  ========  =========
+
+brg_live, 0.237 mW in the idle window:
 
 ===============================================================  ========  =========
 Consumer                                                               uW    Leakage
 ===============================================================  ========  =========
-macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.74     128.97
-u_randoms                                                           63.61      63.61
-logic of several groups                                              7.92       3.45
-dead_count                                                           7.09       7.09
-u_counts                                                             5.88       5.88
-u_sweep                                                              3.35       3.34
-clock tree                                                           2.93       0.01
-clock gate u_randoms                                                 2.28       2.18
-dead_amount                                                          1.68       1.68
-clock gate u_clock_gate                                              0.98       0.88
+macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.74     129.03
+u_randoms                                                           69.87      69.87
+logic of several groups                                              8.66       3.78
+dead_count                                                           7.57       7.57
+u_counts                                                             6.40       6.40
+u_sweep                                                              3.48       3.46
+clock tree                                                           3.07       0.01
+clock gate u_randoms                                                 2.32       2.22
+dead_amount                                                          1.04       1.04
+clock gate u_clock_gate                                              0.96       0.86
 ===============================================================  ========  =========
-
 
 5.6 Constant registers
 ----------------------
@@ -1698,26 +1700,26 @@ The following points were not run or not checked:
   timed in the assembled block from the routed units (section 5.2), with ideal
   wires between units, no top-level clock tree and the brg_top glue logic not
   placed, so the delay of the wires between units and the skew of a top-level
-  clock tree are not checked. The routed units keep at least 25.6 ps of setup
+  clock tree are not checked. The routed units keep at least 49.1 ps of setup
   slack at WC.
 * The synthesis estimate of the whole block with wires (``make synth``) leaves
-  6 ps of the clock on the final RTL, where it left 97 ps in the first release
-  1.8 synthesis and between 7 and 71 ps over three syntheses of release 1.7.
-  This is a thin margin for a whole-block layout. Its latest path lies in the
-  randoms estimator of brg_live. OpenSTA on the same netlist gives a worst
-  slack of 273.0 ps without wires. The slack report of the synthesis tool
-  itself, run in the script that wrote the register record of section 5.6
-  (outside the make targets), printed a worst slack of -162 ps on the first
-  release 1.8 RTL and was not run on the final RTL. The difference was not
-  investigated.
+  50 ps of the clock on the final RTL, where it left 6 ps on the release 1.8
+  RTL before its last repairs, 97 ps in the first release 1.8 synthesis and
+  between 7 and 71 ps over three syntheses of release 1.7. This is a thin
+  margin for a whole-block layout. Its latest path runs from the matcher's
+  record register (``event_in``) to the walk's centre register. OpenSTA on
+  the same netlist gives a worst slack of 331.3 ps without wires. The slack
+  report of the synthesis tool itself, run in the script that wrote the
+  register record of section 5.6 (outside the make targets), printed a worst
+  slack of -162 ps on the first release 1.8 RTL and was not run on the final
+  RTL. The difference was not investigated.
 * In the block run the hold paths from the top-level input ports have
-  negative slack, down to -77.3 ps at BC (``s_imp_tdata`` into the import
-  registers of brg_xchg) and -74.6 ps at WC (``pwdata`` into registers of
-  brg_csr). The run takes the port delays of brg_top from the ``clk`` port
-  with no clock latency, while the capturing registers sit one unit clock
-  tree away. The unit sign-off times these ports from a port clock that
-  follows the unit's tree, and no chip-level clock tree is modelled, so these
-  figures are not a pass criterion.
+  negative slack, down to -124.2 ps at WC and -90.7 ps at BC, both from
+  ``pwdata`` into registers of brg_csr. The run takes the port delays of
+  brg_top from the ``clk`` port with no clock latency, while the capturing
+  registers sit one unit clock tree away. The unit sign-off times these ports
+  from a port clock that follows the unit's tree, and no chip-level clock
+  tree is modelled, so these figures are not a pass criterion.
 * DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
   flow's was run, and LVS was not run.
 * The power replays play each unit's input ports through its routed netlist.
@@ -2018,9 +2020,9 @@ by a test's cycle watchdog.
 6.9 Targets not reached
 -----------------------
 
-Idle power is 30.5% of rated-load power against the 25% required (section
+Idle power is 30.6% of rated-load power against the 25% required (section
 5.5). It was missed after two attempts in release 1.1 (30.1% at best). The
-gates that cut idle power also cut rated-load power, which came to 14.57 mW
+gates that cut idle power also cut rated-load power, which came to 14.62 mW
 where about 19 mW was expected.
 
 The requirement that the pulse engine's enables be active in under 20% of

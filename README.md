@@ -120,7 +120,7 @@ The make targets are listed below.
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, timing of the assembled block from the routed units, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 16 minutes with three layouts at once on eight cores) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, timing of the assembled block from the routed units, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 24 minutes with three layouts at once on eight cores shared with a test run) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI, 8 minutes with four at once) |
 
 The whole design is far past the 40,000-cell guide for one layout, so
@@ -187,12 +187,12 @@ target that measured it.
 | Mutants | every mutant killed, at most two waived | 46 killed, 2 waived, of 48 (24 control and 24 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's reference product built from the unit's own operand registers) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 322,358 cells, 74,699 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 6 ps to spare by the synthesis layout estimate (273.0 ps by OpenSTA without wires), 4 register bits constant | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 319,739 cells, 74,672 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 50 ps to spare by the synthesis layout estimate (331.3 ps by OpenSTA without wires), 4 register bits constant | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,137 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 25.6 ps (WC, brg_coinc), worst hold slack 10.1 ps (BC, brg_adc_ingest); brg_match 69,495 cells with 29.8 ps at WC | `pnr` |
-| Paths between units, assembled from the routed units | no negative setup or hold slack | worst setup 233.5 ps (WC), worst hold 183.9 ps (BC), with ideal wires between units and no top-level clock tree | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 49.1 ps (WC, brg_match), worst hold slack 10.1 ps (BC, brg_csr), each routed unit proved equal to its RTL | `pnr` |
+| Paths between units, assembled from the routed units | no negative setup or hold slack | worst setup 216.8 ps (WC), worst hold 155.6 ps (BC), with ideal wires between units and no top-level clock tree | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.5% (4.45 mW idle, 14.57 mW rated load, WC), missed | `pnr` |
+| Idle power against rated-load power | under 25% | 30.6% (4.47 mW idle, 14.62 mW rated load, WC), missed | `pnr` |
 | CI run time | half an hour | 26 minutes (coverage 706 s) on eight cores shared with `make test-long` | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
@@ -208,8 +208,8 @@ specification states as its rules are not listed here.
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
 | The pulse engine's write tracking gate is enabled in 25.0% of clocks at 10% load, and some enable of the unit in 31.0%, against 20% (`test`, top_power_10pct) | every accepted strobe writes the store, which opens the write tracking gate and the macros of one store bank, one clock in four at any load; meeting the figure would need another store write path |
-| Idle power is 30.5% of rated-load power against 25% (`pnr`) | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take about 3.2 mW of the 4.45 mW idle figure |
-| The whole block has 6 ps of slack in the synthesis estimate with wires (`synth`) | a thin margin for a whole-block layout, which was not built; the estimate moved between 7 and 97 ps over earlier syntheses, the routed units keep at least 25.6 ps at WC, and a slack report of the synthesis tool outside the make targets once printed -162 ps (verification section 6.2) |
-| In the assembled-block timing, hold paths from brg_top's input ports miss by up to 77.3 ps at BC (`pnr`) | that run takes the port delays of brg_top from the `clk` port with no clock latency, while the capturing registers sit one unit clock tree away; the unit sign-off times the same ports from a port clock that follows the unit's tree and passes, and no chip-level clock tree is modelled |
-| The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 144.6 ps to spare at WC |
+| Idle power is 30.6% of rated-load power against 25% (`pnr`) | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take about 3.1 mW of the 4.47 mW idle figure |
+| The whole block has 50 ps of slack in the synthesis estimate with wires (`synth`) | a thin margin for a whole-block layout, which was not built; the estimate moved between 6 and 97 ps over earlier syntheses, the routed units keep at least 49.1 ps at WC, and a slack report of the synthesis tool outside the make targets once printed -162 ps (verification section 6.2) |
+| In the assembled-block timing, hold paths from brg_top's input ports miss by up to 124.2 ps at WC and 90.7 ps at BC (`pnr`) | that run takes the port delays of brg_top from the `clk` port with no clock latency, while the capturing registers sit one unit clock tree away; the unit sign-off times the same ports from a port clock that follows the unit's tree and passes, and no chip-level clock tree is modelled |
+| The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 84.8 ps to spare at WC |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
