@@ -15,13 +15,14 @@
     // =========================================================================
     // Plan
     // =========================================================================
-    localparam int QUIET_LIVE_LOG2    = 18;
-    localparam int QUIET_BURST_LEAD   = 20;
-    localparam int QUIET_BURST_READS  = 32;
-    localparam int QUIET_POLL_CLOCKS  = 8;
-    localparam int QUIET_DRAIN_CLOCKS = 20000;
-    localparam int QUIET_PHOTON_LEAD  = 200;
-    localparam int QUIET_ENERGY       = 12000;
+    localparam int QUIET_LIVE_LOG2       = 18;
+    localparam int QUIET_BURST_LEAD      = 20;
+    localparam int QUIET_BURST_READS     = 32;
+    localparam int QUIET_POLL_CLOCKS     = 8;
+    localparam int QUIET_DRAIN_CLOCKS    = 20000;
+    localparam int QUIET_SNAPSHOT_CLOCKS = 512;
+    localparam int QUIET_PHOTON_LEAD     = 200;
+    localparam int QUIET_ENERGY          = 12000;
 
     typedef enum int {
       QUIET_WATERMARK,
@@ -329,9 +330,12 @@
              (32'(env.scanner.sector_table[index]) << IMPORT_SECTOR_LSB);
     endfunction
 
-    task quiet_check_idle(string when);
-      bit [31:0] status;
-      env.apb.read(REG_STATUS, status);
+    // A periodic snapshot can fall due with RUN clear and holds IDLE clear until its
+    // last word, so STATUS is read back to back for as long as one snapshot lasts.
+    task quiet_check_idle(string when, output bit [31:0] status);
+      longint unsigned limit;
+      limit = vif.cycle + QUIET_SNAPSHOT_CLOCKS;
+      do env.apb.read(REG_STATUS, status); while (!status[STATUS_IDLE] && vif.cycle < limit);
       if (!status[STATUS_IDLE]) env.fail($sformatf("STATUS 0x%08h %s", status, when));
     endtask
 
@@ -373,20 +377,22 @@
       $display("quiet: %s, RUN rises in port clock %0d", g.name, origin - env.reset_cycle);
       quiet_play(0, origin, g, p.poll);
       quiet_until(vif.cycle + QUIET_DRAIN_CLOCKS, p.poll);
-      env.apb.read(REG_STATUS, status);
-      if (!status[STATUS_IDLE]) begin
-        env.fail($sformatf("STATUS 0x%08h %0d clocks after RUN fell", status, QUIET_DRAIN_CLOCKS));
-      end
+      quiet_check_idle($sformatf("%0d clocks after RUN fell", QUIET_DRAIN_CLOCKS), status);
       if (p.narrow) begin
         cg_read_back();
         return;
       end
 
-      // time_sync load, then a short run
+      // time_sync load, then a short run. Periodic snapshots stop first, so that no
+      // snapshot falls due between the last STATUS read and the load.
+      env.ctrl_extra[CTRL_SNAP_PERIODIC] = 1'b0;
+      env.reg_write(REG_CTRL, env.ctrl_value(0));
       preset = (((vif.now >> QUIET_LIVE_LOG2) + 2) << QUIET_LIVE_LOG2) - longint'(p.restart_lead);
       env.reg_write(REG_TIME_PRESET_L, preset[31:0]);
       env.reg_write(REG_TIME_PRESET_H, 32'(preset[43:32]));
+      quiet_check_idle("before the time_sync load", status);
       quiet_sync(status[STATUS_IDLE], preset);
+      env.ctrl_extra[CTRL_SNAP_PERIODIC] = 1'b1;
       env.apb.read(REG_IRQ_STATUS, status);
       if (status[IRQ_TIME_IGNORED]) env.fail("time_sync load ignored with STATUS.IDLE set");
       env.check_time();
@@ -395,7 +401,7 @@
       $display("quiet: %s, RUN rises again in port clock %0d", g.name, origin - env.reset_cycle);
       quiet_play(1, origin, g, p.poll);
       quiet_until(vif.cycle + QUIET_DRAIN_CLOCKS, p.poll);
-      quiet_check_idle($sformatf("%0d clocks after the second RUN fall", QUIET_DRAIN_CLOCKS));
+      quiet_check_idle($sformatf("%0d clocks after the second RUN fall", QUIET_DRAIN_CLOCKS), status);
 
       cg_read_back();
     endtask
