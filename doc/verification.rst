@@ -1672,11 +1672,13 @@ and the RTL that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.8,  pass in 26 minutes beside ``make
-                                   clean clone, empty HOME    test-long``, with the two rated-load
-                                                              compression tests listed as known
+``.ci/run``                        final RTL of release 1.8,  pass in 25 minutes, with the two rated-
+                                   clean clone, empty HOME    load compression tests listed as known
                                                               failures
-``make test-long``                 final RTL of release 1.8   7 of 7 pass
+``.ci/run``, the run before        final RTL of release 1.8,  fail in the coverage step on
+                                   clean clone, empty HOME    top_cg_quiet_1, whose test was then
+                                                              changed (section 6.7)
+``make test-long``                 final RTL of release 1.8   7 of 7 pass, beside the failed CI run
 ``make pnr``                       final RTL of release 1.8   every unit and the assembled block pass
                                                               (section 5.4), the power step fails on
                                                               the idle ratio (section 5.5) and ends
@@ -1944,6 +1946,12 @@ The tests and checkers below accept a range or see less than the whole case:
   not with the model. The stale-mark gating tests check the mark against the
   window of section 8.8 as well. top_reset_table_write runs no traffic after
   the cut write.
+* In the coverage run the simulator draws another random stream from each
+  seed. There, top_cg_quiet_1 read STATUS once, 20,000 clocks after the RUN
+  fall, in the middle of a periodic snapshot, which holds IDLE clear until its
+  last word. The quiet-period tests now read STATUS back to back for up to 512
+  clocks after each drain, and stop the periodic snapshots before their
+  ``time_sync`` load.
 * The drained-stream checker cannot see the snapshot deadline, so it infers a
   periodic snapshot from the SNAP_PERIODIC and SNAP_INTERVAL writes. The
   specification gives no clock count for IDLE to set again after a
@@ -2062,9 +2070,8 @@ segments rising at least 7 LSB per unit of S within 0.438 LSB, and TOF within
 0.740 LSB over 17 pairs.
 
 The CI run of release 1.6 took 44 minutes against the half-hour aim. The runs
-of release 1.7 and of the final release 1.8 RTL took 20 and 26 minutes, so the
-aim is met. The last run shared its eight cores with ``make test-long``, and
-its coverage step took 706 s.
+of release 1.7 and of the final release 1.8 RTL took 20 and 25 minutes, so the
+aim is met. The coverage step of the last run took 720 s.
 
 7 Revision History
 ==================

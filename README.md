@@ -114,7 +114,7 @@ The make targets are listed below.
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list, waivers with reasons in `rtl/lint.vlt` |
 | `test` | 414 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
-| `mutants` | the 44 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `mutants` | the 50 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
 | `formal` | SymbiYosys proofs of `formal/` |
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
@@ -184,7 +184,7 @@ target that measured it.
 | Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost as the randoms trailer says, LM_DROP_LIVE 43 in one drop tag after the deadline, no pair word lost | `test` (top_rs_deadline) |
 | RUN toggled 24 times against a stalled consumer, packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
 | Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.3% of branch points (brg_match 100% and 100%, brg_tdc 99.1% and 98.2%, brg_live 98.5% and 96.7%), 180 of 180 cover points of the plan | `coverage` |
-| Mutants | every mutant killed, at most two waived | 46 killed, 2 waived, of 48 (24 control and 24 data rows) | `mutants` |
+| Mutants | every mutant killed, at most two waived | 48 killed, 2 waived, of 50 (25 control and 25 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's reference product built from the unit's own operand registers) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
 | Full-size synthesis at the slow corner, 360 MHz | no negative slack | 319,739 cells, 74,672 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 50 ps to spare by the synthesis layout estimate (331.3 ps by OpenSTA without wires), 4 register bits constant | `synth` (the same script, run by `gls`) |
@@ -193,7 +193,7 @@ target that measured it.
 | Paths between units, assembled from the routed units | no negative setup or hold slack | worst setup 216.8 ps (WC), worst hold 155.6 ps (BC), with ideal wires between units and no top-level clock tree | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 30.6% (4.47 mW idle, 14.62 mW rated load, WC), missed | `pnr` |
-| CI run time | half an hour | 26 minutes (coverage 706 s) on eight cores shared with `make test-long` | `.ci/run` (the test command above) |
+| CI run time | half an hour | 25 minutes (coverage 720 s) on eight cores | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
 sections 4 and 5, and what was not run or reached is in its section 6.
