@@ -2342,13 +2342,15 @@ or reset, or ``test_cg_en``. The gates are listed below.
 ==============  ==============================================================
 Unit            Gates and the clocks in which they open
 ==============  ==============================================================
-brg_adc_ingest  one per pipeline stage group (sample, difference, pair, sum,
-                block state), each in the one clock of each strobe in which it
-                loads, gates for the decided index, the pending records and
-                the picker, which open only for trigger decisions, one for
-                the count ``R`` of strobes seen with RUN set (8.1.1), which
-                opens only in a clock that changes it, and one for the
-                registered dead amounts, which opens only near a trigger
+brg_adc_ingest  one per pipeline stage group (sample, sum, baselines and rise
+                limit), each in the one clock of each strobe in which it
+                loads, one for the trigger and freeze state of the blocks,
+                which opens only for a strobe that may change it, gates for
+                the decided index, the pending records and the picker, which
+                open only for trigger decisions, one for the count ``R`` of
+                strobes seen with RUN set (8.1.1), which opens only in a clock
+                that changes it, and one for the registered dead amounts,
+                which opens only near a trigger
 brg_pulse_eng   core (trigger start to result, table access), trigger queue
                 (arrival, head check, pop), write tracking (each store write),
                 retire order (record push and pop), and one per store macro

@@ -26,14 +26,13 @@ module brg_adc_ingest
   // ---------------------------------------------------------------------------
   // Pipeline stages
   // ---------------------------------------------------------------------------
+  // The sum is taken in the third clock after the accept clock, which keeps
+  // the trigger decision in the fourth. Stages 1 and 2 load nothing.
   localparam int STAGE_SAMPLE = 0;
-  localparam int STAGE_DIFF = 1;
-  localparam int STAGE_PAIR = 2;
   localparam int STAGE_SUM = 3;
   localparam int STAGE_STATE = 4;
   localparam int NUM_STAGES = 5;
 
-  localparam int AGE_W = $clog2(STROBE_PERIOD + 1);
   localparam int LANE_W = $clog2(NUM_LANES);
   localparam int TRIGGER_COUNT_W = $clog2(NUM_BLOCKS + 1);
   localparam int OVERFLOW_COUNT_W = $clog2(NUM_BLOCKS);
@@ -42,11 +41,11 @@ module brg_adc_ingest
   logic                                  accept;
   logic                                  strobe_ready;
   logic                                  strobe_error;
-  logic    [       AGE_W-1:0]            strobe_age;
   logic    [  NUM_STAGES-1:0]            stage_load;
   logic    [  NUM_STAGES-1:0]            stage_enable;
   logic                                  gate_forced;
   logic    [  NUM_STAGES-1:0]            stage_valid;
+  logic    [  NUM_BLOCKS-1:0]            quiet;
   logic    [SAMPLE_IDX_W-1:0]            index_q;
   coarse_t                               coarse_q;
   logic    [   NUM_LANES-1:0][ADC_W-1:0] sample_q;
@@ -59,7 +58,11 @@ module brg_adc_ingest
   // ---------------------------------------------------------------------------
   // Clock gates
   // ---------------------------------------------------------------------------
-  logic    [  NUM_STAGES-1:0]            stage_clk;
+  logic                                  sample_clk;
+  logic                                  sum_clk;
+  logic                                  state_clk;
+  logic                                  decision_clk;
+  logic                                  decision_enable;
   logic                                  gclk;
   logic                                  record_clk;
   logic                                  decided_clk;
@@ -76,14 +79,36 @@ module brg_adc_ingest
   assign gate_forced  = cg_open || test_cg_en;
   assign stage_enable = gate_forced ? stage_load : '1;
 
-  for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage_gate
-    brg_clock_gate u_gate (
-        .clk        (clk),
-        .enable     (stage_load[stage] || cg_open),
-        .test_enable(test_cg_en),
-        .gclk       (stage_clk[stage])
-    );
-  end
+  brg_clock_gate u_sample_gate (
+      .clk        (clk),
+      .enable     (stage_load[STAGE_SAMPLE] || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (sample_clk)
+  );
+
+  brg_clock_gate u_sum_gate (
+      .clk        (clk),
+      .enable     (stage_load[STAGE_SUM] || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (sum_clk)
+  );
+
+  brg_clock_gate u_state_gate (
+      .clk        (clk),
+      .enable     (stage_load[STAGE_STATE] || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (state_clk)
+  );
+
+  // trigger and freeze state, shut while every block is quiet
+  assign decision_enable = stage_load[STAGE_STATE] && !(&quiet);
+
+  brg_clock_gate u_decision_gate (
+      .clk        (clk),
+      .enable     (decision_enable || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (decision_clk)
+  );
 
   // Picker, counter strobes and table port. A strobe error opens this gate
   // too, although nothing here loads on it, because the top-level check
@@ -153,28 +178,24 @@ module brg_adc_ingest
   // ---------------------------------------------------------------------------
   // Strobe acceptance
   // ---------------------------------------------------------------------------
-  assign strobe_ready   = strobe_age == AGE_W'(STROBE_PERIOD);
+  // An accepted strobe sits in the first STROBE_PERIOD - 1 stage flags, the
+  // clocks in which a further strobe is too close.
+  assign strobe_ready   = !(|stage_valid[STROBE_PERIOD-2:0]);
   assign accept         = rst_n && adc_strobe && strobe_ready;
   assign strobe_error   = rst_n && adc_strobe && !strobe_ready;
   assign inc_strobe_err = cnt_inc_t'(strobe_error);
 
-  // strobe spacing and stage flags, free clock
+  // stage flags, free clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      strobe_age  <= AGE_W'(STROBE_PERIOD);
       stage_valid <= '0;
     end else begin
       stage_valid <= stage_load;
-      if (accept) begin
-        strobe_age <= AGE_W'(1);
-      end else if (!strobe_ready) begin
-        strobe_age <= strobe_age + 1'b1;
-      end
     end
   end
 
   // The index resets to all ones, so the first accepted strobe gets index 0.
-  always_ff @(posedge stage_clk[STAGE_SAMPLE]) begin
+  always_ff @(posedge sample_clk) begin
     if (!rst_n) begin
       index_q <= '1;
     end else if (stage_enable[STAGE_SAMPLE]) begin
@@ -184,7 +205,7 @@ module brg_adc_ingest
 
   // Time and samples hold until the next accepted strobe, which is never
   // earlier than the decision stage of this one.
-  always_ff @(posedge stage_clk[STAGE_SAMPLE]) begin
+  always_ff @(posedge sample_clk) begin
     if (stage_enable[STAGE_SAMPLE]) begin
       coarse_q <= now;
       sample_q <= adc_data;
@@ -214,10 +235,9 @@ module brg_adc_ingest
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     brg_ingest_block u_block (
-        .diff_clk     (stage_clk[STAGE_DIFF]),
-        .pair_clk     (stage_clk[STAGE_PAIR]),
-        .sum_clk      (stage_clk[STAGE_SUM]),
-        .state_clk    (stage_clk[STAGE_STATE]),
+        .sum_clk      (sum_clk),
+        .state_clk    (state_clk),
+        .decision_clk (decision_clk),
         .rst_n        (rst_n),
         .run          (cfg.run),
         .reject_both  (cfg.reject_both),
@@ -227,8 +247,6 @@ module brg_adc_ingest
         .baseline_hold(cfg.baseline_hold),
         .freeze_max   (cfg.freeze_max),
         .pileup_len   (cfg.pileup_len),
-        .diff_load    (stage_enable[STAGE_DIFF]),
-        .pair_load    (stage_enable[STAGE_PAIR]),
         .sum_load     (stage_enable[STAGE_SUM]),
         .state_load   (stage_enable[STAGE_STATE]),
         .sum_valid    (stage_valid[STAGE_SUM]),
@@ -238,7 +256,8 @@ module brg_adc_ingest
         .fire         (fire[block]),
         .tail         (tail[block]),
         .close        (close[block]),
-        .dead_amount  (dead_amount[block])
+        .dead_amount  (dead_amount[block]),
+        .quiet        (quiet[block])
     );
   end
 
@@ -323,7 +342,7 @@ module brg_adc_ingest
   logic [SAMPLE_IDX_W-1:0]                   completed_index;
   logic [  NUM_BLOCKS-1:0][SAMPLE_IDX_W-1:0] decided_q;
 
-  always_ff @(posedge stage_clk[STAGE_STATE]) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       completed_index <= '1;
     end else if (stage_enable[STAGE_STATE]) begin

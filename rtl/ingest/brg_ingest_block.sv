@@ -5,10 +5,9 @@
 module brg_ingest_block
   import brg_pkg::*;
 (
-    input  logic                                     diff_clk,
-    input  logic                                     pair_clk,
     input  logic                                     sum_clk,
     input  logic                                     state_clk,
+    input  logic                                     decision_clk,
     input  logic                                     rst_n,
     input  logic                                     run,
     input  logic                                     reject_both,
@@ -18,8 +17,6 @@ module brg_ingest_block
     input  logic       [BASELINE_HOLD_W-1:0]         baseline_hold,
     input  logic       [FREEZE_MAX_W-1:0]            freeze_max,
     input  logic       [PILEUP_LEN_W-1:0]            pileup_len,
-    input  logic                                     diff_load,
-    input  logic                                     pair_load,
     input  logic                                     sum_load,
     input  logic                                     state_load,
     input  logic                                     sum_valid,
@@ -29,7 +26,8 @@ module brg_ingest_block
     output logic                                     fire,
     output logic                                     tail,
     output logic                                     close,
-    output logic       [DEAD_AMOUNT_W-1:0]           dead_amount
+    output logic       [DEAD_AMOUNT_W-1:0]           dead_amount,
+    output logic                                     quiet
 );
 
   // ---------------------------------------------------------------------------
@@ -53,22 +51,18 @@ module brg_ingest_block
   // ---------------------------------------------------------------------------
 
   // sample minus baseline, per lane
-  always_ff @(posedge diff_clk) begin
-    if (diff_load) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        diff[ch] <= $signed({1'b0, sample[ch], {BASE_FRAC_W{1'b0}}}) -
-            $signed({1'b0, baseline[ch]});
-      end
+  // The samples hold until the next accepted strobe and the baselines change
+  // only at the state stage, so these are the same values in the sum clock
+  // and in the state clock of a strobe.
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      diff[ch] = $signed({1'b0, sample[ch], {BASE_FRAC_W{1'b0}}}) - $signed({1'b0, baseline[ch]});
     end
   end
 
   // pair sums
-  always_ff @(posedge pair_clk) begin
-    if (pair_load) begin
-      pair[0] <= PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
-      pair[1] <= PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
-    end
-  end
+  assign pair[0] = PAIR_W'(diff[0]) + PAIR_W'(diff[1]);
+  assign pair[1] = PAIR_W'(diff[2]) + PAIR_W'(diff[3]);
 
   // The four differences are 17 bits each, so the shifted total always fits
   // 16 bits signed and the saturation can never act.
@@ -83,15 +77,18 @@ module brg_ingest_block
   // ---------------------------------------------------------------------------
   // Threshold and step decisions
   // ---------------------------------------------------------------------------
-  logic armed;
-  logic step_armed;
-  logic prev_valid;
-  logic above_trig;
-  logic above_rearm;
-  logic rise_high;
-  logic threshold_hit;
-  logic tail_hit;
+  logic                    armed;
+  logic                    step_armed;
+  logic                    prev_valid;
+  logic                    above_trig;
+  logic                    above_rearm;
+  logic                    rise_high;
+  logic                    threshold_hit;
+  logic                    tail_hit;
+  logic                    armed_next;
+  logic                    step_armed_next;
   logic [PILEUP_LEN_W-1:0] gap;
+  logic [PILEUP_LEN_W-1:0] gap_next;
 
   assign above_trig    = sum >= $signed(trig_thresh);
   assign above_rearm   = sum >= $signed(rearm_thresh);
@@ -103,23 +100,30 @@ module brg_ingest_block
   assign tail          = tail_hit;
   assign close         = gap < pileup_len;
 
+  always_comb begin
+    armed_next      = armed ? !above_trig : !above_rearm;
+    step_armed_next = prev_valid && !rise_high && !threshold_hit && !tail_hit;
+    gap_next        = gap;
+    if (threshold_hit || tail_hit) begin
+      gap_next = PILEUP_LEN_W'(1);
+    end else if (gap != PILEUP_LEN_W'(GAP_MAX)) begin
+      gap_next = gap + 1'b1;
+    end
+  end
+
   // The arm and step state tracks the sum even while RUN is low, so that
   // nothing fires on the first strobe after a start in the middle of a pulse.
-  always_ff @(posedge state_clk) begin
+  always_ff @(posedge decision_clk) begin
     if (!rst_n) begin
       armed      <= 1'b1;
       step_armed <= 1'b0;
       prev_valid <= 1'b0;
       gap        <= PILEUP_LEN_W'(GAP_MAX);
     end else if (state_load) begin
-      armed      <= armed ? !above_trig : !above_rearm;
-      step_armed <= prev_valid && !rise_high && !threshold_hit && !tail_hit;
+      armed      <= armed_next;
+      step_armed <= step_armed_next;
       prev_valid <= 1'b1;
-      if (threshold_hit || tail_hit) begin
-        gap <= PILEUP_LEN_W'(1);
-      end else if (gap != PILEUP_LEN_W'(GAP_MAX)) begin
-        gap <= gap + 1'b1;
-      end
+      gap        <= gap_next;
     end
   end
 
@@ -142,7 +146,7 @@ module brg_ingest_block
   logic [PILEUP_LEN_W-1:0]  run_before;
 
   // close flag of the last trigger decision, fired or not
-  always_ff @(posedge state_clk) begin
+  always_ff @(posedge decision_clk) begin
     if (!rst_n) begin
       prev_close <= 1'b0;
     end else if (state_load && (threshold_hit || tail_hit)) begin
@@ -187,12 +191,15 @@ module brg_ingest_block
   // ---------------------------------------------------------------------------
   // Baseline freeze
   // ---------------------------------------------------------------------------
-  logic        want_freeze;
-  logic        limit_hit;
-  logic        hold;
-  logic        lifted;
+  logic                       want_freeze;
+  logic                       limit_hit;
+  logic                       hold;
+  logic                       lifted;
+  logic                       lifted_next;
   logic [BASELINE_HOLD_W-1:0] hold_count;
+  logic [BASELINE_HOLD_W-1:0] hold_count_next;
   logic [   FREEZE_MAX_W-1:0] freeze_count;
+  logic [   FREEZE_MAX_W-1:0] freeze_count_next;
 
   // A lifted block updates on every strobe, and its first strobe below
   // re-arm also clears the hold, so no freeze follows the lift.
@@ -200,32 +207,51 @@ module brg_ingest_block
   assign limit_hit   = want_freeze && (freeze_count >= freeze_max);
   assign hold        = want_freeze && !limit_hit;
 
-  always_ff @(posedge state_clk) begin
+  always_comb begin
+    lifted_next       = run && (limit_hit || (lifted && above_rearm));
+    freeze_count_next = hold ? freeze_count + 1'b1 : '0;
+    if (!run || lifted) begin
+      hold_count_next = '0;
+    end else if (above_rearm) begin
+      hold_count_next = baseline_hold;
+    end else if (hold) begin
+      hold_count_next = hold_count - 1'b1;
+    end else begin
+      hold_count_next = '0;
+    end
+  end
+
+  always_ff @(posedge decision_clk) begin
     if (!rst_n) begin
       lifted       <= 1'b0;
       hold_count   <= '0;
       freeze_count <= '0;
-      baseline     <= {NUM_CHANNELS{BASELINE_RESET}};
     end else if (state_load) begin
-      lifted       <= run && (limit_hit || (lifted && above_rearm));
-      freeze_count <= hold ? freeze_count + 1'b1 : '0;
-      if (!run || lifted) begin
-        hold_count <= '0;
-      end else if (above_rearm) begin
-        hold_count <= baseline_hold;
-      end else if (hold) begin
-        hold_count <= hold_count - 1'b1;
-      end else begin
-        hold_count <= '0;
-      end
-      // The differences of this strobe are still held here. The next strobe
-      // replaces them one clock after this update at the earliest.
-      if (!hold) begin
-        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-          baseline[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
-        end
+      lifted       <= lifted_next;
+      hold_count   <= hold_count_next;
+      freeze_count <= freeze_count_next;
+    end
+  end
+
+  always_ff @(posedge state_clk) begin
+    if (!rst_n) begin
+      baseline <= {NUM_CHANNELS{BASELINE_RESET}};
+    end else if (state_load && !hold) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        baseline[ch] <= baseline[ch] + BASELINE_W'(diff[ch] >>> BASE_FRAC_W);
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Quiet strobes
+  // ---------------------------------------------------------------------------
+
+  // A block at rest with its sum below both thresholds and no rise above
+  // PILEUP_STEP leaves every register on decision_clk unchanged, so that
+  // clock stays shut for the strobe when all blocks are quiet.
+  assign quiet = prev_valid && armed && step_armed && !above_trig && !above_rearm && !rise_high &&
+                 gap == PILEUP_LEN_W'(GAP_MAX) && !lifted && hold_count == '0 &&
+                 freeze_count == '0;
 
 endmodule

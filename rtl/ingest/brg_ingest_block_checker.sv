@@ -25,7 +25,10 @@ module brg_ingest_block_checker
     input logic [             7:0] hold_count,
     input logic [            15:0] freeze_count,
     input logic [PILEUP_LEN_W-1:0] look,
-    input logic [DEAD_AMOUNT_W-1:0] dead_amount
+    input logic [DEAD_AMOUNT_W-1:0] dead_amount,
+    input logic                    quiet,
+    input logic [            36:0] decision_now,
+    input logic [            36:0] decision_next
 );
 
   localparam int GAP_MAX = (1 << PILEUP_LEN_W) - 1;
@@ -173,6 +176,15 @@ module brg_ingest_block_checker
   assert property (sum_valid && hold |-> freeze_count < freeze_max)
   else $error("freeze longer than FREEZE_MAX");
 
+  // ---------------------------------------------------------------------------
+  // Quiet strobes
+  // ---------------------------------------------------------------------------
+
+  // The trigger and freeze registers may miss the edge of a quiet strobe.
+  a_quiet_unchanged :
+  assert property (sum_valid && quiet |-> decision_next == decision_now)
+  else $error("quiet strobe would change the trigger or freeze state");
+
 endmodule
 
 bind brg_ingest_block brg_ingest_block_checker u_block_checker (
@@ -196,5 +208,11 @@ bind brg_ingest_block brg_ingest_block_checker u_block_checker (
     .hold_count   (hold_count),
     .freeze_count (freeze_count),
     .look         (look),
-    .dead_amount  (dead_amount)
+    .dead_amount  (dead_amount),
+    .quiet        (quiet),
+    .decision_now ({armed, step_armed, prev_valid, gap, prev_close, lifted, hold_count,
+                    freeze_count}),
+    .decision_next({armed_next, step_armed_next, 1'b1, gap_next,
+                    (threshold_hit || tail_hit) ? close : prev_close, lifted_next,
+                    hold_count_next, freeze_count_next})
 );

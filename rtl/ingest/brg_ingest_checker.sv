@@ -17,8 +17,9 @@ module brg_ingest_checker
     input logic                                          dead_valid,
     input coarse_t                                       dead_coarse,
     input logic     [  NUM_BLOCKS-1:0][DEAD_AMOUNT_W-1:0] dead_amount,
-    input logic                                          diff_load,
     input logic                                          sum_valid,
+    input logic     [   NUM_LANES-1:0][       ADC_W-1:0] sample,
+    input baselines_t [ NUM_BLOCKS-1:0]                  baseline,
     input cnt_inc_t                                      inc_strobe_err,
     input logic     [  NUM_BLOCKS-1:0]                   fire,
     input logic     [  NUM_BLOCKS-1:0]                   pending_valid,
@@ -56,10 +57,11 @@ module brg_ingest_checker
   a_strobe_not_counted :
   assert property (accept |-> inc_strobe_err == '0);
 
-  // The baseline update reads the differences in the clock of the sum.
-  a_diff_held :
-  assert property (!(diff_load && sum_valid))
-  else $error("differences replaced before the baseline update");
+  // The sum (third clock after the accept clock) and the baseline update
+  // (fourth) both take sample minus baseline combinationally.
+  a_sum_inputs_held :
+  assert property (sum_valid |-> $stable(sample) && $stable(baseline) && sample == $past(sample, 3))
+  else $error("samples or baselines changed between the sample stage and the decision");
 
   // ---------------------------------------------------------------------------
   // Picker
@@ -154,8 +156,9 @@ bind brg_adc_ingest brg_ingest_checker u_ingest_checker (
     .dead_valid     (dead.valid),
     .dead_coarse    (dead.coarse),
     .dead_amount    (dead.amount),
-    .diff_load      (stage_valid[STAGE_SAMPLE]),
     .sum_valid      (stage_valid[STAGE_SUM]),
+    .sample         (sample_q),
+    .baseline       (baseline),
     .inc_strobe_err (inc_strobe_err),
     .fire           (fire),
     .pending_valid  (pending_valid),
