@@ -1,0 +1,1 @@
+dv/ingest/tb_ingest.sv
