@@ -16,21 +16,26 @@ rm -rf "$work"
 mkdir -p "$work/in"
 cp "$routed" "$work/in/net.v"
 
-libs=(
-  "$lib"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  "$lib"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  "$lib"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-  "$lib"/fakeram7_256x32.lib
-  "$lib"/fakeram7_256x256.lib
-  "$lib"/fakeram7_2048x39.lib
-)
+# cells of both threshold voltages
+libs=()
+for vt in RVT SRAM; do
+  libs+=(
+    "$lib"/asap7sc7p5t_AO_${vt}_SS_nldm_211120.lib.gz
+    "$lib"/asap7sc7p5t_INVBUF_${vt}_SS_nldm_220122.lib.gz
+    "$lib"/asap7sc7p5t_OA_${vt}_SS_nldm_211120.lib.gz
+    "$lib"/asap7sc7p5t_SEQ_${vt}_SS_nldm_220123.lib
+    "$lib"/asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz
+  )
+done
+macros=("$lib"/fakeram7_256x32.lib "$lib"/fakeram7_256x256.lib "$lib"/fakeram7_2048x39.lib)
+libs+=("${macros[@]}")
 
-(cd "$root" && gatesyn ref --top "$unit" \
-   --lib "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-   --lib "$lib"/fakeram7_256x32.lib --lib "$lib"/fakeram7_256x256.lib \
-   --lib "$lib"/fakeram7_2048x39.lib \
+ref_libs=()
+for file in "$lib"/asap7sc7p5t_SEQ_{RVT,SRAM}_SS_nldm_220123.lib "${macros[@]}"; do
+  ref_libs+=(--lib "$file")
+done
+
+(cd "$root" && gatesyn ref --top "$unit" "${ref_libs[@]}" \
    -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
    -f rtl/brg_top.f) > "$work/ref.log" 2>&1 || {
   echo "$unit: reference not written, see $work/ref.log"

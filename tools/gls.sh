@@ -17,7 +17,24 @@ fail() {
 }
 
 command -v poppy >/dev/null || fail "poppy not found"
+command -v gatesyn >/dev/null || fail "gatesyn not found"
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME must name the flow scripts"
+
+# The platform ships models of its RVT cells only. Models of the SRAM-Vt
+# cells are written from their Liberty files on every run, into build/gls,
+# where dv/top/gls.f expects them.
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+sram_models=$out/asap7sc7p5t_SRAM_cells.v
+rm -f "$sram_models"
+gatesyn models \
+  --lib "$lib"/asap7sc7p5t_AO_SRAM_SS_nldm_211120.lib.gz \
+  --lib "$lib"/asap7sc7p5t_INVBUF_SRAM_SS_nldm_220122.lib.gz \
+  --lib "$lib"/asap7sc7p5t_OA_SRAM_SS_nldm_211120.lib.gz \
+  --lib "$lib"/asap7sc7p5t_SEQ_SRAM_SS_nldm_220123.lib \
+  --lib "$lib"/asap7sc7p5t_SIMPLE_SRAM_SS_nldm_211120.lib.gz \
+  -o "$sram_models" > "$out/sram_models.log" 2>&1 ||
+  fail "SRAM-Vt cell models not written (log $out/sram_models.log)"
+
 for f in $(sed -n 's/^-v[[:space:]]\+//p' dv/top/gls.f); do
   f=${f//\$\{FLOW_HOME\}/$FLOW_HOME}
   [ -f "$f" ] || fail "cell model $f not found"
@@ -29,7 +46,6 @@ done
 netlist=${1:-}
 synth_s=0
 if [ -z "$netlist" ]; then
-  command -v gatesyn >/dev/null || fail "gatesyn not found"
   netlist=build/synth/brg_top.v
   stamp=$out/synth.stamp
   touch "$stamp"

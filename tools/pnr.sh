@@ -39,12 +39,20 @@ for tool in gatesyn laypnr eqcheck openroad poppy python3; do
   command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
 done
 
-wc_libs=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_RVT_SS_nldm_2*.lib.gz
-         "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-         "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-bc_libs=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_RVT_FF_nldm_2*.lib.gz
-         "$lib"/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib
-         "$lib"/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz)
+# standard cells at two threshold voltages, RVT and SRAM-Vt
+wc_libs=()
+bc_libs=()
+for vt in RVT SRAM; do
+  wc_libs+=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_${vt}_SS_nldm_2*.lib.gz
+            "$lib"/asap7sc7p5t_SEQ_${vt}_SS_nldm_220123.lib
+            "$lib"/asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz)
+  bc_libs+=("$lib"/asap7sc7p5t_{AO,INVBUF,OA}_${vt}_FF_nldm_2*.lib.gz
+            "$lib"/asap7sc7p5t_SEQ_${vt}_FF_nldm_220123.lib
+            "$lib"/asap7sc7p5t_SIMPLE_${vt}_FF_nldm_211120.lib.gz)
+done
+for file in "${wc_libs[@]}" "${bc_libs[@]}"; do
+  [[ -f $file ]] || { echo "missing cell library: $file"; exit 1; }
+done
 macro_libs=("$lib"/fakeram7_256x32.lib "$lib"/fakeram7_256x256.lib "$lib"/fakeram7_2048x39.lib)
 
 export WC_LIBS="${wc_libs[*]} ${macro_libs[*]}"
@@ -66,7 +74,7 @@ if [[ $power_only == 0 ]]; then
 
   # sign-off timing and wiring of each routed unit, one run for each corner
   export TECH_LEF=$platform/lef/asap7_tech_1x_201209.lef
-  export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_256x256.lef $platform/lef/fakeram7_2048x39.lef"
+  export LEFS="$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $platform/lef/asap7sc7p5t_28_SRAM_1x_220121a.lef $platform/lef/fakeram7_256x32.lef $platform/lef/fakeram7_256x256.lef $platform/lef/fakeram7_2048x39.lef"
   export BC_LIBS="${bc_libs[*]} ${macro_libs[*]}"
   # only the named units' logs go, so a later report still finds the others
   mkdir -p "$build/signoff"

@@ -12,12 +12,18 @@ mkdir -p "$out"
 platform=${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7
 lib=$platform/lib/NLDM
 
-slow_libs=(
-  "$lib"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  "$lib"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  "$lib"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+# RVT and SRAM-Vt cells, which gatesyn mixes by slack and leakage
+slow_libs=()
+for vt in RVT SRAM; do
+  slow_libs+=(
+    "$lib"/asap7sc7p5t_AO_${vt}_SS_nldm_211120.lib.gz
+    "$lib"/asap7sc7p5t_INVBUF_${vt}_SS_nldm_220122.lib.gz
+    "$lib"/asap7sc7p5t_OA_${vt}_SS_nldm_211120.lib.gz
+    "$lib"/asap7sc7p5t_SEQ_${vt}_SS_nldm_220123.lib
+    "$lib"/asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz
+  )
+done
+slow_libs+=(
   "$lib"/fakeram7_256x32.lib
   "$lib"/fakeram7_256x256.lib
   "$lib"/fakeram7_2048x39.lib
