@@ -8,6 +8,7 @@ rtl/common/brg_reg_pkg.sv
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/empty.v
+-v build/gls/asap7sc7p5t_SRAM_cells.v
 rtl/sim/ICGx1_ASAP7_75t_R.sv
 rtl/sim/fakeram7_2048x39.sv
 rtl/sim/fakeram7_256x256.sv
