@@ -23,8 +23,8 @@ GROUP_RE = re.compile(r"^(.+?)\s+(\d+)\s+([-0-9.]+)\s+([-0-9.]+)\s+([-0-9.]+)%$"
 VERDICT_RE = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
 BLOCK_RE = re.compile(r"^block (\S+) (\S+) (\S+)(?: (\S+) (\S+))?$")
 BLOCK_CLASSES = {"units": "between units", "ports": "to or from a port of brg_top"}
-BLOCK_KEYS = ("setup_wns", "hold_wns") + tuple(
-    f"{group}_{kind}_wns" for group in BLOCK_CLASSES for kind in ("setup", "hold"))
+BORDER_KEYS = tuple(f"{group}_{kind}_wns" for group in BLOCK_CLASSES for kind in ("setup", "hold"))
+BLOCK_KEYS = ("setup_wns", "hold_wns") + BORDER_KEYS
 
 
 class ReportError(Exception):
@@ -222,7 +222,9 @@ def read_block(path, corner):
 
 
 # brg_top timed as a whole from the routed units, so that a path between two
-# units is held to the period and not to the two units' port budgets.
+# units is held to the period and not to the two units' port budgets. Paths
+# between units and paths to or from a port of brg_top must both meet setup and
+# hold at each corner.
 def block_lines(build):
     blocks = {corner: read_block(build / "block" / f"{corner}.log", corner)
               for corner in CORNERS}
@@ -236,10 +238,7 @@ def block_lines(build):
     for corner, values in blocks.items():
         lines.append(f"{corner:<8}" + "".join(
             f"{values[key]:>{width}.1f}" for key, width in zip(BLOCK_KEYS, (9, 9, 14, 12, 14, 12))))
-        # Only the paths between units are new here. The unit sign-off times
-        # every other path, with each top-level port taken from a port clock
-        # that follows the receiving unit's tree.
-        for key in ("units_setup_wns", "units_hold_wns"):
+        for key in BORDER_KEYS:
             if values[key] < 0:
                 failures.append(f"{key.removesuffix('_wns').replace('_', ' ')} {corner}")
     for group, label in BLOCK_CLASSES.items():
