@@ -7,6 +7,9 @@
 # A test passes when Poppy exits 0 and its log holds "TEST PASSED".
 # Tests named in dv/known_failures.list may fail without failing the run.
 # The plusarg +RANDOM_STATE=M gives module M a random start state.
+# TEST_ARGS, when set, is added to the arguments of every test, with each
+# {name} in it replaced by the test's name, for example
+#   TEST_ARGS='+PORT_TRACE=/tmp/traces/{name}.trace'
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -19,7 +22,7 @@ command -v poppy >/dev/null || { echo "poppy not found"; exit 2; }
 [ $# -gt 0 ] || { echo "no test list given"; exit 2; }
 
 run_one() {
-  local line=$1 name lists top seed extra args log
+  local line=$1 name lists top seed extra args log test_args
   IFS='|' read -r name lists top seed extra <<< "$line"
   name=$(echo $name); top=$(echo $top); seed=$(echo $seed)
   args=()
@@ -28,6 +31,8 @@ run_one() {
   if [[ "$extra" =~ \+RANDOM_STATE=([A-Za-z0-9_]+) ]]; then
     args+=("--two-state=random:$seed" --two-state-module "${BASH_REMATCH[1]}")
   fi
+  test_args=${TEST_ARGS:-}
+  extra="$extra ${test_args//\{name\}/$name}"
   log=build/tests/$name.log
   if timeout 900 poppy sim "${args[@]}" $extra --top "$top" --seed "$seed" > "$log" 2>&1 \
      && grep -q '^TEST PASSED' "$log"; then
