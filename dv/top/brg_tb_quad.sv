@@ -68,6 +68,58 @@ module brg_tb_quad;
   end
 
   // ---------------------------------------------------------------------------
+  // Port trace of the four sectors
+  // ---------------------------------------------------------------------------
+  logic [            CHIP_SECTORS-1:0] trace_rst_n;
+  logic [            CHIP_SECTORS-1:0] trace_psel;
+  logic [            CHIP_SECTORS-1:0] trace_penable;
+  logic [            CHIP_SECTORS-1:0] trace_pwrite;
+  logic [         CHIP_SECTORS*32-1:0] trace_prdata;
+  logic [            CHIP_SECTORS-1:0] trace_pready;
+  logic [            CHIP_SECTORS-1:0] trace_pslverr;
+  logic [            CHIP_SECTORS-1:0] trace_exp_tvalid;
+  logic [     CHIP_SECTORS*LINK_W-1:0] trace_exp_tdata;
+  logic [CHIP_SECTORS*NUM_IMPORTS-1:0] trace_imp_tready;
+  logic [            CHIP_SECTORS-1:0] trace_lm_tvalid;
+  logic [       CHIP_SECTORS*LM_W-1:0] trace_lm_tdata;
+  logic [            CHIP_SECTORS-1:0] trace_irq;
+
+  for (genvar k = 0; k < CHIP_SECTORS; k++) begin : g_trace
+    assign trace_rst_n[k]                               = tb_if[k].rst_n;
+    assign trace_psel[k]                                = tb_if[k].psel;
+    assign trace_penable[k]                             = tb_if[k].penable;
+    assign trace_pwrite[k]                              = tb_if[k].pwrite;
+    assign trace_prdata[k*32+:32]                       = tb_if[k].prdata;
+    assign trace_pready[k]                              = tb_if[k].pready;
+    assign trace_pslverr[k]                             = tb_if[k].pslverr;
+    assign trace_exp_tvalid[k]                          = tb_if[k].m_exp_tvalid;
+    assign trace_exp_tdata[k*LINK_W+:LINK_W]            = tb_if[k].m_exp_tdata;
+    assign trace_imp_tready[k*NUM_IMPORTS+:NUM_IMPORTS] = tb_if[k].s_imp_tready;
+    assign trace_lm_tvalid[k]                           = tb_if[k].m_lm_tvalid;
+    assign trace_lm_tdata[k*LM_W+:LM_W]                 = tb_if[k].m_lm_tdata;
+    assign trace_irq[k]                                 = tb_if[k].irq;
+  end
+
+  brg_port_trace #(
+      .INSTANCES(CHIP_SECTORS)
+  ) u_port_trace (
+      .clk         (clk),
+      .rst_n       (trace_rst_n),
+      .psel        (trace_psel),
+      .penable     (trace_penable),
+      .pwrite      (trace_pwrite),
+      .prdata      (trace_prdata),
+      .pready      (trace_pready),
+      .pslverr     (trace_pslverr),
+      .m_exp_tvalid(trace_exp_tvalid),
+      .m_exp_tdata (trace_exp_tdata),
+      .s_imp_tready(trace_imp_tready),
+      .m_lm_tvalid (trace_lm_tvalid),
+      .m_lm_tdata  (trace_lm_tdata),
+      .irq         (trace_irq)
+  );
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
   initial begin

@@ -92,6 +92,23 @@ module brg_tb_top;
       .m_lm_tdata  (tb_if.m_lm_tdata)
   );
 
+  brg_port_trace u_port_trace (
+      .clk         (clk),
+      .rst_n       (tb_if.rst_n),
+      .psel        (tb_if.psel),
+      .penable     (tb_if.penable),
+      .pwrite      (tb_if.pwrite),
+      .prdata      (tb_if.prdata),
+      .pready      (tb_if.pready),
+      .pslverr     (tb_if.pslverr),
+      .m_exp_tvalid(tb_if.m_exp_tvalid),
+      .m_exp_tdata (tb_if.m_exp_tdata),
+      .s_imp_tready(tb_if.s_imp_tready),
+      .m_lm_tvalid (tb_if.m_lm_tvalid),
+      .m_lm_tdata  (tb_if.m_lm_tdata),
+      .irq         (tb_if.irq)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------

@@ -22,5 +22,6 @@ dv/top/brg_apb_checker.sv
 dv/top/brg_link_order_checker.sv
 dv/top/brg_drain_checker.sv
 dv/top/brg_top_port_checker.sv
+dv/top/brg_port_trace.sv
 dv/top/brg_tb_top.sv
 dv/top/brg_known_outputs_checker.sv

@@ -6,4 +6,5 @@ dv/top/brg_tb_pkg.sv
 dv/top/brg_tb_env_pkg.sv
 dv/top/brg_tb_tests_pkg.sv
 dv/top/brg_tb_quad_pkg.sv
+dv/top/brg_port_trace.sv
 dv/top/brg_tb_quad.sv
