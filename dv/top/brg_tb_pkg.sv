@@ -1108,6 +1108,20 @@ package brg_tb_pkg;
     int              strobes;
     bit              inject_close;
 
+    // Scheduled strobes: each queued gap, in clocks, places the next strobe after the
+    // one before it, and with the queue empty the strobes fall on every fourth clock
+    // again. Strobes are then driven in reset as well. The agent applies the accept
+    // rule itself and gives the model only the strobes the block takes. A strobe it
+    // expects to be ignored carries full-scale samples, which would trigger every block.
+    bit              scheduled;
+    int              gaps[$];
+    int              ignored;
+    int              ignored_in_reset;
+    longint unsigned last_drive;
+    longint unsigned last_accept;
+    bit              accept_seen;
+    bit              expect_ignored;
+
     function new(vif_t vif, brg_scanner scanner, brg_chain_model model);
       this.vif     = vif;
       this.scanner = scanner;
@@ -1121,6 +1135,10 @@ package brg_tb_pkg;
       bit pending;
       forever begin
         @(posedge vif.clk);
+        if (scheduled) begin
+          scheduled_edge(pending, raw, coarse);
+          continue;
+        end
 
         // the strobe driven at the last edge is taken at this one
         if (pending && vif.rst_n === 1'b1) model.strobe(raw, coarse, vif.run);
@@ -1136,6 +1154,41 @@ package brg_tb_pkg;
           strobes++;
         end
       end
+    endtask
+
+    // One edge of the scheduled mode. rst_n as read here is its value in the clock that
+    // just ended, which is the clock of the strobe driven at the previous edge.
+    task scheduled_edge(ref bit pending, ref int raw[NUM_LANES], ref longint unsigned coarse);
+      bit [NUM_LANES*ADC_W-1:0] data;
+      bit due;
+      if (vif.rst_n !== 1'b1) accept_seen = 0;
+      if (pending) begin
+        if (vif.rst_n !== 1'b1) ignored_in_reset++;
+        else if (expect_ignored) ignored++;
+        else model.strobe(raw, coarse, vif.run);
+      end
+      pending = 0;
+      vif.adc_strobe <= 1'b0;
+      if (!enable) return;
+      if (gaps.size() > 0) due = vif.cycle - last_drive >= longint'(gaps[0]);
+      else due = (vif.cycle % 4) == 3 && vif.cycle - last_drive >= 4;
+      if (!due) return;
+      if (gaps.size() > 0) void'(gaps.pop_front());
+      last_drive = vif.cycle;
+      expect_ignored = accept_seen && vif.cycle - last_accept < 4;
+      coarse = (vif.now + 1) & COARSE_MASK;
+      if (expect_ignored) begin
+        data = '1;
+      end else begin
+        scanner.render(coarse, raw);
+        foreach (raw[l]) data[l*ADC_W+:ADC_W] = ADC_W'(raw[l]);
+        last_accept = vif.cycle;
+        accept_seen = 1;
+      end
+      vif.adc_strobe <= 1'b1;
+      vif.adc_data   <= data;
+      pending = 1;
+      strobes++;
     endtask
   endclass
 

@@ -290,6 +290,7 @@ package brg_tb_tests_pkg;
           if (!known) cg_stale_tests(name, known);
           if (!known) idle_cmd_tests(name, known);
           if (!known) cg_quiet_tests(name, known);
+          if (!known) ingest_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7320,6 +7321,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_cg_stale_tests.svh"
 `include "brg_tb_idle_cmd_tests.svh"
 `include "brg_tb_cg_quiet_tests.svh"
+`include "brg_tb_ingest_tests.svh"
   endclass
 
 endpackage
