@@ -41,6 +41,7 @@ module brg_adc_ingest
   logic                                  accept;
   logic                                  strobe_ready;
   logic                                  strobe_error;
+  logic                                  strobe_error_q;
   logic    [  NUM_STAGES-1:0]            stage_load;
   logic    [  NUM_STAGES-1:0]            stage_enable;
   logic                                  gate_forced;
@@ -110,11 +111,9 @@ module brg_adc_ingest
       .gclk       (decision_clk)
   );
 
-  // Picker, counter strobes and table port. A strobe error opens this gate
-  // too, although nothing here loads on it, because the top-level check
-  // expects every increment of the unit in a clock with this gate open.
+  // picker, counter strobes and table port
   assign event_enable = (|fire) || (|pending_valid) || trig_valid_q || strobe_error ||
-                        tbl.req || tbl_ack_q || cg_open;
+                        strobe_error_q || tbl.req || tbl_ack_q || cg_open;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -183,7 +182,17 @@ module brg_adc_ingest
   assign strobe_ready   = !(|stage_valid[STROBE_PERIOD-2:0]);
   assign accept         = rst_n && adc_strobe && strobe_ready;
   assign strobe_error   = rst_n && adc_strobe && !strobe_ready;
-  assign inc_strobe_err = cnt_inc_t'(strobe_error);
+  assign inc_strobe_err = cnt_inc_t'(strobe_error_q);
+
+  // The increment leaves a clock after the strobe, so that no path runs from
+  // the adc_strobe pin through this unit into the counters.
+  always_ff @(posedge gclk) begin
+    if (!rst_n) begin
+      strobe_error_q <= 1'b0;
+    end else begin
+      strobe_error_q <= strobe_error;
+    end
+  end
 
   // stage flags, free clock
   always_ff @(posedge clk) begin

@@ -51,11 +51,11 @@ module brg_ingest_checker
   else $error("accepted strobes closer than %0d clocks", STROBE_PERIOD);
 
   a_strobe_counted :
-  assert property (adc_strobe && !accept |-> inc_strobe_err == cnt_inc_t'(1))
+  assert property (adc_strobe && !accept |=> inc_strobe_err == cnt_inc_t'(1))
   else $error("ignored strobe not counted");
 
   a_strobe_not_counted :
-  assert property (accept |-> inc_strobe_err == '0);
+  assert property (accept |=> inc_strobe_err == '0);
 
   // The sum (third clock after the accept clock) and the baseline update
   // (fourth) both take sample minus baseline combinationally.

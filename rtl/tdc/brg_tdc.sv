@@ -40,13 +40,14 @@ module brg_tdc
   logic density_busy;
   logic table_busy;
   logic word_valid;
+  logic discard_q;
   logic extend_valid;
   logic hit_valid_q;
 
   // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
-  assign enable = tdc_valid || word_valid || extend_valid || hit_valid_q || density_busy ||
+  assign enable = tdc_valid || word_valid || discard_q || extend_valid || hit_valid_q || density_busy ||
                   cmd.cd_build || cmd.cd_clear || tbl.req || table_busy || cg_open;
 
   brg_clock_gate u_clock_gate (
@@ -62,9 +63,11 @@ module brg_tdc
   tdc_word_t word_q;
   coarse_t   now_q;
 
+  // The counts leave a clock after the word, so that no path runs from the
+  // tdc_valid pin through this unit into the counters.
   assign accept          = rst_n && tdc_valid && cfg.run;
-  assign inc_tdc_hits    = cnt_inc_t'(accept);
-  assign inc_tdc_discard = cnt_inc_t'(rst_n && tdc_valid && !cfg.run);
+  assign inc_tdc_hits    = cnt_inc_t'(word_valid);
+  assign inc_tdc_discard = cnt_inc_t'(discard_q);
 
   always_ff @(posedge gclk) begin
     if (accept) begin
@@ -101,10 +104,12 @@ module brg_tdc
   always_ff @(posedge gclk) begin
     if (!rst_n) begin
       word_valid   <= 1'b0;
+      discard_q    <= 1'b0;
       extend_valid <= 1'b0;
       hit_valid_q  <= 1'b0;
     end else begin
       word_valid   <= accept;
+      discard_q    <= tdc_valid && !cfg.run;
       extend_valid <= word_valid;
       hit_valid_q  <= extend_valid;
     end
