@@ -6,8 +6,10 @@
 // the same field. A write stores every field. A read fetches the fields set in
 // read_fields and may leave the others at any value.
 //
-// Arrays of up to FLOP_MAX_BITS bits stay in flops. Larger ones are tiled from
-// the macro that gives the fewest instances (then the least area), with no
+// Arrays of up to ENABLE_MAX_BITS bits are flops with load enables. Arrays of up
+// to FLOP_MAX_BITS bits are flops in groups of up to GROUP_MAX_W bits, each
+// group with a clock gate that opens only to write it. Larger arrays are tiled
+// from the macro that gives the fewest instances (then the least area), with no
 // field split across two macros and the fields spread evenly over the columns.
 module brg_ram_sp #(
   parameter int  DEPTH   = 256,
@@ -28,7 +30,7 @@ module brg_ram_sp #(
   // ---------------------------------------------------------------------------
   // Macro choice
   // ---------------------------------------------------------------------------
-  localparam int FLOP_MAX_BITS = 4096;
+  localparam int FLOP_MAX_BITS = 16384;
   localparam int NUM_KINDS     = 3;
   localparam int KIND_256X32   = 0;
   localparam int KIND_256X256  = 1;
@@ -86,7 +88,35 @@ module brg_ram_sp #(
   localparam int PAD_FIELDS  = COLS * COL_FIELDS;
   localparam int PAD_WIDTH   = COLS * COL_BITS;
 
-  if (USE_FLOPS) begin : g_flops
+  // ---------------------------------------------------------------------------
+  // Flop arrays
+  // ---------------------------------------------------------------------------
+  // The proofs run with every clock gate open, where gates that act as write
+  // enables would load every group in every clock. The small arrays that the
+  // proofs cover therefore keep load enables.
+  localparam int ENABLE_MAX_BITS = 4096;
+
+  // A gate per group rather than per word leaks less, and the merge of the
+  // written word into its group is shared by all groups.
+  localparam int GROUP_MAX_W     = 64;
+
+  function automatic int group_words();
+    int words = 1;
+    while (2 * words * WIDTH <= GROUP_MAX_W && DEPTH % (2 * words) == 0) begin
+      words = 2 * words;
+    end
+    return words;
+  endfunction
+
+  localparam bit USE_ENABLES  = (DEPTH * WIDTH) <= ENABLE_MAX_BITS;
+  localparam int GROUP_WORDS  = group_words();
+  localparam int GROUPS       = DEPTH / GROUP_WORDS;
+  localparam int GROUP_W      = GROUP_WORDS * WIDTH;
+  localparam int LANE_SHIFT   = $clog2(GROUP_WORDS);
+  localparam int LANE_W       = (GROUP_WORDS > 1) ? LANE_SHIFT : 1;
+  localparam int GROUP_ADDR_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  if (USE_ENABLES) begin : g_flops
 
     logic [WIDTH-1:0] mem [DEPTH];
     logic             unused_read_fields;
@@ -102,6 +132,76 @@ module brg_ram_sp #(
           rdata <= mem[addr];
         end
       end
+    end
+
+  end else if (USE_FLOPS) begin : g_groups
+
+    logic                    write;
+    logic                    read;
+    logic                    write_clk;
+    logic                    read_clk;
+    logic [GROUP_ADDR_W-1:0] group_addr;
+    logic [      LANE_W-1:0] lane;
+    logic [     GROUP_W-1:0] groups [GROUPS];
+    logic [     GROUP_W-1:0] group_rdata;
+    logic [     GROUP_W-1:0] group_wdata;
+    logic                    unused_read_fields;
+
+    // every field is read
+    assign unused_read_fields = ^read_fields;
+
+    assign write       = en && we;
+    assign read        = en && !we;
+    assign group_addr  = GROUP_ADDR_W'(addr >> LANE_SHIFT);
+    assign lane        = LANE_W'(addr & ADDR_W'(GROUP_WORDS - 1));
+    assign group_rdata = groups[group_addr];
+
+    // group with the written word replaced
+    always_comb begin
+      for (int part = 0; part < GROUP_WORDS; part++) begin
+        group_wdata[part*WIDTH+:WIDTH] = (LANE_W'(part) == lane) ? wdata
+            : group_rdata[part*WIDTH+:WIDTH];
+      end
+    end
+
+    // A group sees a clock edge only when written and the read register only
+    // when read, so no flop has a load enable. These gates are the write and
+    // read enables and take no test enable, because an open gate would load
+    // its flops in every clock.
+    brg_clock_gate u_write_gate (
+      .clk        (clk),
+      .enable     (write),
+      .test_enable(1'b0),
+      .gclk       (write_clk)
+    );
+
+    brg_clock_gate u_read_gate (
+      .clk        (clk),
+      .enable     (read),
+      .test_enable(1'b0),
+      .gclk       (read_clk)
+    );
+
+    for (genvar index = 0; index < GROUPS; index++) begin : g_group
+      logic               group_clk;
+      logic [GROUP_W-1:0] value;
+
+      brg_clock_gate u_group_gate (
+        .clk        (write_clk),
+        .enable     (write && (group_addr == GROUP_ADDR_W'(index))),
+        .test_enable(1'b0),
+        .gclk       (group_clk)
+      );
+
+      always_ff @(posedge group_clk) begin
+        value <= group_wdata;
+      end
+
+      assign groups[index] = value;
+    end
+
+    always_ff @(posedge read_clk) begin
+      rdata <= WIDTH'(group_rdata >> (lane * WIDTH));
     end
 
   end else begin : g_macros

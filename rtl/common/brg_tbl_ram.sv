@@ -3,7 +3,7 @@
 // =============================================================================
 
 // PACK entries share one memory word, entry 0 in the low bits. Table reads and
-// writes take three clocks from request to ack. Because the macros have no
+// writes take three clocks from request to ack. Because a memory word has no
 // write mask, a table write of a packed entry reads its word in the first
 // clock and writes the merged word back in the third. The datapath port reads
 // one entry, or with PACK = 1 also writes one, and its read data appears on
