@@ -165,9 +165,10 @@ equals TIME_PRESET in the second clock after the clock of the edge, as after
 CMD.TIME_LOAD. Otherwise the edge is ignored and
 IRQ_TIME_IGNORED is set.
 
-``test_cg_en`` holds every clock gate open. Clock gating is functionally
-transparent: every port and register behaves identically for every setting of
-``test_cg_en``, CG_CTRL.CG_ENABLE and CG_CTRL.CG_FORCE. The one exception is
+``test_cg_en`` holds every clock gate open but those of the memories
+(section 13). Clock gating is functionally transparent: every port and
+register behaves identically for every setting of ``test_cg_en``,
+CG_CTRL.CG_ENABLE and CG_CTRL.CG_FORCE. The one exception is
 the PE_BUSY counter, which depends on CG_ENABLE and CG_FORCE (section 13).
 
 3.5 APB4
@@ -2066,7 +2067,6 @@ about 182 us more for a full position map.
 A WALK segment word holds ``W[k]`` in [15:0] and ``D[k]`` in [31:16], both
 16-bit signed; a WALK descriptor holds WALK_BASE in [17:0] and WALK_SHIFT in
 [27:24]. Both read back as written in those fields, with the other bits zero.
-The segment words of the eight blocks are 4,096 bits and are kept in flops.
 
 The fields of descriptor word 0 are listed below. Bits of word 0 outside its
 fields are not stored and read as zero. Word 1 holds SUMH in bits
@@ -2097,6 +2097,33 @@ descriptors and coefficients included, holds unknown values after power-up and
 keeps its contents through a reset. A reset that falls between the read and
 the write-back of a write to a shared word loses that write. The same reset
 ends the APB access, so software repeats it.
+
+9.3 Storage
+-----------
+
+Tables of up to 16,384 bits are kept in flops and larger ones in memory
+macros. The storage of each table is listed below. The eight table macros, the
+four of the sample store (section 8.2) and the count RAM of brg_live
+(section 8.12) are the 13 macros of the block.
+
+========  ==================================================
+Table     Storage
+========  ==================================================
+COEF      flops
+DESC      registers
+POSMAP    four 2048 x 39 macros
+GAIN      one 2048 x 39 macro
+SKEW      one 2048 x 39 macro
+FINE      flops
+FLOOD     one 2048 x 39 macro
+SPECTRA   one 2048 x 39 macro
+CDHIST    flops
+BASELINE  registers
+WALK      flops (segment words) and registers (descriptors)
+========  ==================================================
+
+The COEF and FINE flops are clocked only when written (section 13), and a
+lookup reads them with the same timing as a macro.
 
 10 Budgets
 ==========
@@ -2337,7 +2364,9 @@ Every unit has a clock gate for its core, and storage or register groups with
 their own rate have gates of their own. Each enable is the activity of what
 the gate drives (a valid input, non-empty storage, a table access or command
 pass, a due timer deadline), or the unit's CG_FORCE bit, or CG_ENABLE clear,
-or reset, or ``test_cg_en``. The gates are listed below.
+or reset, or ``test_cg_en``. The gates of the memory macros and of the COEF
+and FINE flops are the exception. They act as the memories' enables, so they
+open only for an access of what they drive. The gates are listed below.
 
 ==============  ==============================================================
 Unit            Gates and the clocks in which they open
@@ -2351,14 +2380,19 @@ brg_adc_ingest  one per pipeline stage group (sample, difference, pair, sum,
                 registered dead amounts, which opens only near a trigger
 brg_pulse_eng   core (trigger start to result, table access), trigger queue
                 (arrival, head check, pop), write tracking (each store write),
-                retire order (record push and pop), and one per store macro
+                retire order (record push and pop), one per store macro
                 (writes clock both macros of a bank, a read only the macro of
-                the block being served)
+                the block being served), and the COEF flops, with one gate
+                for all writes, one per 64-bit group (a write of it) and one
+                for the read register (a coefficient read or a table access)
 brg_xchg        core (beats, a moved frontier, due deadlines, stop), one for
                 each import FIFO, the local merge FIFO and the export FIFO,
                 and one for the copies of the stale limits (a write that
                 changes SORT_LATENCY or STALE_LIMIT)
 brg_coinc       core, the delay FIFO and the import queue
+brg_tdc         core, and the FINE flops, with one gate for all writes, one
+                per 64-bit group (a write of it, by the table or the build
+                pass) and one for the read register (a lookup or table read)
 brg_match       core, the time-walk registers (records with WALK_EN set and
                 WALK table accesses), and the walk segment array (a read or
                 write of it)
