@@ -46,7 +46,6 @@ UNIT_UTILIZATION_brg_anger     = 40
 UNIT_UTILIZATION_brg_energy    = 25
 UNIT_UTILIZATION_brg_pulse_eng = 40
 UNIT_UTILIZATION_brg_match     = 20
-UNIT_UTILIZATION_brg_tdc       = 15
 UNIT_UTILIZATION_brg_live      = 10
 export CORE_UTILIZATION    = $(or $(UNIT_UTILIZATION_$(UNIT)),50)
 export CORE_ASPECT_RATIO   = 1
