@@ -39,6 +39,7 @@ module brg_xchg
   localparam int SETTLE_CLOCKS = 3;
   localparam int SETTLE_W = 2;
 
+  logic xclk;
   logic gclk;
   logic activity;
   logic [SETTLE_W-1:0] settle;
@@ -153,14 +154,17 @@ module brg_xchg
   logic signed [STALE_OFFSET_W-1:0] limit_step;
   logic                             limits_change;
   logic                             limits_clk;
+  logic                             limits_enable;
   logic                             stale_rearm;
 
   assign offset_next   = STALE_OFFSET_W'(cfg.sort_latency) + STALE_OFFSET_W'(cfg.stale_limit);
   assign limits_change = offset_next != stale_offset || cfg.stale_limit != stale_limit;
 
+  assign limits_enable = limits_change || stale_rearm || !rst_n || cg_open;
+
   brg_clock_gate u_limits_gate (
-      .clk        (clk),
-      .enable     (limits_change || stale_rearm || !rst_n || cg_open),
+      .clk        (xclk),
+      .enable     (limits_enable),
       .test_enable(test_cg_en),
       .gclk       (limits_clk)
   );
@@ -200,8 +204,13 @@ module brg_xchg
   // after reset or a time load, when stale_time_valid is clear.
   coarse_t stale_time;
   logic    stale_time_valid;
+  coarse_t wait_time;
 
   assign stale_time = now - COARSE_W'(bound_offset) - COARSE_W'(1);
+
+  // The deadline of a wait for a first beat, now + STALE_LIMIT, is formed
+  // once for the imports that arm in this clock.
+  assign wait_time = now + COARSE_W'(stale_limit);
 
   // ---------------------------------------------------------------------------
   // Imports
@@ -210,6 +219,9 @@ module brg_xchg
   logic    [NUM_IMPORTS-1:0]                   import_stale_rise;
   logic    [NUM_IMPORTS-1:0]                   import_single;
   logic    [NUM_IMPORTS-1:0]                   import_open;
+  logic    [NUM_IMPORTS-1:0]                   import_enable;
+  logic    [NUM_IMPORTS-1:0]                   import_behind_due;
+  logic                                        behind_due_q;
   logic    [NUM_IMPORTS-1:0]                   import_entry_change;
   logic    [NUM_IMPORTS-1:0]                   import_busy;
   logic    [NUM_IMPORTS-1:0][LEAF_DROPS_W-1:0] import_discarded;
@@ -220,6 +232,7 @@ module brg_xchg
         .INDEX(i)
     ) u_import (
         .clk              (clk),
+        .gate_clk         (xclk),
         .rst_n            (rst_n),
         .cg_open          (cg_open),
         .test_cg_en       (test_cg_en),
@@ -228,7 +241,7 @@ module brg_xchg
         .link_enable      (cfg.imports[i].enable),
         .link_owned       (cfg.imports[i].owned),
         .now              (now),
-        .stale_limit      (stale_limit),
+        .wait_time        (wait_time),
         .limit_step       (limit_step),
         .stale_rearm      (stale_rearm),
         .stale_time       (stale_time),
@@ -237,6 +250,7 @@ module brg_xchg
         .merge_time       (merge_time),
         .merge_time_valid (merge_time_valid),
         .merge_emit       (merge_emit),
+        .behind_due_any   (behind_due_q),
         .s_tvalid         (s_imp_tvalid[i]),
         .s_tready         (s_imp_tready[i]),
         .s_tdata          (s_imp_tdata[i*LINK_W+:LINK_W]),
@@ -248,6 +262,8 @@ module brg_xchg
         .single_accepted  (import_single[i]),
         .discarded        (import_discarded[i]),
         .order_errors     (import_order_errors[i]),
+        .behind_due       (import_behind_due[i]),
+        .gate_enable      (import_enable[i]),
         .gate_open        (import_open[i]),
         .entry_change     (import_entry_change[i]),
         .busy             (import_busy[i])
@@ -271,11 +287,16 @@ module brg_xchg
   // Local entry changes only in the clock after the unit gate was open
   assign input_change = {import_entry_change, unit_open_q};
 
+  // Every group enable also opens the merge gate, so the group gates hang
+  // below it. The snapshots also load in the first clock after reset or a
+  // time load, when stale_time_valid is clear, because reset leaves the
+  // import entries without a change flag.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group_gate
-    assign group_enable[g] = |input_change[g*NODE_INPUTS+:NODE_INPUTS] || !rst_n || cg_open;
+    assign group_enable[g] = |input_change[g*NODE_INPUTS+:NODE_INPUTS] || !stale_time_valid
+        || !rst_n || cg_open;
 
     brg_clock_gate u_group_gate (
-        .clk        (clk),
+        .clk        (merge_clk),
         .enable     (group_enable[g]),
         .test_enable(test_cg_en),
         .gclk       (group_clk[g])
@@ -296,7 +317,7 @@ module brg_xchg
       || cg_open;
 
   brg_clock_gate u_merge_gate (
-      .clk        (clk),
+      .clk        (xclk),
       .enable     (merge_enable),
       .test_enable(test_cg_en),
       .gclk       (merge_clk)
@@ -367,13 +388,15 @@ module brg_xchg
 
   // Import events come only in clocks in which their import gate is open
   logic import_counting;
+  logic count_enable;
   logic count_clk;
 
   assign import_counting = |{import_single_q, inc_import_discard, inc_import_order, import_stale_q};
+  assign count_enable    = |import_open || import_counting || !rst_n || cg_open;
 
   brg_clock_gate u_count_gate (
-      .clk        (clk),
-      .enable     (|import_open || import_counting || !rst_n || cg_open),
+      .clk        (xclk),
+      .enable     (count_enable),
       .test_enable(test_cg_en),
       .gclk       (count_clk)
   );
@@ -403,6 +426,7 @@ module brg_xchg
   // ---------------------------------------------------------------------------
   logic counting;
   logic local_busy;
+  logic unit_enable;
 
   assign counting   = |{export_single_q, export_drop_q, local_ovf_q};
   assign local_busy = export_busy || local_queue_busy || local_leaf_busy;
@@ -413,7 +437,9 @@ module brg_xchg
   assign raw_activity = sorted.valid || local_busy || counting || import_counting || cmd.time_load;
   assign activity = raw_activity || settle != '0;
 
-  always_ff @(posedge clk) begin
+  // unit_open_q sits behind the unit gate, which stays open one clock after
+  // the activity to clear it.
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       unit_open_q <= 1'b1;
     end else begin
@@ -431,17 +457,21 @@ module brg_xchg
     end
   end
 
+  assign unit_enable = activity || cg_open || unit_open_q;
+
   brg_clock_gate u_clock_gate (
-      .clk        (clk),
-      .enable     (activity || cg_open),
+      .clk        (xclk),
+      .enable     (unit_enable),
       .test_enable(test_cg_en),
       .gclk       (gclk)
   );
 
   // Merge output behind a member
-  // A frontier ahead of the merge output is still to be emitted. The flag is
-  // registered on the free clock and also takes the busy terms, because a
-  // watermark that leaves a FIFO moves its frontier in the next clock.
+  // A frontier ahead of the merge output is still to be emitted. The flag
+  // also takes the busy terms, because a watermark that leaves a FIFO moves
+  // its frontier in the next clock. Its inputs change only after a clock of
+  // a gate below xclk, so it loads on xclk, which stays open one clock after
+  // such a clock.
   logic [MERGE_INPUTS-1:0] member_ahead;
   logic                    merge_behind;
 
@@ -452,7 +482,7 @@ module brg_xchg
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge xclk) begin
     if (!rst_n) begin
       merge_behind <= 1'b0;
     end else begin
@@ -461,5 +491,41 @@ module brg_xchg
   end
 
   assign idle = !local_busy && !(|import_busy) && !merged_valid && !merge_behind;
+
+  // ---------------------------------------------------------------------------
+  // Unit clock gate
+  // ---------------------------------------------------------------------------
+  // Every other gate of the unit hangs below this one, which opens when any
+  // of them does and one clock after. Only the behind flag of the imports
+  // stays on the free clock, because a deadline falls due while every gate
+  // is shut.
+  logic xchg_enable;
+  logic xchg_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind_due_q <= 1'b0;
+    end else begin
+      behind_due_q <= |import_behind_due;
+    end
+  end
+
+  assign xchg_enable = |import_enable || merge_enable || unit_enable || count_enable
+      || limits_enable;
+
+  always_ff @(posedge xclk) begin
+    if (!rst_n) begin
+      xchg_open_q <= 1'b1;
+    end else begin
+      xchg_open_q <= xchg_enable;
+    end
+  end
+
+  brg_clock_gate u_xchg_gate (
+      .clk        (clk),
+      .enable     (xchg_enable || xchg_open_q),
+      .test_enable(test_cg_en),
+      .gclk       (xclk)
+  );
 
 endmodule

@@ -13,6 +13,10 @@ module brg_xchg_checker
     input logic                               sorted_valid,
     input beat_t                              sorted_beat,
     input logic                               export_single_queued,
+    input logic                               local_push,
+    input beat_t                              local_push_beat,
+    input logic                               local_pop,
+    input beat_t                              local_head,
     input logic                               m_exp_tvalid,
     input logic                               m_exp_tready,
     input logic      [            LINK_W-1:0] m_exp_tdata,
@@ -153,6 +157,44 @@ module brg_xchg_checker
     disable iff (!rst_n || !rst_n_q)
     m_exp_tvalid && m_exp_tdata[LINK_TYPE_LSB+:2] == LINK_WATERMARK |-> !m_exp_tdata[LINK_LAYER_BIT])
   else $error("export watermark with the layer bit set");
+
+  // ---------------------------------------------------------------------------
+  // Local merge FIFO
+  // ---------------------------------------------------------------------------
+  localparam int LOCAL_REF_DEPTH = 32;
+  localparam int LOCAL_REF_PTR_W = $clog2(LOCAL_REF_DEPTH);
+
+  beat_t                      local_ref[LOCAL_REF_DEPTH];
+  logic [LOCAL_REF_PTR_W-1:0] local_ref_head;
+  logic [LOCAL_REF_PTR_W-1:0] local_ref_tail;
+  logic [  LOCAL_REF_PTR_W:0] local_ref_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_ref_head  <= '0;
+      local_ref_tail  <= '0;
+      local_ref_count <= '0;
+    end else begin
+      if (local_push) begin
+        local_ref[local_ref_tail] <= local_push_beat;
+        local_ref_tail            <= local_ref_tail + 1'b1;
+      end
+      if (local_pop) begin
+        local_ref_head <= local_ref_head + 1'b1;
+      end
+      local_ref_count <= local_ref_count + (LOCAL_REF_PTR_W + 1)'(local_push)
+          - (LOCAL_REF_PTR_W + 1)'(local_pop);
+    end
+  end
+
+  a_local_room :
+  assert property (disable iff (!rst_n) local_push |-> local_ref_count < (LOCAL_REF_PTR_W + 1)'(LOCAL_REF_DEPTH))
+  else $error("local merge FIFO push beyond its depth");
+
+  a_local_order :
+  assert property (disable iff (!rst_n)
+    local_pop |-> local_ref_count != '0 && local_head == local_ref[local_ref_head])
+  else $error("local merge FIFO gave a beat other than the oldest one pushed");
 
   // ---------------------------------------------------------------------------
   // Import links
@@ -297,6 +339,10 @@ bind brg_xchg brg_xchg_checker u_xchg_checker (
     .sorted_valid        (sorted.valid),
     .sorted_beat         (sorted.data),
     .export_single_queued(export_single_queued),
+    .local_push          (u_local_queue.fifo_push),
+    .local_push_beat     (u_local_queue.fifo_data),
+    .local_pop           (local_pop),
+    .local_head          (local_beat),
     .m_exp_tvalid        (m_exp_tvalid),
     .m_exp_tready        (m_exp_tready),
     .m_exp_tdata         (m_exp_tdata),

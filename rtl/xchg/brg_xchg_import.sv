@@ -8,7 +8,12 @@ module brg_xchg_import
 #(
     parameter int INDEX = 0
 ) (
+    // The logic runs on the unit's gated clock. The free clock is there for
+    // the bound checks only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                         clk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         gate_clk,
     input logic                         rst_n,
     input logic                         cg_open,
     input logic                         test_cg_en,
@@ -17,7 +22,7 @@ module brg_xchg_import
     input logic                         link_enable,
     input logic                         link_owned,
     input coarse_t                      now,
-    input logic    [ STALE_LIMIT_W-1:0] stale_limit,
+    input coarse_t                      wait_time,
     input logic    [STALE_OFFSET_W-1:0] limit_step,
     input logic                         stale_rearm,
     input coarse_t                      stale_time,
@@ -26,6 +31,7 @@ module brg_xchg_import
     input time_t                        merge_time,
     input logic                         merge_time_valid,
     input logic                         merge_emit,
+    input logic                         behind_due_any,
 
     input  logic              s_tvalid,
     output logic              s_tready,
@@ -40,27 +46,34 @@ module brg_xchg_import
     output logic                    single_accepted,
     output logic [LEAF_DROPS_W-1:0] discarded,
     output logic [LEAF_DROPS_W-1:0] order_errors,
+    output logic                    behind_due,
+    output logic                    gate_enable,
     output logic                    gate_open,
     output logic                    entry_change,
     output logic                    busy
 );
 
   localparam int DEPTH = 16;
+  localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic                       active;
 
+  logic                       accept;
   logic                       in_valid;
   logic                       in_run;
   logic    [ LINK_TYPE_W-1:0] in_type;
-  beat_t                      in_beat;
+  beat_t                      link_beat;
 
   logic                       fifo_push;
   logic                       fifo_pop;
+  logic                       fifo_store;
   beat_t                      fifo_beat;
   logic                       fifo_empty;
   logic    [     COUNT_W-1:0] fifo_count;
-  logic                       unused_fifo_full;
+  logic    [       PTR_W-1:0] write_ptr;
+  logic    [       PTR_W-1:0] write_index;
+  logic    [       PTR_W-1:0] read_ptr;
 
   logic                       head_valid;
   single_t                    head;
@@ -77,9 +90,6 @@ module brg_xchg_import
   logic                       in_tree_q;
   logic                       owned_q;
   logic                       wait_due;
-  logic                       behind_due;
-  logic                       behind_due_q;
-  logic                       gate_enable;
   logic                       open_q;
   logic                       iclk;
 
@@ -95,6 +105,7 @@ module brg_xchg_import
 
   assign room = (COUNT_W + 1)'(fifo_count) + (COUNT_W + 1)'(in_valid) < (COUNT_W + 1)'(DEPTH);
   assign s_tready = rst_n && link_enable && (!run || room);
+  assign accept = s_tvalid && s_tready;
 
   // The sender's sector and the reserved bits are ignored on receipt.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -102,25 +113,28 @@ module brg_xchg_import
   assign link_word = s_tdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  always_comb begin
+    link_beat.wm             = link_word[LINK_TYPE_LSB+:LINK_TYPE_W] == LINK_WATERMARK;
+    link_beat.single.ts      = link_word[LINK_TIME_LSB+:TIME_W];
+    link_beat.single.crystal = link_word[LINK_CRYSTAL_LSB+:CRYSTAL_W];
+    link_beat.single.layer   = link_word[LINK_LAYER_BIT];
+    link_beat.single.energy  = link_word[LINK_ENERGY_LSB+:ENERGY_W];
+  end
+
   always_ff @(posedge iclk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else begin
-      in_valid <= s_tvalid && s_tready;
+      in_valid <= accept;
     end
   end
 
   // A beat is classified by RUN at the edge that accepts it, not by RUN one
-  // clock later when it leaves the input register.
+  // clock later when its outcome is taken.
   always_ff @(posedge iclk) begin
-    if (s_tvalid && s_tready) begin
-      in_run                 <= run;
-      in_type                <= link_word[LINK_TYPE_LSB+:LINK_TYPE_W];
-      in_beat.wm             <= link_word[LINK_TYPE_LSB+:LINK_TYPE_W] == LINK_WATERMARK;
-      in_beat.single.ts      <= link_word[LINK_TIME_LSB+:TIME_W];
-      in_beat.single.crystal <= link_word[LINK_CRYSTAL_LSB+:CRYSTAL_W];
-      in_beat.single.layer   <= link_word[LINK_LAYER_BIT];
-      in_beat.single.energy  <= link_word[LINK_ENERGY_LSB+:ENERGY_W];
+    if (accept) begin
+      in_run  <= run;
+      in_type <= link_word[LINK_TYPE_LSB+:LINK_TYPE_W];
     end
   end
 
@@ -135,37 +149,59 @@ module brg_xchg_import
   assign in_discard      = in_valid && !in_run;
   assign in_invalid      = in_valid && in_run && !type_ok;
   assign fifo_push       = in_valid && in_run && type_ok;
-  assign single_accepted = fifo_push && !in_beat.wm;
+  assign single_accepted = fifo_push && in_type == LINK_SINGLE;
 
   // ---------------------------------------------------------------------------
   // FIFO and leaf
   // ---------------------------------------------------------------------------
-  // The FIFO holds most of the import's flops, so it has its own gate that
-  // opens only for a push, a pop or reset.
-  logic fifo_clk;
+  // A beat accepted with RUN set is written straight into the word after the
+  // last pushed one, and the push a clock later, once the beat is classified,
+  // makes it visible. The ready rule keeps that word free.
+  assign fifo_empty  = fifo_count == '0;
+  assign write_index = write_ptr + PTR_W'(fifo_push);
+  assign fifo_store  = accept && run;
 
-  brg_clock_gate u_fifo_gate (
-      .clk        (clk),
-      .enable     (fifo_push || fifo_pop || !rst_n || cg_open),
-      .test_enable(test_cg_en),
-      .gclk       (fifo_clk)
-  );
+  always_ff @(posedge iclk) begin
+    if (!rst_n) begin
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      fifo_count <= '0;
+    end else begin
+      write_ptr  <= write_index;
+      read_ptr   <= read_ptr + PTR_W'(fifo_pop);
+      fifo_count <= fifo_count + COUNT_W'(fifo_push) - COUNT_W'(fifo_pop);
+    end
+  end
 
-  brg_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(beat_t))
-  ) u_fifo (
-      .clk      (fifo_clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (fifo_push),
-      .push_data(in_beat),
-      .full     (unused_fifo_full),
-      .pop      (fifo_pop),
-      .pop_data (fifo_beat),
-      .empty    (fifo_empty),
-      .count    (fifo_count)
-  );
+  // The pointers wrap by overflow
+  if (DEPTH != 2 ** PTR_W) begin : g_depth_check
+    $error("brg_xchg_import: DEPTH must be a power of two");
+  end
+
+  // Each word is clocked only when it is written, so that it needs no load
+  // mux. The word gates are write strobes and take no test enable, because
+  // a held-open gate would overwrite the queued beats.
+  beat_t [DEPTH-1:0] fifo_word;
+
+  for (genvar w = 0; w < DEPTH; w++) begin : g_word
+    logic  word_clk;
+    beat_t word;
+
+    brg_clock_gate u_word_gate (
+        .clk        (iclk),
+        .enable     (fifo_store && write_index == PTR_W'(w)),
+        .test_enable(1'b0),
+        .gclk       (word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      word <= link_beat;
+    end
+
+    assign fifo_word[w] = word;
+  end
+
+  assign fifo_beat = fifo_word[read_ptr];
 
   brg_xchg_leaf u_leaf (
       .clk             (iclk),
@@ -215,7 +251,7 @@ module brg_xchg_import
 
   always_ff @(posedge iclk) begin
     if (active && !wait_valid) begin
-      wait_deadline <= now + COARSE_W'(stale_limit);
+      wait_deadline <= wait_time;
     end else if (rearm_wait) begin
       wait_deadline <= wait_deadline + COARSE_W'(signed'(limit_step));
     end
@@ -342,40 +378,44 @@ module brg_xchg_import
   // Import clock gate
   // ---------------------------------------------------------------------------
   // The behind deadline takes a wide compare with the ungated time, too slow
-  // for the gate enable in the same clock, so it opens the gate a clock later.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      behind_due_q <= 1'b0;
-    end else begin
-      behind_due_q <= behind_due;
-    end
-  end
-
+  // for the gate enable in the same clock. brg_xchg registers the flags of
+  // all imports as one on the free clock, and that flag opens the gate a
+  // clock later. It is taken only while the deadline is armed, which holds
+  // in that clock whenever the gate was shut in the clock before, and
+  // otherwise open_q holds the gate open.
   // A held single keeps the gate open instead of the take, which comes late
   // in the clock. A stale input with a frontier stays open until it rejoins,
   // because the rejoin follows the merge output. A stop must reach this state
   // even for an input already out of the tree.
-  assign gate_enable = (s_tvalid && s_tready) || in_valid || !fifo_empty || head_valid || moved_q
-      || (active && !wait_valid) || wait_due || behind_due_q || (stale && frontier_valid)
+  logic work;
+
+  assign work = accept || in_valid || !fifo_empty || head_valid || moved_q
+      || (active && !wait_valid) || wait_due || (behind_due_any && behind_armed)
+      || (stale && frontier_valid)
       || rearm_wait || rearm_behind || deadline_check
       || membership_change || link_owned != owned_q || time_load
       || (!active && (stale || wait_valid || behind_armed || frontier_valid)) || !rst_n || cg_open;
-  assign gate_open = gate_enable || test_cg_en;
+
+  // open_q sits behind the gate, which stays open one clock after the work
+  // to clear it.
+  assign gate_enable = work || open_q;
+  assign gate_open   = gate_enable || test_cg_en;
 
   brg_clock_gate u_import_gate (
-      .clk        (clk),
+      .clk        (gate_clk),
       .enable     (gate_enable),
       .test_enable(test_cg_en),
       .gclk       (iclk)
   );
 
   // The entry can differ from the last clock only after the registers loaded
-  // or when membership or ownership changes.
-  always_ff @(posedge clk) begin
+  // or when membership or ownership changes. The merge takes every entry in
+  // the first clock after reset by itself.
+  always_ff @(posedge iclk) begin
     if (!rst_n) begin
-      open_q <= 1'b1;
+      open_q <= 1'b0;
     end else begin
-      open_q <= gate_open;
+      open_q <= work;
     end
   end
 

@@ -12,8 +12,11 @@ module brg_xchg_import_checker
     input logic                      s_tvalid,
     input logic                      s_tready,
     input logic [               1:0] s_type,
+    input beat_t                     s_beat,
     input logic                      in_valid,
     input logic                      fifo_push,
+    input logic                      fifo_pop,
+    input beat_t                     fifo_beat,
     input logic                      in_discard,
     input logic                      in_invalid,
     input logic                      time_load,
@@ -81,6 +84,46 @@ module brg_xchg_import_checker
   else $error("invalid beat accepted with RUN set was not counted as an order error");
 
   // ---------------------------------------------------------------------------
+  // FIFO order
+  // ---------------------------------------------------------------------------
+  localparam int REF_DEPTH = 16;
+  localparam int REF_PTR_W = $clog2(REF_DEPTH);
+
+  beat_t                ref_word [REF_DEPTH];
+  beat_t                ref_in;
+  logic [REF_PTR_W-1:0] ref_head;
+  logic [REF_PTR_W-1:0] ref_tail;
+  logic [  REF_PTR_W:0] ref_count;
+
+  always_ff @(posedge clk) begin
+    if (accepted) begin
+      ref_in <= s_beat;
+    end
+    if (!rst_n) begin
+      ref_head  <= '0;
+      ref_tail  <= '0;
+      ref_count <= '0;
+    end else begin
+      if (fifo_push) begin
+        ref_word[ref_tail] <= ref_in;
+        ref_tail           <= ref_tail + 1'b1;
+      end
+      if (fifo_pop) begin
+        ref_head <= ref_head + 1'b1;
+      end
+      ref_count <= ref_count + (REF_PTR_W + 1)'(fifo_push) - (REF_PTR_W + 1)'(fifo_pop);
+    end
+  end
+
+  a_fifo_room :
+  assert property (fifo_push |-> ref_count < (REF_PTR_W + 1)'(REF_DEPTH))
+  else $error("import FIFO push beyond its depth");
+
+  a_fifo_order :
+  assert property (fifo_pop |-> ref_count != '0 && fifo_beat == ref_word[ref_head])
+  else $error("import FIFO gave a beat other than the oldest one pushed");
+
+  // ---------------------------------------------------------------------------
   // Stale bound against the gates held open
   // ---------------------------------------------------------------------------
   // The reference is the bound registered on the free clock, which is what
@@ -111,8 +154,10 @@ module brg_xchg_import_checker
   // ---------------------------------------------------------------------------
   // Unused import gate
   // ---------------------------------------------------------------------------
-  // A disabled import that has held nothing for three clocks is not clocked.
-  // The check also runs in the first clock after reset, whose history is the
+  // A disabled import that has held nothing for three clocks is not clocked
+  // once the last two of them had no forced gate and no change of membership
+  // or ownership, because the gate stays open one clock after its work. The
+  // check also runs in the first clock after reset, whose history is the
   // reset values.
   logic holds_nothing;
   logic quiet;
@@ -123,7 +168,8 @@ module brg_xchg_import_checker
 
   a_unused_gate_shut :
   assert property (disable iff (!rst_n)
-                   quiet && $past(holds_nothing) && $past(holds_nothing, 2) |-> !gate_enable)
+                   quiet && ($past(quiet) || !$past(rst_n)) && $past(holds_nothing, 2)
+                   |-> !gate_enable)
   else $error("import gate enabled with the import disabled and holding nothing");
 
 endmodule
@@ -135,8 +181,11 @@ bind brg_xchg_import brg_xchg_import_checker u_import_checker (
     .s_tvalid          (s_tvalid),
     .s_tready          (s_tready),
     .s_type            (s_tdata[LINK_TYPE_LSB+:2]),
+    .s_beat            (link_beat),
     .in_valid          (in_valid),
     .fifo_push         (fifo_push),
+    .fifo_pop          (fifo_pop),
+    .fifo_beat         (fifo_beat),
     .in_discard        (in_discard),
     .in_invalid        (in_invalid),
     .time_load         (time_load),

@@ -25,12 +25,15 @@ module brg_xchg_queue
     output logic busy
 );
 
+  localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic                fifo_push;
   beat_t               fifo_data;
   logic                fifo_full;
-  logic  [COUNT_W-1:0] unused_count;
+  logic  [COUNT_W-1:0] fifo_count;
+  logic  [  PTR_W-1:0] write_ptr;
+  logic  [  PTR_W-1:0] read_ptr;
 
   logic                wm_pending;
   time_t               wm_time;
@@ -99,21 +102,50 @@ module brg_xchg_queue
       .gclk       (fifo_clk)
   );
 
-  brg_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(beat_t))
-  ) u_fifo (
-      .clk      (fifo_clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (fifo_push),
-      .push_data(fifo_data),
-      .full     (fifo_full),
-      .pop      (pop),
-      .pop_data (head),
-      .empty    (empty),
-      .count    (unused_count)
-  );
+  assign fifo_full = fifo_count == COUNT_W'(DEPTH);
+  assign empty     = fifo_count == '0;
+
+  always_ff @(posedge fifo_clk) begin
+    if (!rst_n) begin
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      fifo_count <= '0;
+    end else begin
+      write_ptr  <= write_ptr + PTR_W'(fifo_push);
+      read_ptr   <= read_ptr + PTR_W'(pop);
+      fifo_count <= fifo_count + COUNT_W'(fifo_push) - COUNT_W'(pop);
+    end
+  end
+
+  // The pointers wrap by overflow
+  if (DEPTH != 2 ** PTR_W) begin : g_depth_check
+    $error("brg_xchg_queue: DEPTH must be a power of two");
+  end
+
+  // Each word is clocked only when it is written, so that it needs no load
+  // mux. The word gates are write strobes and take no test enable, because
+  // a held-open gate would overwrite the queued beats.
+  beat_t [DEPTH-1:0] fifo_word;
+
+  for (genvar w = 0; w < DEPTH; w++) begin : g_word
+    logic  word_clk;
+    beat_t word;
+
+    brg_clock_gate u_word_gate (
+        .clk        (fifo_clk),
+        .enable     (fifo_push && write_ptr == PTR_W'(w)),
+        .test_enable(1'b0),
+        .gclk       (word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      word <= fifo_data;
+    end
+
+    assign fifo_word[w] = word;
+  end
+
+  assign head = fifo_word[read_ptr];
 
   assign busy = !empty || wm_pending;
 
