@@ -74,7 +74,6 @@ module brg_csr
   coarse_t                             time_preset;
   logic                                time_ignored;
   logic                                counter_clear;
-  logic                                snap_latch;
   logic                                snap_wake;
   logic                                snap_pending;
   logic    [   NUM_CNT-1:0][CNT_W-1:0] counters;
@@ -84,10 +83,10 @@ module brg_csr
   // ---------------------------------------------------------------------------
   assign cg_open = {NUM_UNITS{!rst_n || !cg_enable}} | cg_force;
 
-  // The time base, commands and interrupts stay on clk, and the counters have
-  // gates of their own. The register file, table window and counter shadow
-  // sit behind this gate.
-  assign gate_enable = psel || apb_busy || snap_latch || snap_wake || cg_open[U_CSR];
+  // The time base, commands, interrupts, counters, counter shadow and
+  // snapshot read port have gates of their own. The register file, table
+  // window and snapshot deadline sit behind this gate.
+  assign gate_enable = psel || apb_busy || snap_wake || cg_open[U_CSR];
 
   brg_clock_gate u_gate (
       .clk        (clk),
@@ -182,6 +181,8 @@ module brg_csr
   brg_csr_events u_events (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cg_open      (cg_open[U_CSR]),
+      .test_cg_en   (test_cg_en),
       .run          (cfg.run),
       .unit_idle    (unit_idle),
       .snap_pending (snap_pending),
@@ -229,6 +230,8 @@ module brg_csr
       .clk         (clk),
       .gated_clk   (gated_clk),
       .rst_n       (rst_n),
+      .cg_open     (cg_open[U_CSR]),
+      .test_cg_en  (test_cg_en),
       .command     (cmd.snapshot),
       .time_load   (cmd.time_load),
       .periodic    (cfg.snap_periodic),
@@ -236,7 +239,6 @@ module brg_csr
       .now         (now),
       .counters    (counters[NUM_CNT_USED-1:0]),
       .snap_busy   (snap_busy),
-      .snap_latch  (snap_latch),
       .snap_start  (snap_start),
       .snap_held   (snap_held),
       .snap_wake   (snap_wake),

@@ -324,7 +324,7 @@ bind brg_csr brg_csr_checker u_csr_checker (
     .time_preset(time_preset),
     .cg_open(cg_open),
     .snap_due(u_snapshot.due),
-    .snap_latch(snap_latch),
+    .snap_latch(u_snapshot.snap_latch),
     .snap_start(snap_start),
     .snap_held(snap_held),
     .snap_busy(snap_busy),

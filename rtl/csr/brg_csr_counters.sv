@@ -41,6 +41,17 @@ module brg_csr_counters
       NUM_USED
   };
 
+  // The group gates hang below one gate, which opens when any group does.
+  logic [NUM_GROUPS-1:0] group_enable;
+  logic                  counters_clk;
+
+  brg_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (|group_enable),
+      .test_enable(test_cg_en),
+      .gclk       (counters_clk)
+  );
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     localparam int FIRST = GROUP_FIRST[g];
     localparam int LAST = GROUP_FIRST[g+1] - 1;
@@ -56,9 +67,11 @@ module brg_csr_counters
       end
     end
 
+    assign group_enable[g] = counting || clear || cg_open;
+
     brg_clock_gate u_gate (
-        .clk        (clk),
-        .enable     (counting || clear || cg_open),
+        .clk        (counters_clk),
+        .enable     (group_enable[g]),
         .test_enable(test_cg_en),
         .gclk       (gclk)
     );
@@ -70,7 +83,7 @@ module brg_csr_counters
           value[i] <= '0;
         end else if (clear) begin
           value[i] <= CNT_W'(cnt_inc[FIRST+i]);
-        end else if (cnt_inc[FIRST+i] != '0) begin
+        end else begin
           value[i] <= value[i] + CNT_W'(cnt_inc[FIRST+i]);
         end
       end

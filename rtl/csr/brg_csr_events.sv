@@ -10,6 +10,8 @@ module brg_csr_events
 ) (
     input logic clk,
     input logic rst_n,
+    input logic cg_open,
+    input logic test_cg_en,
 
     // idle
     input  logic                 run,
@@ -60,6 +62,8 @@ module brg_csr_events
   logic                   irq_next;
   logic [ HELD_CMD_W-1:0] command_q;
   logic [ HELD_CMD_W-1:0] command_next;
+  logic                   events_change;
+  logic                   events_clk;
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -83,41 +87,35 @@ module brg_csr_events
     cmd_request[CMD_CNT_CLEAR]
   };
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge events_clk) begin
     if (!rst_n) begin
       command_q <= '0;
-    end else if (command_q != command_next) begin
+    end else begin
       command_q <= command_next;
     end
   end
 
   assign {snapshot, flood_clear, spec_clear, cd_build, cd_clear, counter_clear} = command_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge events_clk) begin
     if (!rst_n) begin
       settle_count <= '0;
     end else if (pass_accept) begin
       settle_count <= SETTLE_W'(SETTLE_CLOCKS);
-    end else if (settle_count != '0) begin
-      settle_count <= settle_count - 1'b1;
+    end else begin
+      settle_count <= settle_count - SETTLE_W'(settle_count != '0);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Interrupt events
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  always_ff @(posedge events_clk) begin
     if (!rst_n) begin
-      cd_done_q <= 1'b0;
-    end else begin
-      cd_done_q <= cd_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+      cd_done_q      <= 1'b0;
       import_stale_q <= '0;
-    end else if (import_stale_q != import_stale) begin
+    end else begin
+      cd_done_q      <= cd_done;
       import_stale_q <= import_stale;
     end
   end
@@ -146,20 +144,30 @@ module brg_csr_events
   assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
   assign irq_next        = |(irq_status & irq_mask);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge events_clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-    end else if (irq_status != irq_status_next) begin
+      irq        <= 1'b0;
+    end else begin
       irq_status <= irq_status_next;
+      irq        <= irq_next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq <= 1'b0;
-    end else begin
-      irq <= irq_next;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  // Every register of this block loads its next value, so the gate opens only
+  // in a clock in which one of them changes.
+  assign events_change = command_q != command_next || settle_count != '0 || pass_accept
+      || cd_done_q != cd_done || import_stale_q != import_stale
+      || irq_status != irq_status_next || irq != irq_next;
+
+  brg_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (events_change || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (events_clk)
+  );
 
 endmodule

@@ -10,6 +10,8 @@ module brg_csr_snapshot
     input  logic                                  clk,
     input  logic                                  gated_clk,
     input  logic                                  rst_n,
+    input  logic                                  cg_open,
+    input  logic                                  test_cg_en,
     input  logic                                  command,
     input  logic                                  time_load,
     input  logic                                  periodic,
@@ -17,7 +19,6 @@ module brg_csr_snapshot
     input  coarse_t                               now,
     input  logic [       NUM_USED-1:0][CNT_W-1:0] counters,
     input  logic                                  snap_busy,
-    output logic                                  snap_latch,
     output logic                                  snap_start,
     output logic                                  snap_held,
     output logic                                  snap_wake,
@@ -32,6 +33,11 @@ module brg_csr_snapshot
   logic                            due;
   coarse_t                         deadline;
   logic                            request;
+  logic                            snap_latch;
+  logic                            held_next;
+  logic                            port_change;
+  logic                            port_clk;
+  logic                            shadow_clk;
   logic                            shadow_busy;
   logic [ NUM_USED-1:0][CNT_W-1:0] shadow;
   logic [CNT_IDX_W-1:0]            value_index;
@@ -79,31 +85,41 @@ module brg_csr_snapshot
   // only with snap_start in the clock after the latch.
   assign snap_pending = request || snap_held || shadow_busy;
 
-  always_ff @(posedge clk) begin
+  assign held_next = (request || snap_held) && shadow_busy;
+
+  always_ff @(posedge port_clk) begin
     if (!rst_n) begin
       snap_start <= 1'b0;
       snap_held  <= 1'b0;
     end else begin
       snap_start <= snap_latch;
-      snap_held  <= (request || snap_held) && shadow_busy;
+      snap_held  <= held_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Shadow on the gated clock
+  // Shadow
   // ---------------------------------------------------------------------------
-  always_ff @(posedge gated_clk) begin
-    if (snap_latch) begin
-      shadow <= counters;
-    end
+  // The shadow is clocked only by a latch, so that it needs no load mux. Its
+  // gate is a load strobe and takes no test enable, because a held-open gate
+  // would let the shadow follow the counters while brg_lm reads it.
+  brg_clock_gate u_shadow_gate (
+      .clk        (clk),
+      .enable     (snap_latch),
+      .test_enable(1'b0),
+      .gclk       (shadow_clk)
+  );
+
+  always_ff @(posedge shadow_clk) begin
+    shadow <= counters;
   end
 
   // ---------------------------------------------------------------------------
   // Read port
   // ---------------------------------------------------------------------------
-  // The output follows shadow[snap_index] one clock late, as a register loaded
-  // only when the index or the shadow has changed. The shadow changes only at
-  // a latch, which snap_start marks for the following clock.
+  // The output follows shadow[snap_index] one clock late. The shadow changes
+  // only at a latch, which snap_start marks for the following clock, so the
+  // output needs a load only then or when the index has moved.
   assign value_load = snap_start || (snap_index != value_index);
 
   // reserved indices read zero
@@ -116,11 +132,20 @@ module brg_csr_snapshot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (value_load) begin
-      value_index <= snap_index;
-      snap_value  <= value_next;
-    end
+  always_ff @(posedge port_clk) begin
+    value_index <= snap_index;
+    snap_value  <= value_next;
   end
+
+  // The request flags and the read port load their next values, so their
+  // gate opens only in a clock in which one of them changes.
+  assign port_change = value_load || snap_start != snap_latch || snap_held != held_next;
+
+  brg_clock_gate u_port_gate (
+      .clk        (clk),
+      .enable     (port_change || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (port_clk)
+  );
 
 endmodule

@@ -46,14 +46,64 @@ module brg_csr_timebase
   // ---------------------------------------------------------------------------
   // Counter
   // ---------------------------------------------------------------------------
+  // Only the low digit counts on the ungated clock. Each higher digit is
+  // clocked only when the digits below carry, or at a load or reset, so its
+  // clock is a carry strobe and takes no test enable.
+  localparam int LOW_W = 4;
+  localparam int MID_W = 4;
+  localparam int HIGH_W = COARSE_W - LOW_W - MID_W;
+
+  logic [ LOW_W-1:0] now_low;
+  logic [ MID_W-1:0] now_mid;
+  logic [HIGH_W-1:0] now_high;
+  logic              mid_clk;
+  logic              high_clk;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now <= '0;
+      now_low <= '0;
     end else if (time_load) begin
-      now <= preset;
+      now_low <= preset[LOW_W-1:0];
     end else begin
-      now <= now + 1'b1;
+      now_low <= now_low + 1'b1;
     end
   end
+
+  brg_clock_gate u_mid_gate (
+      .clk        (clk),
+      .enable     (&now_low || time_load || !rst_n),
+      .test_enable(1'b0),
+      .gclk       (mid_clk)
+  );
+
+  always_ff @(posedge mid_clk) begin
+    if (!rst_n) begin
+      now_mid <= '0;
+    end else if (time_load) begin
+      now_mid <= preset[LOW_W+:MID_W];
+    end else begin
+      now_mid <= now_mid + 1'b1;
+    end
+  end
+
+  // mid_clk already runs only in a clock in which the low digit carries
+  brg_clock_gate u_high_gate (
+      .clk        (mid_clk),
+      .enable     (&now_mid || time_load || !rst_n),
+      .test_enable(1'b0),
+      .gclk       (high_clk)
+  );
+
+  always_ff @(posedge high_clk) begin
+    if (!rst_n) begin
+      now_high <= '0;
+    end else if (time_load) begin
+      now_high <= preset[COARSE_W-1:LOW_W+MID_W];
+    end else begin
+      now_high <= now_high + 1'b1;
+    end
+  end
+
+  assign now = {now_high, now_mid, now_low};
 
 endmodule
