@@ -4,9 +4,7 @@ rtl/if/brg_single_if.sv
 rtl/if/brg_beat_if.sv
 rtl/if/brg_merge_if.sv
 rtl/common/brg_clock_gate.sv
-rtl/common/brg_fifo.sv
 rtl/sim/ICGx1_ASAP7_75t_R.sv
-rtl/common/brg_fifo_checker.sv
 rtl/sort/brg_sort.sv
 rtl/sort/brg_sort_checker.sv
 rtl/xchg/brg_xchg_pkg.sv

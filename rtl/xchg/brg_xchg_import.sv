@@ -98,9 +98,9 @@ module brg_xchg_import
   // ---------------------------------------------------------------------------
   // Link input
   // ---------------------------------------------------------------------------
-  // Ready counts the input register as a FIFO place, so at most DEPTH beats
-  // are held and the push never meets a full FIFO. While RUN is clear, beats
-  // are discarded from the input register and need no room.
+  // Ready counts the beat still to be classified as a FIFO place, so at most
+  // DEPTH beats are held and the push never meets a full FIFO. While RUN is
+  // clear, beats are discarded at classification and need no room.
   logic room;
 
   assign room = (COUNT_W + 1)'(fifo_count) + (COUNT_W + 1)'(in_valid) < (COUNT_W + 1)'(DEPTH);
