@@ -99,6 +99,8 @@ module brg_coinc_window_formal
   brg_coinc_window u_window (
       .clk       (clk),
       .rst_n     (rst_n),
+      .cg_open   (1'b1),
+      .test_cg_en(1'b0),
       .clear     (1'b0),
       .window    (window),
       .fan       (fan),

@@ -54,6 +54,8 @@ module brg_coinc
   brg_coinc_window u_prompt (
       .clk       (gclk),
       .rst_n     (rst_n),
+      .cg_open   (cg_open),
+      .test_cg_en(test_cg_en),
       .clear     (cmd.time_load),
       .window    (cfg.window),
       .fan       (cfg.fan),
@@ -109,6 +111,8 @@ module brg_coinc
   brg_coinc_window u_delayed (
       .clk       (gclk),
       .rst_n     (rst_n),
+      .cg_open   (cg_open),
+      .test_cg_en(test_cg_en),
       .clear     (delayed_clear),
       .window    (cfg.window),
       .fan       (cfg.fan),

@@ -38,6 +38,7 @@ module brg_coinc_delay
   // ---------------------------------------------------------------------------
   // Input stage
   // ---------------------------------------------------------------------------
+  logic   data_clk;
   logic   flush;
   logic   in_valid;
   mbeat_t in_beat;
@@ -55,7 +56,7 @@ module brg_coinc_delay
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (beat_valid && enable) begin
       in_beat <= beat;
     end
@@ -169,7 +170,7 @@ module brg_coinc_delay
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (in_valid) begin
       local_front  <= shifted_time;
       import_front <= in_beat.single.ts;
@@ -181,6 +182,7 @@ module brg_coinc_delay
   // ---------------------------------------------------------------------------
   phase_e phase;
   logic   select_work;
+  logic   select_load;
   logic   pending;
   time_t  local_time;
   time_t  import_time;
@@ -199,6 +201,7 @@ module brg_coinc_delay
   assign import_time = import_empty ? import_front : import_head.single.ts;
 
   assign select_work = front_valid && (pending || !local_empty || !import_empty);
+  assign select_load = (phase == PHASE_SELECT) && select_work;
 
   // The phase leaves SELECT only for work, so an idle merge carries no phase
   // across a shut unit gate.
@@ -210,7 +213,8 @@ module brg_coinc_delay
     end
   end
 
-  // Equal times go local first.
+  // Equal times go local first. The selection is read only in the emit
+  // phase, which follows a select with work, so it loads only then.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       select_valid <= 1'b0;
@@ -219,8 +223,8 @@ module brg_coinc_delay
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (phase == PHASE_SELECT) begin
+  always_ff @(posedge data_clk) begin
+    if (select_load) begin
       select_local  <= time_le(local_time, import_time);
       select_single <= time_le(local_time, import_time) ? !local_empty : !import_empty;
       select_time   <= time_le(local_time, import_time) ? local_time : import_time;
@@ -267,7 +271,7 @@ module brg_coinc_delay
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (emit_single || emit_mark) begin
       last_time <= emit_mark ? select_time : select_local ? local_head.ts : import_head.single.ts;
       out_beat  <= '0;
@@ -281,6 +285,19 @@ module brg_coinc_delay
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Data gate
+  // ---------------------------------------------------------------------------
+  // The beat, frontier, selection and output registers load in one clock
+  // each per beat, so they take a gate of their own.
+  brg_clock_gate u_data_gate (
+      .clk        (clk),
+      .enable     ((beat_valid && enable) || in_valid || select_load || emit_single || emit_mark
+                   || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (data_clk)
+  );
 
   // ---------------------------------------------------------------------------
   // Singles held

@@ -7,6 +7,8 @@ module brg_coinc_window
 (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         cg_open,
+    input  logic                         test_cg_en,
     input  logic                         clear,
     input  logic     [     WINDOW_W-1:0] window,
     input  logic     [  NUM_SECTORS-1:0] fan,
@@ -41,6 +43,8 @@ module brg_coinc_window
   // ---------------------------------------------------------------------------
   // Group state
   // ---------------------------------------------------------------------------
+  logic                     stage_clk;
+  logic                     store_clk;
   time_t                    open_time;
   logic    [   COUNT_W-1:0] count;
   logic    [   COUNT_W-1:0] count_local;
@@ -72,7 +76,7 @@ module brg_coinc_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge stage_clk) begin
     if (beat_valid) begin
       s1_beat <= beat;
     end
@@ -103,7 +107,7 @@ module brg_coinc_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge stage_clk) begin
     if (s1_valid) begin
       s2_single          <= s1_beat.single;
       s2_wm              <= s1_beat.wm;
@@ -191,14 +195,14 @@ module brg_coinc_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge store_clk) begin
     if (opens) begin
       open_time <= s2_single.ts;
     end
   end
 
   // member store
-  always_ff @(posedge clk) begin
+  always_ff @(posedge store_clk) begin
     if (opens || joins) begin
       for (int i = 0; i < GROUP_SIZE; i++) begin
         if ((opens && i == 0) || (joins && COUNT_W'(i) == count)) begin
@@ -212,7 +216,7 @@ module brg_coinc_window
   end
 
   // held pair, first member earlier
-  always_ff @(posedge clk) begin
+  always_ff @(posedge store_clk) begin
     if (take_pair) begin
       held_first   <= partner_index;
       held_a       <= member[partner_index];
@@ -227,12 +231,15 @@ module brg_coinc_window
   // ---------------------------------------------------------------------------
   logic                         s3_valid;
   logic                         s3_emit;
+  logic                         close_emit;
   member_t                      s3_first;
   member_t                      s3_second;
   logic                         s3_first_local;
   time_t                        s3_open_time;
   time_t                        s3_wm;
   cnt_inc_t [COINC_NUM_CNT-1:0] outcome;
+
+  assign close_emit = closes && held_valid && held_owned;
 
   always_comb begin
     outcome = '0;
@@ -278,7 +285,7 @@ module brg_coinc_window
       unpaired_import_q <= '0;
     end else begin
       s3_valid          <= s2_valid;
-      s3_emit           <= closes && held_valid && held_owned;
+      s3_emit           <= close_emit;
       pairs_q           <= outcome[COINC_CNT_PAIRS][0];
       elsewhere_q       <= outcome[COINC_CNT_ELSEWHERE][0];
       overflow_local_q  <= outcome[COINC_CNT_OVF_LOCAL][0];
@@ -303,14 +310,14 @@ module brg_coinc_window
   end
 
   // stream watermark, held down to the open time
-  always_ff @(posedge clk) begin
+  always_ff @(posedge stage_clk) begin
     if (s2_valid) begin
       s3_wm <= opens ? s2_single.ts : (group_open && !closes) ? open_time : s2_single.ts;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (closes && held_valid && held_owned) begin
+  always_ff @(posedge store_clk) begin
+    if (close_emit) begin
       s3_first       <= held_a;
       s3_second      <= held_b;
       s3_first_local <= held_a_local;
@@ -345,7 +352,7 @@ module brg_coinc_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge store_clk) begin
     if (s3_emit) begin
       pair.ts <= s3_open_time;
       if (first_is_a) begin
@@ -368,7 +375,7 @@ module brg_coinc_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge stage_clk) begin
     if (s3_valid) begin
       s4_wm <= s3_wm;
     end
@@ -389,11 +396,31 @@ module brg_coinc_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge stage_clk) begin
     if (s4_valid) begin
       wm <= s4_wm;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Clock gates
+  // ---------------------------------------------------------------------------
+  // The stage data loads for a few clocks of each beat, and the members, the
+  // held pair and the pair stages load only for singles and pairs. Each group
+  // takes its own gate, so watermarks clock neither group for long.
+  brg_clock_gate u_stage_gate (
+      .clk        (clk),
+      .enable     (beat_valid || s1_valid || s2_valid || s3_valid || s4_valid || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (stage_clk)
+  );
+
+  brg_clock_gate u_store_gate (
+      .clk        (clk),
+      .enable     (opens || joins || close_emit || s3_emit || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (store_clk)
+  );
 
   // ---------------------------------------------------------------------------
   // Singles held
