@@ -33,6 +33,7 @@ module brg_sort
   // State
   // ---------------------------------------------------------------------------
   logic                gclk;
+  logic                single_clk;
   logic                active;
 
   logic                in_valid;
@@ -91,6 +92,17 @@ module brg_sort
       .enable     (active || cg_open),
       .test_enable(test_cg_en),
       .gclk       (gclk)
+  );
+
+  // The entries, the input single, the joined single and the drain bound load
+  // only while a single is in the sorter or has just left it, so watermarks
+  // alone leave them unclocked.
+  brg_clock_gate u_single_gate (
+      .clk        (gclk),
+      .enable     (singles.valid || in_valid || entry_valid[0] || (out_valid && !out_beat.wm)
+                   || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (single_clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -154,7 +166,7 @@ module brg_sort
     end
   end
 
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge single_clk) begin
     if (out_valid && !out_beat.wm) begin
       drain_until <= out_beat.single.ts + DRAIN_SPAN;
     end
@@ -321,7 +333,7 @@ module brg_sort
     end
   end
 
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge single_clk) begin
     if (insert || shift_down) begin
       entry         <= entry_next;
       entry_partial <= entry_partial_next;
@@ -376,7 +388,7 @@ module brg_sort
   end
 
   // recovered single, the larger deposit names the crystal
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge single_clk) begin
     if (check_load && pair_match) begin
       joined_energy <= pair_sum[ENERGY_W-1:0];
       if (entry[1].energy > entry[0].energy) begin
@@ -400,7 +412,7 @@ module brg_sort
     end
   end
 
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge single_clk) begin
     if (singles.valid) begin
       in_single  <= singles.data;
       in_partial <= singles.partial;
