@@ -99,13 +99,34 @@ module brg_lm
   // Clock gate
   // ---------------------------------------------------------------------------
   logic gclk;
+  logic stage_clk;
+  logic out_clk;
   logic activity;
+  logic stage_activity;
+  logic out_activity;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
       .enable     (activity || cg_open),
       .test_enable(test_cg_en),
       .gclk       (gclk)
+  );
+
+  // The core gate stays open while words wait in the output FIFO, so the
+  // staging and output FIFOs take gates of their own that open only for a
+  // push or a pop.
+  brg_clock_gate u_stage_gate (
+      .clk        (gclk),
+      .enable     (stage_activity || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (stage_clk)
+  );
+
+  brg_clock_gate u_out_gate (
+      .clk        (gclk),
+      .enable     (out_activity || !rst_n || cg_open),
+      .test_enable(test_cg_en),
+      .gclk       (out_clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -148,7 +169,7 @@ module brg_lm
     end
   end
 
-  always_ff @(posedge gclk) begin
+  always_ff @(posedge stage_clk) begin
     if (pairs.prompt_valid) begin
       prompt_in <= pairs.prompt;
     end
@@ -234,7 +255,7 @@ module brg_lm
       .DEPTH(STAGE_DEPTH),
       .WIDTH($bits(prompt_entry_t))
   ) u_prompt_stage (
-      .clk      (gclk),
+      .clk      (stage_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (prompt_in_valid && !prompt_full),
@@ -250,7 +271,7 @@ module brg_lm
       .DEPTH(STAGE_DEPTH),
       .WIDTH($bits(pair_word_t))
   ) u_delayed_stage (
-      .clk      (gclk),
+      .clk      (stage_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (delayed_in_valid && !delayed_full),
@@ -370,7 +391,7 @@ module brg_lm
       .DEPTH(LIVE_DEPTH),
       .WIDTH(LIVE_WORD_HELD_W)
   ) u_live_stage (
-      .clk      (gclk),
+      .clk      (stage_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (live.valid && !live_full),
@@ -459,7 +480,7 @@ module brg_lm
       .DEPTH(PACK_QUEUE_DEPTH),
       .WIDTH($bits(pack_in_t))
   ) u_pack_queue (
-      .clk      (gclk),
+      .clk      (stage_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (pack_push),
@@ -614,7 +635,7 @@ module brg_lm
       .DEPTH(OUT_DEPTH),
       .WIDTH(LM_W)
   ) u_out_fifo (
-      .clk      (gclk),
+      .clk      (out_clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (out_push),
@@ -703,6 +724,12 @@ module brg_lm
                     || (delayed_count != '0) || (out_count != '0) || (drop_count != '0)
                     || snap_busy || snap_start || snap_held || (live_count != '0)
                     || rise_pending || !pack_queue_empty;
+
+  assign stage_activity = pairs.prompt_valid || pairs.delayed_valid || prompt_in_valid
+                        || delayed_in_valid || prompt_pop || delayed_pop || live.valid || live_pop
+                        || pack_push || pack_transfer;
+
+  assign out_activity = out_push || (m_lm_tvalid && m_lm_tready);
 
   assign activity = pairs.prompt_valid || pairs.delayed_valid || live.valid || words_held
                   || counting || run_change || tags_active
