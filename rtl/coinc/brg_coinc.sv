@@ -36,9 +36,10 @@ module brg_coinc
   logic delayed_open;
   logic delayed_clear;
   logic flush_busy;
+  logic prompt_settle;
 
-  assign activity = merged.valid || prompt_busy || delay_wake || delayed_busy || delayed_clear
-                  || flush_busy || cmd.time_load;
+  assign activity = merged.valid || prompt_busy || prompt_settle || delay_wake || delayed_busy
+                  || delayed_clear || flush_busy || cmd.time_load;
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -159,11 +160,11 @@ module brg_coinc
   assign flush_busy = (flush_left != '0) || (inc_delay_flush != '0);
 
   // brg_lm compares the prompt watermark a clock after it is written, so the
-  // unit stays busy for that clock. The flag runs on the free clock because
-  // the gate can shut behind the write.
-  logic prompt_settle;
-
-  always_ff @(posedge clk) begin
+  // unit stays busy for that clock. The flag holds the gate open until it
+  // falls. On the free clock it would be the only register there, and the
+  // clock tree would balance it with a chain of buffers that toggles in
+  // every clock.
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       prompt_settle <= 1'b0;
     end else begin
