@@ -77,6 +77,8 @@ module brg_sort
   logic                early_q;
   logic                recovered_q;
   logic                unpaired_q;
+  logic                drain_busy;
+  logic                drain_busy_next;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -85,7 +87,8 @@ module brg_sort
 
   assign active = singles.valid || in_valid || entry_valid[0] || out_valid
       || late_q || early_q || recovered_q || unpaired_q || head_changed || wm_request || wm_candidate_valid || wm_deadline_due
-      || wm_start || !release_time_valid || (cfg.run != run_q) || cmd.time_load;
+      || wm_start || !release_time_valid || (cfg.run != run_q) || cmd.time_load
+      || (drain_busy != drain_busy_next);
 
   brg_clock_gate u_clock_gate (
       .clk        (clk),
@@ -575,16 +578,19 @@ module brg_sort
   assign inc_ics_unpaired  = cnt_inc_t'(unpaired_q);
 
   // Drain watermarks to come
-  // The flag is registered on the free clock, because the gate can be shut
-  // when draining changes. It also takes out_valid to cover its own clock of
-  // lag, since draining changes only in or just after a beat clock.
-  logic drain_busy;
+  // The flag takes out_valid to cover its own clock of lag, since draining
+  // changes only in or just after a beat clock. Its inputs change only after
+  // an edge of the gated clock, so the gate opens for the flag in the clock
+  // after, when its next value differs. On the free clock it would be the
+  // only register there, and the clock tree would balance it with a chain
+  // of buffers that toggles in every clock.
+  assign drain_busy_next = draining || out_valid;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk) begin
     if (!rst_n) begin
       drain_busy <= 1'b0;
     end else begin
-      drain_busy <= draining || out_valid;
+      drain_busy <= drain_busy_next;
     end
   end
 
