@@ -600,10 +600,12 @@ module brg_live
     end
   end
 
+  // The randoms gate hangs below the unit gate, which is open in every clock
+  // that it is, so the free clock drives a single gate and needs no tree.
   brg_live_randoms #(
       .COUNT_W(RANDOMS_COUNT_W)
   ) u_randoms (
-      .clk           (clk),
+      .clk           (gclk),
       .rst_n         (rst_n),
       .cg_open       (cg_open),
       .test_cg_en    (test_cg_en),
