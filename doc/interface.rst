@@ -165,8 +165,8 @@ equals TIME_PRESET in the second clock after the clock of the edge, as after
 CMD.TIME_LOAD. Otherwise the edge is ignored and
 IRQ_TIME_IGNORED is set.
 
-``test_cg_en`` holds every clock gate open but those of the memories
-(section 13). Clock gating is functionally transparent: every port and
+``test_cg_en`` holds every clock gate open but the write and carry gates of
+section 13, which act as enables of the storage they drive. Clock gating is functionally transparent: every port and
 register behaves identically for every setting of ``test_cg_en``,
 CG_CTRL.CG_ENABLE and CG_CTRL.CG_FORCE. The one exception is
 the PE_BUSY counter, which depends on CG_ENABLE and CG_FORCE (section 13).
@@ -2364,9 +2364,11 @@ Every unit has a clock gate for its core, and storage or register groups with
 their own rate have gates of their own. Each enable is the activity of what
 the gate drives (a valid input, non-empty storage, a table access or command
 pass, a due timer deadline), or the unit's CG_FORCE bit, or CG_ENABLE clear,
-or reset, or ``test_cg_en``. The gates of the memory macros and of the COEF
-and FINE flops are the exception. They act as the memories' enables, so they
-open only for an access of what they drive. The gates are listed below.
+or reset, or ``test_cg_en``. The gates of the memory macros, of the COEF and
+FINE flops, of the FIFO words of brg_xchg, of the counter shadow and of the
+upper time-base digits are the exception. They act as write, read or carry
+enables of what they drive, so they open only for such an access. The gates
+are listed below.
 
 ==============  ==============================================================
 Unit            Gates and the clocks in which they open
@@ -2387,25 +2389,40 @@ brg_pulse_eng   core (trigger start to result, table access), trigger queue
                 the block being served), and the COEF flops, with one gate
                 for all writes, one per 64-bit group (a write of it) and one
                 for the read register (a coefficient read or a table access)
-brg_xchg        core (beats, a moved frontier, due deadlines, stop), one for
-                each import FIFO, the local merge FIFO and the export FIFO,
-                and one for the copies of the stale limits (a write that
-                changes SORT_LATENCY or STALE_LIMIT)
-brg_coinc       core, the delay FIFO and the import queue
+brg_xchg        one above all others (any of them open), core (beats, a
+                moved frontier, due deadlines, stop), one for each import
+                and for each merge group below the merge gate, each open one
+                clock after its work, one per word of the import, local merge
+                and export FIFOs (a write of that word), and one for the
+                copies of the stale limits (a write that changes SORT_LATENCY
+                or STALE_LIMIT)
+brg_coinc       core, the delay FIFO, the import queue, the members, held pair
+                and pair stages of each window (singles and pairs), the stage
+                data of each window (a beat in the stages), and the delayed
+                merge's beat, frontier, selection and output registers (their
+                load clocks)
 brg_tdc         core, and the FINE flops, with one gate for all writes, one
                 per 64-bit group (a write of it, by the table or the build
                 pass) and one for the read register (a lookup or table read)
 brg_match       core, the time-walk registers (records with WALK_EN set and
                 WALK table accesses), and the walk segment array (a read or
                 write of it)
-brg_lm          core, and the packer, which loads only on records, markers,
-                flushes and the format word
-brg_sort        core (singles, held entries, beats, due deadlines); the
-                registered pair check of scatter recovery loads only in the
-                clock after the two oldest entries change
-brg_csr         register file and table window, and one per counter group,
-                which opens only in a clock with an increment or a clear of one
-                of its counters
+brg_lm          core, the packer, which loads only on records, markers,
+                flushes and the format word, and the staging and output
+                FIFOs (a push or a pop)
+brg_sort        core (singles, held entries, beats, due deadlines), and the
+                entries, input single, joined single and drain bound (a single
+                in the input register or the array, or one that has just
+                left); the registered pair check of scatter recovery loads
+                only in the clock after the two oldest entries change
+brg_csr         register file and table window, the command, interrupt,
+                settle and edge registers (a change of one of them), the
+                snapshot request flags and read port (a change or a read),
+                the counter shadow (a snapshot latch), one per counter group
+                below one gate for all groups, which opens only in a clock
+                with an increment or a clear of one of its counters, and the
+                time base's digits above its low four bits (a carry into the
+                digit, a load or reset)
 brg_live        core (local singles, non-zero dead amounts, frame boundaries
                 of ``now`` and frame ends in the merged stream, the sweep and the
                 clearing pass), and the count RAM's macro, clocked only in a
@@ -2415,16 +2432,14 @@ brg_live        core (local singles, non-zero dead amounts, frame boundaries
 others          one core gate each
 ==============  ==============================================================
 
-Only the time base counts on the ungated clock. A register of several bits on
-the ungated clock loads only in a clock that changes it, so that synthesis can
-give it a clock gate. A register of one bit on the ungated clock takes its
-input in every clock. A flop toggles only when its input changes, and one flop
-cannot share a clock gate, so a load enable would add logic and save nothing.
-These one-bit registers are the stage flags of the ingest, the CD_DONE edge,
-interrupt, time-load and snapshot flags (start and held request) of the
-register block, the ``time_sync`` edge, the ``gate_in`` synchronizer and edge
-of list mode, the due flags of the exchange imports, and the idle flags of the
-sorter's drain, the exchange merge and the prompt watermark (section 6.3). Timers compare a
+Only the low four bits of the time base count on the ungated clock. A
+register of several bits on the ungated clock loads only in a clock that
+changes it, so that synthesis can give it a clock gate. A few registers of one
+bit stay on the ungated clock and take their input in every clock, among them
+the stage flags of the ingest, the ``gate_in`` synchronizer of list mode and
+the due flag that the exchange imports share. A flop toggles only when its
+input changes, and one flop cannot share a clock gate, so a load enable would
+add logic and save nothing. Timers compare a
 stored deadline with the ungated ``now``, so an armed timer does not hold a gate open,
 and a due deadline opens it. A deadline is armed at reset release, at each
 time-base load, when RUN rises, at each event that moves it and, for the
