@@ -728,10 +728,11 @@ whole plan before its design started. Its findings W1 to W5 are listed below.
        and "at 4,096 bits" in another, so a table of exactly 4,096 bits
        could become a 16th macro.
      - low
-     - brg_ram_sp maps only arrays over 4,096 bits to macros, so the
-       4,096-bit segment array stays in flops.
-     - ``make pnr``: 15 macros, the WALK table and its registers leak
-       38.7 uW at idle, both power figures restated (verification
+     - brg_ram_sp keeps arrays of up to 4,096 bits in flops with load
+       enables, so the 4,096-bit segment array stays in flops. Arrays of
+       4,097 to 16,384 bits (COEF and FINE) sit in flops behind write gates
+       of their own, and only larger arrays are tiled from macros.
+     - ``make pnr``: 13 macros, both power figures restated (verification
        section 5.5)
    * - W4
      - One WALK_BASE and WALK_SHIFT for eight blocks. A block whose kernel
