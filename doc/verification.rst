@@ -148,6 +148,14 @@ stale at the service-time limit    top_stale_service_limit,      none
 and after reset                    top_stale_after_reset
 slow rise under reject-both        top_slow_rise_reject_both     none
 pedestal above re-arm from reset   top_pedestal_from_reset       none
+strobes 4 to 16 clocks apart,      top_strobe_spacing            none
+thresholds, rises and freezes
+strobe errors and their interrupt  top_strobe_errors             none
+RUN edges in each strobe clock     top_strobe_run_edges          none
+reset in the clock of a strobe     top_reset_mid_strobe          none
+COEF and FINE at every border      top_table_edges               none
+CD_BUILD of the end blocks with    top_cd_build_edges            none
+CD_LOG2 clamped
 idle after reset and a time load   top_idle_time_load            none
 one sector of four silent          top_four_silent_sector        none
 every gate open, units forced      top_gating_modes              none
@@ -547,6 +555,13 @@ fails when idle is set while RUN is clear and a drain watermark is still to
 come. All four take every expected value from the stages of the block model in
 ``dv/model/brg_model_pkg.sv``, which the top-level tests also use and which was
 written from the specification without reference to the RTL.
+
+The ingest has a testbench of its own in ``dv/ingest``. It runs two copies of
+brg_adc_ingest side by side on random lanes, strobe gaps, strobe errors, RUN
+edges, table reads and resets, one with working clock gates and one with
+CG_FORCE, ``test_cg_en`` or both drawn at random, and compares every output in
+every clock. Each of its three tests fails unless it saw quiet strobes,
+freezes, lifts, tail triggers, strobe errors and resets in mid-pipeline.
 
 The live-time unit brg_live has two testbenches. The directed one in
 ``dv/live`` drives its ports with chosen frames and checks the dead-count limit
@@ -1090,35 +1105,46 @@ run. The unit netlists come from one synthesis of brg_top at the slow corner in
 which the twelve units keep their borders and the ports of their text. Each
 unit is then placed, given a clock tree and routed at 360 MHz with the stock
 OpenROAD-flow-scripts stages for ASAP7, with its clock gates and memory macros
-inside. The routed netlist is timed again at each corner from its extracted
+inside. Synthesis and layout take standard cells of two threshold voltages,
+RVT and SRAM-Vt, and choose each cell by its slack and leakage, so most cells
+are the SRAM-Vt ones, which leak about a quarter as much and are about a fifth
+slower. The routed netlist is timed again at each corner from its extracted
 parasitics, compared with the unit's RTL by the equivalence checker, and priced
 for power under two top-level tests. ``make pnr`` ends with ``make gls``. It is
 not part of the per-landing CI. The tools of each step are listed in
 ``tools/README.rst``.
 
 The settings are in ``syn/config.mk``. Every unit is laid out at full size,
-brg_xchg included (75,800 cells after synthesis), because its layout takes
-under ten minutes. Units with the 2048 x 39 macro, which is 167 um tall, get a
-lower core utilization so that the macro fits in a square core. The glue logic
+brg_xchg included, because its layout takes under ten minutes. Units with the
+2048 x 39 macro, which is 167 um tall, get a lower core utilization so that the
+macro fits in a square core. The glue logic
 of brg_top itself (16 cells) is not laid out.
 
 5.2 Unit constraints
 --------------------
 
 Every unit is constrained by ``syn/brg_unit.sdc``, derived from the port
-budgets of ``syn/brg_top.sdc`` by the rule in the following table. Port delays
-are given on a virtual copy of ``clk`` whose latency follows the unit's clock
-tree, because the register on the far side of a port is clocked by a tree of
-the same depth.
+budgets of ``syn/brg_top.sdc`` by the rule in the following table. The delays
+of a port between two units are given on a virtual copy of ``clk``
+(``clk_ports``) whose latency follows the unit's clock tree, because the
+register on the far side of such a port is clocked by a tree of the same depth.
+A port of brg_top is timed on ``clk`` at the pin, as in the assembled block,
+except for its latest input arrival, which is taken on ``clk_ports`` and so
+comes later by the unit's tree. A path from a pin of brg_top that passes
+through one unit into another would otherwise use up, in the first unit, the
+tree latency that the second unit's budget already counts on.
 
-========================================  ==============  ==============
-Port                                      Max delay       Min delay
-========================================  ==============  ==============
-unit port that is a port of brg_top       as brg_top      20 ps
-``rst_n``                                 25% of period   20 ps
-port between two units                    35% of period   20 ps
-``gate_in`` (synchronizer input)          false path      false path
-========================================  ==============  ==============
+========================================  =========================  ====================
+Port                                      Max delay                  Min delay
+========================================  =========================  ====================
+input of brg_top                          as brg_top, ``clk_ports``  20 ps, ``clk``
+output of brg_top                         as brg_top, ``clk``        20 ps, ``clk``
+``rst_n``                                 25% of period,             20 ps, ``clk``
+                                          ``clk_ports``
+port between two units                    35% of period,             20 ps, ``clk_ports``
+                                          ``clk_ports``
+``gate_in`` (synchronizer input)          false path                 false path
+========================================  =========================  ====================
 
 A unit port that is a port of brg_top carries the same name in the unit, which
 ``syn/unit_netlists.py`` checks. The delays are those outside the unit. Each
@@ -1160,15 +1186,10 @@ The paths that cross a unit border are those through a unit port. They are
 reported in two groups, the paths between units and the paths to or from a
 port of brg_top. The run gives the worst setup and hold slack of the whole
 block and of each group, and the ten worst paths of each group, one for each
-endpoint. The block passes when no path between units has negative setup or
-hold slack at either corner. The other figures are printed but do not decide
-the outcome, because the unit sign-off already times every path inside a unit
-and every path from or to a port of brg_top. In the block run the port delays
-of ``syn/brg_top.sdc`` are taken from the ``clk`` port with no clock latency,
-so a register one unit tree away from an input port shows a hold violation
-that a chip clock tree, which clocks the port's far side through a tree of
-the same depth, would not have. The unit sign-off takes those ports from a
-port clock that follows the unit's tree.
+endpoint. The block passes when no path of either group has negative setup or
+hold slack at either corner. In the block run the port delays of
+``syn/brg_top.sdc`` are taken from the ``clk`` port with no clock latency, so
+every input of brg_top must meet hold at a register one unit tree away.
 
 5.3 Pass criteria
 -----------------
@@ -1181,8 +1202,8 @@ A unit passes when all of the following hold:
 * the equivalence checker proves the routed netlist equal to the unit's RTL
   (exit 0, and an undecided proof fails)
 
-The assembled block passes when no path between units has negative setup or
-hold slack at WC or at BC (section 5.2).
+The assembled block passes when no path between units and no path to or from a
+port of brg_top has negative setup or hold slack at WC or at BC (section 5.2).
 
 ``syn/pnr_report.py`` prints the unit table and the block figures, and fails
 on a missing report, a missing line or a line it cannot parse. Where the
@@ -1715,13 +1736,10 @@ The following points were not run or not checked:
   register record of section 5.6 (outside the make targets), printed a worst
   slack of -162 ps on the first release 1.8 RTL and was not run on the final
   RTL. The difference was not investigated.
-* In the block run the hold paths from the top-level input ports have
-  negative slack, down to -124.2 ps at WC and -90.7 ps at BC, both from
-  ``pwdata`` into registers of brg_csr. The run takes the port delays of
-  brg_top from the ``clk`` port with no clock latency, while the capturing
-  registers sit one unit clock tree away. The unit sign-off times these ports
-  from a port clock that follows the unit's tree, and no chip-level clock
-  tree is modelled, so these figures are not a pass criterion.
+* The block run takes the port delays of brg_top from the ``clk`` port with no
+  clock latency, and no chip-level clock tree is modelled, so the figures of
+  the paths to and from the pins hold for a chip whose registers beside the
+  block are clocked at the ``clk`` pin of brg_top.
 * DRC is the router's own check. No sign-off DRC deck for ASAP7 beyond the
   flow's was run, and LVS was not run.
 * The power replays play each unit's input ports through its routed netlist.
