@@ -31,9 +31,12 @@ slow_libs+=(
 lib_args=()
 for l in "${slow_libs[@]}"; do lib_args+=(--lib "$l"); done
 
+# Nets that reach 32 or more register data pins (the write data of the flop
+# tables reaches 256 word groups) get their buffers here rather than in layout,
+# so that the OpenSTA run below times them as built.
 gatesyn --top "$top" "${lib_args[@]}" --threads "$(nproc)" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
-  --sdc syn/brg_top.sdc --same-polarity --stat "$out/$top.stat" \
+  --sdc syn/brg_top.sdc --same-polarity --figures 'pin_trees 32' --stat "$out/$top.stat" \
   -o "$out/$top.v" -f rtl/brg_top.f 2>&1 | tee "$out/synth.log"
 
 {
@@ -47,3 +50,12 @@ gatesyn --top "$top" "${lib_args[@]}" --threads "$(nproc)" \
   echo "exit"
 } > "$out/sta.tcl"
 sta -no_init -exit "$out/sta.tcl" 2>&1 | tee "$out/timing.rpt"
+
+# the run fails on a negative worst slack or a report without one
+wns=$(sed -n 's/^wns max //p' "$out/timing.rpt" | tail -1)
+[[ -n $wns ]] || { echo "synth: no worst slack in $out/timing.rpt"; exit 1; }
+if awk -v wns="$wns" 'BEGIN { exit !(wns < 0) }'; then
+  echo "synth: FAIL: worst slack $wns ps"
+  exit 1
+fi
+echo "synth: worst slack $wns ps, met"
