@@ -252,23 +252,28 @@ module brg_coinc_tb;
   end
 
   brg_csr_snapshot u_snapshot (
-      .clk       (clk),
-      .gated_clk (clk),
-      .rst_n     (rst_n),
-      .command   (cmd.snapshot),
-      .time_load (cmd.time_load),
-      .periodic  (cfg.snap_periodic),
-      .interval  (cfg.snap_interval),
-      .now       (now),
-      .counters  (counter_values),
-      .snap_busy (snap_busy),
-      .snap_latch(snap_latch),
-      .snap_start(snap_start),
-      .snap_held (snap_held),
-      .snap_wake (),
-      .snap_index(snap_index),
-      .snap_value(snap_value)
+      .clk         (clk),
+      .gated_clk   (clk),
+      .rst_n       (rst_n),
+      .cg_open     (1'b1),
+      .test_cg_en  (1'b0),
+      .command     (cmd.snapshot),
+      .time_load   (cmd.time_load),
+      .periodic    (cfg.snap_periodic),
+      .interval    (cfg.snap_interval),
+      .now         (now),
+      .counters    (counter_values),
+      .snap_busy   (snap_busy),
+      .snap_start  (snap_start),
+      .snap_held   (snap_held),
+      .snap_wake   (),
+      .snap_pending(),
+      .snap_index  (snap_index),
+      .snap_value  (snap_value)
   );
+
+  // the clock in which the shadow takes the counts
+  assign snap_latch = u_snapshot.snap_latch;
 
   // ---------------------------------------------------------------------------
   // List-mode sink with backpressure
