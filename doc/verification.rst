@@ -1058,8 +1058,8 @@ and after it, and the run fails when either is zero.
 -----------
 
 The results of ``make gls`` on the final RTL of this revision, whose
-synthesis gives 319,739 cells (74,672 of them registers, 80 clock gates and
-15 macros), are listed below.
+synthesis gives 323,770 cells (97,745 of them registers, 640 clock gates and
+13 macros), are listed below.
 
 ===============================  ==============================================
 Figure                           Result
@@ -1067,11 +1067,13 @@ Figure                           Result
 top_smoke on the netlist         pass, model comparison with no error
 clocks checked in reset          8, every control output known
 clocks checked after reset       241,137, every control output known
-synthesis and simulation         65 s and 38 s
+synthesis and simulation         377 s and 353 s, beside a CI run
 ===============================  ==============================================
 
 ``make pnr`` ended at its power step, whose ratio check fails (section 5.5),
-so ``make gls`` was run on its own, on the final RTL.
+so ``make gls`` was run on its own, on the final RTL. The netlist holds cells
+of both threshold voltages, and the models of the SRAM-Vt cells are written
+from their Liberty files for each run.
 
 An earlier revision of the exchange failed this run. Once an import's first
 beat arrived, ``s_imp_tready`` went unknown, because a new deadline register
@@ -1236,364 +1238,115 @@ part in a million. In the run of this revision both totals were
 5.4 Results
 -----------
 
-The units were laid out again from the final RTL of this revision by one run
-of ``make pnr`` (24 minutes on eight cores, shared with a test run). No ECO or
-metal change was made, so the tree holds no ECO script. The steps took 38 s
-(synthesis), 822 s (layouts), 288 s (sign-off timing), 24 s (block timing),
-18 s (activity runs), 20 s (window and port cut), 164 s (power runs) and 44 s
-(equivalence). The following table gives the figures of the
-routed units as ``syn/pnr_report.py`` printed them. Cells are the standard
-cells after layout, buffers included and fill and tap cells left out. Slack is
-in ps at 360 MHz, and area is that of the die.
+The units were laid out from the final RTL of this revision by one run of
+``make pnr`` (53 minutes on eight cores, shared with test runs). No ECO or
+metal change was made, so the tree holds no ECO script. The steps took 143 s
+(synthesis), 1,877 s (layouts) and 680 s (sign-off timing), and the rest about
+eight minutes. The following table gives the figures of the routed units as
+``syn/pnr_report.py`` printed them. Cells are the standard cells after layout,
+buffers included and fill and tap cells left out. Slack is in ps at 360 MHz,
+and area is that of the die.
 
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 Unit             Cells    Macros  WNS WC  WNS BC  Hold WC  Hold BC  DRC  Unrouted  Area um2
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
-brg_adc_ingest    30,255       0   178.3   473.3     73.3     10.3    0         0      5,352
-brg_pulse_eng     46,534       5   137.3   478.7     81.6     13.4    0         0     39,830
-brg_anger         13,767       4   274.1   535.1     88.6     14.4    0         0     38,092
-brg_energy        12,092       3   147.9   470.9     95.3     16.3    0         0     45,532
-brg_tdc           24,600       1   117.5   388.7     94.8     16.6    0         0     38,518
-brg_match         67,870       1    49.1   923.7     79.3     22.9    0         0     51,907
-brg_sort          28,225       0    85.4   601.6    112.2     27.0    0         0      6,477
-brg_xchg         124,704       0    76.9   404.2     81.4     14.8    0         0     23,422
-brg_coinc         50,538       0   100.2   542.5     75.8     10.8    0         0      9,363
-brg_lm            43,173       0    72.2   551.9     91.0     15.8    0         0      8,744
-brg_csr           44,658       0   241.6   591.6     64.3     10.1    0         0      7,331
-brg_live          51,417       1    84.8   924.7    101.4     25.5    0         0     83,262
+brg_adc_ingest    25,992       0   112.9   968.4     92.4     12.9    0         0      4,556
+brg_pulse_eng     61,117       4    58.7   501.6    106.1     23.5    0         0     46,697
+brg_anger         12,376       4   269.7   556.5    114.4     27.7    0         0     38,102
+brg_energy        10,615       3   143.1   460.6     97.9     16.6    0         0     45,528
+brg_tdc           54,473       0   107.0   981.0    132.7     30.6    0         0     17,438
+brg_match         64,329       1    94.0   972.1    123.2     20.5    0         0     52,146
+brg_sort          26,510       0    41.9   552.6    104.2     28.6    0         0      6,507
+brg_xchg          73,134       0     9.2   335.3    102.8     10.9    0         0     17,849
+brg_coinc         47,808       0    87.3   511.5     82.5     12.8    0         0      9,389
+brg_lm            43,571       0   108.0   503.4     90.9     12.5    0         0      8,759
+brg_csr           40,120       0     3.0   595.4     94.7     10.7    0         0      6,502
+brg_live          45,259       1   114.3   984.8    123.6     23.6    0         0     83,220
 ===============  =======  ======  ======  ======  =======  =======  ===  ========  =========
 
 Every unit passes, and the equivalence checker proved every routed unit equal
-to its RTL. The block holds 15 macros. The fine tables are 8 x 128 x 16 bits
-in the same 2048 x 39 macro of brg_tdc (design review finding W9). The
-smallest setup slack is brg_match's 49.1 ps at WC, at its hit expiry time
-register, and the smallest hold slack is brg_csr's 10.1 ps at BC. As in earlier releases, the slack of a unit moves by tens of picoseconds
-between synthesis runs of the whole block (brg_coinc had 25.6 ps and brg_match
-29.8 ps in the previous layout of release 1.8, and brg_coinc 100.2 ps now).
+to its RTL. The block holds 13 macros. The smallest setup slack is brg_csr's
+3.0 ps at WC and the smallest hold slack brg_csr's 10.7 ps at BC.
 
 The assembled block was timed from the routed units in the same run (section
 5.2). Its slack in ps on the paths that cross a unit border, with the worst
-path of each group at each corner, is listed below.
+path of each group, is listed below.
 
-==============  =====  ======  ======  ===================================================================
+==============  =====  ======  ======  ======================================================================
 Paths           Check  Corner   Slack  Worst path
-==============  =====  ======  ======  ===================================================================
-between units   setup  WC       216.8  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
-between units   setup  BC      1535.3  u_csr/u_events.command_q[3] to u_csr/u_counters.g_group[3].value[95]
-between units   hold   WC       415.0  u_sort/recovered_q to u_csr/u_counters.g_group[9].value[8]
-between units   hold   BC       155.6  u_adc_ingest/sample_q[336] to a write-data pin of a u_pulse_eng store macro
-top-level port  setup  WC       129.3  rst_n to pslverr
-top-level port  setup  BC       557.0  rst_n to pslverr
-top-level port  hold   WC      -124.2  pwdata[0] to u_csr/u_regs.lm_eshift_q[0]
-top-level port  hold   BC       -90.7  pwdata[0] to u_csr/u_regs.lm_eshift_q[0]
-==============  =====  ======  ======  ===================================================================
+==============  =====  ======  ======  ======================================================================
+between units   setup  WC      -218.7  u_xchg/u_merge.merged_valid to u_csr/u_tables.wdata_q[11]
+between units   setup  BC      1480.4
+between units   hold   WC       441.9
+between units   hold   BC       125.9
+top-level port  setup  WC         9.5
+top-level port  setup  BC       696.8
+top-level port  hold   WC       141.7
+top-level port  hold   BC        39.1
+==============  =====  ======  ======  ======================================================================
 
-Every path between units meets setup and hold at both corners, so the
-assembled block passes (section 5.3). The negative hold slack of the top-level
-input ports is not a pass criterion, for the reason given in section 6.2.
+The paths between units miss setup at WC, from the merge's valid flag of
+brg_xchg into the table window registers of brg_csr, so the assembled block
+and ``make pnr`` fail. The paths from and to the pins of brg_top pass at both
+corners.
 
 5.5 Idle power
 --------------
 
 The power of each unit at WC over the two windows of this revision is listed
-below, in mW. The tests are top_idle (RUN set with clock gating on, lane noise
-alone, every import carrying one watermark a microsecond, time tags on) and
-top_rated_load (4 M/s of local singles with physical pile-up, and 32 M/s of
-import singles over the eight imports), both with live time on at
-LT_LOG2 = 18 (``+LT_LOG2=18``, set by ``tools/pnr_activity.sh``) and plain
-list mode. The rated-load window runs from clock 231,826 to 249,826 of its
-test, starting 1,830 clocks after the clock that sets RUN, at the first
-coincidence word, not at the format word written 8 clocks after the rise. The
-idle window runs from clock 231,832 to 249,832 of top_idle, the same 1,830
-clocks after its RUN clock. Neither test sets RS_EN or WALK_EN. The method
-is given in section 5.3. The figures come from the run of ``make pnr`` of
-section 5.4. The totals are those of its power step, which adds the unrounded
-unit figures. The last column is the idle figure of release 1.7.
+below, in mW, with the figures of release 1.8 before this revision. The tests
+and windows are those of the earlier releases: top_idle (RUN set with clock
+gating on, lane noise alone, every import carrying one watermark a
+microsecond, time tags on) and top_rated_load (4 M/s of local singles with
+physical pile-up, and 32 M/s of import singles over the eight imports), both
+with live time on at LT_LOG2 = 18 and plain list mode, over 18,000 clocks
+starting 1,830 clocks after the clock that sets RUN. The figures come from the
+run of ``make pnr`` of section 5.4.
 
-===============  ======  ===========  ==============
-Unit             Idle    Rated load   Idle, rel. 1.7
-===============  ======  ===========  ==============
-brg_adc_ingest    0.665        0.696           0.678
-brg_pulse_eng     1.354        3.202           1.339
-brg_anger         0.545        0.651           0.545
-brg_energy        0.418        0.470           0.414
-brg_tdc           0.184        0.273           0.183
-brg_match         0.242        2.404           0.243
-brg_sort          0.077        1.638           0.068
-brg_xchg          0.342        2.203           0.368
-brg_coinc         0.125        1.985           0.121
-brg_lm            0.097        0.245           0.098
-brg_csr           0.185        0.251           0.179
-brg_live          0.237        0.596           0.231
-===============  ======  ===========  ==============
+===============  ======  ===========  ==========  ================
+Unit             Idle    Rated load   Idle, 1.8   Rated load, 1.8
+===============  ======  ===========  ==========  ================
+brg_adc_ingest    0.386        0.457       0.665             0.696
+brg_pulse_eng     1.173        2.889       1.354             3.202
+brg_anger         0.530        0.631       0.545             0.651
+brg_energy        0.398        0.450       0.418             0.470
+brg_tdc           0.033        0.127       0.184             0.273
+brg_match         0.161        2.341       0.242             2.404
+brg_sort          0.020        1.575       0.077             1.638
+brg_xchg          0.116        1.701       0.342             2.203
+brg_coinc         0.026        0.647       0.125             1.985
+brg_lm            0.032        0.128       0.097             0.245
+brg_csr           0.041        0.113       0.185             0.251
+brg_live          0.151        0.490       0.237             0.596
+total             3.067       11.548       4.473            14.615
+===============  ======  ===========  ==========  ================
 
-Idle power is 30.6% of rated-load power, so the requirement of 25% is still
-missed, as it was after the two attempts below (30.1% in release 1.1). The
-release 1.8 arithmetic moves brg_match's rated-load figure from 2.294 mW in
-release 1.7 to 2.404 mW (the wider hit FIFOs and timestamp adder are clocked
-with every hit and event). Against the earlier layout of release 1.8 (4.451 mW
-and 14.574 mW), every unit is within 0.015 mW at idle and 0.03 mW at rated
-load. brg_xchg, whose stale bound is formed from the ungated ``now`` with 27
-fewer registers, went from 0.349 to 0.342 mW at idle. brg_csr went from 0.170
-to 0.185 mW with 366 more cells after layout, although its RTL gained only a
-term of its IDLE logic. The cause of that rise was not traced. The attempts
-are listed below.
+Idle power is 26.6% of rated-load power, so the requirement of 25% is still
+missed. The idle figure fell by 1.41 mW, from four changes: standard cells of
+two threshold voltages, the COEF and FINE tables in gated flops instead of two
+macros, the ingest's sums formed from the held samples without the difference
+and pair registers, and register groups, FIFO words and time-base digits
+behind gates of their own in brg_xchg, brg_csr, brg_coinc, brg_sort, brg_lm
+and brg_live. The same changes cut the rated-load figure by 3.07 mW, most of
+it in brg_coinc and brg_xchg, whose registers no longer load on every
+watermark, so the ratio moved less than the idle figure. The 13 macros leak
+1.68 mW, and the four store macros take about 0.53 mW more for the write of
+one bank a strobe. Those 2.2 mW alone are 19% of the rated-load figure.
+Earlier attempts are listed below.
 
 =============================================  ======  ======  =====
 Revision                                       Idle    Rated   Ratio
 =============================================  ======  ======  =====
 release 1.0 (10 us port replay from reset)     15.916  29.527  53.9%
 attempt 1: shared store words, ingest stage     4.268  14.022  30.4%
-gates, counter, queue, retire and FIFO gates,
-constant registers removed
-attempt 1, rated-load test at the               4.268  13.964  30.6%
-specification's 32 M/s of import singles
+gates, counter, queue, retire and FIFO gates
 attempt 2: a gate per import and per merge      4.071  13.535  30.1%
-group, ingest stage enables held high while
-the stage gates work
-release 1.2: depth of interaction, stale        4.143  13.617  30.4%
-limits behind a gate of their own
-release 1.3: scatter recovery                   4.150  13.635  30.4%
-release 1.4: live time, 15 macros, measured     4.421  14.444  30.6%
-with LT_EN set
-release 1.5: list-mode compression, packer      4.363  14.353  30.4%
-in brg_lm, no macro
-release 1.6: singles-rate randoms, counts       4.424  14.420  30.7%
-and estimator behind a gate of their own
-release 1.7: time-walk correction, walk         4.467  14.557  30.7%
-registers and table behind gates of their own
-release 1.8: walk sum with fraction bits,       4.451  14.574  30.5%
-16-bit fine tables, one rounding
-release 1.8: stale bound from the ungated       4.473  14.615  30.6%
-time base, snapshot requests in STATUS.IDLE
+group, ingest stage enables held high
+release 1.8 before this revision                4.473  14.615  30.6%
+two threshold voltages and the ingest rework    3.561  13.502  26.4%
+(four units with the earlier RTL)
+this revision                                   3.067  11.548  26.6%
 =============================================  ======  ======  =====
-
-The first attempt's rated-load test carried 2 M/s of random singles on each
-import, 19 M/s with the partners of local photons, which is less than the
-specification's rated load of 32 M/s. The test now carries 32 M/s, and the
-rated-load figure barely changed, because at rated load the exchange's gates
-are open for most clocks with either import rate.
-
-What remains at idle is listed below. The fifteen macros leak 1.93 mW
-(about 129 uW each in the Liberty models), the store writes clock two macros a
-strobe for about 0.53 mW, and the ingest takes 0.67 mW, most of it for the
-lanes, sums, baselines and trigger state that are loaded once a strobe. These
-are 3.1 mW of the 4.47 mW. The rest is cell leakage, clock roots above the
-gates, one watermark a microsecond on each import and the export, and the time
-base. Below 25% would need idle power under 3.65 mW at this rated-load
-figure, so everything besides those 3.1 mW would have to fit in 0.55 mW, where
-it takes 1.4 mW now.
-
-The ten largest consumers of each unit in the idle window follow, from the
-per-cell report of the power step of ``make pnr``, in uW with their leakage.
-Registers are grouped by the submodule or register they belong to, gates by
-the register group whose inputs they feed ("logic of several groups" where
-they feed more than one), clock buffers by the clock gate above them ("clock
-tree" above every gate), and each macro stands alone.
-
-brg_adc_ingest, 0.665 mW in the idle window:
-
-==========================  ========  =========
-Consumer                          uW    Leakage
-==========================  ========  =========
-sample_q                       75.63       7.30
-g_block[4]                     46.39       1.81
-g_block[3]                     45.88       1.80
-g_block[0]                     45.81       1.85
-g_block[1]                     45.56       1.83
-g_block[2]                     45.07       1.84
-g_block[6]                     45.06       1.84
-g_block[5]                     44.86       1.86
-g_block[7]                     44.79       1.80
-clock gate g_stage_gate[4]     39.24       0.38
-==========================  ========  =========
-
-brg_pulse_eng, 1.354 mW in the idle window:
-
-=========================================================================  ========  =========
-Consumer                                                                         uW    Leakage
-=========================================================================  ========  =========
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    263.37     129.59
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[1].g_256x256.u_ram    263.22     129.58
-macro u_store.g_bank[0].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    259.62     128.91
-macro u_store.g_bank[1].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_ram    259.50     128.90
-macro u_coef_ram.u_ram.g_macros.g_row[0].g_col[0].g_256x32.u_ram             132.20     128.95
-logic of several groups                                                       80.85      10.10
-u_queue                                                                       25.31      21.36
-clock tree                                                                    23.73       0.04
-u_retire                                                                      10.70      10.70
-u_peak                                                                         9.57       9.57
-=========================================================================  ========  =========
-
-brg_anger, 0.545 mW in the idle window:
-
-===============================================================  ========  =========
-Consumer                                                               uW    Leakage
-===============================================================  ========  =========
-macro u_posmap.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.28     128.91
-macro u_posmap.u_ram.g_macros.g_row[1].g_col[0].g_2048x39.u_ram    131.10     128.91
-macro u_posmap.u_ram.g_macros.g_row[3].g_col[0].g_2048x39.u_ram    130.56     128.93
-macro u_posmap.u_ram.g_macros.g_row[2].g_col[0].g_2048x39.u_ram    130.54     128.96
-head                                                                 5.58       5.58
-logic of several groups                                              4.29       2.65
-sum_q                                                                1.29       1.29
-u_posmap                                                             1.24       0.86
-clock gate u_clock_gate                                              0.82       0.66
-num_x_q                                                              0.70       0.70
-===============================================================  ========  =========
-
-brg_energy, 0.418 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_gain.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram        135.64     129.07
-macro u_flood.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram      132.56     129.04
-macro u_spectra.u_bins.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    131.55     129.02
-head                                                                   2.94       2.94
-logic of several groups                                                2.58       2.58
-match_s1                                                               2.49       2.49
-u_spectra                                                              2.27       2.27
-u_flood                                                                2.26       2.26
-output ports                                                           0.94       0.94
-u_gain                                                                 0.76       0.75
-=================================================================  ========  =========
-
-brg_tdc, 0.184 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_fine_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.70     128.98
-u_density                                                             44.59      44.59
-logic of several groups                                                4.09       4.09
-clock gate u_clock_gate                                                1.71       1.61
-now_q                                                                  1.51       0.83
-word_q                                                                 0.62       0.62
-output ports                                                           0.53       0.53
-u_fine_ram                                                             0.39       0.39
-hit_q                                                                  0.33       0.33
-density_wdata_q                                                        0.32       0.32
-=================================================================  ========  =========
-
-brg_match, 0.242 mW in the idle window:
-
-=================================================================  ========  =========
-Consumer                                                                 uW    Leakage
-=================================================================  ========  =========
-macro u_skew_ram.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    130.60     128.99
-u_walk                                                                39.21      39.21
-logic of several groups                                                8.20       8.20
-expire_time                                                            6.53       1.36
-hit_low_stage                                                          4.86       4.86
-g_fifo[5]                                                              4.63       4.63
-g_fifo[2]                                                              4.53       4.53
-g_fifo[6]                                                              4.44       4.44
-g_fifo[1]                                                              4.37       4.37
-g_fifo[4]                                                              4.37       4.37
-=================================================================  ========  =========
-
-brg_sort, 0.077 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-entry                       36.56      23.42
-clock tree                   9.22       0.02
-clock gate u_clock_gate      9.21       1.39
-logic of several groups      8.86       7.06
-release_coarse               3.98       0.50
-in_single                    1.64       1.23
-wm_deadline                  1.34       0.60
-entry_due                    1.32       0.94
-out_beat                     1.04       0.62
-drain_until                  0.80       0.54
-=======================  ========  =========
-
-brg_xchg, 0.342 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-clock tree                  48.59       0.08
-logic of several groups     34.06      16.73
-u_local_queue               30.63      22.90
-g_import[2]                 21.17      16.11
-g_import[5]                 21.06      16.05
-g_import[1]                 20.97      15.92
-g_import[0]                 20.84      15.78
-g_import[6]                 20.78      15.75
-g_import[7]                 20.50      15.49
-g_import[4]                 20.48      15.43
-=======================  ========  =========
-
-brg_coinc, 0.126 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-u_delay                     39.53      35.47
-u_prompt                    25.53      12.70
-u_delayed                   22.68      11.24
-clock gate u_clock_gate     14.92       1.55
-logic of several groups     10.17       9.88
-clock tree                   8.19       0.02
-output ports                 1.93       1.90
-clock gate u_delay           1.83       1.83
-prompt_settle                0.35       0.01
-flush_left                   0.22       0.17
-=======================  ========  =========
-
-brg_lm, 0.097 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-u_out_fifo                  36.58      30.01
-clock tree                   9.40       0.02
-u_pack                       7.55       6.18
-clock gate u_clock_gate      7.37       2.56
-output ports                 7.05       6.75
-logic of several groups      6.91       2.28
-u_tags                       5.84       2.43
-u_prompt_stage               4.27       3.57
-u_live_stage                 3.39       2.99
-u_delayed_stage              2.43       2.02
-=======================  ========  =========
-
-brg_csr, 0.185 mW in the idle window:
-
-=======================  ========  =========
-Consumer                       uW    Leakage
-=======================  ========  =========
-clock tree                  57.72       0.11
-u_snapshot                  25.93      12.77
-logic of several groups     25.91      24.89
-u_counters                  24.26      24.20
-u_timebase                  17.22       0.40
-output ports                11.50       8.97
-u_events                     9.69       0.66
-u_regs                       8.35       9.32
-clock gate u_counters        2.74       1.51
-u_apb                        1.28       1.37
-=======================  ========  =========
-
-brg_live, 0.237 mW in the idle window:
-
-===============================================================  ========  =========
-Consumer                                                               uW    Leakage
-===============================================================  ========  =========
-macro u_counts.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_ram    129.74     129.03
-u_randoms                                                           69.87      69.87
-logic of several groups                                              8.66       3.78
-dead_count                                                           7.57       7.57
-u_counts                                                             6.40       6.40
-u_sweep                                                              3.48       3.46
-clock tree                                                           3.07       0.01
-clock gate u_randoms                                                 2.32       2.22
-dead_amount                                                          1.04       1.04
-clock gate u_clock_gate                                              0.96       0.86
-===============================================================  ========  =========
 
 5.6 Constant registers
 ----------------------
@@ -1687,32 +1440,34 @@ and bits 16 and 17 of several frame registers) were removed as well.
 6.1 Runs
 --------
 
-The runs behind the release 1.8 figures of this document and of the README,
-and the RTL that each one saw, are listed below.
+The runs behind the figures of this document and of the README, and the RTL
+that each one saw, are listed below.
 
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL of release 1.8,  pass in 25 minutes, with the two rated-
-                                   clean clone, empty HOME    load compression tests listed as known
-                                                              failures
-``.ci/run``, the run before        final RTL of release 1.8,  fail in the coverage step on
-                                   clean clone, empty HOME    top_cg_quiet_1, whose test was then
-                                                              changed (section 6.7)
-``make test-long``                 final RTL of release 1.8   7 of 7 pass, beside the failed CI run
-``make pnr``                       final RTL of release 1.8   every unit and the assembled block pass
-                                                              (section 5.4), the power step fails on
-                                                              the idle ratio (section 5.5) and ends
-                                                              the run
-``make gls``                       final RTL of release 1.8   pass (section 4.4), run on its own
+``.ci/run``                        final RTL, clean clone,    see the README, section 4 (CI run time)
+                                   empty HOME
+``make synth`` and ``make pnr``    final RTL but the          every unit passes and the pins of brg_top
+                                   coincidence testbench's    pass; the paths between units fail setup
+                                   snapshot ports             (section 5.4) and the power step fails on
+                                                              the idle ratio (section 5.5), which ends
+                                                              the run before ``make gls``
+``make gls``                       final RTL                  run on its own (section 4.4)
+top tests with port traces         final RTL but the          185 pass, 2 listed known failures; traces
+                                   coincidence testbench's    compared with those of release 1.8 (the
+                                   snapshot ports             README, section 5)
+``make test-long``                 release 1.8                not run on this revision
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change
 =================================  =========================  ========================================
 
-Only documents changed after the CI run. The protocol models were not run on
-releases 1.7 and 1.8, and they do not cover the last RTL change of release
-1.6, the time-walk correction or its new arithmetic, which change no protocol
-they model.
+Only documents changed after the CI run. The ``make synth`` of the ``make
+pnr`` run above used the synthesis script before its change to build buffers
+for nets to 32 or more register pins, and it reported -135.2 ps from the
+unbuffered write data of the FINE flops. The protocol models were not run on
+releases 1.7 and 1.8 or on this revision, which changes no protocol they
+model. brg_pulse_eng's RTL took no idle-power change in this revision.
 
 6.2 Layout, timing and power
 ----------------------------
@@ -1723,19 +1478,13 @@ The following points were not run or not checked:
   timed in the assembled block from the routed units (section 5.2), with ideal
   wires between units, no top-level clock tree and the brg_top glue logic not
   placed, so the delay of the wires between units and the skew of a top-level
-  clock tree are not checked. The routed units keep at least 49.1 ps of setup
+  clock tree are not checked. The routed units keep at least 3.0 ps of setup
   slack at WC.
 * The synthesis estimate of the whole block with wires (``make synth``) leaves
-  50 ps of the clock on the final RTL, where it left 6 ps on the release 1.8
-  RTL before its last repairs, 97 ps in the first release 1.8 synthesis and
-  between 7 and 71 ps over three syntheses of release 1.7. This is a thin
-  margin for a whole-block layout. Its latest path runs from the matcher's
-  record register (``event_in``) to the walk's centre register. OpenSTA on
-  the same netlist gives a worst slack of 331.3 ps without wires. The slack
-  report of the synthesis tool itself, run in the script that wrote the
-  register record of section 5.6 (outside the make targets), printed a worst
-  slack of -162 ps on the first release 1.8 RTL and was not run on the final
-  RTL. The difference was not investigated.
+  42 ps of the clock on the final RTL, and OpenSTA on the same netlist gives
+  291.2 ps without wires. Earlier syntheses left between 6 and 97 ps. This is
+  a thin margin for a whole-block layout. Its latest path runs from the
+  exchange's limit step register to an import's wait deadline.
 * The block run takes the port delays of brg_top from the ``clk`` port with no
   clock latency, and no chip-level clock tree is modelled, so the figures of
   the paths to and from the pins hold for a chip whose registers beside the

@@ -86,10 +86,12 @@ The units and the main data paths between them are shown below.
 - List-mode compression (CTRL.LM_COMPRESS). Each pair is coded as a record of
   at most 63 bits and packed into 64-bit words, lossless unless a TOF shift
   or the dropping of energies is set. Every loss is a whole record.
-- A clock gate per unit and further gates on register groups, queues, FIFOs,
-  imports, merge groups and counter groups, so that only the time base counts
-  on the free clock. Operand isolation, and single-port memories behind one
-  wrapper that clocks each macro only when it is accessed.
+- A clock gate per unit and further gates on register groups, queues, FIFO
+  words, imports, merge groups and counter groups, so that only the low digit
+  of the time base and a few one-bit flags run on the free clock. Operand
+  isolation, and single-port memories behind one wrapper that clocks each
+  macro only when it is accessed and keeps tables of up to 16,384 bits in
+  flops behind write gates. Standard cells of two threshold voltages.
 
 ## 3 Building and Testing
 
@@ -112,7 +114,7 @@ The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesis file list, slang on the simulation list, waivers with reasons in `rtl/lint.vlt` |
-| `test` | 414 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
+| `test` | 423 self-checking unit and top-level tests on fixed seeds with assertions on, then the double-precision accuracy check |
 | `elab` | elaboration check of the whole design for latches, combinational loops, undriven and multiply driven nets |
 | `mutants` | the 50 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `coverage` | every test again in Verilator with line, branch and cover-point coverage |
@@ -120,12 +122,12 @@ The make targets are listed below.
 | `model` | the two Murphi protocol models (outside CI, about five minutes) |
 | `synth` | full-size synthesis and slow-corner timing (outside CI) |
 | `gls` | synthesis, then top_smoke on the netlist from unknown state, with every control output checked known from reset on (outside CI) |
-| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, timing of the assembled block from the routed units, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 24 minutes with three layouts at once on eight cores shared with a test run) |
+| `pnr` | synthesis with the unit borders kept, layout of each unit, sign-off timing at WC and BC, timing of the assembled block from the routed units, equivalence of each routed unit, idle and rated-load power over 50 us windows, then `gls` once those pass (outside CI, 53 minutes with three layouts at once on eight cores shared with test runs) |
 | `test-long` | longer runs of `dv/top/long.list` (outside CI, 8 minutes with four at once) |
 
 The whole design is far past the 40,000-cell guide for one layout, so
 `make pnr` lays out the twelve units one at a time, at full size, from one
-configuration and one SDC. brg_xchg, with about 125,000 cells after layout, is
+configuration and one SDC. brg_xchg, with about 73,000 cells after layout, is
 laid out whole, because its layout takes under ten minutes. The paths between
 units are then timed on the assembled block, from the routed netlists and
 their parasitics, with ideal wires between the units.
@@ -143,7 +145,7 @@ target that measured it.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Reference kernel service (symmetric, 32 taps, N = 2) | at most 48 clocks per trigger | 42.7 clocks back to back | `test` (pe_back_to_back) |
-| Pulse engine enable duty at 10% load | under 20% | core gate 7.2% at top level and 5.7% in the unit testbench, checked; queue gate 0.75% and 0.59%, retire gate 0.62% and 0.49%, each store bank's macros 16.4% and 15.6%, COEF macro 3.9% and 3.1%, write tracking gate 25.0% in both (missed), any enable of the unit 31.0% and 29.7% (missed) | `test` (top_power_10pct, pe_duty) |
+| Pulse engine enable duty at 10% load | under 20% | core gate 7.2% at top level and 5.7% in the unit testbench, checked; queue gate 0.75% and 0.59%, retire gate 0.62% and 0.49%, each store bank's macros 16.4% and 15.6%, COEF reads 3.9% and 3.1%, write tracking gate 25.0% in both (missed), any enable of the unit 31.0% and 29.7% (missed) | `test` (top_power_10pct, pe_duty) |
 | Pulse engine core enable duty, idle run | (none) | 0 of 44,130 clocks | `test` (top_idle) |
 | Rated load, 500 k singles/s per block, 32 M/s over eight imports, 200 us | no late singles, no losses beyond counted pile-up | late 0, queue overflow 0, stale 0, local merge overflow 0 | `test` (top_rated_load) |
 | Rated load over 2 ms | as above | 8,082 triggers and 6,735 coincidence outcomes, late 0, queue overflow 0, stale 0, local merge overflow 0 | `test-long` (top_rated_load_long) |
@@ -187,12 +189,13 @@ target that measured it.
 | Mutants | every mutant killed, at most two waived | 48 killed, 2 waived, of 50 (25 control and 25 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's reference product built from the unit's own operand registers) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
-| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 319,739 cells, 74,672 flops, 80 clock gates, 15 macros (ten 2048 x 39, four 256 x 256, one 256 x 32), 50 ps to spare by the synthesis layout estimate (331.3 ps by OpenSTA without wires), 4 register bits constant | `synth` (the same script, run by `gls`) |
+| Full-size synthesis at the slow corner, 360 MHz | no negative slack | 323,770 cells, 97,745 flops, 640 clock gates, 13 macros (nine 2048 x 39, four 256 x 256), 42 ps to spare by the synthesis layout estimate, 291.2 ps by OpenSTA without wires, 4 register bits constant | `synth` (the same script, run by `gls`) |
 | Gate-level run from unknown state | top_smoke passes, control outputs known after reset | pass, every control output known in the 8 clocks checked in reset and the 241,137 after release | `gls` |
-| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 15 macros, worst setup slack 49.1 ps (WC, brg_match), worst hold slack 10.1 ps (BC, brg_csr), each routed unit proved equal to its RTL | `pnr` |
-| Paths between units, assembled from the routed units | no negative setup or hold slack | worst setup 216.8 ps (WC), worst hold 155.6 ps (BC), with ideal wires between units and no top-level clock tree | `pnr` |
+| Unit layouts at 360 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 12 units pass at full size, every net routed, 0 DRC, 13 macros, worst setup slack 3.0 ps (WC, brg_csr), worst hold slack 10.7 ps (BC, brg_csr), each routed unit proved equal to its RTL | `pnr` |
+| Paths between units, assembled from the routed units | no negative setup or hold slack | setup -218.7 ps (WC, brg_xchg merge valid flag into brg_csr's table window), missed; hold 125.9 ps (BC), with ideal wires between units and no top-level clock tree | `pnr` |
+| Paths from and to the pins of brg_top, assembled block | no negative setup or hold slack | setup 9.5 ps (WC), hold 39.1 ps (BC) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
-| Idle power against rated-load power | under 25% | 30.6% (4.47 mW idle, 14.62 mW rated load, WC), missed | `pnr` |
+| Idle power against rated-load power | under 25% | 26.6% (3.07 mW idle, 11.55 mW rated load, WC), missed | `pnr` |
 | CI run time | half an hour | 25 minutes (coverage 720 s) on eight cores | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
@@ -208,8 +211,9 @@ specification states as its rules are not listed here.
 | top_pack_rated_lossless fails with 0.943 packed words per coincidence against 0.93 | the stimulus forms about 2.1 M coincidences/s, half the plan's figure, so the flush timeout pads more words (listed in `dv/known_failures.list`) |
 | top_pack_rated_reduced fails with 0.743 against 0.65 | the stimulus pairs are randoms whose TOF is spread over the whole window, so the 8-bit TOF code is long for about half of them (listed in `dv/known_failures.list`) |
 | The pulse engine's write tracking gate is enabled in 25.0% of clocks at 10% load, and some enable of the unit in 31.0%, against 20% (`test`, top_power_10pct) | every accepted strobe writes the store, which opens the write tracking gate and the macros of one store bank, one clock in four at any load; meeting the figure would need another store write path |
-| Idle power is 30.6% of rated-load power against 25% (`pnr`) | missed after two attempts, because the leakage of the 15 macros, the store writes and the ingest's sample-rate registers alone take about 3.1 mW of the 4.47 mW idle figure |
-| The whole block has 50 ps of slack in the synthesis estimate with wires (`synth`) | a thin margin for a whole-block layout, which was not built; the estimate moved between 6 and 97 ps over earlier syntheses, the routed units keep at least 49.1 ps at WC, and a slack report of the synthesis tool outside the make targets once printed -162 ps (verification section 6.2) |
-| In the assembled-block timing, hold paths from brg_top's input ports miss by up to 124.2 ps at WC and 90.7 ps at BC (`pnr`) | that run takes the port delays of brg_top from the `clk` port with no clock latency, while the capturing registers sit one unit clock tree away; the unit sign-off times the same ports from a port clock that follows the unit's tree and passes, and no chip-level clock tree is modelled |
+| Idle power is 26.6% of rated-load power against 25%, so `make pnr` fails (`pnr`) | the 13 macros leak 1.68 mW and the store writes take about 0.53 mW, 19% of the rated-load figure, and the gating that cut idle power cut rated-load power too (verification section 5.5) |
+| In the assembled block, paths from brg_xchg's merge valid flag into brg_csr's table window registers miss setup by 218.7 ps at WC, so `make pnr` fails (`pnr`) | both units meet their own budgets (9.2 and 3.0 ps), and the path between them is longer than the two budgets allow; it was found in the last layout run and not repaired |
+| Port traces of the top tests against release 1.8 differ in three kinds of place | `irq` rises one clock later after a strobe error or a TDC word counted in a clock with RUN clear, because those increments now leave their units from registers; in top_cg_quiet_3 two `irq` pulses are absent; in top_lmp_ready_toggle_plain one drop tag counts 0x68 dropped words where it counted 0x69; every test passes, and the last two were not traced to their cause |
+| The whole block has 42 ps of slack in the synthesis estimate with wires (`synth`) | a thin margin for a whole-block layout, which was not built; the estimate moved between 6 and 97 ps over earlier syntheses (verification section 6.2) |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 84.8 ps to spare at WC |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
