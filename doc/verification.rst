@@ -1446,8 +1446,10 @@ that each one saw, are listed below.
 =================================  =========================  ========================================
 Run                                RTL                        Outcome
 =================================  =========================  ========================================
-``.ci/run``                        final RTL, clean clone,    see the README, section 4 (CI run time)
-                                   empty HOME
+``.ci/run``                        final RTL, clean clone,    pass in 53 minutes: 421 tests and the two
+                                   empty HOME                 listed known failures, 48 of 50 mutants
+                                                              killed, coverage 99.6% and 99.4%, 180 of
+                                                              180 plan points, 23 of 23 proofs
 ``make synth`` and ``make pnr``    final RTL but the          every unit passes and the pins of brg_top
                                    coincidence testbench's    pass; the paths between units fail setup
                                    snapshot ports             (section 5.4) and the power step fails on

@@ -185,7 +185,7 @@ target that measured it.
 | Frames cut by RUN at LT_LOG2 = 30 | small estimates keep their precision | six estimates from 7.5e-9 to 8.9e-8 exact, R x 2^30 / span equal to 2 W N M / span | `test` (top_rs_cut_log30, top_rs_cut_log18) |
 | Randoms sweep held past its deadline | the rest dropped and counted, both trailers written | 341 estimate words written and 43 lost as the randoms trailer says, LM_DROP_LIVE 43 in one drop tag after the deadline, no pair word lost | `test` (top_rs_deadline) |
 | RUN toggled 24 times against a stalled consumer, packing settings changed | the stream decodes with the last rise's settings | one format word for the rises that waited together and one after, every record decoded against the model | `test` (top_pack_rise_storm, lm_random_toggles) |
-| Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.7% of line points, 99.3% of branch points (brg_match 100% and 100%, brg_tdc 99.1% and 98.2%, brg_live 98.5% and 96.7%), 180 of 180 cover points of the plan | `coverage` |
+| Line and branch coverage, test-plan cover points | 90% each, every cover point hit | 99.6% of line points, 99.4% of branch points, 180 of 180 cover points of the plan | `coverage` |
 | Mutants | every mutant killed, at most two waived | 48 killed, 2 waived, of 50 (25 control and 25 data rows) | `mutants` |
 | Formal proofs | proved, bounded depth stated | 23 of 23 pass, unbounded (induction) for the FIFO, the sorter's scatter recovery join, the live-time count store, the randoms counts (at 4-bit and 27-bit counts) and the packer's bit stream (at a 5-bit payload and at full size), bounded for sorter order and single outcome (depth 10 to 11), merge (12 to 24), window (20 to 40) and the time-walk correction (22, with the multiplier's reference product built from the unit's own operand registers) | `formal` |
 | Protocol models | no error, no deadlock | both pass on release 1.6 (97 s and 121 s) | `model` |
@@ -196,7 +196,7 @@ target that measured it.
 | Paths from and to the pins of brg_top, assembled block | no negative setup or hold slack | setup 9.5 ps (WC), hold 39.1 ps (BC) | `pnr` |
 | Routed unit netlists against the RTL | proved equal | 12 of 12 proved | `pnr` |
 | Idle power against rated-load power | under 25% | 26.6% (3.07 mW idle, 11.55 mW rated load, WC), missed | `pnr` |
-| CI run time | half an hour | 25 minutes (coverage 720 s) on eight cores | `.ci/run` (the test command above) |
+| CI run time | half an hour | 53 minutes (coverage 1,347 s) on eight cores shared with a gate-level run and proofs of another tree, missed | `.ci/run` (the test command above) |
 
 The layout, power and gate-level tables are in `doc/verification.rst`,
 sections 4 and 5, and what was not run or reached is in its section 6.
