@@ -138,17 +138,17 @@ Lane ``4 * block + channel`` (channels A = 0, B = 1, C = 2, D = 3) sits in
 sampled in the clock in which ``adc_strobe`` is high. A strobe is accepted when
 ``rst_n`` is high and at least four clocks have passed since the previous
 accepted strobe. The first strobe after reset is always accepted. A strobe
-closer than four clocks to the previous one is ignored and counted
-(CNT_STROBE_ERR). Each accepted strobe has a 16-bit sample index, which is 0
-for the first accepted strobe after reset and wraps at 2^16.
+closer than four clocks to the previous one is ignored and counted in
+CNT_STROBE_ERR (section 8.10). Each accepted strobe has a 16-bit sample
+index, which is 0 for the first accepted strobe after reset and wraps at 2^16.
 
 3.3 TDC words
 -------------
 
 A word is taken in every clock in which ``tdc_valid`` is high. There is no
 backpressure. The word is accepted while CTRL.RUN is set and otherwise
-discarded and counted (CNT_TDC_DISCARD). RUN is sampled in the same clock as
-the word.
+discarded and counted in CNT_TDC_DISCARD (section 8.10). RUN is sampled in
+the same clock as the word.
 
 3.4 Gating, time sync and test
 ------------------------------
@@ -1504,10 +1504,15 @@ and clear, and writes the 64 words at one word per two clocks, so a snapshot
 takes 128 clocks. The latch falls in the clock in which the command takes
 effect or the deadline falls due. A request while a snapshot is being written
 is held and latches in the clock after the last word of that snapshot, and
-further requests merge into it. The counts of brg_lm (indices 42 to 49 and 56
-to 58) are added in the clock after their event (for SNAPSHOTS, the latch), so
-a snapshot latched in the clock after a time tag falls due does not hold that
-tag in TIME_TAGS.
+further requests merge into it.
+
+The counts of STROBE_ERR, TDC_HITS and TDC_DISCARD (indices 2, 11 and 12) and
+of brg_lm (indices 42 to 49 and 56 to 58) are added in the clock after their
+event (for SNAPSHOTS, the latch). For these counts, an event in the clock
+before a CNT_CLEAR takes effect or a snapshot latches is therefore counted in
+the next interval, and no event is lost or counted twice. A snapshot latched
+in the clock after a time tag falls due, for example, does not hold that tag
+in TIME_TAGS.
 
 Delayed words, snapshot words and drop tags are not ordered against prompt
 words or tags.

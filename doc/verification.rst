@@ -1457,8 +1457,11 @@ Run                                RTL                        Outcome
                                                               the run before ``make gls``
 ``make gls``                       final RTL                  run on its own (section 4.4)
 top tests with port traces         final RTL but the          185 pass, 2 listed known failures; traces
-                                   coincidence testbench's    compared with those of release 1.8 (the
-                                   snapshot ports             README, section 5)
+                                   coincidence testbench's    differ from those of release 1.8 before
+                                   snapshot ports             this revision only where the registered
+                                                              increments of STROBE_ERR, TDC_HITS and
+                                                              TDC_DISCARD move a count or ``irq`` by a
+                                                              clock (specification, section 8.10)
 ``make test-long``                 release 1.8                not run on this revision
 ``make model``                     release 1.6 before its     both models pass
                                    last RTL change

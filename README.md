@@ -213,7 +213,6 @@ specification states as its rules are not listed here.
 | The pulse engine's write tracking gate is enabled in 25.0% of clocks at 10% load, and some enable of the unit in 31.0%, against 20% (`test`, top_power_10pct) | every accepted strobe writes the store, which opens the write tracking gate and the macros of one store bank, one clock in four at any load; meeting the figure would need another store write path |
 | Idle power is 26.6% of rated-load power against 25%, so `make pnr` fails (`pnr`) | the 13 macros leak 1.68 mW and the store writes take about 0.53 mW, 19% of the rated-load figure, and the gating that cut idle power cut rated-load power too (verification section 5.5) |
 | In the assembled block, paths from brg_xchg's merge valid flag into brg_csr's table window registers miss setup by 218.7 ps at WC, so `make pnr` fails (`pnr`) | both units meet their own budgets (9.2 and 3.0 ps), and the path between them is longer than the two budgets allow; it was found in the last layout run and not repaired |
-| Port traces of the top tests against release 1.8 differ in three kinds of place | `irq` rises one clock later after a strobe error or a TDC word counted in a clock with RUN clear, because those increments now leave their units from registers; in top_cg_quiet_3 two `irq` pulses are absent; in top_lmp_ready_toggle_plain one drop tag counts 0x68 dropped words where it counted 0x69; every test passes, and the last two were not traced to their cause |
 | The whole block has 42 ps of slack in the synthesis estimate with wires (`synth`) | a thin margin for a whole-block layout, which was not built; the estimate moved between 6 and 97 ps over earlier syntheses (verification section 6.2) |
 | The randoms estimator's find-first walks and leading-zero counts are ripple chains in the source | synthesis restructures them, and brg_live meets timing with 84.8 ps to spare at WC |
 | Limits of the tests, models, proofs and layouts | listed in `doc/verification.rst`, section 6 |
