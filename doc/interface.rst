@@ -587,7 +587,7 @@ Bit    Name              Set by
 5      QUEUE_OVF         a trigger dropped for a full queue or pending register
 6      SORT_LATE         a late single
 7      IMPORT_ORDER      an import order error
-8      STROBE_ERR        a strobe closer than four clocks
+8      STROBE_ERR        a strobe closer than four clocks, with its count (section 8.10)
 =====  ================  ==========================================================
 
 The fields of CG_CTRL are listed below.
