@@ -276,6 +276,8 @@ module brg_xchg_import
   // when the new frontier shows, and again in a rearm clock. Reset, a time
   // load and a stop disarm it, and leave no frontier to arm until the next
   // beat.
+  // A move while the import is inactive is its drain, which arms nothing.
+  // It leaves moved_q clear, so the gate shuts as soon as the drain ends.
   coarse_t behind_deadline;
   logic    behind_armed;
   logic    moved_q;
@@ -286,7 +288,7 @@ module brg_xchg_import
     if (!rst_n) begin
       moved_q <= 1'b0;
     end else begin
-      moved_q <= frontier_moved;
+      moved_q <= frontier_moved && active;
     end
   end
 
@@ -309,12 +311,13 @@ module brg_xchg_import
   // A deadline reaches the gate two clocks after the clock that loads it.
   // After a rearm or a first frontier, behind can first hold in the clock
   // between, so the gate is kept open in that clock. A later frontier follows
-  // an armed deadline that is no later than its own.
+  // an armed deadline that is no later than its own. A stop clock disarms
+  // the deadline, so it sets no check.
   always_ff @(posedge iclk) begin
     if (!rst_n) begin
       deadline_check <= 1'b0;
     end else begin
-      deadline_check <= (rearm_behind || (moved_q && !behind_armed)) && !stale;
+      deadline_check <= (rearm_behind || (moved_q && !behind_armed)) && !stale && active;
     end
   end
 
