@@ -29,6 +29,9 @@ package brg_xchg_tb_pkg;
   localparam int   QUIET_IMPORT = 7;
   localparam int   FRONTIER_DELAY = 3;
 
+  // stop with a held single: the import that holds it
+  localparam int   HELD_IMPORT = 2;
+
   typedef struct {
     key_t            key;
     int              origin;
@@ -586,6 +589,14 @@ package brg_xchg_tb_pkg;
           merge_model.mark_first = 0;
           stale_wanted           = 8'(1 << QUIET_IMPORT);
         end
+        "stop_held": begin
+          // One import holds a single far ahead of the merge when RUN falls,
+          // so the stop drains it. RUN rises again for a second run.
+          source.rate_per_mille  = 0;
+          directed_imports(8'(1 << HELD_IMPORT));
+          run_fall               = run_rise + 600;
+          run_rise_again         = run_fall + 200;
+        end
         "merge_silent": begin
           directed_imports(8'b0000_1000);
           latency_bound          = longint'(sort_latency + stale_limit) + 100;
@@ -755,6 +766,11 @@ package brg_xchg_tb_pkg;
           if (cycle == run_rise + QUIET_SEND) begin
             quiet_frontier = (now_coarse - key_t'(sort_latency + quiet_age)) * FRAC_ONE;
             send(QUIET_IMPORT, LINK_WATERMARK, quiet_frontier);
+          end
+        end
+        "stop_held": begin
+          if (cycle == run_rise + 2) begin
+            send(HELD_IMPORT, LINK_SINGLE, (now_coarse + 100000) * FRAC_ONE);
           end
         end
         "merge_silent": begin
@@ -949,9 +965,12 @@ package brg_xchg_tb_pkg;
         foreach (remote[i]) remote[i].stopped = 1'b1;
       end
       if (run_fall != 0 && cycle == run_fall) begin
+        // The held single is discarded by the stop, and counted in the second run
+        if (name == "stop_held") void'(merge_model.kept[HELD_IMPORT].pop_back());
         $display("first run: checked at clock %0d", cycle);
         check_epoch();
         clear_observed();
+        if (name == "stop_held") merge_model.import_discard = 1;
       end
       if (run_rise_again != 0 && cycle == run_rise_again) begin
         source.stopped = 1'b0;
