@@ -384,6 +384,10 @@ time acts (stale deadlines, tags,  top_cg_quiet_behind
 snapshots, live time, the delayed
 window, lone events), every port
 event against the gates held open
+one single far ahead of the merge  top_stop_held_single_1,       none
+on one import, RUN cleared 4 to    top_stop_held_single_2
+60 clocks later, each import in
+turn with the gates active
 =================================  ============================  ==========================================
 
 A covergroup bin is sampled once per run in which its case occurred, so its

@@ -291,6 +291,7 @@ package brg_tb_tests_pkg;
           if (!known) idle_cmd_tests(name, known);
           if (!known) cg_quiet_tests(name, known);
           if (!known) ingest_tests(name, known);
+          if (!known) stop_tests(name, known);
           if (!known) $fatal(1, "unknown test %s", name);
         end
       endcase
@@ -7322,6 +7323,7 @@ package brg_tb_tests_pkg;
 `include "brg_tb_idle_cmd_tests.svh"
 `include "brg_tb_cg_quiet_tests.svh"
 `include "brg_tb_ingest_tests.svh"
+`include "brg_tb_stop_tests.svh"
   endclass
 
 endpackage
