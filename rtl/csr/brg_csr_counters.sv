@@ -25,6 +25,8 @@ module brg_csr_counters
   // Reads and snapshots take the counters as they stand and need no edge.
   localparam int NUM_USED = NUM_CNT_USED;
   localparam int NUM_GROUPS = 12;
+  localparam int LOW_W = CNT_INC_W;
+  localparam int HIGH_W = CNT_W - LOW_W;
   localparam int GROUP_FIRST[NUM_GROUPS+1] = '{
       CNT_TRIGGERS,
       CNT_STALE,
@@ -77,14 +79,23 @@ module brg_csr_counters
     );
 
     // A clear restarts the counter from this clock's increment.
+    // Increments come late from the other units, so only the low bits add
+    // them. The high bits choose between the held value and its successor,
+    // which is formed from the register alone, by the carry of the low bits.
     for (genvar i = 0; i <= LAST - FIRST; i++) begin : g_counter
+      logic [  LOW_W:0] low_sum;
+      logic [HIGH_W-1:0] high_step;
+
+      assign low_sum   = {1'b0, value[i][LOW_W-1:0]} + (LOW_W + 1)'(cnt_inc[FIRST+i]);
+      assign high_step = value[i][CNT_W-1:LOW_W] + HIGH_W'(1);
+
       always_ff @(posedge gclk) begin
         if (!rst_n) begin
           value[i] <= '0;
         end else if (clear) begin
           value[i] <= CNT_W'(cnt_inc[FIRST+i]);
         end else begin
-          value[i] <= value[i] + CNT_W'(cnt_inc[FIRST+i]);
+          value[i] <= {low_sum[LOW_W] ? high_step : value[i][CNT_W-1:LOW_W], low_sum[LOW_W-1:0]};
         end
       end
     end
