@@ -94,7 +94,8 @@ module brg_coinc_tb;
       .inc_delayed    (inc_delayed),
       .inc_delay_drop (inc_delay_drop),
       .inc_delay_flush(inc_delay_flush),
-      .idle           (coinc_idle)
+      .idle           (coinc_idle),
+      .held_idle      ()
   );
 
   // ---------------------------------------------------------------------------
@@ -123,7 +124,8 @@ module brg_coinc_tb;
       .inc_delayed    (open_delayed),
       .inc_delay_drop (open_delay_drop),
       .inc_delay_flush(open_delay_flush),
-      .idle           (open_idle)
+      .idle           (open_idle),
+      .held_idle      ()
   );
 
   clocking open_mon @(posedge clk);

@@ -39,6 +39,7 @@ module tb_csr;
       .now         (bus.now),
       .cg_open     (bus.cg_open),
       .unit_idle   (bus.unit_idle),
+      .idle_terms  (bus.unit_idle),
       .import_stale(bus.import_stale),
       .cd_done     (bus.cd_done),
       .cnt_inc     (bus.cnt_inc),

@@ -20,7 +20,8 @@ module brg_coinc
     output cnt_inc_t        [COINC_NUM_CNT-1:0] inc_delayed,
     output cnt_inc_t                            inc_delay_drop,
     output cnt_inc_t                            inc_delay_flush,
-    output logic                                idle
+    output logic                                idle,
+    output logic                                held_idle
 );
 
   // ---------------------------------------------------------------------------
@@ -172,7 +173,8 @@ module brg_coinc
     end
   end
 
-  assign idle = !merged.valid && !prompt_busy && !prompt_settle && !prompt_open && !delay_busy
-              && !delayed_busy && !delayed_open && !flush_busy;
+  assign held_idle = !prompt_busy && !prompt_settle && !prompt_open && !delay_busy
+                   && !delayed_busy && !delayed_open && !flush_busy;
+  assign idle      = !merged.valid && held_idle;
 
 endmodule

@@ -15,7 +15,7 @@ module brg_csr_events
 
     // idle
     input  logic                 run,
-    input  logic [NUM_UNITS-1:0] unit_idle,
+    input  logic [NUM_UNITS-1:0] idle_terms,
     input  logic                 snap_pending,
     output logic                 idle,
 
@@ -68,7 +68,7 @@ module brg_csr_events
   // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
-  assign idle = !run && (&unit_idle) && (settle_count == '0) && !snap_pending;
+  assign idle = !run && (&idle_terms) && (settle_count == '0) && !snap_pending;
 
   // ---------------------------------------------------------------------------
   // Commands

@@ -60,6 +60,8 @@ module brg_top
   coarse_t                             now;
   logic [NUM_UNITS-1:0]                cg_open;
   logic [NUM_UNITS-1:0]                unit_idle;
+  logic [NUM_UNITS-1:0]                idle_terms;
+  logic                                coinc_held_idle;
   cnt_inc_t [NUM_CNT-1:0]              cnt_inc;
   logic [NUM_IMPORTS-1:0]              import_stale;
   logic                                cd_done;
@@ -143,6 +145,16 @@ module brg_top
   logic     stream_idle;
 
   assign unit_idle[U_CSR] = 1'b1;
+
+  // STATUS.IDLE terms
+  // A beat at the input of brg_coinc is still held in the merge register of
+  // brg_xchg, whose idle flag covers it. STATUS.IDLE therefore takes only the
+  // held state of brg_coinc, so the merge register reaches the table window
+  // without a pass through brg_coinc. UNIT_IDLE[8] keeps the beat.
+  always_comb begin
+    idle_terms          = unit_idle;
+    idle_terms[U_COINC] = coinc_held_idle;
+  end
 
   always_comb begin
     cnt_inc                        = '0;
@@ -357,7 +369,8 @@ module brg_top
     .inc_delayed    (inc_delayed),
     .inc_delay_drop (inc_delay_drop),
     .inc_delay_flush(inc_delay_flush),
-    .idle           (unit_idle[U_COINC])
+    .idle           (unit_idle[U_COINC]),
+    .held_idle      (coinc_held_idle)
   );
 
   brg_lm u_lm (
@@ -438,6 +451,7 @@ module brg_top
     .now          (now),
     .cg_open      (cg_open),
     .unit_idle    (unit_idle),
+    .idle_terms   (idle_terms),
     .import_stale (import_stale),
     .cd_done      (cd_done),
     .cnt_inc      (cnt_inc),

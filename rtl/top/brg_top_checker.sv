@@ -1,5 +1,5 @@
 // =============================================================================
-// brg_top_checker.sv : counter strobes against unit clock gates
+// brg_top_checker.sv : counter strobes and idle terms of brg_top
 // =============================================================================
 
 // A counter strobe held in a gated flop must be cleared by the next edge, so
@@ -20,7 +20,9 @@ module brg_top_checker
   input logic                        coinc_enable,
   input logic                        lm_enable,
   input logic                        live_enable,
-  input cnt_inc_t [NUM_CNT-1:0]      cnt_inc
+  input cnt_inc_t [NUM_CNT-1:0]      cnt_inc,
+  input logic     [NUM_UNITS-1:0]    unit_idle,
+  input logic     [NUM_UNITS-1:0]    idle_terms
 );
 
   default clocking cb @(posedge clk);
@@ -76,6 +78,9 @@ module brg_top_checker
     (|{cnt_inc[CNT_LT_FRAMES], cnt_inc[CNT_LT_SATURATED], cnt_inc[CNT_LT_DROP]}) |-> live_enable
   );
 
+  // STATUS.IDLE from its terms equals the AND of UNIT_IDLE in every clock
+  a_idle_terms: assert property ((&idle_terms) == (&unit_idle));
+
 endmodule
 
 bind brg_top brg_top_checker u_top_checker (
@@ -91,5 +96,7 @@ bind brg_top brg_top_checker u_top_checker (
   .coinc_enable  (u_coinc.u_clock_gate.enable),
   .lm_enable     (u_lm.u_clock_gate.enable),
   .live_enable   (u_live.u_clock_gate.enable),
-  .cnt_inc       (cnt_inc)
+  .cnt_inc       (cnt_inc),
+  .unit_idle     (unit_idle),
+  .idle_terms    (idle_terms)
 );
