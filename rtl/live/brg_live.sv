@@ -165,8 +165,11 @@ module brg_live
   logic        unit_busy;
   logic        start_request;
   logic        open_now;
+  logic        close_armed;
+  logic        close_frame;
+  logic        close_past;
+  logic        close_stop;
   logic        close_ready;
-  logic        close_passes;
   logic        meas_close;
   log2_t       open_log2;
   coarse_t     open_mask;
@@ -299,8 +302,9 @@ module brg_live
   // after its arrival, so run_q holds RUN of the arrival clock.
   logic    run_past;
   logic    beat_ends;
+  logic    beat_follows;
   logic    frame_ends;
-  logic    frame_follows;
+  logic    frame_shut;
   coarse_t meas_length;
   logic    single_seen;
   logic    single_counted;
@@ -314,19 +318,29 @@ module brg_live
   assign run_past      = coarse_lt(frame_end, span_end);
   assign beat_ends     = beat_valid && (meas_state == MEAS_OPEN) && frame_open
                        && !coarse_lt(beat_time, frame_end);
+  assign beat_follows  = run_q || run_past;
 
   // The drain close ends the open frame. When now had already passed its end
   // with RUN set, the close first ends it as that frame's end beat would, and
   // closes in the next clock with the frame that follows.
-  assign close_ready   = (meas_state == MEAS_OPEN) && !cfg.run && stream_idle && !beat_valid;
-  assign close_passes  = close_ready && frame_open && run_past;
-  assign meas_close    = close_ready && !close_passes;
-  assign frame_ends    = beat_ends || (close_ready && frame_open);
-  assign frame_follows = beat_ends ? (run_q || run_past) : close_passes;
-  assign frame_gone    = !frame_open || (frame_ends && !frame_follows);
+  // stream_idle arrives late from the other units. The close terms are formed
+  // without it, and it is applied in the last gate of each. A held beat blocks
+  // the close, so beat_ends is clear whenever a close term is set.
+  assign close_armed   = (meas_state == MEAS_OPEN) && !cfg.run && !beat_valid;
+  assign close_frame   = close_armed && frame_open;
+  assign close_past    = close_frame && run_past;
+  assign close_stop    = close_armed && !(frame_open && run_past);
+
+  assign close_ready   = close_armed && stream_idle;
+  assign meas_close    = close_stop && stream_idle;
+  assign frame_ends    = beat_ends || (close_frame && stream_idle);
+  assign frame_shut    = (beat_ends && !beat_follows) || (close_frame && !run_past && stream_idle);
+
+  // RUN is set wherever frame_gone is used, so no close ends the frame there
+  assign frame_gone    = !frame_open || (beat_ends && !beat_follows);
 
   assign single_seen    = beat_valid && beat_local;
-  assign single_counted = (meas_state == MEAS_OPEN) && (beat_ends ? frame_follows : frame_open);
+  assign single_counted = (meas_state == MEAS_OPEN) && (beat_ends ? beat_follows : frame_open);
   assign single_parity  = frame_number[0] ^ beat_ends;
   assign single_push    = single_seen && single_counted && !inc_full;
   assign single_drop    = single_seen && !single_push;
@@ -377,11 +391,21 @@ module brg_live
 
       if (open_now || reopen_now) begin
         frame_open <= 1'b1;
-      end else if (frame_ends && !frame_follows) begin
+      end else if (frame_shut) begin
         frame_open <= 1'b0;
       end
     end
   end
+
+  // A load takes the frame that holds now. Any other step moves to the frame
+  // that follows.
+  logic frame_load;
+  logic frame_step_early;
+  logic frame_step;
+
+  assign frame_load       = open_now || (reopen_now && !reopen_next);
+  assign frame_step_early = frame_load || reopen_now || (beat_ends && beat_follows);
+  assign frame_step       = frame_step_early || (close_past && stream_idle);
 
   always_ff @(posedge gclk) begin
     if (start_request) begin
@@ -395,16 +419,11 @@ module brg_live
       open_time   <= now;
     end
 
-    if (open_now || (reopen_now && !reopen_next)) begin
-      frame_start_q <= bound_of(now_frame_start);
-      frame_end_q   <= bound_of(now_frame_end);
-      frame_number  <= now_frame;
-      frame_opened  <= 1'b1;
-    end else if (reopen_now || (frame_ends && frame_follows)) begin
-      frame_start_q <= frame_end_q;
-      frame_end_q   <= bound_of(frame_end + meas_length);
-      frame_number  <= frame_number + 1'b1;
-      frame_opened  <= reopen_now;
+    if (frame_step) begin
+      frame_start_q <= frame_load ? bound_of(now_frame_start) : frame_end_q;
+      frame_end_q   <= frame_load ? bound_of(now_frame_end) : bound_of(frame_end + meas_length);
+      frame_number  <= frame_load ? now_frame : frame_number + 1'b1;
+      frame_opened  <= frame_load || reopen_now;
     end
   end
 
