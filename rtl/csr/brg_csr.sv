@@ -60,6 +60,7 @@ module brg_csr
   logic                                read_capture;
   logic                                write_en;
   logic                                tbl_in_range;
+  logic                                tbl_stage;
   logic                                tbl_launch;
   logic                                tbl_ack;
   logic    [TBL_DATA_W-1:0]            tbl_rdata;
@@ -116,6 +117,7 @@ module brg_csr
       .addr_idle_write(addr_idle_write),
       .tbl_in_range   (tbl_in_range),
       .idle           (idle),
+      .tbl_stage      (tbl_stage),
       .tbl_launch     (tbl_launch),
       .tbl_ack        (tbl_ack),
       .tbl_rdata      (tbl_rdata),
@@ -163,6 +165,7 @@ module brg_csr
       .tbl_sel     (tbl_sel),
       .tbl_addr    (tbl_addr),
       .tbl_in_range(tbl_in_range),
+      .stage       (tbl_stage),
       .launch      (tbl_launch),
       .write       (pwrite),
       .write_data  (pwdata),

@@ -27,6 +27,7 @@ module brg_csr_apb
     input logic                  idle,
 
     // table window
+    output logic                  tbl_stage,
     output logic                  tbl_launch,
     input  logic                  tbl_ack,
     input  logic [TBL_DATA_W-1:0] tbl_rdata,
@@ -50,6 +51,7 @@ module brg_csr_apb
   logic                        capture;
   logic                        complete;
   logic                        error;
+  logic                        decode_error;
   logic                        table_go;
   logic                        error_q;
   logic                        table_q;
@@ -63,8 +65,14 @@ module brg_csr_apb
   // decoded there and answered one clock later.
   assign capture = rst_n && psel && (state == APB_IDLE);
 
+  // STATUS.IDLE comes late from the other units, so it reaches only the
+  // request and the phase state. The table window is staged at every
+  // table-data capture and read data is loaded from the decode alone, which
+  // is exact because a table-data read decodes to zero.
+  assign decode_error = !addr_mapped || (pwrite && addr_read_only);
+
   always_comb begin
-    error = !addr_mapped || (pwrite && addr_read_only);
+    error = decode_error;
     if (pwrite && addr_idle_write && !idle) begin
       error = 1'b1;
     end
@@ -76,6 +84,7 @@ module brg_csr_apb
   end
 
   assign table_go     = addr_tbl_data && !error;
+  assign tbl_stage    = capture && addr_tbl_data;
   assign tbl_launch   = capture && table_go;
   assign read_capture = capture && !pwrite;
 
@@ -116,7 +125,7 @@ module brg_csr_apb
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (read_capture) begin
-      rdata_q <= error ? '0 : read_data;
+      rdata_q <= decode_error ? '0 : read_data;
     end else if ((state == APB_TABLE_WAIT) && tbl_ack && !pwrite) begin
       rdata_q <= tbl_rdata;
     end

@@ -14,6 +14,7 @@ module brg_csr_tables
     output logic                  tbl_in_range,
 
     // access from the APB side
+    input  logic                  stage,
     input  logic                  launch,
     input  logic                  write,
     input  logic [TBL_DATA_W-1:0] write_data,
@@ -118,14 +119,16 @@ module brg_csr_tables
       owner_q <= '0;
     end else begin
       req_q <= launch ? owner : '0;
-      if (launch) begin
+      if (stage) begin
         owner_q <= owner;
       end
     end
   end
 
+  // The window is staged on every table-data capture, also one that fails.
+  // The owners act on it only with a request.
   always_ff @(posedge clk) begin
-    if (launch) begin
+    if (stage) begin
       we_q    <= write;
       sel_q   <= tbl_sel;
       addr_q  <= tbl_addr;
